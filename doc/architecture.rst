@@ -1,0 +1,274 @@
+Kennet-FMI architecture
+=======================
+
+Kennet-FMI takes batches of reads from 16 host rings, searches each read in a
+bidirectional FM-index held in board DRAM, and writes intervals, SMEMs and
+located reference positions back to host memory. The engine runs in one clock
+domain (480 MHz, 2.083 ns) with one synchronous active-low reset. What the host
+and the DRAM see is fixed in the Kennet-FMI interface specification; this
+document describes how the units divide the work and the contracts between
+them. The port lists in ``rtl/`` are the definitive form of each contract.
+
+Units
+-----
+
+.. code-block:: text
+
+                 s_axil                         m_axi_host (256-bit)
+                   |                                  |
+               +--------+   rings, index   +-----------------------+
+               | kn_host|----------------->|        kn_dma         |
+               +--------+                  +-----------------------+
+                   ^  irq                    | descriptors  ^ writes
+                   |                         v   reads      |
+               +--------+  errors    +---------+  summaries +--------+
+               | kn_err |<-----------| kn_rdec |----------->| kn_ret |
+               +--------+            +---------+            +--------+
+                                          | start streams        ^
+                       +------------------+-----------------+    | summaries
+                       v                  v                 v    | records
+                 +------------+    +------------+    +------------+
+                 | kn_cluster | .. | kn_cluster | .. | kn_cluster |  (4)
+                 |  kn_ctx    |    |            |    |            |
+                 |  kn_kmer   |    |            |    |            |
+                 |  kn_occ    |    |            |    |            |
+                 |  kn_ocache |    |            |    |            |
+                 +------------+    +------------+    +------------+
+                       |  line reads (port = XOR fold of line address)
+                 +----------+ +----------+ +----------+ +----------+
+                 | kn_mport | | kn_mport | | kn_mport | | kn_mport |
+                 +----------+ +----------+ +----------+ +----------+
+                   m_axi_mem0   m_axi_mem1   m_axi_mem2   m_axi_mem3
+
+=========== ===== ================================================================
+Unit        Count Job
+=========== ===== ================================================================
+kn_host     1     AXI4-Lite registers, doorbells, interrupt, counters, contig writes
+kn_dma      1     Host AXI4 master: descriptor fetch, read fetch, result writes
+kn_rdec     1     Descriptor checks, base decoding, context dispatch
+kn_cluster  4     Wrapper: kn_ctx, kn_kmer, kn_occ, kn_ocache, response routing
+kn_ctx      4     512 search contexts, event pipeline, count and SMEM algorithms
+kn_kmer     4     12-mer table lookups
+kn_occ      4     Bucket requests, popcount, bidirectional update, LF step
+kn_ocache   4     64 KB bucket cache, two banks, 64 MSHRs
+kn_mport    4     DRAM port: request arbitration, 256 ARIDs, return routing
+kn_ret      1     Epoch table, result placement, write accounting, completions
+kn_err      1     Error capture, ring faults, abort sequencing
+=========== ===== ================================================================
+
+Every size is a parameter of ``kn_top``: ``CLUSTERS`` (4), ``CONTEXTS`` (512),
+``LIST_DEPTH`` (64), ``LINES`` (1024 cache lines of 64 bytes), ``MSHRS`` (64),
+``PORT_IDS`` (256), ``WALKS`` (512), ``EPOCHS`` (128) and ``CONTIGS`` (16384).
+The tests also run small sizes (four contexts, eight IDs, two MSHRs) to reach
+full queues and exhaustion quickly.
+
+Handshakes and flow control
+---------------------------
+
+Every ``valid``/``ready`` pair follows the AXI rule: once ``valid`` is high,
+it and the payload hold until ``ready``; ``ready`` may depend on ``valid``.
+Ports documented as *never stalled* have no ``ready``: the receiver accepts one
+item per cycle per lane.
+
+Requests may wait, responses never wait on requests. A request is issued only
+when its response has space reserved for it: a context's step result lands in
+its own entry, a 12-mer return in a credit-limited queue, a fill in the
+cluster's fill queue. RREADY on a DRAM port falls only when the destination
+cluster's fill queue for that port is full, and that queue drains without
+waiting for any request. A context that cannot issue is parked and retried.
+
+Memory request tags
+-------------------
+
+Each line read carries a 13-bit tag that the port returns with the data.
+Bits 12:11 name the kind, bits 10:0 the index.
+
+=========== ======= =============================================================
+Kind        Code    Index
+=========== ======= =============================================================
+MSHR        0       MSHR number in the cluster's cache (fills the cache)
+DIRECT      1       Requester slot of a direct bucket read (never fills)
+KMER        2       ``{context, entry}``: entry is the 16-byte slot in the line
+SAMPLE      3       Walk slot and half of a sample read (locate)
+=========== ======= =============================================================
+
+A requester slot is ``{walk, id, half}``: ``walk`` is 1 for a walk slot and 0
+for a context, ``id`` is the context or walk number, and ``half`` tells the two
+bucket reads of one extension step apart (0 for the bucket of x-1, 1 for the
+bucket of x+s-1; a step that needs one bucket uses half 1). Its width is
+``$clog2(CONTEXTS) + 2``. Responses leave the cache on lane ``id[0]``.
+
+Cluster
+-------
+
+A cluster takes a read start stream from ``kn_rdec``, sends summaries and
+records to ``kn_ret``, and sends one line-read stream to the ports. The top
+picks the port of a line as the XOR of the line address's 2-bit groups, so
+buckets spread evenly. Returns come back on one input per port; each input
+has its own fill queue, and a router steers an entry by tag kind to the cache
+(MSHR and DIRECT), the 12-mer unit (KMER) or the walk engine (SAMPLE).
+
+Read start stream
+~~~~~~~~~~~~~~~~~
+
+A read arrives as one beat per word of 32 bases. Word ``w`` carries bases
+``32w`` to ``32w+31``; base ``j`` of the word is in bits ``2j+1:2j`` with the
+codes A=0, C=1, G=2, T=3, and bit ``j`` of ``nmask`` is 1 when that base is N
+(its code is then 0). Beats are sent for words 0 to ``ceil(len/32)-1`` in
+order, with ``last`` on the final one. The job, epoch, ring, read index,
+length, minimum length and cap hold for all beats of a read. The cluster
+allocates a context on the first beat and holds ``ready`` low while it has
+none free; ``free_count`` reports its free contexts so that ``kn_rdec`` can
+balance the clusters. Bases past the length in the last word are zero.
+
+Contexts (kn_ctx)
+~~~~~~~~~~~~~~~~~
+
+Contexts live in RAMs: state (1R1W), the read with its N mask, a step-result
+array that only the response path writes (banked by context parity), and the
+interval list in two one-port banks by context parity. An event names one
+context: start, 12-mer return, step return or retry. Each cycle the pipeline
+takes one event, reads that context's state, result and one list entry,
+decides the next action, writes back, and issues at most one request. A
+context has at most one event in the pipeline and at most one request
+outstanding, so the pipeline needs no forwarding between events.
+
+Count jobs take the 12-mer seed of the last twelve bases from ``kn_kmer``,
+then run backward steps to the first base, stopping early when the size
+reaches zero. A pattern shorter than twelve starts from the one-base interval
+of its last base, which the C registers give without an access. The summary
+payload is ``{s, l, k}`` (bits 119:80, 79:40, 39:0), all zero when the size
+reaches zero.
+
+A context is freed the moment its read's summary is accepted.
+
+12-mer unit (kn_kmer)
+~~~~~~~~~~~~~~~~~~~~~
+
+A request names a context and the 24-bit value of twelve bases, first base
+most significant. The entry lies at ``cfg_kmer_base + 16 * value``, so the
+line address is that byte address divided by 64 and the entry is slot
+``value[1:0]`` of the line. The unit holds at most ``CREDITS`` lookups in
+flight and has as many return-queue entries, so a return never waits. A
+return carries ``{s, l, k}`` and a status: MEM_ERROR on SLVERR, FORMAT_ERROR
+when the entry's reserved byte is not zero, OK otherwise.
+
+Occurrence unit (kn_occ)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step request names a context, a direction (0 backward, 1 forward), a symbol
+``c`` and the bi-interval ``(k, l, s)``. A forward step is a backward step on
+the swapped interval ``(l, k, s)`` with the complement symbol ``3 - c``, and the
+result is swapped back. The unit needs all four counts at ``x - 1`` and
+``x + s - 1`` with ``x = k`` after the swap. Row ``r`` lies in bucket
+``r >> 7`` at offset ``r & 127``; its line address is
+``(cfg_bucket_base >> 6) + (r >> 7)``. Position ``-1`` has zero counts and
+reads no bucket. When both positions fall in one bucket the step makes one
+lookup (half 1); otherwise two (half 0 and half 1). Lookups go to the cache
+port of their bank (line bit 0); the two lookups of a step may go in either
+order or cycle.
+
+The cache returns each line on lane ``id[0]`` of the slot, so both halves of
+a two-bucket step reach the same lane, one after the other or in the same
+cycle's order of arrival. The first half waits in that lane's partial buffer
+(four 40-bit counts per context) with a write-to-read bypass; the second
+combines. A lane counts the positions of one bucket per cycle and finishes
+at most one step per cycle. Its result goes to the context on the same lane,
+never stalled: ``{s, l, k}`` of the extension by the requested symbol, and a
+status (OK, MEM_ERROR on SLVERR in either half, FORMAT_ERROR on a line whose
+reserved bits are not zero). The arithmetic is in the specification's
+"Index arithmetic" section.
+
+An LF request names a walk and a row ``r`` (never PRIMARY; the walk engine
+ends the walk there). The unit reads the bucket of ``r`` and returns
+``LF(r) = C(c) + occ(c, r)`` with ``c`` the symbol at ``r``, on lane
+``walk[0]``.
+
+Bucket cache (kn_ocache)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two banks interleaved on line bit 0, each taking one lookup a cycle, each a
+single in-order pipeline: a fill enters at the tag stage like a lookup, writes
+its tag there and its data one stage later, so a hit that passed the tag stage
+before the fill reads the old data and one after it sees the new tag. A fill
+takes the slot of a lookup for that cycle. Tags are four-way set associative
+in 1R1W files; valid bits are flops that ``invalidate`` clears in one cycle.
+The data array of a bank is single-port (256x256 macros).
+
+A miss merges into the MSHR that holds its line, or else allocates one of the
+``MSHRS``. Targets are chained through a next pointer per requester slot, so a
+merge never fails while the line is in flight. Only a miss that finds no MSHR
+for its line and none free goes as a direct read (tag DIRECT); direct reads
+never fill, so a line in flight has at most one MSHR and a fill never meets
+its own tag in the set. A line whose reserved bits are not zero, or whose read
+ended in SLVERR, is never filled, and every target gets an error response.
+
+Responses pass a 2x2 switch that steers them by ``id[0]`` of the slot onto the
+two lanes to ``kn_occ``; the lanes are never stalled.
+
+DRAM port (kn_mport)
+~~~~~~~~~~~~~~~~~~~~
+
+Each port takes requests from the four clusters round-robin and allocates an
+ARID from a free list of ``PORT_IDS`` identifiers. An ID may carry two reads at
+once; AXI returns reads of one ID in order, so each ID has a two-deep queue of
+destinations ``{cluster, tag}``. AR issues at up to one per cycle, every read is
+a single 64-byte beat (ARLEN 0, ARSIZE 6, INCR), and each R beat goes to the
+destination at the head of its ID's queue. An ID goes back to the free list
+after its beat. RREADY is low only when the destination cluster's input is
+not ready.
+
+Host side
+---------
+
+Descriptor fetch (kn_dma)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DMA serves rings round-robin among those that are enabled, not stopped,
+hold a posted descriptor (producer index differs from consumer index), and
+have completion credit (``ring_credit`` from ``kn_ret``). Before each fetch it
+allocates an epoch from ``kn_ret`` for that ring, then reads the 64-byte
+descriptor and passes it with its ring, sequence number (the consumer index
+before the fetch) and epoch to ``kn_rdec``. A fetch error passes the
+descriptor on with ``error`` set and reports RING_FAULT for the ring.
+
+Reads for ``kn_rdec`` are bursts of 1 to 16 beats that never cross 4 KB; the
+data returns in request order with ``last`` on the final beat and ``error`` on
+every beat of a burst that ended in SLVERR or DECERR. Writes for ``kn_ret`` are
+single 32-byte beats with a strobe; AWID is the epoch, and each B response
+returns as ``ack`` with its epoch and an error flag (never stalled).
+
+Read decoder (kn_rdec)
+~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder checks a descriptor (specification, "Descriptor checks"), sets
+up its epoch in ``kn_ret`` with the batch fields or a fault status, fetches
+the length table, then each read's bases, decodes them and dispatches each
+read to the cluster with the most free contexts. A read that ends without a
+context (LENGTH_ERROR, N_IN_PATTERN, HOST_ERROR, ABORTED) sends its summary
+straight to ``kn_ret``.
+
+Result writer (kn_ret)
+~~~~~~~~~~~~~~~~~~~~~~
+
+The epoch table has ``EPOCHS`` entries. An epoch is allocated before the
+descriptor fetch and counts toward its ring's completion credit from then on
+(specification, "Completion credit"). Every read of a batch produces exactly
+one summary; the writer places it at the read's index, writes it, and counts
+writes issued and acknowledged per epoch. An epoch is released when all its
+reads have finished, all its writes are acknowledged and every older epoch of
+its ring has been released: the writer writes the completion record, waits
+for its response, advances the completion index and raises the interrupt.
+
+Errors and abort (kn_err)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Error events carry a ring and a status code. The unit keeps each ring's first
+error, raises the ring's error interrupt, stops descriptor fetch on a ring
+fault, and sequences an abort (specification, "Abort").
+
+Library
+-------
+
+See the library section (FIFO, skid buffer, round-robin arbiter, RAM
+wrappers). Arrays over 4,096 bits map to ASAP7 macros in synthesis.
