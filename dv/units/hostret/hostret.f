@@ -1,0 +1,14 @@
+// Result writer, error unit and register file tests
+-F ../../../rtl/lib/lib.f
+-F ../../../rtl/chk/lib_chk.f
++incdir+../../../rtl
+../../../rtl/kn_host.v
+../../../rtl/kn_err.v
+../../../rtl/kn_ret_out.v
+../../../rtl/kn_ret.v
+../../../rtl/chk/kn_host_chk.sv
+../../../rtl/chk/kn_err_chk.sv
+../../../rtl/chk/kn_ret_chk.sv
+../../../rtl/chk/kn_hostret_bind.sv
+tb_host.sv
+tb_ret.sv

@@ -1,0 +1,492 @@
+// kn_host register test: map, SLVERR rules, W1C, counters, resets
+`include "kn_defs.vh"
+
+module tb_host;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  int errors = 0;
+
+  // AXI4-Lite
+  logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
+  logic [15:0] awaddr, araddr;
+  logic [31:0] wdata, rdata;
+  logic [3:0] wstrb;
+  logic [1:0] bresp, rresp;
+
+  // Unit inputs
+  logic [16*16-1:0] ring_cons;
+  logic [16*16-1:0] cpl_prod;
+  logic [15:0] ring_busy, ring_abort_active, ring_abort_done, ring_fault;
+  logic [16*8-1:0] ring_error;
+  logic [15:0] irq_cpl_event, irq_err_event;
+  logic engine_idle;
+  logic [7:0] count_event;
+
+  // Unit outputs
+  wire [39:0] cfg_bucket_base, cfg_sample_base, cfg_kmer_base, cfg_primary, cfg_text_len,
+      cfg_fwd_len;
+  wire [159:0] cfg_c_count;
+  wire [2:0] cfg_sample_shift;
+  wire [14:0] cfg_contig_count;
+  wire cfg_invalidate, contig_wr_valid;
+  wire [13:0] contig_wr_index;
+  wire [39:0] contig_wr_start;
+  wire [15:0] ring_enable, ring_abort_req, ring_clear;
+  wire [16*64-1:0] ring_base, cpl_base, win_base, win_limit;
+  wire [16*4-1:0] ring_size_log2, cpl_size_log2;
+  wire [16*16-1:0] ring_prod, cpl_cons;
+  wire irq, counter_clear;
+
+  kn_host dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awvalid   (awvalid),
+      .s_axil_awready   (awready),
+      .s_axil_awaddr    (awaddr),
+      .s_axil_awprot    (3'd0),
+      .s_axil_wvalid    (wvalid),
+      .s_axil_wready    (wready),
+      .s_axil_wdata     (wdata),
+      .s_axil_wstrb     (wstrb),
+      .s_axil_bvalid    (bvalid),
+      .s_axil_bready    (bready),
+      .s_axil_bresp     (bresp),
+      .s_axil_arvalid   (arvalid),
+      .s_axil_arready   (arready),
+      .s_axil_araddr    (araddr),
+      .s_axil_arprot    (3'd0),
+      .s_axil_rvalid    (rvalid),
+      .s_axil_rready    (rready),
+      .s_axil_rdata     (rdata),
+      .s_axil_rresp     (rresp),
+      .cfg_bucket_base  (cfg_bucket_base),
+      .cfg_sample_base  (cfg_sample_base),
+      .cfg_kmer_base    (cfg_kmer_base),
+      .cfg_primary      (cfg_primary),
+      .cfg_c_count      (cfg_c_count),
+      .cfg_text_len     (cfg_text_len),
+      .cfg_fwd_len      (cfg_fwd_len),
+      .cfg_sample_shift (cfg_sample_shift),
+      .cfg_contig_count (cfg_contig_count),
+      .cfg_invalidate   (cfg_invalidate),
+      .contig_wr_valid  (contig_wr_valid),
+      .contig_wr_index  (contig_wr_index),
+      .contig_wr_start  (contig_wr_start),
+      .ring_enable      (ring_enable),
+      .ring_base        (ring_base),
+      .ring_size_log2   (ring_size_log2),
+      .ring_prod        (ring_prod),
+      .cpl_base         (cpl_base),
+      .cpl_size_log2    (cpl_size_log2),
+      .cpl_cons         (cpl_cons),
+      .win_base         (win_base),
+      .win_limit        (win_limit),
+      .ring_abort_req   (ring_abort_req),
+      .ring_clear       (ring_clear),
+      .ring_cons        (ring_cons),
+      .cpl_prod         (cpl_prod),
+      .ring_busy        (ring_busy),
+      .ring_abort_active(ring_abort_active),
+      .ring_abort_done  (ring_abort_done),
+      .ring_fault       (ring_fault),
+      .ring_error       (ring_error),
+      .irq_cpl_event    (irq_cpl_event),
+      .irq_err_event    (irq_err_event),
+      .irq              (irq),
+      .engine_idle      (engine_idle),
+      .count_event      (count_event),
+      .counter_clear    (counter_clear)
+  );
+
+  // Pulse counters for outputs that must pulse on exactly the right writes
+  int invalidate_count = 0;
+  int clear_count[16];
+  int abort_count[16];
+  int contig_count = 0;
+  logic [13:0] last_contig_index;
+  logic [39:0] last_contig_start;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cfg_invalidate) invalidate_count++;
+      for (int q = 0; q < 16; q++) begin
+        if (ring_clear[q]) clear_count[q]++;
+        if (ring_abort_req[q]) abort_count[q]++;
+      end
+      if (contig_wr_valid) begin
+        contig_count++;
+        last_contig_index = contig_wr_index;
+        last_contig_start = contig_wr_start;
+      end
+    end
+  end
+
+  task automatic check(input string what, input logic [63:0] got, input logic [63:0] expected);
+    if (got !== expected) begin
+      errors++;
+      $display("ERROR %s: got %h, expected %h", what, got, expected);
+    end
+  endtask
+
+  // Bus-functional model. order: 0 together, 1 address first, 2 data first
+  task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                       output logic [1:0] resp, input int order = 0);
+    if (order == 2) begin
+      wvalid <= 1'b1;
+      wdata  <= data;
+      wstrb  <= strb;
+      do @(posedge clk); while (!wready);
+      wvalid <= 1'b0;
+      repeat (2) @(posedge clk);
+    end
+    awvalid <= 1'b1;
+    awaddr  <= addr;
+    if (order == 0) begin
+      wvalid <= 1'b1;
+      wdata  <= data;
+      wstrb  <= strb;
+    end
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        awvalid <= 1'b0;
+      end
+      begin
+        if (order == 0) begin
+          do @(posedge clk); while (!wready);
+          wvalid <= 1'b0;
+        end
+      end
+    join
+    if (order == 1) begin
+      repeat (2) @(posedge clk);
+      wvalid <= 1'b1;
+      wdata  <= data;
+      wstrb  <= strb;
+      do @(posedge clk); while (!wready);
+      wvalid <= 1'b0;
+    end
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    resp = bresp;
+    bready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic read(input logic [15:0] addr, output logic [31:0] data);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    check("read response", rresp, 2'b00);
+    rready <= 1'b0;
+  endtask
+
+  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    write(addr, data, 4'hf, resp);
+    check($sformatf("write %h response", addr), resp, `KN_RESP_OKAY);
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected);
+    logic [31:0] value;
+    read(addr, value);
+    check($sformatf("read %h", addr), value, expected);
+  endtask
+
+  function automatic logic [15:0] ring_reg(input int q, input logic [5:0] offset);
+    return 16'h1000 + 16'h40 * q + offset;
+  endfunction
+
+  task automatic apply_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      #0;
+      if (awready || wready || arready || bvalid || rvalid) begin
+        errors++;
+        $display("ERROR: a ready or valid is high in reset");
+      end
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  // Expected values
+  localparam logic [31:0] PARAM0 = (4 << 24) | (7 << 20) | (9 << 16) | (8 << 12) | (6 << 8) |
+      (6 << 4) | 9;
+  localparam logic [31:0] PARAM1 = (14 << 4) | 10;
+
+  logic [1:0] resp;
+  logic [31:0] value;
+  logic [63:0] wide;
+
+  initial begin
+    awvalid = 0;
+    wvalid = 0;
+    bready = 0;
+    arvalid = 0;
+    rready = 0;
+    awaddr = 0;
+    araddr = 0;
+    wdata = 0;
+    wstrb = 0;
+    ring_cons = '0;
+    cpl_prod = '0;
+    ring_busy = '0;
+    ring_abort_active = '0;
+    ring_abort_done = '0;
+    ring_fault = '0;
+    ring_error = '0;
+    irq_cpl_event = '0;
+    irq_err_event = '0;
+    engine_idle = 1'b1;
+    count_event = '0;
+    foreach (clear_count[q]) begin
+      clear_count[q] = 0;
+      abort_count[q] = 0;
+    end
+    apply_reset(5);
+
+    // Access in the first cycle after reset
+    write_ok(`KN_REG_IRQ_ENABLE, 32'h0001_0003);
+    expect_read(`KN_REG_IRQ_ENABLE, 32'h0001_0003);
+    $display("first-cycle access done");
+
+    // Fixed registers
+    expect_read(`KN_REG_ID, 32'h4B464D49);
+    expect_read(`KN_REG_VERSION, 32'h0001_0000);
+    expect_read(`KN_REG_PARAM0, PARAM0);
+    expect_read(`KN_REG_PARAM1, PARAM1);
+    expect_read(`KN_REG_STATUS, 32'd1);
+    expect_read(16'h0004 + 16'h0ff0, 32'd0);
+    write_ok(`KN_REG_ID, 32'hdead_beef);
+    expect_read(`KN_REG_ID, 32'h4B464D49);
+
+    // Index registers: 40-bit values, HI keeps bits 39:32
+    for (int i = 0; i < 10; i++) begin
+      automatic logic [15:0] addr = 16'h0100 + 16'h8 * i;
+      wide = {$urandom(), $urandom()};
+      write_ok(addr, wide[31:0]);
+      write_ok(addr + 4, wide[63:32]);
+      expect_read(addr, wide[31:0]);
+      expect_read(addr + 4, {24'd0, wide[39:32]});
+    end
+    check("invalidate pulses", invalidate_count, 20);
+    write_ok(`KN_REG_PRIMARY_LO, 32'h1234_5678);
+    write_ok(`KN_REG_PRIMARY_HI, 32'h0000_00ab);
+    check("cfg_primary", cfg_primary, 40'hab_1234_5678);
+    write_ok(`KN_REG_COUNT_G_LO, 32'h0000_0777);
+    check("cfg_c_count G", cfg_c_count[80+:40], {cfg_c_count[112+:8], 32'h0000_0777});
+    write_ok(`KN_REG_SAMPLE_SHIFT, 32'hffff_fff5);
+    expect_read(`KN_REG_SAMPLE_SHIFT, 32'd5);
+    check("cfg_sample_shift", cfg_sample_shift, 3'd5);
+
+    // Partial strobe writes only the enabled bytes
+    write_ok(`KN_REG_BUCKET_BASE_LO, 32'h1122_3344);
+    write(`KN_REG_BUCKET_BASE_LO, 32'haabb_ccdd, 4'b0101, resp);
+    check("partial write response", resp, `KN_RESP_OKAY);
+    expect_read(`KN_REG_BUCKET_BASE_LO, 32'h11bb_33dd);
+
+    // Index writes while busy are refused and change nothing
+    invalidate_count = 0;
+    engine_idle = 1'b0;
+    write(`KN_REG_BUCKET_BASE_LO, 32'h0bad_0bad, 4'hf, resp);
+    check("index write while busy", resp, `KN_RESP_SLVERR);
+    write(`KN_REG_CONTIG_START_HI, 32'h1, 4'hf, resp);
+    check("contig write while busy", resp, `KN_RESP_SLVERR);
+    expect_read(`KN_REG_STATUS, 32'd0);
+    engine_idle = 1'b1;
+    expect_read(`KN_REG_BUCKET_BASE_LO, 32'h11bb_33dd);
+    check("invalidate while busy", invalidate_count, 0);
+    check("contig write while busy", contig_count, 0);
+
+    // Contig table writes
+    write_ok(`KN_REG_CONTIG_COUNT, 32'd3);
+    write_ok(`KN_REG_CONTIG_INDEX, 32'd1);
+    write_ok(`KN_REG_CONTIG_START_LO, 32'h8000_0001);
+    write_ok(`KN_REG_CONTIG_START_HI, 32'h0000_0002);
+    check("contig writes", contig_count, 1);
+    check("contig index", last_contig_index, 14'd1);
+    check("contig start", last_contig_start, 40'h02_8000_0001);
+    expect_read(`KN_REG_CONTIG_INDEX, 32'd2);
+    expect_read(`KN_REG_CONTIG_COUNT, 32'd3);
+
+    // Ring registers, with AW and W in both orders
+    for (int q = 0; q < 16; q += 5) begin
+      write(ring_reg(q, 6'h00), 32'h1000_0040 + q, 4'hf, resp, 1);
+      check("ring base response", resp, `KN_RESP_OKAY);
+      write(ring_reg(q, 6'h04), 32'h0000_0007, 4'hf, resp, 2);
+      check("ring base response", resp, `KN_RESP_OKAY);
+      write_ok(ring_reg(q, 6'h08), 32'd6);
+      write_ok(ring_reg(q, 6'h14), 32'h2000_0020);
+      write_ok(ring_reg(q, 6'h18), 32'h0000_0009);
+      write_ok(ring_reg(q, 6'h1C), 32'd4);
+      write_ok(ring_reg(q, 6'h28), 32'h3000_0000);
+      write_ok(ring_reg(q, 6'h2C), 32'h1);
+      write_ok(ring_reg(q, 6'h30), 32'h4000_0000);
+      write_ok(ring_reg(q, 6'h34), 32'h2);
+      expect_read(ring_reg(q, 6'h00), 32'h1000_0040 + q);
+      expect_read(ring_reg(q, 6'h04), 32'h0000_0007);
+      expect_read(ring_reg(q, 6'h08), 32'd6);
+      expect_read(ring_reg(q, 6'h14), 32'h2000_0020);
+      expect_read(ring_reg(q, 6'h18), 32'h0000_0009);
+      expect_read(ring_reg(q, 6'h1C), 32'd4);
+      expect_read(ring_reg(q, 6'h2C), 32'h1);
+      expect_read(ring_reg(q, 6'h34), 32'h2);
+      check("ring_base out", ring_base[q*64+:64], 64'h7_1000_0040 + q);
+      check("cpl_base out", cpl_base[q*64+:64], 64'h9_2000_0020);
+      check("win_limit out", win_limit[q*64+:64], 64'h2_4000_0000);
+      check("cpl_size out", cpl_size_log2[q*4+:4], 4'd4);
+    end
+
+    // Read-only ring values come from the units
+    ring_cons[5*16+:16] = 16'h0123;
+    cpl_prod[5*16+:16] = 16'h0456;
+    ring_error[5*8+:8] = 8'h09;
+    ring_fault[5] = 1'b1;
+    ring_busy[5] = 1'b1;
+    ring_abort_active[5] = 1'b1;
+    expect_read(ring_reg(5, 6'h10), 32'h0123);
+    expect_read(ring_reg(5, 6'h20), 32'h0456);
+    expect_read(ring_reg(5, 6'h3C), 32'h0000_0906);
+    expect_read(ring_reg(5, 6'h38), 32'h2);
+    write_ok(ring_reg(5, 6'h10), 32'hffff);
+    expect_read(ring_reg(5, 6'h10), 32'h0123);
+
+    // Configuration of a busy or enabled ring is refused
+    write(ring_reg(5, 6'h08), 32'd2, 4'hf, resp);
+    check("size write while busy", resp, `KN_RESP_SLVERR);
+    expect_read(ring_reg(5, 6'h08), 32'd6);
+    ring_busy[5] = 1'b0;
+    ring_fault[5] = 1'b0;
+    ring_abort_active[5] = 1'b0;
+    write_ok(ring_reg(5, 6'h38), 32'h1);
+    check("ring enable out", ring_enable[5], 1'b1);
+    write(ring_reg(5, 6'h00), 32'h0, 4'hf, resp);
+    check("base write while enabled", resp, `KN_RESP_SLVERR);
+    write(ring_reg(5, 6'h1C), 32'h1, 4'hf, resp);
+    check("cpl size write while enabled", resp, `KN_RESP_SLVERR);
+    write(ring_reg(5, 6'h30), 32'h0, 4'hf, resp);
+    check("window write while enabled", resp, `KN_RESP_SLVERR);
+    write(ring_reg(5, 6'h3C), 32'h8000_0000, 4'hf, resp);
+    check("clear while enabled", resp, `KN_RESP_SLVERR);
+    check("clear pulses while enabled", clear_count[5], 0);
+    expect_read(ring_reg(5, 6'h00), 32'h1000_0045);
+
+    // Doorbell and completion consumer stay writable
+    write_ok(ring_reg(5, 6'h0C), 32'h0000_0033);
+    write_ok(ring_reg(5, 6'h24), 32'h0000_0011);
+    check("ring_prod out", ring_prod[5*16+:16], 16'h0033);
+    check("cpl_cons out", cpl_cons[5*16+:16], 16'h0011);
+
+    // Abort pulses once and reads back while it runs
+    write_ok(ring_reg(5, 6'h38), 32'h3);
+    check("abort pulses", abort_count[5], 1);
+    repeat (3) @(posedge clk);
+    check("abort pulses after", abort_count[5], 1);
+
+    // CLEAR on a disabled, idle ring
+    write_ok(ring_reg(5, 6'h38), 32'h0);
+    ring_busy[5] = 1'b1;
+    write(ring_reg(5, 6'h3C), 32'h8000_0000, 4'hf, resp);
+    check("clear while busy", resp, `KN_RESP_SLVERR);
+    ring_busy[5] = 1'b0;
+    write_ok(ring_reg(5, 6'h3C), 32'h8000_0000);
+    check("clear pulses", clear_count[5], 1);
+    expect_read(ring_reg(5, 6'h0C), 32'h0);
+    expect_read(ring_reg(5, 6'h24), 32'h0);
+    write_ok(ring_reg(5, 6'h08), 32'd3);
+    expect_read(ring_reg(5, 6'h08), 32'd3);
+
+    // Interrupt status: set by events, W1C, level output
+    write_ok(`KN_REG_IRQ_ENABLE, 32'h0004_0002);
+    @(negedge clk);
+    irq_cpl_event = 16'h0003;
+    irq_err_event = 16'h0004;
+    @(negedge clk);
+    irq_cpl_event = 16'h0;
+    irq_err_event = 16'h0;
+    @(posedge clk);
+    check("irq raised", irq, 1'b1);
+    expect_read(`KN_REG_IRQ_STATUS, 32'h0004_0003);
+    write_ok(`KN_REG_IRQ_STATUS, 32'h0000_0002);
+    expect_read(`KN_REG_IRQ_STATUS, 32'h0004_0001);
+    check("irq still raised", irq, 1'b1);
+    write_ok(`KN_REG_IRQ_STATUS, 32'h0004_0000);
+    check("irq low", irq, 1'b0);
+    expect_read(`KN_REG_IRQ_STATUS, 32'h0000_0001);
+
+    // An event in the cycle of its clear stays set
+    fork
+      write_ok(`KN_REG_IRQ_STATUS, 32'h0000_0001);
+      begin
+        while (!(dut.write_go)) @(negedge clk);
+        irq_cpl_event = 16'h0001;
+        @(negedge clk);
+        irq_cpl_event = 16'h0;
+      end
+    join
+    expect_read(`KN_REG_IRQ_STATUS, 32'h0000_0001);
+
+    // Counters: 64 bits, LO read latches HI
+    force dut.counter_reg[3] = 64'h0000_0004_ffff_fffe;
+    @(posedge clk);
+    release dut.counter_reg[3];
+    @(negedge clk);
+    count_event = 8'h08;
+    repeat (3) @(negedge clk);
+    count_event = 8'h00;
+    expect_read(16'h0218, 32'h0000_0001);
+    count_event = 8'h08;
+    repeat (5) @(negedge clk);
+    count_event = 8'h00;
+    expect_read(16'h021C, 32'h0000_0005);
+    expect_read(16'h0218, 32'h0000_0006);
+    @(negedge clk);
+    count_event = 8'h81;
+    @(negedge clk);
+    count_event = 8'h00;
+    expect_read(16'h0200, 32'd1);
+    expect_read(16'h0238, 32'd1);
+    write_ok(`KN_REG_CONTROL, 32'h1);
+    expect_read(16'h0200, 32'd0);
+    expect_read(16'h0218, 32'd0);
+    expect_read(16'h021C, 32'd0);
+
+    // Reset in mid-write, then an access in the first cycle after it
+    fork
+      begin
+        awvalid <= 1'b1;
+        awaddr  <= `KN_REG_IRQ_ENABLE;
+        @(posedge clk);
+      end
+    join
+    apply_reset(3);
+    awvalid <= 1'b0;
+    expect_read(`KN_REG_IRQ_ENABLE, 32'h0);
+    write_ok(ring_reg(1, 6'h08), 32'd9);
+    expect_read(ring_reg(1, 6'h08), 32'd9);
+    check("enable after reset", ring_enable, 16'h0);
+
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("tb_host failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("TEST FAILED: watchdog");
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

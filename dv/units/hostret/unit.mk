@@ -1,0 +1,18 @@
+# Register file, error unit and result writer tests
+UNIT_TESTS += test-hostret-regs test-hostret-regs-s2 test-hostret-ret test-hostret-ret-s2 \
+	test-hostret-ret-full
+
+test-hostret-regs:
+	$(call SIM_TEST,test-hostret-regs,dv/units/hostret/hostret.f,tb_host,kn_host,1)
+
+test-hostret-regs-s2:
+	$(call SIM_TEST,test-hostret-regs-s2,dv/units/hostret/hostret.f,tb_host,kn_host,2)
+
+test-hostret-ret:
+	$(call SIM_TEST,test-hostret-ret,dv/units/hostret/hostret.f,tb_ret,kn_ret,1)
+
+test-hostret-ret-s2:
+	$(call SIM_TEST,test-hostret-ret-s2,dv/units/hostret/hostret.f,tb_ret,kn_ret,2)
+
+test-hostret-ret-full:
+	$(call SIM_TEST,test-hostret-ret-full,dv/units/hostret/hostret.f,tb_ret,kn_ret,3,$(call SIM_DEFINE,TB_EPOCHS=128))
