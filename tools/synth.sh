@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Run synthesis for one top and pull area and worst slack into report.txt
+# usage: synth.sh TOP OUTPUT_FOLDER [NAME=VALUE ...]
+set -u
+tools=$(cd "$(dirname "$0")" && pwd)
+root=$(dirname "$tools")
+top=$1
+output=$2
+shift 2
+mkdir -p "$output"
+log=$output/synth.log
+
+SYNTH_THREADS=${SYNTH_THREADS:-2} gatesyn "$tools/synth.tcl" "$top" "$output" "$root" "$@" \
+  > "$log" 2>&1
+code=$?
+
+# Netlist timing with estimated wires, and the tool's layout estimate with buffers
+area=$(awk '/^KN-REPORT area/ { getline; print $2; exit }' "$log")
+slack=$(awk '/^KN-REPORT slack/ { getline; print $3; exit }' "$log")
+estimate=$(awk '/^KN-REPORT estimate/ { on = 1 } /^KN-REPORT area/ { on = 0 }
+  on && /^Path .* slack / { value = $NF + 0; if (!found || value < least) least = value; found = 1 }
+  END { if (found) print least }' "$log")
+summary=$(grep -m1 'FLOW-040' "$log")
+if [ $code -ne 0 ] || [ -z "$area" ] || [ -z "$slack" ]; then
+  grep -E '^(ERROR|Warning)' "$log" | head -20
+  echo "synth $top: FAILED (exit $code; log $log)"
+  exit 1
+fi
+
+{
+  echo "top $top"
+  echo "clock_period_ps 2083"
+  echo "area_um2 $area"
+  echo "worst_slack_ps $slack"
+  echo "layout_estimate_slack_ps ${estimate:-none}"
+  echo "tool_summary $summary"
+} > "$output/report.txt"
+awk '/^KN-REPORT paths/ { on = 1; next } /^KN-REPORT cells/ { on = 0 } on' "$log" > "$output/timing.txt"
+awk '/^KN-REPORT estimate/ { on = 1; next } /^KN-REPORT area/ { on = 0 } on' "$log" \
+  > "$output/estimate.txt"
+awk '/^KN-REPORT cells/ { on = 1; next } /^KN-REPORT end/ { on = 0 } on' "$log" > "$output/cells.txt"
+cat "$output/report.txt"
+awk -v slack="$slack" 'BEGIN { exit !(slack + 0 >= 0) }' || { echo "synth $top: negative slack"; exit 1; }

@@ -1,0 +1,26 @@
+# Commands and options of the simulator and of synthesis, for the Makefile
+
+# Simulator
+SIM_RUN := poppy sim
+SIM_FLAGS :=
+SIM_DEFINE = +define+$(1)
+SIM_FILELIST = -F $(1)
+SIM_TOP = --top $(1)
+SIM_SEED = --seed $(1)
+
+# Random start state for the instances of one module, drawn from the seed
+SIM_TWO_STATE = $(if $(1),--two-state=random:$(2) --two-state-module $(1))
+
+# Lines of a log that mean the design did not compile
+SIM_BUILD_ERROR_REGEX := ^[^ ]+:[0-9]+: error: 
+
+# Elaboration check
+ELAB_LINT = gatesyn lint --rules chip --no-latches --top $(1)
+ELAB_TRUSTED = --ours $(1)
+ELAB_BLACKBOX = --blackbox $(1)
+ELAB_FILELIST = -F $(1)
+ELAB_DEFINE = -D $(1)
+ELAB_FINDING_REGEX := ^(ERROR|Error|Warning)
+
+# Synthesis
+SYNTH_RUN := $(ROOT)/tools/synth.sh
