@@ -1,0 +1,123 @@
+# Kennet-FMI build, lint and test
+#
+# Unit tests. Each dv/units/<unit>/unit.mk is included below. It appends its
+# test names to UNIT_TESTS and gives one rule per test, which only calls
+# SIM_TEST and names no tool:
+#
+#   UNIT_TESTS += test-occ-basic
+#   test-occ-basic:
+#   	$(call SIM_TEST,test-occ-basic,dv/units/occ/occ.f,tb_occ,kn_occ,1)
+#
+# The arguments are the test name, the file list (from the repository root,
+# its own paths relative to itself), the testbench top, the module that starts
+# from a random state, the seed, and optional extra words such as
+# $(call SIM_DEFINE,NAME) or C sources given as $(ROOT)/dv/model/file.c.
+# dv/tb/top.mk does the same for TOP_TESTS. A test runs in build/test/<name>/
+# and passes only as dv/README.rst describes.
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD := $(ROOT)/build
+UNIT ?=
+TEST_TIMEOUT ?= 900
+MUTANT_JOBS ?= 2
+MUTANT_TIMEOUT ?= 600
+SYNTH_THREADS ?= 2
+
+include $(ROOT)/tools/tools.mk
+
+RUN_TEST := $(ROOT)/scripts/run_test.sh
+KNOWN_FAILURES := $(ROOT)/dv/known_failures.txt
+export KN_BUILD_ERROR_REGEX := $(SIM_BUILD_ERROR_REGEX)
+export KN_KNOWN_FAILURES := $(KNOWN_FAILURES)
+
+# Simulation test: name, file list, top, random-state module, seed, extra words
+SIM_TEST = $(RUN_TEST) $(BUILD)/test/$(strip $(1)) $(strip $(1)) $(TEST_TIMEOUT) -- \
+	$(SIM_RUN) $(SIM_FLAGS) $(call SIM_FILELIST,$(ROOT)/$(strip $(2))) \
+	$(call SIM_TOP,$(strip $(3))) $(call SIM_SEED,$(strip $(5))) \
+	$(call SIM_TWO_STATE,$(strip $(4)),$(strip $(5))) $(6)
+
+# dv/murphi/model.mk sets MODEL_TARGETS, one rule per Murphi run
+MODEL_TARGETS :=
+
+UNIT_TESTS :=
+TOP_TESTS :=
+-include $(sort $(wildcard $(ROOT)/dv/units/*/unit.mk))
+-include $(ROOT)/dv/tb/top.mk
+-include $(ROOT)/dv/murphi/model.mk
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all help lint elab test synth model mutants mutants-ci mutants-prune print-unit-tests \
+	pnr coverage ci clean \
+	$(ALL_TESTS)
+
+all: lint test elab
+
+help:
+	@echo "make lint | elab | test | ci | synth UNIT=kn_occ | mutants UNIT=kn_occ | mutants-ci"
+	@echo "make model | coverage | pnr | clean | <test name>"
+	@echo "tests: $(ALL_TESTS)"
+
+# Lint of the shipped build and the library
+lint:
+	@$(ROOT)/scripts/lint.sh $(BUILD)/lint
+
+# Elaboration check of the whole design for latches, loops and bad nets
+ELAB_TOP := $(if $(shell grep -s 'kn_top\.v' $(ROOT)/rtl/kn_top.f),kn_top)
+MACRO_MODELS := $(sort $(wildcard $(ROOT)/rtl/lib/macros/*.v))
+MACRO_NAMES := $(basename $(notdir $(wildcard $(ROOT)/rtl/lib/macros/fake*.v)))
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; cd $(BUILD)/elab; \
+	for top in $(or $(ELAB_TOP),kn_fifo kn_skid kn_rr_arb kn_ram_1rw kn_ram_1r1w); do \
+	  echo "elab $$top"; \
+	  $(call ELAB_LINT,$$top) $(call ELAB_DEFINE,KN_MACROS) \
+	    $(foreach model,$(MACRO_MODELS),$(call ELAB_TRUSTED,$(model))) \
+	    $(foreach name,$(MACRO_NAMES),$(call ELAB_BLACKBOX,$(name))) \
+	    $(call ELAB_FILELIST,$(ROOT)/rtl/kn_top.f) > $$top.log 2>&1 \
+	    || { cat $$top.log; echo "elab $$top: FAILED"; exit 1; }; \
+	  if grep -qE '$(ELAB_FINDING_REGEX)' $$top.log; then cat $$top.log; echo "elab $$top: FAILED"; exit 1; fi; \
+	done; echo "elab: passed"
+
+# Every unit and top-level test, in parallel under make -j
+test:
+	@rm -rf $(addprefix $(BUILD)/test/,$(addsuffix /result,$(ALL_TESTS)))
+	@-$(MAKE) --no-print-directory -k $(ALL_TESTS)
+	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(ALL_TESTS)
+
+# Synthesis of one unit (UNIT=kn_occ) or of kn_top
+synth:
+	@SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_RUN) $(or $(UNIT),kn_top) $(BUILD)/synth/$(or $(UNIT),kn_top) $(SYNTH_PARAMETERS)
+
+# Murphi models, outside CI
+model: $(MODEL_TARGETS)
+	@$(if $(MODEL_TARGETS),echo "model: done",echo "model: no models found (dv/murphi/model.mk)"; exit 1)
+
+# Mutants: draw a unit's share, or run every row of the passing units
+mutants:
+	@test -n "$(UNIT)" || { echo "mutants: give UNIT=kn_<unit>"; exit 1; }
+	@python3 $(ROOT)/scripts/mutants.py draw --unit $(UNIT) $(if $(TEST),--test $(TEST))
+
+mutants-ci:
+	@python3 $(ROOT)/scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(UNIT),--unit $(UNIT))
+
+mutants-prune:
+	@python3 $(ROOT)/scripts/mutants.py prune
+
+print-unit-tests:
+	@echo $(UNIT_TESTS)
+
+pnr:
+	@echo "pnr: not run (place and route is not set up yet)"; exit 1
+
+coverage:
+	@echo "coverage: not run yet"; exit 1
+
+# What .ci/run calls after installing
+ci:
+	@$(ROOT)/scripts/ci.sh
+
+clean:
+	rm -rf $(BUILD)

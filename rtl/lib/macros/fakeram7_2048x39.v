@@ -1,0 +1,23 @@
+// Simulation model of the PDK macro fakeram7_2048x39
+module fakeram7_2048x39 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [10:0] addr_in,
+    input  [38:0] wd_in,
+    output [38:0] rd_out
+);
+
+  kn_fakeram_model #(
+      .BITS (39),
+      .DEPTH(2048)
+  ) model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

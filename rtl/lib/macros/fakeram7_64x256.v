@@ -1,0 +1,23 @@
+// Simulation model of the PDK macro fakeram7_64x256
+module fakeram7_64x256 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  5:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
+);
+
+  kn_fakeram_model #(
+      .BITS (256),
+      .DEPTH(64)
+  ) model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

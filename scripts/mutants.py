@@ -1,0 +1,381 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants.tsv and run them against unit tests."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+UNITS_FILE = ROOT / "dv" / "mutant_units.txt"
+WORK = ROOT / "build" / "mutants"
+TOTAL_MUTANTS = 30
+MINIMUM_SHARE = 2
+WRAPPERS = {"top", "cluster"}
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "test", "status"]
+HEADER = [
+    "# Mutants of the unit RTL: deliberate test bugs. Each row is applied only to a",
+    "# copy of the RTL under build/mutants/<id>/ and run against its test.",
+    "# Drawn by scripts/mutants.py (make mutants UNIT=kn_<unit>); rows are only added.",
+    "# A row leaves only when it does not build or its line is gone.",
+]
+
+# Fault operators: name, pattern, replacement; tried in a fixed order per line
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("bitand-to-bitor", r"(?<=[\w\)\]]) & (?=[\w\(~!{])", " | "),
+    ("bitor-to-bitand", r"(?<=[\w\)\]]) \| (?=[\w\(~!{])", " & "),
+    ("plus-to-minus", r"(?<=[\w\)\]]) \+ (?=[\w\(])", " - "),
+    ("minus-to-plus", r"(?<=[\w\)\]]) - (?=[\w\(])", " + "),
+    ("invert-condition", None, None),
+    ("drop-enable-term", r"\s*&&\s*!?[A-Za-z_][\w\.]*(\[[^\]]*\])?(?=\s*[\)&|;?])", ""),
+    ("reset-value-swap", r"<= 1'b([01]);", None),
+    ("constant-off-by-one", r"(?<![\w'])(\d+)'d(\d+)\b", None),
+]
+
+DECLARATION = re.compile(
+    r"^\s*(input|output|inout|wire|reg|integer|localparam|parameter|genvar|module|endmodule|"
+    r"function|endfunction|`|\)|\(|//)")
+# Marks a line outside a reset branch, where reset values are not swapped
+RESET_FREE = " /*no-reset*/"
+CONTROL = re.compile(
+    r"\bif\b|\bcase\b|\?|(state|valid|ready|fsm|busy|full|empty|pending|grant|count|done|"
+    r"credit|lock)\w*\s*(<=|=)", re.IGNORECASE)
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != len(COLUMNS):
+                sys.exit(f"mutants: cannot parse table row: {line}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    lines = HEADER + ["\t".join(COLUMNS)]
+    lines += ["\t".join(row[c] for c in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def unit_of(path):
+    return path.stem[len("kn_"):].split("_")[0]
+
+
+def unit_files():
+    files = {}
+    for path in sorted((ROOT / "rtl").glob("kn_*.v")):
+        unit = unit_of(path)
+        if unit not in WRAPPERS:
+            files.setdefault(unit, []).append(path)
+    return files
+
+
+def code_lines(path):
+    """Lines inside module bodies, without comments and declarations."""
+    result = []
+    in_block_comment = False
+    in_reset = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        code = text
+        if in_block_comment:
+            if "*/" not in code:
+                continue
+            code = code.split("*/", 1)[1]
+            in_block_comment = False
+        if "/*" in code:
+            in_block_comment = "*/" not in code.split("/*", 1)[1]
+            code = code.split("/*", 1)[0]
+        code = code.split("//", 1)[0]
+        if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)", code):
+            in_reset = True
+        elif re.search(r"\belse\b|\balways\b", code):
+            in_reset = False
+        if not code.strip() or DECLARATION.match(code) or re.search(r"\bfor\s*\(", code):
+            continue
+        result.append((number, text, code if in_reset else code + RESET_FREE))
+    return result
+
+
+def mutate(text, code, operator):
+    """Return the mutated line, or None if the operator does not apply."""
+    name, pattern, replacement = operator
+    outside_reset = code.endswith(RESET_FREE)
+    code = code[:len(code) - len(RESET_FREE)] if outside_reset else code
+    if name == "invert-condition":
+        return None if "rst_n" in code else invert_condition(text, code)
+    if name == "reset-value-swap" and outside_reset:
+        return None
+    match = re.search(pattern, code)
+    if not match:
+        return None
+    start, end = match.span()
+    if name == "reset-value-swap":
+        new = "<= 1'b1;" if match.group(1) == "0" else "<= 1'b0;"
+    elif name == "constant-off-by-one":
+        width, value = int(match.group(1)), int(match.group(2))
+        changed = value + 1 if value + 1 < (1 << width) else value - 1
+        new = f"{width}'d{changed}"
+    else:
+        new = replacement
+    return text[:start] + new + text[end:]
+
+
+def invert_condition(text, code):
+    """Wrap the condition of the line's if statement in !( )."""
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    depth = 0
+    for position in range(match.end() - 1, len(code)):
+        if code[position] == "(":
+            depth += 1
+        elif code[position] == ")":
+            depth -= 1
+            if depth == 0:
+                condition = code[match.end():position]
+                return text[:match.end()] + "!(" + condition + "))" + text[position + 1:]
+    return None
+
+
+def line_hash(*words):
+    return int(hashlib.sha256(":".join(map(str, words)).encode()).hexdigest(), 16)
+
+
+def random_source(unit):
+    """A fixed byte stream per unit, so that shuf draws the same lines every time."""
+    WORK.mkdir(parents=True, exist_ok=True)
+    path = WORK / f"random-{unit}.bin"
+    stream = b"".join(hashlib.sha256(f"kennet-fmi-{unit}-{i}".encode()).digest()
+                      for i in range(8192))
+    path.write_bytes(stream)
+    return path
+
+
+def shuf(candidates, count, source):
+    if count <= 0 or not candidates:
+        return []
+    text = "\n".join(candidates) + "\n"
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=text, capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def unit_tests():
+    result = subprocess.run(["make", "-s", "-C", str(ROOT), "--no-print-directory",
+                             "print-unit-tests"], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit("mutants: cannot list the unit tests: " + result.stderr.strip())
+    return result.stdout.split()
+
+
+def draw(unit_name, test_override):
+    unit = unit_name[len("kn_"):] if unit_name.startswith("kn_") else unit_name
+    files = unit_files()
+    if unit not in files:
+        sys.exit(f"mutants: no RTL file rtl/kn_{unit}.v")
+    rows = read_table()
+    total_lines = sum(len(code_lines(p)) for paths in files.values() for p in paths)
+    unit_lines = sum(len(code_lines(p)) for p in files[unit])
+    share = max(MINIMUM_SHARE, round(TOTAL_MUTANTS * unit_lines / total_lines))
+    existing = [row for row in rows if row["unit"] == f"kn_{unit}"]
+    missing = share - len(existing)
+    print(f"mutants: kn_{unit} has {unit_lines} of {total_lines} code lines, share {share}, "
+          f"{len(existing)} drawn")
+    if missing <= 0:
+        return 0
+
+    tests = [t for t in unit_tests() if t.startswith(f"test-{unit}-") or t == f"test-{unit}"]
+    test = test_override or (tests[0] if tests else "")
+    if not test:
+        sys.exit(f"mutants: kn_{unit} has no unit test yet (test-{unit}-*), so none is drawn")
+
+    # Candidate lines, split into control and data pools
+    taken = {(row["file"], row["line"]) for row in rows}
+    control, data = [], []
+    for path in files[unit]:
+        relative = str(path.relative_to(ROOT))
+        for number, text, code in code_lines(path):
+            if (relative, str(number)) in taken:
+                continue
+            if not any(mutate(text, code, op) for op in OPERATORS):
+                continue
+            (control if CONTROL.search(code) else data).append(f"{relative}:{number}")
+
+    source = random_source(unit)
+    control_count = (missing + 1) // 2
+    picked = shuf(control, control_count, source)
+    picked += shuf(data, missing - len(picked), source)
+    if len(picked) < missing:
+        picked += shuf([c for c in control if c not in picked], missing - len(picked), source)
+
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for item in picked:
+        relative, number = item.rsplit(":", 1)
+        code = next(c for n, t, c in code_lines(ROOT / relative) if n == int(number))
+        text = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+        applicable = [op for op in OPERATORS if mutate(text, code, op)]
+        operator = applicable[line_hash(relative, number) % len(applicable)]
+        new = mutate(text, code, operator)
+        rows.append({
+            "id": f"M{next_id:03d}", "unit": f"kn_{unit}", "file": relative, "line": number,
+            "old": text.strip(), "new": new.strip(), "operator": operator[0], "test": test,
+            "status": "drawn"})
+        print(f"  M{next_id:03d} {relative}:{number} {operator[0]}")
+        next_id += 1
+    write_table(rows)
+    return 0
+
+
+def copy_tree(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    for name in ["rtl", "dv", "tools", "scripts", "syn", "Makefile"]:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, folder / name, symlinks=True)
+        elif source.exists():
+            shutil.copy2(source, folder / name)
+
+
+def run_test(folder, test, timeout):
+    """Run one test in a copy; return its status word and reason."""
+    subprocess.run(["make", "-s", "--no-print-directory", "-C", str(folder), test,
+                    f"TEST_TIMEOUT={timeout}"], capture_output=True, text=True)
+    result_file = folder / "build" / "test" / test / "result"
+    if not result_file.exists():
+        return "FAIL", "nobuild (no test result)"
+    status, _, reason = (result_file.read_text().strip().split(" ", 2) + ["", ""])[:3]
+    return status, reason
+
+
+def run_baseline(test, timeout):
+    folder = WORK / "baseline" / test
+    copy_tree(folder)
+    return test, run_test(folder, test, timeout)
+
+
+def run_one(row, timeout):
+    folder = WORK / row["id"]
+    copy_tree(folder)
+    target = folder / row["file"]
+    if not target.exists():
+        return row, "GONE", "file removed"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "GONE", "line changed"
+    original = lines[number - 1]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    status, reason = run_test(folder, row["test"], timeout)
+    if status == "PASS":
+        return row, "SURVIVED", ""
+    if "nobuild" in reason:
+        return row, "NOBUILD", reason
+    if "timeout" in reason or "cannot run" in reason:
+        return row, "NOKILL", reason
+    return row, "KILLED", reason
+
+
+def run(jobs, timeout, only_unit):
+    rows = read_table()
+    listed = []
+    if UNITS_FILE.exists():
+        for line in UNITS_FILE.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words:
+                listed.append(words[0] if words[0].startswith("kn_") else "kn_" + words[0])
+    selected = [row for row in rows if row["unit"] in listed
+                and (not only_unit or row["unit"] == only_unit)]
+    if not selected:
+        print("mutants: no row belongs to a unit listed in dv/mutant_units.txt; none ran")
+        print("0 killed, 0 survived, 0 nobuild, 0 gone, 0 not killed by time-out")
+        return 0
+
+    # Each catching test must pass on the design as it is, or its kills mean nothing
+    tests = sorted({row["test"] for row in selected})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = dict(pool.map(lambda t: run_baseline(t, timeout), tests))
+    broken = [test for test, (status, _) in baseline.items() if status != "PASS"]
+    for test in broken:
+        print(f"mutants: {test} fails without any mutant ({baseline[test][1]}), "
+              "so its rows are not run")
+    selected = [row for row in selected if row["test"] not in broken]
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, status, reason in pool.map(lambda r: run_one(r, timeout), selected):
+            print(f"{status:9s} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"{row['operator']} ({row['test']}) {reason}".rstrip())
+            results.append((row, status, reason))
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    with open(WORK / "results.tsv", "w") as handle:
+        for row, status, reason in results:
+            handle.write(f"{row['id']}\t{status}\t{reason}\n")
+    count = {s: sum(1 for _, status, _ in results if status == s)
+             for s in ["KILLED", "SURVIVED", "NOBUILD", "GONE", "NOKILL"]}
+    survivors = [row["id"] for row, status, _ in results if status == "SURVIVED"]
+    if survivors:
+        print("survivors: " + " ".join(survivors))
+    leaving = [row["id"] for row, status, _ in results if status in ("NOBUILD", "GONE")]
+    if leaving:
+        print("rows that leave the table (make mutants-prune): " + " ".join(leaving))
+    print(f"{count['KILLED']} killed, {count['SURVIVED']} survived, {count['NOBUILD']} nobuild, "
+          f"{count['GONE']} gone, {count['NOKILL']} not killed by time-out")
+    return 1 if broken else 0
+
+
+def prune():
+    results = WORK / "results.tsv"
+    if not results.exists():
+        sys.exit("mutants: run make mutants-ci first")
+    leaving = set()
+    for line in results.read_text().splitlines():
+        identifier, status = line.split("\t")[:2]
+        if status in ("NOBUILD", "GONE"):
+            leaving.add(identifier)
+    rows = read_table()
+    write_table([row for row in rows if row["id"] not in leaving])
+    print(f"mutants: {len(leaving)} rows removed: {' '.join(sorted(leaving))}")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--test", default="")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--unit", default="")
+    commands.add_parser("prune")
+    arguments = parser.parse_args()
+    if arguments.command == "draw":
+        return draw(arguments.unit, arguments.test)
+    if arguments.command == "run":
+        return run(arguments.jobs, arguments.timeout, arguments.unit)
+    return prune()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
