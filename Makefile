@@ -42,6 +42,7 @@ MODEL_TARGETS :=
 UNIT_TESTS :=
 TOP_TESTS :=
 -include $(sort $(wildcard $(ROOT)/dv/units/*/unit.mk))
+-include $(ROOT)/dv/model/model.mk
 -include $(ROOT)/dv/tb/top.mk
 -include $(ROOT)/dv/murphi/model.mk
 

@@ -1,0 +1,332 @@
+Reference model
+===============
+
+The reference model is a C99 program in ``dv/model/`` that builds a
+Kennet-FMI index from a synthetic genome and runs count, SMEM and locate jobs
+at transaction level. It is written from the interface specification alone.
+The testbench calls it over DPI-C to fill its DRAM models, to make read
+batches and to get the expected summaries, records and completion records.
+Every expected value comes from the model, never from the design.
+
+Genome and index
+----------------
+
+A genome is made from a seed and a length. It starts as random bases and is
+cut into contigs: one of every length from 1 base up (as long as they fit in a
+quarter of the genome), a few hundred short and medium ones, and large ones
+for the rest, in shuffled order. On top of that we plant:
+
+* repeat families of 20 to 2,000 bases, exact and with up to 2%
+  substitutions, a quarter of the copies reverse complemented;
+* one exact family of 160 copies, each in its own slot of the genome, so
+  seeds with s >= 128 exist. The unit is 130 to 400 bases, or 40 bases in a
+  genome below 50 kb, and the copies are reduced to fit in 45% of the genome;
+* tandem repeats of units of 1 to 6 bases, including a 300-base run of A that
+  fills the interval list of a read of A;
+* reverse-complement palindromes of 8 to 200 bases;
+* N runs of 1 to 300 bases, and one short contig made only of N.
+
+The index replaces every N of the reference by a base before it is built, as
+BWA does with random bases. The base at forward position p is the top two
+bits of SplitMix64's output function applied to ``seed * 2^32 + p``, so it
+does not depend on the other Ns. Reads are cut from the reference with its
+Ns, and the index never sees them.
+
+The suffix array is built by induced sorting (SA-IS). The model then writes
+the bucket, sample and 12-mer areas exactly as the interface specification
+lays them out. The 12-mer table is built from the suffix array directly, not
+by backward search, so the table and the engine arithmetic check each other.
+Only the present 12-mers are stored, and a line of the table is put together
+when it is read.
+
+The default layout puts the buckets at address 0, the samples at the next
+4 KB boundary and the 12-mer table at the next 1 MB boundary. Option
+``KN_OPT_HIGH_BASES`` moves the bucket area across the 4 GiB line, the
+samples to 0x01_2345_6FFF (so sample 0 straddles a 4 KB page) and the 12-mer
+table to 0xF0_0000_0000, to catch short address adders. Any other address
+reads as zeros.
+
+Built images are cached in ``build/model/cache/`` (or the folder named by
+``KN_MODEL_CACHE``), keyed by seed, length, sample shift and options. A cache
+file that cannot be written is skipped, and the image is rebuilt next time.
+``make test-model-index`` builds a 3 Mb index and prints its time (about 5 s
+on a shared machine). A 200 kb index takes about 0.1 s.
+
+Build options
+~~~~~~~~~~~~~
+
+==================== ===== =====================================================
+Option               Value Effect
+==================== ===== =====================================================
+KN_OPT_COUNT_OFFSET  0x01  Adds a per-symbol offset to every bucket count so the
+                           counts cross 2^32 in the middle bucket. The C
+                           registers are unchanged, so such an image is only
+                           good for occ arithmetic
+KN_OPT_HIGH_BASES    0x02  High area bases, as above
+KN_OPT_SINGLE_CONTIG 0x04  One contig for the whole genome
+KN_OPT_RANDOM_GENOME 0x08  Random bases only, no planted features
+KN_OPT_NO_CACHE      0x10  Neither read nor write the cache
+==================== ===== =====================================================
+
+Jobs
+----
+
+Count, SMEM and locate follow the Jobs section of the interface
+specification. The SMEM search splits the read at Ns, runs the anchor loop on
+each fragment of at least the minimum length, seeds the forward pass from the
+12-mer table under the specification's rule, and stops a forward pass that
+would push a 65th interval. The model also keeps a plain transcription of
+BWA-MEM's ``mem_collect_intv`` and ``bwt_smem1a`` that runs on the whole read,
+starts every forward pass from one base and has no list limit. The self-test
+asserts that both give the same SMEMs, in the same order, on every read that
+does not overflow the list.
+
+Records of one read come in search order. Within a locate job each SMEM
+record is followed by its ``min(s, cap)`` position records in occurrence
+order. The order of records between reads is free, so the testbench should
+keep one expected list per read and match records by their read index.
+
+Where the specification leaves a choice, the model does this:
+
+* A forward pass that would push a 65th interval ends there. The 64 listed
+  intervals go through the backward pass, and the next anchor is the end of
+  the longest of them.
+* A BOUNDARY position record keeps its strand, suffix-array value, occurrence
+  number and read index, and has zero offset and contig.
+* The summary of a locate read flags CAPPED when any SMEM the search found
+  has s above the cap, whether or not its records were written.
+* Which SMEMs fit in a result area depends on the arrival order of records
+  between reads, so the model cannot say which reads get RESULT_OVERFLOW. The
+  testbench counts the SMEM and position records it saw for the read and asks
+  ``kn_model_expect_summary_written`` for the summary.
+* A batch that completes with DESC_FAULT has zero reads finished, OK or
+  otherwise, and zero records.
+
+A read that overflows the list differs from BWA-MEM in any case, and there
+the 12-mer seeding matters too: a pass seeded from the table skips the first
+eleven pushes, so its list fills later. The model applies the
+specification's seeding rule exactly on such reads.
+
+Self-test
+---------
+
+``dv/model/model_test.c`` checks the model against brute force. It runs as
+three tests of ``make test``, each a few seconds:
+
+================== ==============================================================
+Test               Checks
+================== ==============================================================
+test-model-index   SA-IS against a plain sort on 300 small texts; the locate rows
+                   at s = cap - 1, cap, cap + 1 and 2 cap + 1; occ on an image
+                   whose counts cross 2^32; a 3 Mb build, and 20,000 12-mer
+                   entries against backward search
+test-model-search  On a 150 kb index: 400 count patterns (text start, text end,
+                   palindromes, lengths 1 to 320) against a scan of both strands,
+                   reverse complements swapping k and l, forward search giving the
+                   same interval; 5,000 LF walks against the suffix array; 300
+                   located seeds held in the text, with strand, contig and
+                   BOUNDARY against a linear scan and the uncapped position set
+                   equal to the scan's; 3,000 mixed reads with the engine search,
+                   one-base seeding and plain BWA-MEM all equal
+test-model-smem    On a 40 kb index: 80 repeat-heavy reads and 60 R4 reads against
+                   a brute-force SMEM enumerator, every SMEM interval against a
+                   scan, the R4 SMEM [40, 60) present in every R4 read and missed
+                   by unconditional 12-mer seeding; a read of A that overflows
+                   the list; DPI encodings of lines, samples, summaries, records,
+                   beats, descriptor checks and the completion record
+================== ==============================================================
+
+The brute-force enumerator takes, for every start b of an N-free fragment,
+the longest match ``[b, e_b)`` anywhere in the text of both strands, and keeps
+it when ``e_b`` is above every ``e`` of a smaller start. Those are exactly the
+supermaximal matches. Brute-force counts scan the whole text of 2L symbols,
+so an occurrence across the join of the two strands counts, as it does in the
+index.
+
+Using the model
+---------------
+
+The testbench can pass the five C sources (``kn_genome.c``, ``kn_sais.c``,
+``kn_index.c``, ``kn_search.c``, ``kn_dpi.c``) to the simulator with the
+testbench, or load ``build/model/libkn_model.so`` from ``make model-lib``,
+which is built with ``-O2``. The make include exports ``KN_MODEL_CACHE`` as
+``build/model/cache`` so every test shares one cache.
+
+DPI-C functions
+---------------
+
+The functions use only ``int``, ``longint``, ``chandle``, ``string`` and
+packed ``bit`` vectors. A packed vector is passed as 32-bit chunks with chunk
+0 holding bits 31:0, so byte 0 of a line or record is bits 7:0, as on the
+buses. The imports are:
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function chandle kn_model_index_build(int seed, longint genome_length,
+                                                        int sample_shift, int options);
+   import "DPI-C" function void kn_model_index_free(chandle index);
+   import "DPI-C" function longint kn_model_index_reg(chandle index, int address);
+   import "DPI-C" function longint kn_model_index_value(chandle index, int address);
+   import "DPI-C" function int kn_model_contig_count(chandle index);
+   import "DPI-C" function longint kn_model_contig_start(chandle index, int contig);
+   import "DPI-C" function longint kn_model_genome_length(chandle index);
+   import "DPI-C" function int kn_model_genome_base(chandle index, longint position);
+   import "DPI-C" function void kn_model_dram_line(chandle index, longint address,
+                                                   output bit [511:0] line);
+   import "DPI-C" function longint kn_model_occ(chandle index, int symbol, longint row);
+   import "DPI-C" function void kn_model_extend(chandle index, longint k, longint l,
+                                                longint s, int symbol, int backward,
+                                                output bit [119:0] interval);
+   import "DPI-C" function longint kn_model_lf(chandle index, longint row);
+   import "DPI-C" function longint kn_model_sa(chandle index, longint row);
+   import "DPI-C" function chandle kn_model_batch_make(chandle index, int job,
+                                                       int read_count, int seed, int options);
+   import "DPI-C" function chandle kn_model_batch_new(chandle index, int job, int read_count);
+   import "DPI-C" function void kn_model_batch_free(chandle batch);
+   import "DPI-C" function void kn_model_batch_set_length(chandle batch, int read, int length);
+   import "DPI-C" function void kn_model_batch_set_byte(chandle batch, int read, int offset,
+                                                        int value);
+   import "DPI-C" function void kn_model_batch_set_read(chandle batch, int read, string bases);
+   import "DPI-C" function void kn_model_batch_params(chandle batch, int min_len, int cap);
+   import "DPI-C" function int kn_model_batch_read_count(chandle batch);
+   import "DPI-C" function int kn_model_batch_length(chandle batch, int read);
+   import "DPI-C" function int kn_model_batch_byte(chandle batch, int read, int offset);
+   import "DPI-C" function void kn_model_batch_read_beat(chandle batch, longint offset,
+                                                         output bit [255:0] beat);
+   import "DPI-C" function void kn_model_batch_length_beat(chandle batch, longint offset,
+                                                           output bit [255:0] beat);
+   import "DPI-C" function void kn_model_batch_descriptor(chandle batch, longint read_address,
+                                                          longint length_address,
+                                                          longint result_address,
+                                                          int result_size, longint tag,
+                                                          output bit [511:0] descriptor);
+   import "DPI-C" function int kn_model_expect_status(chandle batch, int read);
+   import "DPI-C" function int kn_model_expect_flags(chandle batch, int read);
+   import "DPI-C" function void kn_model_expect_summary(chandle batch, int read,
+                                                        output bit [127:0] entry);
+   import "DPI-C" function void kn_model_expect_summary_written(chandle batch, int read,
+                                                                int smems_written,
+                                                                int positions_reserved,
+                                                                output bit [127:0] entry);
+   import "DPI-C" function int kn_model_expect_smem_count(chandle batch, int read);
+   import "DPI-C" function int kn_model_expect_record_count(chandle batch, int read);
+   import "DPI-C" function void kn_model_expect_record(chandle batch, int read, int record,
+                                                       output bit [255:0] entry);
+   import "DPI-C" function longint kn_model_expect_total_records(chandle batch);
+   import "DPI-C" function void kn_model_expect_completion(chandle batch, longint tag,
+                                                           int sequence_number,
+                                                           int batch_status,
+                                                           longint records_written,
+                                                           output bit [255:0] entry);
+   import "DPI-C" function int kn_model_descriptor_check(input bit [511:0] descriptor,
+                                                         longint window_base,
+                                                         longint window_limit);
+
+Index functions
+~~~~~~~~~~~~~~~
+
+============================ ====================================================
+Function                     Returns
+============================ ====================================================
+kn_model_index_build         A handle to a new index built from the seed, the
+                             forward length L, the sample shift (0 to 7) and the
+                             build options, or null on a bad argument or no
+                             memory. The suffix array is 32-bit, so 2L must stay
+                             below 2^31. The self-test builds up to 3 Mb
+kn_model_index_reg           The 32-bit word the host writes at an index
+                             register address (0x0100 to 0x0154), as in the
+                             interface specification; zero for other addresses
+kn_model_index_value         The whole value of the register whose LO address
+                             is given (for example 0x0118 gives PRIMARY)
+kn_model_contig_count        The contig count
+kn_model_contig_start        The start of a contig (0 for contig 0)
+kn_model_genome_length       L
+kn_model_genome_base         The reference base at a forward position as an
+                             ASCII code: A, C, G, T or N
+kn_model_dram_line           The 64-byte line holding the byte address, which is
+                             rounded down to 64 bytes. Unmapped addresses read as
+                             zeros
+kn_model_occ                 occ(c, i), with occ(c, -1) = 0
+kn_model_extend              The bi-interval {s, l, k} in bits 119:80, 79:40 and
+                             39:0 after extending (k, l, s) by one symbol, backward
+                             when ``backward`` is 1 and forward otherwise
+kn_model_lf                  LF(r); PRIMARY returns all ones
+kn_model_sa                  SA(r) by an LF walk to a sampled row or PRIMARY
+============================ ====================================================
+
+Batch functions
+~~~~~~~~~~~~~~~
+
+``kn_model_batch_make`` cuts reads from the index's genome. Most come from a
+random position on either strand with up to 3% substitutions. Some reads have
+one to three Ns or an N run, some are in lower case, some use other bytes
+('R', '.', 0x00) for N, and a few are random. Lengths are spread over 1 to 320
+with extra weight at 1, 11, 12, 13 and 320. Options change the mix:
+
+====================== ===== ===================================================
+Option                 Value Effect
+====================== ===== ===================================================
+KN_READS_LENGTH_ERRORS 0x01  Reads 1, 3, 5 and 7 get lengths 0, 321, 400 and
+                             65535, and reads 0, 2, 4 and 6 get 1, 12, 320 and 13
+KN_READS_R4            0x02  Reads built for design review R4: a true SMEM
+                             [40, 60) (found for minimum lengths up to 20), an
+                             anchor at 50, and an occurring 12-mer at 50. They
+                             need a genome of 60 kb or more; where one cannot
+                             be built the read is an ordinary one
+KN_READS_NO_N          0x04  No Ns
+KN_READS_REPEATS       0x08  Half the reads start inside planted repeat copies,
+                             so many SMEMs have large s
+KN_READS_EXACT         0x10  No substitutions
+====================== ===== ===================================================
+
+``kn_model_batch_new`` makes a batch of empty reads for directed tests, filled
+with ``kn_model_batch_set_read`` (a string of bases, setting the length too),
+``kn_model_batch_set_byte`` and ``kn_model_batch_set_length``. The length can
+be set to anything from 0 to 65535, and bytes past it are kept but never read.
+
+``kn_model_batch_params`` sets the minimum SMEM length and the locate cap of
+the batch and runs the model on every read. It must be called before any
+expect function, and again after any read changes. ``kn_model_batch_length``
+and ``kn_model_batch_byte`` give the length-table entry and the byte at an
+offset of read i (0 to 319), so the testbench can lay out the read data at
+``read address + 320 * i`` and the length table at ``length address + 2 * i``.
+``kn_model_batch_read_beat`` and ``kn_model_batch_length_beat`` give the same
+bytes as 32-byte host beats: the beat holding a byte offset into the read data
+region or the length table, rounded down to 32 bytes, with zeros past the end.
+``kn_model_batch_descriptor`` returns the 64-byte descriptor for the batch with
+the given addresses, result size and tag.
+
+Expected results
+~~~~~~~~~~~~~~~~
+
+=============================== ================================================
+Function                        Returns
+=============================== ================================================
+kn_model_expect_status          The read's status code
+kn_model_expect_flags           The read's flags when every record fits
+                                (LIST_OVERFLOW and CAPPED)
+kn_model_expect_summary         The 16-byte summary entry when every record of
+                                the read fits
+kn_model_expect_summary_written The summary of an SMEM or locate read of which
+                                only ``smems_written`` SMEM records were written,
+                                with ``positions_reserved`` position records.
+                                RESULT_OVERFLOW is set when fewer SMEMs were
+                                written than the search found
+kn_model_expect_smem_count      The number of SMEM records the read produces
+kn_model_expect_record_count    The number of records, SMEM and position
+kn_model_expect_record          Record j of the read, in the read's own order
+kn_model_expect_total_records   The batch's record count when everything fits
+kn_model_expect_completion      The 32-byte completion record for the given tag,
+                                sequence number, batch status and records
+                                written. The OK and other read counts are the
+                                model's, and both are zero for DESC_FAULT
+kn_model_descriptor_check       DESC_FAULT (7) when a 64-byte descriptor fails the
+                                specification's descriptor checks against the
+                                ring's result window, otherwise OK (0). It needs
+                                no batch
+=============================== ================================================
+
+The summary, records and completion record are byte-exact, with every
+reserved byte zero. A read whose status the testbench forces by an injected
+error (MEM_ERROR, FORMAT_ERROR, HOST_ERROR, ABORTED) has no model result, and
+the testbench checks it against its own rule.

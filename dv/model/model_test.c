@@ -1,0 +1,855 @@
+/* Reference model self-test against brute-force scans of the text */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+#include "kn_model_int.h"
+#include "kn_model.h"
+
+static int failures;
+static int checks;
+
+#define CHECK(condition, ...)                                                                  \
+    do {                                                                                       \
+        checks++;                                                                              \
+        if (!(condition)) {                                                                    \
+            failures++;                                                                        \
+            if (failures <= 20) {                                                              \
+                printf("ERROR %s:%d: ", __FILE__, __LINE__);                                   \
+                printf(__VA_ARGS__);                                                           \
+                printf("\n");                                                                  \
+            }                                                                                  \
+        }                                                                                      \
+    } while (0)
+
+static double seconds(void)
+{
+    return (double)clock() / CLOCKS_PER_SEC;
+}
+
+/* brute force over the whole text, both strands and the junction between them */
+static uint64_t naive_count(const kn_index *index, const uint8_t *pattern, int length,
+                            uint64_t *positions, uint64_t limit)
+{
+    uint64_t n = index->text_length;
+    uint64_t found = 0;
+    uint64_t p;
+    if ((uint64_t)length > n)
+        return 0;
+    for (p = 0; p + (uint64_t)length <= n; p++) {
+        int i;
+        for (i = 0; i < length; i++)
+            if (kn_text_at(index, p + (uint64_t)i) != pattern[i])
+                break;
+        if (i == length) {
+            if (positions && found < limit)
+                positions[found] = p;
+            found++;
+        }
+    }
+    return found;
+}
+
+static int compare_u64(const void *a, const void *b)
+{
+    uint64_t x = *(const uint64_t *)a;
+    uint64_t y = *(const uint64_t *)b;
+    return x < y ? -1 : x > y;
+}
+
+/* suffix array against a plain sort on small texts */
+static const int32_t *sort_text;
+static int32_t sort_length;
+
+static int compare_suffix(const void *a, const void *b)
+{
+    int32_t x = *(const int32_t *)a;
+    int32_t y = *(const int32_t *)b;
+    while (x < sort_length && y < sort_length) {
+        if (sort_text[x] != sort_text[y])
+            return sort_text[x] < sort_text[y] ? -1 : 1;
+        x++;
+        y++;
+    }
+    return x < y ? 1 : -1;
+}
+
+static void test_suffix_array(void)
+{
+    kn_rng rng;
+    int round;
+    kn_rng_seed(&rng, 11);
+    for (round = 0; round < 300; round++) {
+        int32_t length = 1 + (int32_t)kn_rng_below(&rng, 400);
+        int32_t alphabet = 1 + (int32_t)kn_rng_below(&rng, 4);
+        int32_t *text = malloc(sizeof(int32_t) * (size_t)(length + 1));
+        int32_t *sa = malloc(sizeof(int32_t) * (size_t)(length + 1));
+        int32_t *expected = malloc(sizeof(int32_t) * (size_t)(length + 1));
+        int32_t i;
+        int bad = 0;
+        for (i = 0; i < length; i++)
+            text[i] = 1 + (int32_t)kn_rng_below(&rng, (uint64_t)alphabet);
+        text[length] = 0;
+        kn_suffix_array(text, sa, length + 1, 4);
+        for (i = 0; i <= length; i++)
+            expected[i] = i;
+        sort_text = text;
+        sort_length = length + 1;
+        qsort(expected, (size_t)(length + 1), sizeof(int32_t), compare_suffix);
+        for (i = 0; i <= length; i++)
+            bad |= sa[i] != expected[i];
+        CHECK(!bad, "suffix array differs from a plain sort (round %d, length %d)", round,
+              (int)length);
+        free(text);
+        free(sa);
+        free(expected);
+    }
+}
+
+/* a few megabases build in seconds, and the 12-mer table agrees with search */
+static void test_large_build(void)
+{
+    kn_index index;
+    double start = seconds();
+    kn_rng rng;
+    int i;
+    int ok = kn_index_build(&index, 7, 3000000, 5, KN_OPT_NO_CACHE, 0);
+    double elapsed = seconds() - start;
+
+    CHECK(ok == 0, "3 Mb index did not build");
+    if (ok != 0)
+        return;
+    printf("3 Mb index: %.2f s, %llu buckets, %d contigs, %llu 12-mers present\n", elapsed,
+           (unsigned long long)index.bucket_count, index.genome.contig_count,
+           (unsigned long long)index.kmer_present);
+    CHECK(elapsed < 30.0, "3 Mb index took %.1f s", elapsed);
+
+    kn_rng_seed(&rng, 5);
+    for (i = 0; i < 20000; i++) {
+        uint32_t code = (i & 1) ? index.kmer[kn_rng_below(&rng, index.kmer_present)].code
+                                : (uint32_t)kn_rng_below(&rng, KN_KMER_ENTRIES);
+        kn_intv table = kn_kmer_lookup(&index, code);
+        kn_intv search;
+        int j;
+        search = kn_base_intv(&index, (int)(code & 3));
+        for (j = 1; j < KN_KMER_LEN && search.s > 0; j++) {
+            kn_intv out[4];
+            kn_extend(&index, &search, out, 1);
+            search = out[(code >> (2 * j)) & 3];
+        }
+        if (search.s == 0)
+            search.k = search.l = 0;
+        CHECK(table.k == search.k && table.l == search.l && table.s == search.s,
+              "12-mer %06x: table (%llu %llu %llu) search (%llu %llu %llu)", code,
+              (unsigned long long)table.k, (unsigned long long)table.l,
+              (unsigned long long)table.s, (unsigned long long)search.k,
+              (unsigned long long)search.l, (unsigned long long)search.s);
+    }
+    kn_index_free(&index);
+}
+
+static void random_pattern(const kn_index *index, kn_rng *rng, uint8_t *pattern, int length)
+{
+    uint64_t n = index->text_length;
+    uint64_t p = kn_rng_below(rng, n - (uint64_t)length + 1);
+    int i;
+    int mutate = (int)kn_rng_below(rng, 4) == 0;
+    for (i = 0; i < length; i++) {
+        pattern[i] = kn_text_at(index, p + (uint64_t)i);
+        if (mutate && kn_rng_below(rng, 20) == 0)
+            pattern[i] = (uint8_t)kn_rng_below(rng, 4);
+    }
+}
+
+/* count against the naive scan, both strands, forward search and revcomp */
+static void test_count(const kn_index *index)
+{
+    kn_rng rng;
+    int round;
+    int nonzero = 0;
+    int large = 0;
+    kn_rng_seed(&rng, 21);
+    for (round = 0; round < 400; round++) {
+        uint8_t pattern[KN_MAX_LEN];
+        uint8_t reverse[KN_MAX_LEN];
+        int longest = round < 300 ? 40 : 320;
+        int length = round < 40 ? 1 + round % 14 : 1 + (int)kn_rng_below(&rng, (uint64_t)longest);
+        kn_intv result;
+        kn_intv rc;
+        kn_intv forward;
+        uint64_t expected;
+        int i;
+
+        random_pattern(index, &rng, pattern, length);
+
+        /* text start (the sentinel row), text end, and palindromes */
+        if (round % 10 == 1 || round % 10 == 2) {
+            uint64_t p = round % 10 == 1 ? 0 : index->text_length - (uint64_t)length;
+            for (i = 0; i < length; i++)
+                pattern[i] = kn_text_at(index, p + (uint64_t)i);
+        } else if (round % 10 == 3) {
+            length &= ~1;
+            length = length < 2 ? 2 : length;
+            for (i = 0; i < length / 2; i++)
+                pattern[length - 1 - i] = (uint8_t)(3 - pattern[i]);
+        }
+        CHECK(kn_count(index, pattern, length, &result) == KN_ST_OK, "count status");
+        expected = naive_count(index, pattern, length, NULL, 0);
+        CHECK(result.s == expected, "count of a %d-base pattern: model %llu, scan %llu", length,
+              (unsigned long long)result.s, (unsigned long long)expected);
+        if (expected > 0)
+            nonzero++;
+        if (expected >= 128)
+            large++;
+
+        for (i = 0; i < length; i++)
+            reverse[i] = (uint8_t)(3 - pattern[length - 1 - i]);
+        kn_count(index, reverse, length, &rc);
+        CHECK(rc.s == result.s && rc.k == result.l && rc.l == result.k,
+              "revcomp interval does not swap k and l (length %d)", length);
+        if (round % 10 == 3)
+            CHECK(result.k == result.l, "palindrome with k != l");
+        if (round % 10 == 1)
+            CHECK(result.k <= index->primary && index->primary < result.k + result.s,
+                  "text prefix interval misses PRIMARY");
+
+        /* the same interval by forward extension from the first base */
+        forward = kn_base_intv(index, pattern[0]);
+        for (i = 1; i < length && forward.s > 0; i++) {
+            kn_intv out[4];
+            kn_extend(index, &forward, out, 0);
+            forward = out[3 - pattern[i]];
+        }
+        if (forward.s == 0)
+            forward.k = forward.l = 0;
+        CHECK(forward.k == result.k && forward.l == result.l && forward.s == result.s,
+              "forward and backward search differ (length %d)", length);
+    }
+    CHECK(nonzero > 200 && large > 5, "count patterns too rarely occur (%d, %d)", nonzero,
+          large);
+    printf("count: 400 patterns, %d occurring, %d with s >= 128\n", nonzero, large);
+
+    /* N anywhere */
+    {
+        uint8_t pattern[20];
+        kn_intv result;
+        memset(pattern, 0, sizeof(pattern));
+        pattern[7] = KN_BASE_N;
+        CHECK(kn_count(index, pattern, 20, &result) == KN_ST_N_IN_PATTERN && result.s == 0,
+              "N_IN_PATTERN");
+    }
+}
+
+/* every sampled walk lands on the suffix array, every position holds its seed */
+static void test_locate(const kn_index *index)
+{
+    kn_rng rng;
+    int round;
+    int boundary = 0;
+    kn_rng_seed(&rng, 31);
+
+    for (round = 0; round < 5000; round++) {
+        uint64_t row = round == 0 ? index->primary : kn_rng_below(&rng, index->text_length + 1);
+        uint64_t value = kn_sa_value(index, row, NULL);
+        CHECK(value == (uint64_t)index->suffix_array[row], "SA(%llu): walk %llu, array %d",
+              (unsigned long long)row, (unsigned long long)value, index->suffix_array[row]);
+    }
+
+    for (round = 0; round < 300; round++) {
+        uint8_t pattern[64];
+        int length = 8 + (int)kn_rng_below(&rng, 40);
+        kn_intv result;
+        uint64_t rows[1024];
+        uint64_t located[1024];
+        uint64_t expected[4096];
+        uint64_t count;
+        int cap = (int)(1 + kn_rng_below(&rng, 200));
+        int positions;
+        int j;
+
+        random_pattern(index, &rng, pattern, length);
+        kn_count(index, pattern, length, &result);
+        if (result.s == 0)
+            continue;
+        positions = kn_locate_rows(&result, cap, rows);
+        for (j = 0; j < positions; j++) {
+            kn_position position;
+            int i;
+            int match = 1;
+            kn_locate_row(index, rows[j], length, &position);
+            located[j] = position.text_position;
+            for (i = 0; i < length; i++)
+                match &= kn_text_at(index, position.text_position + (uint64_t)i) == pattern[i];
+            CHECK(match, "located position %llu does not hold the seed",
+                  (unsigned long long)position.text_position);
+
+            /* strand and contig against a linear scan */
+            {
+                uint64_t L = index->fwd_length;
+                uint64_t p = position.text_position;
+                uint64_t x = p < L ? p : 2 * L - p - (uint64_t)length;
+                int crosses = p < L ? p + (uint64_t)length > L : 0;
+                int contig = 0;
+                int c;
+                for (c = 0; c < index->genome.contig_count; c++)
+                    if (index->genome.contig_start[c] <= x)
+                        contig = c;
+                if (!crosses) {
+                    uint64_t end = contig + 1 < index->genome.contig_count
+                                       ? index->genome.contig_start[contig + 1]
+                                       : L;
+                    crosses = x + (uint64_t)length > end;
+                }
+                boundary += crosses;
+                CHECK(position.boundary == crosses, "boundary flag at %llu",
+                      (unsigned long long)p);
+                if (!crosses) {
+                    int same = 1;
+                    CHECK(position.contig == contig && position.strand == (p >= L) &&
+                              position.offset == x - index->genome.contig_start[contig],
+                          "coordinate of %llu", (unsigned long long)p);
+                    for (i = 0; i < length; i++) {
+                        uint64_t at = p < L ? x + (uint64_t)i : x + (uint64_t)(length - 1 - i);
+                        uint8_t b = p < L ? index->text[at] : (uint8_t)(3 - index->text[at]);
+                        same &= b == pattern[i];
+                    }
+                    CHECK(same, "forward coordinate %llu does not hold the seed",
+                          (unsigned long long)x);
+                }
+            }
+        }
+
+        /* uncapped: the located set is every occurrence */
+        if (result.s <= (uint64_t)cap && result.s <= 4096) {
+            int same = 1;
+            count = naive_count(index, pattern, length, expected, 4096);
+            qsort(located, (size_t)positions, sizeof(uint64_t), compare_u64);
+            same = count == (uint64_t)positions;
+            for (j = 0; same && j < positions; j++)
+                same = located[j] == expected[j];
+            CHECK(same, "located set differs from the scan (s = %llu)",
+                  (unsigned long long)result.s);
+        }
+    }
+    printf("locate: 5000 walks, 300 seeds, %d boundary positions\n", boundary);
+}
+
+static void test_locate_rows(void)
+{
+    uint64_t rows[1024];
+    kn_intv intv = {100, 0, 0};
+    int cap = 500;
+    int count;
+
+    intv.s = 499;
+    CHECK(kn_locate_rows(&intv, cap, rows) == 499 && rows[498] == 100 + 498, "s = cap - 1");
+    intv.s = 500;
+    CHECK(kn_locate_rows(&intv, cap, rows) == 500 && rows[499] == 599, "s = cap");
+    intv.s = 501;
+    count = kn_locate_rows(&intv, cap, rows);
+    CHECK(count == 500 && rows[1] == 101 && rows[499] == 599, "s = cap + 1");
+    intv.s = 1001;
+    count = kn_locate_rows(&intv, cap, rows);
+    CHECK(count == 500 && rows[1] == 102 && rows[499] == 100 + 998, "s = 2 cap + 1");
+    intv.s = 1000;
+    count = kn_locate_rows(&intv, 1, rows);
+    CHECK(count == 1 && rows[0] == 100, "cap 1");
+}
+
+/* SMEMs by brute force: the longest match from every start, kept while its end grows */
+static int naive_smems(const kn_index *index, const uint8_t *codes, int length, int min_len,
+                       int *starts, int *ends)
+{
+    uint64_t n = index->text_length;
+    uint16_t *match = calloc((size_t)(n + 2), sizeof(uint16_t));
+    uint8_t *text = malloc((size_t)(n + 1));
+    int longest[KN_MAX_LEN + 1];
+    int count = 0;
+    int fragment_start = 0;
+    uint64_t p;
+
+    for (p = 0; p < n; p++)
+        text[p] = kn_text_at(index, p);
+    text[n] = 9;
+    while (fragment_start < length) {
+        int fragment_end;
+        int b;
+        int best_end = -1;
+        if (codes[fragment_start] > 3) {
+            fragment_start++;
+            continue;
+        }
+        fragment_end = fragment_start;
+        while (fragment_end < length && codes[fragment_end] <= 3)
+            fragment_end++;
+        memset(match, 0, sizeof(uint16_t) * (size_t)(n + 2));
+        for (b = fragment_end - 1; b >= fragment_start; b--) {
+            uint8_t q = codes[b];
+            int best = 0;
+            for (p = 0; p < n; p++) {
+                uint16_t value = text[p] == q ? (uint16_t)(match[p + 1] + 1) : 0;
+                match[p] = value;
+                if (value > best)
+                    best = value;
+            }
+            longest[b] = best;
+        }
+        for (b = fragment_start; b < fragment_end; b++) {
+            int end = b + longest[b];
+            if (longest[b] > 0 && end > best_end) {
+                if (end - b >= min_len) {
+                    starts[count] = b;
+                    ends[count] = end;
+                    count++;
+                }
+                best_end = end;
+            }
+        }
+        fragment_start = fragment_end;
+    }
+    free(match);
+    free(text);
+    return count;
+}
+
+static int compare_pair(const void *a, const void *b)
+{
+    const int *x = (const int *)a;
+    const int *y = (const int *)b;
+    if (x[0] != y[0])
+        return x[0] - y[0];
+    return x[1] - y[1];
+}
+
+static int same_set(const kn_smem_result *model, const int *starts, const int *ends, int count)
+{
+    int *a = malloc(sizeof(int) * 2 * (size_t)(model->smem_count + 1));
+    int *b = malloc(sizeof(int) * 2 * (size_t)(count + 1));
+    int i;
+    int same = model->smem_count == count;
+    for (i = 0; i < model->smem_count; i++) {
+        a[2 * i] = model->smem[i].start;
+        a[2 * i + 1] = model->smem[i].end;
+    }
+    for (i = 0; i < count; i++) {
+        b[2 * i] = starts[i];
+        b[2 * i + 1] = ends[i];
+    }
+    qsort(a, (size_t)model->smem_count, 2 * sizeof(int), compare_pair);
+    qsort(b, (size_t)count, 2 * sizeof(int), compare_pair);
+    for (i = 0; same && i < count; i++)
+        same = a[2 * i] == b[2 * i] && a[2 * i + 1] == b[2 * i + 1];
+    free(a);
+    free(b);
+    return same;
+}
+
+static int same_list(const kn_smem_result *x, const kn_smem_result *y)
+{
+    int i;
+    if (x->smem_count != y->smem_count)
+        return 0;
+    for (i = 0; i < x->smem_count; i++) {
+        const kn_smem *a = &x->smem[i];
+        const kn_smem *b = &y->smem[i];
+        if (a->start != b->start || a->end != b->end || a->intv.k != b->intv.k ||
+            a->intv.l != b->intv.l || a->intv.s != b->intv.s)
+            return 0;
+    }
+    return 1;
+}
+
+static void read_codes(void *batch, int read, uint8_t *codes, int *length)
+{
+    int i;
+    *length = kn_model_batch_length(batch, read);
+    for (i = 0; i < *length && i < KN_MAX_LEN; i++)
+        codes[i] = (uint8_t)kn_decode_base((uint8_t)kn_model_batch_byte(batch, read, i));
+}
+
+static void test_smem(kn_index *index)
+{
+    static kn_smem_result model;
+    static kn_smem_result plain;
+    static kn_smem_result one_base;
+    static int starts[KN_MAX_LEN];
+    static int ends[KN_MAX_LEN];
+    int pass;
+    int overflow = 0;
+    int compared = 0;
+    int r4_found = 0;
+    int r4_reads = 0;
+    int r4_differs = 0;
+    int table_used = 0;
+
+    for (pass = 0; pass < 2; pass++) {
+        int options = pass == 0 ? KN_READS_REPEATS : KN_READS_R4;
+        int reads = pass == 0 ? 80 : 60;
+        void *batch = kn_model_batch_make(index, KN_JOB_SMEM, reads, 41 + pass, options);
+        int read;
+        CHECK(batch != NULL, "batch");
+        if (!batch)
+            return;
+        for (read = 0; read < reads; read++) {
+            uint8_t codes[KN_MAX_LEN];
+            int length;
+            int min_len = pass == 0 ? 1 + read % 30 : 15 + read % 6;
+            int count;
+            int i;
+
+            read_codes(batch, read, codes, &length);
+            if (length < 1 || length > KN_MAX_LEN)
+                continue;
+            kn_smem_search(index, codes, length, min_len, 1, &model);
+            kn_smem_search(index, codes, length, min_len, 0, &one_base);
+            kn_smem_plain(index, codes, length, min_len, &plain);
+            if (model.list_overflow || one_base.list_overflow) {
+                overflow++;
+                continue;
+            }
+            CHECK(same_list(&model, &one_base), "12-mer seeding changed the SMEMs (read %d)", read);
+            CHECK(same_list(&model, &plain), "engine and plain BWA SMEMs differ (pass %d read %d)",
+                  pass, read);
+            count = naive_smems(index, codes, length, min_len, starts, ends);
+            CHECK(same_set(&model, starts, ends, count),
+                  "SMEMs differ from brute force (pass %d read %d: %d model, %d naive)", pass,
+                  read, model.smem_count, count);
+            compared++;
+
+            /* each SMEM interval counts its own text */
+            for (i = 0; i < model.smem_count; i++) {
+                const kn_smem *smem = &model.smem[i];
+                uint64_t expected = naive_count(index, codes + smem->start,
+                                                smem->end - smem->start, NULL, 0);
+                CHECK(smem->intv.s == expected, "SMEM [%d,%d) s %llu, scan %llu", smem->start,
+                      smem->end, (unsigned long long)smem->intv.s,
+                      (unsigned long long)expected);
+            }
+
+            if (pass == 1) {
+                kn_smem_result unconditional;
+                r4_reads++;
+                for (i = 0; i < count; i++)
+                    r4_found += starts[i] == 40 && ends[i] == 60;
+                kn_smem_search(index, codes, length, min_len, 2, &unconditional);
+                r4_differs += !same_list(&model, &unconditional);
+            } else {
+                kn_smem_result unconditional;
+                kn_smem_search(index, codes, length, min_len, 2, &unconditional);
+                table_used += !same_list(&one_base, &unconditional);
+            }
+        }
+        kn_model_batch_free(batch);
+    }
+    printf("smem: %d reads compared with brute force, %d list overflows skipped\n", compared,
+           overflow);
+    printf("smem: R4 reads %d, true SMEM [40,60) in %d, unconditional 12-mer seeding wrong on "
+           "%d\n",
+           r4_reads, r4_found, r4_differs);
+    CHECK(r4_reads >= 40 && r4_found == r4_reads, "R4 reads without the SMEM [40,60)");
+    CHECK(r4_differs > 0, "no R4 read shows the unconditional 12-mer seeding fault");
+
+    /* a read of A fills the interval list */
+    {
+        uint8_t codes[200];
+        memset(codes, 0, sizeof(codes));
+        kn_smem_search(index, codes, 200, 19, 1, &model);
+        CHECK(model.list_overflow, "200 A did not overflow the list");
+    }
+}
+
+/* engine and plain BWA on many mixed reads, no brute force */
+static void test_smem_bulk(kn_index *index)
+{
+    static kn_smem_result model;
+    static kn_smem_result one_base;
+    static kn_smem_result plain;
+    void *batch = kn_model_batch_make(index, KN_JOB_SMEM, 3000, 77, 0);
+    int read;
+    int overflow = 0;
+    int smems = 0;
+    int compared = 0;
+    int table_seeds = 0;
+    uint8_t codes[KN_MAX_LEN];
+
+    for (read = 0; read < 3000; read++) {
+        int length;
+        int min_len = 1 + read % 40;
+        read_codes(batch, read, codes, &length);
+        if (length < 1 || length > KN_MAX_LEN)
+            continue;
+        kn_smem_search(index, codes, length, min_len, 1, &model);
+        kn_smem_search(index, codes, length, min_len, 0, &one_base);
+        if (model.list_overflow || one_base.list_overflow) {
+            overflow++;
+            continue;
+        }
+        CHECK(same_list(&model, &one_base), "12-mer seeding changed the SMEMs (bulk read %d)",
+              read);
+        kn_smem_plain(index, codes, length, min_len, &plain);
+        CHECK(same_list(&model, &plain), "engine and plain BWA SMEMs differ (bulk read %d)", read);
+        smems += model.smem_count;
+        table_seeds += model.table_seeds;
+        compared++;
+    }
+
+    printf("smem bulk: %d reads equal to plain BWA, %d SMEMs, %d table seeds, %d list "
+           "overflows\n",
+           compared, smems, table_seeds, overflow);
+    CHECK(table_seeds > 1000, "the 12-mer table seeded too few passes (%d)", table_seeds);
+    kn_model_batch_free(batch);
+}
+
+/* occ on an image whose counts cross 2^32 */
+static void test_count_offset(void)
+{
+    kn_index plain;
+    kn_index shifted;
+    kn_rng rng;
+    int i;
+    int crossed[4] = {0, 0, 0, 0};
+    CHECK(kn_index_build(&plain, 5, 40000, 2, KN_OPT_NO_CACHE, 0) == 0, "build");
+    CHECK(kn_index_build(&shifted, 5, 40000, 2, KN_OPT_NO_CACHE | KN_OPT_COUNT_OFFSET, 0) == 0,
+          "build with offsets");
+    kn_rng_seed(&rng, 3);
+    for (i = 0; i < 20000; i++) {
+        int64_t row = (int64_t)kn_rng_below(&rng, plain.text_length + 1);
+        int c = i & 3;
+        uint64_t a = kn_occ(&plain, c, row);
+        uint64_t b = kn_occ(&shifted, c, row);
+        CHECK(((b - shifted.count_offset[c]) & KN_ROW_MASK) == a, "offset occ at %lld",
+              (long long)row);
+        crossed[c] |= (b >> 32) != 0 ? 2 : 1;
+    }
+    for (i = 0; i < 4; i++)
+        CHECK(crossed[i] == 3, "counts of %d do not cross 2^32", i);
+    kn_index_free(&plain);
+    kn_index_free(&shifted);
+}
+
+/* DPI encodings: descriptor, summaries, records and lines decode back */
+static uint64_t field(const kn_bitvec *vector, int offset, int size)
+{
+    uint64_t value = 0;
+    int i;
+    for (i = 0; i < size; i++)
+        value |= (uint64_t)((vector[(offset + i) / 4] >> (8 * ((offset + i) % 4))) & 0xFF)
+                 << (8 * i);
+    return value;
+}
+
+static void test_dpi(void)
+{
+    void *index = kn_model_index_build(9, 60000, 3, KN_OPT_HIGH_BASES | KN_OPT_NO_CACHE);
+    void *batch;
+    kn_bitvec line[16];
+    kn_bitvec entry[8];
+    kn_bitvec summary[4];
+    int read;
+    int located = 0;
+    int capped = 0;
+    int boundary = 0;
+    long long total = 0;
+
+    CHECK(index != NULL, "DPI index build");
+    if (!index)
+        return;
+    {
+        long long base = kn_model_index_value(index, 0x0100);
+        long long primary = kn_model_index_value(index, 0x0118);
+        const kn_index *model = (const kn_index *)index;
+        int c;
+        kn_model_dram_line(index, base + 64 * (primary >> 7), line);
+        for (c = 0; c < 4; c++)
+            CHECK(field(line, 5 * c, 5) == kn_get_bits(model->bucket + 64 * (primary >> 7),
+                                                       40 * (unsigned)c, 40),
+                  "bucket line count %d", c);
+        CHECK(field(line, 52, 8) == 0 && field(line, 60, 4) == 0, "reserved bits of a bucket");
+        CHECK((uint64_t)kn_model_index_reg(index, 0x011C) == ((uint64_t)primary >> 32) &&
+                  (uint64_t)kn_model_index_reg(index, 0x0118) == ((uint64_t)primary & 0xFFFFFFFF),
+              "PRIMARY words");
+        CHECK(base < (1ll << 32) && base + 64 * (long long)model->bucket_count > (1ll << 32),
+              "high bucket area crosses 4 GiB");
+        kn_model_dram_line(index, 0x10, line);
+        CHECK(field(line, 0, 8) == 0, "unmapped line reads zero");
+
+        /* samples read back from lines, straddling ones included */
+        {
+            long long sample_base = kn_model_index_value(index, 0x0108);
+            int shift = (int)kn_model_index_value(index, 0x0150);
+            long long j;
+            for (j = 0; j < 2000; j++) {
+                long long address = sample_base + 5 * j;
+                uint64_t value = 0;
+                int byte;
+                for (byte = 0; byte < 5; byte++) {
+                    kn_model_dram_line(index, address + byte, line);
+                    value |= field(line, (int)((address + byte) & 63), 1) << (8 * byte);
+                }
+                CHECK(value == (uint64_t)kn_model_sa(index, j << shift), "sample %lld", j);
+            }
+        }
+    }
+
+    batch = kn_model_batch_make(index, KN_JOB_LOCATE, 200, 3,
+                                KN_READS_LENGTH_ERRORS | KN_READS_REPEATS);
+    kn_model_batch_params(batch, 19, 50);
+    for (read = 0; read < 200; read++) {
+        int status = kn_model_expect_status(batch, read);
+        int records = kn_model_expect_record_count(batch, read);
+        int smems = kn_model_expect_smem_count(batch, read);
+        int length = kn_model_batch_length(batch, read);
+        int record;
+        int expected_positions = 0;
+        kn_model_expect_summary(batch, read, summary);
+        CHECK((int)field(summary, 15, 1) == status, "summary status");
+        CHECK((length >= 1 && length <= 320) == (status == KN_ST_OK), "length %d status %d",
+              length, status);
+        CHECK((int)field(summary, 0, 2) == smems, "summary SMEM count");
+        for (record = 0; record < records; record++) {
+            kn_model_expect_record(batch, read, record, entry);
+            CHECK((int)field(entry, 16, 2) == read, "record read index");
+            if (field(entry, 15, 1) == 1) {
+                int start = (int)field(entry, 0x12, 2);
+                int end = (int)field(entry, 0x14, 2);
+                expected_positions += (int)field(entry, 0x16, 2);
+                CHECK(end - start >= 19 && end <= length, "SMEM record bounds");
+                capped += (field(entry, 0x18, 1) & 4) != 0;
+                CHECK(field(entry, 0x19, 7) == 0, "SMEM record reserved bytes");
+            } else {
+                CHECK(field(entry, 15, 1) == 2 && field(entry, 0x17, 8) == 0 &&
+                          field(entry, 0x1F, 1) == 0 && field(entry, 5, 3) == 0,
+                      "position record type and reserved bytes");
+                located++;
+                boundary += (int)(field(entry, 0x0B, 1) & 1);
+            }
+        }
+        CHECK(expected_positions == (int)field(summary, 2, 4), "positions reserved");
+        CHECK(expected_positions + smems == records, "record count");
+        total += records;
+    }
+    CHECK(total == kn_model_expect_total_records(batch), "total records");
+    {
+        kn_bitvec beat[8];
+        kn_model_batch_read_beat(batch, 320 * 5 + 40, beat);
+        CHECK((int)field(beat, 8, 1) == kn_model_batch_byte(batch, 5, 40), "read beat");
+        kn_model_batch_length_beat(batch, 2, beat);
+        CHECK((int)field(beat, 6, 2) == kn_model_batch_length(batch, 3) &&
+                  field(beat, 6, 2) == 321,
+              "length beat");
+    }
+    kn_model_expect_completion(batch, 0x1122334455667788ll, 7, 0, total, entry);
+    CHECK(field(entry, 0, 8) == 0x1122334455667788ull && field(entry, 8, 2) == 7 &&
+              field(entry, 0x0B, 1) == KN_JOB_LOCATE && (long long)field(entry, 12, 4) == total &&
+              field(entry, 0x10, 2) + field(entry, 0x12, 2) == 200,
+          "completion record");
+    CHECK(field(entry, 0x12, 2) >= 4, "length errors counted as other reads");
+    printf("dpi: 200 locate reads, %lld records, %d positions, %d capped SMEMs, %d boundary\n",
+           total, located, capped, boundary);
+    CHECK(located > 100 && capped > 0, "locate batch too thin");
+
+    /* descriptor checks */
+    {
+        kn_bitvec descriptor[16];
+        kn_model_batch_descriptor(batch, 0x1000, 0x2000, 0x10000, 8192, 5, descriptor);
+        CHECK(kn_model_descriptor_check(descriptor, 0x10000, 0x10000 + 8192) == 0,
+              "good descriptor");
+        CHECK(kn_model_descriptor_check(descriptor, 0x10000, 0x10000 + 8160) ==
+                  KN_ST_DESC_FAULT,
+              "result area past the window");
+        descriptor[9] = 1;
+        CHECK(kn_model_descriptor_check(descriptor, 0, 1ll << 40) == KN_ST_DESC_FAULT,
+              "reserved field");
+    }
+    kn_model_batch_free(batch);
+
+    /* count batch with directed reads */
+    batch = kn_model_batch_new(index, KN_JOB_COUNT, 3);
+    kn_model_batch_set_read(batch, 0, "acgtNacgt");
+    kn_model_batch_set_read(batch, 1, "");
+    kn_model_batch_set_read(batch, 2, "A");
+    kn_model_batch_params(batch, 0, 0);
+    CHECK(kn_model_expect_status(batch, 0) == KN_ST_N_IN_PATTERN, "count N");
+    CHECK(kn_model_expect_status(batch, 1) == KN_ST_LENGTH_ERROR, "count length 0");
+    kn_model_expect_summary(batch, 2, summary);
+    CHECK((long long)field(summary, 0, 5) == kn_model_index_value(index, 0x0120) + 1 &&
+              (long long)field(summary, 10, 5) == kn_model_index_value(index, 0x0128) -
+                                                      kn_model_index_value(index, 0x0120),
+          "one-base count summary");
+    kn_model_batch_free(batch);
+    kn_model_index_free(index);
+}
+
+static double lap_start;
+
+static void lap(const char *name)
+{
+    double now = seconds();
+    printf("%-20s %5.1f s\n", name, now - lap_start);
+    lap_start = now;
+}
+
+static void group_index(void)
+{
+    test_suffix_array();
+    lap("suffix array");
+    test_locate_rows();
+    lap("locate rows");
+    test_count_offset();
+    lap("count offset");
+    test_large_build();
+    lap("large build");
+}
+
+static void group_search(void)
+{
+    kn_index index;
+    if (kn_index_build(&index, 3, 150000, 3, KN_OPT_NO_CACHE, 1) != 0) {
+        CHECK(0, "150 kb index did not build");
+        return;
+    }
+    test_count(&index);
+    lap("count");
+    test_locate(&index);
+    lap("locate");
+    test_smem_bulk(&index);
+    lap("smem bulk");
+    kn_index_free(&index);
+}
+
+static void group_smem(void)
+{
+    kn_index index;
+    if (kn_index_build(&index, 4, 40000, 0, KN_OPT_NO_CACHE, 1) != 0) {
+        CHECK(0, "40 kb index did not build");
+        return;
+    }
+    test_smem(&index);
+    lap("smem brute force");
+    kn_index_free(&index);
+    test_dpi();
+    lap("dpi");
+}
+
+int main(int argc, char **argv)
+{
+    const char *group = argc > 1 ? argv[1] : "all";
+    int all = strcmp(group, "all") == 0;
+    double start = seconds();
+
+    if (all || strcmp(group, "index") == 0)
+        group_index();
+    if (all || strcmp(group, "search") == 0)
+        group_search();
+    if (all || strcmp(group, "smem") == 0)
+        group_smem();
+    CHECK(checks > 0, "unknown test group %s", group);
+
+    printf("%d checks, %d failed, %.1f s\n", checks, failures, seconds() - start);
+    if (failures) {
+        printf("TEST FAILED\n");
+        return 1;
+    }
+    printf("TEST PASSED\n");
+    return 0;
+}
