@@ -289,7 +289,9 @@ Offset  Size   Field
 ======= ====== ============================================================
 
 The batch status is OK, DESC_FAULT, RING_FAULT (descriptor fetch error),
-WRITE_ERROR (a result write failed), or ABORTED.
+WRITE_ERROR (a result write failed), or ABORTED. A batch that completes with
+DESC_FAULT or RING_FAULT has zero in both read counts and in the record
+count.
 
 Completion credit
 ~~~~~~~~~~~~~~~~~
@@ -432,7 +434,11 @@ from the one-base interval. The dropped candidates end within eleven bases of
 x and cannot reach the minimum length, so the output is unchanged.
 
 The list holds 64 intervals. A forward pass that would push a 65th stops at
-that length, and the read's summary carries LIST_OVERFLOW.
+that length: the 65th interval is dropped, the backward pass runs on the 64
+listed, and the next anchor is the end of the longest of them. The read's
+summary carries LIST_OVERFLOW. The equivalence with one-base seeding above
+holds only for reads whose list does not overflow; on a read that overflows,
+the output is that of the search as described here, with the table start.
 
 Records of one read come in search order: anchors in increasing position,
 and within an anchor in the order the backward pass emits them (decreasing
@@ -448,7 +454,11 @@ CAPPED, and so does the summary; s equal to the cap is not capped. The engine
 reserves the SMEM record and its position records together, before the
 read's summary, and writes the positions into the reserved slots in
 occurrence order. An SMEM whose records do not all fit in the result area is
-not written or walked, and the summary carries RESULT_OVERFLOW.
+not written or walked, nor is any later SMEM of the same read, and the
+summary carries RESULT_OVERFLOW. The summary's CAPPED flag is set when any
+SMEM the search found has s above the cap, written or not. A position with
+the BOUNDARY flag has zero offset and contig index and keeps its strand,
+suffix-array value and occurrence number.
 
 Status codes
 ------------
