@@ -51,6 +51,7 @@
 // Memory request tag, routed back to the requesting cluster
 `define KN_MTAG_W 13
 `define KN_MTAG_KIND 12:11
+`define KN_MTAG_KIND_LO 11
 `define KN_MTAG_INDEX 10:0
 `define KN_MTAG_MSHR 2'd0
 `define KN_MTAG_DIRECT 2'd1

@@ -116,6 +116,7 @@ module kn_host #(
     input [3:0] strobe;
     integer lane;
     begin
+      merge = old_value;
       for (lane = 0; lane < 4; lane = lane + 1) begin
         merge[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
       end

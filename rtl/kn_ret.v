@@ -172,7 +172,10 @@ module kn_ret #(
   wire [EW-1:0] retire_epoch;
   wire          retire_with_record;
 
-  /* verilator lint_off PINCONNECTEMPTY */
+  // The free list holds every epoch at most once, so it never fills
+  wire free_list_ready;
+  wire [$clog2(EPOCHS+1)-1:0] free_list_count;
+
   kn_fifo #(
       .WIDTH(EW),
       .DEPTH(EPOCHS)
@@ -180,14 +183,13 @@ module kn_ret #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(retire_fire),
-      .s_ready(),
+      .s_ready(free_list_ready),
       .s_data (retire_epoch),
       .m_valid(free_valid),
       .m_ready(alloc_fire && !fresh_available),
       .m_data (free_epoch),
-      .count  ()
+      .count  (free_list_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Setup: table fields now, record base and room two cycles later
   wire [      EW-1:0] ep_epoch = s_ep_epoch[EW-1:0];
@@ -908,6 +910,6 @@ module kn_ret #(
 
   // Setup fields the table does not keep
   // The setup ring repeats the allocation's; low address bits are constant
-  wire unused_bits = |{s_ep_ring, retire_grant, ep1_res_size_reg[4:0], sum2_low_reg[3:0], sum_index, sum_pick_epoch};
+  wire unused_bits = |{free_list_ready, free_list_count, s_ep_ring, retire_grant, ep1_res_size_reg[4:0], sum2_low_reg[3:0], sum_index, sum_pick_epoch};
 
 endmodule

@@ -54,7 +54,11 @@ module kn_ret_out #(
   wire             cpl_out_ready;
   wire [CPL_W-1:0] cpl_out;
 
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Pushes are gated by the space counts below, so the ready outputs are spare
+  wire sum_queue_ready;
+  wire rec_queue_ready;
+  wire cpl_queue_ready;
+
   kn_fifo #(
       .WIDTH(SUM_W),
       .DEPTH(SUM_DEPTH)
@@ -62,7 +66,7 @@ module kn_ret_out #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(sum_valid),
-      .s_ready(),
+      .s_ready(sum_queue_ready),
       .s_data ({sum_epoch, sum_upper, sum_entry, sum_addr}),
       .m_valid(sum_out_valid),
       .m_ready(sum_out_ready),
@@ -77,7 +81,7 @@ module kn_ret_out #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(rec_valid),
-      .s_ready(),
+      .s_ready(rec_queue_ready),
       .s_data ({rec_epoch, rec_data, rec_addr}),
       .m_valid(rec_out_valid),
       .m_ready(rec_out_ready),
@@ -92,14 +96,13 @@ module kn_ret_out #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(cpl_valid),
-      .s_ready(),
+      .s_ready(cpl_queue_ready),
       .s_data ({cpl_epoch, cpl_data, cpl_addr}),
       .m_valid(cpl_out_valid),
       .m_ready(cpl_out_ready),
       .m_data (cpl_out),
       .count  (cpl_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Beat formats
   wire [`KN_HOST_ADDR_W-1:0] sum_beat_addr = sum_out[`KN_HOST_ADDR_W-1:0];
@@ -171,6 +174,6 @@ module kn_ret_out #(
   assign m_wr_epoch = skid_beat[BEAT_W-1-:EPOCH_W];
   assign busy       = sum_out_valid || rec_out_valid || cpl_out_valid || skid_valid;
 
-  wire unused_index = |grant_index;
+  wire unused_index = |{grant_index, sum_queue_ready, rec_queue_ready, cpl_queue_ready};
 
 endmodule

@@ -11,7 +11,6 @@ module kn_ret_chk #(
     input              retire_fire,
     input [       3:0] retire_ring,
     input [    EW-1:0] retire_epoch,
-    input              retire_with_record,
     input [EPOCHS-1:0] allocated,
     input [      15:0] ring_credit,
     input              s_alloc_valid,
