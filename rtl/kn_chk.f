@@ -1,3 +1,8 @@
 // Bound checkers of the shipped build (paths relative to this file)
 -F chk/lib_chk.f
 // Unit checkers and their bind files are listed below this line
+chk/kn_host_chk.sv
+chk/kn_err_chk.sv
+chk/kn_ret_chk.sv
+chk/kn_hostret_bind.sv
+chk/kn_occ_chk.sv

@@ -2,3 +2,19 @@
 +incdir+.
 -F lib/lib.f
 // Units and kn_top are listed below this line
+kn_host.v
+kn_err.v
+kn_ret_out.v
+kn_ret.v
+kn_dma.v
+kn_rdec.v
+kn_mport.v
+kn_kmer.v
+kn_ctx_decide.v
+kn_ctx.v
+kn_occ_lane.v
+kn_occ.v
+kn_ocache_bank.v
+kn_ocache.v
+kn_cluster.v
+kn_top.v

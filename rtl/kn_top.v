@@ -128,18 +128,24 @@ module kn_top #(
 
   // index registers
   wire [`KN_MEM_ADDR_W-1:0] cfg_bucket_base;
-  wire [`KN_MEM_ADDR_W-1:0] cfg_sample_base;
   wire [`KN_MEM_ADDR_W-1:0] cfg_kmer_base;
   wire [`KN_ROW_W-1:0] cfg_primary;
   wire [4*`KN_ROW_W-1:0] cfg_c_count;
   wire [`KN_ROW_W-1:0] cfg_text_len;
+  wire cfg_invalidate;
+
+  // Sample, strand and contig settings feed the walk engine and the contig
+  // stage, which come with locate; the counters are not connected yet.
+  wire [`KN_MEM_ADDR_W-1:0] cfg_sample_base;
   wire [`KN_ROW_W-1:0] cfg_fwd_len;
   wire [`KN_SSHIFT_W-1:0] cfg_sample_shift;
   wire [$clog2(CONTIGS+1)-1:0] cfg_contig_count;
-  wire cfg_invalidate;
   wire contig_wr_valid;
   wire [$clog2(CONTIGS)-1:0] contig_wr_index;
   wire [`KN_ROW_W-1:0] contig_wr_start;
+  wire counter_clear;
+  wire unused = &{1'b0, cfg_sample_base, cfg_fwd_len, cfg_sample_shift, cfg_contig_count,
+                  contig_wr_valid, contig_wr_index, contig_wr_start, counter_clear};
 
   // ring registers and state
   wire [`KN_RINGS-1:0] ring_enable;
@@ -167,7 +173,6 @@ module kn_top #(
   wire [`KN_RINGS-1:0] irq_cpl_event;
   wire [`KN_RINGS-1:0] irq_err_event;
   wire [COUNTERS-1:0] count_event;
-  wire counter_clear;
 
   // epoch allocation and descriptors
   wire alloc_valid;
@@ -256,7 +261,6 @@ module kn_top #(
   wire [CLUSTERS-1:0] cl_mem_ready;
   wire [CLUSTERS*`KN_LINE_W-1:0] cl_mem_line;
   wire [CLUSTERS*`KN_MTAG_W-1:0] cl_mem_tag;
-  wire [CLUSTERS*2-1:0] cl_mem_port;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_valid;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_ready;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_rsp_valid;
@@ -654,7 +658,6 @@ module kn_top #(
           fold = fold ^ line[2*i+:2];
         end
       end
-      assign cl_mem_port[c*2+:2] = fold;
 
       kn_cluster #(
           .CONTEXTS  (CONTEXTS),

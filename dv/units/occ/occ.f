@@ -1,0 +1,8 @@
+// Occurrence unit test (paths relative to this file)
+-F ../../../rtl/lib/lib.f
+-F ../../../rtl/chk/lib_chk.f
++incdir+../../../rtl
+../../../rtl/kn_occ_lane.v
+../../../rtl/kn_occ.v
+../../../rtl/chk/kn_occ_chk.sv
+tb_occ.sv

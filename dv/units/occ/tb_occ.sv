@@ -1,0 +1,943 @@
+// Occurrence unit test: synthetic buckets, a behavioural cache and a reference occ
+`include "kn_defs.vh"
+
+`ifndef OCC_CONTEXTS
+`define OCC_CONTEXTS 512
+`endif
+
+`ifndef OCC_RANDOM_JOBS
+`define OCC_RANDOM_JOBS 12000
+`endif
+
+module tb_occ;
+
+  localparam CONTEXTS = `OCC_CONTEXTS;
+  localparam ID_W = $clog2(CONTEXTS);
+  localparam SLOT_W = ID_W + 2;
+  localparam LINE_W = `KN_LINE_W;
+  localparam KEYS = 2 * CONTEXTS;
+  localparam longint ROW_MASK = (64'd1 << 40) - 1;
+  localparam longint LINE_MASK = (64'd1 << LINE_W) - 1;
+  localparam longint WATCHDOG_CYCLES = 20000;
+
+  logic clk = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT
+  logic                        rst_n = 1'b0;
+  logic [  `KN_MEM_ADDR_W-1:0] cfg_bucket_base;
+  logic [       `KN_ROW_W-1:0] cfg_primary;
+  logic [     4*`KN_ROW_W-1:0] cfg_c_count;
+  logic [       `KN_ROW_W-1:0] cfg_text_len;
+  logic                        s_step_valid = 1'b0;
+  wire                         s_step_ready;
+  logic [            ID_W-1:0] s_step_ctx;
+  logic                        s_step_dir;
+  logic [       `KN_SYM_W-1:0] s_step_sym;
+  logic [       `KN_IVL_W-1:0] s_step_ivl;
+  logic                        s_lf_valid = 1'b0;
+  wire                         s_lf_ready;
+  logic [            ID_W-1:0] s_lf_walk;
+  logic [       `KN_ROW_W-1:0] s_lf_row;
+  wire  [                 1:0] m_lk_valid;
+  logic [                 1:0] m_lk_ready = 2'b00;
+  wire  [        2*LINE_W-1:0] m_lk_line;
+  wire  [        2*SLOT_W-1:0] m_lk_slot;
+  logic [                 1:0] s_rsp_valid = 2'b00;
+  logic [        2*SLOT_W-1:0] s_rsp_slot;
+  logic [2*`KN_MEM_DATA_W-1:0] s_rsp_data;
+  logic [    2*`KN_MERR_W-1:0] s_rsp_err;
+  wire  [                 1:0] m_res_valid;
+  wire  [          2*ID_W-1:0] m_res_ctx;
+  wire  [     2*`KN_IVL_W-1:0] m_res_ivl;
+  wire  [  2*`KN_STATUS_W-1:0] m_res_status;
+  wire  [                 1:0] m_lf_valid;
+  wire  [          2*ID_W-1:0] m_lf_walk;
+  wire  [     2*`KN_ROW_W-1:0] m_lf_row;
+  wire  [  2*`KN_STATUS_W-1:0] m_lf_status;
+  wire                         busy;
+
+  kn_occ #(
+      .CONTEXTS(CONTEXTS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_bucket_base(cfg_bucket_base),
+      .cfg_primary    (cfg_primary),
+      .cfg_c_count    (cfg_c_count),
+      .cfg_text_len   (cfg_text_len),
+      .s_step_valid   (s_step_valid),
+      .s_step_ready   (s_step_ready),
+      .s_step_ctx     (s_step_ctx),
+      .s_step_dir     (s_step_dir),
+      .s_step_sym     (s_step_sym),
+      .s_step_ivl     (s_step_ivl),
+      .s_lf_valid     (s_lf_valid),
+      .s_lf_ready     (s_lf_ready),
+      .s_lf_walk      (s_lf_walk),
+      .s_lf_row       (s_lf_row),
+      .m_lk_valid     (m_lk_valid),
+      .m_lk_ready     (m_lk_ready),
+      .m_lk_line      (m_lk_line),
+      .m_lk_slot      (m_lk_slot),
+      .s_rsp_valid    (s_rsp_valid),
+      .s_rsp_slot     (s_rsp_slot),
+      .s_rsp_data     (s_rsp_data),
+      .s_rsp_err      (s_rsp_err),
+      .m_res_valid    (m_res_valid),
+      .m_res_ctx      (m_res_ctx),
+      .m_res_ivl      (m_res_ivl),
+      .m_res_status   (m_res_status),
+      .m_lf_valid     (m_lf_valid),
+      .m_lf_walk      (m_lf_walk),
+      .m_lf_row       (m_lf_row),
+      .m_lf_status    (m_lf_status),
+      .busy           (busy)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+
+  // Counters for the report
+  int count_two = 0;
+  int count_same_bank = 0;
+  int count_back_to_back = 0;
+  int count_far_apart = 0;
+  int count_cross_32 = 0;
+  int count_same_cycle_lanes = 0;
+  int count_errors = 0;
+  int count_lf = 0;
+  int count_low_none = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Synthetic index
+  typedef struct {
+    longint first;
+    int buckets;
+    longint base[4];
+  } region_t;
+
+  region_t regions[$];
+  bit [511:0] bucket_lines[longint];
+  longint c_count[4];
+  longint primary;
+  longint text_len;
+  longint base_line;
+
+  function automatic longint region_rows_end(input int index);
+    longint last = (regions[index].first + regions[index].buckets) * 128 - 1;
+    return (last > text_len) ? text_len : last;
+  endfunction
+
+  // Counts are cumulative inside a region and leave out PRIMARY and rows past n
+  function automatic void build_index();
+    bucket_lines.delete();
+    foreach (regions[index]) begin
+      longint running[4];
+      for (int a = 0; a < 4; a++) running[a] = regions[index].base[a];
+      for (int b = 0; b < regions[index].buckets; b++) begin
+        longint bucket = regions[index].first + b;
+        bit [511:0] line = '0;
+        int mode = $urandom_range(9);
+        int single = $urandom_range(3);
+        for (int a = 0; a < 4; a++) line[40*a+:40] = running[a] & ROW_MASK;
+        for (int j = 0; j < 128; j++) begin
+          longint row = bucket * 128 + j;
+          int code;
+          if (mode == 0) code = single;
+          else if (mode == 1) code = ($urandom_range(7) == 0) ? $urandom_range(3) : single;
+          else code = $urandom_range(3);
+          if (row == primary || row > text_len) code = 0;
+          line[160+2*j+:2] = code[1:0];
+          if (row != primary && row <= text_len) running[code]++;
+        end
+        bucket_lines[bucket] = line;
+      end
+    end
+  endfunction
+
+  function automatic int symbol_at(input longint row);
+    bit [511:0] line = bucket_lines[row>>7];
+    return line[160+2*(row&127)+:2];
+  endfunction
+
+  // Reference occ, straight from the definition
+  function automatic longint occ(input int c, input longint i);
+    longint bucket;
+    longint count;
+    bit [511:0] line;
+    if (i < 0) return 0;
+    bucket = i >> 7;
+    if (!bucket_lines.exists(bucket)) begin
+      fail($sformatf("reference reads bucket %0d outside the synthetic index", bucket));
+      return 0;
+    end
+    line  = bucket_lines[bucket];
+    count = line[40*c+:40];
+    for (int j = 0; j <= (i & 127); j++) if (line[160+2*j+:2] == c) count++;
+    if (c == 0 && primary >= bucket * 128 && primary <= i) count--;
+    return count & ROW_MASK;
+  endfunction
+
+  function automatic void extend(input longint k, input longint l, input longint s, input int c,
+                                 input bit dir, output longint new_k, output longint new_l,
+                                 output longint new_s);
+    longint tk[4];
+    longint tl[4];
+    longint size[4];
+    longint x;
+    longint other;
+    longint opposite;
+    int symbol;
+    x = dir ? l : k;
+    other = dir ? k : l;
+    symbol = dir ? 3 - c : c;
+    for (int a = 0; a < 4; a++) begin
+      tk[a]   = occ(a, x - 1);
+      tl[a]   = occ(a, x + s - 1);
+      size[a] = (tl[a] - tk[a]) & ROW_MASK;
+      if ((tk[a] >> 32) != (tl[a] >> 32)) count_cross_32++;
+    end
+    opposite = other + ((x <= primary && primary <= x + s - 1) ? 1 : 0);
+    for (int a = symbol + 1; a < 4; a++) opposite += size[a];
+    opposite &= ROW_MASK;
+    new_s = size[symbol];
+    if (dir) begin
+      new_k = opposite;
+      new_l = (c_count[symbol] + 1 + tk[symbol]) & ROW_MASK;
+    end else begin
+      new_k = (c_count[symbol] + 1 + tk[symbol]) & ROW_MASK;
+      new_l = opposite;
+    end
+  endfunction
+
+  function automatic longint line_of(input longint row);
+    return (base_line + (row >> 7)) & LINE_MASK;
+  endfunction
+
+  // Jobs and requester records, keyed by walk * CONTEXTS + id
+  typedef struct {
+    bit lf;
+    bit dir;
+    int sym;
+    longint k;
+    longint l;
+    longint s;
+    longint row;
+    int force_err[2];
+    int pattern;
+  } job_t;
+
+  typedef struct {
+    bit open;
+    job_t job;
+    bit two;
+    longint line[2];
+    bit need[2];
+    bit waiting[2];
+    int err_flags;
+    longint exp_k;
+    longint exp_l;
+    longint exp_s;
+    longint exp_row;
+    longint first_cycle;
+  } record_t;
+
+  job_t step_jobs[$];
+  job_t lf_jobs[$];
+  record_t records[KEYS];
+  int free_steps[$];
+  int free_walks[$];
+  int open_count = 0;
+  int completed = 0;
+  longint last_progress = 0;
+
+  // Knobs
+  int err_percent = 0;
+  int ready_percent = 90;
+  int gap_percent = 10;
+  int chase_percent = 30;
+
+  function automatic void open_record(input int key, input job_t job);
+    record_t record;
+    longint  x;
+    longint  low;
+    longint  high;
+    record.open = 1'b1;
+    record.job = job;
+    record.err_flags = 0;
+    record.waiting = '{0, 0};
+    record.first_cycle = -1;
+    if (job.lf) begin
+      record.two = 1'b0;
+      record.line[1] = line_of(job.row);
+      record.need = '{0, 1};
+      record.exp_row = (c_count[symbol_at(job.row)] + occ(symbol_at(job.row), job.row)) & ROW_MASK;
+      count_lf++;
+    end else begin
+      x = job.dir ? job.l : job.k;
+      low = x - 1;
+      high = x + job.s - 1;
+      record.two = (low >= 0) && ((low >> 7) != (high >> 7));
+      record.line[0] = record.two ? line_of(low) : 0;
+      // With x = 0 and s = 0 both rows are -1, and the unit reads bucket 0
+      record.line[1] = (high < 0) ? line_of(0) : line_of(high);
+      record.need = '{record.two, 1};
+      extend(job.k, job.l, job.s, job.sym, job.dir, record.exp_k, record.exp_l, record.exp_s);
+      if (record.two) count_two++;
+      if (record.two && record.line[0][0] == record.line[1][0]) count_same_bank++;
+      if (low < 0) count_low_none++;
+    end
+    records[key] = record;
+    open_count++;
+  endfunction
+
+  // Behavioural cache: random ready, random delay, reordering per lane
+  typedef struct {
+    int key;
+    bit [SLOT_W-1:0] slot;
+    bit [511:0] data;
+    bit [1:0] err;
+    longint due;
+    bit chase;
+  } response_t;
+
+  response_t responses[2][$];
+
+  function automatic void take_lookup(input int bank);
+    bit [SLOT_W-1:0] slot = m_lk_slot[bank*SLOT_W+:SLOT_W];
+    longint line = m_lk_line[bank*LINE_W+:LINE_W];
+    int half = slot[0];
+    int key = slot[SLOT_W-1] * CONTEXTS + slot[SLOT_W-2:1];
+    int lane = slot[1];
+    int err;
+    int roll;
+    response_t response;
+    longint bucket = (line - base_line) & LINE_MASK;
+
+    if (!records[key].open || !records[key].need[half]) begin
+      fail($sformatf("unexpected lookup slot %0h line %0h", slot, line));
+      return;
+    end
+    if (line != records[key].line[half]) begin
+      fail($sformatf(
+           "slot %0h half %0d line %0h, expected %0h", slot, half, line, records[key].line[half]));
+    end
+    if (line[0] != bank) fail($sformatf("line %0h on bank %0d", line, bank));
+    records[key].need[half] = 1'b0;
+    records[key].waiting[half] = 1'b1;
+
+    err = records[key].job.force_err[half];
+    if (err < 0) begin
+      err = 0;
+      if ($urandom_range(99) < err_percent) err = $urandom_range(1, 3);
+    end
+    response.key  = key;
+    response.slot = slot;
+    response.err  = `KN_MERR_OK;
+    if (bucket_lines.exists(bucket)) response.data = bucket_lines[bucket];
+    else begin
+      fail($sformatf("lookup of line %0h outside the synthetic index", line));
+      response.data = '0;
+    end
+    case (err)
+      1: begin
+        response.err = `KN_MERR_SLVERR;
+        response.data = {
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        };
+        records[key].err_flags |= 1;
+      end
+      2: begin
+        response.err = `KN_MERR_FORMAT;
+        records[key].err_flags |= 2;
+      end
+      3: begin
+        response.data[416+$urandom_range(95)] = 1'b1;
+        records[key].err_flags |= 2;
+      end
+      default: ;
+    endcase
+    if (err != 0) count_errors++;
+
+    roll = $urandom_range(99);
+    if (roll < 55) response.due = cycle + $urandom_range(0, 3);
+    else if (roll < 90) response.due = cycle + $urandom_range(4, 40);
+    else response.due = cycle + $urandom_range(41, 300);
+    response.chase = 1'b0;
+    responses[lane].push_back(response);
+  endfunction
+
+  // One response a lane a cycle, where a half may pull its sibling right behind it
+  function automatic void deliver(input int lane, output bit valid, output response_t picked);
+    int ready[$];
+    int choice;
+    int sibling;
+    int pattern;
+    valid = 1'b0;
+    for (int index = 0; index < responses[lane].size(); index++) begin
+      if (responses[lane][index].due <= cycle) begin
+        if (responses[lane][index].chase) begin
+          ready.delete();
+          ready.push_back(index);
+          break;
+        end
+        ready.push_back(index);
+      end
+    end
+    if (ready.size() == 0) return;
+    choice = ready[$urandom_range(ready.size()-1)];
+    picked = responses[lane][choice];
+    responses[lane].delete(choice);
+    valid = 1'b1;
+
+    records[picked.key].waiting[picked.slot[0]] = 1'b0;
+    if (records[picked.key].two) begin
+      if (records[picked.key].first_cycle < 0) records[picked.key].first_cycle = cycle;
+      else if (cycle - records[picked.key].first_cycle == 1) count_back_to_back++;
+      else if (cycle - records[picked.key].first_cycle >= 100) count_far_apart++;
+    end
+    pattern = records[picked.key].job.pattern;
+    if (pattern == 0) pattern = ($urandom_range(99) < chase_percent) ? 1 : 0;
+    sibling = -1;
+    for (int index = 0; index < responses[lane].size(); index++) begin
+      if (responses[lane][index].key == picked.key) sibling = index;
+    end
+    if (sibling >= 0) begin
+      if (pattern == 1) begin
+        responses[lane][sibling].due   = cycle + 1;
+        responses[lane][sibling].chase = 1'b1;
+      end else if (pattern == 2) begin
+        responses[lane][sibling].due = cycle + 150 + $urandom_range(100);
+      end
+    end
+  endfunction
+
+  // Results against the reference
+  function automatic int expected_status(input int flags);
+    if (flags & 1) return `KN_ST_MEM_ERROR;
+    if (flags & 2) return `KN_ST_FORMAT_ERROR;
+    return `KN_ST_OK;
+  endfunction
+
+  function automatic void check_done(input int key, input int lane, input bit lf);
+    record_t record = records[key];
+    if (!record.open || record.job.lf != lf) begin
+      fail($sformatf("%s result for key %0d that is not open", lf ? "LF" : "step", key));
+      return;
+    end
+    if (record.need[0] || record.need[1] || record.waiting[0] || record.waiting[1]) begin
+      fail($sformatf("key %0d finished with lookups missing or in flight", key));
+    end
+    if ((key % CONTEXTS) % 2 != lane) fail($sformatf("key %0d finished on lane %0d", key, lane));
+    if (lf) begin
+      int status = m_lf_status[lane*8+:8];
+      longint row = m_lf_row[lane*40+:40];
+      if (status != expected_status(record.err_flags)) begin
+        fail($sformatf(
+             "LF walk %0d status %0h, expected %0h",
+             key % CONTEXTS,
+             status,
+             expected_status(
+                 record.err_flags
+             )
+             ));
+      end else if (record.err_flags == 0 && row != record.exp_row) begin
+        fail($sformatf(
+             "LF walk %0d row %0d: got %0h, expected %0h",
+             key % CONTEXTS,
+             record.job.row,
+             row,
+             record.exp_row
+             ));
+      end
+    end else begin
+      int status = m_res_status[lane*8+:8];
+      bit [119:0] ivl = m_res_ivl[lane*120+:120];
+      bit [119:0] expected = {record.exp_s[39:0], record.exp_l[39:0], record.exp_k[39:0]};
+      if (record.err_flags != 0) expected = '0;
+      if (status != expected_status(record.err_flags) || ivl != expected) begin
+        fail($sformatf(
+             "ctx %0d dir %0d sym %0d (k %0h, l %0h, s %0h): got %0h (k %0h l %0h s %0h), expected %0h (k %0h l %0h s %0h) flags %0d",
+             key,
+             record.job.dir,
+             record.job.sym,
+             record.job.k,
+             record.job.l,
+             record.job.s,
+             status,
+             ivl[39:0],
+             ivl[79:40],
+             ivl[119:80],
+             expected_status(
+                 record.err_flags
+             ),
+             expected[39:0],
+             expected[79:40],
+             expected[119:80],
+             record.err_flags
+             ));
+      end
+    end
+    records[key].open = 1'b0;
+    open_count--;
+    completed++;
+    last_progress = cycle;
+    if (lf) free_walks.push_back(key % CONTEXTS);
+    else free_steps.push_back(key);
+  endfunction
+
+  function automatic int take_free(inout int pool[$]);
+    int index = $urandom_range(pool.size() - 1);
+    int id = pool[index];
+    pool.delete(index);
+    return id;
+  endfunction
+
+  // Reset control, owned by the cycle loop
+  int reset_request = 0;
+  int reset_left = 0;
+  bit first_cycle_jobs = 1'b0;
+  int reset_edges = 0;
+
+  function automatic void drop_all();
+    for (int key = 0; key < KEYS; key++) records[key].open = 1'b0;
+    open_count = 0;
+    responses[0].delete();
+    responses[1].delete();
+    free_steps.delete();
+    free_walks.delete();
+    for (int id = 0; id < CONTEXTS; id++) begin
+      free_steps.push_back(id);
+      free_walks.push_back(id);
+    end
+  endfunction
+
+  function automatic void start_step();
+    job_t job = step_jobs.pop_front();
+    int   id = take_free(free_steps);
+    open_record(id, job);
+    s_step_valid <= 1'b1;
+    s_step_ctx   <= id[ID_W-1:0];
+    s_step_dir   <= job.dir;
+    s_step_sym   <= job.sym[1:0];
+    s_step_ivl   <= {job.s[39:0], job.l[39:0], job.k[39:0]};
+  endfunction
+
+  function automatic void start_lf();
+    job_t job = lf_jobs.pop_front();
+    int   id = take_free(free_walks);
+    open_record(CONTEXTS + id, job);
+    s_lf_valid <= 1'b1;
+    s_lf_walk  <= id[ID_W-1:0];
+    s_lf_row   <= job.row[39:0];
+  endfunction
+
+  // Cycle loop: sample before the edge, drive with nonblocking assignments
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (!rst_n) begin
+      // The first reset edge has not cleared the registers yet
+      if (reset_edges > 0 && (m_lk_valid != 0 || m_res_valid != 0 || m_lf_valid != 0 ||
+                              s_step_ready || s_lf_ready || busy)) begin
+        fail("a handshake signal or busy is high in reset");
+      end
+      reset_edges++;
+      s_rsp_valid <= 2'b00;
+      m_lk_ready  <= 2'b00;
+
+      // Offer work through the reset, so it is there in the first cycle after it
+      if (first_cycle_jobs) begin
+        first_cycle_jobs = 1'b0;
+        if (step_jobs.size() > 0) start_step();
+        if (lf_jobs.size() > 0) start_lf();
+      end
+      if (reset_left > 0) reset_left--;
+      if (reset_left == 0 && reset_request == 0) begin
+        rst_n <= 1'b1;
+        reset_edges   = 0;
+        last_progress = cycle;
+      end
+    end else if (reset_request != 0) begin
+      reset_left = reset_request;
+      reset_request = 0;
+      rst_n <= 1'b0;
+      s_step_valid <= 1'b0;
+      s_lf_valid <= 1'b0;
+      s_rsp_valid <= 2'b00;
+      m_lk_ready <= 2'b00;
+      drop_all();
+    end else begin
+      bit valid;
+      response_t picked;
+
+      // Inputs taken at this edge
+      if (s_step_valid && s_step_ready) s_step_valid <= 1'b0;
+      if (s_lf_valid && s_lf_ready) s_lf_valid <= 1'b0;
+      for (int bank = 0; bank < 2; bank++)
+      if (m_lk_valid[bank] && m_lk_ready[bank]) take_lookup(bank);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (m_res_valid[lane]) check_done(m_res_ctx[lane*ID_W+:ID_W], lane, 1'b0);
+        if (m_lf_valid[lane]) check_done(CONTEXTS + m_lf_walk[lane*ID_W+:ID_W], lane, 1'b1);
+      end
+
+      // Responses
+      for (int lane = 0; lane < 2; lane++) begin
+        deliver(lane, valid, picked);
+        s_rsp_valid[lane] <= valid;
+        s_rsp_slot[lane*SLOT_W+:SLOT_W] <= picked.slot;
+        s_rsp_data[lane*512+:512] <= picked.data;
+        s_rsp_err[lane*2+:2] <= picked.err;
+      end
+      if (s_rsp_valid == 2'b11) count_same_cycle_lanes++;
+
+      for (int bank = 0; bank < 2; bank++) m_lk_ready[bank] <= $urandom_range(99) < ready_percent;
+
+      // New requests
+      if (!(s_step_valid && !s_step_ready) && step_jobs.size() > 0 && free_steps.size() > 0 &&
+          $urandom_range(
+              99
+          ) >= gap_percent) begin
+        start_step();
+      end
+      if (!(s_lf_valid && !s_lf_ready) && lf_jobs.size() > 0 && free_walks.size() > 0 &&
+          $urandom_range(
+              99
+          ) >= gap_percent) begin
+        start_lf();
+      end
+
+      if (open_count > 0 && cycle - last_progress > WATCHDOG_CYCLES) begin
+        $display("TEST FAILED: watchdog, %0d requests open, no result for %0d cycles", open_count,
+                 WATCHDOG_CYCLES);
+        $error("watchdog");
+        $finish;
+      end
+    end
+  end
+
+  // Job builders
+  function automatic job_t step_job(input longint x, input longint s, input longint other,
+                                    input int sym, input bit dir);
+    job_t job;
+    job.lf = 1'b0;
+    job.dir = dir;
+    job.sym = sym;
+    job.k = dir ? other : x;
+    job.l = dir ? x : other;
+    job.s = s;
+    job.row = 0;
+    job.force_err = '{-1, -1};
+    job.pattern = 0;
+    return job;
+  endfunction
+
+  function automatic job_t lf_job(input longint row);
+    job_t job;
+    job.lf = 1'b1;
+    job.dir = 1'b0;
+    job.sym = 0;
+    job.k = 0;
+    job.l = 0;
+    job.s = 0;
+    job.row = row;
+    job.force_err = '{-1, -1};
+    job.pattern = 0;
+    return job;
+  endfunction
+
+  function automatic bit inside_index(input longint first, input longint last);
+    if (first < 0 || last > text_len || last < first) return 1'b0;
+    foreach (regions[index]) begin
+      longint start = regions[index].first * 128;
+      if (first >= start && last <= region_rows_end(index)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint random_other();
+    case ($urandom_range(
+        3
+    ))
+      0: return {$urandom(), $urandom()} & ROW_MASK;
+      1: return ROW_MASK - $urandom_range(300);
+      default: return $urandom_range(1000000);
+    endcase
+  endfunction
+
+  // Every symbol in both directions for one (x, s)
+  function automatic void add_steps(input longint x, input longint s, input int pattern,
+                                    input int err0, input int err1);
+    longint low = (x > 0) ? x - 1 : x;
+    longint high = (x + s > 0) ? x + s - 1 : 0;
+    if (!inside_index(low, high)) return;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int sym = 0; sym < 4; sym++) begin
+        job_t job = step_job(x, s, random_other(), sym, dir[0]);
+        job.pattern   = pattern;
+        job.force_err = '{err0, err1};
+        step_jobs.push_back(job);
+      end
+    end
+  endfunction
+
+  function automatic void add_lf(input longint row, input int err);
+    job_t job;
+    if (!inside_index(row, row) || row == primary) return;
+    job = lf_job(row);
+    job.force_err = '{0, err};
+    lf_jobs.push_back(job);
+  endfunction
+
+  // Directed cases around bucket edges, x = 0, PRIMARY and the count crossings
+  function automatic void add_directed();
+    longint p = primary;
+    longint pb = (primary >> 7) * 128;
+    int quiet[2] = '{0, 0};
+
+    foreach (regions[index]) begin
+      longint first = regions[index].first;
+      int picks[4] = '{0, 1, regions[index].buckets / 2, regions[index].buckets - 3};
+      foreach (picks[n]) begin
+        longint base = (first + picks[n]) * 128;
+        for (int pattern = 0; pattern < 3; pattern++) begin
+          add_steps(base + 128, 1, pattern, 0, 0);
+          add_steps(base + 128, 128, pattern, 0, 0);
+          add_steps(base, 1, pattern, 0, 0);
+          add_steps(base + 5, 300, pattern, 0, 0);
+        end
+        add_steps(base + 1, 127, 0, 0, 0);
+        add_steps(base + 1, 1, 0, 0, 0);
+        add_steps(base + 64, 1, 0, 0, 0);
+        add_steps(base + 5, 0, 0, 0, 0);
+        add_steps(base + 127, 2, 1, 0, 0);
+        add_lf(base, 0);
+        add_lf(base + 127, 0);
+        add_lf(base + 128, 0);
+        add_lf(base + 64, 0);
+      end
+    end
+
+    // x - 1 = -1
+    add_steps(0, 0, 0, 0, 0);
+    add_steps(0, 1, 0, 0, 0);
+    add_steps(0, 5, 0, 0, 0);
+    add_steps(0, 128, 0, 0, 0);
+    add_steps(0, 200, 1, 0, 0);
+    add_steps(1, 127, 0, 0, 0);
+    add_lf(0, 0);
+    add_lf(text_len, 0);
+    add_steps(text_len - 3, 4, 0, 0, 0);
+    add_steps(text_len, 1, 0, 0, 0);
+
+    // PRIMARY inside, below and above the counted part, and in the interval
+    add_steps(p, 1, 0, 0, 0);
+    add_steps(p + 1, 1, 0, 0, 0);
+    add_steps(p - 3, 3, 0, 0, 0);
+    add_steps(p - 3, 4, 0, 0, 0);
+    add_steps(p + 1, 5, 0, 0, 0);
+    add_steps(p + 2, 3, 0, 0, 0);
+    add_steps(pb, 128, 0, 0, 0);
+    add_steps(pb + 1, 127, 0, 0, 0);
+    add_steps(pb + 1, 200, 1, 0, 0);
+    add_steps(p - 130, 131, 1, 0, 0);
+    add_steps(p - 130, 130, 2, 0, 0);
+    add_steps(p + 1, 150, 1, 0, 0);
+    add_steps(p, 200, 0, 0, 0);
+    add_steps(pb + 128, 5, 0, 0, 0);
+    add_steps(pb - 10, 10, 0, 0, 0);
+    add_lf(p - 1, 0);
+    add_lf(p + 1, 0);
+    add_lf(pb, 0);
+    add_lf(pb + 127, 0);
+
+    // Errors on either half, both halves, one-bucket steps and LF steps
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      add_steps(pb + 100, 100, pattern, 1, 0);
+      add_steps(pb + 100, 100, pattern, 0, 1);
+      add_steps(pb + 100, 100, pattern, 1, 1);
+      add_steps(pb + 100, 100, pattern, 2, 0);
+      add_steps(pb + 100, 100, pattern, 0, 3);
+      add_steps(pb + 100, 100, pattern, 3, 1);
+      add_steps(pb + 100, 300, pattern, 1, 0);
+      add_steps(pb + 100, 300, pattern, 0, 2);
+    end
+    add_steps(pb + 10, 5, 0, 0, 1);
+    add_steps(pb + 10, 5, 0, 0, 2);
+    add_steps(pb + 10, 5, 0, 0, 3);
+    add_steps(0, 5, 0, 0, 1);
+    add_lf(pb + 10, 1);
+    add_lf(pb + 11, 2);
+    add_lf(pb + 12, 3);
+  endfunction
+
+  function automatic void add_random(input int count);
+    for (int n = 0; n < count; n++) begin
+      int index = $urandom_range(regions.size() - 1);
+      longint start = regions[index].first * 128;
+      longint last = region_rows_end(index);
+      if ($urandom_range(99) < 15) begin
+        longint row = start + {$urandom(), $urandom()} % (last - start + 1);
+        if (row != primary) lf_jobs.push_back(lf_job(row));
+      end else begin
+        longint s;
+        longint x;
+        int roll = $urandom_range(99);
+        if (roll < 40) s = $urandom_range(1, 8);
+        else if (roll < 70) s = $urandom_range(9, 128);
+        else if (roll < 92) s = $urandom_range(129, 400);
+        else if (roll < 95) s = 0;
+        else s = $urandom_range(1, 3);
+        if (roll >= 95 && index == 0) x = 0;
+        else x = start + 1 + {$urandom(), $urandom()} % (last - start);
+        if (x + s - 1 > last) s = last - x + 1;
+        if (s == 0 && x == 0) s = 1;
+        step_jobs.push_back(step_job(x, s, random_other(), $urandom_range(3), $urandom_range(1)));
+      end
+    end
+  endfunction
+
+  // Phase control
+  task automatic set_primary(input longint row);
+    primary = row;
+    cfg_primary = row[39:0];
+    build_index();
+  endtask
+
+  task automatic drain(input string name);
+    while (step_jobs.size() > 0 || lf_jobs.size() > 0 || open_count > 0 || s_step_valid ||
+           s_lf_valid)
+      @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (busy) fail($sformatf("%s: busy after the last result", name));
+    if (responses[0].size() + responses[1].size() != 0) fail($sformatf("%s: responses left", name));
+    $display("%s: done at cycle %0d, %0d results so far, %0d errors", name, cycle, completed,
+             errors);
+  endtask
+
+  initial begin
+    longint p_bucket;
+    int random_jobs;
+
+    random_jobs = `OCC_RANDOM_JOBS;
+    regions.push_back('{0, 40, '{0, 0, 0, 0}});
+    regions.push_back(
+        '{4096 + $urandom_range(100), 48,
+        '{(64'd1 << 32) - 50, (64'd1 << 32) - 700, (64'd1 << 32) - 1300, (64'd1 << 32) - 20}});
+    regions.push_back('{300000 + $urandom_range(1000), 40,
+                      '{
+                          {$urandom_range(3), $urandom()},
+                          {$urandom_range(3), $urandom()},
+                          {$urandom_range(3), $urandom()},
+                          {$urandom_range(3), $urandom()}
+                      }
+                      });
+    regions.push_back(
+        '{(64'd1 << 26) - 40, 40,
+        '{(64'd1 << 39) - 30, (64'd1 << 39) - 900, (64'd1 << 39) + 5, (64'd1 << 39) - 400}});
+    text_len = ((64'd1 << 26) * 128) - 37;
+    cfg_text_len = text_len[39:0];
+
+    c_count[0] = 0;
+    c_count[1] = (64'd1 << 32) - 7 + $urandom_range(5);
+    c_count[2] = (64'd1 << 39) - 3;
+    c_count[3] = {$urandom_range(255), $urandom()} & ROW_MASK;
+    cfg_c_count = {c_count[3][39:0], c_count[2][39:0], c_count[1][39:0], c_count[0][39:0]};
+
+    base_line = 64'h0_FFFF_FF00 + $urandom_range(255);
+    cfg_bucket_base = {base_line[33:0], 6'd0};
+
+    p_bucket = regions[2].first + 1 + $urandom_range(regions[2].buckets - 3);
+    set_primary(p_bucket * 128 + $urandom_range(1, 126));
+    drop_all();
+    first_cycle_jobs = 1'b0;
+    reset_left = 5;
+    $display("occ test: CONTEXTS %0d, PRIMARY %0h, base line %0h", CONTEXTS, primary, base_line);
+
+    wait (rst_n);
+    @(negedge clk);
+
+    // Directed, PRIMARY inside a bucket
+    add_directed();
+    drain("directed, PRIMARY mid-bucket");
+
+    // Directed, PRIMARY at offsets 0 and 127
+    set_primary(p_bucket * 128);
+    add_directed();
+    drain("directed, PRIMARY at offset 0");
+    set_primary(p_bucket * 128 + 127);
+    add_directed();
+    drain("directed, PRIMARY at offset 127");
+
+    // PRIMARY in the first region, where x - 1 = -1 cases live
+    set_primary(128 + $urandom_range(127));
+    add_directed();
+    drain("directed, PRIMARY near row 0");
+
+    // Random traffic, few errors
+    set_primary(p_bucket * 128 + $urandom_range(127));
+    err_percent = 2;
+    add_random(random_jobs);
+    drain("random");
+
+    // Errors and backpressure
+    err_percent   = 25;
+    ready_percent = 40;
+    chase_percent = 60;
+    add_random(random_jobs / 4);
+    drain("random, errors and backpressure");
+
+    // Reset in mid-traffic, with work offered in the first cycle after it
+    err_percent   = 2;
+    ready_percent = 90;
+    add_random(random_jobs / 4);
+    repeat (300 + $urandom_range(200)) @(negedge clk);
+    step_jobs.delete();
+    lf_jobs.delete();
+    add_directed();
+    first_cycle_jobs = 1'b1;
+    reset_request = 4;
+    wait (!rst_n);
+    wait (rst_n);
+    drain("reset in traffic");
+    add_random(random_jobs / 4);
+    drain("random after reset");
+
+    $display("two-bucket %0d, same bank %0d, x-1 = -1 %0d, halves back-to-back %0d, far apart %0d",
+             count_two, count_same_bank, count_low_none, count_back_to_back, count_far_apart);
+    $display("both lanes in one cycle %0d, error responses %0d, LF %0d, counts across 2^32 %0d",
+             count_same_cycle_lanes, count_errors, count_lf, count_cross_32);
+    if (count_two == 0 || count_same_bank == 0 || count_back_to_back == 0 || count_far_apart == 0 ||
+        count_cross_32 == 0 ||
+        count_same_cycle_lanes == 0 || count_errors == 0 || count_lf == 0 || count_low_none == 0) begin
+      fail("a required case was never reached");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("occ test failed");
+    end
+    $finish;
+  end
+
+endmodule

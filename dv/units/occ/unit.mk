@@ -1,0 +1,17 @@
+# Occurrence unit tests
+UNIT_TESTS += test-occ-512 test-occ-4 test-occ-512-macros test-occ-4-seed test-occ-512-long
+
+test-occ-512:
+	@$(call SIM_TEST,test-occ-512,dv/units/occ/occ.f,tb_occ,kn_occ,51)
+
+test-occ-4:
+	@$(call SIM_TEST,test-occ-4,dv/units/occ/occ.f,tb_occ,kn_occ,52,$(call SIM_DEFINE,OCC_CONTEXTS=4))
+
+test-occ-512-macros:
+	@$(call SIM_TEST,test-occ-512-macros,dv/units/occ/occ_macros.f,tb_occ,kn_occ,53)
+
+test-occ-4-seed:
+	@$(call SIM_TEST,test-occ-4-seed,dv/units/occ/occ.f,tb_occ,kn_occ,54,$(call SIM_DEFINE,OCC_CONTEXTS=4))
+
+test-occ-512-long:
+	@$(call SIM_TEST,test-occ-512-long,dv/units/occ/occ.f,tb_occ,kn_occ,55,$(call SIM_DEFINE,OCC_RANDOM_JOBS=60000))

@@ -1,0 +1,311 @@
+// Checker bound to every kn_occ: lookups, responses and completions per requester
+`include "kn_defs.vh"
+
+module kn_occ_chk #(
+    parameter CONTEXTS = 512,
+    parameter SLOT_W   = $clog2(CONTEXTS) + 2,
+    parameter LATENCY  = 16
+) (
+    input                          clk,
+    input                          rst_n,
+    input [         `KN_ROW_W-1:0] cfg_primary,
+    input                          s_step_valid,
+    input                          s_step_ready,
+    input [  $clog2(CONTEXTS)-1:0] s_step_ctx,
+    input                          s_step_dir,
+    input [         `KN_SYM_W-1:0] s_step_sym,
+    input [         `KN_IVL_W-1:0] s_step_ivl,
+    input                          s_lf_valid,
+    input                          s_lf_ready,
+    input [  $clog2(CONTEXTS)-1:0] s_lf_walk,
+    input [         `KN_ROW_W-1:0] s_lf_row,
+    input [                   1:0] m_lk_valid,
+    input [                   1:0] m_lk_ready,
+    input [      2*`KN_LINE_W-1:0] m_lk_line,
+    input [          2*SLOT_W-1:0] m_lk_slot,
+    input [                   1:0] s_rsp_valid,
+    input [          2*SLOT_W-1:0] s_rsp_slot,
+    input [                   1:0] m_res_valid,
+    input [2*$clog2(CONTEXTS)-1:0] m_res_ctx,
+    input [    2*`KN_STATUS_W-1:0] m_res_status,
+    input [                   1:0] m_lf_valid,
+    input [2*$clog2(CONTEXTS)-1:0] m_lf_walk,
+    input [    2*`KN_STATUS_W-1:0] m_lf_status,
+    input                          busy
+);
+
+  localparam ID_W = $clog2(CONTEXTS);
+  localparam KEY_W = ID_W + 1;
+  localparam KEYS = 2 * CONTEXTS;
+  localparam ROW_W = `KN_ROW_W;
+
+  // Requester state, by key {walk, id}
+  bit open[KEYS];
+  bit two[KEYS];
+  bit issued[KEYS][2];
+  bit returned[KEYS][2];
+  int open_count;
+  longint cycle;
+
+  // Completion order per lane: queue 0 for steps, 1 for LF steps
+  bit [KEY_W-1:0] done_key[2][2][KEYS];
+  longint done_stamp[2][2][KEYS];
+  int done_head[2][2];
+  int done_count[2][2];
+
+  function automatic bit needs_two(input bit dir, input [`KN_IVL_W-1:0] ivl);
+    logic [ROW_W-1:0] x;
+    logic [  ROW_W:0] low;
+    logic [  ROW_W:0] high;
+    x = dir ? ivl[`KN_IVL_L] : ivl[`KN_IVL_K];
+    low = {1'b0, x} - 1;
+    high = {1'b0, x} + {1'b0, ivl[`KN_IVL_S]} - 1;
+    return (x != 0) && !high[ROW_W] && (low[ROW_W-1:7] != high[ROW_W-1:7]);
+  endfunction
+
+  function automatic [KEY_W-1:0] slot_key(input [SLOT_W-1:0] slot);
+    return {slot[SLOT_W-1], slot[SLOT_W-2:1]};
+  endfunction
+
+  wire step_take = s_step_valid && s_step_ready;
+  wire lf_take = s_lf_valid && s_lf_ready;
+  wire [KEY_W-1:0] step_key = {1'b0, s_step_ctx};
+  wire [KEY_W-1:0] lf_key = {1'b1, s_lf_walk};
+
+  // Bookkeeping
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (open[key]) begin
+        open[key] <= 1'b0;
+        issued[key][0] <= 1'b0;
+        issued[key][1] <= 1'b0;
+        returned[key][0] <= 1'b0;
+        returned[key][1] <= 1'b0;
+      end
+      foreach (done_head[lane, kind]) begin
+        done_head[lane][kind]  <= 0;
+        done_count[lane][kind] <= 0;
+      end
+      open_count <= 0;
+      cycle <= 0;
+    end else begin
+      automatic int opened = 0;
+      automatic int closed = 0;
+      automatic int pushed[2][2] = '{default: 0};
+      automatic int popped[2][2] = '{default: 0};
+      cycle <= cycle + 1;
+
+      if (step_take) begin
+        open[step_key] <= 1'b1;
+        two[step_key]  <= needs_two(s_step_dir, s_step_ivl);
+        opened++;
+      end
+      if (lf_take) begin
+        open[lf_key] <= 1'b1;
+        two[lf_key]  <= 1'b0;
+        opened++;
+      end
+
+      for (int bank = 0; bank < 2; bank++) begin
+        if (m_lk_valid[bank] && m_lk_ready[bank]) begin
+          issued[slot_key(m_lk_slot[bank*SLOT_W+:SLOT_W])][m_lk_slot[bank*SLOT_W]] <= 1'b1;
+        end
+      end
+
+      for (int lane = 0; lane < 2; lane++) begin
+        if (s_rsp_valid[lane]) begin
+          automatic logic [SLOT_W-1:0] slot = s_rsp_slot[lane*SLOT_W+:SLOT_W];
+          automatic logic [KEY_W-1:0] key = slot_key(slot);
+          automatic bit kind = slot[SLOT_W-1];
+          automatic bit last = !two[key] || returned[key][!slot[0]];
+          returned[key][slot[0]] <= 1'b1;
+          if (last) begin
+            automatic
+            int
+            tail = (done_head[lane][kind] + done_count[lane][kind] + pushed[lane][kind]) % KEYS;
+            done_key[lane][kind][tail]   <= key;
+            done_stamp[lane][kind][tail] <= cycle;
+            pushed[lane][kind]++;
+          end
+        end
+      end
+
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          if ((kind != 0) ? m_lf_valid[lane] : m_res_valid[lane]) begin
+            automatic logic [KEY_W-1:0] key;
+            key = (kind != 0) ? {1'b1, m_lf_walk[lane*ID_W+:ID_W]} : {1'b0, m_res_ctx[lane*ID_W+:ID_W]};
+            open[key] <= 1'b0;
+            issued[key][0] <= 1'b0;
+            issued[key][1] <= 1'b0;
+            returned[key][0] <= 1'b0;
+            returned[key][1] <= 1'b0;
+            popped[lane][kind]++;
+            closed++;
+          end
+        end
+      end
+
+      foreach (done_head[lane, kind]) begin
+        done_head[lane][kind]  <= (done_head[lane][kind] + popped[lane][kind]) % KEYS;
+        done_count[lane][kind] <= done_count[lane][kind] + pushed[lane][kind] - popped[lane][kind];
+      end
+      open_count <= open_count + opened - closed;
+    end
+  end
+
+  // Requests: one at a time per requester, handshakes held
+  assert property (@(posedge clk) disable iff (!rst_n) step_take |-> !open[step_key])
+  else $error("kn_occ_chk: step for context %0d while one is open", s_step_ctx);
+
+  assert property (@(posedge clk) disable iff (!rst_n) lf_take |-> !open[lf_key])
+  else $error("kn_occ_chk: LF step for walk %0d while one is open", s_lf_walk);
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_lf_valid |-> s_lf_row != cfg_primary)
+  else $error("kn_occ_chk: LF step at PRIMARY");
+
+  kn_hs_chk #(
+      .WIDTH(ID_W + 1 + `KN_SYM_W + `KN_IVL_W)
+  ) step_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_step_valid),
+      .ready(s_step_ready),
+      .data ({s_step_ctx, s_step_dir, s_step_sym, s_step_ivl})
+  );
+
+  kn_hs_chk #(
+      .WIDTH(ID_W + ROW_W)
+  ) lf_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_lf_valid),
+      .ready(s_lf_ready),
+      .data ({s_lf_walk, s_lf_row})
+  );
+
+  // Lookups: right bank, only for an open requester, each half once
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    wire [SLOT_W-1:0] slot = m_lk_slot[bank*SLOT_W+:SLOT_W];
+    wire taken = m_lk_valid[bank] && m_lk_ready[bank];
+
+    kn_hs_chk #(
+        .WIDTH(`KN_LINE_W + SLOT_W)
+    ) lookup_handshake (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(m_lk_valid[bank]),
+        .ready(m_lk_ready[bank]),
+        .data ({m_lk_line[bank*`KN_LINE_W+:`KN_LINE_W], slot})
+    );
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lk_valid[bank] |->
+        m_lk_line[bank*`KN_LINE_W] == bank)
+    else $error("kn_occ_chk: lookup on bank %0d for a line of the other bank", bank);
+
+    assert property (@(posedge clk) disable iff (!rst_n) taken |-> open[slot_key(slot)])
+    else $error("kn_occ_chk: lookup for slot %0h with no open step", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n) taken |-> !issued[slot_key(slot)][slot[0]])
+    else $error("kn_occ_chk: second lookup for slot %0h", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n) taken |-> slot[0] || two[slot_key(slot)])
+    else $error("kn_occ_chk: half 0 lookup for a one-bucket step, slot %0h", slot);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) &(m_lk_valid & m_lk_ready) |->
+      m_lk_slot[SLOT_W+:SLOT_W] != m_lk_slot[0+:SLOT_W])
+  else $error("kn_occ_chk: one slot on both banks in a cycle");
+
+  // Responses: on the slot's lane, only for an outstanding lookup
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    wire [SLOT_W-1:0] slot = s_rsp_slot[lane*SLOT_W+:SLOT_W];
+    wire [  ID_W-1:0] res_ctx = m_res_ctx[lane*ID_W+:ID_W];
+    wire [  ID_W-1:0] lf_walk = m_lf_walk[lane*ID_W+:ID_W];
+
+    assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid[lane] |-> slot[1] == lane)
+    else $error("kn_occ_chk: response for slot %0h on lane %0d", slot, lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) s_rsp_valid[lane] |-> issued[slot_key(
+        slot
+    )][slot[0]] && !returned[slot_key(
+        slot
+    )][slot[0]])
+    else $error("kn_occ_chk: response for slot %0h with no outstanding lookup", slot);
+
+    // Every step completes exactly once, in the order its last half arrived
+    assert property (@(posedge clk) disable iff (!rst_n) m_res_valid[lane] |->
+        done_count[lane][0] != 0 && done_key[lane][0][done_head[lane][0]] == {1'b0, res_ctx})
+    else $error("kn_occ_chk: result for context %0d that is not due on lane %0d", res_ctx, lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid[lane] |->
+        done_count[lane][1] != 0 && done_key[lane][1][done_head[lane][1]] == {1'b1, lf_walk})
+    else $error("kn_occ_chk: LF result for walk %0d that is not due on lane %0d", lf_walk, lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_res_valid[lane] |-> res_ctx[0] == lane)
+    else $error("kn_occ_chk: result for context %0d on lane %0d", res_ctx, lane);
+
+    for (genvar kind = 0; kind < 2; kind++) begin : g_kind
+      assert property (@(posedge clk) disable iff (!rst_n) done_count[lane][kind] != 0 |->
+          cycle - done_stamp[lane][kind][done_head[lane][kind]] <= LATENCY)
+      else $error("kn_occ_chk: lane %0d kind %0d result overdue", lane, kind);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {m_res_valid[lane], m_lf_valid[lane]}
+    ))
+    else $error("kn_occ_chk: result valid unknown on lane %0d", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_res_valid[lane] |-> !$isunknown(
+        {res_ctx, m_res_status[lane*`KN_STATUS_W+:`KN_STATUS_W]}
+    ))
+    else $error("kn_occ_chk: result fields unknown on lane %0d", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid[lane] |-> !$isunknown(
+        {lf_walk, m_lf_status[lane*`KN_STATUS_W+:`KN_STATUS_W]}
+    ))
+    else $error("kn_occ_chk: LF fields unknown on lane %0d", lane);
+  end
+
+  // Busy while anything is open
+  assert property (@(posedge clk) disable iff (!rst_n) busy == (open_count != 0))
+  else $error("kn_occ_chk: busy %0d with %0d steps open", busy, open_count);
+
+  // Nothing is offered or taken in reset
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> m_lk_valid == 2'b00 && !s_step_ready && !s_lf_ready && m_res_valid == 2'b00 &&
+      m_lf_valid == 2'b00)
+  else $error("kn_occ_chk: handshake active in reset");
+
+endmodule
+
+bind kn_occ kn_occ_chk #(
+    .CONTEXTS(CONTEXTS),
+    .SLOT_W  (SLOT_W)
+) occ_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_primary (cfg_primary),
+    .s_step_valid(s_step_valid),
+    .s_step_ready(s_step_ready),
+    .s_step_ctx  (s_step_ctx),
+    .s_step_dir  (s_step_dir),
+    .s_step_sym  (s_step_sym),
+    .s_step_ivl  (s_step_ivl),
+    .s_lf_valid  (s_lf_valid),
+    .s_lf_ready  (s_lf_ready),
+    .s_lf_walk   (s_lf_walk),
+    .s_lf_row    (s_lf_row),
+    .m_lk_valid  (m_lk_valid),
+    .m_lk_ready  (m_lk_ready),
+    .m_lk_line   (m_lk_line),
+    .m_lk_slot   (m_lk_slot),
+    .s_rsp_valid (s_rsp_valid),
+    .s_rsp_slot  (s_rsp_slot),
+    .m_res_valid (m_res_valid),
+    .m_res_ctx   (m_res_ctx),
+    .m_res_status(m_res_status),
+    .m_lf_valid  (m_lf_valid),
+    .m_lf_walk   (m_lf_walk),
+    .m_lf_status (m_lf_status),
+    .busy        (busy)
+);

@@ -1,0 +1,324 @@
+// Occurrence counting: bucket requests, popcount, bidirectional update, LF step
+`include "kn_defs.vh"
+
+// A step or LF request is accepted into a three-stage request pipeline that
+// finds the rows x-1 and x+s-1, their bucket lines and the sentinel terms,
+// writes what the response needs into the step table of the requester's lane,
+// and sends one or two lookups to the cache banks. Each of the two response
+// lanes (kn_occ_lane) counts one returned line a cycle and never stalls.
+module kn_occ #(
+    parameter CONTEXTS = 512,
+    parameter SLOT_W   = $clog2(CONTEXTS) + 2
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [    `KN_MEM_ADDR_W-1:0] cfg_bucket_base,
+    input  wire [         `KN_ROW_W-1:0] cfg_primary,
+    input  wire [       4*`KN_ROW_W-1:0] cfg_c_count,
+    input  wire [         `KN_ROW_W-1:0] cfg_text_len,
+    // extension steps from the contexts
+    input  wire                          s_step_valid,
+    output wire                          s_step_ready,
+    input  wire [  $clog2(CONTEXTS)-1:0] s_step_ctx,
+    input  wire                          s_step_dir,
+    input  wire [         `KN_SYM_W-1:0] s_step_sym,
+    input  wire [         `KN_IVL_W-1:0] s_step_ivl,
+    // LF steps from the walk engine
+    input  wire                          s_lf_valid,
+    output wire                          s_lf_ready,
+    input  wire [  $clog2(CONTEXTS)-1:0] s_lf_walk,
+    input  wire [         `KN_ROW_W-1:0] s_lf_row,
+    // bucket lookups, one port per cache bank (bank = line bit 0)
+    output wire [                   1:0] m_lk_valid,
+    input  wire [                   1:0] m_lk_ready,
+    output wire [      2*`KN_LINE_W-1:0] m_lk_line,
+    output wire [          2*SLOT_W-1:0] m_lk_slot,
+    // bucket lines from the cache, one lane each, never stalled
+    input  wire [                   1:0] s_rsp_valid,
+    input  wire [          2*SLOT_W-1:0] s_rsp_slot,
+    input  wire [  2*`KN_MEM_DATA_W-1:0] s_rsp_data,
+    input  wire [      2*`KN_MERR_W-1:0] s_rsp_err,
+    // step results to the contexts, one lane each, never stalled
+    output wire [                   1:0] m_res_valid,
+    output wire [2*$clog2(CONTEXTS)-1:0] m_res_ctx,
+    output wire [       2*`KN_IVL_W-1:0] m_res_ivl,
+    output wire [    2*`KN_STATUS_W-1:0] m_res_status,
+    // LF results to the walk engine, one lane each, never stalled
+    output wire [                   1:0] m_lf_valid,
+    output wire [2*$clog2(CONTEXTS)-1:0] m_lf_walk,
+    output wire [       2*`KN_ROW_W-1:0] m_lf_row,
+    output wire [    2*`KN_STATUS_W-1:0] m_lf_status,
+    output wire                          busy
+);
+
+  localparam ID_W = $clog2(CONTEXTS);
+  localparam ROW_W = `KN_ROW_W;
+  localparam LINE_W = `KN_LINE_W;
+  localparam OFS_W = `KN_BUCKET_OFS_W;
+  localparam BUCKET_W = ROW_W - OFS_W;
+  localparam POS_W = ROW_W + 1;
+  localparam INFLIGHT_W = ID_W + 2;
+
+  // Positions never pass n, and bucket lines are 64-byte aligned
+  wire unused_inputs = &{1'b0, cfg_text_len, cfg_bucket_base[5:0]};
+
+  // Local copies of the index registers, which change only while the engine is idle
+  reg  [`KN_ROW_W-1:0] primary_reg;
+  reg  [   LINE_W-1:0] base_line_reg;
+  reg  [4*ROW_W-1:0]   c_count_reg;
+
+  always @(posedge clk) begin
+    primary_reg   <= cfg_primary;
+    base_line_reg <= cfg_bucket_base[`KN_MEM_ADDR_W-1:6];
+    c_count_reg   <= cfg_c_count;
+  end
+
+  // Accept: one step or LF request a cycle, round-robin
+  reg              accept_enable_reg;
+  reg              accept_valid_reg;
+  reg              accept_lf_reg;
+  reg  [ ID_W-1:0] accept_id_reg;
+  reg              accept_dir_reg;
+  reg  [      1:0] accept_sym_reg;
+  reg  [ROW_W-1:0] accept_x_reg;
+  reg  [ROW_W-1:0] accept_other_reg;
+  reg  [ROW_W-1:0] accept_size_reg;
+  reg              accept_empty_reg;
+
+  wire             position_ready;
+  wire             accept_ready = accept_enable_reg && (!accept_valid_reg || position_ready);
+  wire [      1:0] arb_grant;
+  wire             arb_index;
+
+  kn_rr_arb #(
+      .N(2)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        ({s_lf_valid, s_step_valid}),
+      .grant      (arb_grant),
+      .grant_index(arb_index),
+      .advance    (accept_ready)
+  );
+
+  wire take_step = s_step_valid && s_step_ready;
+  wire take_lf = s_lf_valid && s_lf_ready;
+  wire take = take_step || take_lf;
+
+  assign s_step_ready = accept_ready && arb_grant[0];
+  assign s_lf_ready   = accept_ready && arb_grant[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accept_enable_reg <= 1'b0;
+      accept_valid_reg  <= 1'b0;
+    end else begin
+      accept_enable_reg <= 1'b1;
+      if (accept_ready) accept_valid_reg <= take;
+    end
+  end
+
+  // A forward step is the backward step of (l, k, s) by the complement symbol
+  always @(posedge clk) begin
+    if (accept_ready) begin
+      accept_lf_reg <= arb_index;
+      if (arb_index) begin
+        accept_id_reg    <= s_lf_walk;
+        accept_dir_reg   <= 1'b0;
+        accept_sym_reg   <= 2'd0;
+        accept_x_reg     <= s_lf_row;
+        accept_other_reg <= {ROW_W{1'b0}};
+        accept_size_reg  <= {{(ROW_W - 1) {1'b0}}, 1'b1};
+        accept_empty_reg <= 1'b0;
+      end else begin
+        accept_id_reg <= s_step_ctx;
+        accept_dir_reg <= s_step_dir;
+        accept_sym_reg <= s_step_dir ? ~s_step_sym : s_step_sym;
+        accept_x_reg <= s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K];
+        accept_other_reg <= s_step_dir ? s_step_ivl[`KN_IVL_K] : s_step_ivl[`KN_IVL_L];
+        accept_size_reg <= s_step_ivl[`KN_IVL_S];
+        accept_empty_reg <= (s_step_ivl[`KN_IVL_S] == {ROW_W{1'b0}}) &&
+            ((s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K]) == {ROW_W{1'b0}});
+      end
+    end
+  end
+
+  // Position: rows x-1 and x+s-1, and PRIMARY - x for the sentinel test
+  reg              position_valid_reg;
+  reg              position_lf_reg;
+  reg  [ ID_W-1:0] position_id_reg;
+  reg              position_dir_reg;
+  reg  [      1:0] position_sym_reg;
+  reg  [ROW_W-1:0] position_other_reg;
+  reg  [ROW_W-1:0] position_size_reg;
+  reg  [POS_W-1:0] position_low_reg;
+  reg  [ROW_W-1:0] position_high_reg;
+  reg  [POS_W-1:0] position_distance_reg;
+  reg              position_empty_reg;
+
+  wire             issue_ready;
+
+  assign position_ready = !position_valid_reg || issue_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) position_valid_reg <= 1'b0;
+    else if (position_ready) position_valid_reg <= accept_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (position_ready) begin
+      position_lf_reg <= accept_lf_reg;
+      position_id_reg <= accept_id_reg;
+      position_dir_reg <= accept_dir_reg;
+      position_sym_reg <= accept_sym_reg;
+      position_other_reg <= accept_other_reg;
+      position_size_reg <= accept_size_reg;
+      position_low_reg <= {1'b0, accept_x_reg} - {{(POS_W - 1) {1'b0}}, 1'b1};
+      position_high_reg     <= accept_x_reg + accept_size_reg - {{(ROW_W - 1) {1'b0}}, !accept_empty_reg};
+      position_distance_reg <= {1'b0, primary_reg} - {1'b0, accept_x_reg};
+      position_empty_reg <= accept_empty_reg;
+    end
+  end
+
+  // Line: bucket lines, one or two lookups, sentinel terms and the table entry
+  wire [LINE_W-1:0] base_line = base_line_reg;
+  wire [BUCKET_W-1:0] primary_bucket = primary_reg[ROW_W-1:OFS_W];
+
+  // x-1 = -1 reads nothing. x+s-1 = -1 only for s = 0 at x = 0, which reads
+  // bucket 0 and counts nothing there.
+  wire has_low = !position_low_reg[ROW_W] && !position_lf_reg;
+  wire has_high = !position_empty_reg;
+  wire [BUCKET_W-1:0] low_bucket = position_low_reg[ROW_W-1:OFS_W];
+  wire [BUCKET_W-1:0] high_bucket = position_high_reg[ROW_W-1:OFS_W];
+  wire two_buckets = has_low && (low_bucket != high_bucket);
+  wire [LINE_W-1:0] low_line = base_line + {{(LINE_W - BUCKET_W) {1'b0}}, low_bucket};
+  wire [LINE_W-1:0] high_line = base_line + {{(LINE_W - BUCKET_W) {1'b0}}, high_bucket};
+  wire low_primary = has_low && (low_bucket == primary_bucket);
+  wire high_primary = has_high && (high_bucket == primary_bucket);
+  wire                sent = !position_distance_reg[ROW_W] &&
+      (position_distance_reg[ROW_W-1:0] < position_size_reg) && !position_lf_reg;
+
+  // The table is written as the step moves to issue, so it is in place
+  // before any of its lookups can return.
+  wire table_write = position_valid_reg && issue_ready;
+  wire [ID_W-1:0] table_address = {position_lf_reg, position_id_reg[ID_W-1:1]};
+
+  // Issue: one lookup per bank a cycle, two lookups of one bank in turn
+  reg issue_valid_reg;
+  reg issue_lf_reg;
+  reg [ID_W-1:0] issue_id_reg;
+  reg issue_two_reg;
+  reg [LINE_W-1:0] issue_low_line_reg;
+  reg [LINE_W-1:0] issue_high_line_reg;
+  reg issue_low_done_reg;
+  reg issue_high_done_reg;
+
+  wire need_low = issue_two_reg && !issue_low_done_reg;
+  wire need_high = !issue_high_done_reg;
+  wire [1:0] offer_low;
+  wire [1:0] offer_high;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      assign offer_low[bank] = need_low && (issue_low_line_reg[0] == bank);
+      assign offer_high[bank] = need_high && (issue_high_line_reg[0] == bank) && !offer_low[bank];
+      assign m_lk_valid[bank] = issue_valid_reg && (offer_low[bank] || offer_high[bank]);
+      assign m_lk_line[bank*LINE_W+:LINE_W] = offer_low[bank] ? issue_low_line_reg : issue_high_line_reg;
+      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = {issue_lf_reg, issue_id_reg, !offer_low[bank]};
+    end
+  endgenerate
+
+  wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
+  wire       low_sent = |(lookup_taken & offer_low);
+  wire       high_sent = |(lookup_taken & offer_high);
+  wire       issue_done = issue_valid_reg && (!need_low || low_sent) && (!need_high || high_sent);
+
+  assign issue_ready = !issue_valid_reg || issue_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_reg     <= 1'b0;
+      issue_low_done_reg  <= 1'b0;
+      issue_high_done_reg <= 1'b0;
+    end else if (issue_ready) begin
+      issue_valid_reg     <= position_valid_reg;
+      issue_low_done_reg  <= 1'b0;
+      issue_high_done_reg <= 1'b0;
+    end else begin
+      issue_low_done_reg  <= issue_low_done_reg || low_sent;
+      issue_high_done_reg <= issue_high_done_reg || high_sent;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_ready) begin
+      issue_lf_reg        <= position_lf_reg;
+      issue_id_reg        <= position_id_reg;
+      issue_two_reg       <= two_buckets;
+      issue_low_line_reg  <= low_line;
+      issue_high_line_reg <= high_line;
+    end
+  end
+
+  // Response lanes, one per context parity
+  wire [1:0] lane_res_valid;
+  wire [1:0] lane_lf_valid;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      kn_occ_lane #(
+          .CONTEXTS(CONTEXTS),
+          .SLOT_W  (SLOT_W)
+      ) u_lane (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .cfg_primary_offset(primary_reg[OFS_W-1:0]),
+          .cfg_c_count       (c_count_reg),
+          .table_wen         (table_write && (position_id_reg[0] == lane)),
+          .table_waddr       (table_address),
+          .table_two         (two_buckets),
+          .table_dir         (position_dir_reg),
+          .table_sym         (position_sym_reg),
+          .table_has0        (has_low),
+          .table_primary0    (low_primary),
+          .table_offset0     (position_low_reg[OFS_W-1:0]),
+          .table_has1        (has_high),
+          .table_primary1    (high_primary),
+          .table_offset1     (position_high_reg[OFS_W-1:0]),
+          .table_sent        (sent),
+          .table_other       (position_other_reg),
+          .s_rsp_valid       (s_rsp_valid[lane]),
+          .s_rsp_slot        (s_rsp_slot[lane*SLOT_W+:SLOT_W]),
+          .s_rsp_data        (s_rsp_data[lane*`KN_MEM_DATA_W+:`KN_MEM_DATA_W]),
+          .s_rsp_err         (s_rsp_err[lane*`KN_MERR_W+:`KN_MERR_W]),
+          .m_res_valid       (lane_res_valid[lane]),
+          .m_res_ctx         (m_res_ctx[lane*ID_W+:ID_W]),
+          .m_res_ivl         (m_res_ivl[lane*`KN_IVL_W+:`KN_IVL_W]),
+          .m_res_status      (m_res_status[lane*`KN_STATUS_W+:`KN_STATUS_W]),
+          .m_lf_valid        (lane_lf_valid[lane]),
+          .m_lf_walk         (m_lf_walk[lane*ID_W+:ID_W]),
+          .m_lf_row          (m_lf_row[lane*ROW_W+:ROW_W]),
+          .m_lf_status       (m_lf_status[lane*`KN_STATUS_W+:`KN_STATUS_W])
+      );
+    end
+  endgenerate
+
+  assign m_res_valid = lane_res_valid;
+  assign m_lf_valid  = lane_lf_valid;
+
+  // Busy: requests accepted and not yet answered
+  reg [INFLIGHT_W-1:0] inflight_reg;
+  wire [INFLIGHT_W-1:0] finished = {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[0]} +
+      {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[1]} + {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[0]} +
+      {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[1]};
+
+  always @(posedge clk) begin
+    if (!rst_n) inflight_reg <= {INFLIGHT_W{1'b0}};
+    else inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, take} - finished;
+  end
+
+  assign busy = inflight_reg != {INFLIGHT_W{1'b0}};
+
+endmodule
