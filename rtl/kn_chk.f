@@ -6,3 +6,4 @@ chk/kn_err_chk.sv
 chk/kn_ret_chk.sv
 chk/kn_hostret_bind.sv
 chk/kn_occ_chk.sv
+chk/kn_mport_chk.sv

@@ -1,0 +1,6 @@
+-F ../../../rtl/lib/lib.f
+-F ../../../rtl/chk/lib_chk.f
++incdir+../../../rtl
+../../../rtl/kn_mport.v
+../../../rtl/chk/kn_mport_chk.sv
+tb_mport.sv
