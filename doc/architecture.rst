@@ -215,8 +215,16 @@ once; AXI returns reads of one ID in order, so each ID has a two-deep queue of
 destinations ``{cluster, tag}``. AR issues at up to one per cycle, every read is
 a single 64-byte beat (ARLEN 0, ARSIZE 6, INCR), and each R beat goes to the
 destination at the head of its ID's queue. An ID goes back to the free list
-after its beat. RREADY is low only when the destination cluster's input is
-not ready.
+after its beat.
+
+The free list holds tokens ``{id, slot}``, two per ID, and a token is also the
+address of its destination entry. Tokens of one ID are handed out as slot 0,
+1, 0, 1, so a single read pointer per ID finds the oldest read. Each accepted
+R beat first reserves a place in a four-entry response queue, so RREADY falls
+only while that queue is full, which happens only while a cluster refuses a
+response. The port accepts requests from the second cycle after reset. Its
+``busy`` covers every token out of the free list and every beat inside the
+port.
 
 Host side
 ---------
@@ -266,6 +274,35 @@ Errors and abort (kn_err)
 Error events carry a ring and a status code. The unit keeps each ring's first
 error, raises the ring's error interrupt, stops descriptor fetch on a ring
 fault, and sequences an abort (specification, "Abort").
+
+Budgets
+-------
+
+The targets are set with a DRAM latency of 300 cycles and random bucket
+reads. A port at 0.75 reads per cycle keeps 225 reads in flight; each port can
+hold 512 (256 IDs, two reads each), so the four ports carry up to about 6.8
+reads per cycle in all.
+
+An extension step costs 1 to 2 bucket reads, about 1.03 on a large index
+because most SMEM intervals are small. Reaching 0.75 reads per port per cycle
+takes about 2.9 steps per cycle across the engine, 0.73 per cluster, against a
+design rate of one event per cluster per cycle; the 1.5 steps per cycle target
+needs half of that.
+
+A located position at s = 5 costs on average 31 LF reads and about 1.06
+sample reads, plus its share of the SMEM search that found its seed. On the
+locate-heavy mix (reads drawn from planted repeats, a few SMEMs of tens of
+occurrences per read) the search adds roughly 3 reads per position, so about
+35 reads per position. At 6.8 reads per cycle this is 0.19 positions per
+cycle with no cache hit at all, above the 0.12 target. Walks of a
+repeat-derived seed stay on adjacent rows under LF, and chained MSHR targets
+turn each such group into one read, which adds margin. The 2,048 walk slots
+carry 2,048 / (31 x 320) = 0.21 positions per cycle.
+
+Each batch holds an epoch, so with 128 epochs batches of 16 reads still keep
+2,048 reads in flight. Per cluster the SRAM is about 4.5 Mbit of interval
+list, 0.33 Mbit of bases and 0.16 Mbit of N masks, 0.15 Mbit of state and
+0.5 Mbit of cache data.
 
 Library
 -------
