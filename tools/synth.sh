@@ -40,4 +40,9 @@ awk '/^KN-REPORT estimate/ { on = 1; next } /^KN-REPORT area/ { on = 0 } on' "$l
   > "$output/estimate.txt"
 awk '/^KN-REPORT cells/ { on = 1; next } /^KN-REPORT end/ { on = 0 } on' "$log" > "$output/cells.txt"
 cat "$output/report.txt"
-awk -v slack="$slack" 'BEGIN { exit !(slack + 0 >= 0) }' || { echo "synth $top: negative slack"; exit 1; }
+# The gate is the layout estimate (FLOW-040), which times wires and the
+# buffers layout adds. The ideal-clock netlist report times wires by fan-out
+# alone with no buffering, so it is kept in the report but does not gate.
+[ -n "$estimate" ] || { echo "synth $top: no layout estimate in the log"; exit 1; }
+awk -v slack="$estimate" 'BEGIN { exit !(slack + 0 >= 0) }' ||
+  { echo "synth $top: negative slack in the layout estimate"; exit 1; }
