@@ -1,0 +1,652 @@
+// Contexts and 12-mer unit under count traffic, against a naive scan of the text
+`include "kn_defs.vh"
+
+module tb_ctx;
+
+`ifdef CTX_FULL_SIZE
+  parameter CONTEXTS = 512;
+  parameter CREDITS = 32;
+`else
+  parameter CONTEXTS = 4;
+  parameter CREDITS = 1;
+`endif
+  localparam CTX_W = $clog2(CONTEXTS);
+
+  import "DPI-C" function int ctx_model_init(int seed, int forward_len, int step_rate, int line_rate);
+  import "DPI-C" function longint ctx_model_count(int c);
+  import "DPI-C" function longint ctx_model_last(int field);
+  import "DPI-C" function void ctx_model_make_read(int id, int len, int kind);
+  import "DPI-C" function int ctx_model_read_base(int id, int index);
+  import "DPI-C" function int ctx_model_expect(int id);
+  import "DPI-C" function int ctx_model_step(longint k, longint l, longint s, int dir, int sym);
+  import "DPI-C" function int ctx_model_kmer(int value);
+  import "DPI-C" function int ctx_model_line_error(int line);
+  import "DPI-C" function void ctx_model_make_smem_read(int id, int len, int kind);
+  import "DPI-C" function int ctx_model_read_n(int id, int index);
+  import "DPI-C" function int ctx_model_expect_smem(int id, int minimum, int job, int cap, int errors);
+  import "DPI-C" function int ctx_model_seed_mismatches();
+  import "DPI-C" function int ctx_model_seeded_anchors();
+  import "DPI-C" function int ctx_model_record_count();
+  import "DPI-C" function int ctx_model_record_flags();
+  import "DPI-C" function longint ctx_model_record(int index, int field);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Index registers
+  logic [4*`KN_ROW_W-1:0] cfg_c_count;
+  logic [`KN_ROW_W-1:0] cfg_text_len;
+  logic [`KN_MEM_ADDR_W-1:0] cfg_kmer_base = 40'h3f_ffff_c000;
+
+  // Start stream
+  logic s_start_valid = 1'b0;
+  logic s_start_ready;
+  logic [`KN_JOB_W-1:0] s_start_job;
+  logic [`KN_EPOCH_W-1:0] s_start_epoch;
+  logic [`KN_RING_W-1:0] s_start_ring;
+  logic [`KN_READ_IDX_W-1:0] s_start_read;
+  logic [`KN_LEN_W-1:0] s_start_len;
+  logic [`KN_MINLEN_W-1:0] s_start_minlen;
+  logic [`KN_CAP_W-1:0] s_start_cap;
+  logic [`KN_WORD_IDX_W-1:0] s_start_word;
+  logic s_start_last;
+  logic [`KN_WORD_W-1:0] s_start_bases;
+  logic [`KN_WORD_BASES-1:0] s_start_nmask;
+  logic [CTX_W:0] free_count;
+
+  // Between the two units
+  logic kmer_valid;
+  logic kmer_ready;
+  logic [CTX_W-1:0] kmer_ctx;
+  logic [`KN_KMER_W-1:0] kmer_value;
+  logic kret_valid;
+  logic kret_ready;
+  logic [CTX_W-1:0] kret_ctx;
+  logic [`KN_IVL_W-1:0] kret_ivl;
+  logic [`KN_STATUS_W-1:0] kret_status;
+
+  // Steps and results
+  logic m_step_valid;
+  logic m_step_ready = 1'b0;
+  logic [CTX_W-1:0] m_step_ctx;
+  logic m_step_dir;
+  logic [`KN_SYM_W-1:0] m_step_sym;
+  logic [`KN_IVL_W-1:0] m_step_ivl;
+  logic [1:0] s_res_valid = 2'b00;
+  logic [2*CTX_W-1:0] s_res_ctx;
+  logic [2*`KN_IVL_W-1:0] s_res_ivl;
+  logic [2*`KN_STATUS_W-1:0] s_res_status;
+
+  // Summaries and records
+  logic m_sum_valid;
+  logic m_sum_ready = 1'b0;
+  logic [`KN_EPOCH_W-1:0] m_sum_epoch;
+  logic [`KN_READ_IDX_W-1:0] m_sum_read;
+  logic [`KN_STATUS_W-1:0] m_sum_status;
+  logic [`KN_FLAG_W-1:0] m_sum_flags;
+  logic [`KN_SUM_PAYLOAD_W-1:0] m_sum_payload;
+  logic m_rec_valid;
+  logic m_rec_ready = 1'b0;
+  logic [`KN_EPOCH_W-1:0] m_rec_epoch;
+  logic [`KN_RECORD_W-1:0] m_rec_data;
+  logic ctx_busy;
+
+  // Line reads
+  logic m_mem_valid;
+  logic m_mem_ready = 1'b0;
+  logic [`KN_LINE_W-1:0] m_mem_line;
+  logic [`KN_MTAG_W-1:0] m_mem_tag;
+  logic s_fill_valid = 1'b0;
+  logic s_fill_ready;
+  logic [`KN_MTAG_W-1:0] s_fill_tag;
+  logic [`KN_MEM_DATA_W-1:0] s_fill_data;
+  logic [`KN_MERR_W-1:0] s_fill_err;
+  logic kmer_busy;
+
+  kn_ctx #(
+      .CONTEXTS  (CONTEXTS),
+      .LIST_DEPTH(64)
+  ) ctx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_c_count   (cfg_c_count),
+      .cfg_text_len  (cfg_text_len),
+      .s_start_valid (s_start_valid),
+      .s_start_ready (s_start_ready),
+      .s_start_job   (s_start_job),
+      .s_start_epoch (s_start_epoch),
+      .s_start_ring  (s_start_ring),
+      .s_start_read  (s_start_read),
+      .s_start_len   (s_start_len),
+      .s_start_minlen(s_start_minlen),
+      .s_start_cap   (s_start_cap),
+      .s_start_word  (s_start_word),
+      .s_start_last  (s_start_last),
+      .s_start_bases (s_start_bases),
+      .s_start_nmask (s_start_nmask),
+      .free_count    (free_count),
+      .m_kmer_valid  (kmer_valid),
+      .m_kmer_ready  (kmer_ready),
+      .m_kmer_ctx    (kmer_ctx),
+      .m_kmer_value  (kmer_value),
+      .s_kret_valid  (kret_valid),
+      .s_kret_ready  (kret_ready),
+      .s_kret_ctx    (kret_ctx),
+      .s_kret_ivl    (kret_ivl),
+      .s_kret_status (kret_status),
+      .m_step_valid  (m_step_valid),
+      .m_step_ready  (m_step_ready),
+      .m_step_ctx    (m_step_ctx),
+      .m_step_dir    (m_step_dir),
+      .m_step_sym    (m_step_sym),
+      .m_step_ivl    (m_step_ivl),
+      .s_res_valid   (s_res_valid),
+      .s_res_ctx     (s_res_ctx),
+      .s_res_ivl     (s_res_ivl),
+      .s_res_status  (s_res_status),
+      .m_sum_valid   (m_sum_valid),
+      .m_sum_ready   (m_sum_ready),
+      .m_sum_epoch   (m_sum_epoch),
+      .m_sum_read    (m_sum_read),
+      .m_sum_status  (m_sum_status),
+      .m_sum_flags   (m_sum_flags),
+      .m_sum_payload (m_sum_payload),
+      .m_rec_valid   (m_rec_valid),
+      .m_rec_ready   (m_rec_ready),
+      .m_rec_epoch   (m_rec_epoch),
+      .m_rec_data    (m_rec_data),
+      .busy          (ctx_busy)
+  );
+
+  kn_kmer #(
+      .CONTEXTS(CONTEXTS),
+      .CREDITS (CREDITS)
+  ) kmer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_kmer_base(cfg_kmer_base),
+      .s_req_valid  (kmer_valid),
+      .s_req_ready  (kmer_ready),
+      .s_req_ctx    (kmer_ctx),
+      .s_req_value  (kmer_value),
+      .m_mem_valid  (m_mem_valid),
+      .m_mem_ready  (m_mem_ready),
+      .m_mem_line   (m_mem_line),
+      .m_mem_tag    (m_mem_tag),
+      .s_fill_valid (s_fill_valid),
+      .s_fill_ready (s_fill_ready),
+      .s_fill_tag   (s_fill_tag),
+      .s_fill_data  (s_fill_data),
+      .s_fill_err   (s_fill_err),
+      .m_ret_valid  (kret_valid),
+      .m_ret_ready  (kret_ready),
+      .m_ret_ctx    (kret_ctx),
+      .m_ret_ivl    (kret_ivl),
+      .m_ret_status (kret_status),
+      .busy         (kmer_busy)
+  );
+
+  // Settings
+  int seed = 1;
+  int reads = 200;
+  int forward_len = 1500;
+  int step_error_rate = 0;
+  int line_error_rate = 0;
+  int step_ready_percent = 70;
+  int mem_ready_percent = 70;
+  int sum_ready_percent = 70;
+  int start_gap_percent = 30;
+  int max_delay = 30;
+  int reset_at = 0;
+  bit [3:0] expect_park = 0;
+  int expect_full = 0;
+  int watchdog = 2000000;
+  int bursts = 0;
+  int short_percent = 0;
+  int smem_percent = 0;
+  int locate_percent = 0;
+  int rec_ready_percent = 70;
+
+  // Stall bursts: one output at a time held not ready for a while
+  int stalled = 0;
+
+  always @(posedge clk) begin
+    if (bursts && cycle % 1000 == 0) stalled <= $urandom_range(0, 3);
+  end
+
+  // Scoreboard
+  typedef enum {
+    NOT_SENT,
+    SENT,
+    DONE,
+    DROPPED
+  } read_state_t;
+  read_state_t read_state[`KN_MAX_READS];
+  int read_len[`KN_MAX_READS];
+  int expected_status[`KN_MAX_READS];
+  int read_job[`KN_MAX_READS];
+  int read_minlen[`KN_MAX_READS];
+  int read_cap[`KN_MAX_READS];
+  int expected_flags[`KN_MAX_READS];
+  typedef struct {
+    logic [`KN_IVL_W-1:0] ivl;
+    int start;
+    int match_end;
+  } smem_t;
+  smem_t expected_records[`KN_MAX_READS][$];
+  int records_seen = 0;
+  logic [`KN_IVL_W-1:0] expected_ivl[`KN_MAX_READS];
+  logic [`KN_EPOCH_W-1:0] read_epoch[`KN_MAX_READS];
+  int errors = 0;
+  int finished = 0;
+  int dropped = 0;
+  longint cycle = 0;
+
+  // Coverage counters
+  int start_stalls = 0;
+  int parks = 0;
+  int parks_of[8];
+  int retries = 0;
+  int status_seen[16];
+  int special_lengths_done = 0;
+  int both_lanes = 0;
+  int steps_issued = 0;
+  int events = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("tb_ctx: cycle %0d: %s", cycle, message);
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Step responder, a behavioural occurrence unit on two lanes
+  typedef struct {
+    int ctx;
+    logic [`KN_IVL_W-1:0] ivl;
+    logic [`KN_STATUS_W-1:0] status;
+    longint due;
+  } response_t;
+  response_t step_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_pending.delete();
+      s_res_valid <= 2'b00;
+      m_step_ready <= 1'b0;
+    end else begin
+      if (m_step_valid && m_step_ready) begin
+        response_t response;
+        int status;
+        status = ctx_model_step(m_step_ivl[`KN_IVL_K], m_step_ivl[`KN_IVL_L], m_step_ivl[`KN_IVL_S],
+                                m_step_dir, m_step_sym);
+        response.ctx = m_step_ctx;
+        response.ivl = {ctx_model_last(2)[39:0], ctx_model_last(1)[39:0], ctx_model_last(0)[39:0]};
+        response.status = status;
+        response.due = cycle + $urandom_range(1, max_delay);
+        step_pending.push_back(response);
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        int found;
+        found = -1;
+        foreach (step_pending[i]) begin
+          if (found < 0 && step_pending[i].ctx % 2 == lane && step_pending[i].due <= cycle) found = i;
+        end
+        if (found >= 0) begin
+          s_res_valid[lane] <= 1'b1;
+          s_res_ctx[lane*CTX_W+:CTX_W] <= step_pending[found].ctx;
+          s_res_ivl[lane*`KN_IVL_W+:`KN_IVL_W] <= step_pending[found].ivl;
+          s_res_status[lane*`KN_STATUS_W+:`KN_STATUS_W] <= step_pending[found].status;
+          step_pending.delete(found);
+        end else begin
+          s_res_valid[lane] <= 1'b0;
+        end
+      end
+      m_step_ready <= ($urandom_range(0, 99) < step_ready_percent) && !(cycle % 1000 < 400 && stalled == 1);
+    end
+  end
+
+  always @(posedge clk) if (rst_n && s_res_valid == 2'b11) both_lanes++;
+
+  // 12-mer table memory, returns out of order
+  typedef struct {
+    logic [`KN_MTAG_W-1:0] tag;
+    logic [`KN_MEM_DATA_W-1:0] data;
+    logic [`KN_MERR_W-1:0] err;
+    longint due;
+  } fill_t;
+  fill_t fill_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_pending.delete();
+      s_fill_valid <= 1'b0;
+      m_mem_ready  <= 1'b0;
+    end else begin
+      if (s_fill_valid && !s_fill_ready) fail("line return not accepted");
+      if (m_mem_valid && m_mem_ready) begin
+        fill_t fill;
+        int line;
+        line = int'(m_mem_line - cfg_kmer_base[`KN_MEM_ADDR_W-1:6]);
+        if (m_mem_tag[`KN_MTAG_KIND] != `KN_MTAG_KMER) fail("line read with a tag kind other than KMER");
+        for (int slot = 0; slot < 4; slot++) begin
+          int reserved;
+          reserved = ctx_model_kmer(line * 4 + slot);
+          fill.data[slot*128+:128] = {reserved[7:0], ctx_model_last(2)[39:0], ctx_model_last(1)[39:0],
+                                      ctx_model_last(0)[39:0]};
+        end
+        fill.tag = m_mem_tag;
+        fill.err = (ctx_model_line_error(line) == 1) ? `KN_MERR_SLVERR : `KN_MERR_OK;
+        fill.due = cycle + $urandom_range(1, max_delay);
+        fill_pending.push_back(fill);
+      end
+      begin
+        int found;
+        found = -1;
+        if (!(s_fill_valid && !s_fill_ready)) begin
+          foreach (fill_pending[i]) if (found < 0 && fill_pending[i].due <= cycle) found = i;
+          if (found >= 0) begin
+            s_fill_valid <= 1'b1;
+            s_fill_tag   <= fill_pending[found].tag;
+            s_fill_data  <= fill_pending[found].data;
+            s_fill_err   <= fill_pending[found].err;
+            fill_pending.delete(found);
+          end else begin
+            s_fill_valid <= 1'b0;
+          end
+        end
+      end
+      m_mem_ready <= ($urandom_range(0, 99) < mem_ready_percent) && !(cycle % 1000 < 400 && stalled == 2);
+    end
+  end
+
+  // Summary sink
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_sum_ready <= 1'b0;
+    end else begin
+      if (m_sum_valid && m_sum_ready) begin
+        int id;
+        id = m_sum_read;
+        if (read_state[id] != SENT) begin
+          fail($sformatf("summary for read %0d in state %s", id, read_state[id].name()));
+        end else begin
+          read_state[id] = DONE;
+          finished++;
+          status_seen[m_sum_status[3:0]]++;
+          if (m_sum_epoch != read_epoch[id]) fail($sformatf("read %0d epoch %0d, expected %0d", id, m_sum_epoch, read_epoch[id]));
+          if (read_job[id] != `KN_JOB_COUNT && expected_records[id].size() != 0)
+            fail($sformatf("read %0d: summary before %0d of its records", id, expected_records[id].size()));
+          if (m_sum_status != expected_status[id] || m_sum_payload != expected_ivl[id] ||
+              m_sum_flags != expected_flags[id]) begin
+            fail($sformatf("read %0d job %0d length %0d: status %0d flags %0d k %0d l %0d s %0d, expected status %0d flags %0d k %0d l %0d s %0d",
+                           id, read_job[id], read_len[id], m_sum_status, m_sum_flags, m_sum_payload[`KN_IVL_K],
+                           m_sum_payload[`KN_IVL_L], m_sum_payload[`KN_IVL_S], expected_status[id],
+                           expected_flags[id], expected_ivl[id][`KN_IVL_K], expected_ivl[id][`KN_IVL_L],
+                           expected_ivl[id][`KN_IVL_S]));
+          end
+        end
+      end
+      m_sum_ready <= ($urandom_range(0, 99) < sum_ready_percent) && !(cycle % 1000 < 400 && stalled == 3);
+    end
+  end
+
+  // Record sink
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_rec_ready <= 1'b0;
+    end else begin
+      if (m_rec_valid && m_rec_ready) begin
+        int id;
+        smem_t want;
+        logic [15:0] positions;
+        logic capped;
+        id = m_rec_data[143:128];
+        records_seen++;
+        if (read_state[id] != SENT || read_job[id] == `KN_JOB_COUNT) begin
+          fail($sformatf("record for read %0d, which expects none", id));
+        end else if (expected_records[id].size() == 0) begin
+          fail($sformatf("read %0d: record beyond the expected ones (start %0d end %0d)", id,
+                         m_rec_data[159:144], m_rec_data[175:160]));
+        end else begin
+          want = expected_records[id].pop_front();
+          capped = (read_job[id] == `KN_JOB_LOCATE) && (want.ivl[`KN_IVL_S] > read_cap[id]);
+          positions = (read_job[id] != `KN_JOB_LOCATE) ? 16'd0 :
+              capped ? read_cap[id] : want.ivl[`KN_IVL_S];
+          if (m_rec_data[119:0] != want.ivl || m_rec_data[127:120] != `KN_REC_TYPE_SMEM ||
+              m_rec_data[159:144] != want.start || m_rec_data[175:160] != want.match_end ||
+              m_rec_data[191:176] != positions || m_rec_data[199:192] != {5'd0, capped, 2'd0} ||
+              m_rec_data[255:200] != '0 || m_rec_epoch != read_epoch[id]) begin
+            fail($sformatf("read %0d record: start %0d end %0d s %0d, expected start %0d end %0d s %0d k %0d l %0d",
+                           id, m_rec_data[159:144], m_rec_data[175:160], m_rec_data[119:80], want.start,
+                           want.match_end, want.ivl[`KN_IVL_S], want.ivl[`KN_IVL_K], want.ivl[`KN_IVL_L]));
+          end
+        end
+      end
+      m_rec_ready <= ($urandom_range(0, 99) < rec_ready_percent) && !(cycle % 1000 < 400 && stalled == 0 && bursts != 0);
+    end
+  end
+
+  // Observed corners
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_start_valid && !s_start_ready && free_count == 0) start_stalls++;
+      if (ctx.s3_valid_reg && ctx.self_event && ctx.decide.action != 0 && ctx.decide.kept_action != 0) begin
+        parks++;
+        parks_of[ctx.decide.action]++;
+      end
+      if (ctx.s3_valid_reg && ctx.s3_kind_reg == 2'd3) retries++;
+      if (ctx.s3_valid_reg) events++;
+      if (m_step_valid && m_step_ready) steps_issued++;
+    end
+  end
+
+  // Start stream driver
+  task automatic send_read(int id);
+    int words;
+    words = (read_len[id] + 31) / 32;
+    read_state[id] = SENT;
+    for (int word = 0; word < words; word++) begin
+      logic [`KN_WORD_W-1:0] bases;
+      logic [`KN_WORD_BASES-1:0] nmask;
+      bases = '0;
+      nmask = '0;
+      for (int j = 0; j < 32; j++) begin
+        if (32 * word + j < read_len[id]) begin
+          bases[2*j+:2] = ctx_model_read_base(id, 32 * word + j);
+          nmask[j] = ctx_model_read_n(id, 32 * word + j);
+        end
+      end
+      s_start_valid  = 1'b1;
+      s_start_job    = read_job[id];
+      s_start_epoch  = read_epoch[id];
+      s_start_ring   = id % 16;
+      s_start_read   = id;
+      s_start_len    = read_len[id];
+      s_start_minlen = read_minlen[id];
+      s_start_cap    = read_cap[id];
+      s_start_word   = word;
+      s_start_last   = (word == words - 1);
+      s_start_bases  = bases;
+      s_start_nmask  = nmask;
+      // The stream changes and ready is sampled at falling edges only, away
+      // from the rising edge, so every simulator sees the same handshake
+      while (!s_start_ready) @(negedge clk);
+      @(negedge clk);
+      if (word == words - 1 || $urandom_range(0, 99) < start_gap_percent / 3) begin
+        s_start_valid = 1'b0;
+        s_start_bases = 'x;
+      end
+      if (word != words - 1 && !s_start_valid) @(negedge clk);
+    end
+  endtask
+
+  // Read set: the lengths that matter first, then a random mix
+  function automatic void make_reads();
+    static int specials[] = '{1, 11, 12, 13, 320, 2, 31, 32, 33, 44, 64, 65, 319, 12, 13, 320, 1, 11};
+    for (int id = 0; id < reads; id++) begin
+      int len;
+      int kind;
+      int draw;
+      if (id < specials.size()) len = specials[id];
+      else if ($urandom_range(0, 99) < short_percent) len = $urandom_range(12, 14);
+      else if ($urandom_range(0, 1)) len = $urandom_range(1, 40);
+      else len = $urandom_range(1, 320);
+      draw = $urandom_range(0, 99);
+      read_len[id] = len;
+      read_epoch[id] = id % 128;
+      read_state[id] = NOT_SENT;
+      read_minlen[id] = 0;
+      read_cap[id] = 0;
+      expected_flags[id] = 0;
+      expected_records[id].delete();
+      if (draw < smem_percent + locate_percent) begin
+        read_job[id] = (draw < smem_percent) ? `KN_JOB_SMEM : `KN_JOB_LOCATE;
+        draw = $urandom_range(0, 99);
+        kind = (draw < 40) ? 0 : (draw < 55) ? 4 : (draw < 75) ? 2 : (draw < 85) ? 3 : 1;
+        if (kind == 3 && len < 80) len = $urandom_range(80, 200);
+        read_len[id] = len;
+        draw = $urandom_range(0, 99);
+        read_minlen[id] = (draw < 20) ? 1 : (draw < 40) ? $urandom_range(12, 20) : $urandom_range(1, 40);
+        if (read_job[id] == `KN_JOB_LOCATE) read_cap[id] = $urandom_range(1, 6);
+        ctx_model_make_smem_read(id, len, kind);
+        expected_status[id] = ctx_model_expect_smem(id, read_minlen[id], read_job[id], read_cap[id],
+                                                    step_error_rate != 0 || line_error_rate != 0);
+        for (int r = 0; r < ctx_model_record_count(); r++) begin
+          smem_t record;
+          record.ivl = {ctx_model_record(r, 2)[39:0], ctx_model_record(r, 1)[39:0], ctx_model_record(r, 0)[39:0]};
+          record.start = ctx_model_record(r, 3);
+          record.match_end = ctx_model_record(r, 4);
+          expected_records[id].push_back(record);
+        end
+        expected_flags[id] = ctx_model_record_flags();
+        expected_ivl[id] = ctx_model_record_count();
+        smem_reads++;
+        if (ctx_model_record_flags() & 1) overflow_reads++;
+      end else begin
+        read_job[id] = `KN_JOB_COUNT;
+        kind = (draw < 60) ? 0 : (draw < 85) ? 2 : 1;
+        if (id < specials.size()) kind = id % 3 == 2 ? 2 : 0;
+        ctx_model_make_read(id, len, kind);
+        expected_status[id] = ctx_model_expect(id);
+        expected_ivl[id] = {ctx_model_last(2)[39:0], ctx_model_last(1)[39:0], ctx_model_last(0)[39:0]};
+      end
+    end
+  endfunction
+
+  task automatic drive(int first, int last);
+    @(negedge clk);
+    for (int id = first; id < last; id++) begin
+      while ($urandom_range(0, 99) < start_gap_percent && start_gap_percent < 100) @(negedge clk);
+      send_read(id);
+    end
+  endtask
+
+  int next_id = 0;
+  int smem_reads = 0;
+  int overflow_reads = 0;
+
+  initial begin
+    int mismatches;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("reads=%d", reads));
+    void'($value$plusargs("forward_len=%d", forward_len));
+    void'($value$plusargs("step_error_rate=%d", step_error_rate));
+    void'($value$plusargs("line_error_rate=%d", line_error_rate));
+    void'($value$plusargs("step_ready=%d", step_ready_percent));
+    void'($value$plusargs("mem_ready=%d", mem_ready_percent));
+    void'($value$plusargs("sum_ready=%d", sum_ready_percent));
+    void'($value$plusargs("start_gap=%d", start_gap_percent));
+    void'($value$plusargs("max_delay=%d", max_delay));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("expect_park=%d", expect_park));
+    void'($value$plusargs("expect_full=%d", expect_full));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("bursts=%d", bursts));
+    void'($value$plusargs("short=%d", short_percent));
+    void'($value$plusargs("smem=%d", smem_percent));
+    void'($value$plusargs("locate=%d", locate_percent));
+    void'($value$plusargs("rec_ready=%d", rec_ready_percent));
+    if (reads > `KN_MAX_READS) reads = `KN_MAX_READS;
+
+    mismatches = ctx_model_init(seed, forward_len, step_error_rate, line_error_rate);
+    if (mismatches != 0) fail($sformatf("model self-check: %0d mismatches", mismatches));
+    for (int c = 0; c < 4; c++) cfg_c_count[c*`KN_ROW_W+:`KN_ROW_W] = ctx_model_count(c);
+    cfg_text_len = ctx_model_count(4);
+    make_reads();
+    $display("tb_ctx: %0d contexts, %0d reads (%0d SMEM or locate, %0d with list overflow), text of %0d symbols",
+             CONTEXTS, reads, smem_reads, overflow_reads, cfg_text_len);
+    $display("tb_ctx: %0d anchors seeded from the 12-mer table in the model", ctx_model_seeded_anchors());
+    if (ctx_model_seed_mismatches() != 0)
+      fail($sformatf("12-mer seeding changed the records of %0d reads", ctx_model_seed_mismatches()));
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Optional reset in mid-traffic; unfinished reads are dropped
+    if (reset_at > 0) begin
+      fork
+        drive(0, reads / 2);
+      join_none
+      repeat (reset_at) @(posedge clk);
+      disable fork;
+      rst_n <= 1'b0;
+      s_start_valid <= 1'b0;
+      repeat (4) @(posedge clk);
+      if (s_start_ready || m_step_valid || m_sum_valid || m_mem_valid || kret_valid)
+        fail("valid or ready high in reset");
+      for (int id = 0; id < reads / 2; id++) begin
+        if (read_state[id] != DONE) begin
+          read_state[id] = DROPPED;
+          dropped++;
+        end
+      end
+      rst_n <= 1'b1;
+      next_id = reads / 2;
+    end
+
+    // Traffic starts in the first cycle after reset
+    drive(next_id, reads);
+    wait (finished + dropped == reads);
+    repeat (20) @(posedge clk);
+
+    if (ctx_busy || kmer_busy) fail("busy after the last summary");
+    if (free_count != CONTEXTS) fail($sformatf("free count %0d after the last summary", free_count));
+    if (step_pending.size() != 0 || fill_pending.size() != 0) fail("responses left over");
+    // expect_park is a mask of the request kinds that must have been parked
+    if ((expect_park[0] && parks_of[1] == 0) || (expect_park[1] && parks_of[2] == 0) ||
+        (expect_park[2] && parks_of[3] == 0) || (expect_park[3] && parks_of[4] == 0))
+      fail($sformatf("parks by kind: 12-mer %0d, step %0d, summary %0d", parks_of[1], parks_of[2], parks_of[3]));
+    if (expect_full && start_stalls == 0) fail("start stream never saw every context busy");
+    if (reset_at > 0 && dropped == 0) fail("reset dropped no read");
+
+    $display("tb_ctx: parks by kind: 12-mer %0d, step %0d, summary %0d, record %0d", parks_of[1], parks_of[2],
+             parks_of[3], parks_of[4]);
+    $display("tb_ctx: %0d finished, %0d dropped, %0d parks, %0d retries, %0d full stalls, %0d cycles with both lanes",
+             finished, dropped, parks, retries, start_stalls, both_lanes);
+    $display("tb_ctx: %0d records, %0d steps, %0d pipeline events in %0d cycles", records_seen, steps_issued,
+             events, cycle);
+    $display("tb_ctx: status OK %0d, MEM_ERROR %0d, FORMAT_ERROR %0d, cycles %0d", status_seen[0],
+             status_seen[3], status_seen[4], cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("tb_ctx failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    void'($value$plusargs("watchdog=%d", watchdog));
+    forever begin
+      @(posedge clk);
+      if (cycle > watchdog) begin
+        $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d reads finished", cycle, finished, reads);
+        $error("watchdog");
+        $finish;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,53 @@
+# Context and 12-mer unit tests
+CTX_FILES := dv/units/ctx/ctx.f
+CTX_MODEL := $(ROOT)/dv/units/ctx/ctx_model.c
+CTX_FULL := $(call SIM_DEFINE,CTX_FULL_SIZE)
+CTX_MIX := +smem=40 +locate=30
+
+UNIT_TESTS += test-ctx-count test-ctx-errors test-ctx-reset test-ctx-full test-ctx-full-reset \
+	test-ctx-kmer-start test-ctx-smem test-ctx-smem-errors test-ctx-smem-full
+
+# Four contexts: full, parking on every request kind, lengths 1 to 320
+test-ctx-count:
+	@$(call SIM_TEST,test-ctx-count,$(CTX_FILES),tb_ctx,kn_ctx,1,$(CTX_MODEL) +seed=1 +reads=400 \
+	  +expect_park=7 +expect_full=1 +bursts=1 +short=95)
+
+# Errors on 12-mer lines and steps under heavy backpressure
+test-ctx-errors:
+	@$(call SIM_TEST,test-ctx-errors,$(CTX_FILES),tb_ctx,kn_ctx,2,$(CTX_MODEL) +seed=2 +reads=500 \
+	  +step_error_rate=150 +line_error_rate=12 +step_ready=20 +mem_ready=30 +sum_ready=20 \
+	  +expect_full=1 +bursts=1 +short=50)
+
+# Reset in mid-traffic, then the rest of the batch from the first cycle after it
+test-ctx-reset:
+	@$(call SIM_TEST,test-ctx-reset,$(CTX_FILES),tb_ctx,kn_ctx,3,$(CTX_MODEL) +seed=3 +reads=300 \
+	  +reset_at=3000 +step_error_rate=200 +line_error_rate=15 $(CTX_MIX))
+
+# 512 contexts with long response delays, so that every context is busy
+test-ctx-full:
+	@$(call SIM_TEST,test-ctx-full,$(CTX_FILES),tb_ctx,kn_ctx,4,$(CTX_MODEL) $(CTX_FULL) +seed=4 \
+	  +reads=3000 +start_gap=0 +max_delay=200 +step_error_rate=300 +line_error_rate=20 \
+	  +expect_park=7 +expect_full=1 +bursts=1)
+
+test-ctx-full-reset:
+	@$(call SIM_TEST,test-ctx-full-reset,$(CTX_FILES),tb_ctx,kn_ctx,5,$(CTX_MODEL) $(CTX_FULL) \
+	  +seed=5 +reads=2000 +start_gap=0 +max_delay=200 +reset_at=20000 $(CTX_MIX))
+
+# The 12-mer unit from a random start state
+test-ctx-kmer-start:
+	@$(call SIM_TEST,test-ctx-kmer-start,$(CTX_FILES),tb_ctx,kn_kmer,6,$(CTX_MODEL) +seed=6 \
+	  +reads=300 +line_error_rate=10 +mem_ready=40 $(CTX_MIX))
+
+# SMEM and locate reads with N runs, repeats and list overflow, records back-pressured
+test-ctx-smem:
+	@$(call SIM_TEST,test-ctx-smem,$(CTX_FILES),tb_ctx,kn_ctx,7,$(CTX_MODEL) +seed=7 +reads=400 \
+	  $(CTX_MIX) +bursts=1 +rec_ready=40 +expect_park=14 +short=30)
+
+test-ctx-smem-errors:
+	@$(call SIM_TEST,test-ctx-smem-errors,$(CTX_FILES),tb_ctx,kn_ctx,8,$(CTX_MODEL) +seed=8 \
+	  +reads=400 $(CTX_MIX) +step_error_rate=400 +line_error_rate=12 +bursts=1 +rec_ready=30)
+
+test-ctx-smem-full:
+	@$(call SIM_TEST,test-ctx-smem-full,$(CTX_FILES),tb_ctx,kn_ctx,9,$(CTX_MODEL) $(CTX_FULL) \
+	  +seed=9 +reads=2000 $(CTX_MIX) +start_gap=0 +max_delay=200 +step_error_rate=2000 \
+	  +line_error_rate=20 +expect_full=1 +watchdog=6000000)

@@ -1,0 +1,247 @@
+// Checker bound to every kn_ctx
+module kn_ctx_chk #(
+    parameter CONTEXTS = 512,
+    parameter CTX_W    = $clog2(CONTEXTS)
+) (
+    input                     clk,
+    input                     rst_n,
+    input                     s_start_valid,
+    input                     s_start_ready,
+    input [             63:0] s_start_bases,
+    input                     s_start_last,
+    input [          CTX_W:0] free_count,
+    input                     m_kmer_valid,
+    input                     m_kmer_ready,
+    input [        CTX_W-1:0] m_kmer_ctx,
+    input [             23:0] m_kmer_value,
+    input                     s_kret_valid,
+    input                     s_kret_ready,
+    input [        CTX_W-1:0] s_kret_ctx,
+    input                     m_step_valid,
+    input                     m_step_ready,
+    input [CTX_W+1+2+120-1:0] m_step_data,
+    input [        CTX_W-1:0] m_step_ctx,
+    input [              1:0] s_res_valid,
+    input [      2*CTX_W-1:0] s_res_ctx,
+    input                     m_sum_valid,
+    input                     m_sum_ready,
+    input [            154:0] m_sum_data,
+    input                     m_rec_valid,
+    input                     m_rec_ready,
+    input [            262:0] m_rec_data,
+    // pipeline
+    input                     start_push,
+    input [        CTX_W-1:0] start_push_ctx,
+    input                     kret_push,
+    input [              1:0] retry_push,
+    input                     retire,
+    input [        CTX_W-1:0] retire_ctx,
+    input                     list_read,
+    input                     list_read_parity,
+    input                     list_write,
+    input                     list_write_parity,
+    input                     event_valid,
+    input                     event_parity,
+    input                     parity
+);
+
+  // Handshakes, the start stream included
+  kn_hs_chk #(
+      .WIDTH(65)
+  ) start_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_start_valid),
+      .ready(s_start_ready),
+      .data ({s_start_last, s_start_bases})
+  );
+
+  kn_hs_chk #(
+      .WIDTH(CTX_W + 24)
+  ) kmer_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_kmer_valid),
+      .ready(m_kmer_ready),
+      .data ({m_kmer_ctx, m_kmer_value})
+  );
+
+  kn_hs_chk #(
+      .WIDTH(CTX_W + 1 + 2 + 120)
+  ) step_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_step_valid),
+      .ready(m_step_ready),
+      .data (m_step_data)
+  );
+
+  kn_hs_chk #(
+      .WIDTH(155)
+  ) summary_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_sum_valid),
+      .ready(m_sum_ready),
+      .data (m_sum_data)
+  );
+
+  kn_hs_chk #(
+      .WIDTH(263)
+  ) record_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_rec_valid),
+      .ready(m_rec_ready),
+      .data (m_rec_data)
+  );
+
+  // Outputs are quiet in reset, from the first reset edge on
+  logic reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) && reset_seen |-> !s_start_ready && !s_kret_ready && !m_kmer_valid && !m_step_valid &&
+      !m_sum_valid && !m_rec_valid)
+  else $error("kn_ctx_chk: valid or ready high in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) <= CONTEXTS)
+  else $error("kn_ctx_chk: free count %0d above %0d", free_count, CONTEXTS);
+
+  // Each lane carries its own parity
+  assert property (@(posedge clk) disable iff (!rst_n) s_res_valid[0] |-> s_res_ctx[0] == 1'b0)
+  else $error("kn_ctx_chk: odd context on lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_res_valid[1] |-> s_res_ctx[CTX_W] == 1'b1)
+  else $error("kn_ctx_chk: even context on lane 1");
+
+  // Events follow the slot parity, and list banks never see two accesses
+  assert property (@(posedge clk) disable iff (!rst_n) event_valid |-> event_parity == parity)
+  else $error("kn_ctx_chk: event parity differs from the slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   list_read && list_write |-> list_read_parity != list_write_parity)
+  else $error("kn_ctx_chk: list bank read and written in one cycle");
+
+  // One request outstanding per context
+  logic [CONTEXTS-1:0] outstanding;
+  logic [CONTEXTS-1:0] pending;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (s_res_valid[lane]) begin
+          assert (outstanding[s_res_ctx[lane*CTX_W+:CTX_W]])
+          else
+            $error(
+                "kn_ctx_chk: step result for context %0d with no request",
+                s_res_ctx[lane*CTX_W+:CTX_W]
+            );
+          outstanding[s_res_ctx[lane*CTX_W+:CTX_W]] <= 1'b0;
+        end
+      end
+      if (s_kret_valid && s_kret_ready) begin
+        assert (outstanding[s_kret_ctx])
+        else $error("kn_ctx_chk: 12-mer return for context %0d with no request", s_kret_ctx);
+        outstanding[s_kret_ctx] <= 1'b0;
+      end
+      if (m_kmer_valid && m_kmer_ready) begin
+        assert (!outstanding[m_kmer_ctx])
+        else $error("kn_ctx_chk: second request from context %0d", m_kmer_ctx);
+        outstanding[m_kmer_ctx] <= 1'b1;
+      end
+      if (m_step_valid && m_step_ready) begin
+        assert (!outstanding[m_step_ctx] && !(m_kmer_valid && m_kmer_ready && m_kmer_ctx == m_step_ctx))
+        else $error("kn_ctx_chk: second request from context %0d", m_step_ctx);
+        outstanding[m_step_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // One event per context, from its queue entry until it leaves stage 3
+  always @(posedge clk) begin
+    logic [CONTEXTS-1:0] next;
+    if (!rst_n) begin
+      pending <= '0;
+    end else begin
+      next = pending;
+      if (retire) begin
+        assert (pending[retire_ctx])
+        else $error("kn_ctx_chk: event for context %0d came from nowhere", retire_ctx);
+        next[retire_ctx] = 1'b0;
+      end
+      if (start_push) begin
+        assert (!next[start_push_ctx])
+        else $error("kn_ctx_chk: second event for context %0d", start_push_ctx);
+        next[start_push_ctx] = 1'b1;
+      end
+      if (kret_push) begin
+        assert (!next[s_kret_ctx])
+        else $error("kn_ctx_chk: second event for context %0d", s_kret_ctx);
+        next[s_kret_ctx] = 1'b1;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (s_res_valid[lane]) begin
+          assert (!next[s_res_ctx[lane*CTX_W+:CTX_W]])
+          else $error("kn_ctx_chk: second event for context %0d", s_res_ctx[lane*CTX_W+:CTX_W]);
+          next[s_res_ctx[lane*CTX_W+:CTX_W]] = 1'b1;
+        end
+      end
+      if (|retry_push) begin
+        assert (retire && !next[retire_ctx])
+        else $error("kn_ctx_chk: retry of context %0d that is not leaving", retire_ctx);
+        next[retire_ctx] = 1'b1;
+      end
+      pending <= next;
+    end
+  end
+
+endmodule
+
+bind kn_ctx kn_ctx_chk #(
+    .CONTEXTS(CONTEXTS),
+    .CTX_W   (CTX_W)
+) ctx_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_start_valid    (s_start_valid),
+    .s_start_ready    (s_start_ready),
+    .s_start_bases    (s_start_bases),
+    .s_start_last     (s_start_last),
+    .free_count       (free_count),
+    .m_kmer_valid     (m_kmer_valid),
+    .m_kmer_ready     (m_kmer_ready),
+    .m_kmer_ctx       (m_kmer_ctx),
+    .m_kmer_value     (m_kmer_value),
+    .s_kret_valid     (s_kret_valid),
+    .s_kret_ready     (s_kret_ready),
+    .s_kret_ctx       (s_kret_ctx),
+    .m_step_valid     (m_step_valid),
+    .m_step_ready     (m_step_ready),
+    .m_step_data      ({m_step_ctx, m_step_dir, m_step_sym, m_step_ivl}),
+    .m_step_ctx       (m_step_ctx),
+    .s_res_valid      (s_res_valid),
+    .s_res_ctx        (s_res_ctx),
+    .m_sum_valid      (m_sum_valid),
+    .m_sum_ready      (m_sum_ready),
+    .m_sum_data       ({m_sum_epoch, m_sum_read, m_sum_status, m_sum_flags, m_sum_payload}),
+    .m_rec_valid      (m_rec_valid),
+    .m_rec_ready      (m_rec_ready),
+    .m_rec_data       ({m_rec_epoch, m_rec_data}),
+    .start_push       (start_beat && s_start_last),
+    .start_push_ctx   (beat_ctx),
+    .kret_push        (s_kret_valid && s_kret_ready),
+    .retry_push       (retry_push),
+    .retire           (s3_valid_reg),
+    .retire_ctx       (s3_ctx_reg),
+    .list_read        (s2_valid_reg && s2_list_read_reg),
+    .list_read_parity (s2_ctx_reg[0]),
+    .list_write       (s3_valid_reg && list_write),
+    .list_write_parity(s3_ctx_reg[0]),
+    .event_valid      (event_valid),
+    .event_parity     (event_ctx[0]),
+    .parity           (parity_reg)
+);

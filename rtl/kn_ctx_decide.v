@@ -1,0 +1,612 @@
+// Next action of one context event: count search and the SMEM passes
+//
+// Stage 1 of the context pipeline asks which read word and list entry an event
+// needs. Stage 2 brings the context's state, the response, a 64-base window of
+// the read and the list entry, and we return the new state, at most one
+// request, and whether the context must schedule its own next event. A request
+// whose queue is full is kept in the state and retried later.
+`include "kn_defs.vh"
+
+module kn_ctx_decide #(
+    parameter LIST_DEPTH = 64,
+    parameter LIST_W     = $clog2(LIST_DEPTH),
+    parameter INFO_W     = 53,
+    parameter STATE_W    = 492
+) (
+    // stage 1
+    input  wire [                    1:0] s1_kind,
+    input  wire [            STATE_W-1:0] s1_state,
+    output wire [     `KN_WORD_IDX_W-1:0] s1_word_index,
+    output wire                           s1_list_read,
+    output wire [             LIST_W-1:0] s1_list_index,
+    // stage 2
+    input  wire                           valid,
+    input  wire [                    1:0] kind,
+    input  wire [            STATE_W-1:0] state,
+    input  wire [             INFO_W-1:0] start_info,
+    input  wire [         `KN_KMER_W-1:0] start_kmer,
+    input  wire [          `KN_IVL_W-1:0] response_ivl,
+    input  wire [       `KN_STATUS_W-1:0] response_status,
+    input  wire [       2*`KN_WORD_W-1:0] window_bases,
+    input  wire [   2*`KN_WORD_BASES-1:0] window_nmask,
+    input  wire [`KN_LEN_W+`KN_IVL_W-1:0] list_entry,
+    input  wire [        4*`KN_IVL_W-1:0] one_base,
+    input  wire                           kmer_ready,
+    input  wire                           step_ready,
+    input  wire                           summary_ready,
+    input  wire                           record_ready,
+    input  wire                           records_drained,
+    output wire [            STATE_W-1:0] next_state,
+    output wire                           issue_kmer,
+    output wire                           issue_step,
+    output wire                           issue_summary,
+    output wire                           issue_record,
+    output wire                           self_event,
+    output wire [        `KN_EPOCH_W-1:0] epoch,
+    output wire [     `KN_READ_IDX_W-1:0] read_index,
+    output wire [         `KN_KMER_W-1:0] kmer_value,
+    output wire                           step_dir,
+    output wire [          `KN_SYM_W-1:0] step_sym,
+    output wire [          `KN_IVL_W-1:0] step_ivl,
+    output wire [       `KN_STATUS_W-1:0] summary_status,
+    output wire [         `KN_FLAG_W-1:0] summary_flags,
+    output wire [  `KN_SUM_PAYLOAD_W-1:0] summary_payload,
+    output wire [       `KN_RECORD_W-1:0] record_data,
+    output reg                            list_write,
+    output reg  [             LIST_W-1:0] list_write_index,
+    output reg  [`KN_LEN_W+`KN_IVL_W-1:0] list_write_entry
+);
+
+  localparam POS_W = `KN_LEN_W;
+  localparam ROW_W = `KN_ROW_W;
+  localparam IVL_W = `KN_IVL_W;
+
+  // Event kinds
+  localparam [1:0] EVENT_STEP = 2'd1;
+  localparam [1:0] EVENT_START = 2'd2;
+  localparam [1:0] EVENT_RETRY = 2'd3;
+
+  // Requests a context can hold while parked
+  localparam [2:0] ACTION_NONE = 3'd0;
+  localparam [2:0] ACTION_KMER = 3'd1;
+  localparam [2:0] ACTION_STEP = 3'd2;
+  localparam [2:0] ACTION_SUM = 3'd3;
+  localparam [2:0] ACTION_REC = 3'd4;
+
+  // Phases
+  localparam [2:0] PHASE_COUNT = 3'd0;
+  localparam [2:0] PHASE_ANCHOR = 3'd1;
+  localparam [2:0] PHASE_KMER = 3'd2;
+  localparam [2:0] PHASE_FORWARD = 3'd3;
+  localparam [2:0] PHASE_FORWARD_LAST = 3'd4;
+  localparam [2:0] PHASE_BACK_NEXT = 3'd5;
+  localparam [2:0] PHASE_BACK = 3'd6;
+
+  localparam [LIST_W:0] LIST_FULL = LIST_DEPTH[LIST_W:0];
+  localparam [POS_W-1:0] KMER_LENGTH = `KN_KMER_LEN;
+
+  // Read fields
+  localparam INFO_EPOCH = `KN_JOB_W;
+  localparam INFO_READ = INFO_EPOCH + `KN_EPOCH_W + `KN_RING_W;
+  localparam INFO_LEN = INFO_READ + `KN_READ_IDX_W;
+  localparam INFO_MINLEN = INFO_LEN + POS_W;
+  localparam INFO_CAP = INFO_MINLEN + `KN_MINLEN_W;
+
+  // Field offsets that stage 1 needs
+  localparam STATE_PHASE = INFO_W + 3;
+  localparam STATE_POSITION = STATE_PHASE + 3;
+  localparam STATE_READ_INDEX = STATE_POSITION + POS_W + 1 + `KN_SYM_W + `KN_KMER_W + `KN_STATUS_W +
+      IVL_W + (LIST_W + 1) + 4 * POS_W;
+
+  // State layout, most significant field first
+  wire                    o_capped;
+  wire                    o_overflow;
+  wire                    o_no_seed;
+  wire [            15:0] o_records;
+  wire [       POS_W-1:0] o_record_start;
+  wire [       POS_W-1:0] o_cand_end;
+  wire [       IVL_W-1:0] o_cand;
+  wire [       POS_W-1:0] o_last_start;
+  wire                    o_emitted;
+  wire [       ROW_W-1:0] o_survivor_size;
+  wire                    o_survivors;
+  wire [      LIST_W-1:0] o_low;
+  wire [      LIST_W-1:0] o_write_index;
+  wire [      LIST_W-1:0] o_read_index;
+  wire [       POS_W-1:0] o_next_anchor;
+  wire [       POS_W-1:0] o_back;
+  wire [       POS_W-1:0] o_fragment;
+  wire [       POS_W-1:0] o_anchor;
+  wire [        LIST_W:0] o_count;
+  wire [       IVL_W-1:0] o_ivl;
+  wire [`KN_STATUS_W-1:0] o_status;
+  wire [  `KN_KMER_W-1:0] o_kmer;
+  wire [   `KN_SYM_W-1:0] o_symbol;
+  wire                    o_more;
+  wire [       POS_W-1:0] o_position;
+  wire [             2:0] o_phase;
+  wire [             2:0] o_action;
+  wire [      INFO_W-1:0] o_info;
+
+  assign {o_capped, o_overflow, o_no_seed, o_records, o_record_start, o_cand_end, o_cand,
+          o_last_start, o_emitted, o_survivor_size, o_survivors, o_low, o_write_index,
+          o_read_index, o_next_anchor, o_back, o_fragment, o_anchor, o_count, o_ivl, o_status,
+          o_kmer, o_symbol, o_more, o_position, o_phase, o_action, o_info} = state;
+
+  // Stage 1: the word of the position and the list entry the phase reads
+  wire [    POS_W-1:0] s1_position = s1_state[STATE_POSITION+:POS_W];
+  wire [          2:0] s1_phase = s1_state[STATE_PHASE+:3];
+  wire [`KN_JOB_W-1:0] s1_job = s1_state[`KN_JOB_W-1:0];
+  wire [   LIST_W-1:0] s1_read_index = s1_state[STATE_READ_INDEX+:LIST_W];
+
+  assign s1_word_index = (s1_kind == EVENT_START) ? {`KN_WORD_IDX_W{1'b0}} :
+      s1_position[POS_W-1:POS_W-`KN_WORD_IDX_W];
+  assign s1_list_read = (s1_kind != EVENT_START) && (s1_job != `KN_JOB_COUNT) &&
+      (s1_phase == PHASE_BACK_NEXT || (s1_phase == PHASE_BACK && s1_kind == EVENT_STEP));
+  assign s1_list_index = (s1_phase == PHASE_BACK && s1_kind == EVENT_STEP) ?
+      s1_read_index - 1'b1 : s1_read_index;
+
+  // Read fields of this event
+  wire                 is_start = (kind == EVENT_START);
+  wire [   INFO_W-1:0] info = is_start ? start_info : o_info;
+  wire [`KN_JOB_W-1:0] job = info[`KN_JOB_W-1:0];
+  wire [    POS_W-1:0] length = info[INFO_LEN+:POS_W];
+  wire [    POS_W-1:0] minimum = info[INFO_MINLEN+:POS_W];
+  wire [`KN_CAP_W-1:0] cap = info[INFO_CAP+:`KN_CAP_W];
+
+  assign epoch = info[INFO_EPOCH+:`KN_EPOCH_W];
+  assign read_index = info[INFO_READ+:`KN_READ_IDX_W];
+
+  // One-base intervals by symbol
+  wire [IVL_W-1:0] one_base_of[0:3];
+
+  assign one_base_of[0] = one_base[IVL_W-1:0];
+  assign one_base_of[1] = one_base[2*IVL_W-1:IVL_W];
+  assign one_base_of[2] = one_base[3*IVL_W-1:2*IVL_W];
+  assign one_base_of[3] = one_base[4*IVL_W-1:3*IVL_W];
+
+  // Read window: the word of the stored position and the word after it
+  function [`KN_SYM_W-1:0] base_of;
+    input [2*`KN_WORD_W-1:0] bases;
+    input [5:0] offset;
+    begin
+      base_of = bases[{offset, 1'b0}+:`KN_SYM_W];
+    end
+  endfunction
+
+  wire [4:0] here = is_start ? 5'd0 : o_position[4:0];
+  wire [5:0] here_offset = {1'b0, here};
+
+  // Twelve bases from the position, first base most significant
+  wire [2*`KN_WORD_W-1:0] seed_window = window_bases >> {here_offset, 1'b0};
+  wire [2*`KN_WORD_BASES-1:0] seed_nmask = window_nmask >> here_offset;
+  reg [`KN_KMER_W-1:0] window_kmer;
+  integer base;
+
+  always @* begin
+    for (base = 0; base < `KN_KMER_LEN; base = base + 1) begin
+      window_kmer[2*(`KN_KMER_LEN-1-base)+:2] = seed_window[2*base+:2];
+    end
+  end
+
+  // Decision
+  reg  [             2:0] action;
+  reg  [             2:0] n_phase;
+  reg  [       POS_W-1:0] n_position;
+  reg                     n_more;
+  reg  [   `KN_SYM_W-1:0] n_symbol;
+  reg  [  `KN_KMER_W-1:0] n_kmer;
+  reg  [`KN_STATUS_W-1:0] n_status;
+  reg  [       IVL_W-1:0] n_ivl;
+  reg  [        LIST_W:0] n_count;
+  reg  [       POS_W-1:0] n_anchor;
+  reg  [       POS_W-1:0] n_fragment;
+  reg  [       POS_W-1:0] n_back;
+  reg  [       POS_W-1:0] n_next_anchor;
+  reg  [      LIST_W-1:0] n_read_index;
+  reg  [      LIST_W-1:0] n_write_index;
+  reg  [      LIST_W-1:0] n_low;
+  reg                     n_survivors;
+  reg  [       ROW_W-1:0] n_survivor_size;
+  reg                     n_emitted;
+  reg  [       POS_W-1:0] n_last_start;
+  reg  [       IVL_W-1:0] n_cand;
+  reg  [       POS_W-1:0] n_cand_end;
+  reg  [       POS_W-1:0] n_record_start;
+  reg  [            15:0] n_records;
+  reg                     n_no_seed;
+  reg                     n_overflow;
+  reg                     n_capped;
+
+  wire [       ROW_W-1:0] response_size = response_ivl[`KN_IVL_S];
+  wire                    response_ok = (response_status == `KN_ST_OK);
+  wire [       POS_W-1:0] last_position = length - 1'b1;
+  wire [       POS_W-1:0] count_step_position = is_start ? length - 9'd2 : o_position;
+
+  // Forward pass: push an interval, with its end, onto the list
+  reg                     push_failed;
+
+  task push_forward;
+    input [POS_W-1:0] match_end;
+    input [IVL_W-1:0] interval;
+    begin
+      if (n_count == LIST_FULL) begin
+        n_overflow  = 1'b1;
+        push_failed = 1'b1;
+      end else begin
+        list_write       = 1'b1;
+        list_write_index = n_count[LIST_W-1:0];
+        list_write_entry = {match_end, interval};
+        n_count          = n_count + 1'b1;
+        n_next_anchor    = match_end;
+      end
+    end
+  endtask
+
+  // Forward pass over: the backward pass starts at the anchor, longest first
+  task start_backward;
+    begin
+      n_phase       = PHASE_BACK_NEXT;
+      n_back        = n_anchor;
+      n_position    = (n_anchor == {POS_W{1'b0}}) ? {POS_W{1'b0}} : n_anchor - 1'b1;
+      n_read_index  = n_count[LIST_W-1:0] - 1'b1;
+      n_write_index = n_count[LIST_W-1:0] - 1'b1;
+      n_low         = {LIST_W{1'b0}};
+      n_survivors   = 1'b0;
+    end
+  endtask
+
+  // Backward pass over: the next anchor is the end of the longest forward match
+  task next_anchor;
+    begin
+      n_phase    = PHASE_ANCHOR;
+      n_anchor   = n_next_anchor;
+      n_position = n_next_anchor;
+      n_no_seed  = 1'b0;
+    end
+  endtask
+
+  // A candidate that cannot grow is a match unless a longer one already covers it
+  task match;
+    input [POS_W-1:0] start;
+    input [POS_W-1:0] shortest;
+    input is_locate;
+    input [`KN_CAP_W-1:0] limit;
+    begin
+      if (!n_emitted || start < n_last_start) begin
+        n_emitted      = 1'b1;
+        n_last_start   = start;
+        n_record_start = start;
+        if (n_cand_end - start >= shortest) begin
+          action    = ACTION_REC;
+          n_records = n_records + 1'b1;
+          if (is_locate && n_cand[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, limit}) begin
+            n_capped = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  task finish;
+    input [`KN_STATUS_W-1:0] final_status;
+    begin
+      action   = ACTION_SUM;
+      n_status = final_status;
+    end
+  endtask
+
+  always @* begin
+    action           = ACTION_NONE;
+    push_failed      = 1'b0;
+    list_write       = 1'b0;
+    list_write_index = {LIST_W{1'b0}};
+    list_write_entry = {(POS_W + IVL_W) {1'b0}};
+    n_phase          = o_phase;
+    n_position       = o_position;
+    n_more           = o_more;
+    n_symbol         = o_symbol;
+    n_kmer           = o_kmer;
+    n_status         = o_status;
+    n_ivl            = o_ivl;
+    n_count          = o_count;
+    n_anchor         = o_anchor;
+    n_fragment       = o_fragment;
+    n_back           = o_back;
+    n_next_anchor    = o_next_anchor;
+    n_read_index     = o_read_index;
+    n_write_index    = o_write_index;
+    n_low            = o_low;
+    n_survivors      = o_survivors;
+    n_survivor_size  = o_survivor_size;
+    n_emitted        = o_emitted;
+    n_last_start     = o_last_start;
+    n_cand           = o_cand;
+    n_cand_end       = o_cand_end;
+    n_record_start   = o_record_start;
+    n_records        = o_records;
+    n_no_seed        = o_no_seed;
+    n_overflow       = o_overflow;
+    n_capped         = o_capped;
+
+    if (is_start) begin
+      n_status   = `KN_ST_OK;
+      n_ivl      = {IVL_W{1'b0}};
+      n_count    = {(LIST_W + 1) {1'b0}};
+      n_records  = 16'd0;
+      n_overflow = 1'b0;
+      n_capped   = 1'b0;
+      n_no_seed  = 1'b0;
+      n_anchor   = {POS_W{1'b0}};
+      n_fragment = {POS_W{1'b0}};
+      n_position = {POS_W{1'b0}};
+      n_phase    = (job == `KN_JOB_COUNT) ? PHASE_COUNT : PHASE_ANCHOR;
+      n_kmer     = start_kmer;
+    end
+
+    if (kind == EVENT_RETRY && o_action != ACTION_NONE) begin
+      // A parked request goes out again as it was
+      action = o_action;
+
+    end else if (n_phase == PHASE_COUNT) begin
+      if (is_start) begin
+        if (length >= KMER_LENGTH) begin
+          action     = ACTION_KMER;
+          n_more     = (length != KMER_LENGTH);
+          n_position = length - KMER_LENGTH - 1'b1;
+        end else begin
+          n_ivl = one_base_of[base_of(window_bases, {1'b0, last_position[4:0]})];
+          if (n_ivl[`KN_IVL_S] == {ROW_W{1'b0}}) begin
+            n_ivl  = {IVL_W{1'b0}};
+            action = ACTION_SUM;
+          end else if (length == 1) begin
+            action = ACTION_SUM;
+          end else begin
+            action     = ACTION_STEP;
+            n_symbol   = base_of(window_bases, {1'b0, count_step_position[4:0]});
+            n_more     = (count_step_position != {POS_W{1'b0}});
+            n_position = count_step_position - 1'b1;
+          end
+        end
+      end else begin
+        n_status = response_status;
+        n_ivl    = response_ivl;
+        if (!response_ok || response_size == {ROW_W{1'b0}}) begin
+          n_ivl  = {IVL_W{1'b0}};
+          action = ACTION_SUM;
+        end else if (!o_more) begin
+          action = ACTION_SUM;
+        end else begin
+          action     = ACTION_STEP;
+          n_symbol   = base_of(window_bases, {1'b0, o_position[4:0]});
+          n_more     = (o_position != {POS_W{1'b0}});
+          n_position = o_position - 1'b1;
+        end
+      end
+
+    end else if (kind != EVENT_START && kind != EVENT_RETRY && !response_ok) begin
+      // A failed 12-mer or step ends the read with what it has written
+      finish(response_status);
+
+    end else begin
+      case (n_phase)
+        PHASE_ANCHOR: begin
+          if (n_anchor >= length) begin
+            finish(`KN_ST_OK);
+          end else if (window_nmask[here_offset]) begin
+            n_anchor   = n_anchor + 1'b1;
+            n_fragment = n_anchor;
+            n_position = n_anchor;
+          end else begin
+            n_count   = {(LIST_W + 1) {1'b0}};
+            n_emitted = 1'b0;
+            if (!n_no_seed && (n_anchor + KMER_LENGTH <= length) &&
+                (seed_nmask[`KN_KMER_LEN-1:0] == {`KN_KMER_LEN{1'b0}}) &&
+                (n_anchor + KMER_LENGTH - 1'b1 - n_fragment < minimum)) begin
+              action  = ACTION_KMER;
+              n_kmer  = window_kmer;
+              n_phase = PHASE_KMER;
+            end else begin
+              n_ivl      = one_base_of[base_of(window_bases, here_offset)];
+              n_position = n_anchor + 1'b1;
+              if (n_position == length || window_nmask[here_offset+1'b1]) begin
+                push_forward(n_position, n_ivl);
+                start_backward;
+              end else begin
+                action   = ACTION_STEP;
+                n_symbol = base_of(window_bases, here_offset + 1'b1);
+                n_phase  = PHASE_FORWARD;
+              end
+            end
+          end
+        end
+
+        PHASE_KMER: begin
+          if (response_size == {ROW_W{1'b0}}) begin
+            n_phase   = PHASE_ANCHOR;
+            n_no_seed = 1'b1;
+          end else begin
+            n_ivl      = response_ivl;
+            n_position = n_anchor + KMER_LENGTH;
+            if (n_position == length || window_nmask[here_offset+6'd12]) begin
+              push_forward(n_position, n_ivl);
+              start_backward;
+            end else begin
+              action   = ACTION_STEP;
+              n_symbol = base_of(window_bases, here_offset + 6'd12);
+              n_phase  = PHASE_FORWARD;
+            end
+          end
+        end
+
+        PHASE_FORWARD: begin
+          if (response_size != o_ivl[`KN_IVL_S]) push_forward(o_position, o_ivl);
+          if (push_failed || response_size == {ROW_W{1'b0}}) begin
+            start_backward;
+          end else begin
+            n_ivl      = response_ivl;
+            n_position = o_position + 1'b1;
+            if (n_position == length || window_nmask[here_offset+1'b1]) begin
+              if (list_write) begin
+                n_phase = PHASE_FORWARD_LAST;
+              end else begin
+                push_forward(n_position, n_ivl);
+                start_backward;
+              end
+            end else begin
+              action   = ACTION_STEP;
+              n_symbol = base_of(window_bases, here_offset + 1'b1);
+            end
+          end
+        end
+
+        PHASE_FORWARD_LAST: begin
+          push_forward(o_position, o_ivl);
+          start_backward;
+        end
+
+        PHASE_BACK_NEXT: begin
+          n_cand     = list_entry[IVL_W-1:0];
+          n_cand_end = list_entry[POS_W+IVL_W-1:IVL_W];
+          if (o_back == {POS_W{1'b0}} || window_nmask[here_offset]) begin
+            // Read start or an N: the longest survivor is the only candidate
+            match(o_back, minimum, job == `KN_JOB_LOCATE, cap);
+            next_anchor;
+          end else begin
+            action   = ACTION_STEP;
+            n_symbol = base_of(window_bases, here_offset);
+            n_phase  = PHASE_BACK;
+          end
+        end
+
+        PHASE_BACK: begin
+          if (response_size == {ROW_W{1'b0}}) begin
+            if (!o_survivors) match(o_back, minimum, job == `KN_JOB_LOCATE, cap);
+          end else if (!o_survivors || response_size != o_survivor_size) begin
+            list_write       = 1'b1;
+            list_write_index = o_write_index;
+            list_write_entry = {o_cand_end, response_ivl};
+            n_write_index    = o_write_index - 1'b1;
+            n_survivors      = 1'b1;
+            n_survivor_size  = response_size;
+          end
+
+          if (o_read_index != o_low) begin
+            n_read_index = o_read_index - 1'b1;
+            if (action == ACTION_REC) begin
+              n_phase = PHASE_BACK_NEXT;
+            end else begin
+              n_cand     = list_entry[IVL_W-1:0];
+              n_cand_end = list_entry[POS_W+IVL_W-1:IVL_W];
+              action     = ACTION_STEP;
+            end
+          end else if (!n_survivors) begin
+            next_anchor;
+          end else begin
+            // Next round one base to the left, over the survivors
+            n_phase       = PHASE_BACK_NEXT;
+            n_back        = o_back - 1'b1;
+            n_position    = (n_back == {POS_W{1'b0}}) ? {POS_W{1'b0}} : n_back - 1'b1;
+            n_low         = n_write_index + 1'b1;
+            n_read_index  = n_count[LIST_W-1:0] - 1'b1;
+            n_write_index = n_count[LIST_W-1:0] - 1'b1;
+            n_survivors   = 1'b0;
+          end
+        end
+
+        default: finish(`KN_ST_OK);
+      endcase
+    end
+  end
+
+  // Issue, park or continue
+  wire issued_kmer = (action == ACTION_KMER) && kmer_ready;
+  wire issued_step = (action == ACTION_STEP) && step_ready;
+  // An SMEM summary waits until the read's records have left, so that the
+  // result writer sees every record of a read before its summary
+  wire issued_summary = (action == ACTION_SUM) && summary_ready &&
+      (job == `KN_JOB_COUNT || records_drained);
+  wire issued_record = (action == ACTION_REC) && record_ready;
+  wire issued = issued_kmer || issued_step || issued_summary || issued_record;
+  wire [2:0] kept_action = issued ? ACTION_NONE : action;
+
+  assign issue_kmer = valid && issued_kmer;
+  assign issue_step = valid && issued_step;
+  assign issue_summary = valid && issued_summary;
+  assign issue_record = valid && issued_record;
+  assign self_event = valid && !(issued_kmer || issued_step || issued_summary);
+
+  assign next_state = {
+    n_capped,
+    n_overflow,
+    n_no_seed,
+    n_records,
+    n_record_start,
+    n_cand_end,
+    n_cand,
+    n_last_start,
+    n_emitted,
+    n_survivor_size,
+    n_survivors,
+    n_low,
+    n_write_index,
+    n_read_index,
+    n_next_anchor,
+    n_back,
+    n_fragment,
+    n_anchor,
+    n_count,
+    n_ivl,
+    n_status,
+    n_kmer,
+    n_symbol,
+    n_more,
+    n_position,
+    n_phase,
+    kept_action,
+    info
+  };
+
+  // Request payloads, all taken from the new state
+  wire is_back = (n_phase == PHASE_BACK);
+
+  assign kmer_value = n_kmer;
+  assign step_dir = (n_phase == PHASE_FORWARD);
+  assign step_sym = n_symbol;
+  assign step_ivl = is_back ? n_cand : n_ivl;
+
+  assign summary_status = n_status;
+  assign summary_flags = (job == `KN_JOB_COUNT) ? {`KN_FLAG_W{1'b0}} :
+      {{(`KN_FLAG_W - 3) {1'b0}}, n_capped, 1'b0, n_overflow};
+  assign summary_payload = (job == `KN_JOB_COUNT) ? n_ivl :
+      {{(`KN_SUM_PAYLOAD_W - 16) {1'b0}}, n_records};
+
+  // SMEM record; locate jobs add the position count and CAPPED
+  wire                 record_capped = (job == `KN_JOB_LOCATE) &&
+      (n_cand[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, cap});
+  wire [         15:0] record_positions = (job != `KN_JOB_LOCATE) ? 16'd0 :
+      {{(16 - `KN_CAP_W) {1'b0}}, record_capped ? cap : n_cand[2*ROW_W+:`KN_CAP_W]};
+
+  // Stage 1 reads a few state fields only; windows are wider than the fields taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused = &{1'b0, s1_state, s1_position[4:0], seed_nmask[2*`KN_WORD_BASES-1:`KN_KMER_LEN],
+      last_position[POS_W-1:5]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign record_data = {
+    56'd0,
+    5'd0,
+    record_capped,
+    2'd0,
+    record_positions,
+    {(16 - POS_W) {1'b0}},
+    n_cand_end,
+    {(16 - POS_W) {1'b0}},
+    n_record_start,
+    {(16 - `KN_READ_IDX_W) {1'b0}},
+    read_index,
+    `KN_REC_TYPE_SMEM,
+    n_cand
+  };
+
+endmodule
