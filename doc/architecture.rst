@@ -140,6 +140,17 @@ of its last base, which the C registers give without an access. The summary
 payload is ``{s, l, k}`` (bits 119:80, 79:40, 39:0), all zero when the size
 reaches zero.
 
+The pipeline has four stages: S0 picks an event, S1 reads the state, S2
+reads the read window and one list entry, and S3 decides and writes back.
+The read store keeps even and odd words in separate RAMs, so every event sees
+a 64-base window with its N mask. A request whose queue is full is kept in
+the context's state and retried through the retry queue, which also carries
+the SMEM passes' internal continuation steps. SMEM and locate records go out
+before the read's summary, and the summary waits until every record of the
+read has been accepted, so the result writer always sees a read's records
+first. The SMEM and locate summary payload carries the number of SMEM
+records in bits 15:0.
+
 A context is freed the moment its read's summary is accepted.
 
 12-mer unit (kn_kmer)
