@@ -1,8 +1,8 @@
 // Occurrence counting: bucket requests, popcount, bidirectional update, LF step
 `include "kn_defs.vh"
 
-// A step or LF request is accepted into a three-stage request pipeline that
-// finds the rows x-1 and x+s-1, their bucket lines and the sentinel terms,
+// A step or LF request is accepted into a four-stage request pipeline that
+// finds the rows x-1 and x+s-1, their bucket lines and the sentinel term,
 // writes what the response needs into the step table of the requester's lane,
 // and sends one or two lookups to the cache banks. Each of the two response
 // lanes (kn_occ_lane) counts one returned line a cycle and never stalls.
@@ -56,7 +56,6 @@ module kn_occ #(
   localparam LINE_W = `KN_LINE_W;
   localparam OFS_W = `KN_BUCKET_OFS_W;
   localparam BUCKET_W = ROW_W - OFS_W;
-  localparam POS_W = ROW_W + 1;
   localparam INFLIGHT_W = ID_W + 2;
 
   // Positions never pass n, and bucket lines are 64-byte aligned
@@ -143,22 +142,56 @@ module kn_occ #(
     end
   end
 
-  // Position: rows x-1 and x+s-1, and PRIMARY - x for the sentinel test
+  // Position: low halves of x-1, x+s-1, both lines and PRIMARY - x, with their carries
+  //
+  // Each 40-bit sum is split at bit 20, and the high half is finished one
+  // stage later from the registered carry, because a whole 40-bit carry chain
+  // does not fit in one cycle. A line is formed as (base << 7) + row in the
+  // same split adders instead of adding base to the bucket afterwards. The
+  // -1 of x+s-1 is added as all ones, so every operand stays unsigned.
+  localparam LO_W = ROW_W / 2;
+  localparam HI_W = ROW_W - LO_W;
+  localparam BASE_LO_W = LO_W - OFS_W;
+  localparam BASE_HI_W = LINE_W - BASE_LO_W;
+
+  wire [ LO_W-1:0] x_low = accept_x_reg[LO_W-1:0];
+  wire [ LO_W-1:0] size_low = accept_size_reg[LO_W-1:0];
+  wire [ LO_W-1:0] primary_low = primary_reg[LO_W-1:0];
+  wire [ LO_W-1:0] base_low = {base_line_reg[BASE_LO_W-1:0], {OFS_W{1'b0}}};
+  wire [ LO_W-1:0] step_back_low = {LO_W{!accept_empty_reg}};
+  wire [ LO_W-1:0] ones_low = {LO_W{1'b1}};
+
+  wire [   LO_W:0] low_row_low = {1'b0, x_low} + {1'b0, ones_low};
+  wire [ LO_W+1:0] high_row_low = {2'b00, x_low} + {2'b00, size_low} + {2'b00, step_back_low};
+  wire [ LO_W+1:0] low_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, ones_low};
+  wire [ LO_W+1:0] high_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, size_low} +
+      {2'b00, step_back_low};
+  wire [   LO_W:0] order_low = {1'b0, primary_low} - {1'b0, x_low};
+  wire [ LO_W+1:0] distance_low = {2'b00, primary_low} - {2'b00, x_low} - {2'b00, size_low};
+
+  // The offset bits of a line sum repeat the row's, and the low bits of
+  // PRIMARY - x - s never decide its sign, so only the rest goes on.
+  wire unused_low_bits = &{1'b0, low_line_low[OFS_W-1:0], high_line_low[OFS_W-1:0], distance_low[LO_W-1:0]};
+
   reg              position_valid_reg;
   reg              position_lf_reg;
   reg  [ ID_W-1:0] position_id_reg;
   reg              position_dir_reg;
   reg  [      1:0] position_sym_reg;
   reg  [ROW_W-1:0] position_other_reg;
-  reg  [ROW_W-1:0] position_size_reg;
-  reg  [POS_W-1:0] position_low_reg;
-  reg  [ROW_W-1:0] position_high_reg;
-  reg  [POS_W-1:0] position_distance_reg;
+  reg  [ HI_W-1:0] position_x_reg;
+  reg  [ HI_W-1:0] position_size_reg;
   reg              position_empty_reg;
+  reg  [   LO_W:0] position_low_row_reg;
+  reg  [ LO_W+1:0] position_high_row_reg;
+  reg  [LO_W+1:OFS_W] position_low_line_reg;
+  reg  [LO_W+1:OFS_W] position_high_line_reg;
+  reg              position_order_reg;
+  reg  [      1:0] position_distance_reg;
 
-  wire             issue_ready;
+  wire             bucket_ready;
 
-  assign position_ready = !position_valid_reg || issue_ready;
+  assign position_ready = !position_valid_reg || bucket_ready;
 
   always @(posedge clk) begin
     if (!rst_n) position_valid_reg <= 1'b0;
@@ -167,51 +200,125 @@ module kn_occ #(
 
   always @(posedge clk) begin
     if (position_ready) begin
-      position_lf_reg <= accept_lf_reg;
-      position_id_reg <= accept_id_reg;
-      position_dir_reg <= accept_dir_reg;
-      position_sym_reg <= accept_sym_reg;
-      position_other_reg <= accept_other_reg;
-      position_size_reg <= accept_size_reg;
-      position_low_reg <= {1'b0, accept_x_reg} - {{(POS_W - 1) {1'b0}}, 1'b1};
-      position_high_reg     <= accept_x_reg + accept_size_reg - {{(ROW_W - 1) {1'b0}}, !accept_empty_reg};
-      position_distance_reg <= {1'b0, primary_reg} - {1'b0, accept_x_reg};
-      position_empty_reg <= accept_empty_reg;
+      position_lf_reg        <= accept_lf_reg;
+      position_id_reg        <= accept_id_reg;
+      position_dir_reg       <= accept_dir_reg;
+      position_sym_reg       <= accept_sym_reg;
+      position_other_reg     <= accept_other_reg;
+      position_x_reg         <= accept_x_reg[ROW_W-1:LO_W];
+      position_size_reg      <= accept_size_reg[ROW_W-1:LO_W];
+      position_empty_reg     <= accept_empty_reg;
+      position_low_row_reg   <= low_row_low;
+      position_high_row_reg  <= high_row_low;
+      position_low_line_reg  <= low_line_low[LO_W+1:OFS_W];
+      position_high_line_reg <= high_line_low[LO_W+1:OFS_W];
+      position_order_reg     <= order_low[LO_W];
+      position_distance_reg  <= distance_low[LO_W+1:LO_W];
     end
   end
 
-  // Line: bucket lines, one or two lookups, sentinel terms and the table entry
-  wire [LINE_W-1:0] base_line = base_line_reg;
-  wire [BUCKET_W-1:0] primary_bucket = primary_reg[ROW_W-1:OFS_W];
+  // Bucket: high halves, and the sentinel term
+  wire [     HI_W-1:0] x_high = position_x_reg;
+  wire [     HI_W-1:0] size_high = position_size_reg;
+  wire [     HI_W-1:0] primary_high = primary_reg[ROW_W-1:LO_W];
+  wire [BASE_HI_W-1:0] base_high = base_line_reg[LINE_W-1:BASE_LO_W];
+  wire                 step_back = !position_empty_reg;
+  wire [   HI_W+1:0] distance_carry = {{HI_W{position_distance_reg[1]}}, position_distance_reg};
+
+  // The top bit is the carry of x + (2^40 - 1), so it is clear only for x = 0
+  wire [       HI_W:0] low_row_high = {1'b0, x_high} + {1'b0, {HI_W{1'b1}}} +
+      {{HI_W{1'b0}}, position_low_row_reg[LO_W]};
+  wire [     HI_W+1:0] high_row_high = {2'b00, x_high} + {2'b00, size_high} + {2'b00, {HI_W{step_back}}} +
+      {{HI_W{1'b0}}, position_high_row_reg[LO_W+1:LO_W]};
+  wire [BASE_HI_W-1:0] low_line_high = base_high + {1'b0, x_high} + {BASE_HI_W{1'b1}} +
+      {{(BASE_HI_W - 2) {1'b0}}, position_low_line_reg[LO_W+1:LO_W]};
+  wire [BASE_HI_W-1:0] high_line_high = base_high + {1'b0, x_high} + {1'b0, size_high} +
+      {BASE_HI_W{step_back}} + {{(BASE_HI_W - 2) {1'b0}}, position_high_line_reg[LO_W+1:LO_W]};
+  wire [       HI_W:0] order_high = {1'b0, primary_high} - {1'b0, x_high} -
+      {{HI_W{1'b0}}, position_order_reg};
+  wire [     HI_W+1:0] distance_high = {2'b00, primary_high} - {2'b00, x_high} - {2'b00, size_high} +
+      distance_carry;
+
+  // x+s-1 wraps past 2^40 only for rows outside any index. The line then
+  // takes bit 33 back, so it still equals base plus the wrapped bucket.
+  wire high_wrap = high_row_high[HI_W+1] || (high_row_high[HI_W] && !step_back);
+
+  reg              bucket_valid_reg;
+  reg              bucket_lf_reg;
+  reg  [ ID_W-1:0] bucket_id_reg;
+  reg              bucket_dir_reg;
+  reg  [      1:0] bucket_sym_reg;
+  reg  [ROW_W-1:0] bucket_other_reg;
+  reg              bucket_has_low_reg;
+  reg              bucket_has_high_reg;
+  reg  [ROW_W-1:0] bucket_low_reg;
+  reg  [ROW_W-1:0] bucket_high_reg;
+  reg [LINE_W-1:0] bucket_low_line_reg;
+  reg [LINE_W-1:0] bucket_high_line_reg;
+  reg              bucket_sent_reg;
+
+  reg              spare_valid_reg;
+
+  assign bucket_ready = !bucket_valid_reg || !spare_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) bucket_valid_reg <= 1'b0;
+    else if (bucket_ready) bucket_valid_reg <= position_valid_reg;
+  end
 
   // x-1 = -1 reads nothing. x+s-1 = -1 only for s = 0 at x = 0, which reads
   // bucket 0 and counts nothing there.
-  wire has_low = !position_low_reg[ROW_W] && !position_lf_reg;
-  wire has_high = !position_empty_reg;
-  wire [BUCKET_W-1:0] low_bucket = position_low_reg[ROW_W-1:OFS_W];
-  wire [BUCKET_W-1:0] high_bucket = position_high_reg[ROW_W-1:OFS_W];
+  always @(posedge clk) begin
+    if (bucket_ready) begin
+      bucket_lf_reg        <= position_lf_reg;
+      bucket_id_reg        <= position_id_reg;
+      bucket_dir_reg       <= position_dir_reg;
+      bucket_sym_reg       <= position_sym_reg;
+      bucket_other_reg     <= position_other_reg;
+      bucket_has_low_reg   <= low_row_high[HI_W] && !position_lf_reg;
+      bucket_has_high_reg  <= !position_empty_reg;
+      bucket_low_reg       <= {low_row_high[HI_W-1:0], position_low_row_reg[LO_W-1:0]};
+      bucket_high_reg      <= {high_row_high[HI_W-1:0], position_high_row_reg[LO_W-1:0]};
+      bucket_low_line_reg  <= {low_line_high, position_low_line_reg[LO_W-1:OFS_W]};
+      bucket_high_line_reg <= {high_line_high[BASE_HI_W-1] ^ high_wrap, high_line_high[BASE_HI_W-2:0],
+                               position_high_line_reg[LO_W-1:OFS_W]};
+      bucket_sent_reg      <= !order_high[HI_W] && distance_high[HI_W+1] && !position_lf_reg;
+    end
+  end
+
+  // Buckets, and the table entry
+  wire [BUCKET_W-1:0] primary_bucket = primary_reg[ROW_W-1:OFS_W];
+  wire [BUCKET_W-1:0] low_bucket = bucket_low_reg[ROW_W-1:OFS_W];
+  wire [BUCKET_W-1:0] high_bucket = bucket_high_reg[ROW_W-1:OFS_W];
+  wire has_low = bucket_has_low_reg;
+  wire has_high = bucket_has_high_reg;
   wire two_buckets = has_low && (low_bucket != high_bucket);
-  wire [LINE_W-1:0] low_line = base_line + {{(LINE_W - BUCKET_W) {1'b0}}, low_bucket};
-  wire [LINE_W-1:0] high_line = base_line + {{(LINE_W - BUCKET_W) {1'b0}}, high_bucket};
   wire low_primary = has_low && (low_bucket == primary_bucket);
   wire high_primary = has_high && (high_bucket == primary_bucket);
-  wire                sent = !position_distance_reg[ROW_W] &&
-      (position_distance_reg[ROW_W-1:0] < position_size_reg) && !position_lf_reg;
 
   // The table is written as the step moves to issue, so it is in place
   // before any of its lookups can return.
-  wire table_write = position_valid_reg && issue_ready;
-  wire [ID_W-1:0] table_address = {position_lf_reg, position_id_reg[ID_W-1:1]};
+  wire table_write = bucket_valid_reg && !spare_valid_reg;
+  wire [ID_W-1:0] table_address = {bucket_lf_reg, bucket_id_reg[ID_W-1:1]};
 
   // Issue: one lookup per bank a cycle, two lookups of one bank in turn
-  reg issue_valid_reg;
-  reg issue_lf_reg;
-  reg [ID_W-1:0] issue_id_reg;
-  reg issue_two_reg;
+  //
+  // A spare entry behind the issue registers takes a step while the cache
+  // holds the lookups, so the request pipeline moves on a registered ready
+  // and the cache's ready never reaches it.
+  reg              issue_valid_reg;
+  reg              issue_lf_reg;
+  reg [  ID_W-1:0] issue_id_reg;
+  reg              issue_two_reg;
   reg [LINE_W-1:0] issue_low_line_reg;
   reg [LINE_W-1:0] issue_high_line_reg;
-  reg issue_low_done_reg;
-  reg issue_high_done_reg;
+  reg              issue_low_done_reg;
+  reg              issue_high_done_reg;
+  reg              spare_lf_reg;
+  reg [  ID_W-1:0] spare_id_reg;
+  reg              spare_two_reg;
+  reg [LINE_W-1:0] spare_low_line_reg;
+  reg [LINE_W-1:0] spare_high_line_reg;
 
   wire need_low = issue_two_reg && !issue_low_done_reg;
   wire need_high = !issue_high_done_reg;
@@ -233,31 +340,41 @@ module kn_occ #(
   wire       low_sent = |(lookup_taken & offer_low);
   wire       high_sent = |(lookup_taken & offer_high);
   wire       issue_done = issue_valid_reg && (!need_low || low_sent) && (!need_high || high_sent);
-
-  assign issue_ready = !issue_valid_reg || issue_done;
+  wire       issue_ready = !issue_valid_reg || issue_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid_reg     <= 1'b0;
       issue_low_done_reg  <= 1'b0;
       issue_high_done_reg <= 1'b0;
-    end else if (issue_ready) begin
-      issue_valid_reg     <= position_valid_reg;
-      issue_low_done_reg  <= 1'b0;
-      issue_high_done_reg <= 1'b0;
+      spare_valid_reg     <= 1'b0;
     end else begin
-      issue_low_done_reg  <= issue_low_done_reg || low_sent;
-      issue_high_done_reg <= issue_high_done_reg || high_sent;
+      spare_valid_reg <= (spare_valid_reg || table_write) && !issue_ready;
+      if (issue_ready) begin
+        issue_valid_reg     <= spare_valid_reg || table_write;
+        issue_low_done_reg  <= 1'b0;
+        issue_high_done_reg <= 1'b0;
+      end else begin
+        issue_low_done_reg  <= issue_low_done_reg || low_sent;
+        issue_high_done_reg <= issue_high_done_reg || high_sent;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (issue_ready) begin
-      issue_lf_reg        <= position_lf_reg;
-      issue_id_reg        <= position_id_reg;
-      issue_two_reg       <= two_buckets;
-      issue_low_line_reg  <= low_line;
-      issue_high_line_reg <= high_line;
+      issue_lf_reg        <= spare_valid_reg ? spare_lf_reg : bucket_lf_reg;
+      issue_id_reg        <= spare_valid_reg ? spare_id_reg : bucket_id_reg;
+      issue_two_reg       <= spare_valid_reg ? spare_two_reg : two_buckets;
+      issue_low_line_reg  <= spare_valid_reg ? spare_low_line_reg : bucket_low_line_reg;
+      issue_high_line_reg <= spare_valid_reg ? spare_high_line_reg : bucket_high_line_reg;
+    end
+    if (!spare_valid_reg) begin
+      spare_lf_reg        <= bucket_lf_reg;
+      spare_id_reg        <= bucket_id_reg;
+      spare_two_reg       <= two_buckets;
+      spare_low_line_reg  <= bucket_low_line_reg;
+      spare_high_line_reg <= bucket_high_line_reg;
     end
   end
 
@@ -276,19 +393,19 @@ module kn_occ #(
           .rst_n             (rst_n),
           .cfg_primary_offset(primary_reg[OFS_W-1:0]),
           .cfg_c_count       (c_count_reg),
-          .table_wen         (table_write && (position_id_reg[0] == lane)),
+          .table_wen         (table_write && (bucket_id_reg[0] == lane)),
           .table_waddr       (table_address),
           .table_two         (two_buckets),
-          .table_dir         (position_dir_reg),
-          .table_sym         (position_sym_reg),
+          .table_dir         (bucket_dir_reg),
+          .table_sym         (bucket_sym_reg),
           .table_has0        (has_low),
           .table_primary0    (low_primary),
-          .table_offset0     (position_low_reg[OFS_W-1:0]),
+          .table_offset0     (bucket_low_reg[OFS_W-1:0]),
           .table_has1        (has_high),
           .table_primary1    (high_primary),
-          .table_offset1     (position_high_reg[OFS_W-1:0]),
-          .table_sent        (sent),
-          .table_other       (position_other_reg),
+          .table_offset1     (bucket_high_reg[OFS_W-1:0]),
+          .table_sent        (bucket_sent_reg),
+          .table_other       (bucket_other_reg),
           .s_rsp_valid       (s_rsp_valid[lane]),
           .s_rsp_slot        (s_rsp_slot[lane*SLOT_W+:SLOT_W]),
           .s_rsp_data        (s_rsp_data[lane*`KN_MEM_DATA_W+:`KN_MEM_DATA_W]),
@@ -308,17 +425,25 @@ module kn_occ #(
   assign m_res_valid = lane_res_valid;
   assign m_lf_valid  = lane_lf_valid;
 
-  // Busy: requests accepted and not yet answered
+  // Busy: requests accepted and not yet answered. A request is counted one
+  // cycle after it is taken, to keep the count off the ready path, and busy
+  // covers that cycle on its own.
+  reg                  take_reg;
   reg [INFLIGHT_W-1:0] inflight_reg;
   wire [INFLIGHT_W-1:0] finished = {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[0]} +
       {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[1]} + {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[0]} +
       {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[1]};
 
   always @(posedge clk) begin
-    if (!rst_n) inflight_reg <= {INFLIGHT_W{1'b0}};
-    else inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, take} - finished;
+    if (!rst_n) begin
+      take_reg     <= 1'b0;
+      inflight_reg <= {INFLIGHT_W{1'b0}};
+    end else begin
+      take_reg     <= take;
+      inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, take_reg} - finished;
+    end
   end
 
-  assign busy = inflight_reg != {INFLIGHT_W{1'b0}};
+  assign busy = take_reg || (inflight_reg != {INFLIGHT_W{1'b0}});
 
 endmodule

@@ -4,8 +4,9 @@
 // The lane takes one bucket line a cycle and never stalls. It reads the
 // requester's step table entry, counts all four symbols at the one or two
 // positions that fall in this bucket, and joins the two halves of a two-bucket
-// step through its partial buffer. The finished step then runs the update with
-// one 40-bit add per stage, and an LF step leaves as soon as its count is known.
+// step through its partial buffer. The finished step then runs the update in
+// three stages of split 40-bit sums, and an LF step leaves as soon as its count
+// is known.
 module kn_occ_lane #(
     parameter CONTEXTS = 512,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2
@@ -51,10 +52,17 @@ module kn_occ_lane #(
   localparam ROWS = `KN_BUCKET_ROWS;
   localparam COUNTS_W = 4 * ROW_W;
   localparam SYMS_W = 2 * ROWS;
-  localparam POP_W = OFS_W + 1;
+  localparam BLOCK_ROWS = 16;
+  localparam BLOCKS = ROWS / BLOCK_ROWS;
+  localparam INNER_W = $clog2(BLOCK_ROWS);
+  localparam INNER_COUNT_W = INNER_W + 1;
+  localparam PREFIX_W = OFS_W;
+  localparam PAIR_W = PREFIX_W + INNER_COUNT_W;
   localparam RESERVED_W = `KN_MEM_DATA_W - `KN_BKT_SYM_LO - SYMS_W;
   localparam PARTIAL_DEPTH = CONTEXTS / 2;
   localparam PARTIAL_ADDR_W = ID_W - 1;
+  localparam LO_W = ROW_W / 2;
+  localparam HI_W = ROW_W - LO_W;
 
   // Step table entry
   localparam E_OTHER = 0;
@@ -74,44 +82,70 @@ module kn_occ_lane #(
   localparam ERR_W = 2;
   localparam PARTIAL_W = COUNTS_W + ERR_W;
 
-  // Bits 0 .. offset set
-  function [ROWS-1:0] prefix_mask;
-    input [OFS_W-1:0] offset;
+  // Balanced adder tree over one block
+  function [INNER_COUNT_W-1:0] popcount;
+    input [BLOCK_ROWS-1:0] bits;
+    reg [15:0] level1;
+    reg [11:0] level2;
+    reg [7:0] level3;
+    integer i;
     begin
-      prefix_mask = ~({ROWS{1'b1}} << offset << 1);
+      for (i = 0; i < 8; i = i + 1) begin
+        level1[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        level2[3*i+:3] = {1'b0, level1[4*i+:2]} + {1'b0, level1[4*i+2+:2]};
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        level3[4*i+:4] = {1'b0, level2[6*i+:3]} + {1'b0, level2[6*i+3+:3]};
+      end
+      popcount = {1'b0, level3[3:0]} + {1'b0, level3[7:4]};
     end
   endfunction
 
-  // Balanced adder tree over 128 bits
-  function [POP_W-1:0] popcount;
+  // Matches in the blocks below each block, summed as a shallow tree
+  function [BLOCKS*PREFIX_W-1:0] block_prefixes;
     input [ROWS-1:0] bits;
-    reg [127:0] level1;
-    reg [95:0] level2;
-    reg [63:0] level3;
-    reg [39:0] level4;
-    reg [23:0] level5;
-    reg [13:0] level6;
-    integer i;
+    reg [(BLOCKS-1)*PREFIX_W-1:0] block;
+    reg [PREFIX_W-1:0] below4;
+    integer j;
     begin
-      for (i = 0; i < 64; i = i + 1) begin
-        level1[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      for (j = 0; j < BLOCKS - 1; j = j + 1) begin
+        block[j*PREFIX_W+:PREFIX_W] = {
+          {(PREFIX_W - INNER_COUNT_W) {1'b0}}, popcount(bits[j*BLOCK_ROWS+:BLOCK_ROWS])
+        };
       end
-      for (i = 0; i < 32; i = i + 1) begin
-        level2[3*i+:3] = {1'b0, level1[4*i+:2]} + {1'b0, level1[4*i+2+:2]};
-      end
-      for (i = 0; i < 16; i = i + 1) begin
-        level3[4*i+:4] = {1'b0, level2[6*i+:3]} + {1'b0, level2[6*i+3+:3]};
-      end
-      for (i = 0; i < 8; i = i + 1) begin
-        level4[5*i+:5] = {1'b0, level3[8*i+:4]} + {1'b0, level3[8*i+4+:4]};
-      end
-      for (i = 0; i < 4; i = i + 1) begin
-        level5[6*i+:6] = {1'b0, level4[10*i+:5]} + {1'b0, level4[10*i+5+:5]};
-      end
-      for (i = 0; i < 2; i = i + 1) begin
-        level6[7*i+:7] = {1'b0, level5[12*i+:6]} + {1'b0, level5[12*i+6+:6]};
-      end
-      popcount = {1'b0, level6[6:0]} + {1'b0, level6[13:7]};
+      below4 = block[0+:PREFIX_W] + block[PREFIX_W+:PREFIX_W] + block[2*PREFIX_W+:PREFIX_W] +
+          block[3*PREFIX_W+:PREFIX_W];
+      block_prefixes[0+:PREFIX_W] = {PREFIX_W{1'b0}};
+      block_prefixes[1*PREFIX_W+:PREFIX_W] = block[0+:PREFIX_W];
+      block_prefixes[2*PREFIX_W+:PREFIX_W] = block[0+:PREFIX_W] + block[PREFIX_W+:PREFIX_W];
+      block_prefixes[3*PREFIX_W+:PREFIX_W] = block[0+:PREFIX_W] + block[PREFIX_W+:PREFIX_W] +
+          block[2*PREFIX_W+:PREFIX_W];
+      block_prefixes[4*PREFIX_W+:PREFIX_W] = below4;
+      block_prefixes[5*PREFIX_W+:PREFIX_W] = below4 + block[4*PREFIX_W+:PREFIX_W];
+      block_prefixes[6*PREFIX_W+:PREFIX_W] = below4 + block[4*PREFIX_W+:PREFIX_W] +
+          block[5*PREFIX_W+:PREFIX_W];
+      block_prefixes[7*PREFIX_W+:PREFIX_W] = below4 + block[4*PREFIX_W+:PREFIX_W] +
+          block[5*PREFIX_W+:PREFIX_W] + block[6*PREFIX_W+:PREFIX_W];
+    end
+  endfunction
+
+  // Matches at rows 0 .. offset, as the blocks below and the rows of its own
+  // block, less the rows left out
+  function [PAIR_W-1:0] position_count;
+    input [ROWS-1:0] bits;
+    input [BLOCKS*PREFIX_W-1:0] prefixes;
+    input [OFS_W-1:0] offset;
+    input [BLOCK_ROWS-1:0] skip_row;
+    input skip_below;
+    reg [BLOCK_ROWS-1:0] block;
+    begin
+      block = bits[offset[OFS_W-1:INNER_W]*BLOCK_ROWS+:BLOCK_ROWS] & ~skip_row;
+      position_count = {
+        prefixes[offset[OFS_W-1:INNER_W]*PREFIX_W+:PREFIX_W] - {{(PREFIX_W - 1) {1'b0}}, skip_below},
+        popcount(block & ~({BLOCK_ROWS{1'b1}} << offset[INNER_W-1:0] << 1))
+      };
     end
   endfunction
 
@@ -125,6 +159,26 @@ module kn_occ_lane #(
         2'd2: count_field = counts[2*ROW_W+:ROW_W];
         default: count_field = counts[3*ROW_W+:ROW_W];
       endcase
+    end
+  endfunction
+
+  function [PAIR_W-1:0] pop_field;
+    input [4*PAIR_W-1:0] pops;
+    input [1:0] code;
+    begin
+      case (code)
+        2'd0: pop_field = pops[0*PAIR_W+:PAIR_W];
+        2'd1: pop_field = pops[1*PAIR_W+:PAIR_W];
+        2'd2: pop_field = pops[2*PAIR_W+:PAIR_W];
+        default: pop_field = pops[3*PAIR_W+:PAIR_W];
+      endcase
+    end
+  endfunction
+
+  function [ROW_W-1:0] widen;
+    input [PREFIX_W-1:0] count;
+    begin
+      widen = {{(ROW_W - PREFIX_W) {1'b0}}, count};
     end
   endfunction
 
@@ -187,47 +241,69 @@ module kn_occ_lane #(
   wire here0 = entry[E_HAS0] && !take_walk && (!entry_two || !take_half);
   wire here1 = entry[E_HAS1] && (!entry_two || take_half);
   wire here_primary = take_half ? entry[E_PRIMARY1] : entry[E_PRIMARY0];
-  wire [ROWS-1:0] mask0 = prefix_mask(entry[E_OFFSET0+:OFS_W]);
-  wire [ROWS-1:0] mask1 = prefix_mask(entry[E_OFFSET1+:OFS_W]);
+  wire [ OFS_W-1:0] offset0 = entry[E_OFFSET0+:OFS_W];
+  wire [ OFS_W-1:0] offset1 = entry[E_OFFSET1+:OFS_W];
 
-  // The placeholder at PRIMARY is code 0, so leaving its row out of the A
-  // matches is the same as the sentinel correction.
-  wire [    ROWS-1:0] primary_row = here_primary ? ({{(ROWS - 1) {1'b0}}, 1'b1} << cfg_primary_offset) :
-      {ROWS{1'b0}};
-
+  // A position's count is the matches in the 16-row blocks below it plus
+  // those in its own block up to its offset. The block sums depend on the
+  // line alone, so only the short count inside one block waits for the
+  // table read.
   wire [4*ROWS-1:0] match;
 
   genvar row;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_match
       wire [1:0] code = take_syms_reg[2*row+:2];
-      assign match[0*ROWS+row] = (code == 2'd0) && !primary_row[row];
+      assign match[0*ROWS+row] = code == 2'd0;
       assign match[1*ROWS+row] = code == 2'd1;
       assign match[2*ROWS+row] = code == 2'd2;
       assign match[3*ROWS+row] = code == 2'd3;
     end
   endgenerate
 
-  wire [4*POP_W-1:0] pop0;
-  wire [4*POP_W-1:0] pop1;
+  // The placeholder at PRIMARY is code 0, so leaving its row out of the A
+  // count is the same as the sentinel correction. It is masked in its own
+  // block, or taken off the block sum when it lies in a block below.
+  wire [OFS_W-INNER_W-1:0] primary_block = cfg_primary_offset[OFS_W-1:INNER_W];
+  wire [   BLOCK_ROWS-1:0] primary_row = {{(BLOCK_ROWS - 1) {1'b0}}, 1'b1} << cfg_primary_offset[INNER_W-1:0];
+  wire                     primary_is_a = take_syms_reg[2*cfg_primary_offset+:2] == 2'd0;
+  wire [OFS_W-INNER_W-1:0] block0 = offset0[OFS_W-1:INNER_W];
+  wire [OFS_W-INNER_W-1:0] block1 = offset1[OFS_W-1:INNER_W];
+  wire [   BLOCK_ROWS-1:0] skip_row0 = (here_primary && (primary_block == block0)) ? primary_row :
+      {BLOCK_ROWS{1'b0}};
+  wire [   BLOCK_ROWS-1:0] skip_row1 = (here_primary && (primary_block == block1)) ? primary_row :
+      {BLOCK_ROWS{1'b0}};
+  wire                     skip_below0 = here_primary && primary_is_a && (primary_block < block0);
+  wire                     skip_below1 = here_primary && primary_is_a && (primary_block < block1);
+
+  wire [4*PAIR_W-1:0] pop0;
+  wire [4*PAIR_W-1:0] pop1;
 
   genvar symbol;
   generate
     for (symbol = 0; symbol < 4; symbol = symbol + 1) begin : g_pop
-      assign pop0[symbol*POP_W+:POP_W] = popcount(match[symbol*ROWS+:ROWS] & mask0);
-      assign pop1[symbol*POP_W+:POP_W] = popcount(match[symbol*ROWS+:ROWS] & mask1);
+      wire [BLOCKS*PREFIX_W-1:0] prefixes = block_prefixes(match[symbol*ROWS+:ROWS]);
+      if (symbol == 0) begin : g_placeholder
+        assign pop0[0+:PAIR_W] = position_count(match[0+:ROWS], prefixes, offset0, skip_row0, skip_below0);
+        assign pop1[0+:PAIR_W] = position_count(match[0+:ROWS], prefixes, offset1, skip_row1, skip_below1);
+      end else begin : g_plain
+        assign pop0[symbol*PAIR_W+:PAIR_W] =
+            position_count(match[symbol*ROWS+:ROWS], prefixes, offset0, {BLOCK_ROWS{1'b0}}, 1'b0);
+        assign pop1[symbol*PAIR_W+:PAIR_W] =
+            position_count(match[symbol*ROWS+:ROWS], prefixes, offset1, {BLOCK_ROWS{1'b0}}, 1'b0);
+      end
     end
   endgenerate
 
-  wire [         1:0] row_symbol = take_syms_reg[2*entry[E_OFFSET1+:OFS_W]+:2];
+  wire [         1:0] row_symbol = take_syms_reg[2*offset1+:2];
   wire [         1:0] symbol_next = take_walk ? row_symbol : entry[E_SYM+:2];
 
   reg                 count_valid_reg;
   reg  [  SLOT_W-1:0] count_slot_reg;
   reg  [   ERR_W-1:0] count_err_reg;
   reg  [COUNTS_W-1:0] count_counts_reg;
-  reg  [ 4*POP_W-1:0] count_pop0_reg;
-  reg  [ 4*POP_W-1:0] count_pop1_reg;
+  reg  [4*PAIR_W-1:0] count_pop0_reg;
+  reg  [4*PAIR_W-1:0] count_pop1_reg;
   reg                 count_here0_reg;
   reg                 count_here1_reg;
   reg                 count_two_reg;
@@ -236,6 +312,8 @@ module kn_occ_lane #(
   reg                 count_sent_reg;
   reg  [   ROW_W-1:0] count_other_reg;
   reg  [   ROW_W-1:0] count_base_reg;
+  reg                 count_lf_here_reg;
+  reg  [   ROW_W-1:0] count_lf_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) count_valid_reg <= 1'b0;
@@ -254,6 +332,8 @@ module kn_occ_lane #(
     count_dir_reg    <= entry[E_DIR];
     count_sym_reg    <= symbol_next;
     count_base_reg   <= count_field(cfg_c_count, symbol_next);
+    count_lf_here_reg  <= here1 && take_walk;
+    count_lf_count_reg <= (here1 && take_walk) ? count_field(take_counts_reg, symbol_next) : {ROW_W{1'b0}};
     count_sent_reg   <= entry[E_SENT];
     count_other_reg  <= entry[E_OTHER+:ROW_W];
   end
@@ -266,13 +346,22 @@ module kn_occ_lane #(
   always @* begin
     for (a = 0; a < 4; a = a + 1) begin
       occ0[a*ROW_W+:ROW_W] = count_here0_reg ?
-          count_counts_reg[a*ROW_W+:ROW_W] + {{(ROW_W - POP_W) {1'b0}}, count_pop0_reg[a*POP_W+:POP_W]} :
-          {ROW_W{1'b0}};
+          count_counts_reg[a*ROW_W+:ROW_W] + widen(count_pop0_reg[a*PAIR_W+INNER_COUNT_W+:PREFIX_W]) +
+          widen({{(PREFIX_W - INNER_COUNT_W) {1'b0}}, count_pop0_reg[a*PAIR_W+:INNER_COUNT_W]}) : {ROW_W{1'b0}};
       occ1[a*ROW_W+:ROW_W] = count_here1_reg ?
-          count_counts_reg[a*ROW_W+:ROW_W] + {{(ROW_W - POP_W) {1'b0}}, count_pop1_reg[a*POP_W+:POP_W]} :
-          {ROW_W{1'b0}};
+          count_counts_reg[a*ROW_W+:ROW_W] + widen(count_pop1_reg[a*PAIR_W+INNER_COUNT_W+:PREFIX_W]) +
+          widen({{(PREFIX_W - INNER_COUNT_W) {1'b0}}, count_pop1_reg[a*PAIR_W+:INNER_COUNT_W]}) : {ROW_W{1'b0}};
     end
   end
+
+  // LF sum C(c) + occ(c, r), split at bit 20 like the update below. The
+  // count and the flag that gates the popcount are picked a stage early
+  // and kept apart from the step path, to keep a wide fan-out off this sum.
+  wire [PAIR_W-1:0] lf_pop = count_lf_here_reg ? pop_field(count_pop1_reg, count_sym_reg) : {PAIR_W{1'b0}};
+  wire [ LO_W+1:0] lf_low = {2'b00, count_base_reg[LO_W-1:0]} + {2'b00, count_lf_count_reg[LO_W-1:0]} +
+      {{(LO_W + 2 - PREFIX_W) {1'b0}}, lf_pop[PAIR_W-1:INNER_COUNT_W]} +
+      {{(LO_W + 2 - INNER_COUNT_W) {1'b0}}, lf_pop[INNER_COUNT_W-1:0]};
+  wire [ HI_W-1:0] lf_high = count_base_reg[ROW_W-1:LO_W] + count_lf_count_reg[ROW_W-1:LO_W];
 
   reg                occ_valid_reg;
   reg [  SLOT_W-1:0] occ_slot_reg;
@@ -285,6 +374,8 @@ module kn_occ_lane #(
   reg                occ_sent_reg;
   reg [   ROW_W-1:0] occ_other_reg;
   reg [   ROW_W-1:0] occ_base_reg;
+  reg [    LO_W+1:0] occ_lf_low_reg;
+  reg [    HI_W-1:0] occ_lf_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) occ_valid_reg <= 1'b0;
@@ -302,6 +393,8 @@ module kn_occ_lane #(
     occ_sent_reg  <= count_sent_reg;
     occ_other_reg <= count_other_reg;
     occ_base_reg  <= count_base_reg;
+    occ_lf_low_reg  <= lf_low;
+    occ_lf_high_reg <= lf_high;
   end
 
   // Partial buffer, read one stage ahead of the join
@@ -389,7 +482,9 @@ module kn_occ_lane #(
 
   // LF result
   wire             lf_done = occ_valid_reg && occ_walk;
-  wire [ROW_W-1:0] lf_value = occ_base_reg + count_field(occ_high_reg, occ_sym_reg);
+  wire [ROW_W-1:0] lf_value = {
+    occ_lf_high_reg + {{(HI_W - 2) {1'b0}}, occ_lf_low_reg[LO_W+1:LO_W]}, occ_lf_low_reg[LO_W-1:0]
+  };
 
   reg              lf_valid_reg;
   reg  [ ID_W-1:0] lf_walk_reg;
@@ -408,24 +503,46 @@ module kn_occ_lane #(
   end
 
   // Size: count differences, new start and opposite start plus sentinel
-  wire [ROW_W-1:0] size_a = count_field(join_high_reg, 2'd0) - count_field(join_low_reg, 2'd0);
-  wire [ROW_W-1:0] size_c = count_field(join_high_reg, 2'd1) - count_field(join_low_reg, 2'd1);
-  wire [ROW_W-1:0] size_g = count_field(join_high_reg, 2'd2) - count_field(join_low_reg, 2'd2);
-  wire [ROW_W-1:0] size_t = count_field(join_high_reg, 2'd3) - count_field(join_low_reg, 2'd3);
-  wire [ROW_W-1:0] new_start = join_base_reg + join_below_reg + {{(ROW_W - 1) {1'b0}}, 1'b1};
-  wire [ROW_W-1:0] opposite_sent = join_other_reg + {{(ROW_W - 1) {1'b0}}, join_sent_reg};
+  //
+  // From here every 40-bit sum is split at bit 20. A stage adds the low
+  // halves and keeps their carry or borrow, and the high halves are added
+  // without it, so no stage has a carry chain longer than about 22 bits.
+  // The next stage folds the kept carries into the high half. The sizes of
+  // the symbols above c in complement order are picked here, to keep the
+  // symbol decode off the four-way sum that follows.
+  wire [4*(LO_W+1)-1:0] difference_low;
+  wire [    4*HI_W-1:0] difference_high;
+
+  genvar count_symbol;
+  generate
+    for (count_symbol = 0; count_symbol < 4; count_symbol = count_symbol + 1) begin : g_difference
+      assign difference_low[count_symbol*(LO_W+1)+:LO_W+1] =
+          {1'b0, join_high_reg[count_symbol*ROW_W+:LO_W]} - {1'b0, join_low_reg[count_symbol*ROW_W+:LO_W]};
+      assign difference_high[count_symbol*HI_W+:HI_W] =
+          join_high_reg[count_symbol*ROW_W+LO_W+:HI_W] - join_low_reg[count_symbol*ROW_W+LO_W+:HI_W];
+    end
+  endgenerate
+
+  wire above_t = join_sym_reg < 2'd3;
+  wire above_g = join_sym_reg < 2'd2;
+  wire above_c = join_sym_reg < 2'd1;
 
   reg              size_valid_reg;
   reg  [ ID_W-1:0] size_ctx_reg;
   reg  [ERR_W-1:0] size_err_reg;
-  reg  [ROW_W-1:0] size_a_reg;
-  reg  [ROW_W-1:0] size_c_reg;
-  reg  [ROW_W-1:0] size_g_reg;
-  reg  [ROW_W-1:0] size_t_reg;
-  reg  [ROW_W-1:0] size_start_reg;
-  reg  [ROW_W-1:0] size_opposite_reg;
+  reg  [   LO_W:0] size_t_low_reg;
+  reg  [   LO_W:0] size_g_low_reg;
+  reg  [   LO_W:0] size_c_low_reg;
+  reg  [ HI_W-1:0] size_t_high_reg;
+  reg  [ HI_W-1:0] size_g_high_reg;
+  reg  [ HI_W-1:0] size_c_high_reg;
+  reg  [   LO_W:0] size_new_low_reg;
+  reg  [ HI_W-1:0] size_new_high_reg;
+  reg  [   LO_W:0] size_start_low_reg;
+  reg  [ HI_W-1:0] size_start_high_reg;
+  reg  [   LO_W:0] size_opposite_low_reg;
+  reg  [ HI_W-1:0] size_opposite_high_reg;
   reg              size_dir_reg;
-  reg  [      1:0] size_sym_reg;
 
   always @(posedge clk) begin
     if (!rst_n) size_valid_reg <= 1'b0;
@@ -433,41 +550,46 @@ module kn_occ_lane #(
   end
 
   always @(posedge clk) begin
-    size_ctx_reg      <= join_ctx_reg;
-    size_err_reg      <= join_err_reg;
-    size_a_reg        <= size_a;
-    size_c_reg        <= size_c;
-    size_g_reg        <= size_g;
-    size_t_reg        <= size_t;
-    size_start_reg    <= new_start;
-    size_opposite_reg <= opposite_sent;
-    size_dir_reg      <= join_dir_reg;
-    size_sym_reg      <= join_sym_reg;
+    size_ctx_reg           <= join_ctx_reg;
+    size_err_reg           <= join_err_reg;
+    size_t_low_reg         <= above_t ? difference_low[3*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
+    size_g_low_reg         <= above_g ? difference_low[2*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
+    size_c_low_reg         <= above_c ? difference_low[1*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
+    size_t_high_reg        <= above_t ? difference_high[3*HI_W+:HI_W] : {HI_W{1'b0}};
+    size_g_high_reg        <= above_g ? difference_high[2*HI_W+:HI_W] : {HI_W{1'b0}};
+    size_c_high_reg        <= above_c ? difference_high[1*HI_W+:HI_W] : {HI_W{1'b0}};
+    size_new_low_reg       <= difference_low[join_sym_reg*(LO_W+1)+:LO_W+1];
+    size_new_high_reg      <= difference_high[join_sym_reg*HI_W+:HI_W];
+    size_start_low_reg     <= {1'b0, join_base_reg[LO_W-1:0]} + {1'b0, join_below_reg[LO_W-1:0]} +
+        {{LO_W{1'b0}}, 1'b1};
+    size_start_high_reg    <= join_base_reg[ROW_W-1:LO_W] + join_below_reg[ROW_W-1:LO_W];
+    size_opposite_low_reg  <= {1'b0, join_other_reg[LO_W-1:0]} + {{LO_W{1'b0}}, join_sent_reg};
+    size_opposite_high_reg <= join_other_reg[ROW_W-1:LO_W];
+    size_dir_reg           <= join_dir_reg;
   end
 
-  // Sum: sizes of the symbols above c in complement order, in two adds
-  wire [ROW_W-1:0] above_t = (size_sym_reg < 2'd3) ? size_t_reg : {ROW_W{1'b0}};
-  wire [ROW_W-1:0] above_g = (size_sym_reg < 2'd2) ? size_g_reg : {ROW_W{1'b0}};
-  wire [ROW_W-1:0] above_c = (size_sym_reg < 2'd1) ? size_c_reg : {ROW_W{1'b0}};
-  reg  [ROW_W-1:0] new_size;
+  // Sum: the opposite start plus the picked sizes, low halves in full and
+  // high halves with the borrows and the sentinel carry set aside
+  wire [LO_W+1:0] opposite_low = {2'b00, size_opposite_low_reg[LO_W-1:0]} +
+      {2'b00, size_t_low_reg[LO_W-1:0]} + {2'b00, size_g_low_reg[LO_W-1:0]} +
+      {2'b00, size_c_low_reg[LO_W-1:0]};
+  wire [HI_W-1:0] opposite_high = size_opposite_high_reg + size_t_high_reg + size_g_high_reg +
+      size_c_high_reg;
+  wire [     2:0] opposite_adjust = {2'b00, size_opposite_low_reg[LO_W]} - {2'b00, size_t_low_reg[LO_W]} -
+      {2'b00, size_g_low_reg[LO_W]} - {2'b00, size_c_low_reg[LO_W]};
 
-  always @* begin
-    case (size_sym_reg)
-      2'd0: new_size = size_a_reg;
-      2'd1: new_size = size_c_reg;
-      2'd2: new_size = size_g_reg;
-      default: new_size = size_t_reg;
-    endcase
-  end
+  wire [HI_W-1:0] new_size_high = size_new_high_reg - {{(HI_W - 1) {1'b0}}, size_new_low_reg[LO_W]};
+  wire [HI_W-1:0] start_high = size_start_high_reg + {{(HI_W - 1) {1'b0}}, size_start_low_reg[LO_W]};
 
-  reg             sum_valid_reg;
-  reg [ ID_W-1:0] sum_ctx_reg;
-  reg [ERR_W-1:0] sum_err_reg;
-  reg [ROW_W-1:0] sum_start_reg;
-  reg [ROW_W-1:0] sum_size_reg;
-  reg [ROW_W-1:0] sum_upper_reg;
-  reg [ROW_W-1:0] sum_lower_reg;
-  reg             sum_dir_reg;
+  reg              sum_valid_reg;
+  reg  [ ID_W-1:0] sum_ctx_reg;
+  reg  [ERR_W-1:0] sum_err_reg;
+  reg  [ROW_W-1:0] sum_start_reg;
+  reg  [ROW_W-1:0] sum_size_reg;
+  reg  [ LO_W+1:0] sum_opposite_low_reg;
+  reg  [ HI_W-1:0] sum_opposite_high_reg;
+  reg  [      2:0] sum_adjust_reg;
+  reg              sum_dir_reg;
 
   always @(posedge clk) begin
     if (!rst_n) sum_valid_reg <= 1'b0;
@@ -475,17 +597,22 @@ module kn_occ_lane #(
   end
 
   always @(posedge clk) begin
-    sum_ctx_reg   <= size_ctx_reg;
-    sum_err_reg   <= size_err_reg;
-    sum_start_reg <= size_start_reg;
-    sum_size_reg  <= new_size;
-    sum_upper_reg <= size_opposite_reg + above_t;
-    sum_lower_reg <= above_g + above_c;
-    sum_dir_reg   <= size_dir_reg;
+    sum_ctx_reg           <= size_ctx_reg;
+    sum_err_reg           <= size_err_reg;
+    sum_start_reg         <= {start_high, size_start_low_reg[LO_W-1:0]};
+    sum_size_reg          <= {new_size_high, size_new_low_reg[LO_W-1:0]};
+    sum_opposite_low_reg  <= opposite_low;
+    sum_opposite_high_reg <= opposite_high;
+    sum_adjust_reg        <= opposite_adjust;
+    sum_dir_reg           <= size_dir_reg;
   end
 
-  // Result: a forward step swaps back, a failed step returns zero
-  wire [ROW_W-1:0] new_opposite = sum_upper_reg + sum_lower_reg;
+  // Result: a forward step swaps back, a failed step returns zero. The
+  // adjustment is the sentinel carry less the borrows, from -3 to +1.
+  wire [HI_W-1:0] new_opposite_high = sum_opposite_high_reg +
+      {{(HI_W - 2) {1'b0}}, sum_opposite_low_reg[LO_W+1:LO_W]} +
+      {{(HI_W - 3) {sum_adjust_reg[2]}}, sum_adjust_reg};
+  wire [ROW_W-1:0] new_opposite = {new_opposite_high, sum_opposite_low_reg[LO_W-1:0]};
   wire             sum_failed = sum_err_reg != {ERR_W{1'b0}};
 
   reg              res_valid_reg;

@@ -278,7 +278,12 @@ def run_one(row, timeout):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "GONE", "line changed"
+        # Code moved by an edit above it: the row follows its text when that
+        # text stands exactly once in the file
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "GONE", "line changed"
+        number = matches[0]
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
