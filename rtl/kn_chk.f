@@ -9,3 +9,5 @@ chk/kn_occ_chk.sv
 chk/kn_mport_chk.sv
 chk/kn_ctx_chk.sv
 chk/kn_kmer_chk.sv
+chk/kn_dma_chk.sv
+chk/kn_rdec_chk.sv

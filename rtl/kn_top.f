@@ -7,6 +7,9 @@ kn_err.v
 kn_ret_out.v
 kn_ret.v
 kn_dma.v
+kn_rdec_check.v
+kn_rdec_fetch.v
+kn_rdec_send.v
 kn_rdec.v
 kn_mport.v
 kn_kmer.v
