@@ -253,7 +253,13 @@ descriptor on with ``error`` set and reports RING_FAULT for the ring.
 
 Reads for ``kn_rdec`` are bursts of 1 to 16 beats that never cross 4 KB; the
 data returns in request order with ``last`` on the final beat and ``error`` on
-every beat of a burst that ended in SLVERR or DECERR. Writes for ``kn_ret`` are
+each beat whose response was SLVERR or DECERR (the decoder combines them over
+a length burst or a read). The consumer index advances when a descriptor is
+handed on, after its data has been read, so the host never reuses a slot the
+engine has not read. Descriptors of one ring are handed on in ring order; one
+still in flight when its ring faults is passed on as failed, so its epoch
+completes with RING_FAULT and no reads. The doorbell check runs only while
+the ring is enabled. Writes for ``kn_ret`` are
 single 32-byte beats with a strobe; AWID is the epoch, and each B response
 returns as ``ack`` with its epoch and an error flag (never stalled).
 
@@ -265,7 +271,12 @@ up its epoch in ``kn_ret`` with the batch fields or a fault status, fetches
 the length table, then each read's bases, decodes them and dispatches each
 read to the cluster with the most free contexts. A read that ends without a
 context (LENGTH_ERROR, N_IN_PATTERN, HOST_ERROR, ABORTED) sends its summary
-straight to ``kn_ret``.
+straight to ``kn_ret``. When a length arrives, ABORTED takes precedence over
+HOST_ERROR, and HOST_ERROR over LENGTH_ERROR; at dispatch HOST_ERROR comes
+before ABORTED and ABORTED before N_IN_PATTERN. The decoder reports DESC_FAULT
+once per faulty descriptor and one event per LENGTH_ERROR or HOST_ERROR read;
+the result writer reports MEM_ERROR and FORMAT_ERROR reads as their summaries
+pass.
 
 Result writer (kn_ret)
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -482,8 +482,10 @@ Code Name             Raised by
 A read with a MEM_ERROR or FORMAT_ERROR ends at the failing step and writes
 an empty interval (count) or the records written so far (SMEM). A HOST_ERROR
 on the length table ends every read whose length came in the failing burst;
-on the read data it ends that read. Every error also records the ring's first
-error code and raises its error interrupt.
+on the read data it ends that read. Every status from LENGTH_ERROR to
+RING_FAULT also records the ring's first error code and raises its error
+interrupt. N_IN_PATTERN and ABORTED describe the read, not a fault, and do
+neither.
 
 Errors, abort and reset
 -----------------------

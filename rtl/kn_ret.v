@@ -68,6 +68,9 @@ module kn_ret #(
     input  wire [                `KN_RINGS-1:0] ring_clear,
     output wire [                `KN_RINGS-1:0] ring_open,
     output wire [                `KN_RINGS-1:0] irq_cpl_event,
+    output wire                                 m_rerr_valid,
+    output wire [               `KN_RING_W-1:0] m_rerr_ring,
+    output wire [             `KN_STATUS_W-1:0] m_rerr_code,
     output wire                                 m_err_valid,
     output wire [               `KN_RING_W-1:0] m_err_ring,
     output wire [             `KN_STATUS_W-1:0] m_err_code,
@@ -530,6 +533,27 @@ module kn_ret #(
     err_ring_reg <= ack1_ring;
     err_code_reg <= ack1_completion ? `KN_ST_RING_FAULT : `KN_ST_WRITE_ERROR;
   end
+
+  // Reads that ended on a DRAM or format error, as their summaries pass
+  reg rerr_valid_reg;
+  reg [3:0] rerr_ring_reg;
+  reg [`KN_STATUS_W-1:0] rerr_code_reg;
+  wire sum1_read_error = (sum1_status_reg == `KN_ST_MEM_ERROR) ||
+      (sum1_status_reg == `KN_ST_FORMAT_ERROR);
+
+  always @(posedge clk) begin
+    if (!rst_n) rerr_valid_reg <= 1'b0;
+    else rerr_valid_reg <= sum1_valid_reg && sum1_read_error;
+  end
+
+  always @(posedge clk) begin
+    rerr_ring_reg <= ring_of_reg[sum1_epoch_reg];
+    rerr_code_reg <= sum1_status_reg;
+  end
+
+  assign m_rerr_valid = rerr_valid_reg;
+  assign m_rerr_ring  = rerr_ring_reg;
+  assign m_rerr_code  = rerr_code_reg;
 
   assign m_err_valid = err_valid_reg;
   assign m_err_ring  = err_ring_reg;

@@ -124,7 +124,7 @@ module kn_top #(
   localparam CTX_W = $clog2(CONTEXTS);
   localparam SOURCES = CLUSTERS + 1;
   localparam COUNTERS = 8;
-  localparam ERR_SOURCES = 3;
+  localparam ERR_SOURCES = 4;
 
   // index registers
   wire [`KN_MEM_ADDR_W-1:0] cfg_bucket_base;
@@ -251,7 +251,7 @@ module kn_top #(
   wire [CLUSTERS*`KN_EPOCH_W-1:0] rec_epoch;
   wire [CLUSTERS*`KN_RECORD_W-1:0] rec_data;
 
-  // error events: DMA, read decoder, result writer
+  // error events: DMA, read decoder, result writer (writes, then reads)
   wire [ERR_SOURCES-1:0] err_valid;
   wire [ERR_SOURCES*`KN_RING_W-1:0] err_ring;
   wire [ERR_SOURCES*`KN_STATUS_W-1:0] err_code;
@@ -615,6 +615,9 @@ module kn_top #(
       .ring_clear   (ring_clear),
       .ring_open    (ring_open),
       .irq_cpl_event(irq_cpl_event),
+      .m_rerr_valid (err_valid[3]),
+      .m_rerr_ring  (err_ring[3*`KN_RING_W+:`KN_RING_W]),
+      .m_rerr_code  (err_code[3*`KN_STATUS_W+:`KN_STATUS_W]),
       .m_err_valid  (err_valid[2]),
       .m_err_ring   (err_ring[2*`KN_RING_W+:`KN_RING_W]),
       .m_err_code   (err_code[2*`KN_STATUS_W+:`KN_STATUS_W]),
