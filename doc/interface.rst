@@ -508,7 +508,11 @@ finish with ABORTED, contexts and walks of the ring stop at their next event
 once their outstanding reads have returned, and the ring's epochs complete in
 order with batch status ABORTED, each with its completion record. ABORT_DONE
 is set, and the error interrupt raised, when the ring has no open epoch and
-no fetch in flight. A ring fault stops the ring the same way.
+no fetch in flight. A ring fault stops the ring the same way, with one
+difference: a descriptor that is still being fetched when its ring faults is
+not decoded, and its batch completes with RING_FAULT and no reads, like the
+one whose fetch failed. Batches whose descriptors were already decoded
+complete with ABORTED.
 
 Reset
 ~~~~~

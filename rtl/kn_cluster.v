@@ -281,8 +281,11 @@ module kn_cluster #(
   );
 
   // Request stream to the ports
+  localparam SRC_INDEX_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+
   wire [SOURCES-1:0] src_grant;
-  wire [((SOURCES > 1) ? $clog2(SOURCES) : 1)-1:0] src_grant_index;
+  wire [SRC_INDEX_W-1:0] src_grant_index;
+  wire [SRC_INDEX_W-1:0] pick_index;
   wire req_valid;
   wire req_ready;
   wire [REQ_W-1:0] req_data;
@@ -297,12 +300,33 @@ module kn_cluster #(
       .req        (src_valid),
       .grant      (src_grant),
       .grant_index(src_grant_index),
-      .advance    (req_valid & req_ready)
+      .advance    (req_valid & req_ready & (pick_index == src_grant_index))
   );
 
-  assign req_valid = |src_valid;
-  assign req_data  = src_data[src_grant_index*REQ_W+:REQ_W];
-  assign src_ready = src_grant & {SOURCES{req_ready}};
+  // A request offered to the skid buffer stays offered until it is taken, so
+  // the choice is held while the buffer is not ready.
+  reg hold_reg;
+  reg [SRC_INDEX_W-1:0] held_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) hold_reg <= 1'b0;
+    else hold_reg <= req_valid & ~req_ready;
+  end
+
+  always @(posedge clk) begin
+    held_index_reg <= pick_index;
+  end
+
+  assign pick_index = hold_reg ? held_index_reg : src_grant_index;
+  assign req_valid  = |src_valid;
+  assign req_data   = src_data[pick_index*REQ_W+:REQ_W];
+
+  genvar s;
+  generate
+    for (s = 0; s < SOURCES; s = s + 1) begin : g_src_ready
+      assign src_ready[s] = req_ready & (pick_index == s);
+    end
+  endgenerate
 
   kn_skid #(
       .WIDTH(REQ_W)
@@ -406,7 +430,7 @@ module kn_cluster #(
       (kmer_grant & {`KN_PORTS{kfill_ready}}) | fq_to_walk;
 
   // Unused until the walk engine is built, and the fill queues' occupancy
-  wire unused = &{1'b0, lf_ready, lf_valid, lf_walk, lf_row, lf_status, g_fill[0].fq_count,
+  wire unused = &{1'b0, src_grant, lf_ready, lf_valid, lf_walk, lf_row, lf_status, g_fill[0].fq_count,
                   g_fill[1].fq_count, g_fill[2].fq_count, g_fill[3].fq_count};
 
   assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | (|fq_valid) | out_valid;

@@ -415,7 +415,7 @@ module kn_dma #(
     end
   end
 
-  assign m_axi_host_arvalid = ar_valid_reg;
+  assign m_axi_host_arvalid = rst_n && ar_valid_reg;
   assign m_axi_host_araddr  = ar_addr_reg;
   assign m_axi_host_arid    = ar_id_reg;
   assign m_axi_host_arlen   = ar_len_reg;
@@ -425,13 +425,17 @@ module kn_dma #(
   assign m_axi_host_arprot  = 3'b000;
 
   // Read data: a skid buffer takes every beat, descriptor beats never wait
+  wire r_skid_ready;
+
+  assign m_axi_host_rready = rst_n && r_skid_ready;
+
   kn_skid #(
       .WIDTH(ID_W + DATA_W + 3)
   ) r_skid (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(m_axi_host_rvalid),
-      .s_ready(m_axi_host_rready),
+      .s_ready(r_skid_ready),
       .s_data ({m_axi_host_rid, m_axi_host_rdata, m_axi_host_rresp, m_axi_host_rlast}),
       .m_valid(r_valid),
       .m_ready(r_ready),
@@ -610,7 +614,7 @@ module kn_dma #(
       .count  (w_count)
   );
 
-  assign m_axi_host_awvalid = aw_out_valid;
+  assign m_axi_host_awvalid = rst_n && aw_out_valid;
   assign m_axi_host_awaddr = aw_out_entry[ADDR_W+EPOCH_W-1:EPOCH_W];
   assign m_axi_host_awid = {{(ID_W - EPOCH_W) {1'b0}}, aw_out_entry[EPOCH_W-1:0]};
   assign m_axi_host_awlen = 8'd0;
@@ -618,7 +622,7 @@ module kn_dma #(
   assign m_axi_host_awburst = 2'b01;
   assign m_axi_host_awcache = 4'b0011;
   assign m_axi_host_awprot = 3'b000;
-  assign m_axi_host_wvalid = w_out_valid;
+  assign m_axi_host_wvalid = rst_n && w_out_valid;
   assign m_axi_host_wdata = w_out_entry[DATA_W+STRB_W-1:STRB_W];
   assign m_axi_host_wstrb = w_out_entry[STRB_W-1:0];
   assign m_axi_host_wlast = 1'b1;
@@ -641,7 +645,7 @@ module kn_dma #(
     end
   end
 
-  assign m_axi_host_bready = bready_reg;
+  assign m_axi_host_bready = rst_n && bready_reg;
   assign m_ack_valid = ack_valid_reg;
   assign m_ack_epoch = ack_epoch_reg;
   assign m_ack_error = ack_error_reg;
