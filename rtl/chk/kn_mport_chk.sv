@@ -125,17 +125,29 @@ module kn_mport_chk #(
     end
   end
 
+  // A request offered by a cluster stays offered until it is taken
+  genvar requester;
+  generate
+    for (requester = 0; requester < CLUSTERS; requester = requester + 1) begin : g_request
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       s_req_valid[requester] && !s_req_ready[requester] |=>
+                       s_req_valid[requester])
+      else $error("kn_mport_chk: request of cluster %0d withdrawn", requester);
+    end
+  endgenerate
+
   // Free list: tokens are neither lost nor made, so the list is never over-full
   int fresh_tokens;
 
   always @* begin
     if (!fresh_left) fresh_tokens = 0;
-    else if (fresh_pass) fresh_tokens = PORT_IDS - fresh_id;
-    else fresh_tokens = TOKENS - fresh_id;
+    else if (fresh_pass) fresh_tokens = PORT_IDS - int'(fresh_id);
+    else fresh_tokens = TOKENS - int'(fresh_id);
   end
 
   int token_total;
-  assign token_total = fresh_tokens + returned_count + buffered_tokens + outstanding;
+  assign token_total = fresh_tokens + int'(returned_count) + int'(buffered_tokens) +
+      int'(outstanding);
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> token_total == TOKENS)
   else $error("kn_mport_chk: %0d tokens accounted for, not %0d", token_total, TOKENS);
