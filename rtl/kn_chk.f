@@ -11,3 +11,5 @@ chk/kn_ctx_chk.sv
 chk/kn_kmer_chk.sv
 chk/kn_dma_chk.sv
 chk/kn_rdec_chk.sv
+chk/kn_ocache_bank_chk.sv
+chk/kn_ocache_chk.sv

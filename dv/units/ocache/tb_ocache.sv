@@ -1,0 +1,935 @@
+// Bucket cache testbench: random and directed traffic checked against line contents
+`include "kn_defs.vh"
+
+module tb;
+
+`ifdef OCACHE_FULL
+  parameter CONTEXTS = 512;
+  parameter LINES = 1024;
+  parameter MSHRS = 64;
+`elsif OCACHE_MID
+  parameter CONTEXTS = 32;
+  parameter LINES = 128;
+  parameter MSHRS = 8;
+`else
+  parameter CONTEXTS = 8;
+  parameter LINES = 64;
+  parameter MSHRS = 2;
+`endif
+
+  localparam SLOT_W = $clog2(CONTEXTS) + 2;
+  localparam SLOTS = 1 << SLOT_W;
+  localparam SETS = LINES / 8;
+  localparam SET_W = $clog2(SETS);
+  localparam LINE_W = `KN_LINE_W;
+  localparam DATA_W = `KN_MEM_DATA_W;
+  localparam MTAG_W = `KN_MTAG_W;
+  localparam ERR_W = `KN_MERR_W;
+  // MSHRs are split between the banks
+  localparam BANK_MSHRS = MSHRS / 2;
+
+  // Clock, reset and the cycle count
+  logic clk = 1'b0;
+  always #1 clk = !clk;
+  logic   rst_n = 1'b0;
+  logic   invalidate = 1'b0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Design under test
+  logic [         1:0] s_lk_valid = '0;
+  wire  [         1:0] s_lk_ready;
+  logic [2*LINE_W-1:0] s_lk_line = '0;
+  logic [2*SLOT_W-1:0] s_lk_slot = '0;
+  wire  [         1:0] m_rsp_valid;
+  wire  [2*SLOT_W-1:0] m_rsp_slot;
+  wire  [2*DATA_W-1:0] m_rsp_data;
+  wire  [ 2*ERR_W-1:0] m_rsp_err;
+  wire                 m_mem_valid;
+  logic                m_mem_ready = 1'b0;
+  wire  [  LINE_W-1:0] m_mem_line;
+  wire  [  MTAG_W-1:0] m_mem_tag;
+  logic                s_fill_valid = 1'b0;
+  wire                 s_fill_ready;
+  logic [  MTAG_W-1:0] s_fill_tag = '0;
+  logic [  DATA_W-1:0] s_fill_data = '0;
+  logic [   ERR_W-1:0] s_fill_err = '0;
+  wire                 busy;
+
+  kn_ocache #(
+      .CONTEXTS(CONTEXTS),
+      .LINES   (LINES),
+      .MSHRS   (MSHRS)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .invalidate  (invalidate),
+      .s_lk_valid  (s_lk_valid),
+      .s_lk_ready  (s_lk_ready),
+      .s_lk_line   (s_lk_line),
+      .s_lk_slot   (s_lk_slot),
+      .m_rsp_valid (m_rsp_valid),
+      .m_rsp_slot  (m_rsp_slot),
+      .m_rsp_data  (m_rsp_data),
+      .m_rsp_err   (m_rsp_err),
+      .m_mem_valid (m_mem_valid),
+      .m_mem_ready (m_mem_ready),
+      .m_mem_line  (m_mem_line),
+      .m_mem_tag   (m_mem_tag),
+      .s_fill_valid(s_fill_valid),
+      .s_fill_ready(s_fill_ready),
+      .s_fill_tag  (s_fill_tag),
+      .s_fill_data (s_fill_data),
+      .s_fill_err  (s_fill_err),
+      .busy        (busy)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Line contents: a hash of line and generation. A new generation stands
+  // for a new index, loaded only while idle and followed by an invalidate.
+  // ---------------------------------------------------------------------
+  int unsigned generation = 1;
+  int bad_rate = 0;  // lines per 1024 with reserved bits set
+  bit forced_bad[logic [LINE_W-1:0]];
+
+  function automatic logic [63:0] mix(input logic [63:0] x);
+    x = x + 64'h9E3779B97F4A7C15;
+    x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
+    return x ^ (x >> 31);
+  endfunction
+
+  function automatic logic [63:0] line_hash(input logic [LINE_W-1:0] line, input int word);
+    return mix({line, 30'(generation)} ^ (64'(word) << 58));
+  endfunction
+
+  function automatic bit bad_line(input logic [LINE_W-1:0] line);
+    if (forced_bad.exists(line)) return 1'b1;
+    return (line_hash(line, 15) % 1024) < bad_rate;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] line_data(input logic [LINE_W-1:0] line);
+    logic [DATA_W-1:0] data;
+    for (int word = 0; word < 8; word++) data[64*word+:64] = line_hash(line, word);
+    data[`KN_BKT_RSVD] = '0;
+    if (bad_line(line)) data[416+(line_hash(line, 14)%96)] = 1'b1;
+    return data;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] make_line(input int bank, input int set, input int tag);
+    return (LINE_W'(tag) << (SET_W + 1)) | (LINE_W'(set) << 1) | LINE_W'(bank);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Requesters: one slot has at most one lookup in flight
+  // ---------------------------------------------------------------------
+  bit pending[SLOTS];
+  bit offered[SLOTS];
+  logic [LINE_W-1:0] pending_line[SLOTS];
+  longint accept_cycle[SLOTS];
+  int pending_count = 0;
+
+  // Random traffic knobs
+  int issue_rate[2] = '{0, 0};  // percent per cycle
+  int tag_range = 4;
+  int set_base = 0;
+  int set_range = 1;
+
+  // Directed lookups per bank
+  logic [LINE_W-1:0] directed_line[2][$];
+  int directed_slot[2][$];
+
+  // Statistics
+  longint lookups = 0;
+  longint responses = 0;
+  longint response_ok = 0;
+  longint response_slverr = 0;
+  longint response_format = 0;
+  longint mshr_reads = 0;
+  longint direct_reads = 0;
+  int reads_of_line[logic [LINE_W-1:0]];
+
+  logic [1:0] lk_fire;
+  logic mem_fire;
+  logic [LINE_W-1:0] mem_fire_line;
+  logic [MTAG_W-1:0] mem_fire_tag;
+  logic fill_fire;
+  longint fill_stalls = 0;
+
+  always @(posedge clk) begin
+    lk_fire <= s_lk_valid & s_lk_ready;
+    mem_fire <= m_mem_valid && m_mem_ready;
+    mem_fire_line <= m_mem_line;
+    mem_fire_tag <= m_mem_tag;
+    fill_fire <= s_fill_valid && s_fill_ready;
+    if (rst_n && s_fill_valid && !s_fill_ready) fill_stalls <= fill_stalls + 1;
+  end
+
+  function automatic int pick_free_slot();
+    int slot;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      slot = $urandom_range(SLOTS - 1);
+      if (!pending[slot] && !offered[slot]) return slot;
+    end
+    slot = $urandom_range(SLOTS - 1);
+    for (int step = 0; step < SLOTS; step++) begin
+      if (!pending[(slot+step)%SLOTS] && !offered[(slot+step)%SLOTS]) return (slot + step) % SLOTS;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_lookups();
+    int slot;
+    logic [LINE_W-1:0] line;
+    for (int bank = 0; bank < 2; bank++) begin
+      if (lk_fire[bank]) begin
+        slot = s_lk_slot[bank*SLOT_W+:SLOT_W];
+        offered[slot] = 1'b0;
+        pending[slot] = 1'b1;
+        pending_line[slot] = s_lk_line[bank*LINE_W+:LINE_W];
+        accept_cycle[slot] = cycle;
+        pending_count++;
+        lookups++;
+      end
+      if (!s_lk_valid[bank] || lk_fire[bank]) begin
+        s_lk_valid[bank] = 1'b0;
+        slot = -1;
+        if (directed_line[bank].size() != 0) begin
+          if (!pending[directed_slot[bank][0]] && !offered[directed_slot[bank][0]]) begin
+            slot = directed_slot[bank].pop_front();
+            line = directed_line[bank].pop_front();
+          end
+        end else if ($urandom_range(99) < issue_rate[bank]) begin
+          slot = pick_free_slot();
+          line = make_line(bank, (set_base + $urandom_range(set_range - 1)) % SETS,
+                           $urandom_range(tag_range - 1));
+        end
+        if (slot >= 0) begin
+          offered[slot] = 1'b1;
+          s_lk_valid[bank] = 1'b1;
+          s_lk_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+          s_lk_line[bank*LINE_W+:LINE_W] = line;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Responses: the right slot, lane, line and error, exactly once
+  // ---------------------------------------------------------------------
+  longint slverr_cycle[logic [LINE_W-1:0]];
+
+  task automatic check_responses();
+    int slot;
+    logic [DATA_W-1:0] data;
+    logic [ERR_W-1:0] err;
+    logic [LINE_W-1:0] line;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (m_rsp_valid[lane]) begin
+        slot = m_rsp_slot[lane*SLOT_W+:SLOT_W];
+        data = m_rsp_data[lane*DATA_W+:DATA_W];
+        err  = m_rsp_err[lane*ERR_W+:ERR_W];
+        line = pending_line[slot];
+        responses++;
+        if (slot[1] != lane) fail($sformatf("slot %0d answered on lane %0d", slot, lane));
+        if (!pending[slot]) begin
+          fail($sformatf("response for slot %0d, which has no lookup in flight", slot));
+          continue;
+        end
+        case (err)
+          `KN_MERR_OK: begin
+            response_ok++;
+            if (bad_line(line))
+              fail($sformatf("line %h has reserved bits set but came back OK", line));
+            else if (data !== line_data(line))
+              fail($sformatf("slot %0d line %h: wrong data", slot, line));
+          end
+          `KN_MERR_SLVERR: begin
+            response_slverr++;
+            if (!slverr_cycle.exists(line) || slverr_cycle[line] < accept_cycle[slot])
+              fail($sformatf(
+                   "slot %0d line %h: SLVERR without a failed read since its lookup", slot, line));
+          end
+          `KN_MERR_FORMAT: begin
+            response_format++;
+            if (!bad_line(line)) fail($sformatf("line %h reported FORMAT but is clean", line));
+          end
+          default: fail($sformatf("slot %0d: error code %0d", slot, err));
+        endcase
+        pending[slot] = 1'b0;
+        pending_count--;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Memory: random latency, any order, SLVERR, returns held on request
+  // ---------------------------------------------------------------------
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    logic [MTAG_W-1:0] tag;
+    longint due;
+    bit held;
+  } read_t;
+
+  read_t reads[$];
+  read_t offer;
+  int mem_ready_rate = 80;
+  int fill_rate = 100;
+  int latency_min = 1;
+  int latency_max = 40;
+  int slverr_rate = 0;  // per 1024 reads
+  bit hold_returns = 1'b0;
+  logic [LINE_W-1:0] slverr_line;
+  bit slverr_line_set = 1'b0;
+
+  function automatic bit mshr_read_open(input logic [MTAG_W-1:0] tag, input logic [LINE_W-1:0] line,
+                                        output string why);
+    foreach (reads[k]) begin
+      if (reads[k].tag[`KN_MTAG_KIND] != `KN_MTAG_MSHR) continue;
+      if (reads[k].tag == tag) begin
+        why = "its MSHR already has a read in flight";
+        return 1'b1;
+      end
+      if (reads[k].line == line) begin
+        why = "its line already has an MSHR read in flight";
+        return 1'b1;
+      end
+    end
+    if (s_fill_valid && s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR) begin
+      if (s_fill_tag == tag || offer.line == line) begin
+        why = "the same MSHR or line is returning now";
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit direct_read_open(input logic [MTAG_W-1:0] tag);
+    foreach (reads[k]) if (reads[k].tag == tag) return 1'b1;
+    return s_fill_valid && s_fill_tag == tag;
+  endfunction
+
+  task automatic drive_memory();
+    read_t read;
+    string why;
+    int ready[$];
+    int index;
+    int slot;
+    if (mem_fire) begin
+      read.line = mem_fire_line;
+      read.tag = mem_fire_tag;
+      read.due = cycle + $urandom_range(latency_max, latency_min);
+      read.held = hold_returns;
+      reads_of_line[read.line] = reads_of_line.exists(read.line) ? reads_of_line[read.line] + 1 : 1;
+      case (read.tag[`KN_MTAG_KIND])
+        `KN_MTAG_MSHR: begin
+          mshr_reads++;
+          if (read.tag[`KN_MTAG_INDEX] >= MSHRS) fail($sformatf("MSHR number %0d", read.tag[10:0]));
+          if (mshr_read_open(read.tag, read.line, why))
+            fail($sformatf("MSHR read of line %h: %s", read.line, why));
+        end
+        `KN_MTAG_DIRECT: begin
+          direct_reads++;
+          slot = read.tag[`KN_MTAG_INDEX];
+          if (slot >= SLOTS || !pending[slot] || pending_line[slot] != read.line)
+            fail($sformatf(
+                 "direct read of line %h for slot %0d, which does not wait for it", read.line, slot
+                 ));
+          if (direct_read_open(read.tag)) fail($sformatf("second direct read for slot %0d", slot));
+        end
+        default: fail($sformatf("line read with tag kind %0d", read.tag[`KN_MTAG_KIND]));
+      endcase
+      reads.push_back(read);
+    end
+    m_mem_ready = ($urandom_range(99) < mem_ready_rate);
+
+    if (fill_fire && s_fill_err == `KN_MERR_SLVERR) slverr_cycle[offer.line] = cycle;
+    if (!s_fill_valid || fill_fire) begin
+      s_fill_valid = 1'b0;
+      if ($urandom_range(99) < fill_rate) begin
+        foreach (reads[k]) if (!reads[k].held && reads[k].due <= cycle) ready.push_back(k);
+        if (ready.size() != 0) begin
+          index = ready[$urandom_range(ready.size()-1)];
+          offer = reads[index];
+          reads.delete(index);
+          s_fill_valid = 1'b1;
+          s_fill_tag   = offer.tag;
+          if (($urandom_range(
+                  1023
+              ) < slverr_rate) || (slverr_line_set && offer.line == slverr_line)) begin
+            s_fill_err  = `KN_MERR_SLVERR;
+            s_fill_data = {16{$urandom()}};
+          end else begin
+            s_fill_err  = `KN_MERR_OK;
+            s_fill_data = line_data(offer.line);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic release_line(input logic [LINE_W-1:0] line);
+    foreach (reads[k]) begin
+      if (reads[k].line == line) begin
+        reads[k].held = 1'b0;
+        reads[k].due  = cycle;
+      end
+    end
+  endtask
+
+  task automatic release_all();
+    foreach (reads[k]) reads[k].held = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main loop on the falling edge. Reset is held for four cycles; the
+  // lookups queued meanwhile are offered in the first cycle after it.
+  // ---------------------------------------------------------------------
+  bit in_reset = 1'b1;
+  bit reset_start = 1'b0;
+  int reset_cycles = 0;
+  logic [1:0] first_offer;
+
+  task automatic clear_traffic();
+    lookups -= pending_count;
+    s_lk_valid   = 2'b00;
+    s_fill_valid = 1'b0;
+    foreach (pending[k]) begin
+      pending[k] = 1'b0;
+      offered[k] = 1'b0;
+    end
+    pending_count = 0;
+    reads.delete();
+    for (int bank = 0; bank < 2; bank++) begin
+      directed_line[bank].delete();
+      directed_slot[bank].delete();
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (reset_start) begin
+      reset_start = 1'b0;
+      rst_n = 1'b0;
+      in_reset = 1'b1;
+      reset_cycles = 0;
+      clear_traffic();
+    end else if (in_reset) begin
+      reset_cycles++;
+      if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid || s_fill_ready)
+        fail("a valid or ready output is high in reset");
+      if (reset_cycles == 4) begin
+        rst_n = 1'b1;
+        in_reset = 1'b0;
+        drive_lookups();
+        first_offer = s_lk_valid;
+      end
+    end else begin
+      if (pending_count != 0 || reads.size() != 0 || s_fill_valid) begin
+        if (!busy) fail("busy is low with lookups or reads in flight");
+      end
+      drive_lookups();
+      check_responses();
+      drive_memory();
+    end
+  end
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Everything answered and returned, then busy must fall
+  task automatic drain(input int limit = 20000);
+    int waited = 0;
+    issue_rate   = '{0, 0};
+    hold_returns = 1'b0;
+    release_all();
+    while (pending_count != 0 || reads.size() != 0 || s_fill_valid || s_lk_valid != 2'b00 ||
+           directed_line[0].size() != 0 || directed_line[1].size() != 0) begin
+      @(negedge clk);
+      if (++waited > limit) begin
+        $display("TEST FAILED: watchdog, %0d lookups unanswered, %0d reads in flight",
+                 pending_count, reads.size());
+        $error("watchdog");
+        $finish;
+      end
+    end
+    waited = 0;
+    while (busy) begin
+      @(negedge clk);
+      if (++waited > 50) begin
+        fail("busy stays high with nothing in flight");
+        break;
+      end
+    end
+  endtask
+
+  task automatic new_index(input int bad);
+    drain();
+    generation++;
+    bad_rate = bad;
+    forced_bad.delete();
+    slverr_line_set = 1'b0;
+    invalidate = 1'b1;
+    @(negedge clk);
+    invalidate = 1'b0;
+  endtask
+
+  task automatic reset_counts();
+    mshr_reads = 0;
+    direct_reads = 0;
+    response_ok = 0;
+    response_slverr = 0;
+    response_format = 0;
+    reads_of_line.delete();
+  endtask
+
+  task automatic directed(input logic [LINE_W-1:0] line, input int slot);
+    directed_line[line[0]].push_back(line);
+    directed_slot[line[0]].push_back(slot);
+  endtask
+
+  task automatic wait_accepted();
+    while (directed_line[0].size() != 0 || directed_line[1].size() != 0 || s_lk_valid != 2'b00)
+      @(negedge clk);
+    wait_cycles(8);
+    while (m_mem_valid) @(negedge clk);
+    wait_cycles(8);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+
+  // One line asked for by many slots while its read is held: one DRAM read
+  task automatic test_storm(input int mode);
+    logic [LINE_W-1:0] line;
+    int count = (SLOTS < 128) ? SLOTS : 128;
+    new_index(0);
+    line = make_line($urandom_range(1), $urandom_range(SETS - 1), 1000 + mode);
+    if (mode == 2) forced_bad[line] = 1'b1;
+    if (mode == 1) begin
+      slverr_line = line;
+      slverr_line_set = 1'b1;
+    end
+    reset_counts();
+    hold_returns = 1'b1;
+    for (int slot = 0; slot < count; slot++) directed(line, slot);
+    wait_accepted();
+    if (mshr_reads != 1 || direct_reads != 0)
+      fail($sformatf(
+           "storm of %0d: %0d MSHR and %0d direct reads, expected one MSHR read",
+           count,
+           mshr_reads,
+           direct_reads
+           ));
+    drain();
+    case (mode)
+      0: if (response_ok != count) fail($sformatf("storm: %0d OK of %0d", response_ok, count));
+      1:
+      if (response_slverr != count)
+        fail($sformatf("storm: %0d SLVERR of %0d", response_slverr, count));
+      default:
+      if (response_format != count)
+        fail($sformatf("storm: %0d FORMAT of %0d", response_format, count));
+    endcase
+    // A failed line is never cached
+    slverr_line_set = 1'b0;
+    reset_counts();
+    directed(line, 0);
+    drain();
+    if (mshr_reads != ((mode == 0) ? 0 : 1))
+      fail($sformatf("storm mode %0d: lookup after the storm made %0d reads", mode, mshr_reads));
+    $display("storm mode %0d: %0d targets on one line, passed", mode, count);
+  endtask
+
+  // More lines than MSHRs: the rest go direct, merges still merge, and
+  // direct reads leave nothing in the cache
+  task automatic test_exhaust();
+    logic [LINE_W-1:0] line;
+    int count = BANK_MSHRS + 6;
+    int slot = 0;
+    new_index(0);
+    reset_counts();
+    hold_returns = 1'b1;
+    for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), slot++);
+    wait_accepted();
+    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS)
+      fail(
+          $sformatf(
+          "exhaustion: %0d MSHR and %0d direct reads for %0d lines", mshr_reads, direct_reads, count
+          ));
+    // A second lookup of an MSHR line merges; one of a direct line goes direct again
+    directed(make_line(0, 0, 50), slot++);
+    directed(make_line(0, (count - 1) % SETS, 50 + count - 1), slot++);
+    wait_accepted();
+    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS + 1)
+      fail($sformatf("exhaustion merge: %0d MSHR and %0d direct reads", mshr_reads, direct_reads));
+    drain();
+    // Lines that went direct were not filled
+    reset_counts();
+    for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), k);
+    drain();
+    for (int k = 0; k < count; k++) begin
+      line = make_line(0, k % SETS, 50 + k);
+      if (k < BANK_MSHRS && reads_of_line.exists(line))
+        fail($sformatf("exhaustion: filled line %h read again", line));
+      if (k >= BANK_MSHRS && !reads_of_line.exists(line))
+        fail($sformatf("exhaustion: direct line %h was cached", line));
+    end
+    $display("exhaustion: %0d MSHRs per bank, passed", BANK_MSHRS);
+  endtask
+
+  // A fill into a full set while one of its lines is hit every cycle, for
+  // each line and several arrival offsets; the victim is the way under the
+  // hits in some of them
+  task automatic test_same_set();
+    int bank = $urandom_range(1);
+    int set = $urandom_range(SETS - 1);
+    int covered_before = dut.g_bank[0].bank.chk.victim_in_flight +
+        dut.g_bank[1].bank.chk.victim_in_flight;
+    for (int target = 0; target < 4; target++) begin
+      for (int offset = 0; offset < 6; offset++) begin
+        logic [LINE_W-1:0] incoming = make_line(bank, set, 4 + offset);
+        new_index(0);
+        for (int t = 0; t < 4; t++) begin
+          directed(make_line(bank, set, t), t);
+          drain();
+        end
+        hold_returns = 1'b1;
+        directed(incoming, 0);
+        wait_accepted();
+        for (int k = 0; k < 16; k++) directed(make_line(bank, set, target), 4 + k);
+        wait_cycles(offset);
+        release_line(incoming);
+        drain();
+      end
+    end
+    if (dut.g_bank[0].bank.chk.victim_in_flight + dut.g_bank[1].bank.chk.victim_in_flight ==
+        covered_before)
+      fail("no fill chose a victim that a hit in flight was reading");
+    $display(
+        "same-set fills: %0d fills took a way under a hit in flight, passed",
+        dut.g_bank[0].bank.chk.victim_in_flight + dut.g_bank[1].bank.chk.victim_in_flight - covered_before);
+  endtask
+
+  // Both banks answer slots of one lane for many cycles in a row
+  task automatic test_one_lane();
+    int slot;
+    new_index(0);
+    for (int bank = 0; bank < 2; bank++)
+      for (int t = 0; t < 4; t++) begin
+        directed(make_line(bank, 0, t), 4 * bank + t);
+        drain();
+      end
+    reset_counts();
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int k = 0; k < 200; k++) begin
+        // slots with bit 1 equal to the lane, spread over the slot space
+        slot = ((k % (SLOTS / 4)) * 4) | (lane << 1) | (k & 1);
+        directed(make_line(k & 1, 0, (k / 2) % 4), slot);
+      end
+      drain();
+    end
+    if (mshr_reads != 0 || response_ok != 400)
+      fail($sformatf("one-lane hits: %0d OK answers and %0d reads", response_ok, mshr_reads));
+    $display("one-lane hits from both banks: passed");
+  endtask
+
+  // Lookups of a line every cycle across its fill: those ahead of the fill
+  // merge, those behind it hit, and the line is read once
+  task automatic test_fill_then_hit();
+    logic [LINE_W-1:0] line;
+    int slots = (SLOTS < 64) ? SLOTS : 64;
+    for (int offset = 0; offset < 4; offset++) begin
+      new_index(0);
+      line = make_line($urandom_range(1), $urandom_range(SETS - 1), 7);
+      reset_counts();
+      hold_returns = 1'b1;
+      directed(line, 0);
+      wait_accepted();
+      for (int slot = 1; slot < slots; slot++) directed(line, slot);
+      wait_cycles(offset + 2);
+      release_line(line);
+      drain();
+      if (reads_of_line[line] != 1)
+        fail($sformatf("line %h read %0d times", line, reads_of_line[line]));
+    end
+    if (dut.g_bank[0].bank.chk.merge_then_close + dut.g_bank[1].bank.chk.merge_then_close == 0)
+      fail("no merge came right ahead of the fill that closed its chain");
+    $display("lookups across a fill: passed");
+  endtask
+
+  // Many lines return at once into full fill buffers while they are looked
+  // up again: the lookups merge, and every line is read once
+  task automatic test_queued_fills();
+    int lines = (BANK_MSHRS < 12) ? BANK_MSHRS : 12;
+    int slot = 0;
+    longint stalls_before = fill_stalls;
+    new_index(0);
+    reset_counts();
+    hold_returns = 1'b1;
+    for (int k = 0; k < lines; k++)
+      for (int bank = 0; bank < 2; bank++) directed(make_line(bank, k % SETS, 200 + k), slot++);
+    wait_accepted();
+    fill_rate = 100;
+    release_all();
+    for (int round = 0; round < 3; round++)
+      for (int k = 0; k < lines; k++)
+        for (int bank = 0; bank < 2; bank++) directed(make_line(bank, k % SETS, 200 + k), slot++);
+    drain();
+    foreach (reads_of_line[line])
+      if (reads_of_line[line] != 1)
+        fail($sformatf("line %h read %0d times", line, reads_of_line[line]));
+    // More returns than fill-buffer entries must have met a full buffer
+    if (lines > 4 && fill_stalls == stalls_before)
+      fail("line returns never met a full fill buffer");
+    $display("queued fills with merges: %0d lines, %0d cycles of return backpressure, passed",
+             2 * lines, fill_stalls - stalls_before);
+  endtask
+
+  // Misses on a line while its fill answers a chain of three, with the line
+  // good and failed
+  task automatic test_chain_merge();
+    logic [LINE_W-1:0] line;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int offset = 0; offset < 4; offset++) begin
+        new_index(0);
+        line = make_line($urandom_range(1), $urandom_range(SETS - 1), 9);
+        if (mode == 1) begin
+          slverr_line = line;
+          slverr_line_set = 1'b1;
+        end
+        reset_counts();
+        hold_returns = 1'b1;
+        for (int slot = 0; slot < 3; slot++) directed(line, slot);
+        wait_accepted();
+        release_line(line);
+        wait_cycles(offset);
+        for (int slot = 3; slot < 12; slot++) directed(line, slot);
+        drain();
+        if (mode == 0 && reads_of_line[line] != 1)
+          fail($sformatf("good line %h read %0d times", line, reads_of_line[line]));
+      end
+    end
+    slverr_line_set = 1'b0;
+    $display("misses during a chain: passed");
+  endtask
+
+  // Invalidate: nothing of the old index survives
+  task automatic test_invalidate();
+    longint reads_before;
+    tag_range  = 6;
+    set_base   = 0;
+    set_range  = 2;
+    issue_rate = '{60, 60};
+    wait_cycles(400);
+    new_index(0);
+    reset_counts();
+    tag_range  = 6;
+    issue_rate = '{60, 60};
+    wait_cycles(400);
+    drain();
+    if (mshr_reads == 0) fail("no line was read after the invalidate");
+    // A lookup in the cycle of the invalidate misses too
+    for (int t = 0; t < 2; t++) directed(make_line(0, 0, t), t);
+    drain();
+    generation++;
+    reset_counts();
+    invalidate = 1'b1;
+    directed(make_line(0, 0, 0), 0);
+    @(negedge clk);
+    invalidate = 1'b0;
+    drain();
+    if (mshr_reads != 1) fail($sformatf("lookup with the invalidate made %0d reads", mshr_reads));
+    $display("invalidate: passed");
+  endtask
+
+  // Random traffic in several mixes
+  task automatic test_random(input int cycles, input int mix);
+    case (mix)
+      0: begin  // few lines, hits and merges
+        tag_range = 8;
+        set_base = 0;
+        set_range = 2;
+        issue_rate = '{70, 70};
+        latency_min = 1;
+        latency_max = 30;
+        slverr_rate = 0;
+      end
+      1: begin  // set conflicts, evictions under pending hits
+        tag_range = 12;
+        set_base = $urandom_range(SETS - 1);
+        set_range = 1;
+        issue_rate = '{90, 90};
+        latency_min = 1;
+        latency_max = 20;
+        slverr_rate = 20;
+      end
+      2: begin  // wide, mostly misses, long latency
+        tag_range = 4096;
+        set_base = 0;
+        set_range = SETS;
+        issue_rate = '{50, 50};
+        latency_min = 50;
+        latency_max = 300;
+        slverr_rate = 10;
+      end
+      default: begin  // everything, with slow memory acceptance and returns
+        tag_range = 16;
+        set_base = 0;
+        set_range = SETS;
+        issue_rate = '{80, 80};
+        latency_min = 1;
+        latency_max = 100;
+        slverr_rate = 30;
+        mem_ready_rate = 40;
+        fill_rate = 50;
+      end
+    endcase
+    wait_cycles(cycles);
+    drain(40000);
+    mem_ready_rate = 80;
+    fill_rate = 100;
+    slverr_rate = 0;
+    latency_min = 1;
+    latency_max = 40;
+    $display("random mix %0d: %0d lookups, %0d MSHR and %0d direct reads so far", mix, lookups,
+             mshr_reads, direct_reads);
+  endtask
+
+  // Lookup rate when every lookup hits
+  task automatic test_hit_rate();
+    longint start_lookups;
+    longint start_cycle;
+    real rate;
+    new_index(0);
+    tag_range  = 4;
+    set_base   = 0;
+    set_range  = 1;
+    issue_rate = '{100, 100};
+    wait_cycles(200);
+    start_lookups = lookups;
+    start_cycle   = cycle;
+    wait_cycles(2000);
+    rate = real'(lookups - start_lookups) / real'(cycle - start_cycle);
+    drain();
+    $display("hit rate: %0.2f lookups per cycle on two banks", rate);
+    if (rate < 1.5) fail($sformatf("hit lookups %0.2f per cycle, below 1.5", rate));
+  endtask
+
+  // Miss rate: lookups of lines that are never cached yet, with short memory
+  // latency, so that the cache alone limits the line reads issued per cycle
+  task automatic test_miss_rate();
+    longint start_reads;
+    longint start_cycle;
+    real rate;
+    new_index(0);
+    tag_range = 1 << 20;
+    set_base = 0;
+    set_range = SETS;
+    issue_rate = '{100, 100};
+    latency_min = 10;
+    latency_max = 30;
+    mem_ready_rate = 100;
+    wait_cycles(200);
+    start_reads = mshr_reads + direct_reads;
+    start_cycle = cycle;
+    wait_cycles(3000);
+    rate = real'(mshr_reads + direct_reads - start_reads) / real'(cycle - start_cycle);
+    drain();
+    mem_ready_rate = 80;
+    latency_min = 1;
+    latency_max = 40;
+    $display("miss rate: %0.2f line reads per cycle", rate);
+    if (rate < 0.75) fail($sformatf("line reads %0.2f per cycle, below 0.75", rate));
+  endtask
+
+  // Reset in mid-traffic, and a lookup in the first cycle after it
+  task automatic test_reset();
+    tag_range = 16;
+    set_base = 0;
+    set_range = SETS;
+    issue_rate = '{80, 80};
+    latency_min = 1;
+    latency_max = 60;
+    slverr_rate = 20;
+    wait_cycles(300 + $urandom_range(200));
+    issue_rate  = '{0, 0};
+    slverr_rate = 0;
+    generation++;
+    reset_start = 1'b1;
+    @(negedge clk);
+    reset_counts();
+    directed(make_line(0, 0, 0), 0);
+    directed(make_line(1, 0, 0), 4);
+    while (in_reset) @(negedge clk);
+    if (first_offer != 2'b11) fail("no lookup offered in the first cycle after reset");
+    drain();
+    if (mshr_reads != 2) fail($sformatf("%0d reads after reset, expected 2", mshr_reads));
+    $display("reset in traffic: passed");
+  endtask
+
+  string test_name;
+  int rounds;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+    $display("ocache test %s: CONTEXTS=%0d LINES=%0d MSHRS=%0d", test_name, CONTEXTS, LINES, MSHRS);
+    while (in_reset) @(negedge clk);
+    wait_cycles(2);
+
+    if (test_name == "all" || test_name == "storm") begin
+      test_storm(0);
+      test_storm(1);
+      test_storm(2);
+    end
+    if (test_name == "all" || test_name == "exhaust") test_exhaust();
+    if (test_name == "all" || test_name == "same_set") test_same_set();
+    if (test_name == "all" || test_name == "one_lane") test_one_lane();
+    if (test_name == "all" || test_name == "fill_then_hit") test_fill_then_hit();
+    if (test_name == "all" || test_name == "queued_fills") test_queued_fills();
+    if (test_name == "all" || test_name == "chain_merge") test_chain_merge();
+    if (test_name == "all" || test_name == "invalidate") test_invalidate();
+    if (test_name == "all" || test_name == "hit_rate") test_hit_rate();
+    if (test_name == "all" || test_name == "miss_rate") test_miss_rate();
+    if (test_name == "all" || test_name == "random") begin
+      for (int round = 0; round < rounds; round++) begin
+        new_index(round % 2 ? 30 : 0);
+        for (int mix = 0; mix < 4; mix++) test_random(3000, mix);
+      end
+    end
+    if (test_name == "all" || test_name == "reset") test_reset();
+    drain();
+
+    $display("lookups %0d, responses %0d, MSHR reads %0d, direct reads %0d", lookups, responses,
+             mshr_reads, direct_reads);
+    if (errors == 0 && lookups != 0 && lookups == responses) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("ocache test failed");
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    wait (cycle > 400000);
+    $display("TEST FAILED: watchdog at %0d cycles", cycle);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

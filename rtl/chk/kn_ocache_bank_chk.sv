@@ -1,0 +1,158 @@
+// Checker bound to kn_ocache_bank: set contents, MSHRs, credits and the walker
+`include "kn_defs.vh"
+
+module kn_ocache_bank_chk #(
+    parameter SETS       = 128,
+    parameter SET_W      = 7,
+    parameter TAG_W      = 26,
+    parameter KEY_W      = 33,
+    parameter SLOT_W     = 11,
+    parameter BANK_MSHRS = 32
+) (
+    input                        clk,
+    input                        rst_n,
+    input                        invalidate,
+    // tag stage
+    input                        p0_fill_good,
+    input [           SET_W-1:0] p0_set,
+    input [           TAG_W-1:0] p0_tag,
+    input [                 1:0] p0_victim,
+    input [                 3:0] p0_ways_valid,
+    // compare and data stages
+    input                        p1_valid,
+    input                        p1_fill,
+    input [           SET_W-1:0] p1_set,
+    input [                 3:0] p1_hit_ways,
+    input [                 1:0] p1_hit_way,
+    input                        p2_read,
+    input                        p2_write,
+    input [           SET_W-1:0] p2_set,
+    input [                 1:0] p2_way,
+    input                        p2_miss,
+    input                        p2_allocate,
+    input                        p2_direct,
+    input                        p2_merge,
+    input                        p2_close,
+    input [           KEY_W-1:0] p2_key,
+    // MSHRs
+    input [      BANK_MSHRS-1:0] mshr_valid,
+    input                        fill_accept,
+    input [                 5:0] fill_mshr,
+    input [BANK_MSHRS*KEY_W-1:0] mshr_keys,
+    // queues
+    input [                 1:0] hit_push,
+    input [                 1:0] hit_ready,
+    input                        req_push,
+    input                        req_ready,
+    input                        chain_push,
+    input                        chain_ready
+);
+
+  integer             i;
+
+  // Shadow of the tags, to find a tag written twice into one set
+  reg     [TAG_W-1:0] shadow_tag  [0:SETS-1] [0:3];
+  reg     [      3:0] shadow_valid[0:SETS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n || invalidate) begin
+      for (i = 0; i < SETS; i = i + 1) shadow_valid[i] <= 4'b0000;
+    end else if (p0_fill_good) begin
+      shadow_tag[p0_set][p0_victim]   <= p0_tag;
+      shadow_valid[p0_set][p0_victim] <= 1'b1;
+    end
+  end
+
+  wire [4*TAG_W-1:0] set_tags = {
+    shadow_tag[p0_set][3], shadow_tag[p0_set][2], shadow_tag[p0_set][1], shadow_tag[p0_set][0]
+  };
+  wire [3:0] set_valid = shadow_valid[p0_set];
+
+  function automatic bit tag_in_other_way(input logic [1:0] way, input logic [TAG_W-1:0] tag,
+                                          input logic [4*TAG_W-1:0] tags, input logic [3:0] valid);
+    for (int other = 0; other < 4; other++) begin
+      if (other != way && valid[other] && tags[other*TAG_W+:TAG_W] == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n || invalidate)
+      p0_fill_good |-> !tag_in_other_way(
+      p0_victim, p0_tag, set_tags, set_valid
+  ))
+  else $error("kn_ocache_bank_chk: set %0d would hold tag %h twice", p0_set, p0_tag);
+
+  assert property (@(posedge clk) disable iff (!rst_n) p0_fill_good |-> p0_ways_valid == set_valid)
+  else $error("kn_ocache_bank_chk: valid bits of set %0d differ from the shadow", p0_set);
+
+  // A hit matches one way only
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid && !p1_fill |-> $onehot0(
+      p1_hit_ways
+  ))
+  else $error("kn_ocache_bank_chk: lookup hits %b in set %0d", p1_hit_ways, p1_set);
+
+  // One MSHR per line, and a direct read only with every MSHR busy
+  function automatic bit key_in_mshrs(input logic [KEY_W-1:0] key,
+                                      input logic [BANK_MSHRS-1:0] valid,
+                                      input logic [BANK_MSHRS*KEY_W-1:0] keys);
+    for (int m = 0; m < BANK_MSHRS; m++) begin
+      if (valid[m] && keys[m*KEY_W+:KEY_W] == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) p2_allocate |-> !key_in_mshrs(
+      p2_key, mshr_valid, mshr_keys
+  ))
+  else $error("kn_ocache_bank_chk: second MSHR for line key %h", p2_key);
+
+  assert property (@(posedge clk) disable iff (!rst_n) p2_direct |-> &mshr_valid && !key_in_mshrs(
+      p2_key, mshr_valid, mshr_keys
+  ))
+  else $error("kn_ocache_bank_chk: direct read with an MSHR free or holding the line");
+
+  // A line returns only to an MSHR that waits for it
+  assert property (@(posedge clk) disable iff (!rst_n) fill_accept |-> mshr_valid[fill_mshr])
+  else $error("kn_ocache_bank_chk: line return for idle MSHR %0d", fill_mshr);
+
+  // Reserved queue space is really there
+  assert property (@(posedge clk) disable iff (!rst_n) (hit_push & ~hit_ready) == 2'b00)
+  else $error("kn_ocache_bank_chk: hit queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> req_ready)
+  else $error("kn_ocache_bank_chk: request queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) chain_push |-> chain_ready)
+  else $error("kn_ocache_bank_chk: chain queue overflow");
+
+  // The data port serves one access a cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(p2_read && p2_write))
+  else $error("kn_ocache_bank_chk: read and write of the data array in one cycle");
+
+  // Cover: a fill takes the way that a hit still in the pipeline reads
+  wire victim_read_next = p1_valid && !p1_fill && (|p1_hit_ways) && p1_set == p0_set &&
+      p1_hit_way == p0_victim;
+  wire victim_read_later = p2_read && p2_set == p0_set && p2_way == p0_victim;
+  int victim_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && p0_fill_good && (victim_read_next || victim_read_later))
+      victim_in_flight <= victim_in_flight + 1;
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) p0_fill_good && victim_read_next);
+  cover property (@(posedge clk) disable iff (!rst_n) p0_fill_good && victim_read_later);
+
+  // Cover: a merge right ahead of the fill that closes the chain, whose next
+  // pointer is written in the cycle of the close
+  reg merge_last_reg;
+  int merge_then_close = 0;
+
+  always @(posedge clk) begin
+    merge_last_reg <= rst_n && p2_merge;
+    if (rst_n && merge_last_reg && p2_close) merge_then_close <= merge_then_close + 1;
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) merge_last_reg && p2_close);
+
+endmodule

@@ -1,0 +1,220 @@
+// Checker bound to kn_ocache: handshakes, reset, lanes, one answer per lookup
+`include "kn_defs.vh"
+
+module kn_ocache_chk #(
+    parameter SLOT_W = 11,
+    parameter MSHRS  = 64
+) (
+    input                      clk,
+    input                      rst_n,
+    input [               1:0] s_lk_valid,
+    input [               1:0] s_lk_ready,
+    input [  2*`KN_LINE_W-1:0] s_lk_line,
+    input [      2*SLOT_W-1:0] s_lk_slot,
+    input [               1:0] m_rsp_valid,
+    input [      2*SLOT_W-1:0] m_rsp_slot,
+    input                      m_mem_valid,
+    input                      m_mem_ready,
+    input [    `KN_LINE_W-1:0] m_mem_line,
+    input [    `KN_MTAG_W-1:0] m_mem_tag,
+    input                      s_fill_valid,
+    input                      s_fill_ready,
+    input [    `KN_MTAG_W-1:0] s_fill_tag,
+    input [`KN_MEM_DATA_W-1:0] s_fill_data,
+    input [    `KN_MERR_W-1:0] s_fill_err,
+    input                      busy,
+    input                      direct_back,
+    input [          SLOT_W:0] direct_outstanding
+);
+
+  localparam SLOTS = 1 << SLOT_W;
+
+  genvar b;
+
+  // Handshakes
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_port
+      kn_hs_chk #(
+          .WIDTH(`KN_LINE_W + SLOT_W)
+      ) lookup_handshake (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(s_lk_valid[b]),
+          .ready(s_lk_ready[b]),
+          .data ({s_lk_line[b*`KN_LINE_W+:`KN_LINE_W], s_lk_slot[b*SLOT_W+:SLOT_W]})
+      );
+
+      // A lookup goes to the bank of its line
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_lk_valid[b] |-> s_lk_line[b*`KN_LINE_W] == b)
+      else $error("kn_ocache_chk: lookup on port %0d for a line of the other bank", b);
+
+      // Lane rule
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_rsp_valid[b] |-> m_rsp_slot[b*SLOT_W+1] == b)
+      else
+        $error("kn_ocache_chk: response on lane %0d for slot %0d", b, m_rsp_slot[b*SLOT_W+:SLOT_W]);
+    end
+  endgenerate
+
+  kn_hs_chk #(
+      .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+  ) memory_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_mem_valid),
+      .ready(m_mem_ready),
+      .data ({m_mem_line, m_mem_tag})
+  );
+
+  kn_hs_chk #(
+      .WIDTH(`KN_MTAG_W + `KN_MEM_DATA_W + `KN_MERR_W)
+  ) fill_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_fill_valid),
+      .ready(s_fill_ready),
+      .data ({s_fill_tag, s_fill_data, s_fill_err})
+  );
+
+  // Reset: no valid or ready output while rst_n is low
+  assert property (@(posedge clk) !rst_n |->
+      s_lk_ready == 2'b00 && m_rsp_valid == 2'b00 && !m_mem_valid && !s_fill_ready)
+  else $error("kn_ocache_chk: valid or ready output high in reset");
+
+  // Line reads: MSHR numbers in range, bank in bit 0, only kinds MSHR and DIRECT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mem_valid && m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR |->
+      m_mem_tag[`KN_MTAG_INDEX] < MSHRS && m_mem_tag[0] == m_mem_line[0])
+  else $error("kn_ocache_chk: MSHR read with tag %h for line %h", m_mem_tag, m_mem_line);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_mem_valid |-> m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR ||
+      m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT)
+  else $error("kn_ocache_chk: line read of kind %0d", m_mem_tag[`KN_MTAG_KIND]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_fill_valid |-> s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR ||
+      s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT)
+  else $error("kn_ocache_chk: line return of kind %0d", s_fill_tag[`KN_MTAG_KIND]);
+
+  // Every lookup is answered exactly once, and nothing else is answered
+  reg [SLOTS-1:0] waiting_reg;
+  wire [SLOT_W-1:0] lookup_slot[0:1];
+  wire [SLOT_W-1:0] answer_slot[0:1];
+  wire [1:0] lookup_fire = s_lk_valid & s_lk_ready;
+
+  assign lookup_slot[0] = s_lk_slot[0+:SLOT_W];
+  assign lookup_slot[1] = s_lk_slot[SLOT_W+:SLOT_W];
+  assign answer_slot[0] = m_rsp_slot[0+:SLOT_W];
+  assign answer_slot[1] = m_rsp_slot[SLOT_W+:SLOT_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (m_rsp_valid[0]) waiting_reg[answer_slot[0]] <= 1'b0;
+      if (m_rsp_valid[1]) waiting_reg[answer_slot[1]] <= 1'b0;
+      if (lookup_fire[0]) waiting_reg[lookup_slot[0]] <= 1'b1;
+      if (lookup_fire[1]) waiting_reg[lookup_slot[1]] <= 1'b1;
+    end
+  end
+
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_answer
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lookup_fire[b] |-> !waiting_reg[lookup_slot[b]])
+      else $error("kn_ocache_chk: slot %0d looks up again before its answer", lookup_slot[b]);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_rsp_valid[b] |-> waiting_reg[answer_slot[b]])
+      else $error("kn_ocache_chk: answer for slot %0d, which has no lookup", answer_slot[b]);
+
+      assert property (@(posedge clk) disable iff (!rst_n) waiting_reg != {SLOTS{1'b0}} |-> busy)
+      else $error("kn_ocache_chk: busy low with a lookup unanswered");
+    end
+  endgenerate
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_fire == 2'b11 |-> lookup_slot[0] != lookup_slot[1])
+  else $error("kn_ocache_chk: one slot looks up on both ports");
+
+  // A direct return needs a direct read in flight
+  assert property (@(posedge clk) disable iff (!rst_n) direct_back |-> direct_outstanding != '0)
+  else $error("kn_ocache_chk: direct return with no direct read in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rsp_valid == 2'b11 |-> answer_slot[0] != answer_slot[1])
+  else $error("kn_ocache_chk: one slot answered on both lanes");
+
+endmodule
+
+// Bound to the cache and to each of its banks
+bind kn_ocache kn_ocache_chk #(
+    .SLOT_W(SLOT_W),
+    .MSHRS (MSHRS)
+) chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_lk_valid        (s_lk_valid),
+    .s_lk_ready        (s_lk_ready),
+    .s_lk_line         (s_lk_line),
+    .s_lk_slot         (s_lk_slot),
+    .m_rsp_valid       (m_rsp_valid),
+    .m_rsp_slot        (m_rsp_slot),
+    .m_mem_valid       (m_mem_valid),
+    .m_mem_ready       (m_mem_ready),
+    .m_mem_line        (m_mem_line),
+    .m_mem_tag         (m_mem_tag),
+    .s_fill_valid      (s_fill_valid),
+    .s_fill_ready      (s_fill_ready),
+    .s_fill_tag        (s_fill_tag),
+    .s_fill_data       (s_fill_data),
+    .s_fill_err        (s_fill_err),
+    .busy              (busy),
+    .direct_back       (direct_back),
+    .direct_outstanding(direct_outstanding_reg)
+);
+
+bind kn_ocache_bank kn_ocache_bank_chk #(
+    .SETS      (SETS),
+    .SET_W     (SET_W),
+    .TAG_W     (TAG_W),
+    .KEY_W     (KEY_W),
+    .SLOT_W    (SLOT_W),
+    .BANK_MSHRS(BANK_MSHRS)
+) chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .invalidate   (invalidate),
+    .p0_fill_good (p0_fill_good),
+    .p0_set       (p0_set),
+    .p0_tag       (p0_tag),
+    .p0_victim    (p0_victim),
+    .p0_ways_valid(p0_ways_valid),
+    .p1_valid     (p1_valid_reg),
+    .p1_fill      (p1_fill_reg),
+    .p1_set       (p1_set_reg),
+    .p1_hit_ways  (p1_hit_ways),
+    .p1_hit_way   (p1_hit_way),
+    .p2_read      (p2_read),
+    .p2_write     (p2_write),
+    .p2_set       (p2_set_reg),
+    .p2_way       (p2_way_reg),
+    .p2_miss      (p2_miss),
+    .p2_allocate  (p2_allocate),
+    .p2_direct    (p2_direct),
+    .p2_merge     (p2_merge),
+    .p2_close     (p2_close),
+    .p2_key       (p2_key),
+    .mshr_valid   (mshr_valid_reg),
+    .fill_accept  (fill_accept),
+    .fill_mshr    (6'(fill_mshr)),
+    .mshr_keys    (mshr_keys),
+    .hit_push     (hit_push),
+    .hit_ready    ({g_hit[1].hit_fifo.s_ready, g_hit[0].hit_fifo.s_ready}),
+    .req_push     (req_push),
+    .req_ready    (request_fifo.s_ready),
+    .chain_push   (p2_close),
+    .chain_ready  (chain_fifo.s_ready)
+);

@@ -1,0 +1,293 @@
+// Bucket cache: two banks, four-way tags, 64 MSHRs with chained targets
+//
+// Each bank takes the lookups of its half of the lines (line bit 0) and owns
+// half of the MSHRs. Line returns are steered by tag: MSHR reads go to the
+// fill buffer of the bank named by bit 0 of the MSHR number, direct reads
+// straight to a response buffer. Each lane of the switch takes the bank hit
+// queues of its own lane, the two target walkers and the direct buffer, with
+// round-robin priority, so a source that loses only waits.
+`include "kn_defs.vh"
+
+module kn_ocache #(
+    parameter CONTEXTS = 512,
+    parameter LINES    = 1024,
+    parameter MSHRS    = 64,
+    parameter SLOT_W   = $clog2(CONTEXTS) + 2
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        invalidate,
+    // lookups, one port per bank
+    input  wire [                 1:0] s_lk_valid,
+    output wire [                 1:0] s_lk_ready,
+    input  wire [    2*`KN_LINE_W-1:0] s_lk_line,
+    input  wire [        2*SLOT_W-1:0] s_lk_slot,
+    // responses after the lane switch (lane = slot context bit 0)
+    output wire [                 1:0] m_rsp_valid,
+    output wire [        2*SLOT_W-1:0] m_rsp_slot,
+    output wire [2*`KN_MEM_DATA_W-1:0] m_rsp_data,
+    output wire [    2*`KN_MERR_W-1:0] m_rsp_err,
+    // miss and direct reads
+    output wire                        m_mem_valid,
+    input  wire                        m_mem_ready,
+    output wire [      `KN_LINE_W-1:0] m_mem_line,
+    output wire [      `KN_MTAG_W-1:0] m_mem_tag,
+    // line returns (tag kinds MSHR and DIRECT)
+    input  wire                        s_fill_valid,
+    output wire                        s_fill_ready,
+    input  wire [      `KN_MTAG_W-1:0] s_fill_tag,
+    input  wire [  `KN_MEM_DATA_W-1:0] s_fill_data,
+    input  wire [      `KN_MERR_W-1:0] s_fill_err,
+    output wire                        busy
+);
+
+  localparam DATA_W = `KN_MEM_DATA_W;
+  localparam ERR_W = `KN_MERR_W;
+  localparam INDEX_W = `KN_MTAG_W - 2;
+  localparam SOURCES = 5;
+  localparam SOURCE_W = 3;
+  localparam DIRECT_W = SLOT_W + DATA_W + ERR_W;
+  localparam OUTSTANDING_W = SLOT_W + 1;
+
+  genvar b;
+  genvar l;
+
+  // Line returns: error class, then kind and bank
+  wire [`KN_MTAG_W-3:0] fill_index = s_fill_tag[`KN_MTAG_INDEX];
+  wire [1:0] fill_kind = s_fill_tag[`KN_MTAG_KIND];
+  wire fill_to_mshr = fill_kind == `KN_MTAG_MSHR;
+  wire fill_to_direct = fill_kind == `KN_MTAG_DIRECT;
+  wire fill_bank = fill_index[0];
+  wire reserved_set = |s_fill_data[`KN_BKT_RSVD];
+  wire [     ERR_W-1:0] fill_err = (s_fill_err != `KN_MERR_OK) ? s_fill_err :
+      reserved_set ? `KN_MERR_FORMAT : `KN_MERR_OK;
+
+  wire [1:0] bank_fill_ready;
+  wire direct_ready;
+
+  // Any other kind is not ours; it is taken and dropped so that the stream
+  // never blocks on it.
+  assign s_fill_ready = rst_n && (fill_to_mshr ? bank_fill_ready[fill_bank] :
+      fill_to_direct ? direct_ready : 1'b1);
+
+  // Banks
+  wire [           1:0] bank_lk_ready;
+  wire [           1:0] request_valid;
+  wire [           1:0] request_ready;
+  wire [`KN_LINE_W-1:0] request_line  [0:1];
+  wire [`KN_MTAG_W-1:0] request_tag   [0:1];
+  wire [           1:0] hit_valid     [0:1];
+  wire [           1:0] hit_ready     [0:1];
+  wire [  2*SLOT_W-1:0] hit_slot      [0:1];
+  wire [  2*DATA_W-1:0] hit_data      [0:1];
+  wire [           1:0] target_valid;
+  wire [           1:0] target_ready;
+  wire [    SLOT_W-1:0] target_slot   [0:1];
+  wire [    DATA_W-1:0] target_data   [0:1];
+  wire [     ERR_W-1:0] target_err    [0:1];
+  wire [           1:0] bank_busy;
+
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      kn_ocache_bank #(
+          .BANK  (b),
+          .LINES (LINES),
+          .MSHRS (MSHRS),
+          .SLOT_W(SLOT_W)
+      ) bank (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .invalidate    (invalidate),
+          .s_lk_valid    (s_lk_valid[b]),
+          .s_lk_ready    (bank_lk_ready[b]),
+          .s_lk_line     (s_lk_line[b*`KN_LINE_W+:`KN_LINE_W]),
+          .s_lk_slot     (s_lk_slot[b*SLOT_W+:SLOT_W]),
+          .s_fill_valid  (s_fill_valid && fill_to_mshr && (fill_bank == b)),
+          .s_fill_ready  (bank_fill_ready[b]),
+          .s_fill_mshr   ({1'b0, fill_index[INDEX_W-1:1]}),
+          .s_fill_data   (s_fill_data),
+          .s_fill_err    (fill_err),
+          .m_req_valid   (request_valid[b]),
+          .m_req_ready   (request_ready[b]),
+          .m_req_line    (request_line[b]),
+          .m_req_tag     (request_tag[b]),
+          .m_hit_valid   (hit_valid[b]),
+          .m_hit_ready   (hit_ready[b]),
+          .m_hit_slot    (hit_slot[b]),
+          .m_hit_data    (hit_data[b]),
+          .m_target_valid(target_valid[b]),
+          .m_target_ready(target_ready[b]),
+          .m_target_slot (target_slot[b]),
+          .m_target_data (target_data[b]),
+          .m_target_err  (target_err[b]),
+          .busy          (bank_busy[b])
+      );
+    end
+  endgenerate
+
+  assign s_lk_ready = rst_n ? bank_lk_ready : 2'b00;
+
+  // Direct responses
+  wire              direct_valid;
+  wire              direct_ready_out;
+  wire [SLOT_W-1:0] direct_slot;
+  wire [DATA_W-1:0] direct_data;
+  wire [ ERR_W-1:0] direct_err;
+
+  kn_skid #(
+      .WIDTH(DIRECT_W)
+  ) direct_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_fill_valid && fill_to_direct),
+      .s_ready(direct_ready),
+      .s_data ({fill_index[SLOT_W-1:0], s_fill_data, fill_err}),
+      .m_valid(direct_valid),
+      .m_ready(direct_ready_out),
+      .m_data ({direct_slot, direct_data, direct_err})
+  );
+
+  // Line reads from the two banks, alternating when both wait
+  reg                   mem_valid_reg;
+  reg  [`KN_LINE_W-1:0] mem_line_reg;
+  reg  [`KN_MTAG_W-1:0] mem_tag_reg;
+  reg                   mem_prefer_reg;
+
+  wire                  mem_load = !mem_valid_reg || m_mem_ready;
+  wire                  mem_pick = (request_valid == 2'b11) ? mem_prefer_reg : request_valid[1];
+  wire                  mem_take = mem_load && (|request_valid);
+
+  assign request_ready[0] = mem_take && !mem_pick;
+  assign request_ready[1] = mem_take && mem_pick;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_valid_reg  <= 1'b0;
+      mem_prefer_reg <= 1'b0;
+    end else begin
+      if (mem_load) mem_valid_reg <= |request_valid;
+      if (mem_take) mem_prefer_reg <= !mem_pick;
+    end
+    if (mem_take) begin
+      mem_line_reg <= request_line[mem_pick];
+      mem_tag_reg  <= request_tag[mem_pick];
+    end
+  end
+
+  assign m_mem_valid = rst_n && mem_valid_reg;
+  assign m_mem_line  = mem_line_reg;
+  assign m_mem_tag   = mem_tag_reg;
+
+  // Direct reads in flight
+  reg [OUTSTANDING_W-1:0] direct_outstanding_reg;
+  wire direct_sent = m_mem_valid && m_mem_ready && (m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT);
+  wire direct_back = s_fill_valid && s_fill_ready && fill_to_direct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      direct_outstanding_reg <= {OUTSTANDING_W{1'b0}};
+    end else if (direct_sent && !direct_back) begin
+      direct_outstanding_reg <= direct_outstanding_reg + 1'b1;
+    end else if (direct_back && !direct_sent) begin
+      direct_outstanding_reg <= direct_outstanding_reg - 1'b1;
+    end
+  end
+
+  // Lane switch. Sources of lane l: the lane-l hit queue and the walker of
+  // bank 0, the same of bank 1, then the direct buffer.
+  wire [SOURCES-1:0] lane_grant   [0:1];
+  reg                rsp_valid_reg[0:1];
+  reg  [ SLOT_W-1:0] rsp_slot_reg [0:1];
+  reg  [ DATA_W-1:0] rsp_data_reg [0:1];
+  reg  [  ERR_W-1:0] rsp_err_reg  [0:1];
+
+  generate
+    for (l = 0; l < 2; l = l + 1) begin : g_lane
+      wire [SOURCES-1:0] lane_request = {
+        direct_valid && (direct_slot[1] == l),
+        target_valid[1] && (target_slot[1][1] == l),
+        hit_valid[1][l],
+        target_valid[0] && (target_slot[0][1] == l),
+        hit_valid[0][l]
+      };
+      wire [SOURCE_W-1:0] grant_index;
+      reg [SLOT_W-1:0] granted_slot;
+      reg [DATA_W-1:0] granted_data;
+      reg [ERR_W-1:0] granted_err;
+      integer source;
+      wire [SLOT_W-1:0] source_slot[0:SOURCES-1];
+      wire [DATA_W-1:0] source_data[0:SOURCES-1];
+      wire [ERR_W-1:0] source_err[0:SOURCES-1];
+
+      assign source_slot[0] = hit_slot[0][l*SLOT_W+:SLOT_W];
+      assign source_slot[1] = target_slot[0];
+      assign source_slot[2] = hit_slot[1][l*SLOT_W+:SLOT_W];
+      assign source_slot[3] = target_slot[1];
+      assign source_slot[4] = direct_slot;
+      assign source_data[0] = hit_data[0][l*DATA_W+:DATA_W];
+      assign source_data[1] = target_data[0];
+      assign source_data[2] = hit_data[1][l*DATA_W+:DATA_W];
+      assign source_data[3] = target_data[1];
+      assign source_data[4] = direct_data;
+      assign source_err[0]  = `KN_MERR_OK;
+      assign source_err[1]  = target_err[0];
+      assign source_err[2]  = `KN_MERR_OK;
+      assign source_err[3]  = target_err[1];
+      assign source_err[4]  = direct_err;
+
+      kn_rr_arb #(
+          .N(SOURCES)
+      ) arbiter (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (lane_request),
+          .grant      (lane_grant[l]),
+          .grant_index(grant_index),
+          .advance    (1'b1)
+      );
+
+      // One-hot select of the granted source
+      always @* begin
+        granted_slot = {SLOT_W{1'b0}};
+        granted_data = {DATA_W{1'b0}};
+        granted_err  = {ERR_W{1'b0}};
+        for (source = 0; source < SOURCES; source = source + 1) begin
+          if (lane_grant[l][source]) begin
+            granted_slot = granted_slot | source_slot[source];
+            granted_data = granted_data | source_data[source];
+            granted_err  = granted_err | source_err[source];
+          end
+        end
+      end
+
+      wire unused_index = |grant_index;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rsp_valid_reg[l] <= 1'b0;
+        end else begin
+          rsp_valid_reg[l] <= |lane_request;
+        end
+        rsp_slot_reg[l] <= granted_slot;
+        rsp_data_reg[l] <= granted_data;
+        rsp_err_reg[l]  <= granted_err;
+      end
+
+      assign m_rsp_valid[l]               = rst_n && rsp_valid_reg[l];
+      assign m_rsp_slot[l*SLOT_W+:SLOT_W] = rsp_slot_reg[l];
+      assign m_rsp_data[l*DATA_W+:DATA_W] = rsp_data_reg[l];
+      assign m_rsp_err[l*ERR_W+:ERR_W]    = rsp_err_reg[l];
+
+      assign hit_ready[0][l]              = lane_grant[l][0];
+      assign hit_ready[1][l]              = lane_grant[l][2];
+    end
+  endgenerate
+
+  assign target_ready[0] = lane_grant[0][1] || lane_grant[1][1];
+  assign target_ready[1] = lane_grant[0][3] || lane_grant[1][3];
+  assign direct_ready_out = lane_grant[0][4] || lane_grant[1][4];
+
+  assign busy = (|bank_busy) || direct_valid || mem_valid_reg ||
+      (direct_outstanding_reg != {OUTSTANDING_W{1'b0}}) || rsp_valid_reg[0] || rsp_valid_reg[1];
+
+endmodule

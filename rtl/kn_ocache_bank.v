@@ -1,0 +1,568 @@
+// One bucket-cache bank: tag pipeline, data array, MSHRs and the fill target walker
+//
+// Lookups and fills share one in-order pipeline of four stages. The tag stage
+// reads the set's tag row and valid bits, and a fill sets its valid bit there
+// and writes its tag row back in the compare stage, where a lookup picks its
+// hit way. The data stage reads the data array for a hit or writes it for a
+// fill, merges or allocates a miss and closes a filled MSHR, and the last
+// stage queues hits by lane. A closed MSHR hands its chain of targets to the
+// walker, which answers one a cycle from the fill buffer beside the pipeline,
+// so targets never take a lookup slot.
+`include "kn_defs.vh"
+
+module kn_ocache_bank #(
+    parameter BANK   = 0,
+    parameter LINES  = 1024,
+    parameter MSHRS  = 64,
+    parameter SLOT_W = 11
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        invalidate,
+    // lookups
+    input  wire                        s_lk_valid,
+    output wire                        s_lk_ready,
+    input  wire [      `KN_LINE_W-1:0] s_lk_line,
+    input  wire [          SLOT_W-1:0] s_lk_slot,
+    // line returns for this bank's MSHRs
+    input  wire                        s_fill_valid,
+    output wire                        s_fill_ready,
+    input  wire [      `KN_MTAG_W-3:0] s_fill_mshr,
+    input  wire [  `KN_MEM_DATA_W-1:0] s_fill_data,
+    input  wire [      `KN_MERR_W-1:0] s_fill_err,
+    // miss and direct reads
+    output wire                        m_req_valid,
+    input  wire                        m_req_ready,
+    output wire [      `KN_LINE_W-1:0] m_req_line,
+    output wire [      `KN_MTAG_W-1:0] m_req_tag,
+    // hit responses, one queue per lane
+    output wire [                 1:0] m_hit_valid,
+    input  wire [                 1:0] m_hit_ready,
+    output wire [        2*SLOT_W-1:0] m_hit_slot,
+    output wire [2*`KN_MEM_DATA_W-1:0] m_hit_data,
+    // fill target responses
+    output wire                        m_target_valid,
+    input  wire                        m_target_ready,
+    output wire [          SLOT_W-1:0] m_target_slot,
+    output wire [  `KN_MEM_DATA_W-1:0] m_target_data,
+    output wire [      `KN_MERR_W-1:0] m_target_err,
+    output wire                        busy
+);
+
+  // Geometry
+  localparam WAYS = 4;
+  localparam SETS = LINES / 8;
+  localparam SET_W = (SETS > 1) ? $clog2(SETS) : 1;
+  localparam TAG_W = `KN_LINE_W - 1 - SET_W;
+  localparam KEY_W = `KN_LINE_W - 1;
+  localparam DATA_W = `KN_MEM_DATA_W;
+  localparam ERR_W = `KN_MERR_W;
+  localparam SLOTS = 1 << SLOT_W;
+
+  localparam BANK_MSHRS = (MSHRS / 2 > 0) ? MSHRS / 2 : 1;
+  localparam MSHR_W = (BANK_MSHRS > 1) ? $clog2(BANK_MSHRS) : 1;
+
+  // Fill buffer entries, hit queue and request queue depths
+  localparam FILLS = 4;
+  localparam FILL_W = 2;
+  localparam HIT_DEPTH = 4;
+  localparam REQ_DEPTH = 4;
+  localparam HIT_COUNT_W = $clog2(HIT_DEPTH + 1);
+  localparam REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam CHAIN_W = 2 * SLOT_W + FILL_W + ERR_W;
+  localparam HIT_W = SLOT_W + DATA_W;
+  localparam REQ_W = `KN_LINE_W + `KN_MTAG_W;
+  localparam [3:0] HIT_LIMIT = HIT_DEPTH;
+  localparam [3:0] REQ_LIMIT = REQ_DEPTH;
+
+  localparam INDEX_W = `KN_MTAG_W - 2;
+  localparam NEXT_W = (SLOTS * SLOT_W > 4096) ? 64 : SLOT_W;
+  localparam [0:0] BANK_BIT = BANK;
+
+  integer i;
+  genvar w;
+
+  // Fill buffer
+  reg [ FILLS-1:0] fill_used_reg;
+  reg [DATA_W-1:0] fill_data_reg   [0:FILLS-1];
+  reg [ ERR_W-1:0] fill_err_reg    [0:FILLS-1];
+  reg [MSHR_W-1:0] fill_mshr_reg   [0:FILLS-1];
+
+  reg [FILL_W-1:0] fill_free_index;
+  always @* begin
+    fill_free_index = {FILL_W{1'b0}};
+    for (i = FILLS - 1; i >= 0; i = i - 1) begin
+      if (!fill_used_reg[i]) fill_free_index = i[FILL_W-1:0];
+    end
+  end
+
+  wire fill_accept = s_fill_valid && s_fill_ready;
+  assign s_fill_ready = !(&fill_used_reg);
+
+  // MSHRs
+  reg  [      BANK_MSHRS-1:0] mshr_valid_reg;
+  reg  [           KEY_W-1:0] mshr_key_reg                        [0:BANK_MSHRS-1];
+  reg  [          SLOT_W-1:0] mshr_head_reg                       [0:BANK_MSHRS-1];
+  reg  [          SLOT_W-1:0] mshr_tail_reg                       [0:BANK_MSHRS-1];
+
+  wire [          MSHR_W-1:0] fill_mshr = s_fill_mshr[MSHR_W-1:0];
+
+  // Flat view of the MSHR lines for the checker
+  wire [BANK_MSHRS*KEY_W-1:0] mshr_keys;
+  generate
+    for (w = 0; w < BANK_MSHRS; w = w + 1) begin : g_mshr_key
+      assign mshr_keys[w*KEY_W+:KEY_W] = mshr_key_reg[w];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (fill_accept) begin
+      fill_data_reg[fill_free_index] <= s_fill_data;
+      fill_err_reg[fill_free_index]  <= s_fill_err;
+      fill_mshr_reg[fill_free_index] <= fill_mshr;
+    end
+  end
+
+  // Fills waiting for the tag stage carry their line and error class, so the
+  // tag stage needs no lookup in the fill buffer
+  wire              inject_valid;
+  wire              inject_ready;
+  wire [FILL_W-1:0] inject_index;
+  wire [ KEY_W-1:0] inject_key;
+  wire              inject_good;
+  wire [       2:0] inject_count;
+
+  kn_fifo #(
+      .WIDTH(FILL_W + KEY_W + 1),
+      .DEPTH(FILLS)
+  ) inject_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fill_accept),
+      .s_ready(inject_ready),
+      .s_data ({fill_free_index, mshr_key_reg[fill_mshr], s_fill_err == `KN_MERR_OK}),
+      .m_valid(inject_valid),
+      .m_ready(inject_valid),
+      .m_data ({inject_index, inject_key, inject_good}),
+      .count  (inject_count)
+  );
+
+  // Pipeline registers
+  reg                    p1_valid_reg;
+  reg                    p1_fill_reg;
+  reg  [      SET_W-1:0] p1_set_reg;
+  reg  [      TAG_W-1:0] p1_tag_reg;
+  reg  [     SLOT_W-1:0] p1_slot_reg;
+  reg  [     FILL_W-1:0] p1_fill_index_reg;
+  reg  [            1:0] p1_way_reg;
+  reg  [       WAYS-1:0] p1_ways_valid_reg;
+
+  reg                    p2_valid_reg;
+  reg                    p2_fill_reg;
+  reg                    p2_hit_reg;
+  reg  [      SET_W-1:0] p2_set_reg;
+  reg  [      TAG_W-1:0] p2_tag_reg;
+  reg  [     SLOT_W-1:0] p2_slot_reg;
+  reg  [     FILL_W-1:0] p2_fill_index_reg;
+  reg  [            1:0] p2_way_reg;
+  reg  [     MSHR_W-1:0] p2_close_index_reg;
+  reg  [      ERR_W-1:0] p2_fill_err_reg;
+
+  reg                    p3_hit_reg;
+  reg  [     SLOT_W-1:0] p3_slot_reg;
+
+  // Credits: every lookup in flight may need an entry in the hit queue of
+  // its lane and one in the request queue, so both are reserved when it
+  // enters. Ready asks for room on both lanes to stay independent of the slot.
+  wire [HIT_COUNT_W-1:0] hit_count                                [0:1];
+  wire [REQ_COUNT_W-1:0] req_count;
+  wire                   p1_lookup = p1_valid_reg && !p1_fill_reg;
+  wire                   p2_lookup = p2_valid_reg && !p2_fill_reg;
+  wire [            1:0] hit_room;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_credit
+      wire [3:0] reserved = {1'b0, hit_count[lane]} +
+          {3'd0, p1_lookup && (p1_slot_reg[1] == lane)} +
+          {3'd0, p2_lookup && (p2_slot_reg[1] == lane)} +
+          {3'd0, p3_hit_reg && (p3_slot_reg[1] == lane)};
+      assign hit_room[lane] = reserved < HIT_LIMIT;
+    end
+  endgenerate
+
+  wire [3:0] req_reserved = {1'b0, req_count} + {3'd0, p1_lookup} + {3'd0, p2_lookup};
+  wire       credit_ok = (&hit_room) && (req_reserved < REQ_LIMIT);
+
+  // Tag stage: a waiting fill takes the slot
+  wire       p0_fill = inject_valid;
+  assign s_lk_ready = !p0_fill && credit_ok;
+  wire             p0_lookup = s_lk_valid && s_lk_ready;
+  wire             p0_valid = p0_fill || p0_lookup;
+
+  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : s_lk_line[`KN_LINE_W-1:1];
+  wire [SET_W-1:0] p0_set = p0_key[SET_W-1:0];
+  wire [TAG_W-1:0] p0_tag = p0_key[KEY_W-1:SET_W];
+  wire             p0_fill_good = p0_fill && inject_good;
+
+  // Valid bits and victim pointers in flops
+  reg  [ WAYS-1:0] way_valid_reg                                             [0:SETS-1];
+  reg  [      1:0] victim_next_reg                                           [0:SETS-1];
+  wire [ WAYS-1:0] p0_ways_valid = way_valid_reg[p0_set];
+
+  // Victim choice and valid update use the fill's own set, so that the
+  // lookup port's line stays off these paths
+  wire [SET_W-1:0] fill_set = inject_key[SET_W-1:0];
+  wire [ WAYS-1:0] fill_ways_valid = way_valid_reg[fill_set];
+
+  // Victim: the lowest invalid way, else the set's round-robin pointer
+  reg  [      1:0] p0_victim;
+  always @* begin
+    p0_victim = victim_next_reg[fill_set];
+    for (i = WAYS - 1; i >= 0; i = i - 1) begin
+      if (!fill_ways_valid[i]) p0_victim = i[1:0];
+    end
+  end
+  wire p0_all_valid = &fill_ways_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n || invalidate) begin
+      for (i = 0; i < SETS; i = i + 1) way_valid_reg[i] <= {WAYS{1'b0}};
+    end else if (p0_fill_good) begin
+      way_valid_reg[fill_set][p0_victim] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < SETS; i = i + 1) victim_next_reg[i] <= 2'd0;
+    end else if (p0_fill_good && p0_all_valid) begin
+      victim_next_reg[fill_set] <= victim_next_reg[fill_set] + 2'd1;
+    end
+  end
+
+  // Tag file: one row holds the four ways of a set. The macros have no write
+  // mask, so a fill reads the row at the tag stage and writes it back with
+  // its way replaced one stage later. An operation right behind it read the
+  // row before that write, so the compare stage takes the row from the fill
+  // one stage ahead when the sets match.
+  wire [WAYS*TAG_W-1:0] tag_rdata;
+  wire [WAYS*TAG_W-1:0] tag_row;
+  reg  [WAYS*TAG_W-1:0] tag_row_new;
+  reg                   p1_fill_good_reg;
+  reg                   p2_fill_good_reg;
+  reg  [WAYS*TAG_W-1:0] p2_row_reg;
+
+  kn_ram_1r1w #(
+      .WIDTH(WAYS * TAG_W),
+      .DEPTH(SETS)
+  ) tags (
+      .clk  (clk),
+      .wen  (p1_valid_reg && p1_fill_good_reg),
+      .waddr(p1_set_reg),
+      .wdata(tag_row_new),
+      .ren  (p0_valid),
+      .raddr(p0_set),
+      .rdata(tag_rdata)
+  );
+
+  assign tag_row = (p2_valid_reg && p2_fill_good_reg && (p2_set_reg == p1_set_reg)) ? p2_row_reg :
+      tag_rdata;
+
+  always @* begin
+    tag_row_new = tag_row;
+    tag_row_new[p1_way_reg*TAG_W+:TAG_W] = p1_tag_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= p0_valid;
+    end
+    p1_fill_reg       <= p0_fill;
+    p1_fill_good_reg  <= p0_fill_good;
+    p1_set_reg        <= p0_set;
+    p1_tag_reg        <= p0_tag;
+    p1_slot_reg       <= s_lk_slot;
+    p1_fill_index_reg <= inject_index;
+    p1_way_reg        <= p0_victim;
+    // A lookup in the cycle of an invalidate already sees the cache empty
+    p1_ways_valid_reg <= invalidate ? {WAYS{1'b0}} : p0_ways_valid;
+  end
+
+  // Compare stage
+  reg [WAYS-1:0] p1_hit_ways;
+  reg [     1:0] p1_hit_way;
+  always @* begin
+    p1_hit_way = 2'd0;
+    for (i = 0; i < WAYS; i = i + 1) begin
+      p1_hit_ways[i] = p1_ways_valid_reg[i] && (tag_row[i*TAG_W+:TAG_W] == p1_tag_reg);
+      if (p1_hit_ways[i]) p1_hit_way = i[1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p2_valid_reg <= p1_valid_reg;
+    end
+    p2_fill_reg        <= p1_fill_reg;
+    p2_fill_good_reg   <= p1_fill_good_reg;
+    p2_row_reg         <= tag_row_new;
+    p2_hit_reg         <= !p1_fill_reg && (|p1_hit_ways);
+    p2_set_reg         <= p1_set_reg;
+    p2_tag_reg         <= p1_tag_reg;
+    p2_slot_reg        <= p1_slot_reg;
+    p2_fill_index_reg  <= p1_fill_index_reg;
+    p2_way_reg         <= p1_fill_reg ? p1_way_reg : p1_hit_way;
+    p2_close_index_reg <= fill_mshr_reg[p1_fill_index_reg];
+    p2_fill_err_reg    <= fill_err_reg[p1_fill_index_reg];
+  end
+
+  // Data stage: the one data port reads for a hit and writes for a fill
+  wire              p2_read = p2_valid_reg && p2_hit_reg;
+  wire              p2_miss = p2_lookup && !p2_hit_reg;
+  wire              p2_close = p2_valid_reg && p2_fill_reg;
+  wire              p2_write = p2_close && p2_fill_good_reg;
+  wire [DATA_W-1:0] data_rdata;
+
+  kn_ram_1rw #(
+      .WIDTH(DATA_W),
+      .DEPTH(SETS * WAYS)
+  ) data_array (
+      .clk  (clk),
+      .en   (p2_read || p2_write),
+      .we   (p2_write),
+      .addr ({p2_set_reg, p2_way_reg}),
+      .wdata(fill_data_reg[p2_fill_index_reg]),
+      .rdata(data_rdata)
+  );
+
+  // MSHR search for a miss
+  wire [     KEY_W-1:0] p2_key = {p2_tag_reg, p2_set_reg};
+  reg  [BANK_MSHRS-1:0] mshr_match;
+  reg  [    MSHR_W-1:0] match_index;
+  reg  [    MSHR_W-1:0] free_index;
+  always @* begin
+    match_index = {MSHR_W{1'b0}};
+    free_index  = {MSHR_W{1'b0}};
+    for (i = 0; i < BANK_MSHRS; i = i + 1) begin
+      mshr_match[i] = mshr_valid_reg[i] && (mshr_key_reg[i] == p2_key);
+      if (mshr_match[i]) match_index = match_index | i[MSHR_W-1:0];
+    end
+    for (i = BANK_MSHRS - 1; i >= 0; i = i - 1) begin
+      if (!mshr_valid_reg[i]) free_index = i[MSHR_W-1:0];
+    end
+  end
+
+  wire              any_match = |mshr_match;
+  wire              any_free = !(&mshr_valid_reg);
+  wire              p2_merge = p2_miss && any_match;
+  wire              p2_allocate = p2_miss && !any_match && any_free;
+  wire              p2_direct = p2_miss && !any_match && !any_free;
+  wire [MSHR_W-1:0] close_index = p2_close_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_valid_reg <= {BANK_MSHRS{1'b0}};
+    end else begin
+      if (p2_allocate) mshr_valid_reg[free_index] <= 1'b1;
+      if (p2_close) mshr_valid_reg[close_index] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_allocate) begin
+      mshr_key_reg[free_index]  <= p2_key;
+      mshr_head_reg[free_index] <= p2_slot_reg;
+      mshr_tail_reg[free_index] <= p2_slot_reg;
+    end
+    if (p2_merge) mshr_head_reg[match_index] <= p2_slot_reg;
+  end
+
+  // Line reads: a new MSHR or a direct read for the slot
+  wire [MSHR_W:0] mshr_number = {free_index, BANK_BIT};
+  wire [INDEX_W-1:0] request_index = p2_direct ?
+      {{(INDEX_W - SLOT_W) {1'b0}}, p2_slot_reg} :
+      {{(INDEX_W - MSHR_W - 1) {1'b0}}, mshr_number};
+  wire [`KN_LINE_W-1:0] request_line = {p2_key, BANK_BIT};
+  wire [`KN_MTAG_W-1:0] request_tag = {p2_direct ? `KN_MTAG_DIRECT : `KN_MTAG_MSHR, request_index};
+  wire req_push = p2_allocate || p2_direct;
+  wire req_ready;
+
+  kn_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(REQ_DEPTH)
+  ) request_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(req_push),
+      .s_ready(req_ready),
+      .s_data ({request_line, request_tag}),
+      .m_valid(m_req_valid),
+      .m_ready(m_req_ready),
+      .m_data ({m_req_line, m_req_tag}),
+      .count  (req_count)
+  );
+
+  // Closed chains wait here for the walker
+  wire [CHAIN_W-1:0] chain_in = {
+    mshr_head_reg[close_index], mshr_tail_reg[close_index], p2_fill_index_reg, p2_fill_err_reg
+  };
+  wire chain_valid;
+  wire chain_ready;
+  wire [2:0] chain_count;
+  wire chain_pop;
+  wire [SLOT_W-1:0] chain_head;
+  wire [SLOT_W-1:0] chain_tail;
+  wire [FILL_W-1:0] chain_fill_index;
+  wire [ERR_W-1:0] chain_err;
+
+  kn_fifo #(
+      .WIDTH(CHAIN_W),
+      .DEPTH(FILLS)
+  ) chain_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(p2_close),
+      .s_ready(chain_ready),
+      .s_data (chain_in),
+      .m_valid(chain_valid),
+      .m_ready(chain_pop),
+      .m_data ({chain_head, chain_tail, chain_fill_index, chain_err}),
+      .count  (chain_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p3_hit_reg <= 1'b0;
+    end else begin
+      p3_hit_reg <= p2_read;
+    end
+    p3_slot_reg <= p2_slot_reg;
+  end
+
+  // Hit queues, one per lane, so that a hit waiting for a busy lane does not
+  // hold back one for the other lane
+  wire [1:0] hit_push;
+  wire [1:0] hit_ready;
+
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_hit
+      assign hit_push[lane] = p3_hit_reg && (p3_slot_reg[1] == lane);
+
+      kn_fifo #(
+          .WIDTH(HIT_W),
+          .DEPTH(HIT_DEPTH)
+      ) hit_fifo (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(hit_push[lane]),
+          .s_ready(hit_ready[lane]),
+          .s_data ({p3_slot_reg, data_rdata}),
+          .m_valid(m_hit_valid[lane]),
+          .m_ready(m_hit_ready[lane]),
+          .m_data ({m_hit_slot[lane*SLOT_W+:SLOT_W], m_hit_data[lane*DATA_W+:DATA_W]}),
+          .count  (hit_count[lane])
+      );
+    end
+  endgenerate
+
+  // Target walker: follows the chain from head to tail, one target a cycle.
+  // The next pointer of the target on offer is read while it waits, so the
+  // RAM's output is the following target.
+  reg               walk_valid_reg;
+  reg  [SLOT_W-1:0] walk_slot_reg;
+  reg  [SLOT_W-1:0] walk_tail_reg;
+  reg  [FILL_W-1:0] walk_fill_index_reg;
+  reg  [ ERR_W-1:0] walk_err_reg;
+  wire [SLOT_W-1:0] next_rdata;
+
+  wire              walk_advance = !walk_valid_reg || m_target_ready;
+  wire              walk_last = walk_slot_reg == walk_tail_reg;
+  wire              walk_follow = walk_advance && walk_valid_reg && !walk_last;
+  assign chain_pop = walk_advance && !walk_follow && chain_valid;
+  wire              walk_load = walk_follow || chain_pop;
+  wire [SLOT_W-1:0] walk_slot_next = walk_follow ? next_rdata : chain_head;
+  wire              walk_done = walk_valid_reg && m_target_ready && walk_last;
+
+  // The pointers are stored 64 bits wide so that the array maps to sixteen
+  // 128x64 tiles rather than 64 narrow ones, which cuts the write fanout and
+  // the macro area.
+  wire [NEXT_W-1:0] next_row;
+
+  // The pointer of a merge is written a cycle late to keep the MSHR search
+  // off the RAM's input. The walker reads it no earlier than two cycles
+  // after the merge, when the fill behind it has closed the MSHR.
+  reg               next_wen_reg;
+  reg  [SLOT_W-1:0] next_waddr_reg;
+  reg  [SLOT_W-1:0] next_wdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_wen_reg <= 1'b0;
+    end else begin
+      next_wen_reg <= p2_merge;
+    end
+    next_waddr_reg <= p2_slot_reg;
+    next_wdata_reg <= mshr_head_reg[match_index];
+  end
+
+  kn_ram_1r1w #(
+      .WIDTH(NEXT_W),
+      .DEPTH(SLOTS)
+  ) next_ram (
+      .clk  (clk),
+      .wen  (next_wen_reg),
+      .waddr(next_waddr_reg),
+      .wdata({{(NEXT_W - SLOT_W) {1'b0}}, next_wdata_reg}),
+      .ren  (walk_load),
+      .raddr(walk_slot_next),
+      .rdata(next_row)
+  );
+
+  assign next_rdata = next_row[SLOT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_reg <= 1'b0;
+    end else if (walk_advance) begin
+      walk_valid_reg <= walk_load;
+    end
+    if (walk_load) walk_slot_reg <= walk_slot_next;
+    if (chain_pop) begin
+      walk_tail_reg       <= chain_tail;
+      walk_fill_index_reg <= chain_fill_index;
+      walk_err_reg        <= chain_err;
+    end
+  end
+
+  assign m_target_valid = walk_valid_reg;
+  assign m_target_slot  = walk_slot_reg;
+  assign m_target_data  = fill_data_reg[walk_fill_index_reg];
+  assign m_target_err   = walk_err_reg;
+
+  // A buffer entry is free once its last target has left
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_used_reg <= {FILLS{1'b0}};
+    end else begin
+      for (i = 0; i < FILLS; i = i + 1) begin
+        if (fill_accept && (fill_free_index == i[FILL_W-1:0])) fill_used_reg[i] <= 1'b1;
+        else if (walk_done && (walk_fill_index_reg == i[FILL_W-1:0])) fill_used_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  // Queue readies are covered by the credits; the line's bank bit is this
+  // bank; the MSHR view serves the checker
+  wire unused = &{1'b0, inject_ready, inject_count, req_ready, chain_ready, chain_count, hit_ready,
+      s_lk_line[0], s_fill_mshr, mshr_keys, next_row};
+
+  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid_reg) ||
+      (|fill_used_reg) || (|m_hit_valid) ||
+      (req_count != {REQ_COUNT_W{1'b0}});
+
+endmodule
