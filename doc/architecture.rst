@@ -217,6 +217,19 @@ ended in SLVERR, is never filled, and every target gets an error response.
 Responses pass a 2x2 switch that steers them by ``id[0]`` of the slot onto the
 two lanes to ``kn_occ``; the lanes are never stalled.
 
+As built, each bank owns half of the MSHRs (bit 0 of an MSHR number is the
+bank), so targets, fills and walkers never cross banks. The bank pipeline has
+four stages (tag, compare, data, output); the tag macros have no write mask,
+so a fill rewrites its set's tag row in the compare stage and the compare
+stage forwards that row to the operation behind it. The targets of a
+returned line are answered by a walker beside the pipeline, one a cycle, from
+a small fill buffer, so they never take lookup slots, and hits wait in a hit
+queue per lane that a lookup reserves before it enters. The lane switch
+therefore never has to stall a bank: it chooses round-robin among the hit
+queues, the walkers and the direct-read buffer. A lookup in the same cycle as
+``invalidate`` misses. The bucket cache document gives the details, and the
+miss-path models document records the models this design was checked with.
+
 DRAM port (kn_mport)
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -6,7 +6,7 @@ MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 
 # Each run: a model, and optionally one constant set to another value
-MODEL_RUNS := kn_miss kn_miss-one-id kn_bank kn_bank-one-lane
+MODEL_RUNS := kn_miss kn_miss-one-id kn_bank kn_bank-one-lane kn_ocache_bank
 MODEL_SET_kn_miss-one-id := ID_COUNT 1
 MODEL_SET_kn_bank-one-lane := CONTEXT_STRIDE 2
 MODEL_TARGETS := $(addprefix model-,$(MODEL_RUNS))

@@ -1,0 +1,290 @@
+Bucket cache
+============
+
+Each cluster has a 64 KB read-only cache of bucket lines (``kn_ocache``). It
+holds ``LINES`` lines of 64 bytes in two banks, split on line bit 0, and each
+bank is a four-way set-associative cache of ``LINES/8`` sets with its own
+pipeline, its own half of the ``MSHRS`` miss registers and its own walker that
+answers the targets of a returned line. A lane switch after the banks sends
+every answer to ``kn_occ`` on lane ``slot[1]`` (the context or walk number's
+bit 0). The bank logic is in ``kn_ocache_bank``, and ``kn_ocache`` holds the two
+banks, the line-return router, the direct-read buffer, the request merge and
+the lane switch.
+
+.. code-block:: text
+
+   s_lk[0] --> bank 0 --+-- hit queue, lane 0 --+
+                        +-- hit queue, lane 1 --+     +--> lane 0 (m_rsp[0])
+                        +-- target walker ------+-----+
+   s_lk[1] --> bank 1 --+-- hit queue, lane 0 --+     +--> lane 1 (m_rsp[1])
+                        +-- hit queue, lane 1 --+
+                        +-- target walker ------+
+   s_fill --> router --+-- fill buffer, bank 0 or 1
+                       +-- direct buffer -----------> both lanes
+   bank request queues --> m_mem
+
+Bank pipeline
+-------------
+
+A bank runs one operation a cycle through four stages, in order. An operation
+is a lookup or a fill. A fill that is waiting always wins the tag stage, and
+the lookup port's ``s_lk_ready`` is low in that cycle.
+
+======== ========================================================================
+Stage    Work
+======== ========================================================================
+Tag      Lookup: read the set's tag row and valid bits. Fill: choose the victim
+         (the lowest invalid way, else the set's round-robin pointer), set its
+         valid bit, read the tag row
+Compare  Lookup: compare the four tags, pick the hit way. Fill: write the tag
+         row back with the victim's tag replaced
+Data     Hit: read the data array. Fill: write the line into the data array,
+         close the MSHR and pass its chain to the walker. Miss: merge into
+         the MSHR of the line, else allocate one, else send a direct read
+Output   Hit: the line goes into the hit queue of its lane
+======== ========================================================================
+
+The tag macros have no write mask, so a fill rewrites the whole row of its set
+one stage after reading it. An operation right behind the fill read the row
+before that write, so the compare stage takes the row from the fill one stage
+ahead when both are in the same set. With that forwarding, every operation sees
+tags, valid bits and MSHRs in pipeline order. A hit that entered before a fill
+reads the old line, because it reaches the data stage, where the fill writes,
+at least a cycle earlier. A lookup after the fill sees the new tag and hits. A
+miss ahead of the fill reaches the data stage first and joins the chain before
+the fill closes the MSHR. No lookup after the fill can join that chain, because
+it either hits or, after a failed line, finds no MSHR and allocates a new one.
+
+The data array of a bank is one single-port RAM of ``LINES/2`` entries of 512
+bits, addressed by set and way (four 256x256 macros at full size). The data
+stage issues at most one access a cycle, a read for a hit or a write for a
+fill. The tag file is one 1R1W RAM of ``LINES/8`` rows of four tags, and the
+valid bits are flops, cleared together by ``invalidate``. A lookup in the cycle
+of ``invalidate`` already misses.
+
+Misses and MSHRs
+----------------
+
+The MSHRs are split between the banks: bank ``b`` owns MSHR numbers whose bit
+0 is ``b``, so a miss only ever searches the ``MSHRS/2`` entries of its bank.
+With the default of 64 each bank has 32.
+
+======== ============== =======================================================
+Field    Width          Meaning
+======== ============== =======================================================
+valid    1              The line is in flight
+line     33             Line address without the bank bit
+head     ``SLOT_W``     Latest target, where the walker starts
+tail     ``SLOT_W``     First target (the allocating lookup), where it stops
+======== ============== =======================================================
+
+A miss whose line has an MSHR writes the old head into its own entry of the
+bank's next-pointer RAM (one entry per requester slot, ``2^SLOT_W`` entries)
+and becomes the new head. A merge never fails while the line is in flight. A
+miss with no MSHR for its line takes the lowest free one and sends a line read
+with tag kind MSHR. Only when all of the bank's MSHRs are busy does the miss
+send a direct read (tag kind DIRECT, index = slot). A direct read never fills,
+so a line in flight never has more than one MSHR and no fill meets its own tag.
+
+For example, three contexts asking for line 0x1234 at full size make one DRAM
+read. The first allocates a free MSHR of bank 0, say number 4 (tag 0x0004), the
+second and third merge, and the chain runs from the third back to the first.
+
+Line returns
+------------
+
+A return with tag kind MSHR goes into one of four fill-buffer entries of the
+bank named by bit 0 of its MSHR number, and ``s_fill_ready`` stays low while
+that bank's buffer is full. A return with tag kind DIRECT goes into the
+two-entry direct buffer and is answered from there. The error class of a
+return is fixed on arrival:
+
+=============================== ============== ==================================
+Return                          Answer error   Cached
+=============================== ============== ==================================
+``s_fill_err`` not OK           that error     no (tag row and data not written)
+reserved bits 511:416 not zero  FORMAT         no
+otherwise                       OK             yes (MSHR returns only)
+=============================== ============== ==================================
+
+A failed MSHR line still passes the pipeline as a fill, so that it closes its
+MSHR in order, and every target gets the error. The next lookup of that line
+misses and reads it again.
+
+Once the fill has closed its MSHR, the bank's walker answers the chain from
+head to tail, one target a cycle, with the data and error of the fill-buffer
+entry. The entry is freed when the tail's answer has left. Targets never take a
+lookup slot, so a 128-target merge costs one fill slot in the pipeline.
+
+Lane switch and flow control
+----------------------------
+
+Each lane takes one answer a cycle from five sources: the lane's hit queue of
+each bank, the two walkers (when their current target is on that lane) and
+the direct buffer. The choice is round-robin, so a waiting source is served
+within five cycles, and the answer leaves through a register. Hit queues are
+split by lane so that a hit waiting for a busy lane does not hold back one for
+the other lane.
+
+A lookup enters the tag stage only when both hit queues of its bank and its
+bank's request queue have room for every lookup already in the pipeline
+(credits), so nothing after the tag stage ever stalls. What waits on what:
+
+=============================== ===============================================
+Path                            Waits on
+=============================== ===============================================
+Lookup (``s_lk_ready``)         a waiting fill, hit-queue and request-queue room
+Line read (``m_mem``)           ``m_mem_ready`` only
+Line return (``s_fill_ready``)  a free fill-buffer entry, or direct-buffer room
+Fill into the pipeline          nothing
+Walker and direct answers       the lane switch only
+Answers (``m_rsp``)             never stalled
+=============================== ===============================================
+
+The return path therefore drains without waiting for any lookup or request.
+
+Sizes
+-----
+
+========================= ================ ======================================
+Item                      Value            Note
+========================= ================ ======================================
+Hit queue                 4 per lane, bank 523 bits an entry, flops
+Request queue             4 per bank       line and tag
+Fill buffer               4 per bank       512-bit line, error, line address
+Chain queue               4 per bank       head, tail, fill-buffer entry, error
+Direct buffer             2                slot, line, error
+========================= ================ ======================================
+
+``invalidate`` is meant for an idle cache, as the index registers only take
+writes while the engine is idle. A fill already past the tag stage when it
+arrives still writes its line.
+
+``busy`` is high while any operation is in a pipeline, any MSHR is valid, any
+direct read is outstanding (counted from ``m_mem`` to ``s_fill``), or any queue,
+buffer or output register holds an entry. All valid and ready outputs are low
+while ``rst_n`` is low, and a lookup in the first cycle after reset is
+accepted.
+
+The bank model
+--------------
+
+The cycle-by-cycle bank model (Miss-path models, "Bank model") follows the
+plan's bank, and the RTL differs from it in four places. The tag compare, MSHR
+search and fill tag write are spread over three stages instead of one, with
+every tag access in the tag and compare stages and every MSHR access in the
+data stage, so the order of operations is the model's. Fill targets are
+answered by the walker beside the pipeline instead of taking a pipeline slot
+each. Direct returns are answered from their own buffer instead of passing
+the bank. A lane conflict leaves the losing answer in its queue instead of
+holding the whole bank, and the credits keep the queues from overflowing.
+
+``dv/murphi/kn_ocache_bank.m`` models the bank as built, cycle by
+cycle: the four stages with the tag-row forwarding, the valid bits, the
+delayed next-pointer write, the fill buffer, inject and chain queues, the
+walker, the hit queues with their credits, the direct buffer, and the lane
+switch with round-robin pointers and the other bank competing on either lane
+in any cycle. It has three requester slots (two on lane 0), two lines in one
+set of one way, one MSHR, two fill-buffer entries and one entry per hit queue,
+and the memory returns any outstanding read in any cycle, good or failed. It
+checks that every answer reaches a waiting slot on its lane with the line it
+asked for, that a hit never reads a way that a later fill overwrote, that no
+fill meets its own tag, that the tag file matches the tags the pipeline
+decided, that queues never overflow, and that everything drains from every
+state. It was run with rumur (``-O2 -mcx16``, two threads): 242,233 states in
+125 s, no error. It leaves out invalidate, reset, the request queue and
+``m_mem`` backpressure, more than one MSHR or way, and the error classes (a
+failed line is one kind). With the forwarding removed, the credits removed, or
+the fill's data write dropped, the model finds a counterexample.
+
+Verification
+------------
+
+The testbench in ``dv/units/ocache`` drives both lookup ports with random and
+directed traffic and answers line reads from a memory model with random
+latency, out-of-order returns, random ``m_mem_ready``, SLVERR and lines with
+reserved bits set. Every answer is checked against the line contents, its slot
+and its lane, and every lookup must be answered exactly once. The bound
+checkers (``kn_ocache_chk`` and ``kn_ocache_bank_chk``) check the handshakes,
+reset outputs, one answer per lookup, no tag twice in a set, one MSHR per line,
+direct reads only with every MSHR busy, and queue room. ``make test`` runs
+six configurations, all but one from a random start state:
+
+============================ ========= ======== ======= ======================
+Test                         Contexts  Lines    MSHRs   Traffic
+============================ ========= ======== ======= ======================
+``test-ocache-small``        8         64       2       all directed, random
+``test-ocache-small-top``    8         64       2       the same, other seed
+``test-ocache-mid``          32        128      8       all directed, random
+``test-ocache-full``         512       1024     64      all directed, random
+``test-ocache-full-random``  512       1024     64      random only, 12 rounds
+``test-ocache-xstart``       8         64       2       all, from unknown state
+============================ ========= ======== ======= ======================
+
+The directed cases, with the counterexample of the miss-path models that each
+one answers (Miss-path models, "Counterexamples"):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Case
+     - Checks
+     - Counterexample
+   * - Merge storm of 128 lookups (32 at small size) on one held line: good, SLVERR and bad reserved bits
+     - one DRAM read and every lookup answered; with SLVERR or FORMAT every target errs, and the next lookup reads the line again
+     -
+   * - More lines than MSHRs in one bank
+     - the rest go direct, merges still merge, and direct lines are not cached
+     - direct reads fill
+   * - Fill into a full set under a stream of hits, for every line and six return offsets
+     - the checker sees a fill take the way of a hit in flight, and every hit gets its own line
+     - fill writes its data when it enters the bank
+   * - Both banks answer one lane for 200 lookups
+     - every lookup answered once
+     - switch with no stall
+   * - Lookups of a line every cycle across its fill
+     - the line is read once, and a merge lands right ahead of the fill
+     - tag file read one cycle early, not forwarded
+   * - Lines returning into full fill buffers while they are looked up again
+     - every line read once, with returns held back at full size
+     - MSHR freed when the line returns
+   * - Misses on a line while its fill answers a chain of three, good and SLVERR
+     - every lookup answered, and a good line read once
+     - merges accepted while a fill answers its chain
+   * - Invalidate, and a lookup in its cycle
+     - no line of the old index survives
+     -
+   * - Reset in mid-traffic, and lookups in the first cycle after it
+     - outputs low in reset, the new lookups answered
+     -
+
+The hit-only case measures the lookup rate of the two banks with random lanes.
+It must reach 1.5 lookups a cycle, the rate the locate mix needs, and
+``make test-ocache-full`` gave 1.69. The rest of the two-lookup peak is lost
+when both lanes' queues of a bank fill while the other lane is idle. The
+miss-only case looks up lines that are never cached, with 10 to 30 cycles of
+memory latency, and must issue at least 0.75 line reads a cycle, the port rate
+of the requirements. The same test gave 1.00, the limit of the one ``m_mem``
+stream.
+
+Synthesis
+---------
+
+``make synth UNIT=kn_ocache`` synthesizes the whole cache at full size at the
+slow corner, with the arrays over 4,096 bits in macros.
+
+=============================== ==============================================
+Figure                          Value
+=============================== ==============================================
+Worst setup slack (netlist)     +142 ps at 2,083 ps
+Slack with estimated layout     +79 ps
+Area                            44,538 um2, of which 31,922 um2 macros
+Macros                          8 fakeram7_256x256 (data), 36 fakeregfile_128x64
+                                (4 tag files, 32 for the next pointers)
+Cells                           85,494, of which 22,579 registers
+=============================== ==============================================
+
+The paths nearest the limit are the MSHR search of a miss, from the data
+stage's line through the 32 comparators to the head pointers, and the lookup
+ports into the valid-bit read.
