@@ -302,6 +302,8 @@ writes issued and acknowledged per epoch. An epoch is released when all its
 reads have finished, all its writes are acknowledged and every older epoch of
 its ring has been released: the writer writes the completion record, waits
 for its response, advances the completion index and raises the interrupt.
+Each ring has at most one completion record in flight; other rings go on
+meanwhile, one record a cycle.
 
 Errors and abort (kn_err)
 ~~~~~~~~~~~~~~~~~~~~~~~~~

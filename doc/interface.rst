@@ -273,7 +273,9 @@ Each ring has a completion ring of 2^CPL_SIZE records of 32 bytes at
 ``CPL_BASE``. The engine writes record i at slot ``i mod 2^CPL_SIZE``, waits
 for its write response, then advances ``CPL_PROD`` and raises the ring's
 completion interrupt. The host reads records up to ``CPL_PROD`` and writes its
-own ``CPL_CONS``. Completions of one ring are in descriptor order.
+own ``CPL_CONS``. Completions of one ring are in descriptor order, and a
+ring's next completion record is written only after the response to the
+previous one.
 
 ======= ====== ============================================================
 Offset  Size   Field

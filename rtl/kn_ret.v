@@ -5,9 +5,9 @@
 // batch's result area and counted per epoch as writes issued and acknowledged;
 // an epoch is drained when all its reads have finished and all its writes are
 // acknowledged. Each ring keeps its epochs in a linked list in allocation
-// order: completion writes are issued down the list as epochs drain, and
-// CPL_PROD advances only at the head, so completions stay in descriptor order
-// while several of them are in flight.
+// order. A ring writes one completion record at a time, in list order, and
+// CPL_PROD advances at the head once that record's response is back, while
+// the other rings write theirs in between.
 `include "kn_defs.vh"
 
 module kn_ret #(
@@ -127,7 +127,7 @@ module kn_ret #(
   reg  [  `KN_RIDX_W-1:0] prod_reg        [ 0:RINGS-1];
   reg  [  `KN_RIDX_W-1:0] slot_reg        [ 0:RINGS-1];
   reg  [  `KN_RIDX_W-1:0] claimed_reg     [ 0:RINGS-1];
-  reg  [       RINGS-1:0] issue_hold_reg;
+  reg  [       RINGS-1:0] cpl_busy_reg;
   reg  [       RINGS-1:0] cpl_fault_reg;
   reg  [       RINGS-1:0] cpl_stopped_reg;
   reg  [       RINGS-1:0] credit_reg;
@@ -559,8 +559,10 @@ module kn_ret #(
   assign m_err_ring  = err_ring_reg;
   assign m_err_code  = err_code_reg;
 
-  // Completion issue: the next drained epoch of a ring, one ring a cycle. A
-  // ring waits one cycle after an issue while its issue pointer moves on.
+  // Completion issue: the next drained epoch of a ring, one ring a cycle.
+  // A ring issues its next record only after the response to the previous
+  // one, because a failed record must not be followed by another. This also
+  // covers the cycle in which the issue pointer moves on.
   reg cpl1_valid_reg;
   reg cpl2_valid_reg;
   wire cpl_space = ({1'b0, cpl_queued} + cpl1_valid_reg + cpl2_valid_reg) < CPL_DEPTH;
@@ -569,7 +571,7 @@ module kn_ret #(
   integer ring;
   always @* begin
     for (ring = 0; ring < RINGS; ring = ring + 1) begin
-      issue_request[ring] = (unissued_reg[ring] != {OPEN_W{1'b0}}) && !issue_hold_reg[ring] &&
+      issue_request[ring] = (unissued_reg[ring] != {OPEN_W{1'b0}}) && !cpl_busy_reg[ring] &&
           !cpl_fault_reg[ring] && drained_reg[issue_ptr_reg[ring]] && cpl_space;
     end
   end
@@ -661,8 +663,8 @@ module kn_ret #(
   wire [ADDR_W-1:0] cpl2_addr = {cpl2_high_reg + {31'd0, cpl2_low_reg[32]}, cpl2_low_reg[31:0]};
 
   // Retire at the head of each ring. An acknowledged record advances
-  // CPL_PROD until one fails; from then on the ring's epochs are freed
-  // without a record once drained or once their own write has returned.
+  // CPL_PROD until one fails; from then on no record is issued and the
+  // ring's epochs are freed without one once drained.
   reg  [ RINGS-1:0] retire_record;
   reg  [ RINGS-1:0] retire_failed;
   reg  [ RINGS-1:0] retire_quiet;
@@ -675,7 +677,7 @@ module kn_ret #(
       retire_failed[ring] = (open_count_reg[ring] != {OPEN_W{1'b0}}) &&
           acked_reg[head_reg[ring]] && cpl_error_reg[head_reg[ring]];
       retire_quiet[ring] = (open_count_reg[ring] != {OPEN_W{1'b0}}) && cpl_stopped_reg[ring] &&
-          (acked_reg[head_reg[ring]] || drained_now[head_reg[ring]]);
+          drained_now[head_reg[ring]];
       retire_request[ring] = retire_record[ring] || retire_failed[ring] || retire_quiet[ring];
     end
   end
@@ -704,8 +706,8 @@ module kn_ret #(
   wire [RINGS-1:0] retire_ring_hot = retire_fire ? (RING_ONE << retire_ring) : {RINGS{1'b0}};
   wire [RINGS-1:0] issue_ring_hot = issue_grant;
   wire [RINGS-1:0] cpl1_ring_hot = cpl1_valid_reg ? (RING_ONE << cpl1_ring_reg) : {RINGS{1'b0}};
-  wire [RINGS-1:0] cpl_fault_hot = (ack1_completion && ack1_error_reg) ?
-      (RING_ONE << ack1_ring) : {RINGS{1'b0}};
+  wire [RINGS-1:0] cpl_ack_ring_hot = ack1_completion ? (RING_ONE << ack1_ring) : {RINGS{1'b0}};
+  wire [RINGS-1:0] cpl_fault_hot = ack1_error_reg ? cpl_ack_ring_hot : {RINGS{1'b0}};
   wire [EPOCHS-1:0] alloc_hot = alloc_fire ? (EPOCH_ONE << alloc_epoch) : {EPOCHS{1'b0}};
   wire [EPOCHS-1:0] link_hot = (alloc_fire && (open_count_reg[alloc_ring] != {OPEN_W{1'b0}})) ?
       (EPOCH_ONE << tail_reg[alloc_ring]) : {EPOCHS{1'b0}};
@@ -732,7 +734,7 @@ module kn_ret #(
         slot_reg[ring]       <= {`KN_RIDX_W{1'b0}};
         claimed_reg[ring]    <= {`KN_RIDX_W{1'b0}};
       end
-      issue_hold_reg  <= {RINGS{1'b0}};
+      cpl_busy_reg    <= {RINGS{1'b0}};
       cpl_fault_reg   <= {RINGS{1'b0}};
       cpl_stopped_reg <= {RINGS{1'b0}};
       credit_reg      <= {RINGS{1'b0}};
@@ -760,8 +762,9 @@ module kn_ret #(
           else head_reg[ring] <= next_reg[head_reg[ring]];
         end
 
-        // Issue pointer moves one cycle after an issue
-        issue_hold_reg[ring] <= issue_ring_hot[ring];
+        // Record in flight and issue pointer
+        if (issue_ring_hot[ring]) cpl_busy_reg[ring] <= 1'b1;
+        else if (cpl_ack_ring_hot[ring]) cpl_busy_reg[ring] <= 1'b0;
         if (cpl1_ring_hot[ring] && (unissued_reg[ring] != {OPEN_W{1'b0}}))
           issue_ptr_reg[ring] <= next_reg[cpl1_epoch_reg];
         if (issue_ring_hot[ring]) slot_reg[ring] <= slot_reg[ring] + 1'b1;

@@ -57,5 +57,9 @@ bind kn_ret kn_ret_chk #(
     .m_wr_payload      ({m_wr_addr, m_wr_data, m_wr_strb}),
     .ack_data          (ack1_data),
     .ack_epoch         (ack1_epoch_reg),
-    .ack_pending_zero  (pending_reg[ack1_epoch_reg] == 0)
+    .ack_pending_zero  (pending_reg[ack1_epoch_reg] == 0),
+    .cpl_issue         (cpl_fire),
+    .cpl_issue_ring    (issue_ring),
+    .cpl_ack           (ack1_completion),
+    .cpl_ack_ring      (ack1_ring)
 );

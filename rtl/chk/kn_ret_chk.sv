@@ -25,7 +25,11 @@ module kn_ret_chk #(
     input [     351:0] m_wr_payload,
     input              ack_data,
     input [    EW-1:0] ack_epoch,
-    input              ack_pending_zero
+    input              ack_pending_zero,
+    input              cpl_issue,
+    input [       3:0] cpl_issue_ring,
+    input              cpl_ack,
+    input [       3:0] cpl_ack_ring
 );
 
   // Allocation takes a free epoch and only with credit
@@ -58,6 +62,31 @@ module kn_ret_chk #(
         if (order[retire_ring].size() != 0) void'(order[retire_ring].pop_front());
       end
       if (alloc_fire) order[alloc_ring].push_back(alloc_epoch);
+    end
+  end
+
+  // One completion record in flight per ring
+  logic [15:0] record_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_open <= '0;
+    end else begin
+      if (cpl_ack) begin
+        assert (record_open[cpl_ack_ring])
+        else
+          $error("kn_ret_chk: ring %0d completion response with no record in flight", cpl_ack_ring);
+        record_open[cpl_ack_ring] <= 1'b0;
+      end
+      if (cpl_issue) begin
+        assert (!record_open[cpl_issue_ring] || (cpl_ack && cpl_ack_ring == cpl_issue_ring))
+        else
+          $error(
+              "kn_ret_chk: ring %0d issued a completion record before the previous response",
+              cpl_issue_ring
+          );
+        record_open[cpl_issue_ring] <= 1'b1;
+      end
     end
   end
 

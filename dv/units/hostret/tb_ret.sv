@@ -737,6 +737,172 @@ module tb_ret;
     check_area(tight);
   endtask
 
+  // Reset in mid-traffic with every input offering a transfer. No port may
+  // take one while reset is held. The host side resets with the engine, so
+  // responses in flight are lost and the completion indices restart at 0.
+  task automatic phase_reset;
+    int interrupted, resumed;
+    int held_cycles = 0;
+    $display("phase: reset in mid-traffic");
+    cfg_cpl_size[9] = 3;
+    auto_consume[9] = 1;
+    allocate(9, interrupted, 6, `KN_JOB_SMEM, 4);
+    setup(interrupted);
+    post_record(interrupted, 0);
+    post_record(interrupted, 1);
+    wait_records();
+    for (int r = 0; r < 6; r++) post_summary(interrupted, r, `KN_ST_OK, r % SOURCES);
+    while (!wr_valid) @(posedge clk);
+    repeat (3) @(posedge clk);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    acks.delete();
+    alloc_valid = 1'b1;
+    alloc_ring  = 9;
+    ep_valid    = 1'b1;
+    ep_epoch    = batches[interrupted].epoch;
+    ep_ring     = 9;
+    ep_status   = `KN_ST_OK;
+    for (int s = 0; s < SOURCES; s++) post_summary(interrupted, s, `KN_ST_OK, s);
+    for (int c = 0; c < CLUSTERS; c++) post_record(interrupted, c, 0);
+
+    // The first edge resets the state, then every cycle is checked
+    @(negedge clk);
+    repeat (12) begin
+      @(negedge clk);
+      held_cycles++;
+      check("alloc ready in reset", alloc_ready, 1'b0);
+      check("setup ready in reset", ep_ready, 1'b0);
+      check("summary ready in reset", sum_ready, '0);
+      check("record ready in reset", rec_ready, '0);
+      check("write valid in reset", wr_valid, 1'b0);
+      check("error valid in reset", ret_err_valid, 1'b0);
+    end
+    check("summaries offered in reset", (sum_valid != 0) && (rec_valid != 0), 1'b1);
+
+    // Release with an allocation offered in the first cycle after reset
+    foreach (sum_queue[s]) sum_queue[s].delete();
+    foreach (rec_queue[c]) rec_queue[c].delete();
+    sum_valid = '0;
+    rec_valid = '0;
+    ep_valid = 1'b0;
+    alloc_valid = 1'b0;
+    acks.delete();
+    for (int q = 0; q < 16; q++) begin
+      expected_order[q].delete();
+      last_prod[q] = 16'd0;
+      cfg_cpl_cons[q] = 16'd0;
+      seq_next[q] = 0;
+    end
+    completions[9] = 0;
+    rst_n = 1'b1;
+    allocate(9, resumed, 2, `KN_JOB_COUNT);
+    setup(resumed);
+    post_summary(resumed, 1, `KN_ST_OK);
+    post_summary(resumed, 0, `KN_ST_OK);
+    wait_until_quiet();
+    check("ring 9 completions after reset", completions[9], 1);
+    check("ring 9 CPL_PROD after reset", cpl_prod[9*16+:16], 16'd1);
+    check_area(resumed);
+  endtask
+
+  // Ring 10 holds back the response to each completion record. The ring's
+  // next record must wait for it while ring 11 keeps completing. The second
+  // record fails, so the two batches drained behind it are freed unwritten.
+  task automatic phase_completion_in_flight;
+    int first, failing, behind[2], flowing;
+    int hold[2] = '{400, 3000};
+    logic [63:0] area = cfg_cpl_base[10];
+    bit watching = 1;
+    bit in_flight = 0;
+    bit stretch = 0;
+    logic [6:0] flight_epoch;
+    int written = 0;
+    int answered = 0;
+    int flowing_before_answer = -1;
+    $display("phase: one completion record in flight per ring");
+    cfg_cpl_size[10] = 6;
+    cfg_cpl_size[11] = 2;
+    auto_consume[10] = 1;
+    auto_consume[11] = 1;
+    bad = area + 32 * 1;
+    bad_beat[bad] = 1;
+
+    // Writes to ring 10's completion ring and their responses
+    fork
+      while (watching) begin
+        @(posedge clk);
+        if (stretch) begin
+          foreach (acks[i])
+            if (acks[i].epoch == flight_epoch) acks[i].due = cycle + hold[written-1];
+          stretch = 0;
+        end
+        if (ack_valid && in_flight && ack_epoch == flight_epoch) begin
+          in_flight = 0;
+          answered++;
+          if (answered == 2) flowing_before_answer = completions[11];
+        end
+        if (wr_valid && wr_ready && wr_addr >= area && wr_addr < area + 32 * 64) begin
+          if (in_flight) begin
+            errors++;
+            $display("ERROR ring 10 record at %h written before the previous response (cycle %0d)",
+                     wr_addr, cycle);
+          end
+          in_flight = 1;
+          flight_epoch = wr_epoch;
+          stretch = (written < 2);
+          written++;
+        end
+      end
+    join_none
+
+    allocate(10, first, 2, `KN_JOB_COUNT);
+    allocate(10, failing, 1, `KN_JOB_COUNT);
+    allocate(10, behind[0], 2, `KN_JOB_COUNT);
+    allocate(10, behind[1], 1, `KN_JOB_COUNT);
+    for (int i = 0; i < 4; i++) setup(first + i);
+    post_summary(first, 1, `KN_ST_OK);
+    post_summary(first, 0, `KN_ST_OK);
+    post_summary(failing, 0, `KN_ST_OK);
+    post_summary(behind[0], 0, `KN_ST_OK);
+    post_summary(behind[0], 1, `KN_ST_MEM_ERROR);
+    post_summary(behind[1], 0, `KN_ST_OK);
+
+    // Ring 11 runs one batch after another while ring 10 waits
+    for (int i = 0; i < 5; i++) begin
+      automatic int waited = 0;
+      automatic int done_before = completions[11];
+      allocate(11, flowing, 1 + i, `KN_JOB_COUNT);
+      setup(flowing);
+      for (int r = 0; r <= i; r++) post_summary(flowing, r, `KN_ST_OK);
+      while (completions[11] == done_before && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    wait_until_quiet();
+    watching = 0;
+
+    check("ring 10 records written", written, 2);
+    check("ring 10 responses", answered, 2);
+    check("ring 11 completions before the failed response", flowing_before_answer, 5);
+    check("ring 10 CPL_PROD", cpl_prod[10*16+:16], 16'd1);
+    check("ring 10 completions", completions[10], 1);
+    check("ring 10 completion interrupts", irq_cpl_count[10], 1);
+    check("ring 10 fault", ring_fault[10], 1'b1);
+    check("ring 10 first error", ring_error[10*8+:8], `KN_ST_RING_FAULT);
+    check("ring 10 open after drain", ring_open[10], 1'b0);
+    for (int k = 0; k < 64; k++)
+      check($sformatf("ring 10 completion slot %0d writes", k),
+            writes_seen.exists(area + 32 * k) ? writes_seen[area+32*k] : 0, (k < 2) ? 1 : 0);
+    check("ring 11 completions", completions[11], 5);
+    check("ring 11 fault", ring_fault[11], 1'b0);
+    for (int i = 0; i < 3; i++) void'(expected_order[10].pop_front());
+    bad_beat.delete(bad);
+    pulse_clear(10);
+  endtask
+
   initial begin
     for (int q = 0; q < 16; q++) begin
       cfg_cpl_base[q] = 64'h0000_0010_0000_0000 + 64'h1_0000 * q + 64'h20;
@@ -759,6 +925,8 @@ module tb_ret;
     phase_write_error();
     phase_abort();
     phase_fault_and_overflow();
+    phase_reset();
+    phase_completion_in_flight();
 
     check("busy at the end", busy, 1'b0);
     check("open rings at the end", ring_open, 16'h0);
