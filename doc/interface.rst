@@ -511,10 +511,12 @@ once their outstanding reads have returned, and the ring's epochs complete in
 order with batch status ABORTED, each with its completion record. ABORT_DONE
 is set, and the error interrupt raised, when the ring has no open epoch and
 no fetch in flight. A ring fault stops the ring the same way, with one
-difference: a descriptor that is still being fetched when its ring faults is
-not decoded, and its batch completes with RING_FAULT and no reads, like the
-one whose fetch failed. Batches whose descriptors were already decoded
-complete with ABORTED.
+difference: a descriptor that has not yet been passed to decoding when its
+ring faults (its fetch is still in flight, or it was fetched and waits behind
+the failed one, since descriptors of a ring are decoded in ring order) is not
+decoded, and its batch completes with RING_FAULT and no reads, like the one
+whose fetch failed. Batches whose descriptors were already decoded complete
+with ABORTED.
 
 Reset
 ~~~~~
