@@ -36,6 +36,7 @@ static int record_count;
 static int record_flags;
 
 static int seeded_anchors;
+static int a_run_len = 100;
 static int step_error_rate;
 static int line_error_rate;
 static int64_t last[3];
@@ -158,6 +159,12 @@ static int step_error(int64_t k, int64_t l, int64_t s, int sym)
                (uint64_t)sym) % (uint64_t)step_error_rate == 0;
 }
 
+/* Length of the planted run of A, set before ctx_model_init */
+void ctx_model_set_a_run(int length)
+{
+    a_run_len = length < 1 ? 1 : length > 360 ? 360 : length;
+}
+
 int ctx_model_init(int seed, int forward_len, int step_rate, int line_rate)
 {
     int n, i, c, trials, mismatches = 0;
@@ -175,7 +182,7 @@ int ctx_model_init(int seed, int forward_len, int step_rate, int line_rate)
     if (forward_len >= 1200) {
         memcpy(forward + forward_len - 420, forward + 100, 400);
         for (i = 600; i < 690; i++) forward[i] = forward[600 + (i - 600) % 5];
-        for (i = 700; i < 800; i++) forward[i] = 0;
+        for (i = 700; i < 700 + a_run_len; i++) forward[i] = 0;
     }
     n = 2 * forward_len;
     text_len = n;
@@ -284,10 +291,21 @@ int ctx_model_expect(int id)
     return 0;
 }
 
-/* Step responder: the extension, or MEM_ERROR by the error rule */
+/* Step responder: the extension, or MEM_ERROR by the error rule. An
+   interval outside the text is counted and answered with MEM_ERROR, because
+   the occurrence table would be read out of its bounds. */
+static int bad_steps;
+
+int ctx_model_bad_steps(void) { return bad_steps; }
+
 int ctx_model_step(long long k, long long l, long long s, int dir, int sym)
 {
     int64_t out[3];
+    if (k < 0 || l < 0 || s < 0 || k + s > (long long)text_len + 1 || l + s > (long long)text_len + 1) {
+        bad_steps++;
+        last[0] = last[1] = last[2] = 0;
+        return 3;
+    }
     if (step_error(k, l, s, sym)) {
         last[0] = mix(k) & 0xffffffffffLL;
         last[1] = mix(l) & 0xffffffffffLL;
@@ -317,7 +335,7 @@ int ctx_model_kmer(int value)
 
 /* SMEM reads. kind 0: from the text with up to three changes, 1: random,
    2: from the text with runs of N, 3: a run of A longer than the list,
-   4: from the planted repeat */
+   4: from the planted repeat, 5: A only, 6: sixty bases of the text, then A */
 void ctx_model_make_smem_read(int id, int len, int kind)
 {
     int i, start, changes, runs;
@@ -325,9 +343,12 @@ void ctx_model_make_smem_read(int id, int len, int kind)
     memset(nmasks[id], 0, MAX_LEN);
     start = next_random() % (text_len - len + 1);
     if (kind == 4 && text_len / 2 >= 600 && len <= 300) start = 100 + next_random() % (500 - len > 0 ? 500 - len : 1);
+    if (kind == 6 && text_len / 2 >= 1200 && (next_random() & 1)) start = 640;
     for (i = 0; i < len; i++) patterns[id][i] = kind == 1 ? next_random() & 3 : text[start + i];
     if (kind == 3)
         for (i = 0; i < len; i++) patterns[id][i] = (i < 3 || i >= len - 3) ? next_random() & 3 : 0;
+    if (kind == 5 || kind == 6)
+        for (i = kind == 6 ? 60 : 0; i < len; i++) patterns[id][i] = 0;
     if (kind == 0 || kind == 4) {
         changes = next_random() % 4;
         while (changes--) {

@@ -12,6 +12,7 @@ module tb_ctx;
 `endif
   localparam CTX_W = $clog2(CONTEXTS);
 
+  import "DPI-C" function void ctx_model_set_a_run(int length);
   import "DPI-C" function int ctx_model_init(int seed, int forward_len, int step_rate, int line_rate);
   import "DPI-C" function longint ctx_model_count(int c);
   import "DPI-C" function longint ctx_model_last(int field);
@@ -19,6 +20,7 @@ module tb_ctx;
   import "DPI-C" function int ctx_model_read_base(int id, int index);
   import "DPI-C" function int ctx_model_expect(int id);
   import "DPI-C" function int ctx_model_step(longint k, longint l, longint s, int dir, int sym);
+  import "DPI-C" function int ctx_model_bad_steps();
   import "DPI-C" function int ctx_model_kmer(int value);
   import "DPI-C" function int ctx_model_line_error(int line);
   import "DPI-C" function void ctx_model_make_smem_read(int id, int len, int kind);
@@ -207,6 +209,8 @@ module tb_ctx;
   int smem_percent = 0;
   int locate_percent = 0;
   int rec_ready_percent = 70;
+  int a_run = 100;
+  int homopolymer_reads = 0;
 
   // Stall bursts: one output at a time held not ready for a while
   int stalled = 0;
@@ -238,6 +242,8 @@ module tb_ctx;
   int records_seen = 0;
   logic [`KN_IVL_W-1:0] expected_ivl[`KN_MAX_READS];
   logic [`KN_EPOCH_W-1:0] read_epoch[`KN_MAX_READS];
+  longint read_sent_at[`KN_MAX_READS];
+  longint longest_read = 0;
   int errors = 0;
   int finished = 0;
   int dropped = 0;
@@ -374,6 +380,7 @@ module tb_ctx;
         end else begin
           read_state[id] = DONE;
           finished++;
+          if (cycle - read_sent_at[id] > longest_read) longest_read = cycle - read_sent_at[id];
           status_seen[m_sum_status[3:0]]++;
           if (m_sum_epoch != read_epoch[id]) fail($sformatf("read %0d epoch %0d, expected %0d", id, m_sum_epoch, read_epoch[id]));
           if (read_job[id] != `KN_JOB_COUNT && expected_records[id].size() != 0)
@@ -447,6 +454,7 @@ module tb_ctx;
     int words;
     words = (read_len[id] + 31) / 32;
     read_state[id] = SENT;
+    read_sent_at[id] = cycle;
     for (int word = 0; word < words; word++) begin
       logic [`KN_WORD_W-1:0] bases;
       logic [`KN_WORD_BASES-1:0] nmask;
@@ -482,13 +490,48 @@ module tb_ctx;
     end
   endtask
 
+  // Expected summary and records of an SMEM or locate read from the model
+  function automatic void expect_smem(int id);
+    expected_status[id] = ctx_model_expect_smem(id, read_minlen[id], read_job[id], read_cap[id],
+                                                step_error_rate != 0 || line_error_rate != 0);
+    for (int r = 0; r < ctx_model_record_count(); r++) begin
+      smem_t record;
+      record.ivl = {ctx_model_record(r, 2)[39:0], ctx_model_record(r, 1)[39:0], ctx_model_record(r, 0)[39:0]};
+      record.start = ctx_model_record(r, 3);
+      record.match_end = ctx_model_record(r, 4);
+      expected_records[id].push_back(record);
+    end
+    expected_flags[id] = ctx_model_record_flags();
+    expected_ivl[id] = ctx_model_record_count();
+    smem_reads++;
+    if (ctx_model_record_flags() & 1) overflow_reads++;
+  endfunction
+
   // Read set: the lengths that matter first, then a random mix
   function automatic void make_reads();
     static int specials[] = '{1, 11, 12, 13, 320, 2, 31, 32, 33, 44, 64, 65, 319, 12, 13, 320, 1, 11};
+    static int run_lengths[] = '{200, 64, 65, 66, 120, 140, 170, 100, 256, 75, 320, 200};
+    static int run_minimums[] = '{10, 10, 1, 20, 10, 1, 10, 20, 10, 13, 40, 20};
     for (int id = 0; id < reads; id++) begin
       int len;
       int kind;
       int draw;
+      int run;
+      run = id - (reads - homopolymer_reads);
+      if (run >= 0) begin
+        // Long runs of A that fill the list, against a text with a longer run
+        len = run_lengths[run % run_lengths.size()];
+        read_len[id] = len;
+        read_epoch[id] = id % 128;
+        read_state[id] = NOT_SENT;
+        read_job[id] = (run % 3 == 2) ? `KN_JOB_LOCATE : `KN_JOB_SMEM;
+        read_minlen[id] = run_minimums[run % run_minimums.size()];
+        read_cap[id] = (read_job[id] == `KN_JOB_LOCATE) ? $urandom_range(1, 6) : 0;
+        ctx_model_make_smem_read(id, len, (run % 2 == 0) ? 5 : 6);
+        expected_records[id].delete();
+        expect_smem(id);
+        continue;
+      end
       if (id < specials.size()) len = specials[id];
       else if ($urandom_range(0, 99) < short_percent) len = $urandom_range(12, 14);
       else if ($urandom_range(0, 1)) len = $urandom_range(1, 40);
@@ -511,19 +554,7 @@ module tb_ctx;
         read_minlen[id] = (draw < 20) ? 1 : (draw < 40) ? $urandom_range(12, 20) : $urandom_range(1, 40);
         if (read_job[id] == `KN_JOB_LOCATE) read_cap[id] = $urandom_range(1, 6);
         ctx_model_make_smem_read(id, len, kind);
-        expected_status[id] = ctx_model_expect_smem(id, read_minlen[id], read_job[id], read_cap[id],
-                                                    step_error_rate != 0 || line_error_rate != 0);
-        for (int r = 0; r < ctx_model_record_count(); r++) begin
-          smem_t record;
-          record.ivl = {ctx_model_record(r, 2)[39:0], ctx_model_record(r, 1)[39:0], ctx_model_record(r, 0)[39:0]};
-          record.start = ctx_model_record(r, 3);
-          record.match_end = ctx_model_record(r, 4);
-          expected_records[id].push_back(record);
-        end
-        expected_flags[id] = ctx_model_record_flags();
-        expected_ivl[id] = ctx_model_record_count();
-        smem_reads++;
-        if (ctx_model_record_flags() & 1) overflow_reads++;
+        expect_smem(id);
       end else begin
         read_job[id] = `KN_JOB_COUNT;
         kind = (draw < 60) ? 0 : (draw < 85) ? 2 : 1;
@@ -568,8 +599,12 @@ module tb_ctx;
     void'($value$plusargs("smem=%d", smem_percent));
     void'($value$plusargs("locate=%d", locate_percent));
     void'($value$plusargs("rec_ready=%d", rec_ready_percent));
+    void'($value$plusargs("a_run=%d", a_run));
+    void'($value$plusargs("homopolymer=%d", homopolymer_reads));
     if (reads > `KN_MAX_READS) reads = `KN_MAX_READS;
+    if (homopolymer_reads > reads) homopolymer_reads = reads;
 
+    ctx_model_set_a_run(a_run);
     mismatches = ctx_model_init(seed, forward_len, step_error_rate, line_error_rate);
     if (mismatches != 0) fail($sformatf("model self-check: %0d mismatches", mismatches));
     for (int c = 0; c < 4; c++) cfg_c_count[c*`KN_ROW_W+:`KN_ROW_W] = ctx_model_count(c);
@@ -620,6 +655,8 @@ module tb_ctx;
       fail($sformatf("parks by kind: 12-mer %0d, step %0d, summary %0d", parks_of[1], parks_of[2], parks_of[3]));
     if (expect_full && start_stalls == 0) fail("start stream never saw every context busy");
     if (reset_at > 0 && dropped == 0) fail("reset dropped no read");
+    if (homopolymer_reads > 0 && overflow_reads == 0) fail("no read overflowed the list");
+    if (ctx_model_bad_steps() != 0) fail($sformatf("%0d steps on an interval outside the text", ctx_model_bad_steps()));
 
     $display("tb_ctx: parks by kind: 12-mer %0d, step %0d, summary %0d, record %0d", parks_of[1], parks_of[2],
              parks_of[3], parks_of[4]);
@@ -627,6 +664,7 @@ module tb_ctx;
              finished, dropped, parks, retries, start_stalls, both_lanes);
     $display("tb_ctx: %0d records, %0d steps, %0d pipeline events in %0d cycles", records_seen, steps_issued,
              events, cycle);
+    $display("tb_ctx: longest read %0d cycles from its first beat to its summary", longest_read);
     $display("tb_ctx: status OK %0d, MEM_ERROR %0d, FORMAT_ERROR %0d, cycles %0d", status_seen[0],
              status_seen[3], status_seen[4], cycle);
     if (errors == 0) $display("TEST PASSED");

@@ -5,7 +5,8 @@ CTX_FULL := $(call SIM_DEFINE,CTX_FULL_SIZE)
 CTX_MIX := +smem=40 +locate=30
 
 UNIT_TESTS += test-ctx-count test-ctx-errors test-ctx-reset test-ctx-full test-ctx-full-reset \
-	test-ctx-kmer-start test-ctx-smem test-ctx-smem-errors test-ctx-smem-full
+	test-ctx-kmer-start test-ctx-smem test-ctx-smem-errors test-ctx-smem-full \
+	test-ctx-smem-homopolymer
 
 # Four contexts: full, parking on every request kind, lengths 1 to 320
 test-ctx-count:
@@ -51,3 +52,10 @@ test-ctx-smem-full:
 	@$(call SIM_TEST,test-ctx-smem-full,$(CTX_FILES),tb_ctx,kn_ctx,9,$(CTX_MODEL) $(CTX_FULL) \
 	  +seed=9 +reads=2000 $(CTX_MIX) +start_gap=0 +max_delay=200 +step_error_rate=2000 \
 	  +line_error_rate=20 +expect_full=1 +watchdog=6000000)
+
+# Reads of up to 320 A against a text with 300 A, so every listed interval
+# survives the backward rounds up to 300 bases; the list overflows, with and
+# without a 12-mer seed
+test-ctx-smem-homopolymer:
+	@$(call SIM_TEST,test-ctx-smem-homopolymer,$(CTX_FILES),tb_ctx,kn_ctx,10,$(CTX_MODEL) +seed=10 \
+	  +reads=60 +homopolymer=24 +a_run=300 $(CTX_MIX) +rec_ready=40 +bursts=1 +watchdog=4000000)
