@@ -390,8 +390,35 @@ module kn_cluster #(
   wire [1:0] cache_grant_index;
   wire [`KN_PORTS-1:0] kmer_grant;
   wire [1:0] kmer_grant_index;
-  wire [FILL_W-1:0] cache_entry = fq_data[cache_grant_index*FILL_W+:FILL_W];
-  wire [FILL_W-1:0] kmer_entry = fq_data[kmer_grant_index*FILL_W+:FILL_W];
+  wire [1:0] cache_pick;
+  wire [1:0] kmer_pick;
+  wire [FILL_W-1:0] cache_entry = fq_data[cache_pick*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] kmer_entry = fq_data[kmer_pick*FILL_W+:FILL_W];
+
+  // An offered return stays offered until taken, so each choice is held
+  // while its receiver is not ready
+  reg cache_hold_reg;
+  reg kmer_hold_reg;
+  reg [1:0] cache_held_reg;
+  reg [1:0] kmer_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cache_hold_reg <= 1'b0;
+      kmer_hold_reg  <= 1'b0;
+    end else begin
+      cache_hold_reg <= cfill_valid & ~cfill_ready;
+      kmer_hold_reg  <= kfill_valid & ~kfill_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    cache_held_reg <= cache_pick;
+    kmer_held_reg  <= kmer_pick;
+  end
+
+  assign cache_pick = cache_hold_reg ? cache_held_reg : cache_grant_index;
+  assign kmer_pick  = kmer_hold_reg ? kmer_held_reg : kmer_grant_index;
 
   kn_rr_arb #(
       .N(`KN_PORTS)
@@ -401,7 +428,7 @@ module kn_cluster #(
       .req        (fq_to_cache),
       .grant      (cache_grant),
       .grant_index(cache_grant_index),
-      .advance    (cfill_valid & cfill_ready)
+      .advance    (cfill_valid & cfill_ready & (cache_pick == cache_grant_index))
   );
 
   kn_rr_arb #(
@@ -412,7 +439,7 @@ module kn_cluster #(
       .req        (fq_to_kmer),
       .grant      (kmer_grant),
       .grant_index(kmer_grant_index),
-      .advance    (kfill_valid & kfill_ready)
+      .advance    (kfill_valid & kfill_ready & (kmer_pick == kmer_grant_index))
   );
 
   assign cfill_valid = |fq_to_cache;
@@ -426,11 +453,15 @@ module kn_cluster #(
 
   // Sample returns have no consumer until the walk engine is built, so they
   // are drained rather than left to block their port.
-  assign fq_ready = (cache_grant & {`KN_PORTS{cfill_ready}}) |
-      (kmer_grant & {`KN_PORTS{kfill_ready}}) | fq_to_walk;
+  generate
+    for (p = 0; p < `KN_PORTS; p = p + 1) begin : g_fill_ready
+      assign fq_ready[p] = (cfill_valid & cfill_ready & (cache_pick == p)) |
+          (kfill_valid & kfill_ready & (kmer_pick == p)) | fq_to_walk[p];
+    end
+  endgenerate
 
   // Unused until the walk engine is built, and the fill queues' occupancy
-  wire unused = &{1'b0, src_grant, lf_ready, lf_valid, lf_walk, lf_row, lf_status, g_fill[0].fq_count,
+  wire unused = &{1'b0, src_grant, cache_grant, kmer_grant, lf_ready, lf_valid, lf_walk, lf_row, lf_status, g_fill[0].fq_count,
                   g_fill[1].fq_count, g_fill[2].fq_count, g_fill[3].fq_count};
 
   assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | (|fq_valid) | out_valid;

@@ -78,6 +78,7 @@ module kn_rdec_fetch #(
 
   wire batch_valid = s_batch_valid;
   wire batch_pop;
+  wire walk_push;
   wire [BATCH_W-1:0] batch_entry = s_batch_data;
 
   assign s_batch_ready = batch_pop;
@@ -98,6 +99,7 @@ module kn_rdec_fetch #(
   reg [6:0] len_beat_reg;
   reg [8:0] len_left_reg;
   reg [LEN_CREDIT_W-1:0] len_credit_reg;
+  reg len_first_reg;
   wire walk_in_ready;
   wire len_grant;
   wire request_ready;
@@ -113,11 +115,15 @@ module kn_rdec_fetch #(
   end
 
   wire len_final = ({4'd0, len_burst} == len_left_reg);
-  wire len_want = (len_state_reg == STAGE_RUN) && walk_in_ready &&
+  wire len_want = (len_state_reg == STAGE_RUN) && (walk_in_ready || !len_first_reg) &&
       ({{(LEN_CREDIT_W - 5) {1'b0}}, len_burst} <= len_credit_reg);
   wire [7:0] len_beat_next = {1'b0, len_beat_reg} + {3'd0, len_burst};
   wire len_issue = len_want && len_grant;
 
+  // The batch joins the walk with its first length burst, not its last. The
+  // buffer holds 512 lengths and a table can hold 4,096, so the walk must
+  // drain it while the rest of the table is still being requested.
+  assign walk_push = len_issue && len_first_reg;
   assign batch_pop = len_issue && len_final;
 
   always @(posedge clk) begin
@@ -135,15 +141,17 @@ module kn_rdec_fetch #(
   always @(posedge clk) begin
     case (len_state_reg)
       STAGE_IDLE: begin
-        len_page_reg <= batch_len_addr[ADDR_W-1:12];
-        len_beat_reg <= batch_len_addr[11:5];
-        len_left_reg <= batch_rounded[COUNT_W-1:4];
+        len_page_reg  <= batch_len_addr[ADDR_W-1:12];
+        len_beat_reg  <= batch_len_addr[11:5];
+        len_left_reg  <= batch_rounded[COUNT_W-1:4];
+        len_first_reg <= 1'b1;
       end
       STAGE_LOAD: len_high_next_reg <= len_page_reg[PAGE_W-1:PAGE_LOW_W] + 1'b1;
       default: begin
         if (len_issue) begin
-          len_left_reg <= len_left_reg - {4'd0, len_burst};
-          len_beat_reg <= len_beat_next[6:0];
+          len_first_reg <= 1'b0;
+          len_left_reg  <= len_left_reg - {4'd0, len_burst};
+          len_beat_reg  <= len_beat_next[6:0];
           if (len_beat_next[7]) begin
             if (&len_page_reg[PAGE_LOW_W-1:0]) begin
               len_page_reg      <= {len_high_next_reg, {PAGE_LOW_W{1'b0}}};
@@ -169,7 +177,7 @@ module kn_rdec_fetch #(
   ) walk_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(batch_pop),
+      .s_valid(walk_push),
       .s_ready(walk_in_ready),
       .s_data (batch_walk),
       .m_valid(walk_valid),

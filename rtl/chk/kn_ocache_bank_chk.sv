@@ -6,7 +6,6 @@ module kn_ocache_bank_chk #(
     parameter SET_W      = 7,
     parameter TAG_W      = 26,
     parameter KEY_W      = 33,
-    parameter SLOT_W     = 11,
     parameter BANK_MSHRS = 32
 ) (
     input                        clk,
@@ -49,6 +48,13 @@ module kn_ocache_bank_chk #(
 );
 
   integer             i;
+
+  // A miss merges, allocates or goes direct, exactly one of the three, and
+  // nothing else does
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0({p2_allocate, p2_merge, p2_direct}) &&
+                   (p2_miss == (p2_allocate || p2_merge || p2_direct)))
+  else $error("kn_ocache_bank_chk: a miss did not take exactly one path");
 
   // Shadow of the tags, to find a tag written twice into one set
   reg     [TAG_W-1:0] shadow_tag  [0:SETS-1] [0:3];

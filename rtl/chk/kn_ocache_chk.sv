@@ -181,7 +181,6 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .SET_W     (SET_W),
     .TAG_W     (TAG_W),
     .KEY_W     (KEY_W),
-    .SLOT_W    (SLOT_W),
     .BANK_MSHRS(BANK_MSHRS)
 ) chk (
     .clk          (clk),

@@ -1007,7 +1007,10 @@ module tb_dmardec;
     int count;
     int job = $urandom_range(2);
     int pick = $urandom_range(99);
-    count = (pick < 10) ? $urandom_range(300, 33) : $urandom_range(32, 1);
+    // A few batches outgrow the 512-length buffer
+    if (pick < 3) count = $urandom_range(1500, 480);
+    else if (pick < 12) count = $urandom_range(300, 33);
+    else count = $urandom_range(32, 1);
     for (int i = 0; i < count; i++) lengths.push_back(random_length());
     post(ring, make_batch(ring, job, lengths, (job == 0) ? 1 : 3, $urandom_range(3) == 0), 1'b0);
   endtask
@@ -1159,6 +1162,17 @@ module tb_dmardec;
     fixed_cluster = -1;
     latency_min = 20;
     latency_max = 300;
+
+    // A batch of 4,096 reads on ring 4. Its 8 KB length table starts just
+    // before a page end, so it crosses two 4 KB boundaries, and it holds
+    // eight times as many lengths as the length buffer.
+    lengths = {};
+    for (int i = 0; i < `KN_MAX_READS; i++) lengths.push_back(random_length());
+    post(4, make_batch(4, 0, lengths, 1, 1), 1'b0);
+    doorbell(4);
+    ring_enable[4] = 1'b1;
+    drain(200000);
+    if (setup_count[4] != 1) fail($sformatf("ring 4 set up %0d descriptors", setup_count[4]));
 
     // Every kind of bad descriptor on ring 5 (32 entries)
     lengths = {10, 20};
