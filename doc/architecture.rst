@@ -282,7 +282,10 @@ Read decoder (kn_rdec)
 The decoder checks a descriptor (specification, "Descriptor checks"), sets
 up its epoch in ``kn_ret`` with the batch fields or a fault status, fetches
 the length table, then each read's bases, decodes them and dispatches each
-read to the cluster with the most free contexts. A read that ends without a
+read to the cluster with the most free contexts. The length buffer holds
+512 lengths (32 beats) while a table can hold 4,096, so a batch's length
+walk starts with its first length burst and the table streams through the
+buffer as the walk frees beats. A read that ends without a
 context (LENGTH_ERROR, N_IN_PATTERN, HOST_ERROR, ABORTED) sends its summary
 straight to ``kn_ret``. When a length arrives, ABORTED takes precedence over
 HOST_ERROR, and HOST_ERROR over LENGTH_ERROR; at dispatch HOST_ERROR comes
