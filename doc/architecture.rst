@@ -315,6 +315,37 @@ Error events carry a ring and a status code. The unit keeps each ring's first
 error, raises the ring's error interrupt, stops descriptor fetch on a ring
 fault, and sequences an abort (specification, "Abort").
 
+Miss-path rules
+---------------
+
+The miss-path models fixed these rules, and the RTL keeps them:
+
+- A step ends, and its requester slots are reused, only when every read it
+  issued has answered, also after an error on one half. An aborted context or
+  walk issues nothing more and is freed at its first event after its
+  outstanding reads have answered.
+- The partial buffer of an occ lane forwards the write of a cycle (a stored
+  first half, or the clear after a combine) to a read of the same context, and
+  a stored half carries its half number.
+- Direct reads never fill. A failed line (SLVERR or nonzero reserved bits) is
+  never filled, every target gets the error, and a later miss on the line
+  allocates a new MSHR and reads it again.
+- In the tag stage, a lookup's compare and its MSHR merge or allocation happen
+  in pipeline order with a fill's tag write and the taking of its chain, so a
+  miss either joins the chain before it is taken or hits the new tag after.
+  A fill writes its data one stage after its tag.
+- A port may give any free ID to a read; each ID keeps its destinations in
+  issue order and routes a beat by the oldest. RREADY falls only while the
+  destination fill queue is full, and fill queues drain without waiting for
+  any lookup or request.
+
+The models follow the plan's bank, in which target answers and direct
+returns pass through the bank pipeline and the lane switch stalls a whole
+bank. The cache as built answers targets from a walker beside the pipeline,
+returns direct reads from their own buffer and reserves hit-queue space
+before a lookup enters, so the switch never stalls a bank. A third model of
+the bank as built was checked for that design.
+
 Budgets
 -------
 
@@ -347,5 +378,5 @@ list, 0.33 Mbit of bases and 0.16 Mbit of N masks, 0.15 Mbit of state and
 Library
 -------
 
-See the library section (FIFO, skid buffer, round-robin arbiter, RAM
-wrappers). Arrays over 4,096 bits map to ASAP7 macros in synthesis.
+The library document describes the FIFO, skid buffer, round-robin arbiter
+and RAM wrappers. Arrays over 4,096 bits map to ASAP7 macros in synthesis.
