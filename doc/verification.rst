@@ -1,0 +1,226 @@
+Top-level verification
+======================
+
+The top-level testbench in ``dv/tb/`` drives ``kn_top`` through its five
+interfaces only and takes every expected value from the C reference model
+over DPI-C. It was written from the interface specification and the port list
+of ``kn_top``, without reading the unit RTL. Each test is one SystemVerilog
+task in ``tb_tests.svh``, selected by ``+test=NAME``, and ``dv/tb/top.mk`` gives
+it a name of the form ``test-top-<what>`` and a fixed seed. The engine starts
+from the simulator's random two-state state for ``kn_top``, with every bound
+checker of the shipped build on.
+
+Testbench
+---------
+
+The bus models and the scoreboard sit around the engine as follows:
+
+=================== ==============================================================
+Part                What it does
+=================== ==============================================================
+``tb_axil``         AXI4-Lite master. Register reads and writes with a check of the
+                    response code, random gaps and random BREADY/RREADY
+``tb_host_mem``     Host memory, a sparse AXI4 slave of 32-byte beats. It holds the
+                    rings, descriptors, reads, length tables, result areas and
+                    completion rings. Random ready and valid timing, responses
+                    reordered across IDs and kept in order within one ID, bursts
+                    of 1 to 16 beats, SLVERR on chosen byte ranges of reads or
+                    writes. It refuses a write outside every live result area and
+                    completion ring, and a byte written twice
+``tb_dram``         One per DRAM port. Serves the model's index image a 64-byte
+                    line per read, with 200 to 400 cycles of random latency, returns
+                    reordered across IDs and in order within an ID, and SLVERR on
+                    chosen lines. ``dram_fixed_latency`` gives exactly 300 cycles for
+                    the performance runs
+``tb_axi_chk.sv``   Protocol checkers on all five interfaces (below)
+``tb_env.svh``      Setup, batch posting, the scoreboard and the cycle watchdog
+=================== ==============================================================
+
+After a batch is posted, the scoreboard polls ``CPL_PROD`` of every ring with
+open batches. When it advances, the completion record must already be in host
+memory, must name the next sequence number of that ring (completions of a
+ring come in descriptor order), and must match the model's record. Then every
+summary entry of the batch is compared with the model. The record stream is
+split per read by its read index, and each read's records must equal the
+model's list in order, with each SMEM record's positions in the slots right
+after it. A completion raises ``irq`` and the ring's ``IRQ_STATUS`` bit. The
+host then writes ``CPL_CONS``, unless a test holds it back.
+
+Reads whose outcome an injected fault decides are judged by the rules of the
+specification, not by the model. For a count read we follow the search path
+with the model's ``kn_model_extend`` and the 12-mer table image, and a read
+whose path touches a failing line must end with MEM_ERROR and an empty
+interval. A read whose length or bases came in a failed host burst must end
+with HOST_ERROR. A read whose failed burst held only bytes past its length may
+end either way.
+
+The watchdog is a cycle count. A test fails when the testbench waits on the
+engine and no host or DRAM transfer happens for 40,000 cycles
+(``+stall=N``), or when the test passes its cycle limit (``+max_cycles=N``).
+Register polling does not count as progress.
+
+Protocol checks
+~~~~~~~~~~~~~~~
+
+=============================== ==================================================
+Check                           Interfaces
+=============================== ==================================================
+VALID held and payload stable   Every channel of all five interfaces, both
+until READY                     directions
+No VALID or READY in reset      Every engine output, from the second cycle of
+                                reset. ``+strict_reset`` includes the first
+                                cycle, which the specification requires
+Host attributes                 ARSIZE and AWSIZE 5, INCR, cache 0011, prot 000,
+                                single-beat writes, bursts of at most 16 beats,
+                                32-byte aligned, no burst across 4 KB, WLAST on
+                                the last beat
+DRAM attributes                 ARLEN 0, ARSIZE 6, INCR, 64-byte aligned, at most
+                                two reads open per ARID and 512 per port, RLAST
+No response without a request   Host B and R per ID, DRAM R per ID, AXI-Lite B and R
+=============================== ==================================================
+
+Tests
+-----
+
+The CI tests use a 20 to 50 kb genome. Most run at small sizes (4 contexts,
+8 IDs per port, 2 MSHRs, 8 epochs, 4 walk slots) to reach full queues and ID
+and MSHR exhaustion. The ``-full`` tests use the default sizes. Each takes 3
+to 80 s in the simulator, and the set takes about 12 CPU minutes.
+
+============================ =======================================================
+Test                         What it covers
+============================ =======================================================
+test-top-single              One read; ID, VERSION, PARAM0/1, STATUS, an unlisted
+                             address; completion with the interrupt masked, then
+                             unmasked and cleared
+test-top-single-full         The same at full size
+test-top-batch-sizes         Batches of 1, 16 and 256 reads, in both orders
+test-top-full-batch          One 4,096-read count batch on a 20 kb genome
+test-top-full-batch-full     One 4,096-read count batch at full size
+test-top-rings               All 16 rings, two batches each with one doorbell for
+                             both, random order; then one more batch per ring
+test-top-lengths             Lengths 1, 11, 12, 13 and 320 from both strands and
+                             random bases, and short fixed patterns
+test-top-length-error        Lengths 0, 321, 400 and 65535 among valid ones
+                             (design review R7); LENGTH_ERROR as first error code
+test-top-n-lower             N, 'R', '.' and 0x00 at the start, middle and end of
+                             patterns; lowercase reads; the model's mixed batch
+test-top-sentinel            Prefixes of the indexed text and their reverse
+                             complements, whose intervals hold PRIMARY
+test-top-bucket-edge         Reads whose steps count at bucket offsets 0 and 127
+test-top-backpressure        Host channels ready 20 to 30% of cycles, responses
+                             delayed up to 200 cycles, DRAM ARREADY 25% and RVALID
+                             30%
+test-top-random-s1/-s2       Random count batches on four rings
+test-top-random-full         The same at full size
+test-top-err-bucket          SLVERR on a bucket line: MEM_ERROR for exactly the
+                             reads that reach it, error code and interrupt, then a
+                             rerun (the line is never cached)
+test-top-err-kmer            SLVERR on a 12-mer line
+test-top-err-length          SLVERR on a length-table beat: HOST_ERROR
+test-top-err-read-data       SLVERR on read data of three reads: HOST_ERROR
+test-top-err-result-write    SLVERR on a summary write: WRITE_ERROR, error code and
+                             interrupt, then a clean batch
+test-top-err-desc            SLVERR on a descriptor: RING_FAULT, FAULT, the ring
+                             stops; disable, CLEAR, reprogram, run again
+test-top-desc-fault          Twenty faulty descriptors, one rule each: DESC_FAULT,
+                             nothing fetched, nothing written
+test-top-reset               Reset in mid-traffic with the bus models reset too
+                             (design review R9), a register read and write in the
+                             first cycle after reset, reset values, a 256-read batch
+                             after it, and a reset while idle
+test-top-reset-strict        The same with the first cycle of reset checked
+test-top-index-regs          Index, contig and ring registers refused with SLVERR
+                             while busy; index rewritten while idle; a second index,
+                             then the first again (design review R8)
+test-top-cpl-credit          Ring 0 with two completion slots whose host reads no
+                             completions, while ring 1 completes ten batches; then
+                             ring 0's host catches up
+test-top-cpl-write-error     SLVERR on a completion write: CPL_PROD holds, FAULT,
+                             RING_FAULT, error interrupt, no later record
+test-top-smem                SMEM batches at minimum lengths 1, 19 and 25, one from
+                             planted repeats
+test-top-smem-r4             Reads built for design review R4
+test-top-smem-list           A run of A that overflows the interval list
+test-top-smem-full           SMEM batches at full size
+test-top-locate              Locate at caps 20 and 200
+test-top-locate-cap          s = cap - 1, cap, cap + 1 and 2 cap + 1 (design
+                             review R5)
+test-top-locate-overflow     A result area that runs out in the middle of the
+                             SMEMs (design review R2)
+test-top-locate-err-sample   SLVERR on sample lines: MEM_ERROR in those positions
+============================ =======================================================
+
+Long runs
+~~~~~~~~~
+
+The performance runs take about ten minutes each. They join ``make test``
+only with ``TOP_LONG=1``, and ``make test-top-long`` runs them alone. Each
+posts batches on all 16 rings at full size against a fixed 300-cycle DRAM
+latency and measures over a window of 30,000 cycles that starts 20,000 cycles
+after the batches are posted. DRAM reads are counted at the AR handshakes of
+each port, and extension steps and positions by the engine's counters 2 and 7.
+Where a counter reads zero, positions are counted as position records written
+in the window, and for count jobs the steps are the model's step count of
+every read over the cycles of the whole run. A run fails below its target,
+and also when a figure cannot be measured.
+
+============================ =======================================================
+Test                         What it measures
+============================ =======================================================
+test-top-perf-count          Extension steps per cycle on count jobs (target 1.5)
+test-top-perf-smem           Bucket reads per cycle per port (target 0.75) and
+                             extension steps per cycle (target 1.5) on SMEM jobs
+test-top-perf-locate         Positions per cycle at s = 5 (target 0.12)
+============================ =======================================================
+
+Cover points
+------------
+
+Every test prints ``cover:`` lines at its end. The directed tests also check
+that their corner was reached and fail otherwise.
+
+============================================ =========================================
+Cover point                                  Where it is checked
+============================================ =========================================
+A DRAM ARID with two reads open              every test (count printed)
+Most DRAM reads open on one port             every test (count printed)
+Engine holds DRAM RREADY low with RVALID     every test (count printed)
+Engine holds host RREADY or BREADY low       every test (count printed)
+A host read burst that ends on a 4 KB line   every test (count printed)
+An interval holding PRIMARY                  test-top-sentinel (fails if none)
+Steps at bucket offsets 0 and 127            test-top-bucket-edge (fails if none)
+MEM_ERROR, HOST_ERROR reads                  error tests (fail if none)
+Reset with host and DRAM traffic in flight   test-top-reset
+SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5)
+============================================ =========================================
+
+Status
+------
+
+The performance runs were taken once each, at full size on a 200 kb genome,
+while the bound handshake checkers of the clusters were failing, so the
+figures are only a first reading:
+
+==================== ======================================== ================
+Run                  Measured                                 Target
+==================== ======================================== ================
+test-top-perf-count  0.59 bucket reads per cycle per port     (none for count)
+test-top-perf-count  2.73 extension steps per cycle, from the 1.5
+                     model's step count over the whole run,
+                     because counter 2 reads zero
+test-top-perf-smem   0.54 to 0.55 bucket reads per cycle per  0.75
+                     port
+test-top-perf-smem   extension steps not measured (counter 2  1.5
+                     reads zero, and the model gives no SMEM
+                     step count)
+test-top-perf-locate not run, locate is not built             0.12
+==================== ======================================== ================
+
+The known failures of these tests are listed in ``dv/known_failures.txt``,
+and each design failure is written up with its stimulus in
+``dv/tb/FAILURES.md``. Locate is not built yet, so the four locate tests and
+``test-top-perf-locate`` fail. The testbench also builds under Verilator with
+``--timing`` and ``--coverage`` for line and branch coverage, with the model
+linked as ``build/model/libkn_model.so``; no coverage figure has been taken
+yet.

@@ -1,0 +1,748 @@
+// Test environment: setup, batch posting and the scoreboard (included in tb)
+
+  // Knobs from plusargs
+  string test_name = "single";
+  longint genome_length = 40000;
+  int sample_shift = 5;
+  int model_seed = 1;
+  longint max_cycles = 4000000;
+  longint stall_limit = 40000;
+  int poll_gap = 64;
+  bit verbose;
+
+  // Watchdog armed while the testbench waits on the engine
+  bit waiting;
+
+  // Host address map; ring q's result window starts at WINDOW_AREA + q * 2^40
+  localparam longint RING_AREA = 64'h0000_7000_0000_0000;
+  localparam longint CPL_AREA = 64'h0000_7100_0000_0000;
+  localparam longint DATA_AREA = 64'h0000_7200_0000_0000;
+  localparam longint WINDOW_AREA = 64'h0001_0000_0000_0000;
+  localparam longint WINDOW_SIZE = 64'h0000_0100_0000_0000;
+  longint data_next = DATA_AREA;
+  longint window_next[16];
+
+  // Ring state as the host sees it
+  int ring_size_log2[16];
+  int cpl_size_log2[16];
+  int ring_prod[16];
+  int cpl_seen[16];
+  bit cpl_hold[16];
+  bit irq_check = 1;
+  int ring_pending[16][$];
+  int completions_seen;
+
+  // Batches
+  int batch_total;
+  chandle b_handle[int];
+  int b_ring[int];
+  int b_seq[int];
+  longint b_tag[int];
+  int b_job[int];
+  int b_count[int];
+  int b_cap[int];
+  longint b_read_addr[int];
+  longint b_len_addr[int];
+  longint b_res_addr[int];
+  int b_res_size[int];
+  int b_status[int];
+  bit b_overflow_ok[int];
+  bit b_done[int];
+  bit [511:0] b_desc[int];
+  longint b_desc_addr[int];
+  longint b_records[int];
+  int b_read_status[int][$];
+
+  chandle index_list[$];
+
+  // Index constants for the testbench's own path computations
+  longint idx_c[5];
+  longint idx_primary;
+  longint idx_bucket_base;
+  longint idx_sample_base;
+  longint idx_kmer_base;
+
+  function automatic longint align32(longint value);
+    return (value + 31) & ~longint'(31);
+  endfunction
+
+  function automatic int base_code(int ascii);
+    case (ascii)
+      "A", "a": return 0;
+      "C", "c": return 1;
+      "G", "g": return 2;
+      "T", "t": return 3;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic longint field(bit [255:0] data, int offset, int bytes);
+    longint value = 0;
+    for (int b = bytes - 1; b >= 0; b--) value = (value << 8) | data[8*(offset+b)+:8];
+    return value;
+  endfunction
+
+  // Watchdog and cycle limit, both in cycles
+  always @(posedge clk) begin
+    if (waiting && cycle - progress_cycle > stall_limit) begin
+      fail($sformatf("watchdog: no host or DRAM transfer for %0d cycles", stall_limit));
+      finish_test();
+    end
+    if (cycle > max_cycles) begin
+      fail($sformatf("watchdog: cycle limit %0d reached", max_cycles));
+      finish_test();
+    end
+    if (errors > 40) begin
+      $display("too many mismatches, stopping");
+      finish_test();
+    end
+  end
+
+  function automatic void finish_test();
+    $display("host: %0d read bursts, %0d failed; %0d write beats, %0d failed",
+             host.read_log_addr.size(), host.failed_read_addr.size(), host.write_beats,
+             host.failed_write_addr.size());
+    if (verbose)
+      foreach (host.read_log_addr[i])
+        if (i < 40) $display("host: read burst at 0x%016h, %0d beats", host.read_log_addr[i],
+                             host.read_log_beats[i]);
+    foreach (host.failed_read_addr[i])
+      $display("host: failed read burst at 0x%016h, %0d beats", host.failed_read_addr[i],
+               host.failed_read_beats[i]);
+    $display("cycles %0d, completions %0d, DRAM reads %0d %0d %0d %0d", cycle, completions_seen,
+             dram_reads[0], dram_reads[1], dram_reads[2], dram_reads[3]);
+    $display("cover: DRAM IDs with two reads open %0d, most reads open on a port %0d",
+             cover_dram_two_open, cover_dram_max_open);
+    $display("cover: cycles of DRAM RREADY low %0d, host RREADY low %0d, host BREADY low %0d",
+             cover_dram_rready_low, cover_host_rready_low, cover_host_bready_low);
+    $display("cover: host read bursts ending on a 4 KB boundary %0d", cover_host_burst_to_4k);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d mismatches", errors);
+    $finish;
+  endfunction
+
+  // Reset with the bus models; optionally a register read and write in the first cycle after
+  task automatic reset_engine(int cycles, bit first_access = 0);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    host.reset_state();
+    host.region_base.delete();
+    host.region_limit.delete();
+    host.written.delete();
+    for (int q = 0; q < 16; q++) begin
+      ring_pending[q].delete();
+      ring_prod[q] = 0;
+      cpl_seen[q] = 0;
+      cpl_hold[q] = 0;
+    end
+    rst_n <= 1'b1;
+    if (first_access) begin
+      logic [31:0] data;
+      logic [1:0] read_response;
+      logic [1:0] write_response;
+      @(negedge clk);
+      fork
+        axil.read_resp(`KN_REG_ID, data, read_response, 1);
+        axil.write_strb(`KN_REG_IRQ_ENABLE, 32'h0001_0001, 4'hf, write_response, 1);
+      join
+      if (read_response !== 2'b00 || data !== `KN_ID_VALUE)
+        fail($sformatf("first-cycle read of ID gave 0x%08h response %0d", data, read_response));
+      if (write_response !== 2'b00)
+        fail($sformatf("first-cycle write answered %0d", write_response));
+      axil.read_check(`KN_REG_IRQ_ENABLE, 32'h0001_0001);
+    end
+  endtask
+
+  // Index registers and contig table from a model image
+  task automatic program_index(chandle handle, logic [1:0] expect_resp = 2'b00);
+    int contigs;
+    for (int address = 'h100; address <= 'h154; address += 4)
+      axil.write(16'(address), 32'(kn_model_index_reg(handle, address)), expect_resp);
+    contigs = kn_model_contig_count(handle);
+    axil.write(`KN_REG_CONTIG_INDEX, 0, expect_resp);
+    for (int i = 0; i < contigs; i++) begin
+      longint start;
+      start = kn_model_contig_start(handle, i);
+      axil.write(`KN_REG_CONTIG_START_LO, 32'(start), expect_resp);
+      axil.write(`KN_REG_CONTIG_START_HI, 32'(start >> 32), expect_resp);
+    end
+    if (expect_resp != 2'b00) return;
+    index = handle;
+    for (int c = 0; c < 4; c++) idx_c[c] = kn_model_index_value(handle, 'h120 + 8 * c);
+    idx_c[4] = kn_model_index_value(handle, 'h140);
+    idx_primary = kn_model_index_value(handle, 'h118);
+    idx_bucket_base = kn_model_index_value(handle, 'h100);
+    idx_sample_base = kn_model_index_value(handle, 'h108);
+    idx_kmer_base = kn_model_index_value(handle, 'h110);
+  endtask
+
+  task automatic build_index(int seed, longint length, int shift, int options = 0);
+    chandle handle;
+    handle = kn_model_index_build(seed, length, shift, options);
+    if (handle == null) begin
+      fail($sformatf("model could not build an index of %0d bases", length));
+      finish_test();
+    end
+    index_list.push_back(handle);
+    program_index(handle);
+  endtask
+
+  task automatic write64(logic [15:0] address, longint value, logic [1:0] expect_resp = 2'b00);
+    axil.write(address, 32'(value), expect_resp);
+    axil.write(address + 4, 32'(value >> 32), expect_resp);
+  endtask
+
+  function automatic logic [15:0] ring_reg(int q, int offset);
+    return 16'(`KN_REG_RING_BASE + `KN_REG_RING_STRIDE * q + offset);
+  endfunction
+
+  function automatic longint ring_base(int q);
+    return RING_AREA + (longint'(q) << 24);
+  endfunction
+
+  function automatic longint cpl_base(int q);
+    return CPL_AREA + (longint'(q) << 24);
+  endfunction
+
+  // Program and enable ring q
+  task automatic ring_setup(int q, int size_log2 = 6, int cpl_log2 = 6);
+    ring_size_log2[q] = size_log2;
+    cpl_size_log2[q] = cpl_log2;
+    if (window_next[q] == 0) window_next[q] = WINDOW_AREA + (longint'(q) << 40);
+    write64(ring_reg(q, `KN_RREG_BASE_LO), ring_base(q));
+    axil.write(ring_reg(q, `KN_RREG_SIZE), size_log2);
+    write64(ring_reg(q, `KN_RREG_CPL_BASE_LO), cpl_base(q));
+    axil.write(ring_reg(q, `KN_RREG_CPL_SIZE), cpl_log2);
+    write64(ring_reg(q, `KN_RREG_WIN_BASE_LO), WINDOW_AREA + (longint'(q) << 40));
+    write64(ring_reg(q, `KN_RREG_WIN_LIMIT_LO), WINDOW_AREA + (longint'(q) << 40) + WINDOW_SIZE);
+    host.region_base.push_back(cpl_base(q));
+    host.region_limit.push_back(cpl_base(q) + (32 << cpl_log2));
+    axil.write(ring_reg(q, `KN_RREG_CONTROL), 1);
+  endtask
+
+  // Host buffers start at a random 32-byte offset so bursts meet 4 KB boundaries
+  function automatic longint alloc_data(longint bytes);
+    longint address;
+    address = data_next + 32 * $urandom_range(127);
+    data_next = (address + bytes + 8191) & ~longint'(4095);
+    return address;
+  endfunction
+
+  function automatic longint alloc_result(int q, longint bytes);
+    longint address;
+    address = window_next[q] + 32 * $urandom_range(127);
+    window_next[q] = (address + bytes + 8191) & ~longint'(4095);
+    host.region_base.push_back(address);
+    host.region_limit.push_back(address + bytes);
+    return address;
+  endfunction
+
+  // Lay out a batch in host memory and build its descriptor. A result size of
+  // -1 fits every record the model expects.
+  task automatic prepare(output int id, input int q, input chandle batch, input int min_len = 0,
+                         input int cap = 0, input longint result_size = -1);
+    int count;
+    longint read_bytes;
+    longint summary_bytes;
+    bit [255:0] beat;
+    bit [511:0] descriptor;
+    id = batch_total++;
+    kn_model_batch_params(batch, min_len, cap);
+    count = kn_model_batch_read_count(batch);
+    b_handle[id] = batch;
+    b_ring[id] = q;
+    b_job[id] = 0;
+    b_count[id] = count;
+    b_cap[id] = cap;
+    b_tag[id] = {$urandom(), $urandom()};
+    b_status[id] = ST_OK;
+    b_overflow_ok[id] = 0;
+    b_done[id] = 0;
+    summary_bytes = align32(16 * count);
+    if (result_size < 0) result_size = summary_bytes + 32 * kn_model_expect_total_records(batch);
+    b_res_size[id] = int'(result_size);
+    b_len_addr[id] = alloc_data(2 * count);
+    b_read_addr[id] = alloc_data(320 * count);
+    b_res_addr[id] = alloc_result(q, result_size);
+    for (longint offset = 0; offset < 2 * count; offset += 32) begin
+      kn_model_batch_length_beat(batch, offset, beat);
+      host.poke(b_len_addr[id] + offset, beat);
+    end
+    read_bytes = 320 * longint'(count);
+    for (longint offset = 0; offset < read_bytes; offset += 32) begin
+      kn_model_batch_read_beat(batch, offset, beat);
+      host.poke(b_read_addr[id] + offset, beat);
+    end
+    kn_model_batch_descriptor(batch, b_read_addr[id], b_len_addr[id], b_res_addr[id],
+                              int'(result_size), b_tag[id], descriptor);
+    b_desc[id] = descriptor;
+    b_job[id] = int'(descriptor[7:0]);
+  endtask
+
+  // Write the descriptor into its ring slot; ring the doorbell unless told not to
+  task automatic ring_post(int id, bit doorbell = 1);
+    int q;
+    longint address;
+    q = b_ring[id];
+    address = ring_base(q) + 64 * (ring_prod[q] % (1 << ring_size_log2[q]));
+    b_desc_addr[id] = address;
+    host.poke(address, b_desc[id][255:0]);
+    host.poke(address + 32, b_desc[id][511:256]);
+    b_seq[id] = ring_prod[q] & 'hffff;
+    ring_prod[q] = (ring_prod[q] + 1) & 'hffff;
+    ring_pending[q].push_back(id);
+    if (doorbell) axil.write(ring_reg(q, `KN_RREG_PROD), ring_prod[q]);
+  endtask
+
+  task automatic ring_doorbell(int q);
+    axil.write(ring_reg(q, `KN_RREG_PROD), ring_prod[q]);
+  endtask
+
+  task automatic post(output int id, input int q, input chandle batch, input int min_len = 0,
+                      input int cap = 0, input longint result_size = -1);
+    prepare(id, q, batch, min_len, cap, result_size);
+    ring_post(id);
+  endtask
+
+  // Whether a failed host read burst overlaps [address, address + bytes)
+  function automatic bit host_read_failed(longint address, longint bytes);
+    foreach (host.failed_read_addr[i])
+      if (address < host.failed_read_addr[i] + 32 * host.failed_read_beats[i] &&
+          address + bytes > host.failed_read_addr[i])
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic bit host_read_seen(longint address, longint bytes);
+    foreach (host.read_log_addr[i])
+      if (address < host.read_log_addr[i] + 32 * host.read_log_beats[i] &&
+          address + bytes > host.read_log_addr[i])
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic bit dram_line_failed(longint byte_address);
+    return dram_error_line.exists(byte_address & ~longint'(63));
+  endfunction
+
+  // Whether a count search of the read touches a failing DRAM line
+  function automatic bit count_path_fails(chandle batch, int read);
+    int length;
+    int codes[320];
+    longint k;
+    longint l;
+    longint s;
+    int start;
+    bit [119:0] interval;
+    length = kn_model_batch_length(batch, read);
+    if (length < 1 || length > 320) return 0;
+    for (int i = 0; i < length; i++) begin
+      codes[i] = base_code(kn_model_batch_byte(batch, read, i));
+      if (codes[i] < 0) return 0;
+    end
+    if (length >= 12) begin
+      longint value = 0;
+      longint address;
+      bit [511:0] line;
+      for (int i = length - 12; i < length; i++) value = (value << 2) | codes[i];
+      address = idx_kmer_base + 16 * value;
+      if (dram_line_failed(address)) return 1;
+      kn_model_dram_line(index, address & ~longint'(63), line);
+      k = line[128*(value%4)+:40];
+      l = line[128*(value%4)+40+:40];
+      s = line[128*(value%4)+80+:40];
+      start = length - 13;
+    end else begin
+      int c = codes[length-1];
+      k = idx_c[c] + 1;
+      l = idx_c[3-c] + 1;
+      s = idx_c[c+1] - idx_c[c];
+      start = length - 2;
+    end
+    for (int i = start; i >= 0 && s != 0; i--) begin
+      if (k >= 1 && dram_line_failed(idx_bucket_base + 64 * ((k - 1) >> 7))) return 1;
+      if (dram_line_failed(idx_bucket_base + 64 * ((k + s - 1) >> 7))) return 1;
+      kn_model_extend(index, k, l, s, codes[i], 1, interval);
+      k = interval[39:0];
+      l = interval[79:40];
+      s = interval[119:80];
+    end
+    return 0;
+  endfunction
+
+  // Whether the walk of a row reads a failing sample line
+  function automatic bit walk_fails(longint row);
+    longint mask;
+    longint address;
+    mask = (longint'(1) << sample_shift) - 1;
+    for (int step = 0; step < 100000; step++) begin
+      if ((row & mask) == 0) begin
+        address = idx_sample_base + 5 * (row >> sample_shift);
+        return dram_line_failed(address) || dram_line_failed(address + 4);
+      end
+      if (row == idx_primary) return 0;
+      row = kn_model_lf(index, row);
+    end
+    return 0;
+  endfunction
+
+  // Expected outcome of a read: 0 the model's, 1 must end with the status, 2 either
+  function automatic int read_outcome(int id, int read, output int status);
+    chandle batch = b_handle[id];
+    int length;
+    longint data;
+    status = ST_OK;
+    if (host_read_failed(b_len_addr[id] + 2 * read, 2)) begin
+      status = ST_HOST_ERROR;
+      return 1;
+    end
+    length = kn_model_batch_length(batch, read);
+    if (length >= 1 && length <= 320) begin
+      data = b_read_addr[id] + 320 * read;
+      if (host_read_failed(data, length)) begin
+        status = ST_HOST_ERROR;
+        return 1;
+      end
+      if (host_read_failed(data + length, 320 - length)) begin
+        status = ST_HOST_ERROR;
+        return 2;
+      end
+    end
+    if (dram_error_line.size() > 0 && b_job[id] == JOB_COUNT &&
+        kn_model_expect_status(batch, read) == ST_OK && count_path_fails(batch, read)) begin
+      status = ST_MEM_ERROR;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic string hex_bytes(bit [255:0] data, int bytes);
+    string text = "";
+    for (int b = bytes - 1; b >= 0; b--) text = {text, $sformatf("%02h", data[8*b+:8])};
+    return text;
+  endfunction
+
+  // Records and summaries of one batch, the records grouped per read
+  function automatic void check_records(int id, longint records_written, bit write_failed);
+    chandle batch = b_handle[id];
+    longint stream;
+    longint slots;
+    int per_read[int][$];
+    stream = b_res_addr[id] + align32(16 * b_count[id]);
+    slots = (b_res_addr[id] + b_res_size[id] - stream) / 32;
+    if (records_written > slots)
+      fail($sformatf("batch %0d: %0d records written into %0d slots", id, records_written, slots));
+    for (longint i = 0; i < slots; i++) begin
+      longint address = stream + 32 * i;
+      bit [31:0] mask = host.peek_written(address);
+      bit [255:0] record;
+      int read;
+      if (i < records_written) begin
+        if (mask != 32'hffff_ffff) begin
+          if (!write_failed) fail($sformatf("batch %0d: record slot %0d not written", id, i));
+          continue;
+        end
+        record = host.peek(address);
+        read = int'(field(record, 'h10, 2));
+        if (read >= b_count[id]) begin
+          fail($sformatf("batch %0d: record slot %0d names read %0d", id, i, read));
+          continue;
+        end
+        per_read[read].push_back(int'(i));
+      end else if (mask != 0) begin
+        fail($sformatf("batch %0d: record slot %0d written past the %0d in the completion", id,
+                       i, records_written));
+      end
+    end
+
+    for (int read = 0; read < b_count[id]; read++) begin
+      int model_count;
+      int smems_written;
+      int positions_reserved;
+      int seen_index;
+      int seen_count;
+      int j;
+      bit [127:0] expect_summary;
+      bit [255:0] summary_beat;
+      bit [127:0] summary;
+      int outcome;
+      int forced;
+      model_count = kn_model_expect_record_count(batch, read);
+      seen_count = per_read.exists(read) ? per_read[read].size() : 0;
+      smems_written = 0;
+      positions_reserved = 0;
+      seen_index = 0;
+      j = 0;
+      while (j < model_count) begin
+        bit [255:0] expect_record;
+        bit [255:0] record;
+        int positions;
+        longint step;
+        kn_model_expect_record(batch, read, j, expect_record);
+        positions = (b_job[id] == JOB_LOCATE) ? int'(field(expect_record, 'h16, 2)) : 0;
+        record = (seen_index < seen_count) ? host.peek(stream + 32 * per_read[read][seen_index]) : '0;
+        if (seen_index < seen_count && (record == expect_record || !b_overflow_ok[id])) begin
+          int smem_slot = per_read[read][seen_index];
+          longint k = field(expect_record, 0, 5);
+          longint s = field(expect_record, 10, 5);
+          if (record != expect_record)
+            fail($sformatf("batch %0d read %0d record %0d: %s, expected %s", id, read, j,
+                           hex_bytes(record, 32), hex_bytes(expect_record, 32)));
+          seen_index++;
+          smems_written++;
+          positions_reserved += positions;
+          step = (positions > 0 && s > b_cap[id]) ? s / b_cap[id] : 1;
+          for (int p = 1; p <= positions; p++) begin
+            bit [255:0] expect_position;
+            kn_model_expect_record(batch, read, j + p, expect_position);
+            if (seen_index >= seen_count || per_read[read][seen_index] != smem_slot + p) begin
+              fail($sformatf("batch %0d read %0d: position %0d of SMEM record %0d not in slot %0d",
+                             id, read, p - 1, j, smem_slot + p));
+              break;
+            end
+            record = host.peek(stream + 32 * per_read[read][seen_index]);
+            if (dram_error_line.size() > 0 && walk_fails(k + (p - 1) * step)) begin
+              if (record[8*'h0C+:8] != ST_MEM_ERROR || record[8*'h0F+:8] != 2 ||
+                  field(record, 'h0D, 2) != p - 1 || field(record, 'h10, 2) != read)
+                fail($sformatf("batch %0d read %0d position %0d: %s, expected MEM_ERROR", id,
+                               read, p - 1, hex_bytes(record, 32)));
+            end else if (record != expect_position) begin
+              fail($sformatf("batch %0d read %0d record %0d: %s, expected %s", id, read, j + p,
+                             hex_bytes(record, 32), hex_bytes(expect_position, 32)));
+            end
+            seen_index++;
+          end
+        end
+        j += 1 + positions;
+      end
+      if (seen_index < seen_count)
+        fail($sformatf("batch %0d read %0d: %0d records where the model has %0d", id, read,
+                       seen_count, model_count));
+
+      // Summary entry
+      summary_beat = host.peek(b_res_addr[id] + 16 * read);
+      summary = (read % 2 == 0) ? summary_beat[127:0] : summary_beat[255:128];
+      outcome = read_outcome(id, read, forced);
+      if (b_job[id] == JOB_COUNT) kn_model_expect_summary(batch, read, expect_summary);
+      else kn_model_expect_summary_written(batch, read, smems_written, positions_reserved,
+                                           expect_summary);
+      if ((host.peek_written(b_res_addr[id] + 16 * read) &
+           ((read % 2 == 0) ? 32'h0000_ffff : 32'hffff_0000)) !==
+          ((read % 2 == 0) ? 32'h0000_ffff : 32'hffff_0000)) begin
+        if (!write_failed) fail($sformatf("batch %0d: summary of read %0d not written", id, read));
+        b_read_status[id].push_back(-1);
+        continue;
+      end
+      if (outcome == 0 || (outcome == 2 && summary == expect_summary)) begin
+        if (summary != expect_summary)
+          fail($sformatf("batch %0d read %0d summary %s, expected %s (length %0d)", id, read,
+                         hex_bytes(256'(summary), 16), hex_bytes(256'(expect_summary), 16),
+                         kn_model_batch_length(batch, read)));
+      end else begin
+        bit [127:0] forced_summary = '0;
+        forced_summary[127:120] = 8'(forced);
+        if (b_job[id] != JOB_COUNT) forced_summary[119:0] = summary[119:0];
+        if (summary != forced_summary)
+          fail($sformatf("batch %0d read %0d summary %s, expected status %0d and no interval",
+                         id, read, hex_bytes(256'(summary), 16), forced));
+      end
+      b_read_status[id].push_back(int'(summary[127:120]));
+    end
+  endfunction
+
+  // Check one completion record against its batch
+  function automatic void check_completion(int id, bit [255:0] record);
+    bit [255:0] expect_record;
+    int status;
+    longint records_written;
+    int ok_count;
+    int other_count;
+    status = int'(record[8*'h0A+:8]);
+    records_written = field(record, 'h0C, 4);
+    b_done[id] = 1;
+    b_records[id] = records_written;
+    completions_seen++;
+    if (verbose)
+      $display("cycle %0d: ring %0d batch %0d seq %0d complete, status %0d, %0d records",
+               cycle, b_ring[id], id, b_seq[id], status, records_written);
+    if (field(record, 8, 2) != b_seq[id])
+      fail($sformatf("ring %0d: completion for sequence %0d, expected %0d (batch %0d)",
+                     b_ring[id], field(record, 8, 2), b_seq[id], id));
+    // A descriptor whose fetch burst failed faults, whatever the test expected
+    if (host_read_failed(b_desc_addr[id], 64)) b_status[id] = ST_RING_FAULT;
+    if (status != b_status[id]) begin
+      fail($sformatf("batch %0d: batch status %0d, expected %0d", id, status, b_status[id]));
+      return;
+    end
+
+    if (status == ST_RING_FAULT) return;
+
+    if (status == ST_DESC_FAULT) begin
+      kn_model_expect_completion(b_handle[id], b_tag[id], b_seq[id], status, 0, expect_record);
+      expect_record[8*'h0B+:8] = record[8*'h0B+:8];
+      if (record != expect_record)
+        fail($sformatf("batch %0d: completion %s, expected %s", id, hex_bytes(record, 32),
+                       hex_bytes(expect_record, 32)));
+      if (host_read_seen(b_len_addr[id], 2 * b_count[id]) ||
+          host_read_seen(b_read_addr[id], 320 * b_count[id]))
+        fail($sformatf("batch %0d: faulty descriptor but its reads were fetched", id));
+      for (longint a = b_res_addr[id]; a < b_res_addr[id] + b_res_size[id]; a += 32)
+        if (host.peek_written(a) != 0) begin
+          fail($sformatf("batch %0d: faulty descriptor but its result area was written", id));
+          break;
+        end
+      return;
+    end
+
+    check_records(id, records_written, status == ST_WRITE_ERROR);
+    if (status == ST_WRITE_ERROR) return;
+    if (!b_overflow_ok[id] && records_written != kn_model_expect_total_records(b_handle[id]))
+      fail($sformatf("batch %0d: %0d records written, the model has %0d", id, records_written,
+                     kn_model_expect_total_records(b_handle[id])));
+    kn_model_expect_completion(b_handle[id], b_tag[id], b_seq[id], status, records_written,
+                               expect_record);
+    ok_count = 0;
+    other_count = 0;
+    for (int i = 0; i < b_read_status[id].size(); i++)
+      if (b_read_status[id][i] == ST_OK) ok_count++;
+      else other_count++;
+    expect_record[8*'h10+:16] = 16'(ok_count);
+    expect_record[8*'h12+:16] = 16'(other_count);
+    if (record != expect_record)
+      fail($sformatf("batch %0d: completion %s, expected %s", id, hex_bytes(record, 32),
+                     hex_bytes(expect_record, 32)));
+  endfunction
+
+  // Read CPL_PROD of every ring with work outstanding and check what completed
+  task automatic service_completions();
+    for (int q = 0; q < 16; q++) begin
+      logic [31:0] prod;
+      int advanced;
+      if (ring_pending[q].size() == 0) continue;
+      axil.read(ring_reg(q, `KN_RREG_CPL_PROD), prod);
+      advanced = 0;
+      while ((cpl_seen[q] & 'hffff) != prod[15:0] && ring_pending[q].size() > 0) begin
+        longint address;
+        bit [255:0] record;
+        int id;
+        address = cpl_base(q) + 32 * (cpl_seen[q] % (1 << cpl_size_log2[q]));
+        if (host.peek_written(address) != 32'hffff_ffff)
+          fail($sformatf("ring %0d: CPL_PROD passed slot %0d before its record was written", q,
+                         cpl_seen[q]));
+        record = host.peek(address);
+        host.forget_written(address);
+        id = ring_pending[q].pop_front();
+        check_completion(id, record);
+        cpl_seen[q] = (cpl_seen[q] + 1) & 'hffff;
+        advanced++;
+      end
+      if (advanced > 0) begin
+        if (!cpl_hold[q]) axil.write(ring_reg(q, `KN_RREG_CPL_CONS), cpl_seen[q]);
+        if (irq_check) check_completion_irq(q);
+      end
+    end
+  endtask
+
+  // A completion raises irq and sets the ring's IRQ_STATUS bit. We clear the bit only
+  // once the ring has nothing open, because a clear that races a later completion would
+  // take that completion's bit with it.
+  task automatic check_completion_irq(int q);
+    logic [31:0] status;
+    int wait_cycles = 0;
+    while (irq !== 1'b1 && wait_cycles < 16) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (irq !== 1'b1) fail($sformatf("ring %0d completed but irq is low", q));
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (!status[q]) fail($sformatf("ring %0d completed but IRQ_STATUS is 0x%08h", q, status));
+    if (ring_pending[q].size() == 0) begin
+      axil.write(`KN_REG_IRQ_STATUS, 32'(1) << q);
+      axil.read(`KN_REG_IRQ_STATUS, status);
+      if (status[q]) fail($sformatf("ring %0d IRQ_STATUS bit survived its clear", q));
+    end
+  endtask
+
+  function automatic int pending_total();
+    int total = 0;
+    for (int q = 0; q < 16; q++) total += ring_pending[q].size();
+    return total;
+  endfunction
+
+  // Wait until every posted batch has completed, or only those of the given rings
+  task automatic wait_batches(longint limit = 2000000, int ring_mask = 'hffff);
+    longint deadline;
+    deadline = cycle + limit;
+    waiting = 1;
+    progress_cycle = cycle;
+    forever begin
+      int open_batches = 0;
+      service_completions();
+      for (int q = 0; q < 16; q++) if (ring_mask[q]) open_batches += ring_pending[q].size();
+      if (open_batches == 0) break;
+      if (cycle > deadline) begin
+        fail($sformatf("batches still open after %0d cycles", limit));
+        finish_test();
+      end
+      repeat (poll_gap) @(posedge clk);
+    end
+    waiting = 0;
+  endtask
+
+  // Wait for ENGINE_IDLE
+  task automatic wait_idle(longint limit = 200000);
+    logic [31:0] status;
+    longint deadline;
+    deadline = cycle + limit;
+    waiting = 1;
+    progress_cycle = cycle;
+    forever begin
+      axil.read(`KN_REG_STATUS, status);
+      if (status[0]) break;
+      if (cycle > deadline) begin
+        fail("ENGINE_IDLE did not return");
+        finish_test();
+      end
+      repeat (poll_gap) @(posedge clk);
+    end
+    waiting = 0;
+  endtask
+
+  // Wait until ring q is no longer BUSY
+  task automatic wait_ring_quiet(int q, longint limit = 400000);
+    logic [31:0] status;
+    longint deadline;
+    deadline = cycle + limit;
+    waiting = 1;
+    progress_cycle = cycle;
+    forever begin
+      axil.read(ring_reg(q, `KN_RREG_STATUS), status);
+      if (!status[2]) break;
+      if (cycle > deadline) begin
+        fail($sformatf("ring %0d stayed BUSY", q));
+        finish_test();
+      end
+      repeat (poll_gap) @(posedge clk);
+    end
+    waiting = 0;
+  endtask
+
+  task automatic read64(logic [15:0] address, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    axil.read(address, low);
+    axil.read(address + 4, high);
+    value = {high, low};
+  endtask
+
+  // Common start: reset, identity registers, one index and the rings
+  task automatic start_engine(int rings = 1, int size_log2 = 6, int cpl_log2 = 6);
+    reset_engine(20);
+    repeat (5) @(posedge clk);
+    axil.read_check(`KN_REG_ID, `KN_ID_VALUE);
+    axil.read_check(`KN_REG_VERSION, `KN_VERSION_VALUE);
+    axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_ffff);
+    build_index(model_seed, genome_length, sample_shift);
+    for (int q = 0; q < rings; q++) ring_setup(q, size_log2, cpl_log2);
+  endtask

@@ -1,0 +1,1055 @@
+// Top-level tests (included in tb), selected by +test=NAME
+
+  // Helpers for directed reads
+
+  function automatic string complement_string(string bases);
+    string result = bases;
+    for (int i = 0; i < bases.len(); i++) begin
+      byte b = bases[bases.len()-1-i];
+      case (b)
+        "A": result[i] = "T";
+        "C": result[i] = "G";
+        "G": result[i] = "C";
+        "T": result[i] = "A";
+        default: result[i] = "N";
+      endcase
+    end
+    return result;
+  endfunction
+
+  // Bases of the reference at [position, position + length), or "" when an N is there
+  function automatic string genome_read(longint position, int length, bit reverse = 0);
+    string bases = "";
+    longint total = kn_model_genome_length(index);
+    if (position < 0 || position + length > total) return "";
+    for (int i = 0; i < length; i++) begin
+      int base = kn_model_genome_base(index, position + i);
+      if (base == "N") return "";
+      bases = {bases, string'(byte'(base))};
+    end
+    return reverse ? complement_string(bases) : bases;
+  endfunction
+
+  function automatic string random_genome_read(int length);
+    string bases;
+    longint total = kn_model_genome_length(index);
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      longint position = longint'($urandom_range(32'(total - length)));
+      bases = genome_read(position, length, $urandom_range(1));
+      if (bases.len() == length) return bases;
+    end
+    return "";
+  endfunction
+
+  // The first bases of the indexed text, as the index holds them (Ns replaced). Row 0 is
+  // the sentinel suffix, so walking LF from it reads the reverse complement strand backward,
+  // which is the forward strand's start complemented.
+  function automatic string index_prefix(int length);
+    string bases = "";
+    string complement = "TGCA";
+    longint row = 0;
+    for (int i = 0; i < length; i++) begin
+      bit [511:0] line;
+      int symbol;
+      kn_model_dram_line(index, idx_bucket_base + 64 * (row >> 7), line);
+      symbol = line[160+2*(row&127)+:2];
+      bases = {bases, string'(complement[symbol])};
+      row = kn_model_lf(index, row);
+    end
+    return bases;
+  endfunction
+
+  function automatic string random_bases(int length);
+    string bases = "";
+    string symbols = "ACGT";
+    for (int i = 0; i < length; i++) bases = {bases, string'(symbols[$urandom_range(3)])};
+    return bases;
+  endfunction
+
+  // Count path of a pattern: the rows x-1 and x+s-1 of every backward step
+  function automatic void pattern_rows(string bases, ref longint rows[$], output int steps);
+    int length = bases.len();
+    int codes[320];
+    longint k;
+    longint l;
+    longint s;
+    int start;
+    bit [119:0] interval;
+    rows.delete();
+    steps = 0;
+    if (length < 1 || length > 320) return;
+    for (int i = 0; i < length; i++) begin
+      codes[i] = base_code(bases[i]);
+      if (codes[i] < 0) return;
+    end
+    if (length >= 12) begin
+      longint value = 0;
+      longint address;
+      bit [511:0] line;
+      for (int i = length - 12; i < length; i++) value = (value << 2) | codes[i];
+      address = idx_kmer_base + 16 * value;
+      kn_model_dram_line(index, address & ~longint'(63), line);
+      k = line[128*(value%4)+:40];
+      l = line[128*(value%4)+40+:40];
+      s = line[128*(value%4)+80+:40];
+      start = length - 13;
+    end else begin
+      int c = codes[length-1];
+      k = idx_c[c] + 1;
+      l = idx_c[3-c] + 1;
+      s = idx_c[c+1] - idx_c[c];
+      start = length - 2;
+    end
+    for (int i = start; i >= 0 && s != 0; i--) begin
+      if (k >= 1) rows.push_back(k - 1);
+      rows.push_back(k + s - 1);
+      steps++;
+      kn_model_extend(index, k, l, s, codes[i], 1, interval);
+      k = interval[39:0];
+      l = interval[79:40];
+      s = interval[119:80];
+    end
+  endfunction
+
+  function automatic chandle directed_batch(int job, ref string reads[$]);
+    chandle batch;
+    batch = kn_model_batch_new(index, job, reads.size());
+    foreach (reads[i]) kn_model_batch_set_read(batch, i, reads[i]);
+    return batch;
+  endfunction
+
+  task automatic check_ring_error(int q, int code);
+    logic [31:0] status;
+    axil.read(ring_reg(q, `KN_RREG_STATUS), status);
+    if (status[15:8] != code)
+      fail($sformatf("ring %0d first error code 0x%02h, expected 0x%02h", q, status[15:8], code));
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (!status[16+q]) fail($sformatf("ring %0d error interrupt not raised (0x%08h)", q, status));
+    if (irq !== 1'b1) fail("irq low with an error interrupt pending and enabled");
+    axil.write(`KN_REG_IRQ_STATUS, 32'(1) << (16 + q));
+  endtask
+
+  // Disable, clear and reprogram a ring after a fault
+  task automatic ring_recover(int q);
+    axil.write(ring_reg(q, `KN_RREG_CONTROL), 0);
+    wait_ring_quiet(q);
+    axil.write(ring_reg(q, `KN_RREG_STATUS), 32'h8000_0000);
+    axil.read_check(ring_reg(q, `KN_RREG_STATUS), 0, 32'h0000_ff03);
+    axil.read_check(ring_reg(q, `KN_RREG_PROD), 0, 32'hffff);
+    axil.read_check(ring_reg(q, `KN_RREG_CONS), 0, 32'hffff);
+    axil.read_check(ring_reg(q, `KN_RREG_CPL_PROD), 0, 32'hffff);
+    axil.read_check(ring_reg(q, `KN_RREG_CPL_CONS), 0, 32'hffff);
+    ring_pending[q].delete();
+    ring_prod[q] = 0;
+    cpl_seen[q] = 0;
+    for (int slot = 0; slot < (1 << cpl_size_log2[q]); slot++)
+      host.forget_written(cpl_base(q) + 32 * slot);
+    ring_setup(q, ring_size_log2[q], cpl_size_log2[q]);
+  endtask
+
+  // Tests
+
+  task automatic test_single();
+    string reads[$];
+    chandle batch;
+    int id;
+    start_engine(1);
+    axil.read_check(`KN_REG_PARAM0,
+                    {4'd0, 4'(CLUSTERS), 4'($clog2(EPOCHS)), 4'($clog2(WALKS)),
+                     4'($clog2(PORT_IDS)), 4'($clog2(MSHRS)), 4'($clog2(LIST_DEPTH)),
+                     4'($clog2(CONTEXTS))});
+    axil.read_check(`KN_REG_PARAM1, {24'd0, 4'($clog2(CONTIGS)), 4'($clog2(LINES))});
+    axil.read_check(`KN_REG_STATUS, 1, 1);
+    axil.read_check(16'h0ffc, 0);
+    reads.push_back(random_genome_read(40));
+    batch = directed_batch(JOB_COUNT, reads);
+    post(id, 0, batch);
+    wait_batches();
+
+    // Completion with the interrupt masked, then unmasked
+    irq_check = 0;
+    axil.write(`KN_REG_IRQ_ENABLE, 0);
+    batch = directed_batch(JOB_COUNT, reads);
+    post(id, 0, batch);
+    fork
+      wait_batches();
+      begin
+        while (ring_pending[0].size() > 0) begin
+          @(posedge clk);
+          if (irq !== 1'b0) begin
+            fail("irq high with IRQ_ENABLE zero");
+            break;
+          end
+        end
+      end
+    join
+    axil.read_check(`KN_REG_IRQ_STATUS, 1, 1);
+    if (irq !== 1'b0) fail("irq high with IRQ_ENABLE zero");
+    axil.write(`KN_REG_IRQ_ENABLE, 1);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b1) fail("irq low with a completion pending and enabled");
+    axil.write(`KN_REG_IRQ_STATUS, 1);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b0) fail("irq high after IRQ_STATUS was cleared");
+    axil.read_check(`KN_REG_IRQ_STATUS, 0, 1);
+    axil.read_check(ring_reg(0, `KN_RREG_CONS), 2, 32'hffff);
+    axil.read_check(ring_reg(0, `KN_RREG_CPL_PROD), 2, 32'hffff);
+    wait_idle();
+  endtask
+
+  task automatic test_batch_sizes();
+    int sizes[3] = '{1, 16, 256};
+    int id;
+    start_engine(1);
+    foreach (sizes[i]) post(id, 0, kn_model_batch_make(index, JOB_COUNT, sizes[i], $urandom, 0));
+    wait_batches();
+    foreach (sizes[i]) begin
+      int size = sizes[2-i];
+      post(id, 0, kn_model_batch_make(index, JOB_COUNT, size, $urandom, 0));
+    end
+    wait_batches();
+  endtask
+
+  // Batch of 4,096 reads; the CI form uses a small index and small sizes
+  task automatic test_full_batch();
+    int id;
+    int reads = 4096;
+    void'($value$plusargs("reads=%d", reads));
+    start_engine(1);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads, $urandom, 0));
+    wait_batches(max_cycles);
+  endtask
+
+  task automatic test_rings();
+    int order[$];
+    int id;
+    start_engine(16, 4, 3);
+    for (int q = 0; q < 16; q++) order.push_back(q);
+    order.shuffle();
+    foreach (order[i]) begin
+      int q = order[i];
+      for (int b = 0; b < 2; b++) begin
+        prepare(id, q, kn_model_batch_make(index, JOB_COUNT, $urandom_range(24, 1), $urandom, 0));
+        ring_post(id, b == 1);
+      end
+    end
+    wait_batches();
+    foreach (order[i]) post(id, order[i], kn_model_batch_make(index, JOB_COUNT, 3, $urandom, 0));
+    wait_batches();
+  endtask
+
+  task automatic test_lengths();
+    int lengths[5] = '{1, 11, 12, 13, 320};
+    string reads[$];
+    int id;
+    start_engine(1);
+    foreach (lengths[i]) begin
+      for (int j = 0; j < 6; j++) reads.push_back(random_genome_read(lengths[i]));
+      reads.push_back(random_bases(lengths[i]));
+    end
+    reads.push_back("A");
+    reads.push_back("C");
+    reads.push_back("G");
+    reads.push_back("T");
+    reads.push_back("ACGTACGTACG");
+    reads.push_back("ACGTACGTACGT");
+    reads.push_back("ACGTACGTACGTA");
+    post(id, 0, directed_batch(JOB_COUNT, reads));
+    wait_batches();
+  endtask
+
+  task automatic test_length_error();
+    int id;
+    start_engine(1);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 40, $urandom, READS_LENGTH_ERRORS |
+                                    READS_NO_N));
+    wait_batches();
+    check_ring_error(0, ST_LENGTH_ERROR);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 300, $urandom, READS_LENGTH_ERRORS));
+    wait_batches();
+  endtask
+
+  task automatic test_n_lower();
+    string reads[$];
+    chandle batch;
+    int id;
+    int others[4] = '{"N", "R", ".", 0};
+    start_engine(1);
+    for (int i = 0; i < 24; i++) begin
+      string bases = random_genome_read($urandom_range(40, 12));
+      if (i % 2 == 0) bases = bases.tolower();
+      else for (int j = 0; j < bases.len(); j += 3) bases[j] = bases.substr(j, j).tolower()[0];
+      reads.push_back(bases);
+    end
+    batch = directed_batch(JOB_COUNT, reads);
+    for (int i = 0; i < 12; i++) begin
+      int length = kn_model_batch_length(batch, i);
+      kn_model_batch_set_byte(batch, i, (i < 4) ? 0 : (i < 8) ? length - 1 : length / 2,
+                              others[i%4]);
+    end
+    post(id, 0, batch);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 200, $urandom, 0));
+    wait_batches();
+  endtask
+
+  // Prefixes of the forward reference have intervals that hold PRIMARY
+  task automatic test_sentinel();
+    string reads[$];
+    int lengths[10] = '{1, 2, 5, 11, 12, 13, 20, 40, 100, 320};
+    chandle batch;
+    int id;
+    int holding;
+    start_engine(1);
+    foreach (lengths[i]) begin
+      string bases = index_prefix(lengths[i]);
+      if (bases.len() > 0) begin
+        reads.push_back(bases);
+        reads.push_back(bases.tolower());
+        reads.push_back(complement_string(bases));
+      end
+    end
+    for (int i = 1; i < 8; i++) reads.push_back(index_prefix(30 + i).substr(i, 29 + i));
+    if (reads.size() == 0) begin
+      fail("the reference starts with N, no sentinel reads");
+      return;
+    end
+    batch = directed_batch(JOB_COUNT, reads);
+    kn_model_batch_params(batch, 0, 0);
+    holding = 0;
+    for (int i = 0; i < reads.size(); i++) begin
+      bit [127:0] entry;
+      kn_model_expect_summary(batch, i, entry);
+      if (entry[39:0] <= idx_primary && idx_primary < entry[39:0] + entry[119:80]) holding++;
+      if (verbose)
+        $display("sentinel read %0d (%0d bases): k %0d s %0d, PRIMARY %0d", i, reads[i].len(),
+                 entry[39:0], entry[119:80], idx_primary);
+    end
+    $display("cover: %0d of %0d reads have an interval holding PRIMARY", holding, reads.size());
+    if (holding == 0) fail("no read reached the sentinel row");
+    post(id, 0, batch);
+    wait_batches();
+  endtask
+
+  // Steps whose rows fall at bucket offsets 0 and 127
+  task automatic test_bucket_edge();
+    string reads[$];
+    int hits_first;
+    int hits_last;
+    int id;
+    start_engine(1);
+    hits_first = 0;
+    hits_last = 0;
+    for (int attempt = 0; attempt < 4000 && reads.size() < 64; attempt++) begin
+      string bases = random_genome_read($urandom_range(60, 13));
+      longint rows[$];
+      int steps;
+      bit first = 0;
+      bit last = 0;
+      if (bases.len() == 0) continue;
+      pattern_rows(bases, rows, steps);
+      foreach (rows[i]) begin
+        if ((rows[i] & 127) == 0) first = 1;
+        if ((rows[i] & 127) == 127) last = 1;
+      end
+      if (first || last) reads.push_back(bases);
+      hits_first += first;
+      hits_last += last;
+    end
+    $display("cover: %0d reads step at bucket offset 0, %0d at offset 127", hits_first,
+             hits_last);
+    if (hits_first == 0 || hits_last == 0) fail("no read found for a bucket offset corner");
+    post(id, 0, directed_batch(JOB_COUNT, reads));
+    wait_batches();
+  endtask
+
+  task automatic test_backpressure();
+    int id;
+    start_engine(2);
+    host.awready_pct = 20;
+    host.wready_pct = 25;
+    host.arready_pct = 20;
+    host.rvalid_pct = 30;
+    host.bvalid_pct = 30;
+    host.response_delay_max = 200;
+    dram_arready_pct = 25;
+    dram_rvalid_pct = 30;
+    axil.delay_max = 8;
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 96, $urandom, 0));
+    post(id, 1, kn_model_batch_make(index, JOB_COUNT, 48, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
+    wait_batches();
+  endtask
+
+  function automatic string batch_read_string(chandle batch, int read);
+    string bases = "";
+    int length = kn_model_batch_length(batch, read);
+    if (length > 320) length = 320;
+    for (int i = 0; i < length; i++)
+      bases = {bases, string'(byte'(kn_model_batch_byte(batch, read, i)))};
+    return bases;
+  endfunction
+
+  // Extension steps of a count batch, from the model's arithmetic
+  function automatic longint count_batch_steps(chandle batch);
+    longint total = 0;
+    for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
+      longint rows[$];
+      int steps;
+      pattern_rows(batch_read_string(batch, read), rows, steps);
+      total += steps;
+    end
+    return total;
+  endfunction
+
+  // A line on the path of a read with at least three steps
+  function automatic longint pick_bucket_line(chandle batch);
+    for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
+      string bases;
+      longint rows[$];
+      int steps;
+      int length = kn_model_batch_length(batch, read);
+      if (length < 16 || length > 320) continue;
+      bases = batch_read_string(batch, read);
+      pattern_rows(bases, rows, steps);
+      if (rows.size() >= 6) return idx_bucket_base + 64 * (rows[5] >> 7);
+    end
+    return -1;
+  endfunction
+
+  task automatic count_statuses(int id, int status, output int hits);
+    hits = 0;
+    for (int i = 0; i < b_read_status[id].size(); i++) if (b_read_status[id][i] == status) hits++;
+  endtask
+
+  task automatic test_err_bucket();
+    chandle batch;
+    longint line;
+    int id;
+    int hits;
+    start_engine(1);
+    batch = kn_model_batch_make(index, JOB_COUNT, 64, $urandom, READS_NO_N | READS_EXACT);
+    line = pick_bucket_line(batch);
+    if (line < 0) begin
+      fail("no read long enough to pick a bucket line");
+      return;
+    end
+    dram_error_line[line] = 1;
+    post(id, 0, batch);
+    wait_batches();
+    count_statuses(id, ST_MEM_ERROR, hits);
+    $display("cover: %0d reads ended with MEM_ERROR, %0d DRAM error responses", hits,
+             dram_error_reads);
+    if (hits == 0) fail("no read reached the failing bucket line");
+    check_ring_error(0, ST_MEM_ERROR);
+
+    // The same reads again: the line was never cached
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, READS_NO_N));
+    wait_batches();
+  endtask
+
+  task automatic test_err_kmer();
+    chandle batch;
+    int id;
+    int hits;
+    start_engine(1);
+    batch = kn_model_batch_make(index, JOB_COUNT, 64, $urandom, READS_NO_N | READS_EXACT);
+    for (int read = 0; read < 64; read++) begin
+      int length = kn_model_batch_length(batch, read);
+      longint value = 0;
+      if (length < 12 || length > 320) continue;
+      for (int i = length - 12; i < length; i++)
+        value = (value << 2) | base_code(kn_model_batch_byte(batch, read, i));
+      dram_error_line[(idx_kmer_base + 16 * value) & ~longint'(63)] = 1;
+      break;
+    end
+    post(id, 0, batch);
+    wait_batches();
+    count_statuses(id, ST_MEM_ERROR, hits);
+    $display("cover: %0d reads ended with MEM_ERROR on a 12-mer line", hits);
+    if (hits == 0) fail("no read reached the failing 12-mer line");
+    check_ring_error(0, ST_MEM_ERROR);
+  endtask
+
+  task automatic test_err_length();
+    int id;
+    int hits;
+    start_engine(1);
+    prepare(id, 0, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, READS_NO_N));
+    host.read_error_base.push_back(b_len_addr[id] + 40);
+    host.read_error_limit.push_back(b_len_addr[id] + 42);
+    ring_post(id);
+    wait_batches();
+    count_statuses(id, ST_HOST_ERROR, hits);
+    $display("cover: %0d reads ended with HOST_ERROR on the length table", hits);
+    if (hits == 0) fail("no read ended with HOST_ERROR");
+    check_ring_error(0, ST_HOST_ERROR);
+    host.clear_errors();
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
+    wait_batches();
+  endtask
+
+  task automatic test_err_read_data();
+    int id;
+    int hits;
+    start_engine(1);
+    prepare(id, 0, kn_model_batch_make(index, JOB_COUNT, 32, $urandom, READS_NO_N));
+    for (int read = 3; read < 32; read += 11) begin
+      int length = kn_model_batch_length(b_handle[id], read);
+      if (length < 1 || length > 320) continue;
+      host.read_error_base.push_back(b_read_addr[id] + 320 * read + length / 2);
+      host.read_error_limit.push_back(b_read_addr[id] + 320 * read + length / 2 + 1);
+    end
+    ring_post(id);
+    wait_batches();
+    count_statuses(id, ST_HOST_ERROR, hits);
+    $display("cover: %0d reads ended with HOST_ERROR on read data", hits);
+    if (hits == 0) fail("no read ended with HOST_ERROR");
+    check_ring_error(0, ST_HOST_ERROR);
+  endtask
+
+  // A failed result write: WRITE_ERROR for the batch, the ring goes on
+  task automatic test_err_result_write();
+    int id;
+    start_engine(1);
+    prepare(id, 0, kn_model_batch_make(index, JOB_COUNT, 32, $urandom, READS_NO_N));
+    host.write_error_base.push_back(b_res_addr[id] + 64);
+    host.write_error_limit.push_back(b_res_addr[id] + 96);
+    b_status[id] = ST_WRITE_ERROR;
+    ring_post(id);
+    wait_batches();
+    if (host.failed_write_addr.size() == 0) fail("the failing summary write never happened");
+    check_ring_error(0, ST_WRITE_ERROR);
+    host.clear_errors();
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
+    wait_batches();
+  endtask
+
+  // Descriptor fetch error: RING_FAULT, the ring stops, then recovers after CLEAR
+  task automatic test_err_desc();
+    int first;
+    int faulty;
+    int later;
+    logic [31:0] status;
+    start_engine(1);
+    post(first, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
+    wait_batches();
+    prepare(faulty, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
+    prepare(later, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
+    b_status[faulty] = ST_RING_FAULT;
+    b_status[later] = ST_ABORTED;
+    host.read_error_base.push_back(ring_base(0) + 64 * 1);
+    host.read_error_limit.push_back(ring_base(0) + 64 * 2);
+    ring_post(faulty, 0);
+    ring_post(later, 1);
+    wait_ring_quiet(0);
+    repeat (200) @(posedge clk);
+    service_completions();
+    axil.read(ring_reg(0, `KN_RREG_STATUS), status);
+    if (!status[1]) fail($sformatf("ring STATUS 0x%08h without FAULT after a fetch error", status));
+    if (b_done[faulty] == 0) fail("no completion record with RING_FAULT");
+    if (host_read_seen(b_read_addr[later], 320 * 8) && !b_done[later])
+      fail("batch after the fault was dispatched but not completed");
+    check_ring_error(0, ST_RING_FAULT);
+    host.clear_errors();
+    ring_recover(0);
+    post(first, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
+    wait_batches();
+  endtask
+
+  // Each descriptor check on its own, then a good batch
+  task automatic test_desc_fault();
+    int id;
+    int kinds = 20;
+    start_engine(1, 6, 6);
+    for (int kind = 0; kind < kinds; kind++) begin
+      chandle batch;
+      int job;
+      int min_len;
+      int cap;
+      job = (kind >= 8 && kind <= 10) ? JOB_SMEM : (kind >= 11 && kind <= 12) ? JOB_LOCATE :
+          JOB_COUNT;
+      min_len = (job == JOB_COUNT) ? 0 : 20;
+      cap = (job == JOB_LOCATE) ? 10 : 0;
+      batch = kn_model_batch_make(index, job, 8, $urandom, 0);
+      prepare(id, 0, batch, min_len, cap);
+      b_status[id] = ST_DESC_FAULT;
+      case (kind)
+        0: b_desc[id][15:8] = 8'h5a;
+        1: b_desc[id][295] = 1'b1;
+        2: b_desc[id][500] = 1'b1;
+        3: b_desc[id][7:0] = 8'd3;
+        4: b_desc[id][47:32] = 16'd0;
+        5: b_desc[id][47:32] = 16'd4097;
+        6: b_desc[id][31:16] = 16'd5;
+        7: b_desc[id][63:48] = 16'd5;
+        8: b_desc[id][31:16] = 16'd0;
+        9: b_desc[id][31:16] = 16'd321;
+        10: b_desc[id][63:48] = 16'd3;
+        11: b_desc[id][63:48] = 16'd0;
+        12: b_desc[id][63:48] = 16'd1024;
+        13: b_desc[id][127:64] = b_read_addr[id] + 8;
+        14: b_desc[id][191:128] = b_len_addr[id] + 16;
+        15: b_desc[id][255:192] = b_res_addr[id] + 4;
+        16: b_desc[id][287:256] = b_res_size[id] + 16;
+        17: b_desc[id][287:256] = 32'd96;
+        18: b_desc[id][255:192] = WINDOW_AREA - 4096;
+        19: b_desc[id][255:192] = WINDOW_AREA + WINDOW_SIZE - 32;
+        default: ;
+      endcase
+      ring_post(id);
+      if (kind % 5 == 4) wait_batches();
+    end
+    wait_batches();
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
+    wait_batches();
+  endtask
+
+  // Reset in mid-traffic with the bus models reset too, then a full batch
+  task automatic test_reset();
+    int id;
+    longint reads_before;
+    start_engine(4);
+    for (int q = 0; q < 4; q++) post(id, q, kn_model_batch_make(index, JOB_COUNT, 64, $urandom,
+                                                                  0));
+    reads_before = dram_reads[0] + dram_reads[1] + dram_reads[2] + dram_reads[3];
+    waiting = 1;
+    progress_cycle = cycle;
+    while (dram_reads[0] + dram_reads[1] + dram_reads[2] + dram_reads[3] < reads_before + 300)
+      @(posedge clk);
+    waiting = 0;
+    repeat ($urandom_range(50)) @(posedge clk);
+    $display("cover: reset at cycle %0d with DRAM and host traffic in flight", cycle);
+    strict_reset = $test$plusargs("strict_reset");
+    reset_engine(8, 1);
+    strict_reset = 0;
+
+    // Everything is back to its reset value
+    if (irq !== 1'b0) fail("irq high after reset");
+    axil.read_check(`KN_REG_IRQ_STATUS, 0);
+    for (int q = 0; q < 4; q++) begin
+      axil.read_check(ring_reg(q, `KN_RREG_PROD), 0, 32'hffff);
+      axil.read_check(ring_reg(q, `KN_RREG_CONS), 0, 32'hffff);
+      axil.read_check(ring_reg(q, `KN_RREG_CPL_PROD), 0, 32'hffff);
+      axil.read_check(ring_reg(q, `KN_RREG_CONTROL), 0, 3);
+      axil.read_check(ring_reg(q, `KN_RREG_STATUS), 0, 32'h0000_ff07);
+    end
+    wait_idle();
+
+    // Run again on the same index
+    axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_ffff);
+    program_index(index);
+    for (int q = 0; q < 2; q++) ring_setup(q);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 256, $urandom, 0));
+    post(id, 1, kn_model_batch_make(index, JOB_COUNT, 32, $urandom, 0));
+    wait_batches();
+
+    // A reset while idle, and again an access in the first cycle
+    reset_engine(3, 1);
+    program_index(index);
+    ring_setup(0);
+    axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_ffff);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
+    wait_batches();
+  endtask
+
+  // Index registers refused while busy, accepted while idle, and a second index
+  task automatic test_index_regs();
+    int id;
+    logic [31:0] status;
+    chandle first_index;
+    start_engine(1);
+    first_index = index;
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    repeat (200) @(posedge clk);
+    axil.read(`KN_REG_STATUS, status);
+    if (status[0]) fail("ENGINE_IDLE set with a batch running");
+    axil.write(`KN_REG_BUCKET_BASE_LO, 32'h0001_0000, `KN_RESP_SLVERR);
+    axil.write(`KN_REG_COUNT_G_LO, 32'h1234, `KN_RESP_SLVERR);
+    axil.write(`KN_REG_SAMPLE_SHIFT, 2, `KN_RESP_SLVERR);
+    axil.write(`KN_REG_CONTIG_INDEX, 5, `KN_RESP_SLVERR);
+    axil.write(`KN_REG_CONTIG_START_HI, 1, `KN_RESP_SLVERR);
+    axil.write(ring_reg(0, `KN_RREG_BASE_LO), 32'h4000, `KN_RESP_SLVERR);
+    axil.write(ring_reg(0, `KN_RREG_CPL_SIZE), 2, `KN_RESP_SLVERR);
+    wait_batches();
+    wait_idle();
+
+    // Same index rewritten while idle, then run again
+    program_index(index);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0));
+    wait_batches();
+    wait_idle();
+
+    // A second index, then back to the first; every cached line must go
+    build_index(model_seed + 7919, genome_length * 3 / 4, sample_shift);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    wait_batches();
+    wait_idle();
+    program_index(first_index);
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    wait_batches();
+  endtask
+
+  // Ring 0's host reads no completions while ring 1 keeps completing
+  task automatic test_cpl_credit();
+    int id;
+    start_engine(2, 6, 1);
+    cpl_hold[0] = 1;
+    for (int i = 0; i < 5; i++) post(id, 0, kn_model_batch_make(index, JOB_COUNT, 4, $urandom,
+                                                                  0));
+    for (int i = 0; i < 10; i++) post(id, 1, kn_model_batch_make(index, JOB_COUNT, 6, $urandom,
+                                                                   0));
+    wait_batches(2000000, 'h2);
+    repeat (3000) @(posedge clk);
+    service_completions();
+    axil.read_check(ring_reg(0, `KN_RREG_CPL_PROD), 2, 32'hffff);
+    axil.read_check(ring_reg(0, `KN_RREG_CONS), 2, 32'hffff);
+    if (ring_pending[0].size() != 3)
+      fail($sformatf("ring 0 completed %0d batches with two completion slots",
+                     5 - ring_pending[0].size()));
+    cpl_hold[0] = 0;
+    axil.write(ring_reg(0, `KN_RREG_CPL_CONS), cpl_seen[0]);
+    wait_batches();
+  endtask
+
+  // A failed completion write: no CPL_PROD update, FAULT, error interrupt
+  task automatic test_cpl_write_error();
+    int first;
+    int failing;
+    int later;
+    logic [31:0] status;
+    start_engine(1);
+    post(first, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
+    wait_batches();
+    // The failing response is held back so that the next batch finishes meanwhile
+    host.write_error_base.push_back(cpl_base(0) + 32);
+    host.write_error_limit.push_back(cpl_base(0) + 64);
+    host.error_response_delay = 3000;
+    post(failing, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
+    post(later, 0, kn_model_batch_make(index, JOB_COUNT, 2, $urandom, 0));
+    waiting = 1;
+    progress_cycle = cycle;
+    do begin
+      repeat (poll_gap) @(posedge clk);
+      axil.read(ring_reg(0, `KN_RREG_STATUS), status);
+    end while (!status[1] || status[2]);
+    waiting = 0;
+    if (host.failed_write_addr.size() == 0) fail("the completion write never happened");
+    axil.read_check(ring_reg(0, `KN_RREG_CPL_PROD), 1, 32'hffff);
+    if (host.peek_written(cpl_base(0) + 64) != 0) fail("completion record after the fault");
+    check_ring_error(0, ST_RING_FAULT);
+    host.clear_errors();
+    host.error_response_delay = 0;
+    ring_recover(0);
+    post(first, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
+    wait_batches();
+  endtask
+
+  // Random count batches on a few rings
+  task automatic test_random();
+    int id;
+    int rounds;
+    rounds = 3;
+    void'($value$plusargs("rounds=%d", rounds));
+    start_engine(4);
+    for (int round = 0; round < rounds; round++) begin
+      for (int b = 0; b < 6; b++)
+        post(id, $urandom_range(3), kn_model_batch_make(index, JOB_COUNT, $urandom_range(40, 1),
+                                                        $urandom, 0));
+      wait_batches();
+    end
+  endtask
+
+  // SMEM and locate jobs
+
+  task automatic test_smem();
+    int id;
+    start_engine(2);
+    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 48, $urandom, 0), 19);
+    post(id, 1, kn_model_batch_make(index, JOB_SMEM, 32, $urandom, READS_REPEATS), 25);
+    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 16, $urandom, 0), 1);
+    wait_batches();
+  endtask
+
+  task automatic test_smem_r4();
+    int id;
+    start_engine(1);
+    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 32, $urandom, READS_R4), 20);
+    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 32, $urandom, READS_R4), 12);
+    wait_batches();
+  endtask
+
+  task automatic test_smem_list();
+    string reads[$];
+    string run_a = "";
+    int id;
+    chandle batch;
+    int run_length = 200;
+    void'($value$plusargs("a_run=%d", run_length));
+    start_engine(1);
+    for (int i = 0; i < run_length; i++) run_a = {run_a, "A"};
+    reads.push_back(run_a);
+    reads.push_back({random_genome_read(60), run_a.substr(0, run_length / 2 - 1)});
+    reads.push_back(random_genome_read(100));
+    batch = directed_batch(JOB_SMEM, reads);
+    kn_model_batch_params(batch, 10, 0);
+    if (!kn_model_expect_flags(batch, 0)[0] && run_length >= 200)
+      fail("the read of A does not overflow the list");
+    post(id, 0, batch, 10);
+    wait_batches();
+  endtask
+
+  // The largest SMEM interval of the batch, the largest odd one when asked, or 0
+  function automatic longint largest_smem(chandle batch, bit odd);
+    longint best = 0;
+    for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
+      for (int j = 0; j < kn_model_expect_record_count(batch, read); j++) begin
+        bit [255:0] record;
+        longint size;
+        kn_model_expect_record(batch, read, j, record);
+        size = field(record, 10, 5);
+        if (record[8*'h0F+:8] == 1 && (!odd || size % 2 == 1) && size > best) best = size;
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic test_locate();
+    int id;
+    start_engine(2);
+    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 32, $urandom, 0), 19, 20);
+    post(id, 1, kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, READS_REPEATS), 25, 200);
+    wait_batches();
+  endtask
+
+  // Locate with s at cap - 1, cap, cap + 1 and 2 cap + 1, all on one SMEM of odd s
+  task automatic test_locate_cap();
+    chandle batch;
+    longint s;
+    int caps[4];
+    int id;
+    start_engine(1);
+    s = 0;
+    for (int attempt = 0; attempt < 8 && s < 5; attempt++) begin
+      batch = kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS);
+      kn_model_batch_params(batch, 20, 1023);
+      s = largest_smem(batch, 1);
+    end
+    $display("cover: SMEM interval of odd size %0d for the cap corners", s);
+    if (s < 5) begin
+      fail("no SMEM with odd s of 5 or more for the cap corners");
+      return;
+    end
+    caps = '{int'(s + 1), int'(s), int'(s - 1), int'((s - 1) / 2)};
+    foreach (caps[i]) begin
+      post(id, 0, batch, 20, caps[i]);
+      wait_batches();
+    end
+  endtask
+
+  // A result area that runs out in the middle of a read's SMEMs
+  task automatic test_locate_overflow();
+    chandle batch;
+    int id;
+    longint total;
+    start_engine(1);
+    batch = kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS);
+    kn_model_batch_params(batch, 20, 40);
+    total = kn_model_expect_total_records(batch);
+    prepare(id, 0, batch, 20, 40, align32(16 * 24) + 32 * (total / 2));
+    b_overflow_ok[id] = 1;
+    ring_post(id);
+    wait_batches();
+  endtask
+
+  // The sample line that ends the walk of a row, or -1 when the walk ends at PRIMARY
+  function automatic longint walk_sample_line(longint row);
+    longint mask = (longint'(1) << sample_shift) - 1;
+    for (int step = 0; step < 100000; step++) begin
+      if ((row & mask) == 0) return (idx_sample_base + 5 * (row >> sample_shift)) & ~longint'(63);
+      if (row == idx_primary) return -1;
+      row = kn_model_lf(index, row);
+    end
+    return -1;
+  endfunction
+
+  task automatic test_locate_err_sample();
+    chandle batch;
+    int id;
+    int lines = 0;
+    start_engine(1);
+    batch = kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS);
+    kn_model_batch_params(batch, 20, 30);
+
+    // Fail the sample lines of the first position of a few SMEMs
+    for (int read = 0; read < 24 && lines < 3; read++) begin
+      if (kn_model_expect_record_count(batch, read) > 1) begin
+        bit [255:0] record;
+        longint line;
+        kn_model_expect_record(batch, read, 0, record);
+        line = walk_sample_line(field(record, 0, 5));
+        if (line >= 0 && !dram_error_line.exists(line)) begin
+          dram_error_line[line] = 1;
+          lines++;
+        end
+      end
+    end
+    if (lines == 0) fail("no walk ends on a sample line");
+    post(id, 0, batch, 20, 30);
+    wait_batches();
+    $display("cover: %0d DRAM error responses on sample lines", dram_error_reads);
+  endtask
+
+  // Performance on a fixed 300-cycle DRAM
+
+  task automatic read_counter(int number, output longint value);
+    read64(16'(`KN_REG_COUNTER_BASE + 8 * number), value);
+  endtask
+
+  task automatic perf_run(int job, int reads_per_batch, int batches, int min_len, int cap,
+                          int options);
+    int id;
+    longint window_cycles;
+    longint start_cycle;
+    longint start_ar[4];
+    longint start_steps;
+    longint start_positions;
+    longint end_steps;
+    longint end_positions;
+    longint steps;
+    longint positions;
+    real reads_per_port[4];
+    real worst_port;
+    real steps_rate;
+    real positions_rate;
+    string positions_source = "counter 7";
+    longint start_position_writes;
+    longint post_cycle;
+    int first_batch;
+    window_cycles = 30000;
+    void'($value$plusargs("window=%d", window_cycles));
+    dram_fixed_latency = 1;
+    host.awready_pct = 100;
+    host.wready_pct = 100;
+    host.arready_pct = 100;
+    host.rvalid_pct = 100;
+    host.bvalid_pct = 100;
+    host.response_delay_max = 4;
+    start_engine(16, 6, 6);
+    axil.write(`KN_REG_CONTROL, 1);
+    first_batch = batch_total;
+    post_cycle = cycle;
+    for (int b = 0; b < batches; b++)
+      post(id, b % 16, kn_model_batch_make(index, job, reads_per_batch, $urandom, options),
+           min_len, cap);
+    repeat (20000) @(posedge clk);
+
+    start_cycle = cycle;
+    foreach (start_ar[p]) start_ar[p] = dram_reads[p];
+    read_counter(2, start_steps);
+    read_counter(7, start_positions);
+    start_position_writes = host.position_writes;
+    repeat (window_cycles) @(posedge clk);
+    read_counter(2, end_steps);
+    read_counter(7, end_positions);
+    window_cycles = cycle - start_cycle;
+    if (pending_total() == 0) fail("the work ran out before the window ended");
+    worst_port = 1.0e9;
+    foreach (reads_per_port[p]) begin
+      reads_per_port[p] = real'(dram_reads[p] - start_ar[p]) / real'(window_cycles);
+      if (reads_per_port[p] < worst_port) worst_port = reads_per_port[p];
+    end
+    steps = end_steps - start_steps;
+    positions = end_positions - start_positions;
+    steps_rate = real'(steps) / real'(window_cycles);
+    positions_rate = real'(positions) / real'(window_cycles);
+    if (positions == 0) begin
+      positions = host.position_writes - start_position_writes;
+      positions_rate = real'(positions) / real'(window_cycles);
+      positions_source = "position records written";
+    end
+    $display("perf: window of %0d cycles at a fixed 300-cycle DRAM latency", window_cycles);
+    $display("perf: bucket reads per cycle per port %.3f %.3f %.3f %.3f (target >= 0.75 on SMEM)",
+             reads_per_port[0], reads_per_port[1], reads_per_port[2], reads_per_port[3]);
+    $display("perf: positions per cycle %.3f (target >= 0.12 at s = 5), from %s", positions_rate,
+             positions_source);
+    if (job == JOB_SMEM && worst_port < 0.75) fail("bucket reads per cycle per port below 0.75");
+    if (job == JOB_LOCATE && positions_rate < 0.12) fail("positions per cycle below 0.12");
+    wait_batches(max_cycles);
+
+    // Without the step counter, count jobs take the model's steps over the whole run
+    if (steps == 0 && job == JOB_COUNT) begin
+      longint total_steps = 0;
+      foreach (b_handle[id]) if (id >= first_batch) total_steps += count_batch_steps(b_handle[id]);
+      steps_rate = real'(total_steps) / real'(cycle - post_cycle);
+      $display("perf: extension steps per cycle %.3f (target >= 1.5), model steps over the %0d cycles from the first doorbell to the last completion",
+               steps_rate, cycle - post_cycle);
+    end else if (steps == 0) begin
+      $display("perf: extension steps per cycle not measured: counter 2 reads zero");
+      fail("extension steps per cycle not measured");
+    end else begin
+      $display("perf: extension steps per cycle %.3f (target >= 1.5), counter 2", steps_rate);
+    end
+    if (job != JOB_LOCATE && steps_rate < 1.5) fail("extension steps per cycle below 1.5");
+  endtask
+
+  task automatic test_perf_count();
+    perf_run(JOB_COUNT, 128, 48, 0, 0, READS_NO_N | READS_EXACT);
+  endtask
+
+  task automatic test_perf_smem();
+    perf_run(JOB_SMEM, 64, 64, 19, 0, READS_NO_N);
+  endtask
+
+  task automatic test_perf_locate();
+    perf_run(JOB_LOCATE, 32, 64, 19, 100, READS_REPEATS | READS_NO_N);
+  endtask
+
+  initial begin
+    int two_state_seed;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("genome=%d", genome_length));
+    void'($value$plusargs("sample_shift=%d", sample_shift));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("stall=%d", stall_limit));
+    if (!$value$plusargs("model_seed=%d", model_seed)) model_seed = 1 + $urandom_range(1000);
+    verbose = $test$plusargs("verbose");
+    $display("test %s: contexts %0d, IDs %0d, MSHRs %0d, epochs %0d, genome %0d, model seed %0d",
+             test_name, CONTEXTS, PORT_IDS, MSHRS, EPOCHS, genome_length, model_seed);
+    case (test_name)
+      "single": test_single();
+      "batch_sizes": test_batch_sizes();
+      "full_batch": test_full_batch();
+      "rings": test_rings();
+      "lengths": test_lengths();
+      "length_error": test_length_error();
+      "n_lower": test_n_lower();
+      "sentinel": test_sentinel();
+      "bucket_edge": test_bucket_edge();
+      "backpressure": test_backpressure();
+      "err_bucket": test_err_bucket();
+      "err_kmer": test_err_kmer();
+      "err_length": test_err_length();
+      "err_read_data": test_err_read_data();
+      "err_desc": test_err_desc();
+      "err_result_write": test_err_result_write();
+      "desc_fault": test_desc_fault();
+      "reset": test_reset();
+      "index_regs": test_index_regs();
+      "cpl_credit": test_cpl_credit();
+      "cpl_write_error": test_cpl_write_error();
+      "random": test_random();
+      "smem": test_smem();
+      "smem_r4": test_smem_r4();
+      "smem_list": test_smem_list();
+      "locate": test_locate();
+      "locate_cap": test_locate_cap();
+      "locate_overflow": test_locate_overflow();
+      "locate_err_sample": test_locate_err_sample();
+      "perf_count": test_perf_count();
+      "perf_smem": test_perf_smem();
+      "perf_locate": test_perf_locate();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    repeat (10) @(posedge clk);
+    finish_test();
+  end

@@ -1,0 +1,155 @@
+# Top-level tests
+
+TOP_TB_LIST := dv/tb/tb.f
+TOP_TB_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_search.c kn_dpi.c)
+TOP_SMALL := $(call SIM_DEFINE,TB_SMALL)
+
+# Test name, seed, testbench test, extra words
+TOP_TEST = $(call SIM_TEST,$(1),$(TOP_TB_LIST),tb,kn_top,$(2),+test=$(3) $(4) $(TOP_TB_MODEL))
+
+TOP_TESTS += test-top-single test-top-single-full test-top-batch-sizes test-top-full-batch \
+	test-top-rings test-top-lengths test-top-length-error test-top-n-lower test-top-sentinel \
+	test-top-bucket-edge test-top-backpressure test-top-err-bucket test-top-err-kmer \
+	test-top-err-length test-top-err-read-data test-top-err-result-write test-top-err-desc \
+	test-top-desc-fault \
+	test-top-reset test-top-reset-strict test-top-index-regs test-top-cpl-credit \
+	test-top-cpl-write-error test-top-random-s1 test-top-random-s2 test-top-random-full \
+	test-top-smem test-top-smem-r4 test-top-smem-list test-top-smem-full test-top-locate \
+	test-top-locate-cap test-top-locate-overflow test-top-locate-err-sample \
+	test-top-full-batch-full
+
+# Long runs join make test with TOP_LONG=1, or run alone with make test-top-long
+TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-locate
+
+ifeq ($(TOP_LONG),1)
+TOP_TESTS += $(TOP_TESTS_LONG)
+endif
+
+.PHONY: test-top-long $(TOP_TESTS_LONG)
+
+# A performance run takes about ten minutes
+$(TOP_TESTS_LONG): TEST_TIMEOUT = 2400
+
+test-top-long:
+	@rm -rf $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS_LONG)))
+	@-$(MAKE) --no-print-directory -k $(TOP_TESTS_LONG)
+	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(TOP_TESTS_LONG)
+
+# Count jobs, registers and interrupts
+test-top-single:
+	@$(call TOP_TEST,test-top-single,1,single,$(TOP_SMALL))
+
+test-top-single-full:
+	@$(call TOP_TEST,test-top-single-full,2,single)
+
+test-top-batch-sizes:
+	@$(call TOP_TEST,test-top-batch-sizes,3,batch_sizes,$(TOP_SMALL))
+
+test-top-full-batch:
+	@$(call TOP_TEST,test-top-full-batch,4,full_batch,$(TOP_SMALL) +genome=20000)
+
+test-top-rings:
+	@$(call TOP_TEST,test-top-rings,5,rings,$(TOP_SMALL))
+
+test-top-lengths:
+	@$(call TOP_TEST,test-top-lengths,6,lengths,$(TOP_SMALL))
+
+test-top-length-error:
+	@$(call TOP_TEST,test-top-length-error,7,length_error,$(TOP_SMALL))
+
+test-top-n-lower:
+	@$(call TOP_TEST,test-top-n-lower,8,n_lower,$(TOP_SMALL))
+
+test-top-sentinel:
+	@$(call TOP_TEST,test-top-sentinel,9,sentinel,$(TOP_SMALL))
+
+test-top-bucket-edge:
+	@$(call TOP_TEST,test-top-bucket-edge,10,bucket_edge,$(TOP_SMALL))
+
+test-top-backpressure:
+	@$(call TOP_TEST,test-top-backpressure,11,backpressure,$(TOP_SMALL))
+
+test-top-random-s1:
+	@$(call TOP_TEST,test-top-random-s1,12,random,$(TOP_SMALL))
+
+test-top-random-s2:
+	@$(call TOP_TEST,test-top-random-s2,13,random,$(TOP_SMALL) +genome=50000)
+
+test-top-random-full:
+	@$(call TOP_TEST,test-top-random-full,14,random,+rounds=2)
+
+# Errors, faults, reset, index reload and completion credit
+test-top-err-bucket:
+	@$(call TOP_TEST,test-top-err-bucket,21,err_bucket,$(TOP_SMALL))
+
+test-top-err-kmer:
+	@$(call TOP_TEST,test-top-err-kmer,22,err_kmer,$(TOP_SMALL))
+
+test-top-err-length:
+	@$(call TOP_TEST,test-top-err-length,23,err_length,$(TOP_SMALL))
+
+test-top-err-read-data:
+	@$(call TOP_TEST,test-top-err-read-data,24,err_read_data,$(TOP_SMALL))
+
+test-top-err-result-write:
+	@$(call TOP_TEST,test-top-err-result-write,32,err_result_write,$(TOP_SMALL))
+
+test-top-err-desc:
+	@$(call TOP_TEST,test-top-err-desc,25,err_desc,$(TOP_SMALL))
+
+test-top-desc-fault:
+	@$(call TOP_TEST,test-top-desc-fault,26,desc_fault,$(TOP_SMALL))
+
+test-top-reset:
+	@$(call TOP_TEST,test-top-reset,27,reset,$(TOP_SMALL))
+
+test-top-reset-strict:
+	@$(call TOP_TEST,test-top-reset-strict,28,reset,$(TOP_SMALL) +strict_reset)
+
+test-top-index-regs:
+	@$(call TOP_TEST,test-top-index-regs,29,index_regs,$(TOP_SMALL))
+
+test-top-cpl-credit:
+	@$(call TOP_TEST,test-top-cpl-credit,30,cpl_credit,$(TOP_SMALL))
+
+test-top-cpl-write-error:
+	@$(call TOP_TEST,test-top-cpl-write-error,1,cpl_write_error,$(TOP_SMALL))
+
+# SMEM and locate jobs
+test-top-smem:
+	@$(call TOP_TEST,test-top-smem,41,smem,$(TOP_SMALL))
+
+test-top-smem-r4:
+	@$(call TOP_TEST,test-top-smem-r4,42,smem_r4,$(TOP_SMALL))
+
+test-top-smem-list:
+	@$(call TOP_TEST,test-top-smem-list,43,smem_list,$(TOP_SMALL))
+
+test-top-smem-full:
+	@$(call TOP_TEST,test-top-smem-full,44,smem)
+
+test-top-locate:
+	@$(call TOP_TEST,test-top-locate,45,locate,$(TOP_SMALL))
+
+test-top-locate-cap:
+	@$(call TOP_TEST,test-top-locate-cap,46,locate_cap,$(TOP_SMALL))
+
+test-top-locate-overflow:
+	@$(call TOP_TEST,test-top-locate-overflow,47,locate_overflow,$(TOP_SMALL))
+
+test-top-locate-err-sample:
+	@$(call TOP_TEST,test-top-locate-err-sample,48,locate_err_sample,$(TOP_SMALL))
+
+test-top-full-batch-full:
+	@$(call TOP_TEST,test-top-full-batch-full,51,full_batch,+max_cycles=20000000)
+
+# Performance runs at full size with a fixed 300-cycle DRAM latency
+
+test-top-perf-count:
+	@$(call TOP_TEST,test-top-perf-count,52,perf_count,+genome=200000 +max_cycles=20000000)
+
+test-top-perf-smem:
+	@$(call TOP_TEST,test-top-perf-smem,53,perf_smem,+genome=200000 +max_cycles=20000000)
+
+test-top-perf-locate:
+	@$(call TOP_TEST,test-top-perf-locate,54,perf_locate,+genome=200000 +max_cycles=20000000)
