@@ -442,6 +442,14 @@ summary carries LIST_OVERFLOW. The equivalence with one-base seeding above
 holds only for reads whose list does not overflow; on a read that overflows,
 the output is that of the search as described here, with the table start.
 
+Each step of a context depends on the one before, so the search time of a
+read grows with its list. The backward pass from anchor x makes at most
+64 x steps, and a 320-base read at most about 41,000 steps in all. A read of
+a long homopolymer that matches the reference, such as 320 A against a
+300-base run of A, reaches that bound; when its buckets stay in the cache it
+runs for up to about a million cycles without a DRAM or host transfer, and
+its batch completes only after it.
+
 Records of one read come in search order: anchors in increasing position,
 and within an anchor in the order the backward pass emits them (decreasing
 start). The order of records between reads is free.
