@@ -45,6 +45,7 @@ TOP_TESTS :=
 -include $(ROOT)/dv/model/model.mk
 -include $(ROOT)/dv/tb/top.mk
 -include $(ROOT)/dv/murphi/model.mk
+-include $(ROOT)/dv/mutant_proofs/proofs.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 

@@ -29,6 +29,9 @@ Command                                What it does
 ``make mutants-ci``                    Runs the mutants of the units listed
                                        in ``dv/mutant_units.txt``.
 ``make model``                         Runs the Murphi models (not in CI).
+``make mutant-proofs``                 Runs the eqy proofs of the mutant
+                                       survivors that are equivalent (not in
+                                       CI, about 40 minutes).
 ``make ci``                            What CI runs: lint, test, elab and
                                        mutants-ci, with one final summary.
 ``make pnr``, ``make coverage``        Not set up yet. Both fail with a

@@ -742,7 +742,6 @@ module tb_ret;
   // responses in flight are lost and the completion indices restart at 0.
   task automatic phase_reset;
     int interrupted, resumed;
-    int held_cycles = 0;
     $display("phase: reset in mid-traffic");
     cfg_cpl_size[9] = 3;
     auto_consume[9] = 1;
@@ -771,7 +770,6 @@ module tb_ret;
     @(negedge clk);
     repeat (12) begin
       @(negedge clk);
-      held_cycles++;
       check("alloc ready in reset", alloc_ready, 1'b0);
       check("setup ready in reset", ep_ready, 1'b0);
       check("summary ready in reset", sum_ready, '0);

@@ -1,0 +1,127 @@
+Mutant survivors
+================
+
+The mutant table (``dv/mutants.tsv``) holds one-line faults in the unit RTL.
+They are deliberate test bugs, and each is applied only to a copy of the RTL.
+``make mutants-ci`` runs every row of the units listed in
+``dv/mutant_units.txt`` against the row's catching test. A mutant is killed
+when that test fails through a self-check, an assertion or the cycle
+watchdog. A build error or a wall-clock time-out is not a kill.
+
+A mutant that survives is settled in one of three ways. We add a test case
+that fails on it, or name an existing test that does. Or eqy proves that the
+unit with the fault behaves exactly like the design at its ports. Or, where
+no proof can be made, we waive it with a reason. The whole table may hold at
+most two waivers.
+
+Equivalence proofs
+------------------
+
+``make mutant-proofs`` runs every proof in ``dv/mutant_proofs/``, and
+``PROOF=M005`` runs one. For each row it copies ``rtl/`` twice under
+``build/survivors/proofs/<id>/``, as gold and as gate, applies the row to the
+gate copy, and runs eqy with ``dv/mutant_proofs/<id>/<id>.eqy``. The row is
+found by its text. If that text has moved to another line, the proof says so
+and goes on, and if it is gone the proof fails.
+
+eqy cuts both designs at the nets that carry the same name in both and proves
+each piece by SAT induction. A proof passes only when eqy finishes and every
+piece is proved, so an unknown piece or a time-out fails it. The proofs run
+at the units' shipped sizes. RAMs are mapped to registers before the proof,
+so that each word is matched like any other register. The list banks of
+kn_ctx are too deep for that, and there eqy keeps the RAMs and matches their
+ports. Registers of the gold design start unknown, so the proof covers what
+the design does from its first reset on.
+
+Most survivors change only how a constant is widened, and the two netlists
+are the same once elaborated. M003 and M030 are different, because the fault
+changes what a register holds in cycles where nothing reads it. For M003 the
+config leaves the read register of the partial buffer unmatched, together
+with the valid and two-bucket flags of the stage that uses it. The piece that
+computes the join then holds that whole stretch of pipeline, and the
+induction sees that a second half always follows a read in both designs.
+M030 leaves ``base_second_reg`` unmatched together with ``base_valid_reg``,
+which is loaded in the same cycle. As a check of the method, the M003 config
+was also run at eight contexts with the read enable changed to
+``count_valid_reg && !count_two_reg``, a real fault. eqy could not prove the
+three join pieces of the first lane, and the run was stopped there.
+
+Survivors
+---------
+
+The outcome of every mutant that has survived its catching test:
+
+====== ========= ==================================== ================================
+Row    Unit      Fault                                Outcome and evidence
+====== ========= ==================================== ================================
+M003   kn_occ    The partial buffer is read for every Proved equivalent by eqy
+                 counted line, not only for lines of  (``make mutant-proofs``,
+                 two-bucket steps                     ``dv/mutant_proofs/M003``)
+M005   kn_host   30 zero bits instead of 2 fill the   Proved equivalent by eqy
+                 16-bit ``merge16`` argument          (``dv/mutant_proofs/M005``)
+M008   kn_ret    ``live_reg`` resets to 1, so the     New test: the mid-traffic reset
+                 setup and summary inputs are ready   phase of ``test-hostret-ret``
+                 while reset is held
+M009   kn_ret    ``busy`` of the write port counts a  Waived (below)
+                 queued summary or record only when
+                 both are queued
+M011   kn_ret    An 18-bit operand in the 16-bit      Proved equivalent by eqy
+                 update of the claimed slot count     (``dv/mutant_proofs/M011``)
+M018   kn_ctx    A zero narrower than ``fresh_reg``   Proved equivalent by eqy
+                 resets it                            (``dv/mutant_proofs/M018``)
+M019   kn_ctx    The list banks are enabled only for  Caught by ``test-ctx-smem``
+                 a read and a write at once, so       (count jobs never use the list)
+                 never
+M020   kn_ctx    The 12-mer return queue gets a       Caught by ``test-ctx-full``
+                 negative width                       (see below)
+M026   kn_rdec   ``busy`` of the send stage counts    Waived (below)
+                 queued words only while a read's
+                 meta is queued too
+M030   kn_rdec   ``base_second_reg`` resets to 1      Proved equivalent by eqy
+                                                      (``dv/mutant_proofs/M030``)
+====== ========= ==================================== ================================
+
+The reset phase of ``test-hostret-ret`` follows the rule that no port accepts
+a transfer while the logic behind it is in reset. It holds reset for twelve
+cycles in the middle of a batch while every input of the result writer offers
+a transfer. From the second cycle of reset it checks that every ready output
+is low, and so are the write and error valid outputs. It then offers an
+allocation in the first cycle after reset and runs a batch to its completion.
+
+M020 survives at four contexts, because the queue's range then still holds
+128 bits and only status bits 7:6 are lost, which no status code uses. At 512
+contexts the status and the top eight bits of s are lost, and the MEM_ERROR
+reads of ``test-ctx-full`` show it.
+
+On M019 the SMEM checks of ``test-ctx-smem`` report the wrong records and
+summaries, and then the C model of the testbench faults before the test can
+print its verdict. The test still fails, but a testbench that ends with its
+own failure line would be the better witness.
+
+Waivers
+-------
+
+Both waivers are for a ``busy`` output that feeds ENGINE_IDLE, where another
+term of the same unit already covers the case the fault drops. No proof can
+hold without the unit's input contract, and eqy cannot take a contract as an
+assumption.
+
+M009 is equivalent at the ports of kn_ret, but only for inputs that keep the
+unit's contract, so no proof without that contract can hold. A summary or
+record beat waiting in the write queues belongs to an epoch whose write is
+counted until it is acknowledged, so that epoch is still open and the
+open-epoch term already holds ``busy`` high. The two designs differ only for
+inputs outside the contract, such as an acknowledgement for a write that was
+never issued (which the kn_ret checker flags) or a summary for an epoch that
+is not open, and no stimulus that keeps the contract can tell the two apart.
+A probe in a copy of kn_ret, run with the three ``test-hostret-ret`` tests,
+found 408 cycles with only one of the two queues valid and an epoch open in
+every one of them.
+
+M026 is equivalent at the ports of kn_rdec under the contract of the host
+read port. The send stage holds a read's words without its meta only until
+the read's last beat arrives, and until then the fetch stage is busy with
+that read, because its burst is still requested or in flight. A probe in a
+copy of kn_rdec, run with ``test-dmardec-directed`` and
+``test-dmardec-random``, found 12,363 such cycles and the other busy terms
+high in every one. A beat that no burst asked for would tell the two apart.
