@@ -107,6 +107,33 @@ the 12-mer seeding matters too: a pass seeded from the table skips the first
 eleven pushes, so its list fills later. The model applies the
 specification's seeding rule exactly on such reads.
 
+Step count
+~~~~~~~~~~
+
+The model counts the extension steps that the engine must make for each read,
+one for every bi-interval extension by one base as the specification's count
+and SMEM searches call for. A 12-mer lookup and the one-base start interval
+are not steps. In detail:
+
+* A count read of length m at least 12 takes one step for each of the bases
+  m-13 down to 0 that it extends, and stops after the step that gives size 0.
+  A shorter read starts from its last base and extends the others the same
+  way. An occurring read of 12 or more bases therefore takes m - 12 steps,
+  and a read whose 12-mer is absent takes none.
+* An SMEM read takes one step for every forward extension of every anchor,
+  including the one that dies or that would push a 65th interval, and one
+  for every backward extension of a listed interval, including the one that
+  dies. The boundary at the start of a fragment (or an N) ends the backward
+  pass without a step, and fragments shorter than the minimum length are not
+  searched.
+* A locate read counts the steps of its SMEM search. The LF steps of the
+  walks are not extension steps.
+* A read with LENGTH_ERROR or N_IN_PATTERN takes no steps.
+
+For example, the read of 320 A against the 300-base run of A on the 40 kb
+genome of ``test-top-smem-list`` takes 41,093 steps at minimum length 10,
+close to the specification's bound.
+
 Self-test
 ---------
 
@@ -123,7 +150,8 @@ test-model-index   SA-IS against a plain sort on 300 small texts; the locate row
 test-model-search  On a 150 kb index: 400 count patterns (text start, text end,
                    palindromes, lengths 1 to 320) against a scan of both strands,
                    reverse complements swapping k and l, forward search giving the
-                   same interval; 5,000 LF walks against the suffix array; 300
+                   same interval, m - 12 or m - 1 steps for every occurring
+                   pattern; 5,000 LF walks against the suffix array; 300
                    located seeds held in the text, with strand, contig and
                    BOUNDARY against a linear scan and the uncapped position set
                    equal to the scan's; 3,000 mixed reads with the engine search,
@@ -131,8 +159,11 @@ test-model-search  On a 150 kb index: 400 count patterns (text start, text end,
 test-model-smem    On a 40 kb index: 80 repeat-heavy reads and 60 R4 reads against
                    a brute-force SMEM enumerator, every SMEM interval against a
                    scan, the R4 SMEM [40, 60) present in every R4 read and missed
-                   by unconditional 12-mer seeding; a read of A that overflows
-                   the list; DPI encodings of lines, samples, summaries, records,
+                   by unconditional 12-mer seeding; the steps of one-base seeding
+                   equal to plain BWA-MEM's extensions on N-free reads, and never
+                   more with the 12-mer start; a read of A that overflows the
+                   list, and 320 A taking 20,000 to 42,000 steps; zero steps for
+                   reads that fail; DPI encodings of lines, samples, summaries, records,
                    beats, descriptor checks and the completion record
 ================== ==============================================================
 
@@ -209,6 +240,7 @@ buses. The imports are:
                                                                 int positions_reserved,
                                                                 output bit [127:0] entry);
    import "DPI-C" function int kn_model_expect_smem_count(chandle batch, int read);
+   import "DPI-C" function int kn_model_expect_steps(chandle batch, int read);
    import "DPI-C" function int kn_model_expect_record_count(chandle batch, int read);
    import "DPI-C" function void kn_model_expect_record(chandle batch, int read, int record,
                                                        output bit [255:0] entry);
@@ -314,6 +346,8 @@ kn_model_expect_summary_written The summary of an SMEM or locate read of which
                                 written than the search found
 kn_model_expect_smem_count      The number of SMEM records the read produces
 kn_model_expect_record_count    The number of records, SMEM and position
+kn_model_expect_steps           The extension steps of the read (see "Step
+                                count")
 kn_model_expect_record          Record j of the read, in the read's own order
 kn_model_expect_total_records   The batch's record count when everything fits
 kn_model_expect_completion      The 32-byte completion record for the given tag,

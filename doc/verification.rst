@@ -55,9 +55,16 @@ with HOST_ERROR. A read whose failed burst held only bytes past its length may
 end either way.
 
 The watchdog is a cycle count. A test fails when the testbench waits on the
-engine and no host or DRAM transfer happens for 40,000 cycles
-(``+stall=N``), or when the test passes its cycle limit (``+max_cycles=N``).
-Register polling does not count as progress.
+engine and no host or DRAM transfer happens for 40,000 cycles (``+stall=N``)
+plus 25 cycles for every step of the longest read in the open batches, or
+when the test passes its cycle limit (``+max_cycles=N``). Register polling
+does not count as progress. The step allowance is there because a read whose
+buckets stay in the cache searches without any transfer. The specification
+allows about a million cycles for its worst read of about 41,000 steps, which
+gives the 25 cycles. The steps of a read come from the model
+(``kn_model_expect_steps``), so an ordinary count read adds at most 7,700
+cycles, and the read of 320 A in ``test-top-smem-list`` raises the limit to
+about 1.07 million cycles.
 
 Protocol checks
 ~~~~~~~~~~~~~~~
@@ -121,8 +128,16 @@ test-top-err-length          SLVERR on a length-table beat: HOST_ERROR
 test-top-err-read-data       SLVERR on read data of three reads: HOST_ERROR
 test-top-err-result-write    SLVERR on a summary write: WRITE_ERROR, error code and
                              interrupt, then a clean batch
-test-top-err-desc            SLVERR on a descriptor: RING_FAULT, FAULT, the ring
-                             stops; disable, CLEAR, reprogram, run again
+test-top-err-desc            SLVERR on a descriptor while a 256-read batch runs,
+                             and one more descriptor behind it with the same
+                             doorbell. The running batch completes ABORTED with
+                             some reads finished and the rest ABORTED, the
+                             failed one and the one behind it complete
+                             RING_FAULT with zero counts and nothing fetched or
+                             written (or the one behind gets no record when its
+                             fetch was never issued). FAULT, RING_FAULT as first
+                             error code, error interrupt; then disable, CLEAR,
+                             reprogram, run again
 test-top-desc-fault          Twenty faulty descriptors, one rule each: DESC_FAULT,
                              nothing fetched, nothing written
 test-top-reset               Reset in mid-traffic with the bus models reset too
@@ -141,7 +156,10 @@ test-top-cpl-write-error     SLVERR on a completion write: CPL_PROD holds, FAULT
 test-top-smem                SMEM batches at minimum lengths 1, 19 and 25, one from
                              planted repeats
 test-top-smem-r4             Reads built for design review R4
-test-top-smem-list           A run of A that overflows the interval list
+test-top-smem-list           A read of 200 A that overflows the interval list, a
+                             read ending in 100 A and an ordinary one; then a
+                             read of 320 A, the longest search there is (41,093
+                             steps, about 0.9 million cycles without a transfer)
 test-top-smem-full           SMEM batches at full size
 test-top-locate              Locate at caps 20 and 200
 test-top-locate-cap          s = cap - 1, cap, cap + 1 and 2 cap + 1 (design
@@ -154,16 +172,18 @@ test-top-locate-err-sample   SLVERR on sample lines: MEM_ERROR in those position
 Long runs
 ~~~~~~~~~
 
-The performance runs take about ten minutes each. They join ``make test``
+The performance runs take one to two minutes each. They join ``make test``
 only with ``TOP_LONG=1``, and ``make test-top-long`` runs them alone. Each
 posts batches on all 16 rings at full size against a fixed 300-cycle DRAM
 latency and measures over a window of 30,000 cycles that starts 20,000 cycles
 after the batches are posted. DRAM reads are counted at the AR handshakes of
 each port, and extension steps and positions by the engine's counters 2 and 7.
 Where a counter reads zero, positions are counted as position records written
-in the window, and for count jobs the steps are the model's step count of
-every read over the cycles of the whole run. A run fails below its target,
-and also when a figure cannot be measured.
+in the window, and the steps of count and SMEM jobs are the model's step
+count of every read (``kn_model_expect_steps``) over the cycles from the first
+doorbell to the last completion. That figure is printed for count and SMEM
+runs in any case. A run fails below its target, and also when a figure
+cannot be measured.
 
 ============================ =======================================================
 Test                         What it measures
@@ -198,29 +218,34 @@ SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5
 Status
 ------
 
-The performance runs were taken once each, at full size on a 200 kb genome,
-while the bound handshake checkers of the clusters were failing, so the
-figures are only a first reading:
+The whole top-level set (``TOP_TESTS``, with the three model self-tests) was
+run with ``make -k -j3``: 34 tests pass and the four locate tests fail as
+known failures, because locate is not built yet. The performance runs were
+taken once each with ``make test-top-perf-count`` and ``make
+test-top-perf-smem``, at full size on a 200 kb genome:
 
 ==================== ======================================== ================
 Run                  Measured                                 Target
 ==================== ======================================== ================
-test-top-perf-count  0.59 bucket reads per cycle per port     (none for count)
-test-top-perf-count  2.73 extension steps per cycle, from the 1.5
-                     model's step count over the whole run,
-                     because counter 2 reads zero
-test-top-perf-smem   0.54 to 0.55 bucket reads per cycle per  0.75
+test-top-perf-count  0.58 to 0.61 bucket reads per cycle per  (none for count)
                      port
-test-top-perf-smem   extension steps not measured (counter 2  1.5
-                     reads zero, and the model gives no SMEM
-                     step count)
+test-top-perf-count  2.72 extension steps per cycle (model    1.5
+                     steps over the whole run)
+test-top-perf-smem   0.542 to 0.548 bucket reads per cycle    0.75
+                     per port
+test-top-perf-smem   1.64 extension steps per cycle (model    1.5
+                     steps over the whole run)
 test-top-perf-locate not run, locate is not built             0.12
 ==================== ======================================== ================
 
-The known failures of these tests are listed in ``dv/known_failures.txt``,
-and each design failure is written up with its stimulus in
-``dv/tb/FAILURES.md``. Locate is not built yet, so the four locate tests and
-``test-top-perf-locate`` fail. The testbench also builds under Verilator with
-``--timing`` and ``--coverage`` for line and branch coverage, with the model
-linked as ``build/model/libkn_model.so``; no coverage figure has been taken
-yet.
+Counter 2 reads zero in both runs, so the step figures are the model's. They
+are averages over the whole run, including its tail, and the longest read of
+the SMEM run takes 16,950 steps. ``test-top-perf-count`` passes.
+``test-top-perf-smem`` fails only on the bucket read target, and is listed as
+a known failure with its figure.
+
+The known failures are listed in ``dv/known_failures.txt``, and each design
+failure is written up with its stimulus in ``dv/tb/FAILURES.md``. The
+testbench also builds under Verilator with ``--timing`` and ``--coverage`` for
+line and branch coverage, with the model linked as
+``build/model/libkn_model.so``; no coverage figure has been taken yet.

@@ -25,6 +25,7 @@ typedef struct {
     int *smem_count;
     kn_smem **smem;
     long long *record_count;
+    int *steps;
 
     int cached_read;
     long long cached_count;
@@ -530,6 +531,7 @@ static void clear_results(kn_batch *batch)
     free(batch->intv);
     free(batch->smem_count);
     free(batch->record_count);
+    free(batch->steps);
     free(batch->cached_records);
     batch->smem = NULL;
     batch->status = NULL;
@@ -537,6 +539,7 @@ static void clear_results(kn_batch *batch)
     batch->intv = NULL;
     batch->smem_count = NULL;
     batch->record_count = NULL;
+    batch->steps = NULL;
     batch->cached_records = NULL;
     batch->cached_read = -1;
     batch->ran = 0;
@@ -672,6 +675,7 @@ static void run_read(kn_batch *batch, int read, kn_smem_result *scratch)
     batch->status[read] = KN_ST_OK;
     batch->flags[read] = 0;
     batch->record_count[read] = 0;
+    batch->steps[read] = 0;
     if (length < 1 || length > KN_MAX_LEN) {
         batch->status[read] = KN_ST_LENGTH_ERROR;
         return;
@@ -680,12 +684,14 @@ static void run_read(kn_batch *batch, int read, kn_smem_result *scratch)
         codes[i] = (uint8_t)kn_decode_base(bytes[i]);
 
     if (batch->job == KN_JOB_COUNT) {
-        batch->status[read] = (uint8_t)kn_count(index, codes, length, &batch->intv[read]);
+        batch->status[read] =
+            (uint8_t)kn_count(index, codes, length, &batch->intv[read], &batch->steps[read]);
         return;
     }
 
     kn_smem_search(index, codes, length, batch->min_len, 1, scratch);
     batch->smem_count[read] = scratch->smem_count;
+    batch->steps[read] = scratch->steps;
     if (scratch->smem_count) {
         batch->smem[read] = malloc(sizeof(kn_smem) * (size_t)scratch->smem_count);
         if (!batch->smem[read])
@@ -723,9 +729,10 @@ void kn_model_batch_params(void *handle, int min_len, int cap)
     batch->smem_count = calloc((size_t)batch->count, sizeof(int));
     batch->smem = calloc((size_t)batch->count, sizeof(kn_smem *));
     batch->record_count = calloc((size_t)batch->count, sizeof(long long));
+    batch->steps = calloc((size_t)batch->count, sizeof(int));
     scratch = malloc(sizeof(kn_smem_result));
     if (!batch->status || !batch->flags || !batch->intv || !batch->smem_count || !batch->smem ||
-        !batch->record_count || !scratch)
+        !batch->record_count || !batch->steps || !scratch)
         abort();
     if (batch->job != KN_JOB_COUNT && (min_len < 1 || min_len > KN_MAX_LEN))
         fprintf(stderr, "kn_model: minimum length %d is outside 1 to 320\n", min_len);
@@ -771,6 +778,12 @@ int kn_model_expect_record_count(void *handle, int read)
 {
     kn_batch *batch = ran_batch(handle, read);
     return batch ? (int)batch->record_count[read] : -1;
+}
+
+int kn_model_expect_steps(void *handle, int read)
+{
+    kn_batch *batch = ran_batch(handle, read);
+    return batch ? batch->steps[read] : -1;
 }
 
 long long kn_model_expect_total_records(void *handle)

@@ -69,6 +69,7 @@ void kn_model_expect_summary_written(void *batch, int read, int smems_written,
                                      int positions_reserved, kn_bitvec *entry);
 int kn_model_expect_smem_count(void *batch, int read);
 int kn_model_expect_record_count(void *batch, int read);
+int kn_model_expect_steps(void *batch, int read);
 void kn_model_expect_record(void *batch, int read, int record, kn_bitvec *entry);
 long long kn_model_expect_total_records(void *batch);
 void kn_model_expect_completion(void *batch, long long tag, int sequence_number,

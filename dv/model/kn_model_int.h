@@ -151,7 +151,8 @@ typedef struct {
 } kn_smem_result;
 
 int kn_decode_base(uint8_t byte);
-int kn_count(const kn_index *index, const uint8_t *codes, int length, kn_intv *result);
+int kn_count(const kn_index *index, const uint8_t *codes, int length, kn_intv *result,
+             int *steps);
 void kn_smem_search(const kn_index *index, const uint8_t *codes, int length, int min_len,
                     int use_kmer, kn_smem_result *result);
 void kn_smem_plain(const kn_index *index, const uint8_t *codes, int length, int min_len,

@@ -259,12 +259,15 @@ int kn_decode_base(uint8_t byte)
     }
 }
 
-int kn_count(const kn_index *index, const uint8_t *codes, int length, kn_intv *result)
+int kn_count(const kn_index *index, const uint8_t *codes, int length, kn_intv *result,
+             int *steps)
 {
     kn_intv intv;
     int i;
 
     memset(result, 0, sizeof(*result));
+    if (steps)
+        *steps = 0;
     for (i = 0; i < length; i++)
         if (codes[i] > 3)
             return KN_ST_N_IN_PATTERN;
@@ -279,8 +282,11 @@ int kn_count(const kn_index *index, const uint8_t *codes, int length, kn_intv *r
         intv = kn_base_intv(index, codes[length - 1]);
         i = length - 2;
     }
-    for (; i >= 0 && intv.s > 0; i--)
+    for (; i >= 0 && intv.s > 0; i--) {
         intv = step(index, &intv, codes[i], 1);
+        if (steps)
+            (*steps)++;
+    }
     if (intv.s > 0)
         *result = intv;
     return KN_ST_OK;
@@ -440,7 +446,7 @@ typedef struct {
 } bwa_intv;
 
 static int bwa_smem1a(const kn_index *index, int len, const uint8_t *q, int x, bwa_intv *mem,
-                      int *mem_n, bwa_intv *prev, bwa_intv *curr)
+                      int *mem_n, bwa_intv *prev, bwa_intv *curr, int *steps)
 {
     int i;
     int j;
@@ -462,6 +468,7 @@ static int bwa_smem1a(const kn_index *index, int len, const uint8_t *q, int x, b
         if (q[i] < 4) {
             c = 3 - q[i];
             kn_extend(index, &ik.x, ok, 0);
+            (*steps)++;
             if (ok[c].s != ik.x.s) {
                 curr[curr_n++] = ik;
                 if (ok[c].s < 1)
@@ -491,8 +498,10 @@ static int bwa_smem1a(const kn_index *index, int len, const uint8_t *q, int x, b
         c = i < 0 ? -1 : q[i] < 4 ? q[i] : -1;
         for (j = 0, curr_n = 0; j < prev_n; ++j) {
             bwa_intv *p = &prev[j];
-            if (c >= 0)
+            if (c >= 0) {
                 kn_extend(index, &p->x, ok, 1);
+                (*steps)++;
+            }
             if (c < 0 || ok[c].s < 1) {
                 if (curr_n == 0) {
                     if (*mem_n == 0 || (uint64_t)(i + 1) < mem[*mem_n - 1].info >> 32) {
@@ -532,7 +541,7 @@ void kn_smem_plain(const kn_index *index, const uint8_t *codes, int length, int 
         if (codes[x] < 4) {
             int mem_n = 0;
             int i;
-            x = bwa_smem1a(index, length, codes, x, mem, &mem_n, prev, curr);
+            x = bwa_smem1a(index, length, codes, x, mem, &mem_n, prev, curr, &result->steps);
             for (i = 0; i < mem_n; i++) {
                 int start = (int)(mem[i].info >> 32);
                 int end = (int)(uint32_t)mem[i].info;

@@ -178,6 +178,7 @@ static void test_count(const kn_index *index)
         kn_intv rc;
         kn_intv forward;
         uint64_t expected;
+        int steps;
         int i;
 
         random_pattern(index, &rng, pattern, length);
@@ -193,8 +194,13 @@ static void test_count(const kn_index *index)
             for (i = 0; i < length / 2; i++)
                 pattern[length - 1 - i] = (uint8_t)(3 - pattern[i]);
         }
-        CHECK(kn_count(index, pattern, length, &result) == KN_ST_OK, "count status");
+        CHECK(kn_count(index, pattern, length, &result, &steps) == KN_ST_OK, "count status");
         expected = naive_count(index, pattern, length, NULL, 0);
+        if (expected > 0)
+            CHECK(steps == (length >= KN_KMER_LEN ? length - KN_KMER_LEN : length - 1),
+                  "count of an occurring %d-base pattern took %d steps", length, steps);
+        else
+            CHECK(steps < length, "count of a %d-base pattern took %d steps", length, steps);
         CHECK(result.s == expected, "count of a %d-base pattern: model %llu, scan %llu", length,
               (unsigned long long)result.s, (unsigned long long)expected);
         if (expected > 0)
@@ -204,7 +210,7 @@ static void test_count(const kn_index *index)
 
         for (i = 0; i < length; i++)
             reverse[i] = (uint8_t)(3 - pattern[length - 1 - i]);
-        kn_count(index, reverse, length, &rc);
+        kn_count(index, reverse, length, &rc, NULL);
         CHECK(rc.s == result.s && rc.k == result.l && rc.l == result.k,
               "revcomp interval does not swap k and l (length %d)", length);
         if (round % 10 == 3)
@@ -235,7 +241,7 @@ static void test_count(const kn_index *index)
         kn_intv result;
         memset(pattern, 0, sizeof(pattern));
         pattern[7] = KN_BASE_N;
-        CHECK(kn_count(index, pattern, 20, &result) == KN_ST_N_IN_PATTERN && result.s == 0,
+        CHECK(kn_count(index, pattern, 20, &result, NULL) == KN_ST_N_IN_PATTERN && result.s == 0,
               "N_IN_PATTERN");
     }
 }
@@ -268,7 +274,7 @@ static void test_locate(const kn_index *index)
         int j;
 
         random_pattern(index, &rng, pattern, length);
-        kn_count(index, pattern, length, &result);
+        kn_count(index, pattern, length, &result, NULL);
         if (result.s == 0)
             continue;
         positions = kn_locate_rows(&result, cap, rows);
@@ -467,6 +473,18 @@ static void read_codes(void *batch, int read, uint8_t *codes, int *length)
         codes[i] = (uint8_t)kn_decode_base((uint8_t)kn_model_batch_byte(batch, read, i));
 }
 
+/* Plain BWA seeds every fragment, the engine only those of the minimum length */
+static int one_base_steps_comparable(const uint8_t *codes, int length, int min_len)
+{
+    int i;
+    if (length < min_len)
+        return 0;
+    for (i = 0; i < length; i++)
+        if (codes[i] > 3)
+            return 0;
+    return 1;
+}
+
 static void test_smem(kn_index *index)
 {
     static kn_smem_result model;
@@ -481,6 +499,7 @@ static void test_smem(kn_index *index)
     int r4_reads = 0;
     int r4_differs = 0;
     int table_used = 0;
+    int steps_compared = 0;
 
     for (pass = 0; pass < 2; pass++) {
         int options = pass == 0 ? KN_READS_REPEATS : KN_READS_R4;
@@ -510,6 +529,14 @@ static void test_smem(kn_index *index)
             CHECK(same_list(&model, &one_base), "12-mer seeding changed the SMEMs (read %d)", read);
             CHECK(same_list(&model, &plain), "engine and plain BWA SMEMs differ (pass %d read %d)",
                   pass, read);
+            if (one_base_steps_comparable(codes, length, min_len)) {
+                CHECK(one_base.steps == plain.steps,
+                      "one-base search took %d steps, plain BWA %d (pass %d read %d)",
+                      one_base.steps, plain.steps, pass, read);
+                CHECK(model.steps <= one_base.steps,
+                      "12-mer seeding added steps (pass %d read %d)", pass, read);
+                steps_compared++;
+            }
             count = naive_smems(index, codes, length, min_len, starts, ends);
             CHECK(same_set(&model, starts, ends, count),
                   "SMEMs differ from brute force (pass %d read %d: %d model, %d naive)", pass,
@@ -549,12 +576,24 @@ static void test_smem(kn_index *index)
     CHECK(r4_reads >= 40 && r4_found == r4_reads, "R4 reads without the SMEM [40,60)");
     CHECK(r4_differs > 0, "no R4 read shows the unconditional 12-mer seeding fault");
 
-    /* a read of A fills the interval list */
+    printf("smem: steps equal to plain BWA on %d reads\n", steps_compared);
+    CHECK(steps_compared > 50, "too few reads for the step comparison (%d)", steps_compared);
+
+    /* a read of A fills the interval list and comes close to the step bound */
     {
-        uint8_t codes[200];
+        uint8_t codes[KN_MAX_LEN];
+        int bound = 0;
+        int x;
         memset(codes, 0, sizeof(codes));
         kn_smem_search(index, codes, 200, 19, 1, &model);
         CHECK(model.list_overflow, "200 A did not overflow the list");
+        kn_smem_search(index, codes, KN_MAX_LEN, 10, 1, &model);
+        for (x = 0; x < KN_MAX_LEN; x++)
+            bound += KN_LIST_DEPTH * x + (KN_MAX_LEN - 1 - x);
+        printf("smem: 320 A takes %d steps\n", model.steps);
+        CHECK(model.steps > 20000 && model.steps <= 42000,
+              "320 A took %d steps, outside 20,000 to 42,000", model.steps);
+        CHECK(model.steps <= bound, "320 A took %d steps, above %d", model.steps, bound);
     }
 }
 
@@ -706,6 +745,10 @@ static void test_dpi(void)
         CHECK((length >= 1 && length <= 320) == (status == KN_ST_OK), "length %d status %d",
               length, status);
         CHECK((int)field(summary, 0, 2) == smems, "summary SMEM count");
+        CHECK(status == KN_ST_OK ? kn_model_expect_steps(batch, read) >= (smems > 0)
+                                 : kn_model_expect_steps(batch, read) == 0,
+              "read %d with status %d took %d steps", read, status,
+              kn_model_expect_steps(batch, read));
         for (record = 0; record < records; record++) {
             kn_model_expect_record(batch, read, record, entry);
             CHECK((int)field(entry, 16, 2) == read, "record read index");

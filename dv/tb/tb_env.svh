@@ -13,6 +13,11 @@
   // Watchdog armed while the testbench waits on the engine
   bit waiting;
 
+  // A read whose buckets stay in the cache makes no transfer while it searches.
+  // The specification allows about a million cycles for about 41,000 steps, so
+  // the stall limit grows by 25 cycles for every step of the longest open read.
+  localparam longint STEP_CYCLES = 25;
+
   // Host address map; ring q's result window starts at WINDOW_AREA + q * 2^40
   localparam longint RING_AREA = 64'h0000_7000_0000_0000;
   localparam longint CPL_AREA = 64'h0000_7100_0000_0000;
@@ -47,6 +52,8 @@
   int b_res_size[int];
   int b_status[int];
   bit b_overflow_ok[int];
+  bit b_abort_ok[int];
+  int b_steps_max[int];
   bit b_done[int];
   bit [511:0] b_desc[int];
   longint b_desc_addr[int];
@@ -82,11 +89,23 @@
     return value;
   endfunction
 
+  // Most steps of one read among the open batches
+  function automatic longint open_steps_max();
+    longint steps = 0;
+    for (int q = 0; q < 16; q++)
+      for (int i = 0; i < ring_pending[q].size(); i++)
+        if (b_steps_max[ring_pending[q][i]] > steps) steps = b_steps_max[ring_pending[q][i]];
+    return steps;
+  endfunction
+
   // Watchdog and cycle limit, both in cycles
   always @(posedge clk) begin
     if (waiting && cycle - progress_cycle > stall_limit) begin
-      fail($sformatf("watchdog: no host or DRAM transfer for %0d cycles", stall_limit));
-      finish_test();
+      automatic longint limit = stall_limit + STEP_CYCLES * open_steps_max();
+      if (cycle - progress_cycle > limit) begin
+        fail($sformatf("watchdog: no host or DRAM transfer for %0d cycles", limit));
+        finish_test();
+      end
     end
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: cycle limit %0d reached", max_cycles));
@@ -258,7 +277,12 @@
     b_tag[id] = {$urandom(), $urandom()};
     b_status[id] = ST_OK;
     b_overflow_ok[id] = 0;
+    b_abort_ok[id] = 0;
     b_done[id] = 0;
+    b_steps_max[id] = 0;
+    for (int read = 0; read < count; read++)
+      if (kn_model_expect_steps(batch, read) > b_steps_max[id])
+        b_steps_max[id] = kn_model_expect_steps(batch, read);
     summary_bytes = align32(16 * count);
     if (result_size < 0) result_size = summary_bytes + 32 * kn_model_expect_total_records(batch);
     b_res_size[id] = int'(result_size);
@@ -534,7 +558,12 @@
         b_read_status[id].push_back(-1);
         continue;
       end
-      if (outcome == 0 || (outcome == 2 && summary == expect_summary)) begin
+      // The interval of an aborted read is left open by the rules, only its status is checked
+      if (b_abort_ok[id] && summary[127:120] == ST_ABORTED && outcome != 1) begin
+        if (b_job[id] != JOB_COUNT && field(256'(summary), 0, 2) != smems_written)
+          fail($sformatf("batch %0d read %0d: aborted summary %s, %0d SMEM records written", id,
+                         read, hex_bytes(256'(summary), 16), smems_written));
+      end else if (outcome == 0 || (outcome == 2 && summary == expect_summary)) begin
         if (summary != expect_summary)
           fail($sformatf("batch %0d read %0d summary %s, expected %s (length %0d)", id, read,
                          hex_bytes(256'(summary), 16), hex_bytes(256'(expect_summary), 16),
@@ -549,6 +578,18 @@
       end
       b_read_status[id].push_back(int'(summary[127:120]));
     end
+  endfunction
+
+  // A batch that completes without dispatching: no read fetched, no result written
+  function automatic void check_not_dispatched(int id, string why);
+    if (host_read_seen(b_len_addr[id], 2 * b_count[id]) ||
+        host_read_seen(b_read_addr[id], 320 * b_count[id]))
+      fail($sformatf("batch %0d: %s but its reads were fetched", id, why));
+    for (longint a = b_res_addr[id]; a < b_res_addr[id] + b_res_size[id]; a += 32)
+      if (host.peek_written(a) != 0) begin
+        fail($sformatf("batch %0d: %s but its result area was written", id, why));
+        break;
+      end
   endfunction
 
   // Check one completion record against its batch
@@ -576,7 +617,14 @@
       return;
     end
 
-    if (status == ST_RING_FAULT) return;
+    // Tag and job type are not checked, because the descriptor may never have been read
+    if (status == ST_RING_FAULT) begin
+      if (record[8*'h0C+:8*8] != 0 || record[255:8*'h14] != 0)
+        fail($sformatf("batch %0d: RING_FAULT completion %s with nonzero counts", id,
+                       hex_bytes(record, 32)));
+      check_not_dispatched(id, "RING_FAULT");
+      return;
+    end
 
     if (status == ST_DESC_FAULT) begin
       kn_model_expect_completion(b_handle[id], b_tag[id], b_seq[id], status, 0, expect_record);
@@ -584,20 +632,14 @@
       if (record != expect_record)
         fail($sformatf("batch %0d: completion %s, expected %s", id, hex_bytes(record, 32),
                        hex_bytes(expect_record, 32)));
-      if (host_read_seen(b_len_addr[id], 2 * b_count[id]) ||
-          host_read_seen(b_read_addr[id], 320 * b_count[id]))
-        fail($sformatf("batch %0d: faulty descriptor but its reads were fetched", id));
-      for (longint a = b_res_addr[id]; a < b_res_addr[id] + b_res_size[id]; a += 32)
-        if (host.peek_written(a) != 0) begin
-          fail($sformatf("batch %0d: faulty descriptor but its result area was written", id));
-          break;
-        end
+      check_not_dispatched(id, "faulty descriptor");
       return;
     end
 
     check_records(id, records_written, status == ST_WRITE_ERROR);
     if (status == ST_WRITE_ERROR) return;
-    if (!b_overflow_ok[id] && records_written != kn_model_expect_total_records(b_handle[id]))
+    if (!b_overflow_ok[id] && !(b_abort_ok[id] && status == ST_ABORTED) &&
+        records_written != kn_model_expect_total_records(b_handle[id]))
       fail($sformatf("batch %0d: %0d records written, the model has %0d", id, records_written,
                      kn_model_expect_total_records(b_handle[id])));
     kn_model_expect_completion(b_handle[id], b_tag[id], b_seq[id], status, records_written,

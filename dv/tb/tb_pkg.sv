@@ -49,6 +49,7 @@ package tb_pkg;
                                                                output bit [127:0] entry);
   import "DPI-C" function int kn_model_expect_smem_count(chandle batch, int read);
   import "DPI-C" function int kn_model_expect_record_count(chandle batch, int read);
+  import "DPI-C" function int kn_model_expect_steps(chandle batch, int read);
   import "DPI-C" function void kn_model_expect_record(chandle batch, int read, int record,
                                                       output bit [255:0] entry);
   import "DPI-C" function longint kn_model_expect_total_records(chandle batch);

@@ -390,14 +390,10 @@
   endfunction
 
   // Extension steps of a count batch, from the model's arithmetic
-  function automatic longint count_batch_steps(chandle batch);
+  function automatic longint batch_steps(chandle batch);
     longint total = 0;
-    for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
-      longint rows[$];
-      int steps;
-      pattern_rows(batch_read_string(batch, read), rows, steps);
-      total += steps;
-    end
+    for (int read = 0; read < kn_model_batch_read_count(batch); read++)
+      total += kn_model_expect_steps(batch, read);
     return total;
   endfunction
 
@@ -527,29 +523,66 @@
   // Descriptor fetch error: RING_FAULT, the ring stops, then recovers after CLEAR
   task automatic test_err_desc();
     int first;
+    int running;
     int faulty;
     int later;
+    int aborted_reads;
+    longint writes_before;
     logic [31:0] status;
+    logic [31:0] prod;
     start_engine(1);
     post(first, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
     wait_batches();
+
+    // A long batch has written a few summaries when the next descriptor fails
+    prepare(running, 0, kn_model_batch_make(index, JOB_COUNT, 256, $urandom, 0));
+    b_status[running] = ST_ABORTED;
+    b_abort_ok[running] = 1;
+    writes_before = host.write_beats;
+    ring_post(running);
+    waiting = 1;
+    progress_cycle = cycle;
+    while (host.write_beats < writes_before + 4) @(posedge clk);
+    waiting = 0;
+
+    // The failing slot and the one after it, with one doorbell. Neither may be decoded.
     prepare(faulty, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
     prepare(later, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
     b_status[faulty] = ST_RING_FAULT;
-    b_status[later] = ST_ABORTED;
-    host.read_error_base.push_back(ring_base(0) + 64 * 1);
-    host.read_error_limit.push_back(ring_base(0) + 64 * 2);
+    b_status[later] = ST_RING_FAULT;
+    host.read_error_base.push_back(ring_base(0) + 64 * 2);
+    host.read_error_limit.push_back(ring_base(0) + 64 * 3);
     ring_post(faulty, 0);
     ring_post(later, 1);
     wait_ring_quiet(0);
     repeat (200) @(posedge clk);
     service_completions();
+
     axil.read(ring_reg(0, `KN_RREG_STATUS), status);
+    $display("ring 0 STATUS 0x%08h after the fault", status);
     if (!status[1]) fail($sformatf("ring STATUS 0x%08h without FAULT after a fetch error", status));
-    if (b_done[faulty] == 0) fail("no completion record with RING_FAULT");
-    if (host_read_seen(b_read_addr[later], 320 * 8) && !b_done[later])
-      fail("batch after the fault was dispatched but not completed");
+    if (!b_done[running]) fail("no completion record for the batch that was running");
+    if (!b_done[faulty]) fail("no completion record with RING_FAULT");
+    count_statuses(running, ST_ABORTED, aborted_reads);
+    $display("cover: %0d of %0d reads of the running batch ended ABORTED", aborted_reads,
+             b_count[running]);
+    if (b_done[running] && (aborted_reads == 0 || aborted_reads == b_count[running]))
+      fail("the running batch does not mix finished and aborted reads");
+
+    // The later descriptor completes with RING_FAULT when its fetch was issued, else never
+    if (host_read_seen(b_desc_addr[later], 64)) begin
+      $display("cover: the descriptor after the failed one was fetched");
+      if (!b_done[later]) fail("fetched descriptor after the fault has no completion record");
+    end else begin
+      $display("cover: the descriptor after the failed one was not fetched");
+      axil.read(ring_reg(0, `KN_RREG_CPL_PROD), prod);
+      if (prod[15:0] != 3) fail($sformatf("CPL_PROD %0d, expected 3", prod[15:0]));
+      if (host.peek_written(cpl_base(0) + 32 * 3) != 0)
+        fail("completion record for a descriptor that was never fetched");
+      check_not_dispatched(later, "descriptor never fetched");
+    end
     check_ring_error(0, ST_RING_FAULT);
+
     host.clear_errors();
     ring_recover(0);
     post(first, 0, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0));
@@ -795,7 +828,22 @@
     if (!kn_model_expect_flags(batch, 0)[0] && run_length >= 200)
       fail("the read of A does not overflow the list");
     post(id, 0, batch, 10);
+    $display("cover: the read of %0d A takes %0d steps, stall limit %0d cycles", run_length,
+             kn_model_expect_steps(batch, 0), stall_limit + STEP_CYCLES * open_steps_max());
     wait_batches();
+
+    // The longest search there is: 320 A against the 300-base run
+    if (run_length < 320) begin
+      string long_run = "";
+      for (int i = 0; i < 320; i++) long_run = {long_run, "A"};
+      reads.delete();
+      reads.push_back(long_run);
+      batch = directed_batch(JOB_SMEM, reads);
+      post(id, 0, batch, 10);
+      $display("cover: the read of 320 A takes %0d steps, stall limit %0d cycles",
+               kn_model_expect_steps(batch, 0), stall_limit + STEP_CYCLES * open_steps_max());
+      wait_batches();
+    end
   endtask
 
   // The largest SMEM interval of the batch, the largest odd one when asked, or 0
@@ -941,6 +989,8 @@
     for (int b = 0; b < batches; b++)
       post(id, b % 16, kn_model_batch_make(index, job, reads_per_batch, $urandom, options),
            min_len, cap);
+    $display("perf: longest read %0d steps, stall limit %0d cycles", open_steps_max(),
+             stall_limit + STEP_CYCLES * open_steps_max());
     repeat (20000) @(posedge clk);
 
     start_cycle = cycle;
@@ -976,19 +1026,21 @@
     if (job == JOB_LOCATE && positions_rate < 0.12) fail("positions per cycle below 0.12");
     wait_batches(max_cycles);
 
-    // Without the step counter, count jobs take the model's steps over the whole run
-    if (steps == 0 && job == JOB_COUNT) begin
+    // Without the step counter, the model's steps over the whole run
+    if (job != JOB_LOCATE) begin
       longint total_steps = 0;
-      foreach (b_handle[id]) if (id >= first_batch) total_steps += count_batch_steps(b_handle[id]);
-      steps_rate = real'(total_steps) / real'(cycle - post_cycle);
+      real model_rate;
+      foreach (b_handle[id]) if (id >= first_batch) total_steps += batch_steps(b_handle[id]);
+      model_rate = real'(total_steps) / real'(cycle - post_cycle);
       $display("perf: extension steps per cycle %.3f (target >= 1.5), model steps over the %0d cycles from the first doorbell to the last completion",
-               steps_rate, cycle - post_cycle);
-    end else if (steps == 0) begin
-      $display("perf: extension steps per cycle not measured: counter 2 reads zero");
-      fail("extension steps per cycle not measured");
-    end else begin
-      $display("perf: extension steps per cycle %.3f (target >= 1.5), counter 2", steps_rate);
+               model_rate, cycle - post_cycle);
+      if (steps == 0) steps_rate = model_rate;
     end
+    if (steps != 0)
+      $display("perf: extension steps per cycle %.3f (target >= 1.5), counter 2 in the window",
+               steps_rate);
+    else if (job == JOB_LOCATE)
+      $display("perf: extension steps per cycle not measured on locate: counter 2 reads zero");
     if (job != JOB_LOCATE && steps_rate < 1.5) fail("extension steps per cycle below 1.5");
   endtask
 

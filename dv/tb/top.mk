@@ -27,7 +27,7 @@ endif
 
 .PHONY: test-top-long $(TOP_TESTS_LONG)
 
-# A performance run takes about ten minutes
+# A performance run takes one to two minutes, so the limit leaves a wide margin
 $(TOP_TESTS_LONG): TEST_TIMEOUT = 2400
 
 test-top-long:
