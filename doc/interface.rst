@@ -293,7 +293,9 @@ Offset  Size   Field
 The batch status is OK, DESC_FAULT, RING_FAULT (descriptor fetch error),
 WRITE_ERROR (a result write failed), or ABORTED. A batch that completes with
 DESC_FAULT or RING_FAULT has zero in both read counts and in the record
-count.
+count. The tag and job type of a RING_FAULT completion are not defined,
+because its descriptor may never have been read; the sequence number
+identifies it.
 
 Completion credit
 ~~~~~~~~~~~~~~~~~
@@ -524,7 +526,10 @@ ring faults (its fetch is still in flight, or it was fetched and waits behind
 the failed one, since descriptors of a ring are decoded in ring order) is not
 decoded, and its batch completes with RING_FAULT and no reads, like the one
 whose fetch failed. Batches whose descriptors were already decoded complete
-with ABORTED.
+with ABORTED. ABORT_DONE is set only by an abort that the host asked for;
+after a fault the ring shows FAULT, and BUSY falls once its epochs have
+drained. The summary of a read that finishes with ABORTED defines only its
+status byte.
 
 Reset
 ~~~~~
