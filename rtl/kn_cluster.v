@@ -22,6 +22,7 @@ module kn_cluster #(
     input  wire [      4*`KN_ROW_W-1:0] cfg_c_count,
     input  wire [        `KN_ROW_W-1:0] cfg_text_len,
     input  wire                          cfg_invalidate,
+    input  wire [        `KN_RINGS-1:0] ring_drop,
     // read start stream
     input  wire                          s_start_valid,
     output wire                          s_start_ready,
@@ -140,6 +141,7 @@ module kn_cluster #(
       .rst_n         (rst_n),
       .cfg_c_count   (cfg_c_count),
       .cfg_text_len  (cfg_text_len),
+      .ring_drop     (ring_drop),
       .s_start_valid (s_start_valid),
       .s_start_ready (s_start_ready),
       .s_start_job   (s_start_job),

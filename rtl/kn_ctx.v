@@ -18,6 +18,7 @@ module kn_ctx #(
     input  wire                         rst_n,
     input  wire [      4*`KN_ROW_W-1:0] cfg_c_count,
     input  wire [        `KN_ROW_W-1:0] cfg_text_len,
+    input  wire [        `KN_RINGS-1:0] ring_drop,
     // read start stream, one word of 32 bases a beat
     input  wire                         s_start_valid,
     output wire                         s_start_ready,
@@ -692,7 +693,7 @@ module kn_ctx #(
 
   // Free queue space is implied by the context count; occupancies are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = &{1'b0, free_queue_ready, start_queue_count, kret_queue_count, kmer_queue_count,
+  wire unused = &{1'b0, ring_drop, free_queue_ready, start_queue_count, kret_queue_count, kmer_queue_count,
       step_queue_count, summary_queue_count, record_queue_count, s_res_ctx[CTX_W], s_res_ctx[0],
       last_base_index[`KN_LEN_W-1:5], s3_start_reg[CTX_W-1:0], s1_next_word[0]};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -676,6 +676,7 @@ module kn_top #(
           .cfg_c_count    (cfg_c_count),
           .cfg_text_len   (cfg_text_len),
           .cfg_invalidate (cfg_invalidate),
+          .ring_drop      (ring_drop),
           .s_start_valid  (start_valid[c]),
           .s_start_ready  (start_ready[c]),
           .s_start_job    (start_job),
