@@ -13,7 +13,7 @@
 # from a random state, the seed, and optional extra words such as
 # $(call SIM_DEFINE,NAME) or C sources given as $(ROOT)/dv/model/file.c.
 # dv/tb/top.mk does the same for TOP_TESTS. A test runs in build/test/<name>/
-# and passes only as dv/README.rst describes.
+# and passes only as the verification layout document describes.
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD := $(ROOT)/build

@@ -59,5 +59,5 @@ built.
 Tests and mutants
 -----------------
 
-``dv/README.rst`` describes how a unit adds its tests, when a test passes, and
+The verification layout document describes how a unit adds its tests, when a test passes, and
 how mutants are drawn and judged.
