@@ -151,6 +151,12 @@ read has been accepted, so the result writer always sees a read's records
 first. The SMEM and locate summary payload carries the number of SMEM
 records in bits 15:0.
 
+An event of a dropped ring (an aborted or faulted ring), looked up by the
+read's ring at S1, reaches S3 as a retry of a parked ABORTED summary with a
+zero payload, so the context issues nothing more and is freed when that
+summary is accepted. Every event kind takes this path, so a context stops at
+its next event, after its one outstanding request has answered.
+
 A context is freed the moment its read's summary is accepted.
 
 12-mer unit (kn_kmer)

@@ -7,6 +7,8 @@
 // A context has at most one event and one request in flight, so the pipeline
 // needs no forwarding. Even and odd contexts take turns from cycle to cycle,
 // so each one-port list bank sees its read and its write in different cycles.
+// An event of a dropped ring becomes a retry of a parked ABORTED summary
+// between stages 2 and 3, so the decision logic never sees the drop.
 `include "kn_defs.vh"
 
 module kn_ctx #(
@@ -88,6 +90,7 @@ module kn_ctx #(
   localparam INFO_W = `KN_JOB_W + `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + `KN_LEN_W +
       `KN_MINLEN_W + `KN_CAP_W;
   localparam START_W = `KN_KMER_W + INFO_W + CTX_W;
+  localparam INFO_RING = `KN_JOB_W + `KN_EPOCH_W;
 
   // Context state, laid out by kn_ctx_decide
   localparam STATE_W = INFO_W + 3 + 3 + `KN_LEN_W + 1 + `KN_SYM_W + `KN_KMER_W + `KN_STATUS_W +
@@ -113,6 +116,14 @@ module kn_ctx #(
   always @(posedge clk) begin
     if (!rst_n) parity_reg <= 1'b0;
     else parity_reg <= !parity_reg;
+  end
+
+  // Dropped rings
+  reg [`KN_RINGS-1:0] drop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) drop_reg <= {`KN_RINGS{1'b0}};
+    else drop_reg <= ring_drop;
   end
 
   // One-base intervals from the C registers
@@ -484,8 +495,13 @@ module kn_ctx #(
   wire [`KN_WORD_IDX_W-1:0] s1_next_word = (s1_word_clamped == LAST_WORD) ?
       s1_word_clamped : s1_word_clamped + 1'b1;
 
+  // Ring of the event, from the start record or the stored read fields
+  wire [`KN_RING_W-1:0] s1_ring = (s1_kind_reg == EVENT_START) ?
+      s1_start_reg[CTX_W+INFO_RING+:`KN_RING_W] : state_word[INFO_RING+:`KN_RING_W];
+
   // Stage 1 to 2; the read addresses are registered because they fan out to every read tile
   reg [1:0] s2_kind_reg;
+  reg s2_drop_reg;
   reg [STATE_W-1:0] s2_state_reg;
   reg [RESULT_W-1:0] s2_result_reg;
   reg [RESULT_W-1:0] s2_kret_reg;
@@ -502,6 +518,7 @@ module kn_ctx #(
   always @(posedge clk) begin
     if (s1_valid_reg) begin
       s2_kind_reg <= s1_kind_reg;
+      s2_drop_reg <= drop_reg[s1_ring];
       s2_ctx_reg <= s1_ctx_reg;
       s2_state_reg <= state_word;
       s2_result_reg       <= s1_ctx_reg[0] ? result_word[2*RESULT_W-1:RESULT_W] :
@@ -521,7 +538,10 @@ module kn_ctx #(
   assign even_read_address = s2_even_address_reg;
   assign odd_read_address  = s2_odd_address_reg;
 
-  // Stage 2 to 3
+  // Stage 2 to 3; a dropped read goes on as a retry of its parked summary
+  wire [INFO_W-1:0] s2_info = (s2_kind_reg == EVENT_START) ? s2_start_reg[CTX_W+:INFO_W] :
+      s2_state_reg[INFO_W-1:0];
+  wire [STATE_W-1:0] abort_state;
   reg [         1:0] s3_kind_reg;
   reg [ STATE_W-1:0] s3_state_reg;
   reg [RESULT_W-1:0] s3_result_reg;
@@ -536,9 +556,9 @@ module kn_ctx #(
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
-      s3_kind_reg   <= s2_kind_reg;
+      s3_kind_reg   <= s2_drop_reg ? EVENT_RETRY : s2_kind_reg;
       s3_ctx_reg    <= s2_ctx_reg;
-      s3_state_reg  <= s2_state_reg;
+      s3_state_reg  <= s2_drop_reg ? abort_state : s2_state_reg;
       s3_result_reg <= s2_result_reg;
       s3_kret_reg   <= s2_kret_reg;
       s3_start_reg  <= s2_start_reg;
@@ -585,6 +605,8 @@ module kn_ctx #(
       .s1_word_index(s1_word_index),
       .s1_list_read(list_read),
       .s1_list_index(list_read_index),
+      .abort_info(s2_info),
+      .abort_state(abort_state),
       .valid(s3_valid_reg),
       .kind(s3_kind_reg),
       .state(s3_state_reg),
@@ -693,7 +715,7 @@ module kn_ctx #(
 
   // Free queue space is implied by the context count; occupancies are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = &{1'b0, ring_drop, free_queue_ready, start_queue_count, kret_queue_count, kmer_queue_count,
+  wire unused = &{1'b0, free_queue_ready, start_queue_count, kret_queue_count, kmer_queue_count,
       step_queue_count, summary_queue_count, record_queue_count, s_res_ctx[CTX_W], s_res_ctx[0],
       last_base_index[`KN_LEN_W-1:5], s3_start_reg[CTX_W-1:0], s1_next_word[0]};
   /* verilator lint_on UNUSEDSIGNAL */

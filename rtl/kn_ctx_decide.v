@@ -4,7 +4,8 @@
 // needs. Stage 2 brings the context's state, the response, a 64-base window of
 // the read and the list entry, and we return the new state, at most one
 // request, and whether the context must schedule its own next event. A request
-// whose queue is full is kept in the state and retried later.
+// whose queue is full is kept in the state and retried later. A read of a
+// dropped ring is handed to us as a retry of the state that abort_state builds.
 `include "kn_defs.vh"
 
 module kn_ctx_decide #(
@@ -19,6 +20,9 @@ module kn_ctx_decide #(
     output wire [     `KN_WORD_IDX_W-1:0] s1_word_index,
     output wire                           s1_list_read,
     output wire [             LIST_W-1:0] s1_list_index,
+    // aborted read
+    input  wire [             INFO_W-1:0] abort_info,
+    output wire [            STATE_W-1:0] abort_state,
     // stage 2
     input  wire                           valid,
     input  wire [                    1:0] kind,
@@ -95,8 +99,8 @@ module kn_ctx_decide #(
   // Field offsets that stage 1 needs
   localparam STATE_PHASE = INFO_W + 3;
   localparam STATE_POSITION = STATE_PHASE + 3;
-  localparam STATE_READ_INDEX = STATE_POSITION + POS_W + 1 + `KN_SYM_W + `KN_KMER_W + `KN_STATUS_W +
-      IVL_W + (LIST_W + 1) + 4 * POS_W;
+  localparam STATE_STATUS = STATE_POSITION + POS_W + 1 + `KN_SYM_W + `KN_KMER_W;
+  localparam STATE_READ_INDEX = STATE_STATUS + `KN_STATUS_W + IVL_W + (LIST_W + 1) + 4 * POS_W;
 
   // State layout, most significant field first
   wire                    o_capped;
@@ -145,6 +149,15 @@ module kn_ctx_decide #(
       (s1_phase == PHASE_BACK_NEXT || (s1_phase == PHASE_BACK && s1_kind == EVENT_STEP));
   assign s1_list_index = (s1_phase == PHASE_BACK && s1_kind == EVENT_STEP) ?
       s1_read_index - 1'b1 : s1_read_index;
+
+  // Aborted read: a parked ABORTED summary with zero payload and flags
+  assign abort_state = {
+    {(STATE_W - STATE_STATUS - `KN_STATUS_W) {1'b0}},
+    `KN_ST_ABORTED,
+    {(STATE_STATUS - INFO_W - 3) {1'b0}},
+    ACTION_SUM,
+    abort_info
+  };
 
   // Read fields of this event
   wire                 is_start = (kind == EVENT_START);

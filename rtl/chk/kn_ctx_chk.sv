@@ -30,6 +30,10 @@ module kn_ctx_chk #(
     input                     m_rec_ready,
     input [            262:0] m_rec_data,
     // pipeline
+    input                     allocate,
+    input [        CTX_W-1:0] allocate_ctx,
+    input                     release_ctx,
+    input [        CTX_W-1:0] released_ctx,
     input                     start_push,
     input [        CTX_W-1:0] start_push_ctx,
     input                     kret_push,
@@ -161,6 +165,39 @@ module kn_ctx_chk #(
     end
   end
 
+  // Responses only for contexts in use, and no context freed with a request out
+  logic [CONTEXTS-1:0] in_use;
+
+  always @(posedge clk) begin
+    logic [CONTEXTS-1:0] next;
+    if (!rst_n) begin
+      in_use <= '0;
+    end else begin
+      next = in_use;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (s_res_valid[lane]) begin
+          assert (in_use[s_res_ctx[lane*CTX_W+:CTX_W]])
+          else $error("kn_ctx_chk: step result for free context %0d", s_res_ctx[lane*CTX_W+:CTX_W]);
+        end
+      end
+      if (s_kret_valid && s_kret_ready) begin
+        assert (in_use[s_kret_ctx])
+        else $error("kn_ctx_chk: 12-mer return for free context %0d", s_kret_ctx);
+      end
+      if (release_ctx) begin
+        assert (in_use[released_ctx] && !outstanding[released_ctx])
+        else $error("kn_ctx_chk: context %0d freed while not in use or with a request out", released_ctx);
+        next[released_ctx] = 1'b0;
+      end
+      if (allocate) begin
+        assert (!next[allocate_ctx])
+        else $error("kn_ctx_chk: context %0d allocated twice", allocate_ctx);
+        next[allocate_ctx] = 1'b1;
+      end
+      in_use <= next;
+    end
+  end
+
   // One event per context, from its queue entry until it leaves stage 3
   always @(posedge clk) begin
     logic [CONTEXTS-1:0] next;
@@ -231,6 +268,10 @@ bind kn_ctx kn_ctx_chk #(
     .m_rec_valid      (m_rec_valid),
     .m_rec_ready      (m_rec_ready),
     .m_rec_data       ({m_rec_epoch, m_rec_data}),
+    .allocate         (allocate),
+    .allocate_ctx     (beat_ctx),
+    .release_ctx      (summary_done),
+    .released_ctx     (summary_ctx),
     .start_push       (start_beat && s_start_last),
     .start_push_ctx   (beat_ctx),
     .kret_push        (s_kret_valid && s_kret_ready),

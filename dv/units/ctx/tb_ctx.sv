@@ -12,6 +12,12 @@ module tb_ctx;
 `endif
   localparam CTX_W = $clog2(CONTEXTS);
 
+  // Abort runs: even reads on the kept ring, odd ones on the dropped ring, and
+  // rings that differ from them in one bit dropped throughout
+  localparam KEPT_RING = 6;
+  localparam DROP_RING = 13;
+  localparam logic [`KN_RINGS-1:0] IDLE_DROPS = 16'h5080;
+
   import "DPI-C" function void ctx_model_set_a_run(int length);
   import "DPI-C" function int ctx_model_init(int seed, int forward_len, int step_rate, int line_rate);
   import "DPI-C" function longint ctx_model_count(int c);
@@ -56,6 +62,7 @@ module tb_ctx;
   logic [`KN_WORD_W-1:0] s_start_bases;
   logic [`KN_WORD_BASES-1:0] s_start_nmask;
   logic [CTX_W:0] free_count;
+  logic [`KN_RINGS-1:0] ring_drop = '0;
 
   // Between the two units
   logic kmer_valid;
@@ -114,6 +121,7 @@ module tb_ctx;
       .rst_n         (rst_n),
       .cfg_c_count   (cfg_c_count),
       .cfg_text_len  (cfg_text_len),
+      .ring_drop     (ring_drop),
       .s_start_valid (s_start_valid),
       .s_start_ready (s_start_ready),
       .s_start_job   (s_start_job),
@@ -211,6 +219,7 @@ module tb_ctx;
   int rec_ready_percent = 70;
   int a_run = 100;
   int homopolymer_reads = 0;
+  int abort_at = 0;
 
   // Stall bursts: one output at a time held not ready for a while
   int stalled = 0;
@@ -247,6 +256,12 @@ module tb_ctx;
   int errors = 0;
   int finished = 0;
   int dropped = 0;
+  bit must_abort[`KN_MAX_READS];
+  int read_of_ctx[CONTEXTS];
+  int aborted_reads = 0;
+  int aborted_in_flight = 0;
+  int aborted_at_start = 0;
+  int drop_ring_normal = 0;
   longint cycle = 0;
 
   // Coverage counters
@@ -259,6 +274,11 @@ module tb_ctx;
   int both_lanes = 0;
   int steps_issued = 0;
   int events = 0;
+
+  function automatic int ring_of(int id);
+    if (abort_at > 0) return (id % 2 == 1) ? DROP_RING : KEPT_RING;
+    return id % 16;
+  endfunction
 
   function automatic void fail(string message);
     errors++;
@@ -383,10 +403,20 @@ module tb_ctx;
           if (cycle - read_sent_at[id] > longest_read) longest_read = cycle - read_sent_at[id];
           status_seen[m_sum_status[3:0]]++;
           if (m_sum_epoch != read_epoch[id]) fail($sformatf("read %0d epoch %0d, expected %0d", id, m_sum_epoch, read_epoch[id]));
-          if (read_job[id] != `KN_JOB_COUNT && expected_records[id].size() != 0)
+          if (must_abort[id] && m_sum_status != `KN_ST_ABORTED)
+            fail($sformatf("read %0d: status %0d after its ring was dropped", id, m_sum_status));
+          if (m_sum_status == `KN_ST_ABORTED) begin
+            // Only the status byte of an ABORTED summary is defined
+            aborted_reads++;
+            if (abort_at == 0 || ring_of(id) != DROP_RING)
+              fail($sformatf("read %0d on ring %0d ABORTED", id, ring_of(id)));
+          end else if (read_job[id] != `KN_JOB_COUNT && expected_records[id].size() != 0) begin
             fail($sformatf("read %0d: summary before %0d of its records", id, expected_records[id].size()));
-          if (m_sum_status != expected_status[id] || m_sum_payload != expected_ivl[id] ||
-              m_sum_flags != expected_flags[id]) begin
+          end
+          if (abort_at > 0 && ring_of(id) == DROP_RING && m_sum_status != `KN_ST_ABORTED)
+            drop_ring_normal++;
+          if (m_sum_status != `KN_ST_ABORTED && (m_sum_status != expected_status[id] ||
+              m_sum_payload != expected_ivl[id] || m_sum_flags != expected_flags[id])) begin
             fail($sformatf("read %0d job %0d length %0d: status %0d flags %0d k %0d l %0d s %0d, expected status %0d flags %0d k %0d l %0d s %0d",
                            id, read_job[id], read_len[id], m_sum_status, m_sum_flags, m_sum_payload[`KN_IVL_K],
                            m_sum_payload[`KN_IVL_L], m_sum_payload[`KN_IVL_S], expected_status[id],
@@ -435,6 +465,43 @@ module tb_ctx;
     end
   end
 
+  // Abort checks. A start or a response taken while the read's ring is seen
+  // dropped reaches stage 1 after the context's registered copy of the drop,
+  // so the read must end ABORTED and its context may issue nothing more.
+  always @(posedge clk) begin
+    if (rst_n && abort_at > 0) begin
+      if (cycle == abort_at) ring_drop[DROP_RING] <= 1'b1;
+
+      if (kmer_valid && kmer_ready && must_abort[read_of_ctx[kmer_ctx]])
+        fail($sformatf("12-mer request from context %0d of aborted read %0d", kmer_ctx, read_of_ctx[kmer_ctx]));
+      if (m_step_valid && m_step_ready && must_abort[read_of_ctx[m_step_ctx]])
+        fail($sformatf("step request from context %0d of aborted read %0d", m_step_ctx, read_of_ctx[m_step_ctx]));
+      if (ctx.issue_record && must_abort[read_of_ctx[ctx.s3_ctx_reg]])
+        fail($sformatf("record from context %0d of aborted read %0d", ctx.s3_ctx_reg, read_of_ctx[ctx.s3_ctx_reg]));
+
+      if (s_start_valid && s_start_ready && s_start_last) begin
+        read_of_ctx[ctx.beat_ctx] = s_start_read;
+        if (ring_drop[ring_of(s_start_read)]) begin
+          must_abort[s_start_read] = 1'b1;
+          aborted_at_start++;
+        end
+      end
+      if (kret_valid && kret_ready && ring_drop[ring_of(read_of_ctx[kret_ctx])] &&
+          !must_abort[read_of_ctx[kret_ctx]]) begin
+        must_abort[read_of_ctx[kret_ctx]] = 1'b1;
+        aborted_in_flight++;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        int id;
+        id = read_of_ctx[s_res_ctx[lane*CTX_W+:CTX_W]];
+        if (s_res_valid[lane] && ring_drop[ring_of(id)] && !must_abort[id]) begin
+          must_abort[id] = 1'b1;
+          aborted_in_flight++;
+        end
+      end
+    end
+  end
+
   // Observed corners
   always @(posedge clk) begin
     if (rst_n) begin
@@ -469,7 +536,7 @@ module tb_ctx;
       s_start_valid  = 1'b1;
       s_start_job    = read_job[id];
       s_start_epoch  = read_epoch[id];
-      s_start_ring   = id % 16;
+      s_start_ring   = ring_of(id);
       s_start_read   = id;
       s_start_len    = read_len[id];
       s_start_minlen = read_minlen[id];
@@ -601,6 +668,8 @@ module tb_ctx;
     void'($value$plusargs("rec_ready=%d", rec_ready_percent));
     void'($value$plusargs("a_run=%d", a_run));
     void'($value$plusargs("homopolymer=%d", homopolymer_reads));
+    void'($value$plusargs("abort_at=%d", abort_at));
+    if (abort_at > 0) ring_drop = IDLE_DROPS;
     if (reads > `KN_MAX_READS) reads = `KN_MAX_READS;
     if (homopolymer_reads > reads) homopolymer_reads = reads;
 
@@ -656,6 +725,12 @@ module tb_ctx;
     if (expect_full && start_stalls == 0) fail("start stream never saw every context busy");
     if (reset_at > 0 && dropped == 0) fail("reset dropped no read");
     if (homopolymer_reads > 0 && overflow_reads == 0) fail("no read overflowed the list");
+    if (abort_at > 0) begin
+      $display("tb_ctx: %0d reads ABORTED, %0d of them in flight and %0d at their start; %0d reads of the dropped ring finished normally",
+               aborted_reads, aborted_in_flight, aborted_at_start, drop_ring_normal);
+      if (aborted_in_flight == 0 || aborted_at_start == 0 || drop_ring_normal == 0)
+        fail("the drop did not meet reads in flight, reads at their start and reads already done");
+    end
     if (ctx_model_bad_steps() != 0) fail($sformatf("%0d steps on an interval outside the text", ctx_model_bad_steps()));
 
     $display("tb_ctx: parks by kind: 12-mer %0d, step %0d, summary %0d, record %0d", parks_of[1], parks_of[2],

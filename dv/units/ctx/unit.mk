@@ -6,7 +6,7 @@ CTX_MIX := +smem=40 +locate=30
 
 UNIT_TESTS += test-ctx-count test-ctx-errors test-ctx-reset test-ctx-full test-ctx-full-reset \
 	test-ctx-kmer-start test-ctx-smem test-ctx-smem-errors test-ctx-smem-full \
-	test-ctx-smem-homopolymer
+	test-ctx-smem-homopolymer test-ctx-abort
 
 # Four contexts: full, parking on every request kind, lengths 1 to 320
 test-ctx-count:
@@ -59,3 +59,9 @@ test-ctx-smem-full:
 test-ctx-smem-homopolymer:
 	@$(call SIM_TEST,test-ctx-smem-homopolymer,$(CTX_FILES),tb_ctx,kn_ctx,10,$(CTX_MODEL) +seed=10 \
 	  +reads=60 +homopolymer=24 +a_run=300 $(CTX_MIX) +rec_ready=40 +bursts=1 +watchdog=4000000)
+
+# One of two busy rings dropped in mid-traffic, with faulted idle rings beside both
+test-ctx-abort:
+	@$(call SIM_TEST,test-ctx-abort,$(CTX_FILES),tb_ctx,kn_ctx,11,$(CTX_MODEL) $(CTX_FULL) +seed=11 \
+	  +reads=1500 $(CTX_MIX) +start_gap=0 +max_delay=200 +step_error_rate=300 +line_error_rate=20 \
+	  +abort_at=20000 +expect_full=1 +watchdog=4000000)
