@@ -424,7 +424,10 @@ SMEM
 Each read is searched as BWA-MEM's first round: the anchor loop of
 ``mem_collect_intv`` with ``bwt_smem1a``, a minimum interval size of 1 and no
 maximum, keeping SMEMs of length at least the minimum length. Ns split the
-read into fragments and an anchor is never an N. From anchor x the forward
+read into fragments and an anchor is never an N. A fragment shorter than the
+minimum length can hold no record, so whether it is searched is free; if it
+is, a DRAM or format error in that search still ends the read with its
+status. From anchor x the forward
 pass extends right, pushing the interval onto the list whenever its size
 changes, up to the fragment's end; the backward pass then extends the list
 leftward, longest first, compacting survivors, and emits a match when the

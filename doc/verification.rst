@@ -50,7 +50,17 @@ Reads whose outcome an injected fault decides are judged by the rules of the
 specification, not by the model. For a count read we follow the search path
 with the model's ``kn_model_extend`` and the 12-mer table image, and a read
 whose path touches a failing line must end with MEM_ERROR and an empty
-interval. A read whose length or bases came in a failed host burst must end
+interval. For an SMEM read the testbench runs the search itself, as the
+specification describes it (12-mer start rule, list of 64, anchor loop), with
+the model's extension arithmetic. A read whose search reads a failing bucket
+or 12-mer line must end with MEM_ERROR, with its records a prefix of the
+model's and its summary counting them. The other reads must match the model,
+and for those the testbench also checks that its own search finds the
+model's SMEM and step counts, so that the search copy cannot drift. Two cases
+may end either way: a fragment shorter than the minimum length, because the
+model does not search it and the specification does not say whether the
+engine does, and a read that overflows the list. Every read with status OK
+must have exactly the model's records. A read whose length or bases came in a failed host burst must end
 with HOST_ERROR. A read whose failed burst held only bytes past its length may
 end either way.
 
@@ -167,7 +177,56 @@ test-top-locate-cap          s = cap - 1, cap, cap + 1 and 2 cap + 1 (design
 test-top-locate-overflow     A result area that runs out in the middle of the
                              SMEMs (design review R2)
 test-top-locate-err-sample   SLVERR on sample lines: MEM_ERROR in those positions
+test-top-abort               Rings 0 to 2 run 14 batches each, small count and SMEM
+                             batches with one 256-read count and one 48-read SMEM
+                             batch. Ring 1 is aborted (ENABLE kept set) once its
+                             large count batch has written 24 summaries. Described
+                             below
+test-top-abort-full          The same at full size, with up to 128 epochs open
+test-top-dram-error-load     SLVERR on three bucket lines and a 12-mer line while
+                             four rings run eight batches each, count on rings 0
+                             and 1 and SMEM on rings 2 and 3. Every batch
+                             completes, the reads are judged as above, rings with
+                             a MEM_ERROR read show it as first error code with the
+                             error interrupt and the others stay clean, ENGINE_IDLE
+                             returns, and the large batches run again without
+                             errors
+test-top-dram-error-load-full The same at full size
 ============================ =======================================================
+
+Abort checks
+~~~~~~~~~~~~
+
+When ABORT is written, every batch of the ring that has not completed may
+complete ABORTED or, if its completion was already on its way, OK. The test
+then checks these rules of the specification:
+
+- completions keep descriptor order, and once one batch completes ABORTED
+  every later one does too,
+- a read of an ABORTED batch has either the model's result or status ABORTED,
+  and only the status byte of an ABORTED summary is compared,
+- the large batch completes ABORTED with both finished and aborted reads,
+- ABORT_DONE comes with BUSY, FAULT and the error code clear, ABORT reading 0
+  and the ring's error interrupt,
+- at ABORT_DONE, CPL_PROD equals CONS, and the descriptors past CONS have no
+  completion record, and their reads and result areas are never touched,
+- a doorbell after the abort, with ENABLE still set, fetches nothing in 3,000
+  cycles,
+- the other rings' batches match the model and their STATUS stays clear, and
+- after disable, CLEAR and reprogramming, ring 1 runs a count and an SMEM
+  batch correctly.
+
+Ring 3 then covers completion credit. With two completion slots and a host
+that writes no ``CPL_CONS``, it holds one unread completion and one open
+256-read batch when the abort comes. That batch must complete into the last
+slot, CONS must stay at 2, and returning the credit after ABORT_DONE must not
+restart the fetch. After CLEAR the ring is aborted once more with both
+completion slots full and no batch open, so ABORT_DONE must come without any
+new completion record. A final batch checks that the ring recovers.
+
+The tests cannot tell when the contexts of an aborted ring stop, so they do
+not check that contexts stop at their next event rather than run their reads
+to the end. Only the observable rules above are checked.
 
 Long runs
 ~~~~~~~~~
@@ -219,7 +278,7 @@ Status
 ------
 
 The whole top-level set (``TOP_TESTS``, with the three model self-tests) was
-run with ``make -k -j3``: 34 tests pass and the four locate tests fail as
+run with ``make -k -j3``: 38 tests pass and the four locate tests fail as
 known failures, because locate is not built yet. The performance runs were
 taken once each with ``make test-top-perf-count`` and ``make
 test-top-perf-smem``, at full size on a 200 kb genome:

@@ -53,6 +53,9 @@
   int b_status[int];
   bit b_overflow_ok[int];
   bit b_abort_ok[int];
+  bit b_either_ok[int];
+  bit b_partial_ok[int];
+  int b_min_len[int];
   int b_steps_max[int];
   bit b_done[int];
   bit [511:0] b_desc[int];
@@ -278,6 +281,9 @@
     b_status[id] = ST_OK;
     b_overflow_ok[id] = 0;
     b_abort_ok[id] = 0;
+    b_either_ok[id] = 0;
+    b_partial_ok[id] = 0;
+    b_min_len[id] = min_len;
     b_done[id] = 0;
     b_steps_max[id] = 0;
     for (int read = 0; read < count; read++)
@@ -395,6 +401,191 @@
     return 0;
   endfunction
 
+  function automatic bit step_fails(longint k, longint s);
+    if (k >= 1 && dram_line_failed(idx_bucket_base + 64 * ((k - 1) >> 7))) return 1;
+    return dram_line_failed(idx_bucket_base + 64 * ((k + s - 1) >> 7));
+  endfunction
+
+  // The SMEM search of one read as the specification runs it, with the lines each step and
+  // 12-mer lookup reads. It gives 0 when no failing line is read, 1 when a searched fragment
+  // reads one, and 2 when only a fragment shorter than the minimum length does: the model
+  // skips those, and the specification does not say whether the engine searches them. The
+  // SMEMs and steps of searched fragments are returned so that the caller can compare them
+  // with the model's.
+  function automatic int smem_path_fails(chandle batch, int read, int min_len, output int smems,
+                                         output int steps);
+    int length;
+    int codes[320];
+    int fragment_start;
+    int result;
+    bit [119:0] interval;
+    smems = 0;
+    steps = 0;
+    result = 0;
+    length = kn_model_batch_length(batch, read);
+    if (length < 1 || length > 320) return 0;
+    for (int i = 0; i < length; i++) codes[i] = base_code(kn_model_batch_byte(batch, read, i));
+    fragment_start = 0;
+    while (fragment_start < length) begin
+      int fragment_end;
+      int x;
+      bit short_fragment;
+      bit hit;
+      if (codes[fragment_start] < 0) begin
+        fragment_start++;
+        continue;
+      end
+      fragment_end = fragment_start;
+      while (fragment_end < length && codes[fragment_end] >= 0) fragment_end++;
+      short_fragment = (fragment_end - fragment_start) < min_len;
+      hit = 0;
+      x = fragment_start;
+      while (x < fragment_end && !hit) begin
+        longint list_k[$];
+        longint list_l[$];
+        longint list_s[$];
+        int list_end[$];
+        longint prev_k[$];
+        longint prev_l[$];
+        longint prev_s[$];
+        int prev_end[$];
+        longint k;
+        longint l;
+        longint s;
+        int finish;
+        int i;
+        int last_start;
+        int found;
+        bit overflow;
+
+        // Start from the 12-mer table or from one base
+        k = idx_c[codes[x]] + 1;
+        l = idx_c[3-codes[x]] + 1;
+        s = idx_c[codes[x]+1] - idx_c[codes[x]];
+        finish = x + 1;
+        if (x + 11 < fragment_end && x + 11 - fragment_start < min_len) begin
+          longint value = 0;
+          longint address;
+          bit [511:0] line;
+          for (int j = x; j < x + 12; j++) value = (value << 2) | codes[j];
+          address = idx_kmer_base + 16 * value;
+          if (dram_line_failed(address)) begin
+            hit = 1;
+            break;
+          end
+          kn_model_dram_line(index, address & ~longint'(63), line);
+          if (line[128*(value%4)+80+:40] != 0) begin
+            k = line[128*(value%4)+:40];
+            l = line[128*(value%4)+40+:40];
+            s = line[128*(value%4)+80+:40];
+            finish = x + 12;
+          end
+        end
+
+        // Forward pass
+        overflow = 0;
+        for (i = finish; i < fragment_end; i++) begin
+          longint next_k;
+          longint next_l;
+          longint next_s;
+          steps += !short_fragment;
+          if (step_fails(l, s)) begin
+            hit = 1;
+            break;
+          end
+          kn_model_extend(index, k, l, s, codes[i], 0, interval);
+          next_k = interval[39:0];
+          next_l = interval[79:40];
+          next_s = interval[119:80];
+          if (next_s != s) begin
+            if (list_s.size() == LIST_DEPTH) begin
+              overflow = 1;
+              break;
+            end
+            list_k.push_back(k);
+            list_l.push_back(l);
+            list_s.push_back(s);
+            list_end.push_back(finish);
+            if (next_s == 0) break;
+          end
+          k = next_k;
+          l = next_l;
+          s = next_s;
+          finish = i + 1;
+        end
+        if (hit) break;
+        if (i == fragment_end && !overflow) begin
+          if (list_s.size() == LIST_DEPTH) overflow = 1;
+          else begin
+            list_k.push_back(k);
+            list_l.push_back(l);
+            list_s.push_back(s);
+            list_end.push_back(finish);
+          end
+        end
+
+        // Backward pass over the list, longest first
+        for (int j = list_s.size() - 1; j >= 0; j--) begin
+          prev_k.push_back(list_k[j]);
+          prev_l.push_back(list_l[j]);
+          prev_s.push_back(list_s[j]);
+          prev_end.push_back(list_end[j]);
+        end
+        last_start = -1;
+        found = 0;
+        for (int position = x - 1; position >= fragment_start - 1 && !hit; position--) begin
+          int c = (position < fragment_start) ? -1 : codes[position];
+          longint curr_k[$];
+          longint curr_l[$];
+          longint curr_s[$];
+          int curr_end[$];
+          for (int j = 0; j < prev_s.size(); j++) begin
+            longint next_k = 0;
+            longint next_l = 0;
+            longint next_s = 0;
+            if (c >= 0) begin
+              steps += !short_fragment;
+              if (step_fails(prev_k[j], prev_s[j])) begin
+                hit = 1;
+                break;
+              end
+              kn_model_extend(index, prev_k[j], prev_l[j], prev_s[j], c, 1, interval);
+              next_k = interval[39:0];
+              next_l = interval[79:40];
+              next_s = interval[119:80];
+            end
+            if (c < 0 || next_s == 0) begin
+              if (curr_s.size() == 0 && (found == 0 || position + 1 < last_start)) begin
+                found++;
+                last_start = position + 1;
+                if (!short_fragment && prev_end[j] - last_start >= min_len) smems++;
+              end
+            end else if (curr_s.size() == 0 || next_s != curr_s[curr_s.size()-1]) begin
+              curr_k.push_back(next_k);
+              curr_l.push_back(next_l);
+              curr_s.push_back(next_s);
+              curr_end.push_back(prev_end[j]);
+            end
+          end
+          if (curr_s.size() == 0) break;
+          prev_k = curr_k;
+          prev_l = curr_l;
+          prev_s = curr_s;
+          prev_end = curr_end;
+        end
+
+        // Next anchor: the end of the longest listed match
+        x = (list_end.size() > 0) ? list_end[list_end.size()-1] : x + 1;
+      end
+      if (hit) begin
+        if (!short_fragment) return 1;
+        result = 2;
+      end
+      fragment_start = fragment_end;
+    end
+    return result;
+  endfunction
+
   // Whether the walk of a row reads a failing sample line
   function automatic bit walk_fails(longint row);
     longint mask;
@@ -437,6 +628,20 @@
         kn_model_expect_status(batch, read) == ST_OK && count_path_fails(batch, read)) begin
       status = ST_MEM_ERROR;
       return 1;
+    end
+    if (dram_error_line.size() > 0 && b_job[id] == JOB_SMEM) begin
+      int smems;
+      int steps;
+      int path = smem_path_fails(batch, read, b_min_len[id], smems, steps);
+      if (path == 0 && (smems != kn_model_expect_smem_count(batch, read) ||
+                        steps != kn_model_expect_steps(batch, read)))
+        fail($sformatf("batch %0d read %0d: testbench search gives %0d SMEMs in %0d steps, %s",
+                       id, read, smems, steps,
+                       $sformatf("the model %0d in %0d", kn_model_expect_smem_count(batch, read),
+                                 kn_model_expect_steps(batch, read))));
+      status = ST_MEM_ERROR;
+      if (path != 0 && kn_model_expect_flags(batch, read) & 1) return 2;
+      return path;
     end
     return 0;
   endfunction
@@ -558,11 +763,8 @@
         b_read_status[id].push_back(-1);
         continue;
       end
-      // The interval of an aborted read is left open by the rules, only its status is checked
+      // An aborted read's summary defines only its status byte
       if (b_abort_ok[id] && summary[127:120] == ST_ABORTED && outcome != 1) begin
-        if (b_job[id] != JOB_COUNT && field(256'(summary), 0, 2) != smems_written)
-          fail($sformatf("batch %0d read %0d: aborted summary %s, %0d SMEM records written", id,
-                         read, hex_bytes(256'(summary), 16), smems_written));
       end else if (outcome == 0 || (outcome == 2 && summary == expect_summary)) begin
         if (summary != expect_summary)
           fail($sformatf("batch %0d read %0d summary %s, expected %s (length %0d)", id, read,
@@ -575,7 +777,14 @@
         if (summary != forced_summary)
           fail($sformatf("batch %0d read %0d summary %s, expected status %0d and no interval",
                          id, read, hex_bytes(256'(summary), 16), forced));
+        if (b_job[id] == JOB_SMEM && forced == ST_MEM_ERROR &&
+            (field(256'(summary), 0, 2) != smems_written || field(256'(summary), 2, 12) != 0))
+          fail($sformatf("batch %0d read %0d: MEM_ERROR summary %s with %0d SMEM records written",
+                         id, read, hex_bytes(256'(summary), 16), smems_written));
       end
+      if (summary[127:120] == ST_OK && !b_overflow_ok[id] && seen_count != model_count)
+        fail($sformatf("batch %0d read %0d: status OK with %0d records, the model has %0d", id,
+                       read, seen_count, model_count));
       b_read_status[id].push_back(int'(summary[127:120]));
     end
   endfunction
@@ -612,6 +821,7 @@
                      b_ring[id], field(record, 8, 2), b_seq[id], id));
     // A descriptor whose fetch burst failed faults, whatever the test expected
     if (host_read_failed(b_desc_addr[id], 64)) b_status[id] = ST_RING_FAULT;
+    if (b_either_ok[id] && status == ST_OK) b_status[id] = ST_OK;
     if (status != b_status[id]) begin
       fail($sformatf("batch %0d: batch status %0d, expected %0d", id, status, b_status[id]));
       return;
@@ -638,7 +848,7 @@
 
     check_records(id, records_written, status == ST_WRITE_ERROR);
     if (status == ST_WRITE_ERROR) return;
-    if (!b_overflow_ok[id] && !(b_abort_ok[id] && status == ST_ABORTED) &&
+    if (!b_overflow_ok[id] && !b_partial_ok[id] && !(b_abort_ok[id] && status == ST_ABORTED) &&
         records_written != kn_model_expect_total_records(b_handle[id]))
       fail($sformatf("batch %0d: %0d records written, the model has %0d", id, records_written,
                      kn_model_expect_total_records(b_handle[id])));

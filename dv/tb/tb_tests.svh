@@ -1056,6 +1056,352 @@
     perf_run(JOB_LOCATE, 32, 64, 19, 100, READS_REPEATS | READS_NO_N);
   endtask
 
+  // Abort and errors under load
+
+  // Summaries of a batch written so far
+  function automatic int summaries_written(int id);
+    int total = 0;
+    for (int read = 0; read < b_count[id]; read++)
+      if (host.peek_written(b_res_addr[id] + 16 * read) &
+          ((read % 2 == 0) ? 32'h0000_ffff : 32'hffff_0000))
+        total++;
+    return total;
+  endfunction
+
+  // Service completions until a batch has written some summaries
+  task automatic wait_summaries(int id, int target, longint limit = 2000000);
+    longint deadline = cycle + limit;
+    waiting = 1;
+    progress_cycle = cycle;
+    while (!b_done[id] && summaries_written(id) < target) begin
+      service_completions();
+      if (cycle > deadline) begin
+        fail($sformatf("batch %0d wrote no %0d summaries in %0d cycles", id, target, limit));
+        finish_test();
+      end
+      repeat (poll_gap) @(posedge clk);
+    end
+    waiting = 0;
+  endtask
+
+  task automatic wait_completed(int q, int completions, longint limit = 2000000);
+    longint deadline = cycle + limit;
+    waiting = 1;
+    progress_cycle = cycle;
+    while (cpl_seen[q] < completions) begin
+      service_completions();
+      if (cycle > deadline) begin
+        fail($sformatf("ring %0d has not completed %0d batches", q, completions));
+        finish_test();
+      end
+      repeat (poll_gap) @(posedge clk);
+    end
+    waiting = 0;
+  endtask
+
+  // Write ABORT with ENABLE kept set, so that only the abort can stop the fetch. A batch
+  // still open may complete OK when its completion was already on its way.
+  task automatic ring_abort(int q, output int open_at_abort);
+    logic [31:0] consumer;
+    service_completions();
+    axil.read(ring_reg(q, `KN_RREG_CONS), consumer);
+    open_at_abort = (consumer[15:0] - cpl_seen[q]) & 'hffff;
+    for (int i = 0; i < ring_pending[q].size(); i++) begin
+      int id = ring_pending[q][i];
+      b_status[id] = ST_ABORTED;
+      b_abort_ok[id] = 1;
+      b_either_ok[id] = 1;
+    end
+    $display("cover: ring %0d aborted at cycle %0d with %0d batches fetched and not completed",
+             q, cycle, open_at_abort);
+    axil.write(ring_reg(q, `KN_RREG_CONTROL), 3);
+  endtask
+
+  // ABORT_DONE with BUSY, FAULT and the error code clear, ABORT reading 0, error interrupt
+  task automatic wait_abort_done(int q, longint limit = 2000000);
+    logic [31:0] status;
+    longint deadline = cycle + limit;
+    waiting = 1;
+    progress_cycle = cycle;
+    forever begin
+      service_completions();
+      axil.read(ring_reg(q, `KN_RREG_STATUS), status);
+      if (status[0]) break;
+      if (cycle > deadline) begin
+        fail($sformatf("ring %0d: no ABORT_DONE after %0d cycles", q, limit));
+        finish_test();
+      end
+      repeat (poll_gap) @(posedge clk);
+    end
+    waiting = 0;
+    if (status[2] || status[1] || status[15:8] != 0)
+      fail($sformatf("ring %0d STATUS 0x%08h at ABORT_DONE, expected BUSY, FAULT and code clear",
+                     q, status));
+    axil.read_check(ring_reg(q, `KN_RREG_CONTROL), 1, 3);
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (!status[16+q]) fail($sformatf("ring %0d: ABORT_DONE without its error interrupt", q));
+    if (irq !== 1'b1) fail("irq low with ABORT_DONE pending and enabled");
+    axil.write(`KN_REG_IRQ_STATUS, 32'(1) << (16 + q));
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status[16+q]) fail($sformatf("ring %0d error interrupt survived its clear", q));
+  endtask
+
+  // Every fetched descriptor has its completion; the rest were never decoded
+  task automatic check_aborted_ring(int q);
+    logic [31:0] consumer;
+    logic [31:0] producer;
+    int unfetched;
+    service_completions();
+    axil.read(ring_reg(q, `KN_RREG_CONS), consumer);
+    axil.read(ring_reg(q, `KN_RREG_CPL_PROD), producer);
+    if (consumer[15:0] != producer[15:0])
+      fail($sformatf("ring %0d: CONS %0d but CPL_PROD %0d after ABORT_DONE", q, consumer[15:0],
+                     producer[15:0]));
+    unfetched = (ring_prod[q] - consumer[15:0]) & 'hffff;
+    if (ring_pending[q].size() != unfetched)
+      fail($sformatf("ring %0d: %0d batches without completion, %0d descriptors unfetched", q,
+                     ring_pending[q].size(), unfetched));
+    for (int i = 0; i < ring_pending[q].size(); i++) check_not_dispatched(ring_pending[q][i], "aborted unfetched");
+    for (int slot = 0; slot < (1 << cpl_size_log2[q]); slot++)
+      if (host.peek_written(cpl_base(q) + 32 * slot) != 0)
+        fail($sformatf("ring %0d: completion slot %0d written after the last CPL_PROD", q, slot));
+    $display("cover: ring %0d left %0d descriptors unfetched at ABORT_DONE", q, unfetched);
+    ring_pending[q].delete();
+  endtask
+
+  // Once one batch of the ring completes ABORTED, every later one does too
+  function automatic void check_abort_order(ref int ids[$], output int aborted_batches,
+                                            output int mixed_batches, output int aborted_reads);
+    bit seen_aborted = 0;
+    aborted_batches = 0;
+    mixed_batches = 0;
+    aborted_reads = 0;
+    foreach (ids[i]) begin
+      int id = ids[i];
+      int aborted = 0;
+      if (!b_done[id]) continue;
+      if (b_status[id] == ST_OK && seen_aborted)
+        fail($sformatf("batch %0d completed OK after an earlier batch of its ring was aborted",
+                       id));
+      if (b_status[id] != ST_ABORTED) continue;
+      seen_aborted = 1;
+      aborted_batches++;
+      for (int r = 0; r < b_read_status[id].size(); r++) aborted += (b_read_status[id][r] == ST_ABORTED);
+      aborted_reads += aborted;
+      if (aborted > 0 && aborted < b_count[id]) mixed_batches++;
+    end
+  endfunction
+
+  // A doorbell after the abort fetches nothing
+  task automatic check_ring_stopped(int q);
+    logic [31:0] consumer;
+    int id;
+    axil.read(ring_reg(q, `KN_RREG_CONS), consumer);
+    post(id, q, kn_model_batch_make(index, JOB_COUNT, 4, $urandom, 0));
+    repeat (3000) @(posedge clk);
+    axil.read_check(ring_reg(q, `KN_RREG_CONS), consumer, 32'hffff);
+    check_not_dispatched(id, "posted after the abort");
+    ring_pending[q].delete();
+  endtask
+
+  task automatic check_ring_clean(int q);
+    logic [31:0] status;
+    axil.read_check(ring_reg(q, `KN_RREG_STATUS), 0, 32'h0000_ff07);
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status[16+q]) fail($sformatf("ring %0d error interrupt without an error", q));
+  endtask
+
+  // One batch of the mix: mostly small count and SMEM batches, with two large ones
+  task automatic post_mix(output int id, input int q, input int b);
+    if (b == 5) post(id, q, kn_model_batch_make(index, JOB_COUNT, 256, $urandom, 0));
+    else if (b == 9) post(id, q, kn_model_batch_make(index, JOB_SMEM, 48, $urandom, 0), 19);
+    else if (b % 2 == 0)
+      post(id, q, kn_model_batch_make(index, JOB_COUNT, $urandom_range(8, 1), $urandom, 0));
+    else post(id, q, kn_model_batch_make(index, JOB_SMEM, $urandom_range(6, 1), $urandom, 0), 19);
+  endtask
+
+  task automatic test_abort();
+    int id;
+    int ring_ids[$];
+    int large_batch;
+    int open_at_abort;
+    int aborted_batches;
+    int mixed_batches;
+    int aborted_reads;
+    int held[$];
+    logic [31:0] consumer;
+    start_engine(3, 6, 6);
+
+    // Three rings busy, ring 1 aborted inside its large count batch
+    for (int b = 0; b < 14; b++)
+      for (int q = 0; q < 3; q++) begin
+        post_mix(id, q, b);
+        if (q == 1) ring_ids.push_back(id);
+        if (q == 1 && b == 5) large_batch = id;
+      end
+    wait_summaries(large_batch, 24);
+    ring_abort(1, open_at_abort);
+    wait_abort_done(1);
+    check_aborted_ring(1);
+    check_abort_order(ring_ids, aborted_batches, mixed_batches, aborted_reads);
+    $display("cover: ring 1 completed %0d batches ABORTED, %0d of them mixed, %0d reads ABORTED",
+             aborted_batches, mixed_batches, aborted_reads);
+    if (aborted_batches == 0 || aborted_reads == 0) fail("the abort reached no open batch");
+    if (!b_done[large_batch] || b_status[large_batch] != ST_ABORTED || mixed_batches == 0)
+      fail("the large batch did not complete ABORTED with finished and aborted reads");
+    check_ring_stopped(1);
+    wait_batches();
+    check_ring_clean(0);
+    check_ring_clean(2);
+
+    // Ring 1 runs again after CLEAR
+    ring_recover(1);
+    post(id, 1, kn_model_batch_make(index, JOB_COUNT, 32, $urandom, 0));
+    post(id, 1, kn_model_batch_make(index, JOB_SMEM, 12, $urandom, 0), 19);
+    wait_batches();
+    check_ring_clean(1);
+
+    // Ring 3 with two completion slots and a host that reads none: one unread completion
+    // and one open batch use up the credit when the abort comes
+    ring_setup(3, 6, 1);
+    cpl_hold[3] = 1;
+    held.delete();
+    post(id, 3, kn_model_batch_make(index, JOB_COUNT, 4, $urandom, 0));
+    held.push_back(id);
+    post(large_batch, 3, kn_model_batch_make(index, JOB_COUNT, 256, $urandom, 0));
+    held.push_back(large_batch);
+    for (int i = 0; i < 2; i++) begin
+      post(id, 3, kn_model_batch_make(index, JOB_COUNT, 4, $urandom, 0));
+      held.push_back(id);
+    end
+    wait_completed(3, 1);
+    wait_summaries(large_batch, 16);
+    axil.read_check(ring_reg(3, `KN_RREG_CONS), 2, 32'hffff);
+    ring_abort(3, open_at_abort);
+    wait_abort_done(3);
+    check_aborted_ring(3);
+    check_abort_order(held, aborted_batches, mixed_batches, aborted_reads);
+    if (!b_done[large_batch]) fail("the open batch of the credit-bound ring has no completion");
+    axil.read_check(ring_reg(3, `KN_RREG_CPL_PROD), 2, 32'hffff);
+
+    // Credit returned after the abort fetches nothing
+    axil.write(ring_reg(3, `KN_RREG_CPL_CONS), 2);
+    repeat (3000) @(posedge clk);
+    axil.read_check(ring_reg(3, `KN_RREG_CONS), 2, 32'hffff);
+    cpl_hold[3] = 0;
+    ring_recover(3);
+
+    // Abort with the completion ring full and no batch open
+    cpl_hold[3] = 1;
+    for (int i = 0; i < 4; i++) post(id, 3, kn_model_batch_make(index, JOB_COUNT, 3, $urandom, 0));
+    wait_completed(3, 2);
+    repeat (2000) @(posedge clk);
+    axil.read_check(ring_reg(3, `KN_RREG_CONS), 2, 32'hffff);
+    ring_abort(3, open_at_abort);
+    wait_abort_done(3);
+    check_aborted_ring(3);
+    axil.read_check(ring_reg(3, `KN_RREG_CPL_PROD), 2, 32'hffff);
+    cpl_hold[3] = 0;
+    ring_recover(3);
+    post(id, 3, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
+    wait_batches();
+    check_ring_clean(3);
+    wait_idle();
+  endtask
+
+  // A line on the count path of a read, the given number of rows in
+  function automatic longint path_bucket_line(chandle batch, int skip, int row_index);
+    for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
+      longint rows[$];
+      int steps;
+      int length = kn_model_batch_length(batch, read);
+      if (length < 16 || length > 320) continue;
+      pattern_rows(batch_read_string(batch, read), rows, steps);
+      if (rows.size() <= row_index) continue;
+      if (skip-- > 0) continue;
+      return idx_bucket_base + 64 * (rows[row_index] >> 7);
+    end
+    return -1;
+  endfunction
+
+  // SLVERR on three bucket lines and a 12-mer line while four rings have batches open
+  task automatic test_dram_error_load();
+    int id;
+    int ring_ids[4][$];
+    chandle large_batches[4];
+    longint lines[3];
+    int kmer_done;
+    int hits[4];
+    int smem_hits;
+    start_engine(4);
+    large_batches[0] = kn_model_batch_make(index, JOB_COUNT, 96, $urandom, READS_NO_N | READS_EXACT);
+    large_batches[1] = kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0);
+    large_batches[2] = kn_model_batch_make(index, JOB_SMEM, 24, $urandom, READS_NO_N);
+    large_batches[3] = kn_model_batch_make(index, JOB_SMEM, 16, $urandom, READS_NO_N | READS_REPEATS);
+    lines[0] = path_bucket_line(large_batches[0], 0, 5);
+    lines[1] = path_bucket_line(large_batches[0], 3, 9);
+    lines[2] = path_bucket_line(large_batches[1], 1, 3);
+    foreach (lines[i]) begin
+      if (lines[i] < 0) begin
+        fail("no read long enough to pick a bucket line");
+        return;
+      end
+      dram_error_line[lines[i]] = 1;
+    end
+    kmer_done = 0;
+    for (int read = 1; read < 64 && !kmer_done; read++) begin
+      int length = kn_model_batch_length(large_batches[1], read);
+      longint value = 0;
+      bit clean = 1;
+      if (length < 12 || length > 320) continue;
+      for (int i = length - 12; i < length; i++) begin
+        int code = base_code(kn_model_batch_byte(large_batches[1], read, i));
+        if (code < 0) clean = 0;
+        value = (value << 2) | (code & 3);
+      end
+      if (!clean) continue;
+      dram_error_line[(idx_kmer_base + 16 * value) & ~longint'(63)] = 1;
+      kmer_done = 1;
+    end
+    if (!kmer_done) fail("no read to pick a 12-mer line");
+
+    // Small batches around the large ones, so that many epochs are open on every ring
+    for (int b = 0; b < 8; b++)
+      for (int q = 0; q < 4; q++) begin
+        int job = (q < 2) ? JOB_COUNT : JOB_SMEM;
+        if (b == 2) post(id, q, large_batches[q], (q < 2) ? 0 : (q == 2) ? 19 : 25);
+        else post(id, q, kn_model_batch_make(index, job, $urandom_range(8, 1), $urandom, 0),
+                  (q < 2) ? 0 : 19);
+        b_partial_ok[id] = 1;
+        ring_ids[q].push_back(id);
+      end
+    wait_batches();
+
+    smem_hits = 0;
+    for (int q = 0; q < 4; q++) begin
+      hits[q] = 0;
+      for (int i = 0; i < ring_ids[q].size(); i++) begin
+        int count;
+        count_statuses(ring_ids[q][i], ST_MEM_ERROR, count);
+        hits[q] += count;
+        if (q >= 2) smem_hits += count;
+      end
+      if (hits[q] > 0) check_ring_error(q, ST_MEM_ERROR);
+      else check_ring_clean(q);
+    end
+    $display("cover: MEM_ERROR reads per ring %0d %0d %0d %0d, %0d DRAM error responses", hits[0],
+             hits[1], hits[2], hits[3], dram_error_reads);
+    if (hits[0] == 0 || hits[1] == 0) fail("no count read reached a failing line");
+    if (smem_hits == 0) fail("no SMEM read reached a failing line");
+    wait_idle();
+
+    // The same large batches again without errors
+    dram_error_line.delete();
+    for (int q = 0; q < 4; q++) post(id, q, large_batches[q], (q < 2) ? 0 : (q == 2) ? 19 : 25);
+    wait_batches();
+    wait_idle();
+  endtask
+
   initial begin
     int two_state_seed;
     void'($value$plusargs("test=%s", test_name));
@@ -1097,6 +1443,8 @@
       "locate_cap": test_locate_cap();
       "locate_overflow": test_locate_overflow();
       "locate_err_sample": test_locate_err_sample();
+      "abort": test_abort();
+      "dram_error_load": test_dram_error_load();
       "perf_count": test_perf_count();
       "perf_smem": test_perf_smem();
       "perf_locate": test_perf_locate();

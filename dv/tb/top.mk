@@ -16,7 +16,8 @@ TOP_TESTS += test-top-single test-top-single-full test-top-batch-sizes test-top-
 	test-top-cpl-write-error test-top-random-s1 test-top-random-s2 test-top-random-full \
 	test-top-smem test-top-smem-r4 test-top-smem-list test-top-smem-full test-top-locate \
 	test-top-locate-cap test-top-locate-overflow test-top-locate-err-sample \
-	test-top-full-batch-full
+	test-top-full-batch-full test-top-abort test-top-abort-full test-top-dram-error-load \
+	test-top-dram-error-load-full
 
 # Long runs join make test with TOP_LONG=1, or run alone with make test-top-long
 TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-locate
@@ -114,6 +115,18 @@ test-top-cpl-credit:
 
 test-top-cpl-write-error:
 	@$(call TOP_TEST,test-top-cpl-write-error,1,cpl_write_error,$(TOP_SMALL))
+
+test-top-abort:
+	@$(call TOP_TEST,test-top-abort,61,abort,$(TOP_SMALL))
+
+test-top-abort-full:
+	@$(call TOP_TEST,test-top-abort-full,62,abort)
+
+test-top-dram-error-load:
+	@$(call TOP_TEST,test-top-dram-error-load,63,dram_error_load,$(TOP_SMALL))
+
+test-top-dram-error-load-full:
+	@$(call TOP_TEST,test-top-dram-error-load-full,64,dram_error_load)
 
 # SMEM and locate jobs
 test-top-smem:
