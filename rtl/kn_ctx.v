@@ -542,12 +542,12 @@ module kn_ctx #(
   wire [INFO_W-1:0] s2_info = (s2_kind_reg == EVENT_START) ? s2_start_reg[CTX_W+:INFO_W] :
       s2_state_reg[INFO_W-1:0];
   wire [STATE_W-1:0] abort_state;
-  reg [         1:0] s3_kind_reg;
-  reg [ STATE_W-1:0] s3_state_reg;
+  reg [1:0] s3_kind_reg;
+  reg [STATE_W-1:0] s3_state_reg;
   reg [RESULT_W-1:0] s3_result_reg;
   reg [RESULT_W-1:0] s3_kret_reg;
-  reg [ START_W-1:0] s3_start_reg;
-  reg                s3_odd_reg;
+  reg [START_W-1:0] s3_start_reg;
+  reg s3_odd_reg;
 
   always @(posedge clk) begin
     if (!rst_n) s3_valid_reg <= 1'b0;

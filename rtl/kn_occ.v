@@ -154,42 +154,42 @@ module kn_occ #(
   localparam BASE_LO_W = LO_W - OFS_W;
   localparam BASE_HI_W = LINE_W - BASE_LO_W;
 
-  wire [ LO_W-1:0] x_low = accept_x_reg[LO_W-1:0];
-  wire [ LO_W-1:0] size_low = accept_size_reg[LO_W-1:0];
-  wire [ LO_W-1:0] primary_low = primary_reg[LO_W-1:0];
-  wire [ LO_W-1:0] base_low = {base_line_reg[BASE_LO_W-1:0], {OFS_W{1'b0}}};
-  wire [ LO_W-1:0] step_back_low = {LO_W{!accept_empty_reg}};
-  wire [ LO_W-1:0] ones_low = {LO_W{1'b1}};
+  wire [LO_W-1:0] x_low = accept_x_reg[LO_W-1:0];
+  wire [LO_W-1:0] size_low = accept_size_reg[LO_W-1:0];
+  wire [LO_W-1:0] primary_low = primary_reg[LO_W-1:0];
+  wire [LO_W-1:0] base_low = {base_line_reg[BASE_LO_W-1:0], {OFS_W{1'b0}}};
+  wire [LO_W-1:0] step_back_low = {LO_W{!accept_empty_reg}};
+  wire [LO_W-1:0] ones_low = {LO_W{1'b1}};
 
-  wire [   LO_W:0] low_row_low = {1'b0, x_low} + {1'b0, ones_low};
-  wire [ LO_W+1:0] high_row_low = {2'b00, x_low} + {2'b00, size_low} + {2'b00, step_back_low};
-  wire [ LO_W+1:0] low_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, ones_low};
+  wire [LO_W:0] low_row_low = {1'b0, x_low} + {1'b0, ones_low};
+  wire [LO_W+1:0] high_row_low = {2'b00, x_low} + {2'b00, size_low} + {2'b00, step_back_low};
+  wire [LO_W+1:0] low_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, ones_low};
   wire [ LO_W+1:0] high_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, size_low} +
       {2'b00, step_back_low};
-  wire [   LO_W:0] order_low = {1'b0, primary_low} - {1'b0, x_low};
-  wire [ LO_W+1:0] distance_low = {2'b00, primary_low} - {2'b00, x_low} - {2'b00, size_low};
+  wire [LO_W:0] order_low = {1'b0, primary_low} - {1'b0, x_low};
+  wire [LO_W+1:0] distance_low = {2'b00, primary_low} - {2'b00, x_low} - {2'b00, size_low};
 
   // The offset bits of a line sum repeat the row's, and the low bits of
   // PRIMARY - x - s never decide its sign, so only the rest goes on.
   wire unused_low_bits = &{1'b0, low_line_low[OFS_W-1:0], high_line_low[OFS_W-1:0], distance_low[LO_W-1:0]};
 
-  reg              position_valid_reg;
-  reg              position_lf_reg;
-  reg  [ ID_W-1:0] position_id_reg;
-  reg              position_dir_reg;
-  reg  [      1:0] position_sym_reg;
-  reg  [ROW_W-1:0] position_other_reg;
-  reg  [ HI_W-1:0] position_x_reg;
-  reg  [ HI_W-1:0] position_size_reg;
-  reg              position_empty_reg;
-  reg  [   LO_W:0] position_low_row_reg;
-  reg  [ LO_W+1:0] position_high_row_reg;
-  reg  [LO_W+1:OFS_W] position_low_line_reg;
-  reg  [LO_W+1:OFS_W] position_high_line_reg;
-  reg              position_order_reg;
-  reg  [      1:0] position_distance_reg;
+  reg position_valid_reg;
+  reg position_lf_reg;
+  reg [ID_W-1:0] position_id_reg;
+  reg position_dir_reg;
+  reg [1:0] position_sym_reg;
+  reg [ROW_W-1:0] position_other_reg;
+  reg [HI_W-1:0] position_x_reg;
+  reg [HI_W-1:0] position_size_reg;
+  reg position_empty_reg;
+  reg [LO_W:0] position_low_row_reg;
+  reg [LO_W+1:0] position_high_row_reg;
+  reg [LO_W+1:OFS_W] position_low_line_reg;
+  reg [LO_W+1:OFS_W] position_high_line_reg;
+  reg position_order_reg;
+  reg [1:0] position_distance_reg;
 
-  wire             bucket_ready;
+  wire bucket_ready;
 
   assign position_ready = !position_valid_reg || bucket_ready;
 
@@ -218,12 +218,12 @@ module kn_occ #(
   end
 
   // Bucket: high halves, and the sentinel term
-  wire [     HI_W-1:0] x_high = position_x_reg;
-  wire [     HI_W-1:0] size_high = position_size_reg;
-  wire [     HI_W-1:0] primary_high = primary_reg[ROW_W-1:LO_W];
+  wire [HI_W-1:0] x_high = position_x_reg;
+  wire [HI_W-1:0] size_high = position_size_reg;
+  wire [HI_W-1:0] primary_high = primary_reg[ROW_W-1:LO_W];
   wire [BASE_HI_W-1:0] base_high = base_line_reg[LINE_W-1:BASE_LO_W];
-  wire                 step_back = !position_empty_reg;
-  wire [   HI_W+1:0] distance_carry = {{HI_W{position_distance_reg[1]}}, position_distance_reg};
+  wire step_back = !position_empty_reg;
+  wire [HI_W+1:0] distance_carry = {{HI_W{position_distance_reg[1]}}, position_distance_reg};
 
   // The top bit is the carry of x + (2^40 - 1), so it is clear only for x = 0
   wire [       HI_W:0] low_row_high = {1'b0, x_high} + {1'b0, {HI_W{1'b1}}} +
@@ -243,21 +243,21 @@ module kn_occ #(
   // takes bit 33 back, so it still equals base plus the wrapped bucket.
   wire high_wrap = high_row_high[HI_W+1] || (high_row_high[HI_W] && !step_back);
 
-  reg              bucket_valid_reg;
-  reg              bucket_lf_reg;
-  reg  [ ID_W-1:0] bucket_id_reg;
-  reg              bucket_dir_reg;
-  reg  [      1:0] bucket_sym_reg;
-  reg  [ROW_W-1:0] bucket_other_reg;
-  reg              bucket_has_low_reg;
-  reg              bucket_has_high_reg;
-  reg  [ROW_W-1:0] bucket_low_reg;
-  reg  [ROW_W-1:0] bucket_high_reg;
+  reg bucket_valid_reg;
+  reg bucket_lf_reg;
+  reg [ID_W-1:0] bucket_id_reg;
+  reg bucket_dir_reg;
+  reg [1:0] bucket_sym_reg;
+  reg [ROW_W-1:0] bucket_other_reg;
+  reg bucket_has_low_reg;
+  reg bucket_has_high_reg;
+  reg [ROW_W-1:0] bucket_low_reg;
+  reg [ROW_W-1:0] bucket_high_reg;
   reg [LINE_W-1:0] bucket_low_line_reg;
   reg [LINE_W-1:0] bucket_high_line_reg;
-  reg              bucket_sent_reg;
+  reg bucket_sent_reg;
 
-  reg              spare_valid_reg;
+  reg spare_valid_reg;
 
   assign bucket_ready = !bucket_valid_reg || !spare_valid_reg;
 
@@ -270,19 +270,22 @@ module kn_occ #(
   // bucket 0 and counts nothing there.
   always @(posedge clk) begin
     if (bucket_ready) begin
-      bucket_lf_reg        <= position_lf_reg;
-      bucket_id_reg        <= position_id_reg;
-      bucket_dir_reg       <= position_dir_reg;
-      bucket_sym_reg       <= position_sym_reg;
-      bucket_other_reg     <= position_other_reg;
-      bucket_has_low_reg   <= low_row_high[HI_W] && !position_lf_reg;
-      bucket_has_high_reg  <= !position_empty_reg;
-      bucket_low_reg       <= {low_row_high[HI_W-1:0], position_low_row_reg[LO_W-1:0]};
-      bucket_high_reg      <= {high_row_high[HI_W-1:0], position_high_row_reg[LO_W-1:0]};
-      bucket_low_line_reg  <= {low_line_high, position_low_line_reg[LO_W-1:OFS_W]};
-      bucket_high_line_reg <= {high_line_high[BASE_HI_W-1] ^ high_wrap, high_line_high[BASE_HI_W-2:0],
-                               position_high_line_reg[LO_W-1:OFS_W]};
-      bucket_sent_reg      <= !order_high[HI_W] && distance_high[HI_W+1] && !position_lf_reg;
+      bucket_lf_reg <= position_lf_reg;
+      bucket_id_reg <= position_id_reg;
+      bucket_dir_reg <= position_dir_reg;
+      bucket_sym_reg <= position_sym_reg;
+      bucket_other_reg <= position_other_reg;
+      bucket_has_low_reg <= low_row_high[HI_W] && !position_lf_reg;
+      bucket_has_high_reg <= !position_empty_reg;
+      bucket_low_reg <= {low_row_high[HI_W-1:0], position_low_row_reg[LO_W-1:0]};
+      bucket_high_reg <= {high_row_high[HI_W-1:0], position_high_row_reg[LO_W-1:0]};
+      bucket_low_line_reg <= {low_line_high, position_low_line_reg[LO_W-1:OFS_W]};
+      bucket_high_line_reg <= {
+        high_line_high[BASE_HI_W-1] ^ high_wrap,
+        high_line_high[BASE_HI_W-2:0],
+        position_high_line_reg[LO_W-1:OFS_W]
+      };
+      bucket_sent_reg <= !order_high[HI_W] && distance_high[HI_W+1] && !position_lf_reg;
     end
   end
 
@@ -290,40 +293,40 @@ module kn_occ #(
   wire [BUCKET_W-1:0] primary_bucket = primary_reg[ROW_W-1:OFS_W];
   wire [BUCKET_W-1:0] low_bucket = bucket_low_reg[ROW_W-1:OFS_W];
   wire [BUCKET_W-1:0] high_bucket = bucket_high_reg[ROW_W-1:OFS_W];
-  wire has_low = bucket_has_low_reg;
-  wire has_high = bucket_has_high_reg;
-  wire two_buckets = has_low && (low_bucket != high_bucket);
-  wire low_primary = has_low && (low_bucket == primary_bucket);
-  wire high_primary = has_high && (high_bucket == primary_bucket);
+  wire                has_low = bucket_has_low_reg;
+  wire                has_high = bucket_has_high_reg;
+  wire                two_buckets = has_low && (low_bucket != high_bucket);
+  wire                low_primary = has_low && (low_bucket == primary_bucket);
+  wire                high_primary = has_high && (high_bucket == primary_bucket);
 
   // The table is written as the step moves to issue, so it is in place
   // before any of its lookups can return.
-  wire table_write = bucket_valid_reg && !spare_valid_reg;
-  wire [ID_W-1:0] table_address = {bucket_lf_reg, bucket_id_reg[ID_W-1:1]};
+  wire                table_write = bucket_valid_reg && !spare_valid_reg;
+  wire [    ID_W-1:0] table_address = {bucket_lf_reg, bucket_id_reg[ID_W-1:1]};
 
   // Issue: one lookup per bank a cycle, two lookups of one bank in turn
   //
   // A spare entry behind the issue registers takes a step while the cache
   // holds the lookups, so the request pipeline moves on a registered ready
   // and the cache's ready never reaches it.
-  reg              issue_valid_reg;
-  reg              issue_lf_reg;
-  reg [  ID_W-1:0] issue_id_reg;
-  reg              issue_two_reg;
-  reg [LINE_W-1:0] issue_low_line_reg;
-  reg [LINE_W-1:0] issue_high_line_reg;
-  reg              issue_low_done_reg;
-  reg              issue_high_done_reg;
-  reg              spare_lf_reg;
-  reg [  ID_W-1:0] spare_id_reg;
-  reg              spare_two_reg;
-  reg [LINE_W-1:0] spare_low_line_reg;
-  reg [LINE_W-1:0] spare_high_line_reg;
+  reg                 issue_valid_reg;
+  reg                 issue_lf_reg;
+  reg  [    ID_W-1:0] issue_id_reg;
+  reg                 issue_two_reg;
+  reg  [  LINE_W-1:0] issue_low_line_reg;
+  reg  [  LINE_W-1:0] issue_high_line_reg;
+  reg                 issue_low_done_reg;
+  reg                 issue_high_done_reg;
+  reg                 spare_lf_reg;
+  reg  [    ID_W-1:0] spare_id_reg;
+  reg                 spare_two_reg;
+  reg  [  LINE_W-1:0] spare_low_line_reg;
+  reg  [  LINE_W-1:0] spare_high_line_reg;
 
-  wire need_low = issue_two_reg && !issue_low_done_reg;
-  wire need_high = !issue_high_done_reg;
-  wire [1:0] offer_low;
-  wire [1:0] offer_high;
+  wire                need_low = issue_two_reg && !issue_low_done_reg;
+  wire                need_high = !issue_high_done_reg;
+  wire [         1:0] offer_low;
+  wire [         1:0] offer_high;
 
   genvar bank;
   generate
@@ -428,7 +431,7 @@ module kn_occ #(
   // Busy: requests accepted and not yet answered. A request is counted one
   // cycle after it is taken, to keep the count off the ready path, and busy
   // covers that cycle on its own.
-  reg                  take_reg;
+  reg take_reg;
   reg [INFLIGHT_W-1:0] inflight_reg;
   wire [INFLIGHT_W-1:0] finished = {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[0]} +
       {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[1]} + {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[0]} +

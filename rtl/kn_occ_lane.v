@@ -241,8 +241,8 @@ module kn_occ_lane #(
   wire here0 = entry[E_HAS0] && !take_walk && (!entry_two || !take_half);
   wire here1 = entry[E_HAS1] && (!entry_two || take_half);
   wire here_primary = take_half ? entry[E_PRIMARY1] : entry[E_PRIMARY0];
-  wire [ OFS_W-1:0] offset0 = entry[E_OFFSET0+:OFS_W];
-  wire [ OFS_W-1:0] offset1 = entry[E_OFFSET1+:OFS_W];
+  wire [OFS_W-1:0] offset0 = entry[E_OFFSET0+:OFS_W];
+  wire [OFS_W-1:0] offset1 = entry[E_OFFSET1+:OFS_W];
 
   // A position's count is the matches in the 16-row blocks below it plus
   // those in its own block up to its offset. The block sums depend on the
@@ -266,15 +266,15 @@ module kn_occ_lane #(
   // block, or taken off the block sum when it lies in a block below.
   wire [OFS_W-INNER_W-1:0] primary_block = cfg_primary_offset[OFS_W-1:INNER_W];
   wire [   BLOCK_ROWS-1:0] primary_row = {{(BLOCK_ROWS - 1) {1'b0}}, 1'b1} << cfg_primary_offset[INNER_W-1:0];
-  wire                     primary_is_a = take_syms_reg[2*cfg_primary_offset+:2] == 2'd0;
+  wire primary_is_a = take_syms_reg[2*cfg_primary_offset+:2] == 2'd0;
   wire [OFS_W-INNER_W-1:0] block0 = offset0[OFS_W-1:INNER_W];
   wire [OFS_W-INNER_W-1:0] block1 = offset1[OFS_W-1:INNER_W];
   wire [   BLOCK_ROWS-1:0] skip_row0 = (here_primary && (primary_block == block0)) ? primary_row :
       {BLOCK_ROWS{1'b0}};
   wire [   BLOCK_ROWS-1:0] skip_row1 = (here_primary && (primary_block == block1)) ? primary_row :
       {BLOCK_ROWS{1'b0}};
-  wire                     skip_below0 = here_primary && primary_is_a && (primary_block < block0);
-  wire                     skip_below1 = here_primary && primary_is_a && (primary_block < block1);
+  wire skip_below0 = here_primary && primary_is_a && (primary_block < block0);
+  wire skip_below1 = here_primary && primary_is_a && (primary_block < block1);
 
   wire [4*PAIR_W-1:0] pop0;
   wire [4*PAIR_W-1:0] pop1;
@@ -284,13 +284,19 @@ module kn_occ_lane #(
     for (symbol = 0; symbol < 4; symbol = symbol + 1) begin : g_pop
       wire [BLOCKS*PREFIX_W-1:0] prefixes = block_prefixes(match[symbol*ROWS+:ROWS]);
       if (symbol == 0) begin : g_placeholder
-        assign pop0[0+:PAIR_W] = position_count(match[0+:ROWS], prefixes, offset0, skip_row0, skip_below0);
-        assign pop1[0+:PAIR_W] = position_count(match[0+:ROWS], prefixes, offset1, skip_row1, skip_below1);
+        assign pop0[0+:PAIR_W] = position_count(
+            match[0+:ROWS], prefixes, offset0, skip_row0, skip_below0
+        );
+        assign pop1[0+:PAIR_W] = position_count(
+            match[0+:ROWS], prefixes, offset1, skip_row1, skip_below1
+        );
       end else begin : g_plain
-        assign pop0[symbol*PAIR_W+:PAIR_W] =
-            position_count(match[symbol*ROWS+:ROWS], prefixes, offset0, {BLOCK_ROWS{1'b0}}, 1'b0);
-        assign pop1[symbol*PAIR_W+:PAIR_W] =
-            position_count(match[symbol*ROWS+:ROWS], prefixes, offset1, {BLOCK_ROWS{1'b0}}, 1'b0);
+        assign pop0[symbol*PAIR_W+:PAIR_W] = position_count(
+            match[symbol*ROWS+:ROWS], prefixes, offset0, {BLOCK_ROWS{1'b0}}, 1'b0
+        );
+        assign pop1[symbol*PAIR_W+:PAIR_W] = position_count(
+            match[symbol*ROWS+:ROWS], prefixes, offset1, {BLOCK_ROWS{1'b0}}, 1'b0
+        );
       end
     end
   endgenerate
@@ -321,21 +327,23 @@ module kn_occ_lane #(
   end
 
   always @(posedge clk) begin
-    count_slot_reg   <= take_slot_reg;
-    count_err_reg    <= take_err_reg;
+    count_slot_reg <= take_slot_reg;
+    count_err_reg <= take_err_reg;
     count_counts_reg <= take_counts_reg;
-    count_pop0_reg   <= pop0;
-    count_pop1_reg   <= pop1;
-    count_here0_reg  <= here0;
-    count_here1_reg  <= here1;
-    count_two_reg    <= entry_two;
-    count_dir_reg    <= entry[E_DIR];
-    count_sym_reg    <= symbol_next;
-    count_base_reg   <= count_field(cfg_c_count, symbol_next);
-    count_lf_here_reg  <= here1 && take_walk;
-    count_lf_count_reg <= (here1 && take_walk) ? count_field(take_counts_reg, symbol_next) : {ROW_W{1'b0}};
-    count_sent_reg   <= entry[E_SENT];
-    count_other_reg  <= entry[E_OTHER+:ROW_W];
+    count_pop0_reg <= pop0;
+    count_pop1_reg <= pop1;
+    count_here0_reg <= here0;
+    count_here1_reg <= here1;
+    count_two_reg <= entry_two;
+    count_dir_reg <= entry[E_DIR];
+    count_sym_reg <= symbol_next;
+    count_base_reg <= count_field(cfg_c_count, symbol_next);
+    count_lf_here_reg <= here1 && take_walk;
+    count_lf_count_reg <= (here1 && take_walk) ? count_field(
+        take_counts_reg, symbol_next
+    ) : {ROW_W{1'b0}};
+    count_sent_reg <= entry[E_SENT];
+    count_other_reg <= entry[E_OTHER+:ROW_W];
   end
 
   // Occ: bucket count plus popcount, zero for a position not in this bucket
@@ -345,37 +353,41 @@ module kn_occ_lane #(
 
   always @* begin
     for (a = 0; a < 4; a = a + 1) begin
-      occ0[a*ROW_W+:ROW_W] = count_here0_reg ?
-          count_counts_reg[a*ROW_W+:ROW_W] + widen(count_pop0_reg[a*PAIR_W+INNER_COUNT_W+:PREFIX_W]) +
-          widen({{(PREFIX_W - INNER_COUNT_W) {1'b0}}, count_pop0_reg[a*PAIR_W+:INNER_COUNT_W]}) : {ROW_W{1'b0}};
-      occ1[a*ROW_W+:ROW_W] = count_here1_reg ?
-          count_counts_reg[a*ROW_W+:ROW_W] + widen(count_pop1_reg[a*PAIR_W+INNER_COUNT_W+:PREFIX_W]) +
-          widen({{(PREFIX_W - INNER_COUNT_W) {1'b0}}, count_pop1_reg[a*PAIR_W+:INNER_COUNT_W]}) : {ROW_W{1'b0}};
+      occ0[a*ROW_W+:ROW_W] = count_here0_reg ? count_counts_reg[a*ROW_W+:ROW_W] +
+          widen(count_pop0_reg[a*PAIR_W+INNER_COUNT_W+:PREFIX_W]) +
+          widen({{(PREFIX_W - INNER_COUNT_W) {1'b0}}, count_pop0_reg[a*PAIR_W+:INNER_COUNT_W]}) :
+          {ROW_W{1'b0}};
+      occ1[a*ROW_W+:ROW_W] = count_here1_reg ? count_counts_reg[a*ROW_W+:ROW_W] +
+          widen(count_pop1_reg[a*PAIR_W+INNER_COUNT_W+:PREFIX_W]) +
+          widen({{(PREFIX_W - INNER_COUNT_W) {1'b0}}, count_pop1_reg[a*PAIR_W+:INNER_COUNT_W]}) :
+          {ROW_W{1'b0}};
     end
   end
 
   // LF sum C(c) + occ(c, r), split at bit 20 like the update below. The
   // count and the flag that gates the popcount are picked a stage early
   // and kept apart from the step path, to keep a wide fan-out off this sum.
-  wire [PAIR_W-1:0] lf_pop = count_lf_here_reg ? pop_field(count_pop1_reg, count_sym_reg) : {PAIR_W{1'b0}};
+  wire [PAIR_W-1:0] lf_pop = count_lf_here_reg ? pop_field(
+      count_pop1_reg, count_sym_reg
+  ) : {PAIR_W{1'b0}};
   wire [ LO_W+1:0] lf_low = {2'b00, count_base_reg[LO_W-1:0]} + {2'b00, count_lf_count_reg[LO_W-1:0]} +
       {{(LO_W + 2 - PREFIX_W) {1'b0}}, lf_pop[PAIR_W-1:INNER_COUNT_W]} +
       {{(LO_W + 2 - INNER_COUNT_W) {1'b0}}, lf_pop[INNER_COUNT_W-1:0]};
-  wire [ HI_W-1:0] lf_high = count_base_reg[ROW_W-1:LO_W] + count_lf_count_reg[ROW_W-1:LO_W];
+  wire [HI_W-1:0] lf_high = count_base_reg[ROW_W-1:LO_W] + count_lf_count_reg[ROW_W-1:LO_W];
 
-  reg                occ_valid_reg;
-  reg [  SLOT_W-1:0] occ_slot_reg;
-  reg [   ERR_W-1:0] occ_err_reg;
+  reg occ_valid_reg;
+  reg [SLOT_W-1:0] occ_slot_reg;
+  reg [ERR_W-1:0] occ_err_reg;
   reg [COUNTS_W-1:0] occ_low_reg;
   reg [COUNTS_W-1:0] occ_high_reg;
-  reg                occ_two_reg;
-  reg                occ_dir_reg;
-  reg [         1:0] occ_sym_reg;
-  reg                occ_sent_reg;
-  reg [   ROW_W-1:0] occ_other_reg;
-  reg [   ROW_W-1:0] occ_base_reg;
-  reg [    LO_W+1:0] occ_lf_low_reg;
-  reg [    HI_W-1:0] occ_lf_high_reg;
+  reg occ_two_reg;
+  reg occ_dir_reg;
+  reg [1:0] occ_sym_reg;
+  reg occ_sent_reg;
+  reg [ROW_W-1:0] occ_other_reg;
+  reg [ROW_W-1:0] occ_base_reg;
+  reg [LO_W+1:0] occ_lf_low_reg;
+  reg [HI_W-1:0] occ_lf_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) occ_valid_reg <= 1'b0;
@@ -383,17 +395,17 @@ module kn_occ_lane #(
   end
 
   always @(posedge clk) begin
-    occ_slot_reg  <= count_slot_reg;
-    occ_err_reg   <= count_err_reg;
-    occ_low_reg   <= occ0;
-    occ_high_reg  <= occ1;
-    occ_two_reg   <= count_two_reg;
-    occ_dir_reg   <= count_dir_reg;
-    occ_sym_reg   <= count_sym_reg;
-    occ_sent_reg  <= count_sent_reg;
+    occ_slot_reg <= count_slot_reg;
+    occ_err_reg <= count_err_reg;
+    occ_low_reg <= occ0;
+    occ_high_reg <= occ1;
+    occ_two_reg <= count_two_reg;
+    occ_dir_reg <= count_dir_reg;
+    occ_sym_reg <= count_sym_reg;
+    occ_sent_reg <= count_sent_reg;
     occ_other_reg <= count_other_reg;
-    occ_base_reg  <= count_base_reg;
-    occ_lf_low_reg  <= lf_low;
+    occ_base_reg <= count_base_reg;
+    occ_lf_low_reg <= lf_low;
     occ_lf_high_reg <= lf_high;
   end
 
@@ -481,15 +493,15 @@ module kn_occ_lane #(
   end
 
   // LF result
-  wire             lf_done = occ_valid_reg && occ_walk;
+  wire lf_done = occ_valid_reg && occ_walk;
   wire [ROW_W-1:0] lf_value = {
     occ_lf_high_reg + {{(HI_W - 2) {1'b0}}, occ_lf_low_reg[LO_W+1:LO_W]}, occ_lf_low_reg[LO_W-1:0]
   };
 
-  reg              lf_valid_reg;
-  reg  [ ID_W-1:0] lf_walk_reg;
-  reg  [ROW_W-1:0] lf_row_reg;
-  reg  [ERR_W-1:0] lf_err_reg;
+  reg lf_valid_reg;
+  reg [ID_W-1:0] lf_walk_reg;
+  reg [ROW_W-1:0] lf_row_reg;
+  reg [ERR_W-1:0] lf_err_reg;
 
   always @(posedge clk) begin
     if (!rst_n) lf_valid_reg <= 1'b0;
@@ -523,9 +535,9 @@ module kn_occ_lane #(
     end
   endgenerate
 
-  wire above_t = join_sym_reg < 2'd3;
-  wire above_g = join_sym_reg < 2'd2;
-  wire above_c = join_sym_reg < 2'd1;
+  wire             above_t = join_sym_reg < 2'd3;
+  wire             above_g = join_sym_reg < 2'd2;
+  wire             above_c = join_sym_reg < 2'd1;
 
   reg              size_valid_reg;
   reg  [ ID_W-1:0] size_ctx_reg;
@@ -550,22 +562,22 @@ module kn_occ_lane #(
   end
 
   always @(posedge clk) begin
-    size_ctx_reg           <= join_ctx_reg;
-    size_err_reg           <= join_err_reg;
-    size_t_low_reg         <= above_t ? difference_low[3*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
-    size_g_low_reg         <= above_g ? difference_low[2*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
-    size_c_low_reg         <= above_c ? difference_low[1*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
-    size_t_high_reg        <= above_t ? difference_high[3*HI_W+:HI_W] : {HI_W{1'b0}};
-    size_g_high_reg        <= above_g ? difference_high[2*HI_W+:HI_W] : {HI_W{1'b0}};
-    size_c_high_reg        <= above_c ? difference_high[1*HI_W+:HI_W] : {HI_W{1'b0}};
-    size_new_low_reg       <= difference_low[join_sym_reg*(LO_W+1)+:LO_W+1];
-    size_new_high_reg      <= difference_high[join_sym_reg*HI_W+:HI_W];
+    size_ctx_reg <= join_ctx_reg;
+    size_err_reg <= join_err_reg;
+    size_t_low_reg <= above_t ? difference_low[3*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
+    size_g_low_reg <= above_g ? difference_low[2*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
+    size_c_low_reg <= above_c ? difference_low[1*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
+    size_t_high_reg <= above_t ? difference_high[3*HI_W+:HI_W] : {HI_W{1'b0}};
+    size_g_high_reg <= above_g ? difference_high[2*HI_W+:HI_W] : {HI_W{1'b0}};
+    size_c_high_reg <= above_c ? difference_high[1*HI_W+:HI_W] : {HI_W{1'b0}};
+    size_new_low_reg <= difference_low[join_sym_reg*(LO_W+1)+:LO_W+1];
+    size_new_high_reg <= difference_high[join_sym_reg*HI_W+:HI_W];
     size_start_low_reg     <= {1'b0, join_base_reg[LO_W-1:0]} + {1'b0, join_below_reg[LO_W-1:0]} +
         {{LO_W{1'b0}}, 1'b1};
-    size_start_high_reg    <= join_base_reg[ROW_W-1:LO_W] + join_below_reg[ROW_W-1:LO_W];
-    size_opposite_low_reg  <= {1'b0, join_other_reg[LO_W-1:0]} + {{LO_W{1'b0}}, join_sent_reg};
+    size_start_high_reg <= join_base_reg[ROW_W-1:LO_W] + join_below_reg[ROW_W-1:LO_W];
+    size_opposite_low_reg <= {1'b0, join_other_reg[LO_W-1:0]} + {{LO_W{1'b0}}, join_sent_reg};
     size_opposite_high_reg <= join_other_reg[ROW_W-1:LO_W];
-    size_dir_reg           <= join_dir_reg;
+    size_dir_reg <= join_dir_reg;
   end
 
   // Sum: the opposite start plus the picked sizes, low halves in full and
@@ -581,15 +593,15 @@ module kn_occ_lane #(
   wire [HI_W-1:0] new_size_high = size_new_high_reg - {{(HI_W - 1) {1'b0}}, size_new_low_reg[LO_W]};
   wire [HI_W-1:0] start_high = size_start_high_reg + {{(HI_W - 1) {1'b0}}, size_start_low_reg[LO_W]};
 
-  reg              sum_valid_reg;
-  reg  [ ID_W-1:0] sum_ctx_reg;
-  reg  [ERR_W-1:0] sum_err_reg;
-  reg  [ROW_W-1:0] sum_start_reg;
-  reg  [ROW_W-1:0] sum_size_reg;
-  reg  [ LO_W+1:0] sum_opposite_low_reg;
-  reg  [ HI_W-1:0] sum_opposite_high_reg;
-  reg  [      2:0] sum_adjust_reg;
-  reg              sum_dir_reg;
+  reg sum_valid_reg;
+  reg [ID_W-1:0] sum_ctx_reg;
+  reg [ERR_W-1:0] sum_err_reg;
+  reg [ROW_W-1:0] sum_start_reg;
+  reg [ROW_W-1:0] sum_size_reg;
+  reg [LO_W+1:0] sum_opposite_low_reg;
+  reg [HI_W-1:0] sum_opposite_high_reg;
+  reg [2:0] sum_adjust_reg;
+  reg sum_dir_reg;
 
   always @(posedge clk) begin
     if (!rst_n) sum_valid_reg <= 1'b0;
@@ -613,14 +625,14 @@ module kn_occ_lane #(
       {{(HI_W - 2) {1'b0}}, sum_opposite_low_reg[LO_W+1:LO_W]} +
       {{(HI_W - 3) {sum_adjust_reg[2]}}, sum_adjust_reg};
   wire [ROW_W-1:0] new_opposite = {new_opposite_high, sum_opposite_low_reg[LO_W-1:0]};
-  wire             sum_failed = sum_err_reg != {ERR_W{1'b0}};
+  wire sum_failed = sum_err_reg != {ERR_W{1'b0}};
 
-  reg              res_valid_reg;
-  reg  [ ID_W-1:0] res_ctx_reg;
-  reg  [ERR_W-1:0] res_err_reg;
-  reg  [ROW_W-1:0] res_k_reg;
-  reg  [ROW_W-1:0] res_l_reg;
-  reg  [ROW_W-1:0] res_s_reg;
+  reg res_valid_reg;
+  reg [ID_W-1:0] res_ctx_reg;
+  reg [ERR_W-1:0] res_err_reg;
+  reg [ROW_W-1:0] res_k_reg;
+  reg [ROW_W-1:0] res_l_reg;
+  reg [ROW_W-1:0] res_s_reg;
 
   always @(posedge clk) begin
     if (!rst_n) res_valid_reg <= 1'b0;

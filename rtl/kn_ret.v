@@ -170,13 +170,13 @@ module kn_ret #(
   end
 
   // Retire selection, declared here because the free list takes its epoch
-  wire          retire_fire;
-  wire [   3:0] retire_ring;
-  wire [EW-1:0] retire_epoch;
-  wire          retire_with_record;
+  wire                        retire_fire;
+  wire [                 3:0] retire_ring;
+  wire [              EW-1:0] retire_epoch;
+  wire                        retire_with_record;
 
   // The free list holds every epoch at most once, so it never fills
-  wire free_list_ready;
+  wire                        free_list_ready;
   wire [$clog2(EPOCHS+1)-1:0] free_list_count;
 
   kn_fifo #(
@@ -555,9 +555,9 @@ module kn_ret #(
   assign m_rerr_ring  = rerr_ring_reg;
   assign m_rerr_code  = rerr_code_reg;
 
-  assign m_err_valid = err_valid_reg;
-  assign m_err_ring  = err_ring_reg;
-  assign m_err_code  = err_code_reg;
+  assign m_err_valid  = err_valid_reg;
+  assign m_err_ring   = err_ring_reg;
+  assign m_err_code   = err_code_reg;
 
   // Completion issue: the next drained epoch of a ring, one ring a cycle.
   // A ring issues its next record only after the response to the previous

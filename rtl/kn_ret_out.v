@@ -55,9 +55,9 @@ module kn_ret_out #(
   wire [CPL_W-1:0] cpl_out;
 
   // Pushes are gated by the space counts below, so the ready outputs are spare
-  wire sum_queue_ready;
-  wire rec_queue_ready;
-  wire cpl_queue_ready;
+  wire             sum_queue_ready;
+  wire             rec_queue_ready;
+  wire             cpl_queue_ready;
 
   kn_fifo #(
       .WIDTH(SUM_W),
