@@ -277,10 +277,12 @@ def run_one(row, timeout):
         return row, "GONE", "file removed"
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    old = " ".join(row["old"].split())
+    if number > len(lines) or " ".join(lines[number - 1].split()) != old:
         # Code moved by an edit above it: the row follows its text when that
-        # text stands exactly once in the file
-        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        # text stands exactly once in the file. Spacing inside a line is not
+        # compared, so reformatting keeps a row.
+        matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
         if len(matches) != 1:
             return row, "GONE", "line changed"
         number = matches[0]

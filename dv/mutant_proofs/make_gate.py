@@ -43,8 +43,9 @@ def main():
     target = out / "gate" / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        found = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+    old = " ".join(row["old"].split())
+    if number > len(lines) or " ".join(lines[number - 1].split()) != old:
+        found = [n for n, text in enumerate(lines, start=1) if " ".join(text.split()) == old]
         if len(found) != 1:
             sys.exit(f"make_gate: {row['id']}: the line of {row['file']}:{number} is gone")
         print(f"make_gate: {row['id']}: line moved from {number} to {found[0]}")
