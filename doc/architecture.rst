@@ -321,6 +321,125 @@ Error events carry a ring and a status code. The unit keeps each ring's first
 error, raises the ring's error interrupt, stops descriptor fetch on a ring
 fault, and sequences an abort (specification, "Abort").
 
+Locate path
+-----------
+
+A locate job runs the SMEM search in the contexts exactly as an SMEM job
+does. Each SMEM record goes to the result writer, which reserves the record
+and the slots of its positions together, then hands the locate work to the
+walk engine of the cluster that sent the record. The walk engine resolves
+each row to a suffix-array value, the shared contig stage turns the value
+into a contig, offset and strand, and the result writer writes the position
+record into its reserved slot.
+
+Record and summary ownership
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The clusters give the context number with every record (``m_rec_ctx``) and
+every summary (``m_sum_ctx``). The result writer keeps a small table per
+context of every cluster: SMEM records written, positions reserved and
+whether a reservation failed. A record is written only when it and its
+positions fit in the room left in the area and no earlier record of the same
+read failed. The table entry is merged into the read's summary (bits 15:0
+SMEM records written, bits 47:16 positions reserved, RESULT_OVERFLOW) and
+cleared as the summary passes. The context sends its summary only after its
+last record was accepted, so the table is complete when the summary reads it.
+SMEM jobs use the same table with no positions.
+
+Locate work (result writer to cluster)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One stream per cluster, ``valid``/``ready``, one item per written SMEM record
+of a locate job:
+
+============ ====================== =============================================
+Field        Width                  Meaning
+============ ====================== =============================================
+epoch        ``KN_EPOCH_W``         Batch epoch
+ring         ``KN_RING_W``          Ring of the batch, for the drop check
+read         ``KN_READ_IDX_W``      Read index
+k            ``KN_ROW_W``           Interval start
+s            ``KN_ROW_W``           Interval size
+count        ``KN_LOC_COUNT_W``     Positions to locate, ``min(s, cap)``, 1 or more
+capped       1                      s is above the cap; the rows are
+                                    ``k + j * floor(s / count)``, else ``k + j``
+len          ``KN_LEN_W``           Seed length (match end minus match start)
+slot         ``KN_REC_IDX_W``       Record stream index of position j = 0;
+                                    position j goes to ``slot + j``
+============ ====================== =============================================
+
+The stream may stall the result writer's record path. It never stalls the
+position channel below, because a walk engine whose queue is full drains
+only by finishing walks.
+
+Walk engine (in each cluster)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine expands each work item into rows, one row a cycle, with the
+quotient ``floor(s / count)`` from a shift-subtract unit, and starts one walk
+per row in a free slot of ``WALKS`` (at most ``CONTEXTS``, since the walk
+number shares the requester slot field of the cache). A walk whose row is
+sampled reads its sample; a walk at ``PRIMARY`` ends with SA equal to its step
+count; any other row takes an LF step through ``kn_occ``'s LF port
+(``s_lf_*``, answers on ``m_lf_*``, two lanes, never stalled). Sample reads
+join the cluster's line-read stream with tag kind SAMPLE and index
+``{walk, half}``; an entry that straddles a line is two single-beat reads. A
+sample return is never stalled. A walk of a dropped ring ends at its next
+event with status ABORTED, once its outstanding read has answered.
+
+Finished walks (cluster to contig stage)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One stream per cluster, ``valid``/``ready``:
+
+============ ====================== =============================================
+Field        Width                  Meaning
+============ ====================== =============================================
+epoch        ``KN_EPOCH_W``         Batch epoch
+read         ``KN_READ_IDX_W``      Read index
+slot         ``KN_REC_IDX_W``       Record stream index of this position
+occ          ``KN_LOC_COUNT_W``     Occurrence number j
+len          ``KN_LEN_W``           Seed length m
+sa           ``KN_ROW_W``           Suffix-array value p (text position)
+status       ``KN_STATUS_W``        OK, MEM_ERROR, FORMAT_ERROR or ABORTED
+============ ====================== =============================================
+
+Contig stage (shared)
+~~~~~~~~~~~~~~~~~~~~~
+
+The stage takes finished walks round-robin from the clusters, converts the
+strand (specification, "Contigs and strands"), searches the contig table
+once for the first base and once for the last base of the seed, one lookup a
+cycle through 14 pipelined levels, and builds the complete 32-byte position
+record. The seed crosses a contig start when the two searches disagree. A
+walk that did not end OK gives a record with its status, its read, occurrence
+number and record type, and zero elsewhere. The host writes the table
+through ``contig_wr_*`` while the engine is idle.
+
+Positions (contig stage to result writer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One stream, ``valid``/``ready``: ``epoch`` (``KN_EPOCH_W``), ``slot``
+(``KN_REC_IDX_W``) and ``data`` (``KN_RECORD_W``, the record as written). The
+result writer counts walks reserved and walks finished per epoch, and an
+epoch drains only when the two are equal. A position of a dropped ring or of
+an epoch with a write error is counted and not written. MEM_ERROR and
+FORMAT_ERROR positions report to the ring's error state.
+
+Counters
+--------
+
+Each unit gives its events as pulses; ``kn_top`` adds them in a registered
+tree and passes one increment of ``KN_CNT_INC_W`` bits per counter to
+``kn_host``, which adds it to the 64-bit count. The events are: a descriptor
+handed to decoding without a fetch error (0), a summary accepted by the
+result writer (1), a bidirectional extension step answered by ``kn_occ`` (2,
+``m_res_valid``, one per lane), a lookup accepted by the cache (3, search
+and LF lookups), a lookup that hit a valid line (4, ``kn_ocache``'s
+``event_hit``, one per bank), an AR handshake on a DRAM port (5), a direct
+read sent by a cache (6), and a position record accepted by the result
+writer with status OK (7).
+
 Miss-path rules
 ---------------
 

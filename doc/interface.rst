@@ -366,9 +366,30 @@ Counters
 ~~~~~~~~
 
 Counters at 0x0200 + 8i are 64-bit (LO, HI), read-only, and count from reset
-or COUNTER_CLEAR: descriptors accepted (i = 0), reads finished (1),
-extension steps (2), bucket lookups (3), cache hits (4), DRAM reads (5),
-direct reads (6), positions located (7). Reading LO latches HI.
+or COUNTER_CLEAR. Reading LO latches HI, so LO then HI gives one consistent
+value. Several units may count in the same cycle and every event is counted.
+
+=== ================== ========================================================
+i   Counter            Event counted
+=== ================== ========================================================
+0   Descriptors        A descriptor fetched without error and passed to
+                       decoding, whether or not it passes its checks
+1   Reads finished     A read's summary entry taken for writing (one per read
+                       of every batch that dispatches reads)
+2   Extension steps    A bidirectional extension step by one base, one per
+                       step whatever its number of bucket reads; 12-mer
+                       lookups and LF steps are not counted
+3   Bucket lookups     A bucket lookup in a cluster's cache, for an extension
+                       step (one or two) or an LF step (one)
+4   Cache hits         A bucket lookup that found its line in the cache
+5   DRAM reads         An AR handshake on any of the four DRAM ports
+6   Direct reads       A bucket read sent without an MSHR (no MSHR free)
+7   Positions located  A position record with status OK taken for writing,
+                       BOUNDARY or not
+=== ================== ========================================================
+
+An event counts when it happens, not when its batch completes; an event
+in the same cycle as COUNTER_CLEAR is not counted.
 
 Ring registers
 ~~~~~~~~~~~~~~

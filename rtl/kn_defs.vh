@@ -144,6 +144,51 @@
 // Summary message into the result writer: {flags, status, payload}
 `define KN_SUM_PAYLOAD_W 120
 
+// Record stream index of a 32-byte record within its batch
+`define KN_REC_IDX_W 27
+
+// SMEM record fields
+`define KN_SREC_K 39:0
+`define KN_SREC_L 79:40
+`define KN_SREC_S 119:80
+`define KN_SREC_TYPE 127:120
+`define KN_SREC_READ 143:128
+`define KN_SREC_START 159:144
+`define KN_SREC_END 175:160
+`define KN_SREC_POSITIONS 191:176
+`define KN_SREC_FLAGS 199:192
+
+// Position record fields
+`define KN_POS_OFFSET 39:0
+`define KN_POS_CONTIG 79:64
+`define KN_POS_STRAND 87:80
+`define KN_POS_FLAGS 95:88
+`define KN_POS_STATUS 103:96
+`define KN_POS_OCC 119:104
+`define KN_POS_TYPE 127:120
+`define KN_POS_READ 143:128
+`define KN_POS_SA 183:144
+`define KN_POS_FLAG_BOUNDARY 0
+
+// Locate work: positions of one SMEM, 1 to 1,023
+`define KN_LOC_COUNT_W 10
+
+// Contig table
+`define KN_CONTIG_IDX_W 14
+`define KN_CONTIG_LEVELS 14
+
+// Counters: eight 64-bit event counts, each advanced by up to 15 a cycle
+`define KN_COUNTERS 8
+`define KN_CNT_INC_W 4
+`define KN_CNT_DESC 0
+`define KN_CNT_READS 1
+`define KN_CNT_STEPS 2
+`define KN_CNT_LOOKUPS 3
+`define KN_CNT_HITS 4
+`define KN_CNT_DRAM 5
+`define KN_CNT_DIRECT 6
+`define KN_CNT_POSITIONS 7
+
 // Register map (byte addresses)
 `define KN_REG_ID 16'h0000
 `define KN_REG_VERSION 16'h0004

@@ -792,7 +792,7 @@
     end
   endtask
 
-  // SMEM and locate jobs
+  // SMEM jobs
 
   task automatic test_smem();
     int id;
@@ -844,216 +844,6 @@
                kn_model_expect_steps(batch, 0), stall_limit + STEP_CYCLES * open_steps_max());
       wait_batches();
     end
-  endtask
-
-  // The largest SMEM interval of the batch, the largest odd one when asked, or 0
-  function automatic longint largest_smem(chandle batch, bit odd);
-    longint best = 0;
-    for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
-      for (int j = 0; j < kn_model_expect_record_count(batch, read); j++) begin
-        bit [255:0] record;
-        longint size;
-        kn_model_expect_record(batch, read, j, record);
-        size = field(record, 10, 5);
-        if (record[8*'h0F+:8] == 1 && (!odd || size % 2 == 1) && size > best) best = size;
-      end
-    end
-    return best;
-  endfunction
-
-  task automatic test_locate();
-    int id;
-    start_engine(2);
-    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 32, $urandom, 0), 19, 20);
-    post(id, 1, kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, READS_REPEATS), 25, 200);
-    wait_batches();
-  endtask
-
-  // Locate with s at cap - 1, cap, cap + 1 and 2 cap + 1, all on one SMEM of odd s
-  task automatic test_locate_cap();
-    chandle batch;
-    longint s;
-    int caps[4];
-    int id;
-    start_engine(1);
-    s = 0;
-    for (int attempt = 0; attempt < 8 && s < 5; attempt++) begin
-      batch = kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS);
-      kn_model_batch_params(batch, 20, 1023);
-      s = largest_smem(batch, 1);
-    end
-    $display("cover: SMEM interval of odd size %0d for the cap corners", s);
-    if (s < 5) begin
-      fail("no SMEM with odd s of 5 or more for the cap corners");
-      return;
-    end
-    caps = '{int'(s + 1), int'(s), int'(s - 1), int'((s - 1) / 2)};
-    foreach (caps[i]) begin
-      post(id, 0, batch, 20, caps[i]);
-      wait_batches();
-    end
-  endtask
-
-  // A result area that runs out in the middle of a read's SMEMs
-  task automatic test_locate_overflow();
-    chandle batch;
-    int id;
-    longint total;
-    start_engine(1);
-    batch = kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS);
-    kn_model_batch_params(batch, 20, 40);
-    total = kn_model_expect_total_records(batch);
-    prepare(id, 0, batch, 20, 40, align32(16 * 24) + 32 * (total / 2));
-    b_overflow_ok[id] = 1;
-    ring_post(id);
-    wait_batches();
-  endtask
-
-  // The sample line that ends the walk of a row, or -1 when the walk ends at PRIMARY
-  function automatic longint walk_sample_line(longint row);
-    longint mask = (longint'(1) << sample_shift) - 1;
-    for (int step = 0; step < 100000; step++) begin
-      if ((row & mask) == 0) return (idx_sample_base + 5 * (row >> sample_shift)) & ~longint'(63);
-      if (row == idx_primary) return -1;
-      row = kn_model_lf(index, row);
-    end
-    return -1;
-  endfunction
-
-  task automatic test_locate_err_sample();
-    chandle batch;
-    int id;
-    int lines = 0;
-    start_engine(1);
-    batch = kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS);
-    kn_model_batch_params(batch, 20, 30);
-
-    // Fail the sample lines of the first position of a few SMEMs
-    for (int read = 0; read < 24 && lines < 3; read++) begin
-      if (kn_model_expect_record_count(batch, read) > 1) begin
-        bit [255:0] record;
-        longint line;
-        kn_model_expect_record(batch, read, 0, record);
-        line = walk_sample_line(field(record, 0, 5));
-        if (line >= 0 && !dram_error_line.exists(line)) begin
-          dram_error_line[line] = 1;
-          lines++;
-        end
-      end
-    end
-    if (lines == 0) fail("no walk ends on a sample line");
-    post(id, 0, batch, 20, 30);
-    wait_batches();
-    $display("cover: %0d DRAM error responses on sample lines", dram_error_reads);
-  endtask
-
-  // Performance on a fixed 300-cycle DRAM
-
-  task automatic read_counter(int number, output longint value);
-    read64(16'(`KN_REG_COUNTER_BASE + 8 * number), value);
-  endtask
-
-  task automatic perf_run(int job, int reads_per_batch, int batches, int min_len, int cap,
-                          int options);
-    int id;
-    longint window_cycles;
-    longint start_cycle;
-    longint start_ar[4];
-    longint start_steps;
-    longint start_positions;
-    longint end_steps;
-    longint end_positions;
-    longint steps;
-    longint positions;
-    real reads_per_port[4];
-    real worst_port;
-    real steps_rate;
-    real positions_rate;
-    string positions_source = "counter 7";
-    longint start_position_writes;
-    longint post_cycle;
-    int first_batch;
-    window_cycles = 30000;
-    void'($value$plusargs("window=%d", window_cycles));
-    dram_fixed_latency = 1;
-    host.awready_pct = 100;
-    host.wready_pct = 100;
-    host.arready_pct = 100;
-    host.rvalid_pct = 100;
-    host.bvalid_pct = 100;
-    host.response_delay_max = 4;
-    start_engine(16, 6, 6);
-    axil.write(`KN_REG_CONTROL, 1);
-    first_batch = batch_total;
-    post_cycle = cycle;
-    for (int b = 0; b < batches; b++)
-      post(id, b % 16, kn_model_batch_make(index, job, reads_per_batch, $urandom, options),
-           min_len, cap);
-    $display("perf: longest read %0d steps, stall limit %0d cycles", open_steps_max(),
-             stall_limit + STEP_CYCLES * open_steps_max());
-    repeat (20000) @(posedge clk);
-
-    start_cycle = cycle;
-    foreach (start_ar[p]) start_ar[p] = dram_reads[p];
-    read_counter(2, start_steps);
-    read_counter(7, start_positions);
-    start_position_writes = host.position_writes;
-    repeat (window_cycles) @(posedge clk);
-    read_counter(2, end_steps);
-    read_counter(7, end_positions);
-    window_cycles = cycle - start_cycle;
-    if (pending_total() == 0) fail("the work ran out before the window ended");
-    worst_port = 1.0e9;
-    foreach (reads_per_port[p]) begin
-      reads_per_port[p] = real'(dram_reads[p] - start_ar[p]) / real'(window_cycles);
-      if (reads_per_port[p] < worst_port) worst_port = reads_per_port[p];
-    end
-    steps = end_steps - start_steps;
-    positions = end_positions - start_positions;
-    steps_rate = real'(steps) / real'(window_cycles);
-    positions_rate = real'(positions) / real'(window_cycles);
-    if (positions == 0) begin
-      positions = host.position_writes - start_position_writes;
-      positions_rate = real'(positions) / real'(window_cycles);
-      positions_source = "position records written";
-    end
-    $display("perf: window of %0d cycles at a fixed 300-cycle DRAM latency", window_cycles);
-    $display("perf: bucket reads per cycle per port %.3f %.3f %.3f %.3f (target >= 0.75 on SMEM)",
-             reads_per_port[0], reads_per_port[1], reads_per_port[2], reads_per_port[3]);
-    $display("perf: positions per cycle %.3f (target >= 0.12 at s = 5), from %s", positions_rate,
-             positions_source);
-    if (job == JOB_SMEM && worst_port < 0.75) fail("bucket reads per cycle per port below 0.75");
-    if (job == JOB_LOCATE && positions_rate < 0.12) fail("positions per cycle below 0.12");
-    wait_batches(max_cycles);
-
-    // Without the step counter, the model's steps over the whole run
-    if (job != JOB_LOCATE) begin
-      longint total_steps = 0;
-      real model_rate;
-      foreach (b_handle[id]) if (id >= first_batch) total_steps += batch_steps(b_handle[id]);
-      model_rate = real'(total_steps) / real'(cycle - post_cycle);
-      $display("perf: extension steps per cycle %.3f (target >= 1.5), model steps over the %0d cycles from the first doorbell to the last completion",
-               model_rate, cycle - post_cycle);
-      if (steps == 0) steps_rate = model_rate;
-    end
-    if (steps != 0)
-      $display("perf: extension steps per cycle %.3f (target >= 1.5), counter 2 in the window",
-               steps_rate);
-    else if (job == JOB_LOCATE)
-      $display("perf: extension steps per cycle not measured on locate: counter 2 reads zero");
-    if (job != JOB_LOCATE && steps_rate < 1.5) fail("extension steps per cycle below 1.5");
-  endtask
-
-  task automatic test_perf_count();
-    perf_run(JOB_COUNT, 128, 48, 0, 0, READS_NO_N | READS_EXACT);
-  endtask
-
-  task automatic test_perf_smem();
-    perf_run(JOB_SMEM, 64, 64, 19, 0, READS_NO_N);
-  endtask
-
-  task automatic test_perf_locate();
-    perf_run(JOB_LOCATE, 32, 64, 19, 100, READS_REPEATS | READS_NO_N);
   endtask
 
   // Abort and errors under load
@@ -1439,16 +1229,14 @@
       "smem": test_smem();
       "smem_r4": test_smem_r4();
       "smem_list": test_smem_list();
-      "locate": test_locate();
-      "locate_cap": test_locate_cap();
-      "locate_overflow": test_locate_overflow();
-      "locate_err_sample": test_locate_err_sample();
       "abort": test_abort();
       "dram_error_load": test_dram_error_load();
-      "perf_count": test_perf_count();
-      "perf_smem": test_perf_smem();
-      "perf_locate": test_perf_locate();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit handled;
+        run_locate_test(test_name, handled);
+        if (!handled) run_perf_test(test_name, handled);
+        if (!handled) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
     repeat (10) @(posedge clk);
     finish_test();

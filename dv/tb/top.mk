@@ -14,27 +14,9 @@ TOP_TESTS += test-top-single test-top-single-full test-top-batch-sizes test-top-
 	test-top-desc-fault \
 	test-top-reset test-top-reset-strict test-top-index-regs test-top-cpl-credit \
 	test-top-cpl-write-error test-top-random-s1 test-top-random-s2 test-top-random-full \
-	test-top-smem test-top-smem-r4 test-top-smem-list test-top-smem-full test-top-locate \
-	test-top-locate-cap test-top-locate-overflow test-top-locate-err-sample \
+	test-top-smem test-top-smem-r4 test-top-smem-list test-top-smem-full \
 	test-top-full-batch-full test-top-abort test-top-abort-full test-top-dram-error-load \
 	test-top-dram-error-load-full
-
-# Long runs join make test with TOP_LONG=1, or run alone with make test-top-long
-TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-locate
-
-ifeq ($(TOP_LONG),1)
-TOP_TESTS += $(TOP_TESTS_LONG)
-endif
-
-.PHONY: test-top-long $(TOP_TESTS_LONG)
-
-# A performance run takes one to two minutes, so the limit leaves a wide margin
-$(TOP_TESTS_LONG): TEST_TIMEOUT = 2400
-
-test-top-long:
-	@rm -rf $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS_LONG)))
-	@-$(MAKE) --no-print-directory -k $(TOP_TESTS_LONG)
-	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(TOP_TESTS_LONG)
 
 # Count jobs, registers and interrupts
 test-top-single:
@@ -128,7 +110,7 @@ test-top-dram-error-load:
 test-top-dram-error-load-full:
 	@$(call TOP_TEST,test-top-dram-error-load-full,64,dram_error_load)
 
-# SMEM and locate jobs
+# SMEM jobs
 test-top-smem:
 	@$(call TOP_TEST,test-top-smem,41,smem,$(TOP_SMALL))
 
@@ -141,28 +123,9 @@ test-top-smem-list:
 test-top-smem-full:
 	@$(call TOP_TEST,test-top-smem-full,44,smem)
 
-test-top-locate:
-	@$(call TOP_TEST,test-top-locate,45,locate,$(TOP_SMALL))
-
-test-top-locate-cap:
-	@$(call TOP_TEST,test-top-locate-cap,46,locate_cap,$(TOP_SMALL))
-
-test-top-locate-overflow:
-	@$(call TOP_TEST,test-top-locate-overflow,47,locate_overflow,$(TOP_SMALL))
-
-test-top-locate-err-sample:
-	@$(call TOP_TEST,test-top-locate-err-sample,48,locate_err_sample,$(TOP_SMALL))
-
 test-top-full-batch-full:
 	@$(call TOP_TEST,test-top-full-batch-full,51,full_batch,+max_cycles=20000000)
 
-# Performance runs at full size with a fixed 300-cycle DRAM latency
-
-test-top-perf-count:
-	@$(call TOP_TEST,test-top-perf-count,52,perf_count,+genome=200000 +max_cycles=20000000)
-
-test-top-perf-smem:
-	@$(call TOP_TEST,test-top-perf-smem,53,perf_smem,+genome=200000 +max_cycles=20000000)
-
-test-top-perf-locate:
-	@$(call TOP_TEST,test-top-perf-locate,54,perf_locate,+genome=200000 +max_cycles=20000000)
+# Locate tests, and performance runs with the counter tests
+-include $(ROOT)/dv/tb/top_locate.mk
+-include $(ROOT)/dv/tb/top_perf.mk

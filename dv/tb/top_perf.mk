@@ -1,0 +1,29 @@
+# Performance runs and counter tests
+
+# Long runs join make test with TOP_LONG=1, or run alone with make test-top-long
+TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-locate
+
+ifeq ($(TOP_LONG),1)
+TOP_TESTS += $(TOP_TESTS_LONG)
+endif
+
+.PHONY: test-top-long $(TOP_TESTS_LONG)
+
+# A performance run takes one to two minutes, so the limit leaves a wide margin
+$(TOP_TESTS_LONG): TEST_TIMEOUT = 2400
+
+test-top-long:
+	@rm -rf $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TOP_TESTS_LONG)))
+	@-$(MAKE) --no-print-directory -k $(TOP_TESTS_LONG)
+	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(TOP_TESTS_LONG)
+
+# Performance runs at full size with a fixed 300-cycle DRAM latency
+
+test-top-perf-count:
+	@$(call TOP_TEST,test-top-perf-count,52,perf_count,+genome=200000 +max_cycles=20000000)
+
+test-top-perf-smem:
+	@$(call TOP_TEST,test-top-perf-smem,53,perf_smem,+genome=200000 +max_cycles=20000000)
+
+test-top-perf-locate:
+	@$(call TOP_TEST,test-top-perf-locate,54,perf_locate,+genome=200000 +max_cycles=20000000)
