@@ -46,10 +46,12 @@ module kn_cluster #(
     output wire [            `KN_STATUS_W-1:0] m_sum_status,
     output wire [              `KN_FLAG_W-1:0] m_sum_flags,
     output wire [       `KN_SUM_PAYLOAD_W-1:0] m_sum_payload,
+    output wire [                   CTX_W-1:0] m_sum_ctx,
     output wire                                m_rec_valid,
     input  wire                                m_rec_ready,
     output wire [             `KN_EPOCH_W-1:0] m_rec_epoch,
     output wire [            `KN_RECORD_W-1:0] m_rec_data,
+    output wire [                   CTX_W-1:0] m_rec_ctx,
     // DRAM line reads, port chosen at the top
     output wire                                m_mem_valid,
     input  wire                                m_mem_ready,
@@ -182,10 +184,12 @@ module kn_cluster #(
       .m_sum_status  (m_sum_status),
       .m_sum_flags   (m_sum_flags),
       .m_sum_payload (m_sum_payload),
+      .m_sum_ctx     (m_sum_ctx),
       .m_rec_valid   (m_rec_valid),
       .m_rec_ready   (m_rec_ready),
       .m_rec_epoch   (m_rec_epoch),
       .m_rec_data    (m_rec_data),
+      .m_rec_ctx     (m_rec_ctx),
       .busy          (ctx_busy)
   );
 

@@ -66,11 +66,13 @@ module kn_ctx #(
     output wire [     `KN_STATUS_W-1:0] m_sum_status,
     output wire [       `KN_FLAG_W-1:0] m_sum_flags,
     output wire [`KN_SUM_PAYLOAD_W-1:0] m_sum_payload,
+    output wire [  $clog2(CONTEXTS)-1:0] m_sum_ctx,
     // SMEM records
     output wire                         m_rec_valid,
     input  wire                         m_rec_ready,
     output wire [      `KN_EPOCH_W-1:0] m_rec_epoch,
     output wire [     `KN_RECORD_W-1:0] m_rec_data,
+    output wire [  $clog2(CONTEXTS)-1:0] m_rec_ctx,
     output wire                         busy
 );
 
@@ -106,7 +108,7 @@ module kn_ctx #(
   localparam STEP_REQUEST_W = CTX_W + 1 + `KN_SYM_W + `KN_IVL_W;
   localparam SUMMARY_W = CTX_W + `KN_EPOCH_W + `KN_READ_IDX_W + `KN_STATUS_W + `KN_FLAG_W +
       `KN_SUM_PAYLOAD_W;
-  localparam RECORD_W = `KN_EPOCH_W + `KN_RECORD_W;
+  localparam RECORD_W = `KN_EPOCH_W + `KN_RECORD_W + CTX_W;
 
   genvar bank;
 
@@ -704,14 +706,15 @@ module kn_ctx #(
       .rst_n  (rst_n),
       .s_valid(issue_record),
       .s_ready(record_queue_ready),
-      .s_data ({record_data, epoch}),
+      .s_data ({record_data, epoch, s3_ctx_reg}),
       .m_valid(m_rec_valid),
       .m_ready(m_rec_ready),
-      .m_data ({m_rec_data, m_rec_epoch}),
+      .m_data ({m_rec_data, m_rec_epoch, m_rec_ctx}),
       .count  (record_queue_count)
   );
 
   assign summary_done = m_sum_valid && m_sum_ready;
+  assign m_sum_ctx = summary_ctx;
 
   // Free queue space is implied by the context count; occupancies are not needed
   /* verilator lint_off UNUSEDSIGNAL */

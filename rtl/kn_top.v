@@ -250,6 +250,9 @@ module kn_top #(
   wire [CLUSTERS-1:0] rec_ready;
   wire [CLUSTERS*`KN_EPOCH_W-1:0] rec_epoch;
   wire [CLUSTERS*`KN_RECORD_W-1:0] rec_data;
+  wire [CLUSTERS*CTX_W-1:0] sum_ctx;
+  wire [CLUSTERS*CTX_W-1:0] rec_ctx;
+  wire unused_ctx = &{1'b0, sum_ctx, rec_ctx};
 
   // error events: DMA, read decoder, result writer (writes, then reads)
   wire [ERR_SOURCES-1:0] err_valid;
@@ -698,10 +701,12 @@ module kn_top #(
           .m_sum_status   (sum_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
           .m_sum_flags    (sum_flags[c*`KN_FLAG_W+:`KN_FLAG_W]),
           .m_sum_payload  (sum_payload[c*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]),
+          .m_sum_ctx      (sum_ctx[c*CTX_W+:CTX_W]),
           .m_rec_valid    (rec_valid[c]),
           .m_rec_ready    (rec_ready[c]),
           .m_rec_epoch    (rec_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
           .m_rec_data     (rec_data[c*`KN_RECORD_W+:`KN_RECORD_W]),
+          .m_rec_ctx      (rec_ctx[c*CTX_W+:CTX_W]),
           .m_mem_valid    (cl_mem_valid[c]),
           .m_mem_ready    (cl_mem_ready[c]),
           .m_mem_line     (cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W]),
