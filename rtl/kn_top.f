@@ -20,4 +20,5 @@ kn_occ.v
 kn_ocache_bank.v
 kn_ocache.v
 kn_cluster.v
+kn_count_sum.v
 kn_top.v

@@ -123,7 +123,6 @@ module kn_top #(
 
   localparam CTX_W = $clog2(CONTEXTS);
   localparam SOURCES = CLUSTERS + 1;
-  localparam COUNTERS = 8;
   localparam ERR_SOURCES = 4;
 
   // index registers
@@ -135,7 +134,7 @@ module kn_top #(
   wire cfg_invalidate;
 
   // Sample, strand and contig settings feed the walk engine and the contig
-  // stage, which come with locate; the counters are not connected yet.
+  // stage, which come with locate.
   wire [`KN_MEM_ADDR_W-1:0] cfg_sample_base;
   wire [`KN_ROW_W-1:0] cfg_fwd_len;
   wire [`KN_SSHIFT_W-1:0] cfg_sample_shift;
@@ -143,9 +142,23 @@ module kn_top #(
   wire contig_wr_valid;
   wire [$clog2(CONTIGS)-1:0] contig_wr_index;
   wire [`KN_ROW_W-1:0] contig_wr_start;
-  wire counter_clear;
   wire unused = &{1'b0, cfg_sample_base, cfg_fwd_len, cfg_sample_shift, cfg_contig_count,
-                  contig_wr_valid, contig_wr_index, contig_wr_start, counter_clear};
+                  contig_wr_valid, contig_wr_index, contig_wr_start};
+
+  // counter events and increments
+  wire counter_clear;
+  wire [`KN_COUNTERS*`KN_CNT_INC_W-1:0] count_inc;
+  wire event_desc;
+  wire [SOURCES-1:0] event_summary;
+  wire [`KN_PORTS-1:0] event_dram;
+  wire [2*CLUSTERS-1:0] event_step;
+  wire [2*CLUSTERS-1:0] event_lookup;
+  wire [2*CLUSTERS-1:0] event_hit;
+  wire [CLUSTERS-1:0] event_direct;
+  wire event_position;
+  wire count_busy;
+  wire [`KN_COUNTERS-1:0] count_event;
+  wire unused_count = &{1'b0, count_inc};
 
   // ring registers and state
   wire [`KN_RINGS-1:0] ring_enable;
@@ -172,7 +185,6 @@ module kn_top #(
   wire [`KN_RINGS-1:0] ring_credit;
   wire [`KN_RINGS-1:0] irq_cpl_event;
   wire [`KN_RINGS-1:0] irq_err_event;
-  wire [COUNTERS-1:0] count_event;
 
   // epoch allocation and descriptors
   wire alloc_valid;
@@ -348,8 +360,38 @@ module kn_top #(
   assign mem_rlast[2] = m_axi_mem2_rlast;
   assign mem_rlast[3] = m_axi_mem3_rlast;
 
-  assign engine_idle = ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy;
-  assign count_event = {COUNTERS{1'b0}};
+  assign engine_idle = ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
+      ~count_busy;
+
+  // Counters
+  assign event_desc = desc_valid & desc_ready & ~desc_error;
+  assign event_summary = sum_valid & sum_ready;
+  assign event_dram = mem_arvalid & mem_arready;
+  assign event_step = {2 * CLUSTERS{1'b0}};
+  assign event_lookup = {2 * CLUSTERS{1'b0}};
+  assign event_hit = {2 * CLUSTERS{1'b0}};
+  assign event_direct = {CLUSTERS{1'b0}};
+  assign event_position = 1'b0;
+  assign count_event = {`KN_COUNTERS{1'b0}};
+
+  kn_count_sum #(
+      .CLUSTERS(CLUSTERS),
+      .SOURCES (SOURCES)
+  ) u_count_sum (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .counter_clear (counter_clear),
+      .event_desc    (event_desc),
+      .event_summary (event_summary),
+      .event_step    (event_step),
+      .event_lookup  (event_lookup),
+      .event_hit     (event_hit),
+      .event_dram    (event_dram),
+      .event_direct  (event_direct),
+      .event_position(event_position),
+      .count_inc     (count_inc),
+      .busy          (count_busy)
+  );
 
   kn_host #(
       .CLUSTERS  (CLUSTERS),
@@ -361,7 +403,7 @@ module kn_top #(
       .WALKS     (WALKS),
       .EPOCHS    (EPOCHS),
       .CONTIGS   (CONTIGS),
-      .COUNTERS  (COUNTERS)
+      .COUNTERS  (`KN_COUNTERS)
   ) u_host (
       .clk              (clk),
       .rst_n            (rst_n),
