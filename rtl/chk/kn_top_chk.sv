@@ -1,0 +1,99 @@
+// Checker bound to kn_top: counter increments and the port fold
+`include "kn_defs.vh"
+
+module kn_top_chk #(
+    parameter CLUSTERS = 4,
+    parameter SOURCES  = CLUSTERS + 1
+) (
+    input                                  clk,
+    input                                  rst_n,
+    input                                  counter_clear,
+    input                                  event_desc,
+    input [                   SOURCES-1:0] event_summary,
+    input [                2*CLUSTERS-1:0] event_step,
+    input [                2*CLUSTERS-1:0] event_lookup,
+    input [                2*CLUSTERS-1:0] event_hit,
+    input [                 `KN_PORTS-1:0] event_dram,
+    input [                  CLUSTERS-1:0] event_direct,
+    input                                  event_position,
+    input [`KN_COUNTERS*`KN_CNT_INC_W-1:0] count_inc,
+    input [                  CLUSTERS-1:0] cluster_request,
+    input [        `KN_PORTS*CLUSTERS-1:0] port_request
+);
+
+  localparam int INC_W = `KN_CNT_INC_W;
+  localparam int LATENCY = 3;
+
+  // Every counter's events fit its increment
+  initial begin
+    assert (2 * CLUSTERS < (1 << INC_W) && SOURCES < (1 << INC_W))
+    else
+      $fatal(1, "kn_top_chk: %0d clusters overflow a %0d-bit counter increment", CLUSTERS, INC_W);
+  end
+
+  // Events of this cycle, per counter
+  logic [`KN_COUNTERS*INC_W-1:0] expected;
+  always_comb begin
+    expected = '0;
+    expected[`KN_CNT_DESC*INC_W+:INC_W] = INC_W'(event_desc);
+    expected[`KN_CNT_READS*INC_W+:INC_W] = INC_W'(unsigned'($countones(event_summary)));
+    expected[`KN_CNT_STEPS*INC_W+:INC_W] = INC_W'(unsigned'($countones(event_step)));
+    expected[`KN_CNT_LOOKUPS*INC_W+:INC_W] = INC_W'(unsigned'($countones(event_lookup)));
+    expected[`KN_CNT_HITS*INC_W+:INC_W] = INC_W'(unsigned'($countones(event_hit)));
+    expected[`KN_CNT_DRAM*INC_W+:INC_W] = INC_W'(unsigned'($countones(event_dram)));
+    expected[`KN_CNT_DIRECT*INC_W+:INC_W] = INC_W'(unsigned'($countones(event_direct)));
+    expected[`KN_CNT_POSITIONS*INC_W+:INC_W] = INC_W'(event_position);
+  end
+
+  // No event lost or doubled: each increment is the events of three cycles
+  // before, unless a clear or reset came in between
+  for (genvar c = 0; c < `KN_COUNTERS; c++) begin : g_counter
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n, LATENCY
+    ) && !$past(
+        counter_clear, 1
+    ) && !$past(
+        counter_clear, 2
+    ) && !$past(
+        counter_clear, 3
+    ) |-> count_inc[c*INC_W+:INC_W] == $past(
+        expected[c*INC_W+:INC_W], LATENCY
+    ))
+    else $error("kn_top_chk: counter %0d increment is not the events of three cycles before", c);
+  end
+
+  // A cluster's line read goes to exactly one port
+  for (genvar k = 0; k < CLUSTERS; k++) begin : g_cluster
+    logic [`KN_PORTS-1:0] ports;
+    for (genvar p = 0; p < `KN_PORTS; p++) begin : g_port
+      assign ports[p] = port_request[p*CLUSTERS+k];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) cluster_request[k] |-> $onehot(ports))
+    else $error("kn_top_chk: cluster %0d line read offered to %0d ports", k, $countones(ports));
+
+    assert property (@(posedge clk) disable iff (!rst_n) !cluster_request[k] |-> ports == '0)
+    else $error("kn_top_chk: cluster %0d port request without a line read", k);
+  end
+
+endmodule
+
+bind kn_top kn_top_chk #(
+    .CLUSTERS(CLUSTERS),
+    .SOURCES (SOURCES)
+) top_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .counter_clear  (counter_clear),
+    .event_desc     (event_desc),
+    .event_summary  (event_summary),
+    .event_step     (event_step),
+    .event_lookup   (event_lookup),
+    .event_hit      (event_hit),
+    .event_dram     (event_dram),
+    .event_direct   (event_direct),
+    .event_position (event_position),
+    .count_inc      (count_inc),
+    .cluster_request(cl_mem_valid),
+    .port_request   (mp_req_valid)
+);
