@@ -38,6 +38,8 @@ module kn_ocache #(
     input  wire [      `KN_MTAG_W-1:0] s_fill_tag,
     input  wire [  `KN_MEM_DATA_W-1:0] s_fill_data,
     input  wire [      `KN_MERR_W-1:0] s_fill_err,
+    // one pulse per lookup that hit, per bank
+    output wire [                 1:0] event_hit,
     output wire                        busy
 );
 
@@ -120,6 +122,7 @@ module kn_ocache #(
           .m_target_slot (target_slot[b]),
           .m_target_data (target_data[b]),
           .m_target_err  (target_err[b]),
+          .event_hit     (event_hit[b]),
           .busy          (bank_busy[b])
       );
     end

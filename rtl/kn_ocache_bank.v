@@ -46,6 +46,8 @@ module kn_ocache_bank #(
     output wire [          SLOT_W-1:0] m_target_slot,
     output wire [  `KN_MEM_DATA_W-1:0] m_target_data,
     output wire [      `KN_MERR_W-1:0] m_target_err,
+    // one pulse per lookup that hit
+    output wire                        event_hit,
     output wire                        busy
 );
 
@@ -560,6 +562,8 @@ module kn_ocache_bank #(
   // bank; the MSHR view serves the checker
   wire unused = &{1'b0, inject_ready, inject_count, req_ready, chain_ready, chain_count, hit_ready,
       s_lk_line[0], s_fill_mshr, mshr_keys, next_row};
+
+  assign event_hit = p3_hit_reg;
 
   assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid_reg) ||
       (|fill_used_reg) || (|m_hit_valid) ||

@@ -54,6 +54,7 @@ module tb;
   logic [  MTAG_W-1:0] s_fill_tag = '0;
   logic [  DATA_W-1:0] s_fill_data = '0;
   logic [   ERR_W-1:0] s_fill_err = '0;
+  wire  [         1:0] event_hit;
   wire                 busy;
 
   kn_ocache #(
@@ -81,6 +82,7 @@ module tb;
       .s_fill_tag  (s_fill_tag),
       .s_fill_data (s_fill_data),
       .s_fill_err  (s_fill_err),
+      .event_hit   (event_hit),
       .busy        (busy)
   );
 
@@ -167,6 +169,100 @@ module tb;
   logic fill_fire;
   longint fill_stalls = 0;
 
+  // Hit events against our own bounds, from the fills seen at the port. The
+  // victim is the lowest invalid way, else the set's round-robin pointer,
+  // whose position we do not know. So the n-th fill of a set since the
+  // invalidate survives at least 4 - n later fills for n < 4, none for
+  // n = 4 and three for n > 4, and it is certainly gone once four later
+  // fills have settled and the set has had eight. A lookup can hit only if
+  // an OK fill of its line came before it and did not certainly leave; it
+  // must hit if that fill settled FILL_SETTLE cycles before and it certainly
+  // stayed.
+  localparam FILL_SETTLE = 8;
+  longint hit_events = 0;
+  longint hits_possible = 0;
+  longint hits_certain = 0;
+  bit certain_hit[SLOTS];
+  longint filled_cycle[logic [LINE_W-1:0]];
+  int filled_order[logic [LINE_W-1:0]];
+  longint set_fills[int][$];
+  logic invalidate_fire;
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    invalidate_fire <= invalidate;
+    reset_seen <= !rst_n;
+    if (rst_n) begin
+      if ($isunknown(event_hit)) fail("event_hit is unknown");
+      else hit_events <= hit_events + event_hit[0] + event_hit[1];
+    end else if (reset_seen && event_hit !== 2'b00) begin
+      fail("event_hit is high in reset");
+    end
+  end
+
+  function automatic int set_key(input logic [LINE_W-1:0] line);
+    return int'(line[SET_W:0]);
+  endfunction
+
+  task automatic classify_lookup(input int slot, input logic [LINE_W-1:0] line);
+    bit possible = !invalidate_fire && filled_cycle.exists(line);
+    int key = set_key(line);
+    int order;
+    int later = 0;
+    certain_hit[slot] = 1'b0;
+    if (possible) begin
+      order = filled_order[line];
+      for (int k = order + 1; k < set_fills[key].size(); k++) begin
+        if (set_fills[key][k] + FILL_SETTLE <= cycle) later++;
+      end
+      if (later >= 4 && order + 1 + later >= 8) possible = 1'b0;
+      certain_hit[slot] = (cycle - filled_cycle[line] >= FILL_SETTLE) &&
+          (set_fills[key].size() - 1 - order <= ((order < 3) ? 3 - order : (order == 3) ? 0 : 3));
+    end
+    if (possible) hits_possible++;
+  endtask
+
+  task automatic record_fill(input logic [LINE_W-1:0] line, input logic [MTAG_W-1:0] tag,
+                             input logic [ERR_W-1:0] err);
+    if (tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR && err == `KN_MERR_OK && !bad_line(line)) begin
+      filled_cycle[line] = cycle;
+      filled_order[line] = set_fills[set_key(line)].size();
+      set_fills[set_key(line)].push_back(cycle);
+    end
+  endtask
+
+  task automatic forget_lines();
+    filled_cycle.delete();
+    filled_order.delete();
+    set_fills.delete();
+  endtask
+
+  // Every lookup has been answered when this runs
+  task automatic check_hits(input string where);
+    if (hit_events < hits_certain || hit_events > hits_possible)
+      fail($sformatf(
+           "%s: %0d hit events, expected between %0d and %0d",
+           where,
+           hit_events,
+           hits_certain,
+           hits_possible
+           ));
+  endtask
+
+  task automatic restart_hit_count();
+    hit_events = 0;
+    hits_possible = 0;
+    hits_certain = 0;
+  endtask
+
+  // Directed tests know their hits exactly
+  longint hit_mark = 0;
+
+  task automatic expect_hits(input string where, input longint count);
+    if (hit_events - hit_mark != count)
+      fail($sformatf("%s: %0d hit events, expected %0d", where, hit_events - hit_mark, count));
+  endtask
+
   always @(posedge clk) begin
     lk_fire <= s_lk_valid & s_lk_ready;
     mem_fire <= m_mem_valid && m_mem_ready;
@@ -199,6 +295,7 @@ module tb;
         pending[slot] = 1'b1;
         pending_line[slot] = s_lk_line[bank*LINE_W+:LINE_W];
         accept_cycle[slot] = cycle;
+        classify_lookup(slot, pending_line[slot]);
         pending_count++;
         lookups++;
       end
@@ -267,6 +364,7 @@ module tb;
           end
           default: fail($sformatf("slot %0d: error code %0d", slot, err));
         endcase
+        if (certain_hit[slot]) hits_certain++;
         pending[slot] = 1'b0;
         pending_count--;
       end
@@ -356,6 +454,7 @@ module tb;
     m_mem_ready = ($urandom_range(99) < mem_ready_rate);
 
     if (fill_fire && s_fill_err == `KN_MERR_SLVERR) slverr_cycle[offer.line] = cycle;
+    if (fill_fire) record_fill(offer.line, offer.tag, s_fill_err);
     if (!s_fill_valid || fill_fire) begin
       s_fill_valid = 1'b0;
       if ($urandom_range(99) < fill_rate) begin
@@ -421,6 +520,9 @@ module tb;
   always @(negedge clk) begin
     if (reset_start) begin
       reset_start = 1'b0;
+      check_hits("before the reset");
+      restart_hit_count();
+      forget_lines();
       rst_n = 1'b0;
       in_reset = 1'b1;
       reset_cycles = 0;
@@ -441,6 +543,7 @@ module tb;
       end
       drive_lookups();
       check_responses();
+      if (invalidate_fire) forget_lines();
       drive_memory();
     end
   end
@@ -473,6 +576,7 @@ module tb;
         break;
       end
     end
+    check_hits("drained");
   endtask
 
   task automatic new_index(input int bad);
@@ -524,6 +628,7 @@ module tb;
       slverr_line_set = 1'b1;
     end
     reset_counts();
+    hit_mark = hit_events;
     hold_returns = 1'b1;
     for (int slot = 0; slot < count; slot++) directed(line, slot);
     wait_accepted();
@@ -551,6 +656,7 @@ module tb;
     drain();
     if (mshr_reads != ((mode == 0) ? 0 : 1))
       fail($sformatf("storm mode %0d: lookup after the storm made %0d reads", mode, mshr_reads));
+    expect_hits($sformatf("storm mode %0d", mode), (mode == 0) ? 1 : 0);
     $display("storm mode %0d: %0d targets on one line, passed", mode, count);
   endtask
 
@@ -579,8 +685,10 @@ module tb;
     drain();
     // Lines that went direct were not filled
     reset_counts();
+    hit_mark = hit_events;
     for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), k);
     drain();
+    expect_hits("exhaustion", BANK_MSHRS);
     for (int k = 0; k < count; k++) begin
       line = make_line(0, k % SETS, 50 + k);
       if (k < BANK_MSHRS && reads_of_line.exists(line))
@@ -634,6 +742,7 @@ module tb;
         drain();
       end
     reset_counts();
+    hit_mark = hit_events;
     for (int lane = 0; lane < 2; lane++) begin
       for (int k = 0; k < 200; k++) begin
         // slots with bit 1 equal to the lane, spread over the slot space
@@ -644,6 +753,7 @@ module tb;
     end
     if (mshr_reads != 0 || response_ok != 400)
       fail($sformatf("one-lane hits: %0d OK answers and %0d reads", response_ok, mshr_reads));
+    expect_hits("one-lane hits", 400);
     $display("one-lane hits from both banks: passed");
   endtask
 
@@ -747,12 +857,14 @@ module tb;
     drain();
     generation++;
     reset_counts();
+    hit_mark   = hit_events;
     invalidate = 1'b1;
     directed(make_line(0, 0, 0), 0);
     @(negedge clk);
     invalidate = 1'b0;
     drain();
     if (mshr_reads != 1) fail($sformatf("lookup with the invalidate made %0d reads", mshr_reads));
+    expect_hits("lookup with the invalidate", 0);
     $display("invalidate: passed");
   endtask
 
@@ -807,6 +919,8 @@ module tb;
     latency_max = 40;
     $display("random mix %0d: %0d lookups, %0d MSHR and %0d direct reads so far", mix, lookups,
              mshr_reads, direct_reads);
+    $display("random mix %0d: %0d hit events, between %0d and %0d expected", mix, hit_events,
+             hits_certain, hits_possible);
   endtask
 
   // Lookup rate when every lookup hits
@@ -822,9 +936,17 @@ module tb;
     wait_cycles(200);
     start_lookups = lookups;
     start_cycle   = cycle;
+    hit_mark      = hit_events;
     wait_cycles(2000);
     rate = real'(lookups - start_lookups) / real'(cycle - start_cycle);
+    start_lookups = lookups - start_lookups;
     drain();
+    // The lines were all filled in the warm-up, so every lookup of the window
+    // hits. The count also takes the events of the few lookups accepted just
+    // before the window and of those still offered when it closed.
+    if (hit_events - hit_mark < start_lookups || hit_events - hit_mark > start_lookups + 12)
+      fail($sformatf(
+           "hit rate: %0d hit events for %0d lookups", hit_events - hit_mark, start_lookups));
     $display("hit rate: %0.2f lookups per cycle on two banks", rate);
     if (rate < 1.5) fail($sformatf("hit lookups %0.2f per cycle, below 1.5", rate));
   endtask
@@ -875,9 +997,11 @@ module tb;
     directed(make_line(0, 0, 0), 0);
     directed(make_line(1, 0, 0), 4);
     while (in_reset) @(negedge clk);
+    hit_mark = hit_events;
     if (first_offer != 2'b11) fail("no lookup offered in the first cycle after reset");
     drain();
     if (mshr_reads != 2) fail($sformatf("%0d reads after reset, expected 2", mshr_reads));
+    expect_hits("after reset", 0);
     $display("reset in traffic: passed");
   endtask
 
@@ -916,6 +1040,8 @@ module tb;
 
     $display("lookups %0d, responses %0d, MSHR reads %0d, direct reads %0d", lookups, responses,
              mshr_reads, direct_reads);
+    $display("hit events %0d, expected between %0d and %0d since the last reset", hit_events,
+             hits_certain, hits_possible);
     if (errors == 0 && lookups != 0 && lookups == responses) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);
