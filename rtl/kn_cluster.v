@@ -134,6 +134,7 @@ module kn_cluster #(
   wire kmer_busy;
   wire occ_busy;
   wire cache_busy;
+  wire [1:0] cache_hit;
 
   kn_ctx #(
       .CONTEXTS  (CONTEXTS),
@@ -283,6 +284,7 @@ module kn_cluster #(
       .s_fill_tag  (cfill_tag),
       .s_fill_data (cfill_data),
       .s_fill_err  (cfill_err),
+      .event_hit   (cache_hit),
       .busy        (cache_busy)
   );
 
@@ -467,7 +469,7 @@ module kn_cluster #(
   endgenerate
 
   // Unused until the walk engine is built, and the fill queues' occupancy
-  wire unused = &{1'b0, src_grant, cache_grant, kmer_grant, lf_ready, lf_valid, lf_walk, lf_row, lf_status, g_fill[0].fq_count,
+  wire unused = &{1'b0, cache_hit, src_grant, cache_grant, kmer_grant, lf_ready, lf_valid, lf_walk, lf_row, lf_status, g_fill[0].fq_count,
                   g_fill[1].fq_count, g_fill[2].fq_count, g_fill[3].fq_count};
 
   assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | (|fq_valid) | out_valid;
