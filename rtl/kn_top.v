@@ -276,6 +276,10 @@ module kn_top #(
   wire [CLUSTERS-1:0] cl_mem_ready;
   wire [CLUSTERS*`KN_LINE_W-1:0] cl_mem_line;
   wire [CLUSTERS*`KN_MTAG_W-1:0] cl_mem_tag;
+  wire [CLUSTERS-1:0] req_valid;
+  wire [CLUSTERS*2-1:0] req_port;
+  wire [CLUSTERS*`KN_LINE_W-1:0] req_line;
+  wire [CLUSTERS*`KN_MTAG_W-1:0] req_tag;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_valid;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_ready;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_rsp_valid;
@@ -696,6 +700,7 @@ module kn_top #(
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : g_cluster
       wire [`KN_LINE_W-1:0] line = cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W];
+      wire [1:0] port = req_port[c*2+:2];
 
       // Port of a line: XOR fold of its line address in 2-bit groups
       reg [1:0] fold;
@@ -761,10 +766,26 @@ module kn_top #(
           .busy           (cluster_busy[c])
       );
 
-      assign cl_mem_ready[c] = mp_req_ready[fold*CLUSTERS+c];
+      // A register slice carries each line read to its port with the port
+      // already folded, so the fold and the port arbitration are in
+      // different cycles and the ports' ready never reaches the cluster.
+      kn_skid #(
+          .WIDTH(2 + `KN_LINE_W + `KN_MTAG_W)
+      ) u_req_slice (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(cl_mem_valid[c]),
+          .s_ready(cl_mem_ready[c]),
+          .s_data({fold, line, cl_mem_tag[c*`KN_MTAG_W+:`KN_MTAG_W]}),
+          .m_valid(req_valid[c]),
+          .m_ready(mp_req_ready[port*CLUSTERS+c]),
+          .m_data({
+            req_port[c*2+:2], req_line[c*`KN_LINE_W+:`KN_LINE_W], req_tag[c*`KN_MTAG_W+:`KN_MTAG_W]
+          })
+      );
 
       for (p = 0; p < `KN_PORTS; p = p + 1) begin : g_route
-        assign mp_req_valid[p*CLUSTERS+c] = cl_mem_valid[c] & (fold == p);
+        assign mp_req_valid[p*CLUSTERS+c] = req_valid[c] & (port == p);
         assign cl_rsp_valid[c*`KN_PORTS+p] = mp_rsp_valid[p*CLUSTERS+c];
         assign mp_rsp_ready[p*CLUSTERS+c] = cl_rsp_ready[c*`KN_PORTS+p];
         assign cl_rsp_tag[(c*`KN_PORTS+p)*`KN_MTAG_W+:`KN_MTAG_W] =
@@ -781,8 +802,8 @@ module kn_top #(
           .rst_n        (rst_n),
           .s_req_valid  (mp_req_valid[p*CLUSTERS+:CLUSTERS]),
           .s_req_ready  (mp_req_ready[p*CLUSTERS+:CLUSTERS]),
-          .s_req_line   (cl_mem_line),
-          .s_req_tag    (cl_mem_tag),
+          .s_req_line   (req_line),
+          .s_req_tag    (req_tag),
           .m_axi_arvalid(mem_arvalid[p]),
           .m_axi_arready(mem_arready[p]),
           .m_axi_araddr (mem_araddr[p*`KN_MEM_ADDR_W+:`KN_MEM_ADDR_W]),

@@ -18,6 +18,8 @@ module kn_top_chk #(
     input                                  event_position,
     input [`KN_COUNTERS*`KN_CNT_INC_W-1:0] count_inc,
     input [                  CLUSTERS-1:0] cluster_request,
+    input [                CLUSTERS*2-1:0] cluster_port,
+    input [       CLUSTERS*`KN_LINE_W-1:0] cluster_line,
     input [        `KN_PORTS*CLUSTERS-1:0] port_request
 );
 
@@ -62,12 +64,28 @@ module kn_top_chk #(
     else $error("kn_top_chk: counter %0d increment is not the events of three cycles before", c);
   end
 
-  // A cluster's line read goes to exactly one port
+  // A cluster's line read goes to exactly one port, the fold of its line
   for (genvar k = 0; k < CLUSTERS; k++) begin : g_cluster
     logic [`KN_PORTS-1:0] ports;
+    logic [1:0] fold;
     for (genvar p = 0; p < `KN_PORTS; p++) begin : g_port
       assign ports[p] = port_request[p*CLUSTERS+k];
     end
+
+    always_comb begin
+      fold = '0;
+      for (int i = 0; i < `KN_LINE_W / 2; i++) fold ^= cluster_line[k*`KN_LINE_W+2*i+:2];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cluster_request[k] |-> cluster_port[k*2+:2] == fold)
+    else
+      $error(
+          "kn_top_chk: cluster %0d line read sent to port %0d, not its fold %0d",
+          k,
+          cluster_port[k*2+:2],
+          fold
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n) cluster_request[k] |-> $onehot(ports))
     else $error("kn_top_chk: cluster %0d line read offered to %0d ports", k, $countones(ports));
@@ -94,6 +112,8 @@ bind kn_top kn_top_chk #(
     .event_direct   (event_direct),
     .event_position (event_position),
     .count_inc      (count_inc),
-    .cluster_request(cl_mem_valid),
+    .cluster_request(req_valid),
+    .cluster_port   (req_port),
+    .cluster_line   (req_line),
     .port_request   (mp_req_valid)
 );
