@@ -20,4 +20,6 @@ kn_occ.v
 kn_ocache_bank.v
 kn_ocache.v
 kn_cluster.v
+kn_loc_contig_level.v
+kn_loc_contig.v
 kn_top.v

@@ -27,6 +27,9 @@ configurations=(
 )
 if grep -qs 'kn_top\.v' "$rtl/kn_top.f"; then
   configurations+=("kn_top|kn_top||top" "kn_top-macros|kn_top|-DKN_MACROS|top macros")
+  configurations+=("kn_loc_contig|kn_loc_contig||top")
+  configurations+=("kn_loc_contig-macros|kn_loc_contig|-DKN_MACROS|top macros")
+  configurations+=("kn_loc_contig-small|kn_loc_contig|-GCONTIGS=2 -GCLUSTERS=1 -GDEPTH=1|top")
 else
   echo "lint: kn_top is not in the shipped file list yet, so only the library is linted"
 fi
