@@ -11,7 +11,7 @@
 module kn_loc_contig #(
     parameter CLUSTERS = 4,
     parameter CONTIGS  = 16384,
-    parameter DEPTH    = 24
+    parameter DEPTH    = 32
 ) (
     input  wire                                clk,
     input  wire                                rst_n,

@@ -36,7 +36,6 @@ module kn_loc_contig_level #(
 );
 
   localparam ENTRIES = 1 << LEVEL;
-  localparam ADDR_W = (ENTRIES > 1) ? LEVEL : 1;
   localparam HALF = `KN_ROW_W / 2;
   localparam HOLD = (ENTRIES * `KN_ROW_W > 4096);
   localparam [LEVELS-1:0] ONE = 1;
@@ -45,35 +44,36 @@ module kn_loc_contig_level #(
 
   // Entry of this level: the index bits above this level's bit
   wire write_here = wr_valid && ((wr_index & LOW_MASK) == BIT);
-  wire [ADDR_W-1:0] write_address;
-  wire [ADDR_W-1:0] read_address;
-
-  generate
-    if (LEVEL == 0) begin : g_single
-      assign write_address = 1'b0;
-      assign read_address  = 1'b0;
-    end else begin : g_many
-      assign write_address = wr_index[LEVELS-1-:LEVEL];
-      assign read_address  = s_index[LEVELS-1-:LEVEL];
-    end
-  endgenerate
-
   wire [LEVELS-1:0] candidate = s_index | BIT;
   wire [COUNT_W-1:0] candidate_wide = {{(COUNT_W - LEVELS) {1'b0}}, candidate};
   wire [`KN_ROW_W-1:0] start;
 
-  kn_ram_1r1w #(
-      .WIDTH(`KN_ROW_W),
-      .DEPTH(ENTRIES)
-  ) starts (
-      .clk  (clk),
-      .wen  (write_here),
-      .waddr(write_address),
-      .wdata(wr_start),
-      .ren  (s_valid),
-      .raddr(read_address),
-      .rdata(start)
-  );
+  // The first level holds one start, a plain register that is only written
+  // while the engine is idle
+  generate
+    if (LEVEL == 0) begin : g_single
+      reg [`KN_ROW_W-1:0] start_reg;
+
+      always @(posedge clk) begin
+        if (write_here) start_reg <= wr_start;
+      end
+
+      assign start = start_reg;
+    end else begin : g_many
+      kn_ram_1r1w #(
+          .WIDTH(`KN_ROW_W),
+          .DEPTH(ENTRIES)
+      ) starts (
+          .clk  (clk),
+          .wen  (write_here),
+          .waddr(wr_index[LEVELS-1-:LEVEL]),
+          .wdata(wr_start),
+          .ren  (s_valid),
+          .raddr(s_index[LEVELS-1-:LEVEL]),
+          .rdata(start)
+      );
+    end
+  endgenerate
 
   // Read stage
   reg                 read_valid_reg;
