@@ -17,7 +17,7 @@ module kn_host #(
     parameter WALKS      = 512,
     parameter EPOCHS     = 128,
     parameter CONTIGS    = 16384,
-    parameter COUNTERS   = 8
+    parameter COUNTERS   = `KN_COUNTERS
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -80,7 +80,7 @@ module kn_host #(
     output wire                                 irq,
     // engine state and counters
     input  wire                                 engine_idle,
-    input  wire [                 COUNTERS-1:0] count_event,
+    input  wire [   COUNTERS*`KN_CNT_INC_W-1:0] count_inc,
     output wire                                 counter_clear
 );
 
@@ -475,26 +475,60 @@ module kn_host #(
     end
   end
 
-  // Counters: 64 bits each; reading LO latches HI for the following HI read
-  reg     [63:0] counter_reg                                                         [0:COUNTERS-1];
-  reg     [31:0] counter_high_reg                                                    [0:COUNTERS-1];
-  wire    [ 2:0] read_counter = ar_addr_reg[5:3];
-  wire           read_counter_space = (ar_addr_reg[15:6] == 10'b0000_0010_00);
-  wire           read_counter_low = read_go && read_counter_space && !ar_addr_reg[2];
+  // Counters: 64 bits each, kept as a low word, a carry out of it not yet
+  // added, and a high word. The increment is registered on entry, and the
+  // carry is added one cycle later, so no add is wider than 32 bits. Reading
+  // LO returns the low word and latches the high word plus the pending carry,
+  // which together are exactly the count of that cycle.
+  localparam INC_W = `KN_CNT_INC_W;
 
-  integer        counter;
+  reg [INC_W-1:0] increment_reg[0:COUNTERS-1];
+  reg [31:0] counter_low_reg[0:COUNTERS-1];
+  reg counter_carry_reg[0:COUNTERS-1];
+  reg [31:0] counter_high_reg[0:COUNTERS-1];
+  reg [31:0] counter_latched_reg[0:COUNTERS-1];
+  wire [2:0] read_counter = ar_addr_reg[5:3];
+  wire read_counter_space = (ar_addr_reg[15:6] == 10'b0000_0010_00);
+  wire read_counter_low = read_go && read_counter_space && !ar_addr_reg[2];
+
+  // Low-word sums and carried high words
+  reg [32:0] low_sum[0:COUNTERS-1];
+  reg [31:0] high_sum[0:COUNTERS-1];
+  integer counter;
+
+  always @* begin
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+      low_sum[counter] = {1'b0, counter_low_reg[counter]} +
+          {{(33 - INC_W) {1'b0}}, increment_reg[counter]};
+      high_sum[counter] = counter_high_reg[counter] + {31'd0, counter_carry_reg[counter]};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-        counter_reg[counter]      <= 64'd0;
-        counter_high_reg[counter] <= 32'd0;
+        increment_reg[counter]       <= {INC_W{1'b0}};
+        counter_low_reg[counter]     <= 32'd0;
+        counter_carry_reg[counter]   <= 1'b0;
+        counter_high_reg[counter]    <= 32'd0;
+        counter_latched_reg[counter] <= 32'd0;
       end
     end else begin
       for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-        if (counter_clear_reg) counter_reg[counter] <= 64'd0;
-        else if (count_event[counter]) counter_reg[counter] <= counter_reg[counter] + 64'd1;
+        // The clear drops the increment on the port and the one registered
+        if (counter_clear_reg) begin
+          increment_reg[counter]     <= {INC_W{1'b0}};
+          counter_low_reg[counter]   <= 32'd0;
+          counter_carry_reg[counter] <= 1'b0;
+          counter_high_reg[counter]  <= 32'd0;
+        end else begin
+          increment_reg[counter]     <= count_inc[counter*INC_W+:INC_W];
+          counter_low_reg[counter]   <= low_sum[counter][31:0];
+          counter_carry_reg[counter] <= low_sum[counter][32];
+          counter_high_reg[counter]  <= high_sum[counter];
+        end
         if (read_counter_low && (read_counter == counter[2:0]))
-          counter_high_reg[counter] <= counter_reg[counter][63:32];
+          counter_latched_reg[counter] <= high_sum[counter];
       end
     end
   end
@@ -544,8 +578,8 @@ module kn_host #(
       `KN_REG_CONTIG_START_HI: global_value = {24'd0, contig_start_hi_reg};
       default: begin
         if (read_counter_space) begin
-          global_value = ar_addr_reg[2] ? counter_high_reg[read_counter] :
-              counter_reg[read_counter][31:0];
+          global_value = ar_addr_reg[2] ? counter_latched_reg[read_counter] :
+              counter_low_reg[read_counter];
         end else begin
           global_value = 32'd0;
         end

@@ -23,14 +23,14 @@ module tb_host;
   logic [16*8-1:0] ring_error;
   logic [15:0] irq_cpl_event, irq_err_event;
   logic engine_idle;
-  logic [7:0] count_event;
+  logic [8*4-1:0] count_inc;
 
   // Unit outputs
   wire [39:0] cfg_bucket_base, cfg_sample_base, cfg_kmer_base, cfg_primary, cfg_text_len,
       cfg_fwd_len;
   wire [159:0] cfg_c_count;
-  wire [2:0] cfg_sample_shift;
-  wire [14:0] cfg_contig_count;
+  wire [  2:0] cfg_sample_shift;
+  wire [ 14:0] cfg_contig_count;
   wire cfg_invalidate, contig_wr_valid;
   wire [13:0] contig_wr_index;
   wire [39:0] contig_wr_start;
@@ -97,7 +97,7 @@ module tb_host;
       .irq_err_event    (irq_err_event),
       .irq              (irq),
       .engine_idle      (engine_idle),
-      .count_event      (count_event),
+      .count_inc        (count_inc),
       .counter_clear    (counter_clear)
   );
 
@@ -217,12 +217,110 @@ module tb_host;
     rst_n <= 1'b1;
   endtask
 
+  // Counter model: every cycle adds the increment on the port, and a cycle
+  // with counter_clear high drops it and restarts from zero
+  longint cycle = 0;
+  logic [63:0] total[8];
+  logic [63:0] history[8][longint];
+  logic incrementing = 1'b0;
+  int big_percent = 50;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int i = 0; i < 8; i++) begin
+      if (!rst_n || counter_clear) total[i] = 64'd0;
+      else total[i] = total[i] + 64'(count_inc[i*4+:4]);
+      history[i][cycle] = total[i];
+      if (history[i].exists(cycle - 64)) history[i].delete(cycle - 64);
+    end
+  end
+
+  // Increments of 0 to 15 on every counter, 15 half of the time
+  always @(negedge clk) begin
+    for (int i = 0; i < 8; i++) begin
+      if (!incrementing) count_inc[i*4+:4] <= 4'd0;
+      else if ($urandom_range(99) < big_percent) count_inc[i*4+:4] <= 4'd15;
+      else count_inc[i*4+:4] <= 4'($urandom_range(15));
+    end
+  end
+
+  // LO then HI; the pair must equal the count of one cycle of the LO read
+  task automatic read_counter_pair(input int number, output logic [63:0] value, input bit exact);
+    logic [31:0] low, high;
+    longint first = cycle;
+    longint last;
+    bit found = 0;
+    read(16'h0200 + 16'(8 * number), low);
+    last = cycle;
+    read(16'h0204 + 16'(8 * number), high);
+    value = {high, low};
+    for (longint c = first - 4; c <= last; c++) begin
+      if (history[number].exists(c) && history[number][c] == value) found = 1;
+    end
+    if (!found) begin
+      errors++;
+      $display("ERROR counter %0d read %h, not a count of cycles %0d to %0d", number, value,
+               first - 4, last);
+    end
+    if (exact) check($sformatf("counter %0d", number), value, total[number]);
+  endtask
+
+  // Presets every counter to a value just below a carry out of the low word.
+  // The unit test forces the counter registers through the hierarchy, since
+  // counting up to 2^32 takes too long; the increments must be off.
+  logic [31:0] preset_low, preset_high;
+
+  task automatic preset_counters(input logic [31:0] high, input logic [31:0] low);
+    preset_low  = low;
+    preset_high = high;
+    @(negedge clk);
+    force dut.counter_low_reg[0] = preset_low;
+    force dut.counter_low_reg[1] = preset_low;
+    force dut.counter_low_reg[2] = preset_low;
+    force dut.counter_low_reg[3] = preset_low;
+    force dut.counter_low_reg[4] = preset_low;
+    force dut.counter_low_reg[5] = preset_low;
+    force dut.counter_low_reg[6] = preset_low;
+    force dut.counter_low_reg[7] = preset_low;
+    force dut.counter_high_reg[0] = preset_high;
+    force dut.counter_high_reg[1] = preset_high;
+    force dut.counter_high_reg[2] = preset_high;
+    force dut.counter_high_reg[3] = preset_high;
+    force dut.counter_high_reg[4] = preset_high;
+    force dut.counter_high_reg[5] = preset_high;
+    force dut.counter_high_reg[6] = preset_high;
+    force dut.counter_high_reg[7] = preset_high;
+    @(negedge clk);
+    release dut.counter_low_reg[0];
+    release dut.counter_low_reg[1];
+    release dut.counter_low_reg[2];
+    release dut.counter_low_reg[3];
+    release dut.counter_low_reg[4];
+    release dut.counter_low_reg[5];
+    release dut.counter_low_reg[6];
+    release dut.counter_low_reg[7];
+    release dut.counter_high_reg[0];
+    release dut.counter_high_reg[1];
+    release dut.counter_high_reg[2];
+    release dut.counter_high_reg[3];
+    release dut.counter_high_reg[4];
+    release dut.counter_high_reg[5];
+    release dut.counter_high_reg[6];
+    release dut.counter_high_reg[7];
+    for (int i = 0; i < 8; i++) total[i] = {high, low};
+  endtask
+
+  task automatic stop_increments();
+    incrementing = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
   // Expected values
   localparam logic [31:0] PARAM0 = (4 << 24) | (7 << 20) | (9 << 16) | (8 << 12) | (6 << 8) |
       (6 << 4) | 9;
   localparam logic [31:0] PARAM1 = (14 << 4) | 10;
 
-  logic [1:0] resp;
+  logic [ 1:0] resp;
   logic [31:0] value;
   logic [63:0] wide;
 
@@ -246,7 +344,6 @@ module tb_host;
     irq_cpl_event = '0;
     irq_err_event = '0;
     engine_idle = 1'b1;
-    count_event = '0;
     foreach (clear_count[q]) begin
       clear_count[q] = 0;
       abort_count[q] = 0;
@@ -434,30 +531,71 @@ module tb_host;
     join
     expect_read(`KN_REG_IRQ_STATUS, 32'h0000_0001);
 
-    // Counters: 64 bits, LO read latches HI
-    force dut.counter_reg[3] = 64'h0000_0004_ffff_fffe;
-    @(posedge clk);
-    release dut.counter_reg[3];
-    @(negedge clk);
-    count_event = 8'h08;
-    repeat (3) @(negedge clk);
-    count_event = 8'h00;
-    expect_read(16'h0218, 32'h0000_0001);
-    count_event = 8'h08;
-    repeat (5) @(negedge clk);
-    count_event = 8'h00;
-    expect_read(16'h021C, 32'h0000_0005);
-    expect_read(16'h0218, 32'h0000_0006);
-    @(negedge clk);
-    count_event = 8'h81;
-    @(negedge clk);
-    count_event = 8'h00;
-    expect_read(16'h0200, 32'd1);
-    expect_read(16'h0238, 32'd1);
+    // Counters: exact after increments of 0 to 15 a cycle
+    incrementing = 1'b1;
+    repeat (300) @(posedge clk);
+    stop_increments();
+    for (int i = 0; i < 8; i++) read_counter_pair(i, wide, 1);
+    check("counter 0 moved", wide != 64'd0, 1'b1);
+
+    // LO then HI across carries out of the low word, read while counting
+    for (int round = 0; round < 3; round++) begin
+      stop_increments();
+      preset_counters(32'h0000_0004 + 32'(round) * 32'h7fff_0000, 32'hffff_fe00);
+      big_percent  = 90;
+      incrementing = 1'b1;
+      for (int n = 0; n < 24; n++) read_counter_pair($urandom_range(7), wide, 0);
+      stop_increments();
+      for (int i = 0; i < 8; i++) read_counter_pair(i, wide, 1);
+      check("carried into the high word", wide[63:32], 32'h0000_0005 + 32'(round) * 32'h7fff_0000);
+    end
+
+    // The whole count wraps at 2^64
+    stop_increments();
+    preset_counters(32'hffff_ffff, 32'hffff_ffc0);
+    incrementing = 1'b1;
+    repeat (40) @(posedge clk);
+    stop_increments();
+    for (int i = 0; i < 8; i++) read_counter_pair(i, wide, 1);
+
+    // A HI read returns the word latched by its counter's last LO read
+    read(16'h0204, value);
+    check("HI of counter 0 after other reads", value, total[0][63:32]);
+
+    // COUNTER_CLEAR while counting: the increment of the clear cycle is dropped
+    big_percent  = 100;
+    incrementing = 1'b1;
+    repeat (20) @(posedge clk);
     write_ok(`KN_REG_CONTROL, 32'h1);
-    expect_read(16'h0200, 32'd0);
-    expect_read(16'h0218, 32'd0);
-    expect_read(16'h021C, 32'd0);
+    repeat (7) @(posedge clk);
+    stop_increments();
+    for (int i = 0; i < 8; i++) read_counter_pair(i, wide, 1);
+    check("counter 0 after clear", wide[31:0] < 32'd200, 1'b1);
+    write_ok(`KN_REG_CONTROL, 32'h1);
+    for (int i = 0; i < 8; i++) read_counter_pair(i, wide, 1);
+    check("counter 7 cleared", wide, 64'd0);
+
+    // A clear right after the low word wraps drops the carry in flight too.
+    // The low words are set to all ones in the cycle of the CONTROL write, so
+    // they wrap at its end, the cycle before the clear acts.
+    incrementing = 1'b1;
+    repeat (3) @(posedge clk);
+    fork
+      write_ok(`KN_REG_CONTROL, 32'h1);
+      begin
+        while (!(dut.write_go)) @(negedge clk);
+        preset_low = 32'hffff_ffff;
+        force dut.counter_low_reg[0] = preset_low;
+        force dut.counter_low_reg[5] = preset_low;
+        #0 release dut.counter_low_reg[0];
+        release dut.counter_low_reg[5];
+        @(negedge clk);
+        check("carry pending at the clear", {dut.counter_carry_reg[0], counter_clear}, 2'b11);
+      end
+    join
+    stop_increments();
+    for (int i = 0; i < 8; i++) read_counter_pair(i, wide, 1);
+    big_percent = 50;
 
     // Reset in mid-write, then an access in the first cycle after it
     fork
