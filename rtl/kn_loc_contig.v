@@ -3,9 +3,9 @@
 // We take a finished walk from the clusters every other cycle, round-robin,
 // turn its suffix-array value into a forward coordinate and strand, and look
 // up the seed's first and last base back to back in a binary search of the
-// contig starts, pipelined one level per two stages. The walk's other fields
-// wait in a FIFO beside the search, and a walk enters only with a place
-// reserved in the output FIFO, so the search never stalls.
+// contig starts, pipelined one level per two or three stages. The walk's
+// other fields wait in a FIFO beside the search, and a walk enters only with
+// a place reserved in the output FIFO, so the search never stalls.
 `include "kn_defs.vh"
 
 module kn_loc_contig #(
