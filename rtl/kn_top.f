@@ -22,4 +22,5 @@ kn_ocache.v
 kn_cluster.v
 kn_loc_contig_level.v
 kn_loc_contig.v
+kn_count_sum.v
 kn_top.v
