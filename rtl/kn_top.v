@@ -157,8 +157,6 @@ module kn_top #(
   wire [CLUSTERS-1:0] event_direct;
   wire event_position;
   wire count_busy;
-  wire [`KN_COUNTERS-1:0] count_event;
-  wire unused_count = &{1'b0, count_inc};
 
   // ring registers and state
   wire [`KN_RINGS-1:0] ring_enable;
@@ -376,7 +374,6 @@ module kn_top #(
   assign event_hit = {2 * CLUSTERS{1'b0}};
   assign event_direct = {CLUSTERS{1'b0}};
   assign event_position = 1'b0;
-  assign count_event = {`KN_COUNTERS{1'b0}};
 
   kn_count_sum #(
       .CLUSTERS(CLUSTERS),
@@ -465,7 +462,7 @@ module kn_top #(
       .irq_err_event    (irq_err_event),
       .irq              (irq),
       .engine_idle      (engine_idle),
-      .count_event      (count_event),
+      .count_inc        (count_inc),
       .counter_clear    (counter_clear)
   );
 
