@@ -362,8 +362,19 @@ module kn_top #(
   assign mem_rlast[2] = m_axi_mem2_rlast;
   assign mem_rlast[3] = m_axi_mem3_rlast;
 
-  assign engine_idle = ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
-      ~count_busy;
+  // The idle flag gathers busy signals from the whole die, so it is
+  // registered. It can then lag by a cycle, which no register access sees,
+  // because only a register write starts work.
+  reg engine_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) engine_idle_reg <= 1'b1;
+    else
+      engine_idle_reg <= ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
+          ~count_busy & ~(|req_valid);
+  end
+
+  assign engine_idle = engine_idle_reg;
 
   // Counters
   assign event_desc = desc_valid & desc_ready & ~desc_error;
