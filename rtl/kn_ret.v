@@ -1,17 +1,16 @@
 // Result writer: epoch table, result placement, write accounting, completions
 //
 // Every batch holds one epoch from before its descriptor fetch until its
-// completion record is acknowledged. Summaries and records are placed in the
-// batch's result area and counted per epoch as writes issued and acknowledged;
-// an epoch is drained when all its reads have finished and all its writes are
-// acknowledged. Each ring keeps its epochs in a linked list in allocation
-// order. A ring writes one completion record at a time, in list order, and
-// CPL_PROD advances at the head once that record's response is back, while
-// the other rings write theirs in between.
+// completion record is acknowledged. Summaries, SMEM records and position
+// records are placed in the batch's result area, and each epoch counts its
+// unfinished reads and its pending work (writes not yet acknowledged plus
+// reserved positions not yet returned). An epoch has settled when both reach
+// zero; the completion unit then writes its record in ring order.
 `include "kn_defs.vh"
 
 module kn_ret #(
     parameter CLUSTERS = 4,
+    parameter CONTEXTS = 512,
     parameter EPOCHS   = 128,
     parameter SOURCES  = CLUSTERS + 1
 ) (
@@ -48,11 +47,31 @@ module kn_ret #(
     input  wire [     SOURCES*`KN_STATUS_W-1:0] s_sum_status,
     input  wire [       SOURCES*`KN_FLAG_W-1:0] s_sum_flags,
     input  wire [SOURCES*`KN_SUM_PAYLOAD_W-1:0] s_sum_payload,
+    input  wire [CLUSTERS*$clog2(CONTEXTS)-1:0] s_sum_ctx,
     // SMEM records from the clusters
     input  wire [                 CLUSTERS-1:0] s_rec_valid,
     output wire [                 CLUSTERS-1:0] s_rec_ready,
     input  wire [     CLUSTERS*`KN_EPOCH_W-1:0] s_rec_epoch,
     input  wire [    CLUSTERS*`KN_RECORD_W-1:0] s_rec_data,
+    input  wire [CLUSTERS*$clog2(CONTEXTS)-1:0] s_rec_ctx,
+    // locate work, one stream per cluster
+    output wire [                 CLUSTERS-1:0] m_loc_valid,
+    input  wire [                 CLUSTERS-1:0] m_loc_ready,
+    output wire [     CLUSTERS*`KN_EPOCH_W-1:0] m_loc_epoch,
+    output wire [      CLUSTERS*`KN_RING_W-1:0] m_loc_ring,
+    output wire [  CLUSTERS*`KN_READ_IDX_W-1:0] m_loc_read,
+    output wire [       CLUSTERS*`KN_ROW_W-1:0] m_loc_k,
+    output wire [       CLUSTERS*`KN_ROW_W-1:0] m_loc_s,
+    output wire [ CLUSTERS*`KN_LOC_COUNT_W-1:0] m_loc_count,
+    output wire [                 CLUSTERS-1:0] m_loc_capped,
+    output wire [       CLUSTERS*`KN_LEN_W-1:0] m_loc_len,
+    output wire [   CLUSTERS*`KN_REC_IDX_W-1:0] m_loc_slot,
+    // position records from the contig stage
+    input  wire                                 s_pos_valid,
+    output wire                                 s_pos_ready,
+    input  wire [              `KN_EPOCH_W-1:0] s_pos_epoch,
+    input  wire [            `KN_REC_IDX_W-1:0] s_pos_slot,
+    input  wire [             `KN_RECORD_W-1:0] s_pos_data,
     // host writes
     output wire                                 m_wr_valid,
     input  wire                                 m_wr_ready,
@@ -78,20 +97,19 @@ module kn_ret #(
 );
 
   localparam RINGS = `KN_RINGS;
+  localparam RW = `KN_RING_W;
   localparam EW = (EPOCHS > 1) ? $clog2(EPOCHS) : 1;
-  localparam OPEN_W = $clog2(EPOCHS + 1);
   localparam REMAIN_W = `KN_READ_CNT_W;
-  localparam PEND_W = 16;
-  localparam REC_W = 27;
+  localparam PEND_W = 28;
+  localparam REC_W = `KN_REC_IDX_W;
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam SUM_DEPTH = 8;
   localparam REC_DEPTH = 8;
+  localparam POS_DEPTH = 8;
   localparam CPL_DEPTH = 4;
-  localparam SUM_RAM_W = ADDR_W + `KN_JOB_W;
-  localparam CPL_RAM_W = `KN_TAG_W + `KN_RIDX_W + `KN_JOB_W + REMAIN_W;
-  localparam SRC_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
-  localparam CL_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
-  localparam [OPEN_W-1:0] EPOCH_COUNT = EPOCHS;
+  localparam LOC_DEPTH = 4;
+  localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
+  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
 
   // Ports enabled from the first cycle after reset
   reg live_reg;
@@ -104,111 +122,43 @@ module kn_ret #(
   // Epoch table in flops
   reg  [      EPOCHS-1:0] allocated_reg;
   reg  [      EPOCHS-1:0] setup_reg;
-  reg  [      EPOCHS-1:0] issued_reg;
-  reg  [      EPOCHS-1:0] acked_reg;
-  reg  [      EPOCHS-1:0] cpl_error_reg;
   reg  [      EPOCHS-1:0] write_error_reg;
-  reg  [      EPOCHS-1:0] drained_reg;
-  reg  [  `KN_RING_W-1:0] ring_of_reg     [0:EPOCHS-1];
+  reg  [      EPOCHS-1:0] settled_reg;
+  reg  [          RW-1:0] ring_of_reg     [0:EPOCHS-1];
   reg  [`KN_STATUS_W-1:0] status_reg      [0:EPOCHS-1];
   reg  [    REMAIN_W-1:0] remaining_reg   [0:EPOCHS-1];
   reg  [    REMAIN_W-1:0] ok_reg          [0:EPOCHS-1];
   reg  [      PEND_W-1:0] pending_reg     [0:EPOCHS-1];
-  reg  [       REC_W-1:0] records_reg     [0:EPOCHS-1];
-  reg  [       REC_W-1:0] room_reg        [0:EPOCHS-1];
-  reg  [          EW-1:0] next_reg        [0:EPOCHS-1];
 
-  // Ring lists and completion state
-  reg  [      OPEN_W-1:0] open_count_reg  [ 0:RINGS-1];
-  reg  [      OPEN_W-1:0] unissued_reg    [ 0:RINGS-1];
-  reg  [          EW-1:0] head_reg        [ 0:RINGS-1];
-  reg  [          EW-1:0] tail_reg        [ 0:RINGS-1];
-  reg  [          EW-1:0] issue_ptr_reg   [ 0:RINGS-1];
-  reg  [  `KN_RIDX_W-1:0] prod_reg        [ 0:RINGS-1];
-  reg  [  `KN_RIDX_W-1:0] slot_reg        [ 0:RINGS-1];
-  reg  [  `KN_RIDX_W-1:0] claimed_reg     [ 0:RINGS-1];
-  reg  [       RINGS-1:0] cpl_busy_reg;
-  reg  [       RINGS-1:0] cpl_fault_reg;
-  reg  [       RINGS-1:0] cpl_stopped_reg;
-  reg  [       RINGS-1:0] credit_reg;
-  reg  [       RINGS-1:0] irq_reg;
-
-  // Drained: every read finished, every write acknowledged, no record issued
-  wire [      EPOCHS-1:0] drained_now;
+  wire [   EPOCHS*RW-1:0] epoch_ring;
+  wire [      EPOCHS-1:0] epoch_drop;
 
   genvar e;
   generate
-    for (e = 0; e < EPOCHS; e = e + 1) begin : g_drained
-      assign drained_now[e] = allocated_reg[e] && setup_reg[e] && !issued_reg[e] &&
-          (remaining_reg[e] == {REMAIN_W{1'b0}}) && (pending_reg[e] == {PEND_W{1'b0}});
+    for (e = 0; e < EPOCHS; e = e + 1) begin : g_epoch_out
+      assign epoch_ring[e*RW+:RW] = ring_of_reg[e];
+      assign epoch_drop[e] = write_error_reg[e] || ring_drop[ring_of_reg[e]];
     end
   endgenerate
 
-  // Allocation: never-used epochs first, then the free list
-  reg  [OPEN_W-1:0] fresh_reg;
-  wire              fresh_available = (fresh_reg != EPOCH_COUNT);
-  wire              free_valid;
-  wire [    EW-1:0] free_epoch;
-  wire [    EW-1:0] alloc_epoch = fresh_available ? fresh_reg[EW-1:0] : free_epoch;
-  reg  [ RINGS-1:0] alloc_last_reg;
-
-  assign ring_credit   = credit_reg & ~alloc_last_reg;
-  assign s_alloc_ready = live_reg && (fresh_available || free_valid) && ring_credit[s_alloc_ring];
-  assign s_alloc_epoch = {{(`KN_EPOCH_W - EW) {1'b0}}, alloc_epoch};
-
-  wire       alloc_fire = s_alloc_valid && s_alloc_ready;
-  wire [3:0] alloc_ring = s_alloc_ring;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fresh_reg      <= {OPEN_W{1'b0}};
-      alloc_last_reg <= {RINGS{1'b0}};
-    end else begin
-      if (alloc_fire && fresh_available) fresh_reg <= fresh_reg + 1'b1;
-      alloc_last_reg <= alloc_fire ? ({{(RINGS - 1) {1'b0}}, 1'b1} << alloc_ring) : {RINGS{1'b0}};
-    end
-  end
-
-  // Retire selection, declared here because the free list takes its epoch
-  wire                        retire_fire;
-  wire [                 3:0] retire_ring;
-  wire [              EW-1:0] retire_epoch;
-  wire                        retire_with_record;
-
-  // The free list holds every epoch at most once, so it never fills
-  wire                        free_list_ready;
-  wire [$clog2(EPOCHS+1)-1:0] free_list_count;
-
-  kn_fifo #(
-      .WIDTH(EW),
-      .DEPTH(EPOCHS)
-  ) free_list (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(retire_fire),
-      .s_ready(free_list_ready),
-      .s_data (retire_epoch),
-      .m_valid(free_valid),
-      .m_ready(alloc_fire && !fresh_available),
-      .m_data (free_epoch),
-      .count  (free_list_count)
-  );
-
   // Setup: table fields now, record base and room two cycles later
-  wire [      EW-1:0] ep_epoch = s_ep_epoch[EW-1:0];
-  wire                ep_fault = (s_ep_status != `KN_ST_OK);
-  wire                ep_fire = s_ep_valid && s_ep_ready;
-  reg                 ep1_valid_reg;
-  reg  [      EW-1:0] ep1_epoch_reg;
-  reg  [  ADDR_W-1:0] ep1_res_addr_reg;
-  reg  [REMAIN_W-1:0] ep1_count_reg;
-  reg  [        31:0] ep1_res_size_reg;
-  reg                 ep1_fault_reg;
-  reg                 ep2_valid_reg;
-  reg  [      EW-1:0] ep2_epoch_reg;
-  reg  [        31:0] ep2_high_reg;
-  reg  [        32:0] ep2_low_reg;
-  reg  [   REC_W-1:0] ep2_room_reg;
+  wire [       EW-1:0] ep_epoch = s_ep_epoch[EW-1:0];
+  wire                 ep_fault = (s_ep_status != `KN_ST_OK);
+  wire                 ep_fire = s_ep_valid && s_ep_ready;
+  wire [ REMAIN_W-1:0] ep_reads = ep_fault ? {REMAIN_W{1'b0}} : s_ep_count;
+  reg                  ep1_valid_reg;
+  reg  [       EW-1:0] ep1_epoch_reg;
+  reg  [   ADDR_W-1:0] ep1_res_addr_reg;
+  reg  [`KN_JOB_W-1:0] ep1_job_reg;
+  reg  [ REMAIN_W-1:0] ep1_count_reg;
+  reg  [         31:0] ep1_res_size_reg;
+  reg                  ep1_fault_reg;
+  reg                  ep2_valid_reg;
+  reg  [       EW-1:0] ep2_epoch_reg;
+  reg  [   ADDR_W-1:0] ep2_res_addr_reg;
+  reg  [`KN_JOB_W-1:0] ep2_job_reg;
+  reg  [         32:0] ep2_low_reg;
+  reg  [    REC_W-1:0] ep2_room_reg;
 
   assign s_ep_ready = live_reg;
 
@@ -234,268 +184,24 @@ module kn_ret #(
     if (ep_fire) begin
       ep1_epoch_reg    <= ep_epoch;
       ep1_res_addr_reg <= s_ep_res_addr;
+      ep1_job_reg      <= s_ep_job;
       ep1_count_reg    <= s_ep_count;
       ep1_res_size_reg <= s_ep_res_size;
       ep1_fault_reg    <= ep_fault;
     end
     if (ep1_valid_reg) begin
-      ep2_epoch_reg <= ep1_epoch_reg;
-      ep2_high_reg  <= ep1_res_addr_reg[63:32];
-      ep2_low_reg   <= ep1_low;
-      ep2_room_reg  <= ep1_room;
+      ep2_epoch_reg    <= ep1_epoch_reg;
+      ep2_res_addr_reg <= ep1_res_addr_reg;
+      ep2_job_reg      <= ep1_job_reg;
+      ep2_low_reg      <= ep1_low;
+      ep2_room_reg     <= ep1_room;
     end
   end
 
-  wire [ADDR_W-1:0] ep2_record_base = {ep2_high_reg + {31'd0, ep2_low_reg[32]}, ep2_low_reg[31:0]};
-  wire setup_busy = ep_fire || ep1_valid_reg || ep2_valid_reg;
-
-  // Table RAMs
-  wire [SUM_RAM_W-1:0] sum_ram_rdata;
-  wire [ADDR_W-1:0] rec_ram_rdata;
-  wire [CPL_RAM_W-1:0] cpl_ram_rdata;
-  wire [REMAIN_W-1:0] ep_reads = ep_fault ? {REMAIN_W{1'b0}} : s_ep_count;
-
-  wire sum_fire;
-  wire [EW-1:0] sum_fire_epoch;
-  wire rec1_read;
-  wire [EW-1:0] rec1_read_epoch;
-  wire cpl_fire;
-  wire [EW-1:0] cpl_fire_epoch;
-
-  kn_ram_1r1w #(
-      .WIDTH(SUM_RAM_W),
-      .DEPTH(EPOCHS)
-  ) sum_ram (
-      .clk  (clk),
-      .wen  (ep_fire),
-      .waddr(ep_epoch),
-      .wdata({s_ep_job, s_ep_res_addr}),
-      .ren  (sum_fire),
-      .raddr(sum_fire_epoch),
-      .rdata(sum_ram_rdata)
-  );
-
-  kn_ram_1r1w #(
-      .WIDTH(ADDR_W),
-      .DEPTH(EPOCHS)
-  ) rec_ram (
-      .clk  (clk),
-      .wen  (ep2_valid_reg),
-      .waddr(ep2_epoch_reg),
-      .wdata(ep2_record_base),
-      .ren  (rec1_read),
-      .raddr(rec1_read_epoch),
-      .rdata(rec_ram_rdata)
-  );
-
-  kn_ram_1r1w #(
-      .WIDTH(CPL_RAM_W),
-      .DEPTH(EPOCHS)
-  ) cpl_ram (
-      .clk  (clk),
-      .wen  (ep_fire),
-      .waddr(ep_epoch),
-      .wdata({ep_reads, s_ep_job, s_ep_seq, s_ep_tag}),
-      .ren  (cpl_fire),
-      .raddr(cpl_fire_epoch),
-      .rdata(cpl_ram_rdata)
-  );
-
-  // Output queues and their free space
-  wire [$clog2(SUM_DEPTH+1)-1:0] sum_queued;
-  wire [$clog2(REC_DEPTH+1)-1:0] rec_queued;
-  wire [$clog2(CPL_DEPTH+1)-1:0] cpl_queued;
-
-  // Summary stage 0: pick a source
-  reg sum1_valid_reg;
-  reg sum2_valid_reg;
-  wire sum_space = ({1'b0, sum_queued} + sum1_valid_reg + sum2_valid_reg) < SUM_DEPTH;
-  wire [SOURCES-1:0] sum_request = s_sum_valid & {SOURCES{sum_space && live_reg}};
-  wire [SOURCES-1:0] sum_grant;
-  wire [SRC_W-1:0] sum_index;
-
-  kn_rr_arb #(
-      .N(SOURCES)
-  ) sum_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (sum_request),
-      .grant      (sum_grant),
-      .grant_index(sum_index),
-      .advance    (|sum_request)
-  );
-
-  assign s_sum_ready = sum_grant;
-  assign sum_fire = |sum_request;
-  // One-hot select, so that no index can pass the last source
-  reg [`KN_EPOCH_W-1:0] sum_pick_epoch;
-  reg [`KN_READ_IDX_W-1:0] sum_pick_read;
-  reg [`KN_STATUS_W-1:0] sum_pick_status;
-  reg [`KN_FLAG_W-1:0] sum_pick_flags;
-  reg [`KN_SUM_PAYLOAD_W-1:0] sum_pick_payload;
-  integer source;
-
-  always @* begin
-    sum_pick_epoch   = {`KN_EPOCH_W{1'b0}};
-    sum_pick_read    = {`KN_READ_IDX_W{1'b0}};
-    sum_pick_status  = {`KN_STATUS_W{1'b0}};
-    sum_pick_flags   = {`KN_FLAG_W{1'b0}};
-    sum_pick_payload = {`KN_SUM_PAYLOAD_W{1'b0}};
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      if (sum_grant[source]) begin
-        sum_pick_epoch = sum_pick_epoch | s_sum_epoch[source*`KN_EPOCH_W+:`KN_EPOCH_W];
-        sum_pick_read = sum_pick_read | s_sum_read[source*`KN_READ_IDX_W+:`KN_READ_IDX_W];
-        sum_pick_status = sum_pick_status | s_sum_status[source*`KN_STATUS_W+:`KN_STATUS_W];
-        sum_pick_flags = sum_pick_flags | s_sum_flags[source*`KN_FLAG_W+:`KN_FLAG_W];
-        sum_pick_payload = sum_pick_payload |
-            s_sum_payload[source*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W];
-      end
-    end
-  end
-
-  assign sum_fire_epoch = sum_pick_epoch[EW-1:0];
-
-  reg [EW-1:0] sum1_epoch_reg;
-  reg [`KN_READ_IDX_W-1:0] sum1_read_reg;
-  reg [`KN_STATUS_W-1:0] sum1_status_reg;
-  reg [`KN_FLAG_W-1:0] sum1_flags_reg;
-  reg [`KN_SUM_PAYLOAD_W-1:0] sum1_payload_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) sum1_valid_reg <= 1'b0;
-    else sum1_valid_reg <= sum_fire;
-  end
-
-  always @(posedge clk) begin
-    if (sum_fire) begin
-      sum1_epoch_reg   <= sum_fire_epoch;
-      sum1_read_reg    <= sum_pick_read;
-      sum1_status_reg  <= sum_pick_status;
-      sum1_flags_reg   <= sum_pick_flags;
-      sum1_payload_reg <= sum_pick_payload;
-    end
-  end
-
-  // Summary stage 1: place the entry; the epoch counts are updated here
-  wire [ADDR_W-1:0] sum1_res_addr = sum_ram_rdata[ADDR_W-1:0];
-  wire [`KN_JOB_W-1:0] sum1_job = sum_ram_rdata[ADDR_W+:`KN_JOB_W];
-  wire [32:0] sum1_low = {1'b0, sum1_res_addr[31:0]} + {17'd0, sum1_read_reg, 4'd0};
-  wire [`KN_SUMMARY_W-1:0] sum1_entry = (sum1_job == `KN_JOB_COUNT) ?
-      {sum1_status_reg, sum1_payload_reg} :
-      {sum1_status_reg, sum1_flags_reg, sum1_payload_reg[`KN_SUM_PAYLOAD_W-9:0]};
-
-  reg [EW-1:0] sum2_epoch_reg;
-  reg [31:0] sum2_high_reg;
-  reg [32:0] sum2_low_reg;
-  reg [`KN_SUMMARY_W-1:0] sum2_entry_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) sum2_valid_reg <= 1'b0;
-    else sum2_valid_reg <= sum1_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (sum1_valid_reg) begin
-      sum2_epoch_reg <= sum1_epoch_reg;
-      sum2_high_reg  <= sum1_res_addr[63:32];
-      sum2_low_reg   <= sum1_low;
-      sum2_entry_reg <= sum1_entry;
-    end
-  end
-
-  // Summary stage 2: upper address half
-  wire [ADDR_W-1:0] sum2_addr = {
-    sum2_high_reg + {31'd0, sum2_low_reg[32]}, sum2_low_reg[31:5], 5'd0
+  wire [ADDR_W-1:0] ep2_record_base = {
+    ep2_res_addr_reg[63:32] + {31'd0, ep2_low_reg[32]}, ep2_low_reg[31:0]
   };
-
-  // Record stage 0: pick a cluster; held off while an epoch is being set up
-  reg rec1_valid_reg;
-  reg rec2_valid_reg;
-  reg rec3_valid_reg;
-  wire rec_space = ({1'b0, rec_queued} + rec1_valid_reg + rec2_valid_reg + rec3_valid_reg) <
-      REC_DEPTH;
-  wire [CLUSTERS-1:0] rec_request = s_rec_valid & {CLUSTERS{rec_space && live_reg && !setup_busy}};
-  wire [CLUSTERS-1:0] rec_grant;
-  wire [CL_W-1:0] rec_index;
-
-  kn_rr_arb #(
-      .N(CLUSTERS)
-  ) rec_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (rec_request),
-      .grant      (rec_grant),
-      .grant_index(rec_index),
-      .advance    (|rec_request)
-  );
-
-  assign s_rec_ready = rec_grant;
-  wire rec_fire = |rec_request;
-
-  reg [EW-1:0] rec1_epoch_reg;
-  reg [`KN_RECORD_W-1:0] rec1_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) rec1_valid_reg <= 1'b0;
-    else rec1_valid_reg <= rec_fire;
-  end
-
-  always @(posedge clk) begin
-    if (rec_fire) begin
-      rec1_epoch_reg <= s_rec_epoch[rec_index*`KN_EPOCH_W+:EW];
-      rec1_data_reg  <= s_rec_data[rec_index*`KN_RECORD_W+:`KN_RECORD_W];
-    end
-  end
-
-  // Record stage 1: claim a slot, or drop the record after a write error,
-  // an abort or once the area is full
-  wire [REC_W-1:0] rec1_index = records_reg[rec1_epoch_reg];
-  wire rec1_drop = write_error_reg[rec1_epoch_reg] || ring_drop[ring_of_reg[rec1_epoch_reg]] ||
-      (room_reg[rec1_epoch_reg] == {REC_W{1'b0}});
-  wire rec1_keep = rec1_valid_reg && !rec1_drop;
-
-  assign rec1_read = rec1_valid_reg;
-  assign rec1_read_epoch = rec1_epoch_reg;
-
-  reg [EW-1:0] rec2_epoch_reg;
-  reg [REC_W-1:0] rec2_index_reg;
-  reg [`KN_RECORD_W-1:0] rec2_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) rec2_valid_reg <= 1'b0;
-    else rec2_valid_reg <= rec1_keep;
-  end
-
-  always @(posedge clk) begin
-    if (rec1_keep) begin
-      rec2_epoch_reg <= rec1_epoch_reg;
-      rec2_index_reg <= rec1_index;
-      rec2_data_reg  <= rec1_data_reg;
-    end
-  end
-
-  // Record stage 2: slot address, lower half
-  wire [32:0] rec2_low = {1'b0, rec_ram_rdata[31:0]} + {1'b0, rec2_index_reg, 5'd0};
-  reg [EW-1:0] rec3_epoch_reg;
-  reg [31:0] rec3_high_reg;
-  reg [32:0] rec3_low_reg;
-  reg [`KN_RECORD_W-1:0] rec3_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) rec3_valid_reg <= 1'b0;
-    else rec3_valid_reg <= rec2_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (rec2_valid_reg) begin
-      rec3_epoch_reg <= rec2_epoch_reg;
-      rec3_high_reg  <= rec_ram_rdata[63:32];
-      rec3_low_reg   <= rec2_low;
-      rec3_data_reg  <= rec2_data_reg;
-    end
-  end
-
-  wire [ADDR_W-1:0] rec3_addr = {rec3_high_reg + {31'd0, rec3_low_reg[32]}, rec3_low_reg[31:0]};
+  wire setup_busy = ep1_valid_reg || ep2_valid_reg;
 
   // Write responses
   reg ack1_valid_reg;
@@ -512,21 +218,315 @@ module kn_ret #(
     ack1_error_reg <= s_ack_error;
   end
 
-  wire ack1_completion = ack1_valid_reg && issued_reg[ack1_epoch_reg];
-  wire ack1_data = ack1_valid_reg && !issued_reg[ack1_epoch_reg];
-  wire [3:0] ack1_ring = ring_of_reg[ack1_epoch_reg];
-  wire ack1_first_write_error = ack1_data && ack1_error_reg && !write_error_reg[ack1_epoch_reg];
+  wire [RW-1:0] ack1_ring = ring_of_reg[ack1_epoch_reg];
 
-  reg err_valid_reg;
-  reg [3:0] err_ring_reg;
-  reg [`KN_STATUS_W-1:0] err_code_reg;
+  // Allocation, ring lists and completion records
+  wire [3:0] alloc_ring = s_alloc_ring;
+  wire alloc_fire;
+  wire [EW-1:0] alloc_epoch;
+
+  assign s_alloc_epoch = {{(`KN_EPOCH_W - EW) {1'b0}}, alloc_epoch};
+  wire retire_fire;
+  wire [3:0] retire_ring;
+  wire [EW-1:0] retire_epoch;
+  wire [EPOCHS-1:0] issued;
+  wire [EW-1:0] query_epoch;
+  wire [REC_W-1:0] query_records;
+  wire ack1_completion;
+  wire ack1_data;
+  wire cpl_fire;
+  wire [3:0] issue_ring;
+  wire cpl_valid;
+  wire [ADDR_W-1:0] cpl_addr;
+  wire [159:0] cpl_data;
+  wire [EW-1:0] cpl_epoch;
+  wire [$clog2(CPL_DEPTH+1)-1:0] cpl_queued;
+  wire cpl_busy;
+
+  kn_ret_cpl #(
+      .EPOCHS   (EPOCHS),
+      .EW       (EW),
+      .CPL_DEPTH(CPL_DEPTH)
+  ) completion (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .live          (live_reg),
+      .cpl_base      (cpl_base),
+      .cpl_size_log2 (cpl_size_log2),
+      .cpl_cons      (cpl_cons),
+      .cpl_prod      (cpl_prod),
+      .ring_credit   (ring_credit),
+      .s_alloc_valid (s_alloc_valid),
+      .s_alloc_ready (s_alloc_ready),
+      .s_alloc_ring  (s_alloc_ring),
+      .alloc_fire    (alloc_fire),
+      .alloc_epoch   (alloc_epoch),
+      .setup_valid   (ep_fire),
+      .setup_epoch   (ep_epoch),
+      .setup_seq     (s_ep_seq),
+      .setup_tag     (s_ep_tag),
+      .setup_job     (s_ep_job),
+      .setup_reads   (ep_reads),
+      .retire_fire   (retire_fire),
+      .retire_ring   (retire_ring),
+      .retire_epoch  (retire_epoch),
+      .settled       (settled_reg),
+      .issued        (issued),
+      .query_epoch   (query_epoch),
+      .query_status  (status_reg[query_epoch]),
+      .query_ok      (ok_reg[query_epoch]),
+      .query_records (query_records),
+      .ack_valid     (ack1_valid_reg),
+      .ack_epoch     (ack1_epoch_reg),
+      .ack_error     (ack1_error_reg),
+      .ack_ring      (ack1_ring),
+      .ack_completion(ack1_completion),
+      .ack_data      (ack1_data),
+      .cpl_fire      (cpl_fire),
+      .issue_ring    (issue_ring),
+      .m_cpl_valid   (cpl_valid),
+      .m_cpl_addr    (cpl_addr),
+      .m_cpl_data    (cpl_data),
+      .m_cpl_epoch   (cpl_epoch),
+      .cpl_queued    (cpl_queued),
+      .ring_drop     (ring_drop),
+      .ring_clear    (ring_clear),
+      .ring_open     (ring_open),
+      .irq_cpl_event (irq_cpl_event),
+      .busy          (cpl_busy)
+  );
+
+  // Summaries, SMEM records and locate work
+  wire                           sum_valid;
+  wire [             ADDR_W-1:0] sum_addr;
+  wire                           sum_upper;
+  wire [      `KN_SUMMARY_W-1:0] sum_entry;
+  wire [                 EW-1:0] sum_epoch;
+  wire [$clog2(SUM_DEPTH+1)-1:0] sum_queued;
+  wire                           rec_valid;
+  wire [             ADDR_W-1:0] rec_addr;
+  wire [       `KN_RECORD_W-1:0] rec_data;
+  wire [                 EW-1:0] rec_epoch;
+  wire [$clog2(REC_DEPTH+1)-1:0] rec_queued;
+  wire                           place_event_valid;
+  wire                           place_event_summary;
+  wire [                 EW-1:0] place_event_epoch;
+  wire [       `KN_STATUS_W-1:0] place_event_status;
+  wire [                   16:0] place_event_add;
+  wire                           place_busy;
+
+  kn_ret_place #(
+      .CLUSTERS (CLUSTERS),
+      .CONTEXTS (CONTEXTS),
+      .EPOCHS   (EPOCHS),
+      .EW       (EW),
+      .SOURCES  (SOURCES),
+      .SUM_DEPTH(SUM_DEPTH),
+      .REC_DEPTH(REC_DEPTH),
+      .LOC_DEPTH(LOC_DEPTH)
+  ) place (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .live         (live_reg),
+      .setup_busy   (setup_busy),
+      .area_valid   (ep2_valid_reg),
+      .area_epoch   (ep2_epoch_reg),
+      .area_job     (ep2_job_reg),
+      .area_res_addr(ep2_res_addr_reg),
+      .area_base    (ep2_record_base),
+      .area_room    (ep2_room_reg),
+      .alloc_fire   (alloc_fire),
+      .alloc_epoch  (alloc_epoch),
+      .epoch_drop   (epoch_drop),
+      .epoch_ring   (epoch_ring),
+      .query_epoch  (query_epoch),
+      .query_records(query_records),
+      .s_sum_valid  (s_sum_valid),
+      .s_sum_ready  (s_sum_ready),
+      .s_sum_epoch  (s_sum_epoch),
+      .s_sum_read   (s_sum_read),
+      .s_sum_status (s_sum_status),
+      .s_sum_flags  (s_sum_flags),
+      .s_sum_payload(s_sum_payload),
+      .s_sum_ctx    (s_sum_ctx),
+      .s_rec_valid  (s_rec_valid),
+      .s_rec_ready  (s_rec_ready),
+      .s_rec_epoch  (s_rec_epoch),
+      .s_rec_data   (s_rec_data),
+      .s_rec_ctx    (s_rec_ctx),
+      .m_loc_valid  (m_loc_valid),
+      .m_loc_ready  (m_loc_ready),
+      .m_loc_epoch  (m_loc_epoch),
+      .m_loc_ring   (m_loc_ring),
+      .m_loc_read   (m_loc_read),
+      .m_loc_k      (m_loc_k),
+      .m_loc_s      (m_loc_s),
+      .m_loc_count  (m_loc_count),
+      .m_loc_capped (m_loc_capped),
+      .m_loc_len    (m_loc_len),
+      .m_loc_slot   (m_loc_slot),
+      .m_sum_valid  (sum_valid),
+      .m_sum_addr   (sum_addr),
+      .m_sum_upper  (sum_upper),
+      .m_sum_entry  (sum_entry),
+      .m_sum_epoch  (sum_epoch),
+      .sum_queued   (sum_queued),
+      .m_rec_valid  (rec_valid),
+      .m_rec_addr   (rec_addr),
+      .m_rec_data   (rec_data),
+      .m_rec_epoch  (rec_epoch),
+      .rec_queued   (rec_queued),
+      .event_valid  (place_event_valid),
+      .event_summary(place_event_summary),
+      .event_epoch  (place_event_epoch),
+      .event_status (place_event_status),
+      .event_add    (place_event_add),
+      .busy         (place_busy)
+  );
+
+  // Position records
+  wire                           pos_valid;
+  wire [             ADDR_W-1:0] pos_addr;
+  wire [       `KN_RECORD_W-1:0] pos_data;
+  wire [                 EW-1:0] pos_epoch;
+  wire [$clog2(POS_DEPTH+1)-1:0] pos_queued;
+  wire                           pos_event_valid;
+  wire [                 EW-1:0] pos_event_epoch;
+  wire                           pos_event_dropped;
+  wire [       `KN_STATUS_W-1:0] pos_event_status;
+  wire                           pos_busy;
+
+  kn_ret_pos #(
+      .EPOCHS   (EPOCHS),
+      .EW       (EW),
+      .POS_DEPTH(POS_DEPTH)
+  ) positions (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .live         (live_reg),
+      .area_valid   (ep2_valid_reg),
+      .area_epoch   (ep2_epoch_reg),
+      .area_base    (ep2_record_base),
+      .epoch_drop   (epoch_drop),
+      .s_pos_valid  (s_pos_valid),
+      .s_pos_ready  (s_pos_ready),
+      .s_pos_epoch  (s_pos_epoch),
+      .s_pos_slot   (s_pos_slot),
+      .s_pos_data   (s_pos_data),
+      .m_pos_valid  (pos_valid),
+      .m_pos_addr   (pos_addr),
+      .m_pos_data   (pos_data),
+      .m_pos_epoch  (pos_epoch),
+      .pos_queued   (pos_queued),
+      .event_valid  (pos_event_valid),
+      .event_epoch  (pos_event_epoch),
+      .event_dropped(pos_event_dropped),
+      .event_status (pos_event_status),
+      .busy         (pos_busy)
+  );
+
+  // One-hot decodes of every table access
+  wire [EPOCHS-1:0] alloc_hot = alloc_fire ? (EPOCH_ONE << alloc_epoch) : {EPOCHS{1'b0}};
+  wire [EPOCHS-1:0] retire_hot = retire_fire ? (EPOCH_ONE << retire_epoch) : {EPOCHS{1'b0}};
+  wire [EPOCHS-1:0] setup_hot = ep_fire ? (EPOCH_ONE << ep_epoch) : {EPOCHS{1'b0}};
+  wire [EPOCHS-1:0] data_ack_hot = ack1_data ? (EPOCH_ONE << ack1_epoch_reg) : {EPOCHS{1'b0}};
+
+  // Count updates one cycle after their events, decoded into registers so
+  // that only the adders remain in the update path. Every count moves by one
+  // cycle alike, so a write is never seen acknowledged before it is counted.
+  reg [EPOCHS-1:0] place_hot_reg;
+  reg [EPOCHS-1:0] sum_hot_reg;
+  reg [EPOCHS-1:0] pos_drop_hot_reg;
+  reg [EPOCHS-1:0] data_ack_hot_reg;
+  reg sum_ok_reg;
+  reg [16:0] place_add_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_reg <= 1'b0;
+      place_hot_reg    <= {EPOCHS{1'b0}};
+      sum_hot_reg      <= {EPOCHS{1'b0}};
+      pos_drop_hot_reg <= {EPOCHS{1'b0}};
+      data_ack_hot_reg <= {EPOCHS{1'b0}};
     end else begin
-      err_valid_reg <= (ack1_completion && ack1_error_reg) || ack1_first_write_error;
+      place_hot_reg <= place_event_valid ? (EPOCH_ONE << place_event_epoch) : {EPOCHS{1'b0}};
+      sum_hot_reg <= place_event_summary ? (EPOCH_ONE << place_event_epoch) : {EPOCHS{1'b0}};
+      pos_drop_hot_reg <= (pos_event_valid && pos_event_dropped) ?
+          (EPOCH_ONE << pos_event_epoch) : {EPOCHS{1'b0}};
+      data_ack_hot_reg <= data_ack_hot;
     end
+  end
+
+  always @(posedge clk) begin
+    sum_ok_reg    <= (place_event_status == `KN_ST_OK);
+    place_add_reg <= place_event_add;
+  end
+
+  wire [PEND_W-1:0] place_add = {{(PEND_W - 17) {1'b0}}, place_add_reg};
+
+  // Epoch table updates. Pending work goes up by one for a summary, by one
+  // plus its positions for a record, and down by one for each response and
+  // each position that is dropped; a written position trades a walk for a write.
+  integer epoch;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      allocated_reg   <= {EPOCHS{1'b0}};
+      setup_reg       <= {EPOCHS{1'b0}};
+      write_error_reg <= {EPOCHS{1'b0}};
+      settled_reg     <= {EPOCHS{1'b0}};
+      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
+        remaining_reg[epoch] <= {REMAIN_W{1'b0}};
+        pending_reg[epoch]   <= {PEND_W{1'b0}};
+        ok_reg[epoch]        <= {REMAIN_W{1'b0}};
+        status_reg[epoch]    <= `KN_ST_OK;
+        ring_of_reg[epoch]   <= {RW{1'b0}};
+      end
+    end else begin
+      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
+        settled_reg[epoch] <= allocated_reg[epoch] && setup_reg[epoch] &&
+            (remaining_reg[epoch] == {REMAIN_W{1'b0}}) && (pending_reg[epoch] == {PEND_W{1'b0}});
+
+        if (alloc_hot[epoch]) begin
+          allocated_reg[epoch]   <= 1'b1;
+          setup_reg[epoch]       <= 1'b0;
+          write_error_reg[epoch] <= 1'b0;
+          ring_of_reg[epoch]     <= alloc_ring;
+          pending_reg[epoch]     <= {PEND_W{1'b0}};
+        end else begin
+          pending_reg[epoch] <= pending_reg[epoch] +
+              (place_hot_reg[epoch] ? place_add : {PEND_W{1'b0}}) -
+              {{(PEND_W - 1) {1'b0}}, pos_drop_hot_reg[epoch]} -
+              {{(PEND_W - 1) {1'b0}}, data_ack_hot_reg[epoch]};
+        end
+        if (retire_hot[epoch]) allocated_reg[epoch] <= 1'b0;
+
+        if (setup_hot[epoch]) begin
+          setup_reg[epoch]     <= 1'b1;
+          status_reg[epoch]    <= s_ep_status;
+          remaining_reg[epoch] <= ep_reads;
+          ok_reg[epoch]        <= {REMAIN_W{1'b0}};
+        end else if (sum_hot_reg[epoch]) begin
+          remaining_reg[epoch] <= remaining_reg[epoch] - 1'b1;
+          if (sum_ok_reg) ok_reg[epoch] <= ok_reg[epoch] + 1'b1;
+        end
+
+        if (data_ack_hot[epoch] && ack1_error_reg) begin
+          write_error_reg[epoch] <= 1'b1;
+          if (status_reg[epoch] == `KN_ST_OK) status_reg[epoch] <= `KN_ST_WRITE_ERROR;
+        end
+      end
+    end
+  end
+
+  // Write failures: a completion record faults its ring, a result write
+  // reports WRITE_ERROR once per batch
+  wire ack1_first_write_error = ack1_data && ack1_error_reg && !write_error_reg[ack1_epoch_reg];
+  reg err_valid_reg;
+  reg [RW-1:0] err_ring_reg;
+  reg [`KN_STATUS_W-1:0] err_code_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) err_valid_reg <= 1'b0;
+    else err_valid_reg <= (ack1_completion && ack1_error_reg) || ack1_first_write_error;
   end
 
   always @(posedge clk) begin
@@ -534,345 +534,72 @@ module kn_ret #(
     err_code_reg <= ack1_completion ? `KN_ST_RING_FAULT : `KN_ST_WRITE_ERROR;
   end
 
-  // Reads that ended on a DRAM or format error, as their summaries pass
+  assign m_err_valid = err_valid_reg;
+  assign m_err_ring  = err_ring_reg;
+  assign m_err_code  = err_code_reg;
+
+  // Reads and positions that ended on a DRAM or format error. Both can come
+  // in one cycle, so each ring holds one waiting report. The error unit keeps
+  // only a ring's first error, so a report that finds one waiting is dropped.
+  wire read_error = place_event_valid && place_event_summary &&
+      ((place_event_status == `KN_ST_MEM_ERROR) || (place_event_status == `KN_ST_FORMAT_ERROR));
+  wire position_error = pos_event_valid &&
+      ((pos_event_status == `KN_ST_MEM_ERROR) || (pos_event_status == `KN_ST_FORMAT_ERROR));
+  wire [RINGS-1:0] read_error_hot = read_error ? (RING_ONE << ring_of_reg[place_event_epoch]) :
+      {RINGS{1'b0}};
+  wire [RINGS-1:0] position_error_hot = position_error ?
+      (RING_ONE << ring_of_reg[pos_event_epoch]) : {RINGS{1'b0}};
+
+  reg [RINGS-1:0] report_waiting_reg;
+  reg [`KN_STATUS_W-1:0] report_code_reg[0:RINGS-1];
+  wire [RINGS-1:0] report_grant;
+  wire [RW-1:0] report_ring;
+
+  kn_rr_arb #(
+      .N(RINGS)
+  ) report_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (report_waiting_reg),
+      .grant      (report_grant),
+      .grant_index(report_ring),
+      .advance    (|report_waiting_reg)
+  );
+
+  integer ring;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_waiting_reg <= {RINGS{1'b0}};
+      for (ring = 0; ring < RINGS; ring = ring + 1) report_code_reg[ring] <= `KN_ST_OK;
+    end else begin
+      for (ring = 0; ring < RINGS; ring = ring + 1) begin
+        if (ring_clear[ring]) begin
+          report_waiting_reg[ring] <= 1'b0;
+        end else if (!report_waiting_reg[ring] || report_grant[ring]) begin
+          report_waiting_reg[ring] <= read_error_hot[ring] || position_error_hot[ring];
+          report_code_reg[ring] <= read_error_hot[ring] ? place_event_status : pos_event_status;
+        end
+      end
+    end
+  end
+
   reg rerr_valid_reg;
-  reg [3:0] rerr_ring_reg;
+  reg [RW-1:0] rerr_ring_reg;
   reg [`KN_STATUS_W-1:0] rerr_code_reg;
-  wire sum1_read_error = (sum1_status_reg == `KN_ST_MEM_ERROR) ||
-      (sum1_status_reg == `KN_ST_FORMAT_ERROR);
 
   always @(posedge clk) begin
     if (!rst_n) rerr_valid_reg <= 1'b0;
-    else rerr_valid_reg <= sum1_valid_reg && sum1_read_error;
+    else rerr_valid_reg <= |report_waiting_reg;
   end
 
   always @(posedge clk) begin
-    rerr_ring_reg <= ring_of_reg[sum1_epoch_reg];
-    rerr_code_reg <= sum1_status_reg;
+    rerr_ring_reg <= report_ring;
+    rerr_code_reg <= report_code_reg[report_ring];
   end
 
   assign m_rerr_valid = rerr_valid_reg;
   assign m_rerr_ring  = rerr_ring_reg;
   assign m_rerr_code  = rerr_code_reg;
-
-  assign m_err_valid  = err_valid_reg;
-  assign m_err_ring   = err_ring_reg;
-  assign m_err_code   = err_code_reg;
-
-  // Completion issue: the next drained epoch of a ring, one ring a cycle.
-  // A ring issues its next record only after the response to the previous
-  // one, because a failed record must not be followed by another. This also
-  // covers the cycle in which the issue pointer moves on.
-  reg cpl1_valid_reg;
-  reg cpl2_valid_reg;
-  wire cpl_space = ({1'b0, cpl_queued} + cpl1_valid_reg + cpl2_valid_reg) < CPL_DEPTH;
-  reg [RINGS-1:0] issue_request;
-
-  integer ring;
-  always @* begin
-    for (ring = 0; ring < RINGS; ring = ring + 1) begin
-      issue_request[ring] = (unissued_reg[ring] != {OPEN_W{1'b0}}) && !cpl_busy_reg[ring] &&
-          !cpl_fault_reg[ring] && drained_reg[issue_ptr_reg[ring]] && cpl_space;
-    end
-  end
-
-  wire [RINGS-1:0] issue_grant;
-  wire [3:0] issue_ring;
-
-  kn_rr_arb #(
-      .N(RINGS)
-  ) issue_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (issue_request),
-      .grant      (issue_grant),
-      .grant_index(issue_ring),
-      .advance    (|issue_request)
-  );
-
-  assign cpl_fire = |issue_request;
-  assign cpl_fire_epoch = issue_ptr_reg[issue_ring];
-
-  reg [3:0] cpl1_ring_reg;
-  reg [EW-1:0] cpl1_epoch_reg;
-  reg [`KN_RIDX_W-1:0] cpl1_slot_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) cpl1_valid_reg <= 1'b0;
-    else cpl1_valid_reg <= cpl_fire;
-  end
-
-  always @(posedge clk) begin
-    if (cpl_fire) begin
-      cpl1_ring_reg  <= issue_ring;
-      cpl1_epoch_reg <= cpl_fire_epoch;
-      cpl1_slot_reg  <= slot_reg[issue_ring];
-    end
-  end
-
-  // Completion stage 1: build the record
-  wire [`KN_TAG_W-1:0] cpl1_tag = cpl_ram_rdata[`KN_TAG_W-1:0];
-  wire [`KN_RIDX_W-1:0] cpl1_seq = cpl_ram_rdata[`KN_TAG_W+:`KN_RIDX_W];
-  wire [`KN_JOB_W-1:0] cpl1_job = cpl_ram_rdata[`KN_TAG_W+`KN_RIDX_W+:`KN_JOB_W];
-  wire [REMAIN_W-1:0] cpl1_reads = cpl_ram_rdata[CPL_RAM_W-1-:REMAIN_W];
-  wire [`KN_STATUS_W-1:0] cpl1_table_status = status_reg[cpl1_epoch_reg];
-  wire [`KN_STATUS_W-1:0] cpl1_status = (cpl1_table_status != `KN_ST_OK) ? cpl1_table_status :
-      ring_drop[cpl1_ring_reg] ? `KN_ST_ABORTED : `KN_ST_OK;
-  wire [REMAIN_W-1:0] cpl1_ok = ok_reg[cpl1_epoch_reg];
-  wire [REMAIN_W-1:0] cpl1_other = cpl1_reads - cpl1_ok;
-  wire [REC_W-1:0] cpl1_records = records_reg[cpl1_epoch_reg];
-  wire [159:0] cpl1_data = {
-    {(16 - REMAIN_W) {1'b0}},
-    cpl1_other,
-    {(16 - REMAIN_W) {1'b0}},
-    cpl1_ok,
-    {(32 - REC_W) {1'b0}},
-    cpl1_records,
-    {(8 - `KN_JOB_W) {1'b0}},
-    cpl1_job,
-    cpl1_status,
-    cpl1_seq,
-    cpl1_tag
-  };
-
-  wire [`KN_SIZE_LOG2_W-1:0] cpl1_size = cpl_size_log2[cpl1_ring_reg*`KN_SIZE_LOG2_W+:`KN_SIZE_LOG2_W];
-  wire [`KN_RIDX_W-1:0] cpl1_mask = ({{(`KN_RIDX_W - 1) {1'b0}}, 1'b1} << cpl1_size) - 1'b1;
-  wire [`KN_RIDX_W-1:0] cpl1_index = cpl1_slot_reg & cpl1_mask;
-  wire [ADDR_W-1:0] cpl1_base = cpl_base[cpl1_ring_reg*ADDR_W+:ADDR_W];
-  wire [32:0] cpl1_low = {1'b0, cpl1_base[31:0]} + {12'd0, cpl1_index, 5'd0};
-
-  reg [EW-1:0] cpl2_epoch_reg;
-  reg [31:0] cpl2_high_reg;
-  reg [32:0] cpl2_low_reg;
-  reg [159:0] cpl2_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) cpl2_valid_reg <= 1'b0;
-    else cpl2_valid_reg <= cpl1_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (cpl1_valid_reg) begin
-      cpl2_epoch_reg <= cpl1_epoch_reg;
-      cpl2_high_reg  <= cpl1_base[63:32];
-      cpl2_low_reg   <= cpl1_low;
-      cpl2_data_reg  <= cpl1_data;
-    end
-  end
-
-  wire [ADDR_W-1:0] cpl2_addr = {cpl2_high_reg + {31'd0, cpl2_low_reg[32]}, cpl2_low_reg[31:0]};
-
-  // Retire at the head of each ring. An acknowledged record advances
-  // CPL_PROD until one fails; from then on no record is issued and the
-  // ring's epochs are freed without one once drained.
-  reg  [ RINGS-1:0] retire_record;
-  reg  [ RINGS-1:0] retire_failed;
-  reg  [ RINGS-1:0] retire_quiet;
-  reg  [ RINGS-1:0] retire_request;
-
-  always @* begin
-    for (ring = 0; ring < RINGS; ring = ring + 1) begin
-      retire_record[ring] = (open_count_reg[ring] != {OPEN_W{1'b0}}) &&
-          acked_reg[head_reg[ring]] && !cpl_error_reg[head_reg[ring]] && !cpl_stopped_reg[ring];
-      retire_failed[ring] = (open_count_reg[ring] != {OPEN_W{1'b0}}) &&
-          acked_reg[head_reg[ring]] && cpl_error_reg[head_reg[ring]];
-      retire_quiet[ring] = (open_count_reg[ring] != {OPEN_W{1'b0}}) && cpl_stopped_reg[ring] &&
-          drained_now[head_reg[ring]];
-      retire_request[ring] = retire_record[ring] || retire_failed[ring] || retire_quiet[ring];
-    end
-  end
-
-  wire [RINGS-1:0] retire_grant;
-
-  kn_rr_arb #(
-      .N(RINGS)
-  ) retire_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (retire_request),
-      .grant      (retire_grant),
-      .grant_index(retire_ring),
-      .advance    (|retire_request)
-  );
-
-  assign retire_fire = |retire_request;
-  assign retire_epoch = head_reg[retire_ring];
-  assign retire_with_record = retire_record[retire_ring];
-
-  // One-hot decodes of every table access
-  localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
-  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
-  wire [RINGS-1:0] alloc_ring_hot = alloc_fire ? (RING_ONE << alloc_ring) : {RINGS{1'b0}};
-  wire [RINGS-1:0] retire_ring_hot = retire_fire ? (RING_ONE << retire_ring) : {RINGS{1'b0}};
-  wire [RINGS-1:0] issue_ring_hot = issue_grant;
-  wire [RINGS-1:0] cpl1_ring_hot = cpl1_valid_reg ? (RING_ONE << cpl1_ring_reg) : {RINGS{1'b0}};
-  wire [RINGS-1:0] cpl_ack_ring_hot = ack1_completion ? (RING_ONE << ack1_ring) : {RINGS{1'b0}};
-  wire [RINGS-1:0] cpl_fault_hot = ack1_error_reg ? cpl_ack_ring_hot : {RINGS{1'b0}};
-  wire [EPOCHS-1:0] alloc_hot = alloc_fire ? (EPOCH_ONE << alloc_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] link_hot = (alloc_fire && (open_count_reg[alloc_ring] != {OPEN_W{1'b0}})) ?
-      (EPOCH_ONE << tail_reg[alloc_ring]) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] retire_hot = retire_fire ? (EPOCH_ONE << retire_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] setup_hot = ep_fire ? (EPOCH_ONE << ep_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] room_hot = ep2_valid_reg ? (EPOCH_ONE << ep2_epoch_reg) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] sum_hot = sum1_valid_reg ? (EPOCH_ONE << sum1_epoch_reg) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] rec_hot = rec1_keep ? (EPOCH_ONE << rec1_epoch_reg) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] data_ack_hot = ack1_data ? (EPOCH_ONE << ack1_epoch_reg) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] cpl_ack_hot = ack1_completion ? (EPOCH_ONE << ack1_epoch_reg) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] issue_hot = cpl_fire ? (EPOCH_ONE << cpl_fire_epoch) : {EPOCHS{1'b0}};
-
-  // Ring lists, indices and credit
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (ring = 0; ring < RINGS; ring = ring + 1) begin
-        open_count_reg[ring] <= {OPEN_W{1'b0}};
-        unissued_reg[ring]   <= {OPEN_W{1'b0}};
-        head_reg[ring]       <= {EW{1'b0}};
-        tail_reg[ring]       <= {EW{1'b0}};
-        issue_ptr_reg[ring]  <= {EW{1'b0}};
-        prod_reg[ring]       <= {`KN_RIDX_W{1'b0}};
-        slot_reg[ring]       <= {`KN_RIDX_W{1'b0}};
-        claimed_reg[ring]    <= {`KN_RIDX_W{1'b0}};
-      end
-      cpl_busy_reg    <= {RINGS{1'b0}};
-      cpl_fault_reg   <= {RINGS{1'b0}};
-      cpl_stopped_reg <= {RINGS{1'b0}};
-      credit_reg      <= {RINGS{1'b0}};
-      irq_reg         <= {RINGS{1'b0}};
-    end else begin
-      for (ring = 0; ring < RINGS; ring = ring + 1) begin
-        // Open epochs and the list
-        open_count_reg[ring] <= open_count_reg[ring] +
-            {{(OPEN_W - 1) {1'b0}}, alloc_ring_hot[ring]} -
-            {{(OPEN_W - 1) {1'b0}}, retire_ring_hot[ring]};
-        unissued_reg[ring] <= unissued_reg[ring] +
-            {{(OPEN_W - 1) {1'b0}}, alloc_ring_hot[ring]} -
-            {{(OPEN_W - 1) {1'b0}}, issue_ring_hot[ring]} -
-            {{(OPEN_W - 1) {1'b0}}, retire_ring_hot[ring] && !issued_reg[retire_epoch]};
-
-        if (alloc_ring_hot[ring]) begin
-          tail_reg[ring] <= alloc_epoch;
-          if (open_count_reg[ring] == {OPEN_W{1'b0}}) head_reg[ring] <= alloc_epoch;
-          if (unissued_reg[ring] == {OPEN_W{1'b0}}) issue_ptr_reg[ring] <= alloc_epoch;
-        end
-
-        if (retire_ring_hot[ring]) begin
-          if ((open_count_reg[ring] == {{(OPEN_W - 1) {1'b0}}, 1'b1}) && alloc_ring_hot[ring])
-            head_reg[ring] <= alloc_epoch;
-          else head_reg[ring] <= next_reg[head_reg[ring]];
-        end
-
-        // Record in flight and issue pointer
-        if (issue_ring_hot[ring]) cpl_busy_reg[ring] <= 1'b1;
-        else if (cpl_ack_ring_hot[ring]) cpl_busy_reg[ring] <= 1'b0;
-        if (cpl1_ring_hot[ring] && (unissued_reg[ring] != {OPEN_W{1'b0}}))
-          issue_ptr_reg[ring] <= next_reg[cpl1_epoch_reg];
-        if (issue_ring_hot[ring]) slot_reg[ring] <= slot_reg[ring] + 1'b1;
-
-        // CPL_PROD and the slots claimed by open epochs
-        irq_reg[ring] <= retire_ring_hot[ring] && retire_with_record;
-        if (retire_ring_hot[ring] && retire_with_record) prod_reg[ring] <= prod_reg[ring] + 1'b1;
-        claimed_reg[ring] <= claimed_reg[ring] +
-            {{(`KN_RIDX_W - 1) {1'b0}}, alloc_ring_hot[ring]} -
-            {{(`KN_RIDX_W - 1) {1'b0}}, retire_ring_hot[ring] && !retire_with_record};
-
-        // Completion write failures
-        if (cpl_fault_hot[ring]) cpl_fault_reg[ring] <= 1'b1;
-        if (retire_ring_hot[ring] && retire_failed[ring]) cpl_stopped_reg[ring] <= 1'b1;
-
-        if (ring_clear[ring]) begin
-          prod_reg[ring]        <= {`KN_RIDX_W{1'b0}};
-          slot_reg[ring]        <= {`KN_RIDX_W{1'b0}};
-          claimed_reg[ring]     <= {`KN_RIDX_W{1'b0}};
-          cpl_fault_reg[ring]   <= 1'b0;
-          cpl_stopped_reg[ring] <= 1'b0;
-        end
-
-        // Credit: open epochs plus unread completions below the ring size
-        credit_reg[ring] <= ({1'b0, claimed_reg[ring] - cpl_cons[ring*`KN_RIDX_W+:`KN_RIDX_W]} <
-            ({{`KN_RIDX_W{1'b0}}, 1'b1} << cpl_size_log2[ring*`KN_SIZE_LOG2_W+:`KN_SIZE_LOG2_W]))
-            && !ring_clear[ring];
-      end
-    end
-  end
-
-  // Epoch table updates
-  integer epoch;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      allocated_reg   <= {EPOCHS{1'b0}};
-      setup_reg       <= {EPOCHS{1'b0}};
-      issued_reg      <= {EPOCHS{1'b0}};
-      acked_reg       <= {EPOCHS{1'b0}};
-      cpl_error_reg   <= {EPOCHS{1'b0}};
-      write_error_reg <= {EPOCHS{1'b0}};
-      drained_reg     <= {EPOCHS{1'b0}};
-      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
-        remaining_reg[epoch] <= {REMAIN_W{1'b0}};
-        pending_reg[epoch]   <= {PEND_W{1'b0}};
-        ok_reg[epoch]        <= {REMAIN_W{1'b0}};
-        records_reg[epoch]   <= {REC_W{1'b0}};
-        room_reg[epoch]      <= {REC_W{1'b0}};
-        status_reg[epoch]    <= `KN_ST_OK;
-        ring_of_reg[epoch]   <= 4'd0;
-        next_reg[epoch]      <= {EW{1'b0}};
-      end
-    end else begin
-      drained_reg <= drained_now;
-      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
-        // Allocation and the list link from the ring's tail
-        if (alloc_hot[epoch]) begin
-          allocated_reg[epoch]   <= 1'b1;
-          setup_reg[epoch]       <= 1'b0;
-          issued_reg[epoch]      <= 1'b0;
-          acked_reg[epoch]       <= 1'b0;
-          cpl_error_reg[epoch]   <= 1'b0;
-          write_error_reg[epoch] <= 1'b0;
-          ring_of_reg[epoch]     <= alloc_ring;
-          records_reg[epoch]     <= {REC_W{1'b0}};
-          room_reg[epoch]        <= {REC_W{1'b0}};
-          pending_reg[epoch]     <= {PEND_W{1'b0}};
-        end
-        if (link_hot[epoch]) next_reg[epoch] <= alloc_epoch;
-        if (retire_hot[epoch]) allocated_reg[epoch] <= 1'b0;
-
-        // Setup
-        if (setup_hot[epoch]) begin
-          setup_reg[epoch]     <= 1'b1;
-          status_reg[epoch]    <= s_ep_status;
-          remaining_reg[epoch] <= ep_reads;
-          ok_reg[epoch]        <= {REMAIN_W{1'b0}};
-        end else if (sum_hot[epoch]) begin
-          remaining_reg[epoch] <= remaining_reg[epoch] - 1'b1;
-          if (sum1_status_reg == `KN_ST_OK) ok_reg[epoch] <= ok_reg[epoch] + 1'b1;
-        end
-        if (room_hot[epoch]) room_reg[epoch] <= ep2_room_reg;
-
-        // Writes issued and acknowledged
-        if (!(alloc_hot[epoch])) begin
-          pending_reg[epoch] <= pending_reg[epoch] +
-              {{(PEND_W - 1) {1'b0}}, sum_hot[epoch]} +
-              {{(PEND_W - 1) {1'b0}}, rec_hot[epoch]} -
-              {{(PEND_W - 1) {1'b0}}, data_ack_hot[epoch]};
-        end
-        if (rec_hot[epoch]) begin
-          records_reg[epoch] <= records_reg[epoch] + 1'b1;
-          room_reg[epoch]    <= room_reg[epoch] - 1'b1;
-        end
-        if (data_ack_hot[epoch] && ack1_error_reg) begin
-          write_error_reg[epoch] <= 1'b1;
-          if (status_reg[epoch] == `KN_ST_OK) status_reg[epoch] <= `KN_ST_WRITE_ERROR;
-        end
-
-        // Completion record
-        if (issue_hot[epoch]) issued_reg[epoch] <= 1'b1;
-        if (cpl_ack_hot[epoch]) begin
-          acked_reg[epoch]     <= 1'b1;
-          cpl_error_reg[epoch] <= ack1_error_reg;
-        end
-      end
-    end
-  end
 
   // Write port
   wire out_busy;
@@ -881,25 +608,31 @@ module kn_ret #(
       .EPOCH_W  (EW),
       .SUM_DEPTH(SUM_DEPTH),
       .REC_DEPTH(REC_DEPTH),
+      .POS_DEPTH(POS_DEPTH),
       .CPL_DEPTH(CPL_DEPTH)
   ) out (
       .clk       (clk),
       .rst_n     (rst_n),
-      .sum_valid (sum2_valid_reg),
-      .sum_addr  (sum2_addr),
-      .sum_upper (sum2_low_reg[4]),
-      .sum_entry (sum2_entry_reg),
-      .sum_epoch (sum2_epoch_reg),
+      .sum_valid (sum_valid),
+      .sum_addr  (sum_addr),
+      .sum_upper (sum_upper),
+      .sum_entry (sum_entry),
+      .sum_epoch (sum_epoch),
       .sum_count (sum_queued),
-      .rec_valid (rec3_valid_reg),
-      .rec_addr  (rec3_addr),
-      .rec_data  (rec3_data_reg),
-      .rec_epoch (rec3_epoch_reg),
+      .rec_valid (rec_valid),
+      .rec_addr  (rec_addr),
+      .rec_data  (rec_data),
+      .rec_epoch (rec_epoch),
       .rec_count (rec_queued),
-      .cpl_valid (cpl2_valid_reg),
-      .cpl_addr  (cpl2_addr),
-      .cpl_data  (cpl2_data_reg),
-      .cpl_epoch (cpl2_epoch_reg),
+      .pos_valid (pos_valid),
+      .pos_addr  (pos_addr),
+      .pos_data  (pos_data),
+      .pos_epoch (pos_epoch),
+      .pos_count (pos_queued),
+      .cpl_valid (cpl_valid),
+      .cpl_addr  (cpl_addr),
+      .cpl_data  (cpl_data),
+      .cpl_epoch (cpl_epoch),
       .cpl_count (cpl_queued),
       .m_wr_valid(m_wr_valid),
       .m_wr_ready(m_wr_ready),
@@ -916,27 +649,11 @@ module kn_ret #(
     end
   endgenerate
 
-  // Ring outputs
-  reg [RINGS-1:0] open_any;
-  always @* begin
-    for (ring = 0; ring < RINGS; ring = ring + 1)
-    open_any[ring] = (open_count_reg[ring] != {OPEN_W{1'b0}});
-  end
+  assign busy = (|ring_open) || setup_busy || place_busy || pos_busy || cpl_busy || out_busy ||
+      (|report_waiting_reg) || rerr_valid_reg;
 
-  assign ring_open = open_any;
-  assign irq_cpl_event = irq_reg;
-  assign busy = (|open_any) || sum1_valid_reg || sum2_valid_reg || rec1_valid_reg ||
-      rec2_valid_reg || rec3_valid_reg || cpl1_valid_reg || cpl2_valid_reg || out_busy;
-
-  genvar q;
-  generate
-    for (q = 0; q < RINGS; q = q + 1) begin : g_prod_out
-      assign cpl_prod[q*`KN_RIDX_W+:`KN_RIDX_W] = prod_reg[q];
-    end
-  endgenerate
-
-  // Setup fields the table does not keep
-  // The setup ring repeats the allocation's; low address bits are constant
-  wire unused_bits = |{free_list_ready, free_list_count, s_ep_ring, retire_grant, ep1_res_size_reg[4:0], sum2_low_reg[3:0], sum_index, sum_pick_epoch};
+  // The setup ring repeats the allocation's; low result-size bits are zero
+  wire unused_bits = |{s_ep_ring, ep1_res_size_reg[4:0], retire_ring, issued, cpl_fire,
+      issue_ring, s_ack_epoch};
 
 endmodule

@@ -1,10 +1,11 @@
-// Result writer output: summary, record and completion queues onto one write port
+// Result writer output: summary, record, position and completion queues onto one write port
 `include "kn_defs.vh"
 
 module kn_ret_out #(
     parameter EPOCH_W   = 7,
     parameter SUM_DEPTH = 8,
     parameter REC_DEPTH = 8,
+    parameter POS_DEPTH = 8,
     parameter CPL_DEPTH = 4
 ) (
     input  wire                           clk,
@@ -22,6 +23,12 @@ module kn_ret_out #(
     input  wire [       `KN_RECORD_W-1:0] rec_data,
     input  wire [            EPOCH_W-1:0] rec_epoch,
     output wire [$clog2(REC_DEPTH+1)-1:0] rec_count,
+    // position records: a full beat
+    input  wire                           pos_valid,
+    input  wire [    `KN_HOST_ADDR_W-1:0] pos_addr,
+    input  wire [       `KN_RECORD_W-1:0] pos_data,
+    input  wire [            EPOCH_W-1:0] pos_epoch,
+    output wire [$clog2(POS_DEPTH+1)-1:0] pos_count,
     // completion records: bytes 0x00 to 0x13, the rest zero
     input  wire                           cpl_valid,
     input  wire [    `KN_HOST_ADDR_W-1:0] cpl_addr,
@@ -50,6 +57,9 @@ module kn_ret_out #(
   wire             rec_out_valid;
   wire             rec_out_ready;
   wire [REC_W-1:0] rec_out;
+  wire             pos_out_valid;
+  wire             pos_out_ready;
+  wire [REC_W-1:0] pos_out;
   wire             cpl_out_valid;
   wire             cpl_out_ready;
   wire [CPL_W-1:0] cpl_out;
@@ -57,6 +67,7 @@ module kn_ret_out #(
   // Pushes are gated by the space counts below, so the ready outputs are spare
   wire             sum_queue_ready;
   wire             rec_queue_ready;
+  wire             pos_queue_ready;
   wire             cpl_queue_ready;
 
   kn_fifo #(
@@ -87,6 +98,21 @@ module kn_ret_out #(
       .m_ready(rec_out_ready),
       .m_data (rec_out),
       .count  (rec_count)
+  );
+
+  kn_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(POS_DEPTH)
+  ) pos_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(pos_valid),
+      .s_ready(pos_queue_ready),
+      .s_data ({pos_epoch, pos_data, pos_addr}),
+      .m_valid(pos_out_valid),
+      .m_ready(pos_out_ready),
+      .m_data (pos_out),
+      .count  (pos_count)
   );
 
   kn_fifo #(
@@ -121,6 +147,13 @@ module kn_ret_out #(
     rec_out[`KN_HOST_ADDR_W-1:0]
   };
 
+  wire [BEAT_W-1:0] pos_beat = {
+    pos_out[REC_W-1-:EPOCH_W],
+    32'hffff_ffff,
+    pos_out[`KN_HOST_ADDR_W+:`KN_RECORD_W],
+    pos_out[`KN_HOST_ADDR_W-1:0]
+  };
+
   wire [BEAT_W-1:0] cpl_beat = {
     cpl_out[CPL_W-1-:EPOCH_W],
     32'hffff_ffff,
@@ -131,12 +164,13 @@ module kn_ret_out #(
 
   // Round-robin onto the output skid buffer
   wire skid_ready;
-  wire [2:0] request = {cpl_out_valid, rec_out_valid, sum_out_valid} & {3{skid_ready}};
-  wire [2:0] grant;
+  wire [3:0] request = {cpl_out_valid, pos_out_valid, rec_out_valid, sum_out_valid} &
+      {4{skid_ready}};
+  wire [3:0] grant;
   wire [1:0] grant_index;
 
   kn_rr_arb #(
-      .N(3)
+      .N(4)
   ) source_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -148,10 +182,12 @@ module kn_ret_out #(
 
   assign sum_out_ready = grant[0];
   assign rec_out_ready = grant[1];
-  assign cpl_out_ready = grant[2];
+  assign pos_out_ready = grant[2];
+  assign cpl_out_ready = grant[3];
 
-  wire [BEAT_W-1:0] chosen_beat = grant[2] ? cpl_beat : grant[1] ? rec_beat : sum_beat;
-  wire              skid_valid;
+  wire [BEAT_W-1:0] chosen_beat = grant[3] ? cpl_beat : grant[2] ? pos_beat :
+      grant[1] ? rec_beat : sum_beat;
+  wire skid_valid;
   wire [BEAT_W-1:0] skid_beat;
 
   kn_skid #(
@@ -168,12 +204,13 @@ module kn_ret_out #(
   );
 
   assign m_wr_valid = skid_valid;
-  assign m_wr_addr  = skid_beat[`KN_HOST_ADDR_W-1:0];
-  assign m_wr_data  = skid_beat[`KN_HOST_ADDR_W+:`KN_HOST_DATA_W];
-  assign m_wr_strb  = skid_beat[`KN_HOST_ADDR_W+`KN_HOST_DATA_W+:`KN_HOST_STRB_W];
+  assign m_wr_addr = skid_beat[`KN_HOST_ADDR_W-1:0];
+  assign m_wr_data = skid_beat[`KN_HOST_ADDR_W+:`KN_HOST_DATA_W];
+  assign m_wr_strb = skid_beat[`KN_HOST_ADDR_W+`KN_HOST_DATA_W+:`KN_HOST_STRB_W];
   assign m_wr_epoch = skid_beat[BEAT_W-1-:EPOCH_W];
-  assign busy       = sum_out_valid || rec_out_valid || cpl_out_valid || skid_valid;
+  assign busy = sum_out_valid || rec_out_valid || pos_out_valid || cpl_out_valid || skid_valid;
 
-  wire unused_index = |{grant_index, sum_queue_ready, rec_queue_ready, cpl_queue_ready};
+  wire unused_index = |{grant_index, sum_queue_ready, rec_queue_ready, pos_queue_ready,
+      cpl_queue_ready};
 
 endmodule

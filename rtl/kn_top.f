@@ -5,6 +5,9 @@
 kn_host.v
 kn_err.v
 kn_ret_out.v
+kn_ret_cpl.v
+kn_ret_place.v
+kn_ret_pos.v
 kn_ret.v
 kn_dma.v
 kn_rdec_check.v

@@ -5,6 +5,9 @@
 ../../../rtl/kn_host.v
 ../../../rtl/kn_err.v
 ../../../rtl/kn_ret_out.v
+../../../rtl/kn_ret_cpl.v
+../../../rtl/kn_ret_place.v
+../../../rtl/kn_ret_pos.v
 ../../../rtl/kn_ret.v
 ../../../rtl/chk/kn_host_chk.sv
 ../../../rtl/chk/kn_err_chk.sv

@@ -1,0 +1,136 @@
+// Result writer positions: each position record goes to its reserved slot
+//
+// A position is taken whenever the write queue has room for it, whatever the
+// record path and the locate work streams are doing. It is written at the
+// record base plus its slot, or counted and dropped when its ring is dropped
+// or its batch had a write error. Every position is reported as an epoch
+// event so that the epoch's walk count goes down.
+`include "kn_defs.vh"
+
+module kn_ret_pos #(
+    parameter EPOCHS    = 128,
+    parameter EW        = 7,
+    parameter POS_DEPTH = 8
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           live,
+    // record base of each epoch, written as the epoch is set up
+    input  wire                           area_valid,
+    input  wire [                 EW-1:0] area_epoch,
+    input  wire [    `KN_HOST_ADDR_W-1:0] area_base,
+    input  wire [             EPOCHS-1:0] epoch_drop,
+    // positions from the contig stage
+    input  wire                           s_pos_valid,
+    output wire                           s_pos_ready,
+    input  wire [        `KN_EPOCH_W-1:0] s_pos_epoch,
+    input  wire [      `KN_REC_IDX_W-1:0] s_pos_slot,
+    input  wire [       `KN_RECORD_W-1:0] s_pos_data,
+    // writes
+    output wire                           m_pos_valid,
+    output wire [    `KN_HOST_ADDR_W-1:0] m_pos_addr,
+    output wire [       `KN_RECORD_W-1:0] m_pos_data,
+    output wire [                 EW-1:0] m_pos_epoch,
+    input  wire [$clog2(POS_DEPTH+1)-1:0] pos_queued,
+    // epoch accounting: one walk back, written or dropped
+    output wire                           event_valid,
+    output wire [                 EW-1:0] event_epoch,
+    output wire                           event_dropped,
+    output wire [       `KN_STATUS_W-1:0] event_status,
+    output wire                           busy
+);
+
+  localparam ADDR_W = `KN_HOST_ADDR_W;
+  localparam REC_W = `KN_REC_IDX_W;
+
+  reg           p1_valid_reg;
+  reg           p2_valid_reg;
+  wire          space = ({1'b0, pos_queued} + p1_valid_reg + p2_valid_reg) < POS_DEPTH;
+  wire          fire = s_pos_valid && s_pos_ready;
+  wire [EW-1:0] epoch = s_pos_epoch[EW-1:0];
+
+  assign s_pos_ready = live && space;
+
+  // Record base of the position's batch
+  wire [ADDR_W-1:0] base;
+
+  kn_ram_1r1w #(
+      .WIDTH(ADDR_W),
+      .DEPTH(EPOCHS)
+  ) base_ram (
+      .clk  (clk),
+      .wen  (area_valid),
+      .waddr(area_epoch),
+      .wdata(area_base),
+      .ren  (fire),
+      .raddr(epoch),
+      .rdata(base)
+  );
+
+  // Stage 1: slot address, lower half, and the drop decision
+  reg [          EW-1:0] p1_epoch_reg;
+  reg [       REC_W-1:0] p1_slot_reg;
+  reg [`KN_RECORD_W-1:0] p1_data_reg;
+  reg                    p1_drop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) p1_valid_reg <= 1'b0;
+    else p1_valid_reg <= fire;
+  end
+
+  always @(posedge clk) begin
+    if (fire) begin
+      p1_epoch_reg <= epoch;
+      p1_slot_reg  <= s_pos_slot;
+      p1_data_reg  <= s_pos_data;
+      p1_drop_reg  <= epoch_drop[epoch];
+    end
+  end
+
+  wire [            32:0] p1_low = {1'b0, base[31:0]} + {1'b0, p1_slot_reg, 5'd0};
+
+  // Stage 2: upper half, into the write queue
+  reg  [          EW-1:0] p2_epoch_reg;
+  reg  [            31:0] p2_high_reg;
+  reg  [            32:0] p2_low_reg;
+  reg  [`KN_RECORD_W-1:0] p2_data_reg;
+  reg                     event_valid_reg;
+  reg                     event_dropped_reg;
+  reg  [`KN_STATUS_W-1:0] event_status_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid_reg    <= 1'b0;
+      event_valid_reg <= 1'b0;
+    end else begin
+      p2_valid_reg    <= p1_valid_reg && !p1_drop_reg;
+      event_valid_reg <= p1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_valid_reg) begin
+      p2_epoch_reg      <= p1_epoch_reg;
+      p2_high_reg       <= base[63:32];
+      p2_low_reg        <= p1_low;
+      p2_data_reg       <= p1_data_reg;
+      event_dropped_reg <= p1_drop_reg;
+      event_status_reg  <= p1_data_reg[`KN_POS_STATUS];
+    end
+  end
+
+  assign m_pos_valid = p2_valid_reg;
+  assign m_pos_addr = {p2_high_reg + {31'd0, p2_low_reg[32]}, p2_low_reg[31:0]};
+  assign m_pos_data = p2_data_reg;
+  assign m_pos_epoch = p2_epoch_reg;
+
+  assign event_valid = event_valid_reg;
+  assign event_epoch = p2_epoch_reg;
+  assign event_dropped = event_dropped_reg;
+  assign event_status = event_status_reg;
+  assign busy = p1_valid_reg || p2_valid_reg || event_valid_reg;
+
+  // The epoch port is wider than the table when EPOCHS is small
+  wire unused_bits = |{s_pos_epoch};
+
+endmodule
