@@ -1,13 +1,19 @@
-// kn_ret and kn_err test: epochs, completion order, credit, write errors, abort
+// kn_ret and kn_err test: epochs, placement, locate work, positions, completions
 `include "kn_defs.vh"
 
 `ifndef TB_EPOCHS
 `define TB_EPOCHS 8
 `endif
 
+`ifndef TB_CONTEXTS
+`define TB_CONTEXTS 4
+`endif
+
 module tb_ret;
 
   localparam EPOCHS = `TB_EPOCHS;
+  localparam CONTEXTS = `TB_CONTEXTS;
+  localparam CTX_W = $clog2(CONTEXTS);
   localparam CLUSTERS = 2;
   localparam SOURCES = CLUSTERS + 1;
   localparam BATCHES = (EPOCHS < 12) ? EPOCHS : 12;
@@ -65,10 +71,30 @@ module tb_ret;
   logic [SOURCES*8-1:0] sum_status;
   logic [SOURCES*8-1:0] sum_flags;
   logic [SOURCES*120-1:0] sum_payload;
+  logic [CLUSTERS*CTX_W-1:0] sum_ctx;
   logic [CLUSTERS-1:0] rec_valid = '0;
   wire [CLUSTERS-1:0] rec_ready;
   logic [CLUSTERS*7-1:0] rec_epoch;
   logic [CLUSTERS*256-1:0] rec_data;
+  logic [CLUSTERS*CTX_W-1:0] rec_ctx;
+
+  // Locate work and positions
+  wire [CLUSTERS-1:0] loc_valid;
+  logic [CLUSTERS-1:0] loc_ready = '0;
+  wire [CLUSTERS*7-1:0] loc_epoch;
+  wire [CLUSTERS*4-1:0] loc_ring;
+  wire [CLUSTERS*12-1:0] loc_read;
+  wire [CLUSTERS*40-1:0] loc_k;
+  wire [CLUSTERS*40-1:0] loc_s;
+  wire [CLUSTERS*10-1:0] loc_count;
+  wire [CLUSTERS-1:0] loc_capped;
+  wire [CLUSTERS*9-1:0] loc_len;
+  wire [CLUSTERS*27-1:0] loc_slot;
+  logic pos_valid = 0;
+  wire pos_ready;
+  logic [6:0] pos_epoch;
+  logic [26:0] pos_slot;
+  logic [255:0] pos_data;
 
   // Host writes
   wire wr_valid;
@@ -88,10 +114,14 @@ module tb_ret;
   wire ret_err_valid;
   wire [3:0] ret_err_ring;
   wire [7:0] ret_err_code;
+  wire ret_rerr_valid;
+  wire [3:0] ret_rerr_ring;
+  wire [7:0] ret_rerr_code;
   wire busy;
 
   kn_ret #(
       .CLUSTERS(CLUSTERS),
+      .CONTEXTS(CONTEXTS),
       .EPOCHS  (EPOCHS)
   ) dut (
       .clk          (clk),
@@ -123,10 +153,28 @@ module tb_ret;
       .s_sum_status (sum_status),
       .s_sum_flags  (sum_flags),
       .s_sum_payload(sum_payload),
+      .s_sum_ctx    (sum_ctx),
       .s_rec_valid  (rec_valid),
       .s_rec_ready  (rec_ready),
       .s_rec_epoch  (rec_epoch),
       .s_rec_data   (rec_data),
+      .s_rec_ctx    (rec_ctx),
+      .m_loc_valid  (loc_valid),
+      .m_loc_ready  (loc_ready),
+      .m_loc_epoch  (loc_epoch),
+      .m_loc_ring   (loc_ring),
+      .m_loc_read   (loc_read),
+      .m_loc_k      (loc_k),
+      .m_loc_s      (loc_s),
+      .m_loc_count  (loc_count),
+      .m_loc_capped (loc_capped),
+      .m_loc_len    (loc_len),
+      .m_loc_slot   (loc_slot),
+      .s_pos_valid  (pos_valid),
+      .s_pos_ready  (pos_ready),
+      .s_pos_epoch  (pos_epoch),
+      .s_pos_slot   (pos_slot),
+      .s_pos_data   (pos_data),
       .m_wr_valid   (wr_valid),
       .m_wr_ready   (wr_ready),
       .m_wr_addr    (wr_addr),
@@ -140,6 +188,9 @@ module tb_ret;
       .ring_clear   (ring_clear),
       .ring_open    (ring_open),
       .irq_cpl_event(irq_cpl_event),
+      .m_rerr_valid (ret_rerr_valid),
+      .m_rerr_ring  (ret_rerr_ring),
+      .m_rerr_code  (ret_rerr_code),
       .m_err_valid  (ret_err_valid),
       .m_err_ring   (ret_err_ring),
       .m_err_code   (ret_err_code),
@@ -156,9 +207,9 @@ module tb_ret;
       .ring_clear       (ring_clear),
       .ring_open        (ring_open),
       .ring_fetching    (16'h0),
-      .s_err_valid      ({ret_err_valid, 2'b00}),
-      .s_err_ring       ({ret_err_ring, 8'h00}),
-      .s_err_code       ({ret_err_code, 16'h0000}),
+      .s_err_valid      ({ret_err_valid, ret_rerr_valid, 1'b0}),
+      .s_err_ring       ({ret_err_ring, ret_rerr_ring, 4'h0}),
+      .s_err_code       ({ret_err_code, ret_rerr_code, 8'h00}),
       .ring_stop        (ring_stop),
       .ring_drop        (ring_drop),
       .ring_abort_active(ring_abort_active),
@@ -201,17 +252,19 @@ module tb_ret;
       if (!fail) begin
         for (int b = 0; b < 32; b++) if (wr_strb[b]) memory[beat+b] = wr_data[8*b+:8];
       end
+      if ($test$plusargs("trace"))
+        $display("cycle %0d write %h epoch %0d strb %h", cycle, wr_addr, wr_epoch, wr_strb);
       if (writes_seen.exists(beat)) writes_seen[beat]++;
       else writes_seen[beat] = 1;
       entry.epoch = wr_epoch;
       entry.error = fail;
-      entry.due = cycle + $urandom_range(3, 40);
+      entry.due   = cycle + $urandom_range(3, 40);
       acks.push_back(entry);
     end
   end
 
   always @(posedge clk) begin
-    wr_ready <= rst_n && ($urandom_range(99) < write_ready_percent);
+    wr_ready  <= rst_n && ($urandom_range(99) < write_ready_percent);
     ack_valid <= 1'b0;
     if (rst_n) begin
       for (int i = 0; i < acks.size(); i++) begin
@@ -230,12 +283,13 @@ module tb_ret;
 
   function automatic logic [255:0] read_beat(input logic [63:0] addr);
     logic [255:0] value;
-    for (int b = 0; b < 32; b++)
-      value[8*b+:8] = memory.exists(addr + b) ? memory[addr+b] : 8'hxx;
+    for (int b = 0; b < 32; b++) value[8*b+:8] = memory.exists(addr + b) ? memory[addr+b] : 8'hxx;
     return value;
   endfunction
 
-  // Batches and their expected completion records
+  // Batches, their expected completion records and the reference of the
+  // record stream: room in slots, the next free slot, and per read the SMEM
+  // records written, positions reserved and whether a reservation failed
   typedef struct {
     int ring;
     logic [6:0] epoch;
@@ -249,9 +303,21 @@ module tb_ret;
     int ok;
     int other;
     int records;
+    int room;
+    bit drop_positions;
   } batch_t;
 
+  typedef struct {
+    int slot;
+    logic [255:0] data;
+    bit written;
+  } placed_t;
+
   batch_t batches[$];
+  int read_smems[int];
+  int read_positions[int];
+  bit read_failed[int];
+  placed_t placed[int][$];
   int expected_order[16][$];
   int seq_next[16];
   int completions[16];
@@ -260,6 +326,14 @@ module tb_ret;
   logic [15:0] last_prod[16];
   bit auto_consume[16];
   logic [63:0] next_area = 64'h0000_0020_0000_0000;
+
+  function automatic int read_key(input int index, input int read);
+    return index * 4096 + read;
+  endfunction
+
+  function automatic logic [63:0] record_base(input int index);
+    return batches[index].res_addr + ((16 * batches[index].count + 31) / 32) * 32;
+  endfunction
 
   // Completion monitor: each CPL_PROD step is checked against the oldest batch
   always @(posedge clk) begin
@@ -270,8 +344,8 @@ module tb_ret;
         if (irq_err_event[q]) irq_err_count[q]++;
         if (ring_clear[q]) last_prod[q] = 16'd0;
         else if (prod != last_prod[q]) begin
-          automatic logic [15:0] mask = (16'd1 << cfg_cpl_size[q]) - 1;
-          automatic logic [63:0] slot = cfg_cpl_base[q] + 32 * (last_prod[q] & mask);
+          automatic logic [ 15:0] mask = (16'd1 << cfg_cpl_size[q]) - 1;
+          automatic logic [ 63:0] slot = cfg_cpl_base[q] + 32 * (last_prod[q] & mask);
           automatic logic [255:0] record = read_beat(slot);
           if (prod != last_prod[q] + 1) begin
             errors++;
@@ -320,6 +394,8 @@ module tb_ret;
     b.ok = 0;
     b.other = 0;
     b.records = 0;
+    b.room = record_space;
+    b.drop_positions = 0;
     index = batches.size();
     batches.push_back(b);
     expected_order[ring].push_back(index);
@@ -339,62 +415,323 @@ module tb_ret;
     ep_status   <= status;
     do @(posedge clk); while (!ep_ready);
     ep_valid <= 1'b0;
-    if (status != `KN_ST_OK) batches[index].status = status;
+    if (status != `KN_ST_OK) begin
+      batches[index].status = status;
+      batches[index].room   = 0;
+    end
   endtask
 
-  // Summary and record sources with random gaps
+  // Contexts: a read holds one context of one cluster from its first record
+  // until its summary is taken, as in a cluster
+  int read_cluster[int];
+  int read_ctx[int];
+  int read_pending[int];
+  int ctx_owner[CLUSTERS][CONTEXTS];
+  int ctx_successor[CLUSTERS][CONTEXTS];
+
+  // A follower takes the context in the cycle its owner's summary is taken
+  task automatic bind_read(input int index, input int read, input int cluster, input int ctx = -1,
+                           input bit follow = 0);
+    int key = read_key(index, read);
+    if (read_cluster.exists(key)) return;
+    if (follow && ctx >= 0 && ctx_owner[cluster][ctx] >= 0 && ctx_successor[cluster][ctx] < 0) begin
+      ctx_successor[cluster][ctx] = key;
+      read_cluster[key] = cluster;
+      read_ctx[key] = ctx;
+      read_pending[key] = 0;
+      return;
+    end
+    forever begin
+      int free[$];
+      for (int x = 0; x < CONTEXTS; x++)
+      if (ctx_owner[cluster][x] < 0 && ctx_successor[cluster][x] < 0 && (ctx < 0 || ctx == x))
+        free.push_back(x);
+      if (free.size() != 0) begin
+        free.shuffle();
+        ctx_owner[cluster][free[0]] = key;
+        read_cluster[key] = cluster;
+        read_ctx[key] = free[0];
+        read_pending[key] = 0;
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic forget_contexts;
+    read_cluster.delete();
+    read_ctx.delete();
+    read_pending.delete();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int x = 0; x < CONTEXTS; x++) begin
+        ctx_owner[c][x] = -1;
+        ctx_successor[c][x] = -1;
+      end
+    end
+  endtask
+
+  // Summary and record sources with random gaps; gap_percent 0 offers the
+  // next item in the cycle after a handshake
   typedef struct {
     int batch;
     int read;
+    int ctx;
     logic [7:0] status;
     logic [7:0] flags;
     logic [119:0] payload;
   } summary_t;
   summary_t sum_queue[SOURCES][$];
   summary_t sums_sent[$];
+  int gap_percent = 40;
 
   typedef struct {
     int batch;
+    int read;
+    int ctx;
+    bit expect_drop;
     logic [255:0] data;
   } record_t;
   record_t rec_queue[CLUSTERS][$];
-  logic [255:0] records_sent[int][$];
 
-  for (genvar s = 0; s < SOURCES; s++) begin : g_source
-    initial begin
-      forever begin
-        @(posedge clk);
-        if (sum_valid[s] && sum_ready[s]) begin
-          sums_sent.push_back(sum_queue[s].pop_front());
-          sum_valid[s] <= 1'b0;
-        end else if (!sum_valid[s] && sum_queue[s].size() != 0 && $urandom_range(99) < 60) begin
-          sum_valid[s] <= 1'b1;
-          sum_epoch[s*7+:7] <= batches[sum_queue[s][0].batch].epoch;
-          sum_read[s*12+:12] <= sum_queue[s][0].read;
-          sum_status[s*8+:8] <= sum_queue[s][0].status;
-          sum_flags[s*8+:8] <= sum_queue[s][0].flags;
-          sum_payload[s*120+:120] <= sum_queue[s][0].payload;
-        end
-      end
+  // Locate work expected per cluster, and walks waiting to come back
+  typedef struct {
+    int batch;
+    logic [6:0] epoch;
+    logic [3:0] ring;
+    logic [11:0] read;
+    logic [39:0] k;
+    logic [39:0] s;
+    logic [9:0] count;
+    logic capped;
+    logic [8:0] len;
+    logic [26:0] slot;
+  } work_t;
+  work_t work_expected[CLUSTERS][$];
+
+  typedef struct {
+    int batch;
+    logic [6:0] epoch;
+    logic [26:0] slot;
+    logic [255:0] data;
+    bit held;
+    longint due;
+  } walk_t;
+  walk_t walks[$];
+  bit hold_walks = 0;
+  int walk_delay = 60;
+  int loc_ready_percent = 70;
+  int positions_taken = 0;
+  logic [7:0] position_status_next = `KN_ST_OK;
+
+  // Cover counts of the forwarding cases
+  int back_to_back_records = 0;
+  int summary_after_record = 0;
+  int clear_then_record = 0;
+  longint last_record_cycle[CLUSTERS][CONTEXTS];
+  longint last_summary_cycle[CLUSTERS][CONTEXTS];
+
+  // Reference placement of one record as it is taken
+  task automatic place_record(input int cluster, input record_t item);
+    int key = read_key(item.batch, item.read);
+    int positions = (batches[item.batch].job == `KN_JOB_LOCATE) ? int'(item.data[191:176]) : 0;
+    int need = 1 + positions;
+    placed_t entry;
+    if (item.expect_drop || (read_failed.exists(key) && read_failed[key])) return;
+    if (batches[item.batch].room < need) begin
+      read_failed[key] = 1;
+      return;
     end
-  end
+    entry.slot = batches[item.batch].records;
+    entry.data = item.data;
+    entry.written = 1;
+    placed[item.batch].push_back(entry);
+    batches[item.batch].records += need;
+    batches[item.batch].room -= need;
+    read_smems[key] = (read_smems.exists(key) ? read_smems[key] : 0) + 1;
+    read_positions[key] = (read_positions.exists(key) ? read_positions[key] : 0) + positions;
+    if (positions != 0) begin
+      work_t work;
+      work.batch = item.batch;
+      work.epoch = batches[item.batch].epoch;
+      work.ring = 4'(batches[item.batch].ring);
+      work.read = item.data[139:128];
+      work.k = item.data[39:0];
+      work.s = item.data[119:80];
+      work.count = item.data[185:176];
+      work.capped = item.data[194];
+      work.len = 9'(item.data[175:160] - item.data[159:144]);
+      work.slot = 27'(entry.slot + 1);
+      work_expected[cluster].push_back(work);
+    end
+  endtask
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
     initial begin
       forever begin
         @(posedge clk);
+        // Records first, so that a summary can follow its last record at once
         if (rec_valid[c] && rec_ready[c]) begin
           automatic record_t item = rec_queue[c].pop_front();
-          records_sent[item.batch].push_back(item.data);
+          automatic int key = read_key(item.batch, item.read);
+          read_pending[key]--;
+          if (last_record_cycle[c][item.ctx] == cycle - 1) back_to_back_records++;
+          if (last_summary_cycle[c][item.ctx] == cycle - 1) clear_then_record++;
+          last_record_cycle[c][item.ctx] = cycle;
+          place_record(c, item);
           rec_valid[c] <= 1'b0;
-        end else if (!rec_valid[c] && rec_queue[c].size() != 0 && $urandom_range(99) < 60) begin
+        end
+        if (sum_valid[c] && sum_ready[c]) begin
+          automatic summary_t item = sum_queue[c].pop_front();
+          if (last_record_cycle[c][item.ctx] == cycle - 1) summary_after_record++;
+          last_summary_cycle[c][item.ctx] = cycle;
+          ctx_owner[c][item.ctx] = ctx_successor[c][item.ctx];
+          ctx_successor[c][item.ctx] = -1;
+          read_cluster.delete(read_key(item.batch, item.read));
+          sums_sent.push_back(item);
+          sum_valid[c] <= 1'b0;
+        end
+        if ((!rec_valid[c] || rec_ready[c]) && rec_queue[c].size() != 0 &&
+            ctx_owner[c][rec_queue[c][0].ctx] == read_key(
+                rec_queue[c][0].batch, rec_queue[c][0].read
+            ) && $urandom_range(
+                99
+            ) >= gap_percent) begin
           rec_valid[c] <= 1'b1;
           rec_epoch[c*7+:7] <= batches[rec_queue[c][0].batch].epoch;
           rec_data[c*256+:256] <= rec_queue[c][0].data;
+          rec_ctx[c*CTX_W+:CTX_W] <= CTX_W'(rec_queue[c][0].ctx);
+        end
+        if ((!sum_valid[c] || sum_ready[c]) && sum_queue[c].size() != 0 && read_pending[read_key(
+                sum_queue[c][0].batch, sum_queue[c][0].read
+            )] == 0 && $urandom_range(
+                99
+            ) >= gap_percent) begin
+          sum_valid[c] <= 1'b1;
+          sum_epoch[c*7+:7] <= batches[sum_queue[c][0].batch].epoch;
+          sum_read[c*12+:12] <= sum_queue[c][0].read;
+          sum_status[c*8+:8] <= sum_queue[c][0].status;
+          sum_flags[c*8+:8] <= sum_queue[c][0].flags;
+          sum_payload[c*120+:120] <= sum_queue[c][0].payload;
+          sum_ctx[c*CTX_W+:CTX_W] <= CTX_W'(sum_queue[c][0].ctx);
+        end
+      end
+    end
+
+    // Walk engine: take work, check it, and start its walks
+    initial begin
+      forever begin
+        @(posedge clk);
+        if (loc_valid[c] && loc_ready[c]) begin
+          if (work_expected[c].size() == 0) begin
+            errors++;
+            $display("ERROR cluster %0d locate work with none expected (cycle %0d)", c, cycle);
+          end else begin
+            automatic work_t w = work_expected[c].pop_front();
+            check($sformatf("cluster %0d work epoch", c), loc_epoch[c*7+:7], w.epoch);
+            check($sformatf("cluster %0d work ring", c), loc_ring[c*4+:4], w.ring);
+            check($sformatf("cluster %0d work read", c), loc_read[c*12+:12], w.read);
+            check($sformatf("cluster %0d work k", c), loc_k[c*40+:40], w.k);
+            check($sformatf("cluster %0d work s", c), loc_s[c*40+:40], w.s);
+            check($sformatf("cluster %0d work count", c), loc_count[c*10+:10], w.count);
+            check($sformatf("cluster %0d work capped", c), loc_capped[c], w.capped);
+            check($sformatf("cluster %0d work len", c), loc_len[c*9+:9], w.len);
+            check($sformatf("cluster %0d work slot", c), loc_slot[c*27+:27], w.slot);
+            for (int j = 0; j < int'(w.count); j++) begin
+              automatic walk_t walk;
+              walk.batch = w.batch;
+              walk.epoch = w.epoch;
+              walk.slot = 27'(w.slot + j);
+              walk.data = {
+                $urandom(),
+                $urandom(),
+                $urandom(),
+                $urandom(),
+                $urandom(),
+                $urandom(),
+                $urandom(),
+                $urandom()
+              };
+              walk.data[127:120] = `KN_REC_TYPE_POS;
+              walk.data[103:96] = position_status_next;
+              walk.data[143:128] = 16'(w.read);
+              walk.held = hold_walks;
+              walk.due = cycle + $urandom_range(0, walk_delay);
+              walks.push_back(walk);
+            end
+          end
+        end
+        loc_ready <= (rst_n && ($urandom_range(
+            99
+        ) < loc_ready_percent)) ? {CLUSTERS{1'b1}} : {CLUSTERS{1'b0}};
+      end
+    end
+  end
+
+  // The read decoder's summaries carry no context
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (sum_valid[CLUSTERS] && sum_ready[CLUSTERS]) begin
+        sums_sent.push_back(sum_queue[CLUSTERS].pop_front());
+        sum_valid[CLUSTERS] <= 1'b0;
+      end else if (!sum_valid[CLUSTERS] && sum_queue[CLUSTERS].size() != 0 && $urandom_range(
+              99
+          ) >= gap_percent) begin
+        sum_valid[CLUSTERS] <= 1'b1;
+        sum_epoch[CLUSTERS*7+:7] <= batches[sum_queue[CLUSTERS][0].batch].epoch;
+        sum_read[CLUSTERS*12+:12] <= sum_queue[CLUSTERS][0].read;
+        sum_status[CLUSTERS*8+:8] <= sum_queue[CLUSTERS][0].status;
+        sum_flags[CLUSTERS*8+:8] <= sum_queue[CLUSTERS][0].flags;
+        sum_payload[CLUSTERS*120+:120] <= sum_queue[CLUSTERS][0].payload;
+      end
+    end
+  end
+
+  // Finished walks come back in any order, each into its own slot
+  typedef struct {
+    int batch;
+    logic [26:0] slot;
+    logic [255:0] data;
+    bit written;
+  } position_t;
+  position_t positions_sent[$];
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && pos_valid && pos_ready) begin
+        automatic position_t p;
+        p.batch = walks[0].batch;
+        p.slot = walks[0].slot;
+        p.data = walks[0].data;
+        p.written = !batches[walks[0].batch].drop_positions;
+        positions_sent.push_back(p);
+        void'(walks.pop_front());
+        positions_taken++;
+        pos_valid <= 1'b0;
+      end else if (!pos_valid && rst_n && $urandom_range(99) >= gap_percent) begin
+        automatic int ready[$];
+        foreach (walks[i]) if (!walks[i].held && walks[i].due <= cycle) ready.push_back(i);
+        if (ready.size() != 0) begin
+          automatic int pick = ready[$urandom_range(ready.size()-1)];
+          automatic walk_t walk = walks[pick];
+          walks.delete(pick);
+          walks.push_front(walk);
+          pos_valid <= 1'b1;
+          pos_epoch <= walk.epoch;
+          pos_slot  <= walk.slot;
+          pos_data  <= walk.data;
         end
       end
     end
   end
+
+  task automatic release_walks;
+    foreach (walks[i]) begin
+      walks[i].held = 0;
+      walks[i].due  = cycle + $urandom_range(0, walk_delay);
+    end
+  endtask
 
   function automatic logic [119:0] random_payload(input logic [1:0] job);
     logic [119:0] value = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -402,26 +739,55 @@ module tb_ret;
     return value;
   endfunction
 
-  // Queue one summary; the expected counts follow its status
+  // Queue one summary; the expected counts follow its status. A read that
+  // holds a context sends it from that context.
   task automatic post_summary(input int index, input int read, input logic [7:0] status,
                               input int source = -1);
     summary_t item;
+    int key = read_key(index, read);
     item.batch = index;
     item.read = read;
     item.status = status;
-    item.flags = (batches[index].job == `KN_JOB_COUNT) ? 8'h00 : 8'($urandom_range(7));
+    item.flags = (batches[index].job == `KN_JOB_COUNT) ? 8'h00 : 8'($urandom_range(7) & 3'b101);
     item.payload = random_payload(batches[index].job);
+    item.ctx = -1;
+    if (read_cluster.exists(key)) source = read_cluster[key];
+    else if (source < 0) source = $urandom_range(SOURCES - 1);
+    if (source < CLUSTERS) begin
+      bind_read(index, read, source);
+      item.ctx = read_ctx[key];
+    end
     if (status == `KN_ST_OK) batches[index].ok++;
     else batches[index].other++;
-    sum_queue[(source < 0) ? $urandom_range(SOURCES - 1) : source].push_back(item);
+    sum_queue[source].push_back(item);
   endtask
 
-  task automatic post_record(input int index, input int cluster, input bit counted = 1);
+  // Queue one SMEM record of a read; locate records name their positions
+  task automatic post_record(input int index, input int cluster, input bit expect_drop = 0,
+                             input int read = 0, input int positions = 0, input int ctx = -1,
+                             input bit follow = 0);
     record_t item;
+    int key = read_key(index, read);
+    int start = $urandom_range(0, 200);
+    if (read_cluster.exists(key)) cluster = read_cluster[key];
+    bind_read(index, read, cluster, ctx, follow);
     item.batch = index;
-    item.data = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                 $urandom(), $urandom()};
-    if (counted) batches[index].records++;
+    item.read = read;
+    item.ctx = read_ctx[key];
+    item.expect_drop = expect_drop;
+    item.data = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    if (batches[index].job == `KN_JOB_LOCATE) begin
+      item.data[127:120] = `KN_REC_TYPE_SMEM;
+      item.data[143:128] = 16'(read);
+      item.data[159:144] = 16'(start);
+      item.data[175:160] = 16'(start + $urandom_range(1, 120));
+      item.data[191:176] = 16'(positions);
+      item.data[199:192] = {5'd0, $urandom_range(1) == 1, 2'd0};
+      item.data[255:200] = '0;
+    end
+    read_pending[key]++;
     rec_queue[cluster].push_back(item);
   endtask
 
@@ -436,8 +802,9 @@ module tb_ret;
       waited++;
       foreach (sum_queue[s]) if (sum_queue[s].size() != 0) queued = 1;
       foreach (rec_queue[c]) if (rec_queue[c].size() != 0) queued = 1;
-      if (!queued && acks.size() == 0 && sum_valid == 0 && rec_valid == 0 && !wr_valid &&
-          !ack_valid && (allow_open || !busy))
+      foreach (walks[i]) if (!walks[i].held) queued = 1;
+      if (!queued && acks.size() == 0 && sum_valid == 0 && rec_valid == 0 && !pos_valid &&
+          !wr_valid && !ack_valid && (allow_open || !busy))
         calm++;
       else calm = 0;
     end
@@ -449,34 +816,65 @@ module tb_ret;
 
   // Records are taken before the summary of their read, as a cluster sends them
   task automatic wait_records;
-    while (rec_queue[0].size() != 0 || rec_queue[1].size() != 0 || rec_valid != 0)
-      @(posedge clk);
+    while (rec_queue[0].size() != 0 || rec_queue[1].size() != 0 || rec_valid != 0) @(posedge clk);
   endtask
 
-  // Summary table and record stream of a finished batch
+  task automatic wait_summaries;
+    bit queued = 1;
+    while (queued) begin
+      @(posedge clk);
+      queued = (sum_valid != 0);
+      foreach (sum_queue[s]) if (sum_queue[s].size() != 0) queued = 1;
+    end
+  endtask
+
+  // Summary table, record stream and positions of a finished batch
   task automatic check_area(input int index);
     batch_t b = batches[index];
+    logic [63:0] base = record_base(index);
     foreach (sums_sent[i]) begin
       if (sums_sent[i].batch == index) begin
         automatic summary_t s = sums_sent[i];
-        automatic logic [127:0] expected = (b.job == `KN_JOB_COUNT) ? {s.status, s.payload} :
-            {s.status, s.flags, s.payload[111:0]};
+        automatic int key = read_key(index, s.read);
+        automatic logic [127:0] expected;
         automatic logic [255:0] beat = read_beat({b.res_addr[63:5] + (s.read >> 1), 5'd0});
         automatic logic [127:0] entry = s.read[0] ? beat[255:128] : beat[127:0];
+        if (b.job == `KN_JOB_COUNT) expected = {s.status, s.payload};
+        else if (s.ctx < 0) expected = {s.status, s.flags, s.payload[111:0]};
+        else
+          expected = {
+            s.status,
+            s.flags | (read_failed.exists(key) && read_failed[key] ? 8'h02 : 8'h00),
+            s.payload[111:48],
+            32'(read_positions.exists(key) ? read_positions[key] : 0),
+            16'(read_smems.exists(key) ? read_smems[key] : 0)
+          };
         check($sformatf("batch %0d summary %0d", index, s.read), entry, expected);
       end
     end
-    if (records_sent.exists(index)) begin
-      automatic logic [63:0] base = b.res_addr + ((16 * b.count + 31) / 32) * 32;
-      for (int k = 0; k < b.records; k++)
-        check($sformatf("batch %0d record %0d", index, k), read_beat(base + 32 * k),
-              records_sent[index][k]);
+    if (placed.exists(index)) begin
+      placed_t list[$] = placed[index];
+      foreach (list[k])
+      check($sformatf("batch %0d record at slot %0d", index, list[k].slot), read_beat(
+            base + 32 * list[k].slot), list[k].data);
+    end
+    foreach (positions_sent[i]) begin
+      if (positions_sent[i].batch == index) begin
+        automatic logic [63:0] address = base + 32 * positions_sent[i].slot;
+        if (positions_sent[i].written)
+          check($sformatf("batch %0d position at slot %0d", index, positions_sent[i].slot),
+                read_beat(address), positions_sent[i].data);
+        else
+          check($sformatf(
+                "batch %0d dropped position at slot %0d written", index, positions_sent[i].slot),
+                writes_seen.exists(address), 1'b0);
+      end
     end
   endtask
 
   task automatic pulse_clear(input int ring);
     @(negedge clk);
-    ring_clear[ring] = 1'b1;
+    ring_clear[ring]   = 1'b1;
     cfg_cpl_cons[ring] = 16'd0;
     @(negedge clk);
     ring_clear[ring] = 1'b0;
@@ -505,8 +903,8 @@ module tb_ret;
     // Every read of every batch, shuffled across batches
     begin
       int pairs[$];
-      foreach (order[i]) for (int r = 0; r < batches[order[i]].count; r++)
-        pairs.push_back(order[i] * 4096 + r);
+      foreach (order[i])
+      for (int r = 0; r < batches[order[i]].count; r++) pairs.push_back(order[i] * 4096 + r);
       pairs.shuffle();
       foreach (pairs[i]) begin
         automatic int b = pairs[i] / 4096;
@@ -614,17 +1012,18 @@ module tb_ret;
     check("ring 4 still open", ring_open[4], 1'b1);
 
     // The remaining epochs drain and are freed without records
-    foreach (writes_seen[a]) if (a >= cfg_cpl_base[4] && a < cfg_cpl_base[4] + 128)
-      area_before[a] = 8'(writes_seen[a]);
+    foreach (writes_seen[a])
+      if (a >= cfg_cpl_base[4] && a < cfg_cpl_base[4] + 128) area_before[a] = 8'(writes_seen[a]);
     post_summary(later[0], 1, `KN_ST_ABORTED);
     post_summary(later[0], 0, `KN_ST_ABORTED);
     post_summary(later[1], 0, `KN_ST_ABORTED);
     wait_until_quiet();
     check("ring 4 open after drain", ring_open[4], 1'b0);
     check("ring 4 CPL_PROD after drain", cpl_prod[4*16+:16], 16'd1);
-    foreach (writes_seen[a]) if (a >= cfg_cpl_base[4] && a < cfg_cpl_base[4] + 128)
-      check($sformatf("completion writes at %h", a), writes_seen[a],
-            area_before.exists(a) ? area_before[a] : 0);
+    foreach (writes_seen[a])
+      if (a >= cfg_cpl_base[4] && a < cfg_cpl_base[4] + 128)
+        check($sformatf("completion writes at %h", a), writes_seen[a], area_before.exists(a
+              ) ? area_before[a] : 0);
     check("ring 4 completion interrupts", irq_cpl_count[4], 1);
     void'(expected_order[4].pop_front());
     void'(expected_order[4].pop_front());
@@ -663,8 +1062,8 @@ module tb_ret;
     while (ring_error[6*8+:8] == 8'h00) @(posedge clk);
     check("ring 6 first error", ring_error[6*8+:8], `KN_ST_WRITE_ERROR);
     check("ring 6 not faulted", ring_fault[6], 1'b0);
-    post_record(batch, 0, 0);
-    post_record(batch, 1, 0);
+    post_record(batch, 0, 1);
+    post_record(batch, 1, 1);
     wait_records();
     post_summary(batch, 0, `KN_ST_OK);
     post_summary(batch, 2, `KN_ST_OK);
@@ -675,8 +1074,8 @@ module tb_ret;
     check("ring 6 completions", completions[6], 1);
     check("ring 6 error interrupts", irq_err_count[6], 1);
     for (int k = 0; k < 2; k++)
-      check($sformatf("record %0d before the error", k),
-            read_beat(batches[batch].res_addr + 64 + 32 * k), records_sent[batch][k]);
+      check($sformatf("record %0d before the error", k), read_beat(
+            batches[batch].res_addr + 64 + 32 * k), placed[batch][k].data);
     check("record after the error", ^read_beat(batches[batch].res_addr + 64 + 64), 1'bx);
   endtask
 
@@ -700,12 +1099,12 @@ module tb_ret;
     repeat (4) @(posedge clk);
     check("ring 7 drop", ring_drop[7], 1'b1);
     check("ring 7 abort active", ring_abort_active[7], 1'b1);
-    post_record(second, 0, 0);
+    post_record(second, 0, 1, 1);
     wait_records();
     post_summary(second, 1, `KN_ST_ABORTED);
     post_summary(first, 2, `KN_ST_ABORTED);
     post_summary(first, 1, `KN_ST_ABORTED);
-    batches[first].status = `KN_ST_ABORTED;
+    batches[first].status  = `KN_ST_ABORTED;
     batches[second].status = `KN_ST_ABORTED;
     wait_until_quiet();
     check("ring 7 completions", completions[7], 2);
@@ -728,7 +1127,7 @@ module tb_ret;
     setup(faulty, `KN_ST_DESC_FAULT);
     allocate(8, tight, 2, `KN_JOB_SMEM, 2);
     setup(tight);
-    for (int k = 0; k < 4; k++) post_record(tight, 1, k < 2);
+    for (int k = 0; k < 4; k++) post_record(tight, 1);
     wait_records();
     post_summary(tight, 0, `KN_ST_OK);
     post_summary(tight, 1, `KN_ST_OK);
@@ -757,6 +1156,7 @@ module tb_ret;
     @(negedge clk);
     rst_n = 1'b0;
     acks.delete();
+    forget_contexts();
     alloc_valid = 1'b1;
     alloc_ring  = 9;
     ep_valid    = 1'b1;
@@ -764,7 +1164,8 @@ module tb_ret;
     ep_ring     = 9;
     ep_status   = `KN_ST_OK;
     for (int s = 0; s < SOURCES; s++) post_summary(interrupted, s, `KN_ST_OK, s);
-    for (int c = 0; c < CLUSTERS; c++) post_record(interrupted, c, 0);
+    for (int c = 0; c < CLUSTERS; c++) post_record(interrupted, c, 1, 4 + c);
+    pos_valid = 1'b1;
 
     // The first edge resets the state, then every cycle is checked
     @(negedge clk);
@@ -774,6 +1175,8 @@ module tb_ret;
       check("setup ready in reset", ep_ready, 1'b0);
       check("summary ready in reset", sum_ready, '0);
       check("record ready in reset", rec_ready, '0);
+      check("position ready in reset", pos_ready, 1'b0);
+      check("locate work valid in reset", loc_valid, '0);
       check("write valid in reset", wr_valid, 1'b0);
       check("error valid in reset", ret_err_valid, 1'b0);
     end
@@ -782,8 +1185,12 @@ module tb_ret;
     // Release with an allocation offered in the first cycle after reset
     foreach (sum_queue[s]) sum_queue[s].delete();
     foreach (rec_queue[c]) rec_queue[c].delete();
+    foreach (work_expected[c]) work_expected[c].delete();
+    walks.delete();
+    forget_contexts();
     sum_valid = '0;
     rec_valid = '0;
+    pos_valid = 1'b0;
     ep_valid = 1'b0;
     alloc_valid = 1'b0;
     acks.delete();
@@ -808,6 +1215,7 @@ module tb_ret;
   // Ring 10 holds back the response to each completion record. The ring's
   // next record must wait for it while ring 11 keeps completing. The second
   // record fails, so the two batches drained behind it are freed unwritten.
+  // The MEM_ERROR read reaches the error unit first and stays the first error.
   task automatic phase_completion_in_flight;
     int first, failing, behind[2], flowing;
     int hold[2] = '{400, 3000};
@@ -833,7 +1241,7 @@ module tb_ret;
         @(posedge clk);
         if (stretch) begin
           foreach (acks[i])
-            if (acks[i].epoch == flight_epoch) acks[i].due = cycle + hold[written-1];
+          if (acks[i].epoch == flight_epoch) acks[i].due = cycle + hold[written-1];
           stretch = 0;
         end
         if (ack_valid && in_flight && ack_epoch == flight_epoch) begin
@@ -889,16 +1297,271 @@ module tb_ret;
     check("ring 10 completions", completions[10], 1);
     check("ring 10 completion interrupts", irq_cpl_count[10], 1);
     check("ring 10 fault", ring_fault[10], 1'b1);
-    check("ring 10 first error", ring_error[10*8+:8], `KN_ST_RING_FAULT);
+    check("ring 10 first error", ring_error[10*8+:8], `KN_ST_MEM_ERROR);
     check("ring 10 open after drain", ring_open[10], 1'b0);
     for (int k = 0; k < 64; k++)
-      check($sformatf("ring 10 completion slot %0d writes", k),
-            writes_seen.exists(area + 32 * k) ? writes_seen[area+32*k] : 0, (k < 2) ? 1 : 0);
+      check($sformatf("ring 10 completion slot %0d writes", k), writes_seen.exists(area + 32 * k
+            ) ? writes_seen[area+32*k] : 0, (k < 2) ? 1 : 0);
     check("ring 11 completions", completions[11], 5);
     check("ring 11 fault", ring_fault[11], 1'b0);
     for (int i = 0; i < 3; i++) void'(expected_order[10].pop_front());
     bad_beat.delete(bad);
     pulse_clear(10);
+  endtask
+
+
+  // Summary entry and completion record as written to host memory
+  function automatic logic [127:0] summary_entry(input int index, input int read);
+    logic [255:0] beat = read_beat({batches[index].res_addr[63:5] + (read >> 1), 5'd0});
+    return read[0] ? beat[255:128] : beat[127:0];
+  endfunction
+
+  function automatic logic [255:0] completion_record(input int ring, input int number);
+    logic [15:0] mask = (16'd1 << cfg_cpl_size[ring]) - 1;
+    return read_beat(cfg_cpl_base[ring] + 32 * (number & mask));
+  endfunction
+
+  // Summary fields an SMEM or locate read must show
+  task automatic check_counts(input int index, input int read, input int smems, input int positions,
+                              input bit overflow);
+    logic [127:0] entry = summary_entry(index, read);
+    check($sformatf("batch %0d read %0d SMEM records", index, read), entry[15:0], smems);
+    check($sformatf("batch %0d read %0d positions", index, read), entry[47:16], positions);
+    check($sformatf("batch %0d read %0d RESULT_OVERFLOW", index, read), entry[113], overflow);
+  endtask
+
+  task automatic wait_work;
+    int waited = 0;
+    while ((work_expected[0].size() != 0 || work_expected[1].size() != 0) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check("locate work taken", waited < 5000, 1'b1);
+  endtask
+
+  task automatic wait_walks;
+    int waited = 0;
+    bit open = 1;
+    while (open && waited < 10000) begin
+      @(posedge clk);
+      waited++;
+      open = pos_valid;
+      foreach (walks[i]) if (!walks[i].held) open = 1;
+    end
+    check("walks returned", open, 1'b0);
+  endtask
+
+  task automatic pulse_abort(input int ring);
+    @(negedge clk);
+    ring_abort_req[ring] = 1'b1;
+    @(negedge clk);
+    ring_abort_req[ring] = 1'b0;
+    repeat (4) @(posedge clk);
+    check($sformatf("ring %0d drop", ring), ring_drop[ring], 1'b1);
+  endtask
+
+  // Reservation at the edge of the room. The expected counts are worked out
+  // by hand from the locate rule: a record needs one slot plus one per
+  // position, and a read whose record did not fit gets no more.
+  task automatic phase_reservation;
+    int batch, smem;
+    $display("phase: reservation of records and positions");
+    cfg_cpl_size[12] = 3;
+    auto_consume[12] = 1;
+    allocate(12, batch, 4, `KN_JOB_LOCATE, 12);
+    setup(batch);
+    post_record(batch, 0, 0, 0, 3);  // 4 slots, 8 left
+    wait_records();
+    post_record(batch, 1, 0, 1, 8);  // 9 slots do not fit
+    wait_records();
+    post_record(batch, 1, 0, 1, 1);  // would fit, but its read failed
+    wait_records();
+    post_record(batch, 0, 0, 2, 7);  // exactly the 8 left
+    wait_records();
+    post_record(batch, 0, 0, 0, 1);  // nothing left
+    wait_records();
+    for (int r = 0; r < 3; r++) post_summary(batch, r, `KN_ST_OK);
+    post_summary(batch, 3, `KN_ST_LENGTH_ERROR, CLUSTERS);
+
+    // SMEM jobs take one slot a record
+    allocate(12, smem, 3, `KN_JOB_SMEM, 3);
+    setup(smem);
+    post_record(smem, 0, 0, 0);
+    post_record(smem, 0, 0, 0);
+    wait_records();
+    post_record(smem, 1, 0, 1);
+    post_record(smem, 1, 0, 1);
+    wait_records();
+    post_record(smem, 0, 0, 2);
+    wait_records();
+    for (int r = 0; r < 3; r++) post_summary(smem, r, `KN_ST_OK);
+    wait_until_quiet();
+
+    check("ring 12 completions", completions[12], 2);
+    check_counts(batch, 0, 1, 3, 1);
+    check_counts(batch, 1, 0, 0, 1);
+    check_counts(batch, 2, 1, 7, 0);
+    check("locate batch records", completion_record(12, 0) [127:96], 12);
+    check_counts(smem, 0, 2, 0, 0);
+    check_counts(smem, 1, 1, 0, 1);
+    check_counts(smem, 2, 0, 0, 1);
+    check("SMEM batch records", completion_record(12, 1) [127:96], 3);
+    check_area(batch);
+    check_area(smem);
+  endtask
+
+  // Records of one context on consecutive cycles, its summary in the cycle
+  // after the last of them, and the next read of that context right behind
+  task automatic phase_forwarding;
+    int batch;
+    int before_records = back_to_back_records;
+    int before_summary = summary_after_record;
+    int before_clear = clear_then_record;
+    $display("phase: back-to-back records and summaries of one context");
+    cfg_cpl_size[13] = 3;
+    auto_consume[13] = 1;
+    allocate(13, batch, 4, `KN_JOB_LOCATE, 64);
+    setup(batch);
+    gap_percent = 0;
+    loc_ready_percent = 100;
+    for (int k = 0; k < 4; k++) post_record(batch, 0, 0, 0, 1 + k, 1);
+    post_summary(batch, 0, `KN_ST_OK);
+    for (int k = 0; k < 2; k++) post_record(batch, 0, 0, 1, 2, 1, 1);
+    post_summary(batch, 1, `KN_ST_OK);
+    wait_summaries();
+    gap_percent = 40;
+    loc_ready_percent = 70;
+    post_summary(batch, 2, `KN_ST_OK);
+    post_summary(batch, 3, `KN_ST_OK);
+    wait_until_quiet();
+    check("ring 13 completions", completions[13], 1);
+    check_counts(batch, 0, 4, 10, 0);
+    check_counts(batch, 1, 2, 4, 0);
+    check("records on consecutive cycles", (back_to_back_records - before_records) >= 3, 1'b1);
+    check("summary the cycle after its record", (summary_after_record - before_summary) >= 1, 1'b1);
+    check("record the cycle after a summary", (clear_then_record - before_clear) >= 1, 1'b1);
+    check_area(batch);
+  endtask
+
+  // A result write fails while positions are still out: they are counted
+  // and not written, and the batch completes once they are all back
+  task automatic phase_write_error_walks;
+    int batch;
+    $display("phase: write error with positions in flight");
+    allocate(13, batch, 2, `KN_JOB_LOCATE, 30);
+    setup(batch);
+    hold_walks = 1;
+    post_record(batch, 0, 0, 0, 4);
+    post_record(batch, 1, 0, 1, 3);
+    wait_records();
+    wait_work();
+    bad = batches[batch].res_addr;
+    bad_beat[bad] = 1;
+    post_summary(batch, 0, `KN_ST_OK);
+    begin
+      int waited = 0;
+      while (ring_error[13*8+:8] == 8'h00 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    check("ring 13 first error", ring_error[13*8+:8], `KN_ST_WRITE_ERROR);
+    batches[batch].drop_positions = 1;
+    batches[batch].status = `KN_ST_WRITE_ERROR;
+    post_summary(batch, 1, `KN_ST_OK);
+    repeat (200) @(posedge clk);
+    check("ring 13 completions with walks out", completions[13], 1);
+    hold_walks = 0;
+    release_walks();
+    wait_until_quiet();
+    bad_beat.delete(bad);
+    check("ring 13 completions", completions[13], 2);
+    begin
+      placed_t list[$] = placed[batch];
+      foreach (list[k])
+      check($sformatf("record at slot %0d", list[k].slot), read_beat(
+            record_base(batch) + 32 * list[k].slot), list[k].data);
+    end
+    foreach (positions_sent[i])
+      if (positions_sent[i].batch == batch)
+        check($sformatf("position at slot %0d after the write error", positions_sent[i].slot),
+              writes_seen.exists(record_base(batch) + 32 * positions_sent[i].slot), 1'b0);
+  endtask
+
+  // Positions before and after the summary; the epoch waits for its walks,
+  // and a position with MEM_ERROR reports to the ring
+  task automatic phase_walks;
+    int batch;
+    $display("phase: epochs wait for their walks");
+    cfg_cpl_size[14] = 3;
+    auto_consume[14] = 1;
+    allocate(14, batch, 3, `KN_JOB_LOCATE, 40);
+    setup(batch);
+    post_record(batch, 0, 0, 0, 5);
+    post_record(batch, 0, 0, 0, 2);
+    wait_records();
+    wait_work();
+    wait_walks();
+    post_summary(batch, 0, `KN_ST_OK);
+
+    hold_walks = 1;
+    post_record(batch, 1, 0, 1, 6);
+    wait_records();
+    wait_work();
+    position_status_next = `KN_ST_MEM_ERROR;
+    post_record(batch, 1, 0, 1, 1);
+    wait_records();
+    wait_work();
+    position_status_next = `KN_ST_OK;
+    post_summary(batch, 1, `KN_ST_OK);
+    post_summary(batch, 2, `KN_ST_OK, CLUSTERS);
+    wait_summaries();
+    repeat (300) @(posedge clk);
+    check("ring 14 completions with walks out", completions[14], 0);
+    check("ring 14 open with walks out", ring_open[14], 1'b1);
+    check("ring 14 error before the positions", ring_error[14*8+:8], 8'h00);
+    hold_walks = 0;
+    release_walks();
+    wait_until_quiet();
+    check("ring 14 completions", completions[14], 1);
+    check("ring 14 first error", ring_error[14*8+:8], `KN_ST_MEM_ERROR);
+    check("ring 14 error interrupts", irq_err_count[14], 1);
+    check_counts(batch, 0, 2, 7, 0);
+    check_counts(batch, 1, 2, 7, 0);
+    check_area(batch);
+  endtask
+
+  // Walks of an aborted ring still come back, ABORTED or not, and are
+  // counted without being written before the epoch completes
+  task automatic phase_abort_walks;
+    int batch;
+    $display("phase: positions of an aborted ring");
+    cfg_cpl_size[15] = 3;
+    auto_consume[15] = 1;
+    allocate(15, batch, 2, `KN_JOB_LOCATE, 30);
+    setup(batch);
+    hold_walks = 1;
+    post_record(batch, 0, 0, 0, 4);
+    post_record(batch, 1, 0, 1, 3);
+    wait_records();
+    wait_work();
+    post_summary(batch, 0, `KN_ST_OK);
+    post_summary(batch, 1, `KN_ST_OK);
+    wait_summaries();
+    pulse_abort(15);
+    repeat (200) @(posedge clk);
+    check("ring 15 completions with walks out", completions[15], 0);
+    check("ring 15 abort done with walks out", ring_abort_done[15], 1'b0);
+    batches[batch].drop_positions = 1;
+    batches[batch].status = `KN_ST_ABORTED;
+    foreach (walks[i]) if (i % 2 == 1) walks[i].data[103:96] = `KN_ST_ABORTED;
+    hold_walks = 0;
+    release_walks();
+    wait_until_quiet();
+    check("ring 15 completions", completions[15], 1);
+    check("ring 15 abort done", ring_abort_done[15], 1'b1);
+    check_area(batch);
+    pulse_clear(15);
   endtask
 
   initial begin
@@ -913,6 +1576,7 @@ module tb_ret;
       last_prod[q] = 0;
       auto_consume[q] = 0;
     end
+    forget_contexts();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -925,9 +1589,17 @@ module tb_ret;
     phase_fault_and_overflow();
     phase_reset();
     phase_completion_in_flight();
+    phase_reservation();
+    phase_forwarding();
+    phase_write_error_walks();
+    phase_walks();
+    phase_abort_walks();
 
     check("busy at the end", busy, 1'b0);
     check("open rings at the end", ring_open, 16'h0);
+    check("walks left at the end", walks.size(), 0);
+    foreach (work_expected[c])
+    check($sformatf("cluster %0d locate work missing at the end", c), work_expected[c].size(), 0);
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);
@@ -937,7 +1609,7 @@ module tb_ret;
   end
 
   initial begin
-    #400000;
+    #1000000;
     $display("TEST FAILED: watchdog");
     $error("watchdog");
     $finish;
