@@ -1,4 +1,7 @@
-// Checker bound to kn_ret: epoch ownership, release order and completion slots
+`include "kn_defs.vh"
+
+// Checkers of the result writer: epoch ownership, release order, completion
+// slots, the context table and the write queues
 module kn_ret_chk #(
     parameter EPOCHS = 128,
     parameter EW     = 7
@@ -110,3 +113,194 @@ module kn_ret_chk #(
   );
 
 endmodule
+
+// Context table against a shadow copy, queue space, setup order, locate work
+module kn_ret_place_chk #(
+    parameter CLUSTERS  = 4,
+    parameter TABLE_AW  = 11,
+    parameter ENTRY_W   = 44,
+    parameter EW        = 7,
+    parameter SUM_DEPTH = 8,
+    parameter REC_DEPTH = 8,
+    parameter LOC_DEPTH = 4
+) (
+    input                                    clk,
+    input                                    rst_n,
+    input                                    table_wen,
+    input [                    TABLE_AW-1:0] table_waddr,
+    input [                     ENTRY_W-1:0] table_wdata,
+    input                                    b_valid,
+    input                                    b_table,
+    input [                    TABLE_AW-1:0] b_row,
+    input [                     ENTRY_W-1:0] b_entry,
+    input                                    a_fire,
+    input [                          EW-1:0] a_epoch,
+    input                                    area_valid,
+    input [                          EW-1:0] area_epoch,
+    input                                    sum_push,
+    input [         $clog2(SUM_DEPTH+1)-1:0] sum_queued,
+    input                                    rec_push,
+    input [         $clog2(REC_DEPTH+1)-1:0] rec_queued,
+    input                                    loc_push,
+    input [                            31:0] loc_cluster,
+    input [CLUSTERS*$clog2(LOC_DEPTH+1)-1:0] loc_queued,
+    input [                    CLUSTERS-1:0] m_loc_valid,
+    input [                    CLUSTERS-1:0] m_loc_ready,
+    input [        CLUSTERS*`KN_EPOCH_W-1:0] m_loc_epoch,
+    input [         CLUSTERS*`KN_RING_W-1:0] m_loc_ring,
+    input [     CLUSTERS*`KN_READ_IDX_W-1:0] m_loc_read,
+    input [          CLUSTERS*`KN_ROW_W-1:0] m_loc_k,
+    input [          CLUSTERS*`KN_ROW_W-1:0] m_loc_s,
+    input [    CLUSTERS*`KN_LOC_COUNT_W-1:0] m_loc_count,
+    input [                    CLUSTERS-1:0] m_loc_capped,
+    input [          CLUSTERS*`KN_LEN_W-1:0] m_loc_len,
+    input [      CLUSTERS*`KN_REC_IDX_W-1:0] m_loc_slot
+);
+
+  localparam QW = $clog2(LOC_DEPTH + 1);
+  localparam LOC_W = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + 2 * `KN_ROW_W +
+      `KN_LOC_COUNT_W + 1 + `KN_LEN_W + `KN_REC_IDX_W;
+
+  // Every entry read in stage B equals the last one written before it
+  logic [ENTRY_W-1:0] shadow[logic [TABLE_AW-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow.delete();
+    end else begin
+      if (b_valid && b_table && shadow.exists(b_row)) begin
+        assert (b_entry == shadow[b_row])
+        else
+          $error(
+              "kn_ret_place_chk: row %0d read %h, last written %h", b_row, b_entry, shadow[b_row]
+          );
+      end
+      if (table_wen) shadow[table_waddr] = table_wdata;
+    end
+  end
+
+  // No item of an epoch enters in the cycle of the epoch's setup
+  assert property (@(posedge clk) disable iff (!rst_n) area_valid |-> !($past(
+      a_fire, 2
+  ) && ($past(
+      a_epoch, 2
+  ) == area_epoch)))
+  else $error("kn_ret_place_chk: epoch %0d had an item in the cycle of its setup", area_epoch);
+
+  // The space checks leave room for every push
+  assert property (@(posedge clk) disable iff (!rst_n) sum_push |-> sum_queued < SUM_DEPTH)
+  else $error("kn_ret_place_chk: summary pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_queued < REC_DEPTH)
+  else $error("kn_ret_place_chk: record pushed into a full queue");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   loc_push |-> loc_queued[loc_cluster*QW+:QW] < LOC_DEPTH)
+  else
+    $error("kn_ret_place_chk: locate work pushed into the full queue of cluster %0d", loc_cluster);
+
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_loc
+    kn_hs_chk #(
+        .WIDTH(LOC_W)
+    ) locate_work (
+        .clk(clk),
+        .rst_n(rst_n),
+        .valid(m_loc_valid[c]),
+        .ready(m_loc_ready[c]),
+        .data({
+          m_loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W],
+          m_loc_ring[c*`KN_RING_W+:`KN_RING_W],
+          m_loc_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W],
+          m_loc_k[c*`KN_ROW_W+:`KN_ROW_W],
+          m_loc_s[c*`KN_ROW_W+:`KN_ROW_W],
+          m_loc_count[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W],
+          m_loc_capped[c],
+          m_loc_len[c*`KN_LEN_W+:`KN_LEN_W],
+          m_loc_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W]
+        })
+    );
+  end
+
+endmodule
+
+// Position channel: the sender holds its offer, the write queue has room
+module kn_ret_pos_chk #(
+    parameter POS_DEPTH = 8
+) (
+    input                           clk,
+    input                           rst_n,
+    input                           s_pos_valid,
+    input                           s_pos_ready,
+    input [                  289:0] s_pos_payload,
+    input                           pos_push,
+    input [$clog2(POS_DEPTH+1)-1:0] pos_queued
+);
+
+  kn_hs_chk #(
+      .WIDTH(290)
+  ) positions (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_pos_valid),
+      .ready(s_pos_ready),
+      .data (s_pos_payload)
+  );
+
+  assert property (@(posedge clk) disable iff (!rst_n) pos_push |-> pos_queued < POS_DEPTH)
+  else $error("kn_ret_pos_chk: position pushed into a full queue");
+
+endmodule
+
+bind kn_ret_place kn_ret_place_chk #(
+    .CLUSTERS (CLUSTERS),
+    .TABLE_AW (TABLE_AW),
+    .ENTRY_W  (ENTRY_W),
+    .EW       (EW),
+    .SUM_DEPTH(SUM_DEPTH),
+    .REC_DEPTH(REC_DEPTH),
+    .LOC_DEPTH(LOC_DEPTH)
+) place_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .table_wen   (table_wen),
+    .table_waddr (table_waddr),
+    .table_wdata (table_wdata),
+    .b_valid     (b_valid_reg),
+    .b_table     (b_table_reg),
+    .b_row       (b_row_reg),
+    .b_entry     (b_entry),
+    .a_fire      (a_fire),
+    .a_epoch     (a_epoch),
+    .area_valid  (area_valid),
+    .area_epoch  (area_epoch),
+    .sum_push    (m_sum_valid),
+    .sum_queued  (sum_queued),
+    .rec_push    (m_rec_valid),
+    .rec_queued  (rec_queued),
+    .loc_push    (c_loc_valid_reg),
+    .loc_cluster ({{(32 - CL_W) {1'b0}}, c_cluster_reg}),
+    .loc_queued  (loc_queued),
+    .m_loc_valid (m_loc_valid),
+    .m_loc_ready (m_loc_ready),
+    .m_loc_epoch (m_loc_epoch),
+    .m_loc_ring  (m_loc_ring),
+    .m_loc_read  (m_loc_read),
+    .m_loc_k     (m_loc_k),
+    .m_loc_s     (m_loc_s),
+    .m_loc_count (m_loc_count),
+    .m_loc_capped(m_loc_capped),
+    .m_loc_len   (m_loc_len),
+    .m_loc_slot  (m_loc_slot)
+);
+
+bind kn_ret_pos kn_ret_pos_chk #(
+    .POS_DEPTH(POS_DEPTH)
+) pos_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_pos_valid  (s_pos_valid),
+    .s_pos_ready  (s_pos_ready),
+    .s_pos_payload({s_pos_epoch, s_pos_slot, s_pos_data}),
+    .pos_push     (m_pos_valid),
+    .pos_queued   (pos_queued)
+);
