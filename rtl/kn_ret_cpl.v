@@ -99,6 +99,8 @@ module kn_ret_cpl #(
   reg  [     RINGS-1:0] cpl_fault_reg;
   reg  [     RINGS-1:0] cpl_stopped_reg;
   reg  [     RINGS-1:0] credit_reg;
+  reg  [     RINGS-1:0] unclaim_reg;
+  reg                   busy_reg;
   reg  [     RINGS-1:0] irq_reg;
 
   wire [    EPOCHS-1:0] drained = settled & ~issued_reg;
@@ -119,10 +121,23 @@ module kn_ret_cpl #(
   wire              refill = !next_valid_reg || alloc_fire;
   wire              take_free = refill && !fresh_available && free_valid;
 
-  assign alloc_epoch = next_epoch_reg;
-  assign ring_credit = credit_reg & ~alloc_last_reg;
+  assign alloc_epoch   = next_epoch_reg;
+  assign ring_credit   = credit_reg & ~alloc_last_reg;
   assign s_alloc_ready = live && next_valid_reg && ring_credit[s_alloc_ring];
-  assign alloc_fire = s_alloc_valid && s_alloc_ready;
+
+  // The ring decode of an allocation goes round the credit select, because
+  // the ring lists update from it in the same cycle
+  reg     [RINGS-1:0] alloc_ring_hot;
+  integer             ring;
+
+  always @* begin
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin
+      alloc_ring_hot[ring] = s_alloc_valid && (s_alloc_ring == ring[RW-1:0]) && live &&
+          next_valid_reg && ring_credit[ring];
+    end
+  end
+
+  assign alloc_fire = |alloc_ring_hot;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -183,7 +198,6 @@ module kn_ret_cpl #(
   reg cpl2_valid_reg;
   wire cpl_space = ({1'b0, cpl_queued} + cpl1_valid_reg + cpl2_valid_reg) < CPL_DEPTH;
   reg [RINGS-1:0] issue_request;
-  integer ring;
 
   always @* begin
     for (ring = 0; ring < RINGS; ring = ring + 1) begin
@@ -316,7 +330,6 @@ module kn_ret_cpl #(
   assign retire_epoch = head_reg[retire_ring];
 
   // One-hot decodes of every table access
-  wire [RINGS-1:0] alloc_ring_hot = alloc_fire ? (RING_ONE << s_alloc_ring) : {RINGS{1'b0}};
   wire [RINGS-1:0] cpl1_ring_hot = cpl1_valid_reg ? (RING_ONE << cpl1_ring_reg) : {RINGS{1'b0}};
   wire [RINGS-1:0] cpl_ack_ring_hot = ack_completion ? (RING_ONE << ack_ring) : {RINGS{1'b0}};
   wire [RINGS-1:0] cpl_fault_hot = ack_error ? cpl_ack_ring_hot : {RINGS{1'b0}};
@@ -343,8 +356,15 @@ module kn_ret_cpl #(
       cpl_fault_reg   <= {RINGS{1'b0}};
       cpl_stopped_reg <= {RINGS{1'b0}};
       credit_reg      <= {RINGS{1'b0}};
+      unclaim_reg     <= {RINGS{1'b0}};
       irq_reg         <= {RINGS{1'b0}};
+      busy_reg        <= 1'b0;
     end else begin
+      // An epoch freed without a record gives back its slot a cycle later,
+      // which only holds back credit for that cycle
+      unclaim_reg <= retire_grant & ~retire_record;
+      busy_reg <= cpl_fire || cpl1_valid_reg;
+
       for (ring = 0; ring < RINGS; ring = ring + 1) begin
         // Open epochs and the list; an epoch freed without a record was never issued
         open_count_reg[ring] <= open_count_reg[ring] +
@@ -379,7 +399,7 @@ module kn_ret_cpl #(
         if (retire_grant[ring] && retire_record[ring]) prod_reg[ring] <= prod_reg[ring] + 1'b1;
         claimed_reg[ring] <= claimed_reg[ring] +
             {{(`KN_RIDX_W - 1) {1'b0}}, alloc_ring_hot[ring]} -
-            {{(`KN_RIDX_W - 1) {1'b0}}, retire_grant[ring] && !retire_record[ring]};
+            {{(`KN_RIDX_W - 1) {1'b0}}, unclaim_reg[ring]};
 
         // Completion write failures
         if (cpl_fault_hot[ring]) cpl_fault_reg[ring] <= 1'b1;
@@ -436,7 +456,7 @@ module kn_ret_cpl #(
 
   assign ring_open = ring_busy;
   assign irq_cpl_event = irq_reg;
-  assign busy = cpl1_valid_reg || cpl2_valid_reg;
+  assign busy = busy_reg;
 
   wire unused_bits = |{free_list_ready, free_list_count};
 

@@ -395,15 +395,18 @@ LOC_DEPTH+1
   wire [`KN_SUMMARY_W-1:0] b_entry_out = (b_job == `KN_JOB_COUNT) ? {b_status, b_payload} :
       {b_status, b_sum_flags, b_sum_payload};
 
-  // Low half of the write address: summary at its read, record at its slot
-  wire [32:0] b_low = b_rec_reg ? ({1'b0, b_base[31:0]} + {1'b0, b_records_reg, 5'd0}) :
-      ({1'b0, b_res_addr[31:0]} + {17'd0, b_read, 4'd0});
-  wire [31:0] b_high = b_rec_reg ? b_base[63:32] : b_res_addr[63:32];
+  // Write address: a summary at its read, a record at its slot. The add is
+  // split over stages B and C, because its operands come straight from the
+  // area RAM.
+  wire [ADDR_W-1:0] b_start = b_rec_reg ? b_base : b_res_addr;
+  wire [31:0] b_offset = b_rec_reg ? {b_records_reg, 5'd0} : {16'd0, b_read, 4'd0};
+  wire [16:0] b_low = {1'b0, b_start[15:0]} + {1'b0, b_offset[15:0]};
 
-  // Stage C: upper address half, writes, locate work and epoch events
+  // Stage C: rest of the address, writes, locate work and epoch events
   reg [EW-1:0] c_epoch_reg;
-  reg [31:0] c_high_reg;
-  reg [32:0] c_low_reg;
+  reg [47:0] c_start_reg;
+  reg [15:0] c_offset_reg;
+  reg [16:0] c_low_reg;
   reg [`KN_RECORD_W-1:0] c_data_reg;
   reg [REC_W-1:0] c_slot_reg;
   reg [`KN_STATUS_W-1:0] c_status_reg;
@@ -425,7 +428,8 @@ LOC_DEPTH+1
     if (b_valid_reg) begin
       c_epoch_reg <= b_epoch_reg;
       c_cluster_reg <= b_cluster_reg;
-      c_high_reg <= b_high;
+      c_start_reg <= b_start[ADDR_W-1:16];
+      c_offset_reg <= b_offset[31:16];
       c_low_reg <= b_low;
       c_data_reg <= b_rec_reg ? b_data_reg : {{(`KN_RECORD_W - `KN_SUMMARY_W) {1'b0}}, b_entry_out};
       c_slot_reg <= b_records_reg;
@@ -434,7 +438,10 @@ LOC_DEPTH+1
     end
   end
 
-  wire [ADDR_W-1:0] c_addr = {c_high_reg + {31'd0, c_low_reg[32]}, c_low_reg[31:0]};
+  wire [16:0] c_middle = {1'b0, c_start_reg[15:0]} + {1'b0, c_offset_reg} + {16'd0, c_low_reg[16]};
+  wire [ADDR_W-1:0] c_addr = {
+    c_start_reg[47:16] + {31'd0, c_middle[16]}, c_middle[15:0], c_low_reg[15:0]
+  };
 
   assign m_sum_valid = c_sum_valid_reg;
   assign m_sum_addr = {c_addr[ADDR_W-1:5], 5'd0};
@@ -505,8 +512,15 @@ LOC_DEPTH+1
     end
   endgenerate
 
-  assign busy = b_valid_reg || c_sum_valid_reg || c_rec_valid_reg || c_loc_valid_reg ||
-      (|m_loc_valid);
+  // Busy has its own register, so that the output does not load the stage valids
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= a_fire || b_valid_reg;
+  end
+
+  assign busy = busy_reg || (|m_loc_valid);
 
   // Record bits the work item does not carry; the epoch port is wider than EW
   wire unused_bits = |{grant_index, a_epoch_port, c_length, c_data_reg[`KN_SREC_READ]};

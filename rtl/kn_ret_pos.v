@@ -44,6 +44,7 @@ module kn_ret_pos #(
   localparam REC_W = `KN_REC_IDX_W;
 
   reg           p1_valid_reg;
+  reg           busy_reg;
   reg           p2_valid_reg;
   wire          space = ({1'b0, pos_queued} + p1_valid_reg + p2_valid_reg) < POS_DEPTH;
   wire          fire = s_pos_valid && s_pos_ready;
@@ -74,8 +75,13 @@ module kn_ret_pos #(
   reg                    p1_drop_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) p1_valid_reg <= 1'b0;
-    else p1_valid_reg <= fire;
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+      busy_reg     <= 1'b0;
+    end else begin
+      p1_valid_reg <= fire;
+      busy_reg     <= fire || p1_valid_reg;
+    end
   end
 
   always @(posedge clk) begin
@@ -87,12 +93,15 @@ module kn_ret_pos #(
     end
   end
 
-  wire [            32:0] p1_low = {1'b0, base[31:0]} + {1'b0, p1_slot_reg, 5'd0};
+  // The address add is split over both stages, because its operand comes
+  // straight from the RAM
+  wire [            16:0] p1_low = {1'b0, base[15:0]} + {1'b0, p1_slot_reg[10:0], 5'd0};
 
   // Stage 2: upper half, into the write queue
   reg  [          EW-1:0] p2_epoch_reg;
-  reg  [            31:0] p2_high_reg;
-  reg  [            32:0] p2_low_reg;
+  reg  [            47:0] p2_base_reg;
+  reg  [            15:0] p2_slot_reg;
+  reg  [            16:0] p2_low_reg;
   reg  [`KN_RECORD_W-1:0] p2_data_reg;
   reg                     event_valid_reg;
   reg                     event_dropped_reg;
@@ -111,7 +120,8 @@ module kn_ret_pos #(
   always @(posedge clk) begin
     if (p1_valid_reg) begin
       p2_epoch_reg      <= p1_epoch_reg;
-      p2_high_reg       <= base[63:32];
+      p2_base_reg       <= base[ADDR_W-1:16];
+      p2_slot_reg       <= p1_slot_reg[REC_W-1:11];
       p2_low_reg        <= p1_low;
       p2_data_reg       <= p1_data_reg;
       event_dropped_reg <= p1_drop_reg;
@@ -120,7 +130,11 @@ module kn_ret_pos #(
   end
 
   assign m_pos_valid = p2_valid_reg;
-  assign m_pos_addr = {p2_high_reg + {31'd0, p2_low_reg[32]}, p2_low_reg[31:0]};
+  wire [16:0] p2_middle = {1'b0, p2_base_reg[15:0]} + {1'b0, p2_slot_reg} + {16'd0, p2_low_reg[16]};
+
+  assign m_pos_addr = {
+    p2_base_reg[47:16] + {31'd0, p2_middle[16]}, p2_middle[15:0], p2_low_reg[15:0]
+  };
   assign m_pos_data = p2_data_reg;
   assign m_pos_epoch = p2_epoch_reg;
 
@@ -128,7 +142,7 @@ module kn_ret_pos #(
   assign event_epoch = p2_epoch_reg;
   assign event_dropped = event_dropped_reg;
   assign event_status = event_status_reg;
-  assign busy = p1_valid_reg || p2_valid_reg || event_valid_reg;
+  assign busy = busy_reg;
 
   // The epoch port is wider than the table when EPOCHS is small
   wire unused_bits = |{s_pos_epoch};
