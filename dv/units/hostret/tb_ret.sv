@@ -752,7 +752,16 @@ module tb_ret;
     item.payload = random_payload(batches[index].job);
     item.ctx = -1;
     if (read_cluster.exists(key)) source = read_cluster[key];
-    else if (source < 0) source = $urandom_range(SOURCES - 1);
+    else if (source < 0) begin
+      // A random source is a cluster with a free context, or the read decoder
+      int open[$];
+      for (int c = 0; c < CLUSTERS; c++)
+      for (int x = 0; x < CONTEXTS; x++)
+      if (ctx_owner[c][x] < 0 && ctx_successor[c][x] < 0) open.push_back(c);
+      open.push_back(CLUSTERS);
+      open.push_back(CLUSTERS);
+      source = open[$urandom_range(open.size()-1)];
+    end
     if (source < CLUSTERS) begin
       bind_read(index, read, source);
       item.ctx = read_ctx[key];
@@ -910,8 +919,8 @@ module tb_ret;
         automatic int b = pairs[i] / 4096;
         automatic int r = pairs[i] % 4096;
         if (batches[b].job != `KN_JOB_COUNT && r == 0) begin
-          post_record(b, 0);
-          post_record(b, 0);
+          post_record(b, b % CLUSTERS);
+          post_record(b, b % CLUSTERS);
         end
       end
       wait_records();
