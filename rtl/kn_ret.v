@@ -203,6 +203,15 @@ module kn_ret #(
   };
   wire setup_busy = ep1_valid_reg || ep2_valid_reg;
 
+  // Placement takes items only outside setup; the flag has its own register
+  // so that the ready outputs do not wait on a widely loaded one
+  reg place_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) place_open_reg <= 1'b0;
+    else place_open_reg <= !(ep_fire || ep1_valid_reg);
+  end
+
   // Write responses
   reg ack1_valid_reg;
   reg [EW-1:0] ack1_epoch_reg;
@@ -327,8 +336,7 @@ module kn_ret #(
   ) place (
       .clk          (clk),
       .rst_n        (rst_n),
-      .live         (live_reg),
-      .setup_busy   (setup_busy),
+      .open         (place_open_reg),
       .area_valid   (ep2_valid_reg),
       .area_epoch   (ep2_epoch_reg),
       .area_job     (ep2_job_reg),

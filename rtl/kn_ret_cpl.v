@@ -155,7 +155,18 @@ module kn_ret_cpl #(
     end
   end
 
-  // The free list holds every epoch at most once, so it never fills
+  // The free list holds every epoch at most once, so it never fills. A
+  // released epoch joins it a cycle later, off the release path.
+  reg          free_push_reg;
+  reg [EW-1:0] free_epoch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) free_push_reg <= 1'b0;
+    else free_push_reg <= retire_fire;
+  end
+
+  always @(posedge clk) free_epoch_reg <= retire_epoch;
+
   wire                        free_list_ready;
   wire [$clog2(EPOCHS+1)-1:0] free_list_count;
 
@@ -165,9 +176,9 @@ module kn_ret_cpl #(
   ) free_list (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(retire_fire),
+      .s_valid(free_push_reg),
       .s_ready(free_list_ready),
-      .s_data (retire_epoch),
+      .s_data (free_epoch_reg),
       .m_valid(free_valid),
       .m_ready(take_free),
       .m_data (free_epoch),

@@ -20,8 +20,7 @@ module kn_ret_place #(
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
-    input  wire                                 live,
-    input  wire                                 setup_busy,
+    input  wire                                 open,
     // epoch setup and allocation
     input  wire                                 area_valid,
     input  wire [                       EW-1:0] area_epoch,
@@ -164,7 +163,6 @@ LOC_DEPTH+1
   // room land two cycles after the setup. An item of the epoch in the cycle
   // of its setup itself is ruled out by the read decoder, which dispatches a
   // batch's reads only after setting it up (the checker asserts it).
-  wire open = live && !setup_busy;
   wire [  CLUSTERS-1:0] rec_request = s_rec_valid & loc_space &
       {CLUSTERS{open && rec_space && !sweeping_reg}};
   wire [SOURCES-1:0] sum_open = {{(SOURCES - CLUSTERS) {1'b1}}, {CLUSTERS{!sweeping_reg}}};
@@ -333,11 +331,13 @@ LOC_DEPTH+1
       (b_records_reg + {{(REC_W - SMEMS_W) {1'b0}}, b_positions_reg} + 1'b1) : b_records_reg;
 
   // A record adds to its entry; a summary clears it
-  wire [REC_W-1:0] b_reserved_next = b_reserved +
-      {{(REC_W - SMEMS_W) {1'b0}}, b_write ? b_positions_reg : {SMEMS_W{1'b0}}};
+  // The sums are formed before the reservation is known and chosen after
+  wire [REC_W-1:0] b_reserved_sum = b_reserved + {{(REC_W - SMEMS_W) {1'b0}}, b_positions_reg};
+  wire [SMEMS_W-1:0] b_smems_sum = b_smems + 1'b1;
+  wire [REC_W-1:0] b_reserved_next = b_write ? b_reserved_sum : b_reserved;
+  wire [SMEMS_W-1:0] b_smems_next = b_write ? b_smems_sum : b_smems;
   wire [ENTRY_W-1:0] b_entry_next = b_rec_reg ?
-      {b_failed || b_overflow, b_reserved_next, b_smems + {{(SMEMS_W - 1) {1'b0}}, b_write}} :
-      {ENTRY_W{1'b0}};
+      {b_failed || b_overflow, b_reserved_next, b_smems_next} : {ENTRY_W{1'b0}};
 
   assign table_wen   = sweeping_reg || (b_valid_reg && b_table_reg);
   assign table_waddr = sweeping_reg ? sweep_reg : b_row_reg;
