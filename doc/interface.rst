@@ -284,7 +284,7 @@ Offset  Size   Field
 0x08    2      Descriptor sequence number (the ring index it was fetched at)
 0x0A    1      Batch status
 0x0B    1      Job type
-0x0C    4      Records written to the record stream
+0x0C    4      Record slots used in the record stream
 0x10    2      Reads finished with status OK
 0x12    2      Reads finished with another status
 0x14    12     Reserved, zero
@@ -296,6 +296,13 @@ DESC_FAULT or RING_FAULT has zero in both read counts and in the record
 count. The tag and job type of a RING_FAULT completion are not defined,
 because its descriptor may never have been read; the sequence number
 identifies it.
+
+The record count is the number of record slots the batch placed: every SMEM
+record written and, for a locate job, the position slots reserved with it.
+In a batch that completes with status OK every one of these slots is
+written before the completion record. In a batch that completes with
+ABORTED or WRITE_ERROR a slot may be left unwritten, because the positions
+of an aborted ring and the records after a failed write are dropped.
 
 Completion credit
 ~~~~~~~~~~~~~~~~~
