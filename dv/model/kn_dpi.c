@@ -148,6 +148,50 @@ int kn_model_genome_base(void *handle, long long position)
     return "ACGTN"[index->genome.base[position]];
 }
 
+int kn_model_text_base(void *handle, long long position)
+{
+    const kn_index *index = (const kn_index *)handle;
+    if (!index || position < 0 || (uint64_t)position >= index->text_length)
+        return 'N';
+    return "ACGT"[kn_text_at(index, (uint64_t)position)];
+}
+
+/* The host may load any table. The array grows to its full size on the first
+ * change, and entries at or above the count are kept but never used. */
+static int contig_grow(kn_index *index)
+{
+    kn_genome *genome = &index->genome;
+    uint64_t *grown;
+    if (genome->contig_capacity >= KN_MAX_CONTIGS)
+        return 0;
+    grown = realloc(genome->contig_start, sizeof(uint64_t) * KN_MAX_CONTIGS);
+    if (!grown)
+        return -1;
+    memset(grown + genome->contig_capacity, 0,
+           sizeof(uint64_t) * (size_t)(KN_MAX_CONTIGS - genome->contig_capacity));
+    genome->contig_start = grown;
+    genome->contig_capacity = KN_MAX_CONTIGS;
+    return 0;
+}
+
+int kn_model_contig_set(void *handle, int contig, long long start)
+{
+    kn_index *index = (kn_index *)handle;
+    if (!index || contig < 0 || contig >= KN_MAX_CONTIGS || start < 0 || contig_grow(index) != 0)
+        return -1;
+    index->genome.contig_start[contig] = (uint64_t)start;
+    return 0;
+}
+
+int kn_model_contig_set_count(void *handle, int count)
+{
+    kn_index *index = (kn_index *)handle;
+    if (!index || count < 1 || count > KN_MAX_CONTIGS || contig_grow(index) != 0)
+        return -1;
+    index->genome.contig_count = count;
+    return 0;
+}
+
 void kn_model_dram_line(void *handle, long long address, kn_bitvec *line)
 {
     uint8_t bytes[64];

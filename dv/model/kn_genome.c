@@ -122,6 +122,7 @@ static int make_contigs(kn_genome *genome, kn_rng *rng, int options)
         position += sizes[i];
     }
     genome->contig_count = count;
+    genome->contig_capacity = count;
     free(sizes);
     return 0;
 }

@@ -35,6 +35,9 @@ int kn_model_contig_count(void *index);
 long long kn_model_contig_start(void *index, int contig);
 long long kn_model_genome_length(void *index);
 int kn_model_genome_base(void *index, long long position);
+int kn_model_text_base(void *index, long long position);
+int kn_model_contig_set(void *index, int contig, long long start);
+int kn_model_contig_set_count(void *index, int count);
 void kn_model_dram_line(void *index, long long address, kn_bitvec *line);
 
 /* index arithmetic, for unit tests */

@@ -36,6 +36,7 @@ typedef struct {
     uint64_t length;
     uint8_t *base;
     int contig_count;
+    int contig_capacity;
     uint64_t *contig_start;
 } kn_genome;
 

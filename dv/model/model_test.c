@@ -823,6 +823,47 @@ static void test_dpi(void)
     kn_model_index_free(index);
 }
 
+/* A reloaded contig table: a full one, then fewer contigs over stale entries */
+static void test_contig_reload(void)
+{
+    void *handle = kn_model_index_build(9, 20000, 3, KN_OPT_NO_CACHE);
+    const kn_index *index = (const kn_index *)handle;
+    int original;
+    int c;
+    uint64_t x;
+
+    CHECK(handle != NULL, "20 kb index did not build");
+    if (!handle)
+        return;
+    original = kn_model_contig_count(handle);
+    CHECK(kn_model_text_base(handle, 0) == "ACGT"[index->text[0]] &&
+              kn_model_text_base(handle, 2 * 20000 - 1) == "TGCA"[index->text[0]] &&
+              kn_model_text_base(handle, 2 * 20000) == 'N',
+          "text base at the ends of the two strands");
+
+    /* full table: one-base contigs up to 16,000, then wider ones */
+    for (c = 0; c < KN_MAX_CONTIGS; c++)
+        kn_model_contig_set(handle, c, c < 16000 ? c : 16000 + (c - 16000) * 10);
+    CHECK(kn_model_contig_set_count(handle, KN_MAX_CONTIGS) == 0, "full contig count refused");
+    CHECK(kn_contig_of(index, 15999) == 15999 && kn_contig_of(index, 16005) == 16000 &&
+              kn_contig_of(index, 19999) == KN_MAX_CONTIGS - 1,
+          "contig of a position in the full table");
+
+    /* the first entries again, over the stale ones */
+    for (c = 0; c < 3; c++)
+        kn_model_contig_set(handle, c, c * 5000);
+    kn_model_contig_set_count(handle, 3);
+    for (x = 0; x < 20000; x += 997)
+        CHECK(kn_contig_of(index, x) == (int)(x / 5000 < 2 ? x / 5000 : 2),
+              "stale entry used for position %llu", (unsigned long long)x);
+    CHECK(kn_model_contig_set_count(handle, 0) != 0 &&
+              kn_model_contig_set_count(handle, KN_MAX_CONTIGS + 1) != 0 &&
+              kn_model_contig_set(handle, KN_MAX_CONTIGS, 0) != 0,
+          "contig table accepted an entry or count out of range");
+    CHECK(original > 1, "genome has one contig");
+    kn_model_index_free(handle);
+}
+
 static double lap_start;
 
 static void lap(const char *name)
@@ -840,6 +881,8 @@ static void group_index(void)
     lap("locate rows");
     test_count_offset();
     lap("count offset");
+    test_contig_reload();
+    lap("contig reload");
     test_large_build();
     lap("large build");
 }
