@@ -145,8 +145,9 @@ Test               Checks
 ================== ==============================================================
 test-model-index   SA-IS against a plain sort on 300 small texts; the locate rows
                    at s = cap - 1, cap, cap + 1 and 2 cap + 1; occ on an image
-                   whose counts cross 2^32; a 3 Mb build, and 20,000 12-mer
-                   entries against backward search
+                   whose counts cross 2^32; a full contig table reloaded with
+                   three contigs over its stale entries; a 3 Mb build, and
+                   20,000 12-mer entries against backward search
 test-model-search  On a 150 kb index: 400 count patterns (text start, text end,
                    palindromes, lengths 1 to 320) against a scan of both strands,
                    reverse complements swapping k and l, forward search giving the
@@ -202,6 +203,9 @@ buses. The imports are:
    import "DPI-C" function longint kn_model_contig_start(chandle index, int contig);
    import "DPI-C" function longint kn_model_genome_length(chandle index);
    import "DPI-C" function int kn_model_genome_base(chandle index, longint position);
+   import "DPI-C" function int kn_model_text_base(chandle index, longint position);
+   import "DPI-C" function int kn_model_contig_set(chandle index, int contig, longint start);
+   import "DPI-C" function int kn_model_contig_set_count(chandle index, int count);
    import "DPI-C" function void kn_model_dram_line(chandle index, longint address,
                                                    output bit [511:0] line);
    import "DPI-C" function longint kn_model_occ(chandle index, int symbol, longint row);
@@ -275,6 +279,12 @@ kn_model_contig_start        The start of a contig (0 for contig 0)
 kn_model_genome_length       L
 kn_model_genome_base         The reference base at a forward position as an
                              ASCII code: A, C, G, T or N
+kn_model_text_base           The base of the indexed text (both strands, Ns
+                             replaced) at a position below 2L as an ASCII code,
+                             or N outside the text
+kn_model_contig_set          Sets one entry of the contig table (0 to 16,383);
+                             0 on success
+kn_model_contig_set_count    Sets the contig count (1 to 16,384); 0 on success
 kn_model_dram_line           The 64-byte line holding the byte address, which is
                              rounded down to 64 bytes. Unmapped addresses read as
                              zeros
@@ -285,6 +295,13 @@ kn_model_extend              The bi-interval {s, l, k} in bits 119:80, 79:40 and
 kn_model_lf                  LF(r); PRIMARY returns all ones
 kn_model_sa                  SA(r) by an LF walk to a sampled row or PRIMARY
 ============================ ====================================================
+
+A test can load a contig table of its own, as the host may, with
+``kn_model_contig_set`` and ``kn_model_contig_set_count``. The table grows to
+16,384 entries on the first change. Entries at or above the count keep their
+values and are never used, which is how the specification treats them. The
+locate records of a batch are built from the table in force when the test asks
+for them, so a test changes the table only between batches.
 
 Batch functions
 ~~~~~~~~~~~~~~~

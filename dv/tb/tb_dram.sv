@@ -77,6 +77,8 @@ module tb_dram #(
         pending_count++;
         addr_q[arid].push_back(longint'(araddr));
         dram_reads[PORT]++;
+        if (longint'(araddr) >= dram_watch_low && longint'(araddr) < dram_watch_high)
+          dram_watch_reads++;
         note_progress();
       end
       arready <= dram_fixed_latency || ($urandom_range(99) < dram_arready_pct);

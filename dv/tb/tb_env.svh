@@ -72,6 +72,19 @@
   longint idx_sample_base;
   longint idx_kmer_base;
 
+  // Contig table as the engine holds it: every entry written, and the count
+  longint contig_table[int];
+  int contig_count_reg;
+
+  // Located positions checked against the text
+  longint cover_pos_text;
+  longint cover_pos_reverse;
+  longint cover_pos_boundary_contig;
+  longint cover_pos_boundary_strand;
+  longint cover_pos_failed;
+  longint cover_pos_dropped;
+  int b_pos_errors[int];
+
   function automatic longint align32(longint value);
     return (value + 31) & ~longint'(31);
   endfunction
@@ -138,6 +151,12 @@
     $display("cover: cycles of DRAM RREADY low %0d, host RREADY low %0d, host BREADY low %0d",
              cover_dram_rready_low, cover_host_rready_low, cover_host_bready_low);
     $display("cover: host read bursts ending on a 4 KB boundary %0d", cover_host_burst_to_4k);
+    if (cover_pos_text + cover_pos_failed + cover_pos_dropped > 0)
+      $display("cover: positions held in the text %0d (reverse strand %0d), BOUNDARY at a %s",
+               cover_pos_text, cover_pos_reverse, $sformatf(
+               "contig start %0d and the strand end %0d, failed walks %0d, dropped %0d",
+               cover_pos_boundary_contig, cover_pos_boundary_strand, cover_pos_failed,
+               cover_pos_dropped));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
@@ -188,8 +207,10 @@
       start = kn_model_contig_start(handle, i);
       axil.write(`KN_REG_CONTIG_START_LO, 32'(start), expect_resp);
       axil.write(`KN_REG_CONTIG_START_HI, 32'(start >> 32), expect_resp);
+      if (expect_resp == 2'b00) contig_table[i] = start;
     end
     if (expect_resp != 2'b00) return;
+    contig_count_reg = contigs;
     index = handle;
     for (int c = 0; c < 4; c++) idx_c[c] = kn_model_index_value(handle, 'h120 + 8 * c);
     idx_c[4] = kn_model_index_value(handle, 'h140);
@@ -197,6 +218,27 @@
     idx_bucket_base = kn_model_index_value(handle, 'h100);
     idx_sample_base = kn_model_index_value(handle, 'h108);
     idx_kmer_base = kn_model_index_value(handle, 'h110);
+  endtask
+
+  // Load a contig table of any count over the one the engine holds, in the engine and in
+  // the model. Entries past the given starts keep their old values.
+  task automatic load_contigs(ref longint starts[$], input int count);
+    int delay;
+    delay = axil.delay_max;
+    axil.delay_max = 0;
+    axil.write(`KN_REG_CONTIG_INDEX, 0);
+    foreach (starts[i]) begin
+      axil.write(`KN_REG_CONTIG_START_LO, 32'(starts[i]));
+      axil.write(`KN_REG_CONTIG_START_HI, 32'(starts[i] >> 32));
+      contig_table[i] = starts[i];
+      if (kn_model_contig_set(index, i, starts[i]) != 0)
+        fail($sformatf("model refused contig %0d at %0d", i, starts[i]));
+    end
+    axil.write(`KN_REG_CONTIG_COUNT, count);
+    contig_count_reg = count;
+    if (kn_model_contig_set_count(index, count) != 0)
+      fail($sformatf("model refused a contig count of %0d", count));
+    axil.delay_max = delay;
   endtask
 
   task automatic build_index(int seed, longint length, int shift, int options = 0);
@@ -308,6 +350,7 @@
                               int'(result_size), b_tag[id], descriptor);
     b_desc[id] = descriptor;
     b_job[id] = int'(descriptor[7:0]);
+    if (b_job[id] == JOB_LOCATE) check_model_positions(batch);
   endtask
 
   // Write the descriptor into its ring slot; ring the doorbell unless told not to
@@ -586,7 +629,7 @@
     return result;
   endfunction
 
-  // Whether the walk of a row reads a failing sample line
+  // Whether the walk of a row reads a failing line: the bucket of an LF step or its sample
   function automatic bit walk_fails(longint row);
     longint mask;
     longint address;
@@ -597,6 +640,7 @@
         return dram_line_failed(address) || dram_line_failed(address + 4);
       end
       if (row == idx_primary) return 0;
+      if (dram_line_failed(idx_bucket_base + 64 * (row >> 7))) return 1;
       row = kn_model_lf(index, row);
     end
     return 0;
@@ -629,7 +673,7 @@
       status = ST_MEM_ERROR;
       return 1;
     end
-    if (dram_error_line.size() > 0 && b_job[id] == JOB_SMEM) begin
+    if (dram_error_line.size() > 0 && (b_job[id] == JOB_SMEM || b_job[id] == JOB_LOCATE)) begin
       int smems;
       int steps;
       int path = smem_path_fails(batch, read, b_min_len[id], smems, steps);
@@ -652,14 +696,174 @@
     return text;
   endfunction
 
-  // Records and summaries of one batch, the records grouped per read
+  // Contig of a forward position: the last entry below the count at or below it
+  function automatic int contig_at(longint coordinate);
+    int low = 0;
+    int high = contig_count_reg - 1;
+    while (low < high) begin
+      int middle = (low + high + 1) / 2;
+      if (contig_table[middle] <= coordinate) low = middle;
+      else high = middle - 1;
+    end
+    return low;
+  endfunction
+
+  function automatic longint contig_end(int contig);
+    if (contig + 1 < contig_count_reg) return contig_table[contig+1];
+    return kn_model_genome_length(index);
+  endfunction
+
+  // Text of either strand at [position, position + length), Ns replaced as the index has them
+  function automatic string text_read(longint position, int length);
+    string bases = "";
+    if (position < 0 || position + length > 2 * kn_model_genome_length(index)) return "";
+    for (int i = 0; i < length; i++)
+      bases = {bases, string'(byte'(kn_model_text_base(index, position + i)))};
+    return bases;
+  endfunction
+
+  // A located position against the text itself, not the model's answer. The seed is the
+  // read from match start to match end of its SMEM record. It must stand in the text at the
+  // suffix-array value, and a position without BOUNDARY must hold it at its contig, offset
+  // and strand (reverse strand: reverse complement). A BOUNDARY seed must really cross a
+  // contig start or the end of the forward strand. Gives 1 when the position passes.
+  function automatic bit check_position_text(chandle batch, int read, bit [255:0] smem,
+                                             bit [255:0] position, string where);
+    longint forward_length = kn_model_genome_length(index);
+    int start = int'(field(smem, 'h12, 2));
+    int length = int'(field(smem, 'h14, 2)) - start;
+    longint text_position = field(position, 'h12, 5);
+    int strand = int'(position[8*'h0A+:8]);
+    bit boundary = position[8*'h0B];
+    longint coordinate;
+    int contig;
+    bit crosses_strand;
+    bit crosses_contig;
+    if (length < 1 || length > 320 || text_position + length > 2 * forward_length) begin
+      fail($sformatf("%s: seed of %0d bases at text position %0d is outside the text", where,
+                     length, text_position));
+      return 0;
+    end
+    for (int i = 0; i < length; i++) begin
+      int code = base_code(kn_model_batch_byte(batch, read, start + i));
+      if (code < 0 || code != base_code(kn_model_text_base(index, text_position + i))) begin
+        fail($sformatf("%s: text at %0d does not hold the seed [%0d, %0d) (base %0d)", where,
+                       text_position, start, start + length, i));
+        return 0;
+      end
+    end
+    if (strand != (text_position >= forward_length)) begin
+      fail($sformatf("%s: strand %0d for text position %0d of %0d", where, strand,
+                     text_position, 2 * forward_length));
+      return 0;
+    end
+
+    // Forward coordinate and the crossings, from our own search of the table
+    coordinate = strand ? 2 * forward_length - text_position - length : text_position;
+    crosses_strand = !strand && text_position + length > forward_length;
+    contig = contig_at(coordinate);
+    crosses_contig = !crosses_strand && coordinate + length > contig_end(contig);
+    if (boundary) begin
+      if (!crosses_strand && !crosses_contig) begin
+        fail($sformatf("%s: BOUNDARY on a seed of %0d bases at %0d inside contig %0d", where,
+                       length, coordinate, contig));
+        return 0;
+      end
+      if (field(position, 0, 5) != 0 || field(position, 8, 2) != 0) begin
+        fail($sformatf("%s: BOUNDARY position with offset %0d and contig %0d", where,
+                       field(position, 0, 5), field(position, 8, 2)));
+        return 0;
+      end
+      if (crosses_strand) cover_pos_boundary_strand++;
+      else cover_pos_boundary_contig++;
+      cover_pos_text++;
+      return 1;
+    end
+    if (crosses_strand || crosses_contig) begin
+      fail($sformatf("%s: seed of %0d bases at %0d crosses %s, without BOUNDARY", where, length,
+                     coordinate, crosses_strand ? "the end of the forward strand" :
+                     $sformatf("the start of contig %0d", contig + 1)));
+      return 0;
+    end
+
+    // The seed at the reported contig and offset
+    begin
+      longint reported_contig = field(position, 8, 2);
+      longint at;
+      if (reported_contig >= contig_count_reg) begin
+        fail($sformatf("%s: contig %0d of %0d", where, reported_contig, contig_count_reg));
+        return 0;
+      end
+      at = contig_table[int'(reported_contig)] + field(position, 0, 5);
+      if (reported_contig != contig || at != coordinate) begin
+        fail($sformatf("%s: contig %0d offset %0d, the text position gives contig %0d offset %0d",
+                       where, reported_contig, field(position, 0, 5), contig,
+                       coordinate - contig_table[contig]));
+        return 0;
+      end
+      for (int i = 0; i < length; i++) begin
+        int code = base_code(kn_model_batch_byte(batch, read, strand ? start + length - 1 - i :
+                                                                    start + i));
+        int held = base_code(kn_model_text_base(index, at + i));
+        if (strand) code = 3 - code;
+        if (code != held) begin
+          fail($sformatf("%s: contig %0d offset %0d strand %0d does not hold the seed", where,
+                         reported_contig, field(position, 0, 5), strand));
+          return 0;
+        end
+      end
+    end
+    cover_pos_text++;
+    cover_pos_reverse += strand;
+    return 1;
+  endfunction
+
+  // Every position the model expects for a locate batch, through the same text check
+  function automatic void check_model_positions(chandle batch);
+    longint counts[4] = '{cover_pos_text, cover_pos_reverse, cover_pos_boundary_contig,
+                          cover_pos_boundary_strand};
+    for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
+      bit [255:0] smem;
+      for (int j = 0; j < kn_model_expect_record_count(batch, read); j++) begin
+        bit [255:0] record;
+        kn_model_expect_record(batch, read, j, record);
+        if (record[8*'h0F+:8] == 1) smem = record;
+        else if (!check_position_text(batch, read, smem, record,
+                                      $sformatf("model read %0d record %0d", read, j)))
+          break;
+      end
+    end
+    cover_pos_text = counts[0];
+    cover_pos_reverse = counts[1];
+    cover_pos_boundary_contig = counts[2];
+    cover_pos_boundary_strand = counts[3];
+  endfunction
+
+  // A walk that read a failing line gives a record with its status, read, occurrence
+  // number and record type, and zero elsewhere
+  function automatic bit [255:0] failed_position(int read, int occurrence, int status);
+    bit [255:0] record = '0;
+    record[8*'h0C+:8] = 8'(status);
+    record[8*'h0D+:16] = 16'(occurrence);
+    record[8*'h0F+:8] = 8'h02;
+    record[8*'h10+:16] = 16'(read);
+    return record;
+  endfunction
+
+  // Records and summaries of one batch, the records grouped per read. A slot inside the
+  // written count may stay empty only where a write failed or where the batch's ring was
+  // aborted and a reserved position was dropped.
   function automatic void check_records(int id, longint records_written, bit write_failed);
     chandle batch = b_handle[id];
     longint stream;
     longint slots;
     int per_read[int][$];
+    bit hole[longint];
+    bit holes_ok;
     stream = b_res_addr[id] + align32(16 * b_count[id]);
     slots = (b_res_addr[id] + b_res_size[id] - stream) / 32;
+    holes_ok = write_failed || b_abort_ok[id];
+    b_pos_errors[id] = 0;
     if (records_written > slots)
       fail($sformatf("batch %0d: %0d records written into %0d slots", id, records_written, slots));
     for (longint i = 0; i < slots; i++) begin
@@ -669,7 +873,8 @@
       int read;
       if (i < records_written) begin
         if (mask != 32'hffff_ffff) begin
-          if (!write_failed) fail($sformatf("batch %0d: record slot %0d not written", id, i));
+          if (!holes_ok) fail($sformatf("batch %0d: record slot %0d not written", id, i));
+          hole[i] = 1;
           continue;
         end
         record = host.peek(address);
@@ -691,6 +896,7 @@
       int positions_reserved;
       int seen_index;
       int seen_count;
+      int dropped;
       int j;
       bit [127:0] expect_summary;
       bit [255:0] summary_beat;
@@ -702,6 +908,7 @@
       smems_written = 0;
       positions_reserved = 0;
       seen_index = 0;
+      dropped = 0;
       j = 0;
       while (j < model_count) begin
         bit [255:0] expect_record;
@@ -713,6 +920,7 @@
         record = (seen_index < seen_count) ? host.peek(stream + 32 * per_read[read][seen_index]) : '0;
         if (seen_index < seen_count && (record == expect_record || !b_overflow_ok[id])) begin
           int smem_slot = per_read[read][seen_index];
+          bit [255:0] smem_seen = record;
           longint k = field(expect_record, 0, 5);
           longint s = field(expect_record, 10, 5);
           if (record != expect_record)
@@ -724,21 +932,33 @@
           step = (positions > 0 && s > b_cap[id]) ? s / b_cap[id] : 1;
           for (int p = 1; p <= positions; p++) begin
             bit [255:0] expect_position;
+            string where;
+            where = $sformatf("batch %0d read %0d position %0d of SMEM record %0d", id, read,
+                              p - 1, j);
             kn_model_expect_record(batch, read, j + p, expect_position);
             if (seen_index >= seen_count || per_read[read][seen_index] != smem_slot + p) begin
-              fail($sformatf("batch %0d read %0d: position %0d of SMEM record %0d not in slot %0d",
-                             id, read, p - 1, j, smem_slot + p));
+              if (holes_ok && hole.exists(smem_slot + p)) begin
+                hole.delete(smem_slot + p);
+                cover_pos_dropped++;
+                dropped++;
+                continue;
+              end
+              fail($sformatf("%s: not in slot %0d", where, smem_slot + p));
               break;
             end
             record = host.peek(stream + 32 * per_read[read][seen_index]);
             if (dram_error_line.size() > 0 && walk_fails(k + (p - 1) * step)) begin
-              if (record[8*'h0C+:8] != ST_MEM_ERROR || record[8*'h0F+:8] != 2 ||
-                  field(record, 'h0D, 2) != p - 1 || field(record, 'h10, 2) != read)
-                fail($sformatf("batch %0d read %0d position %0d: %s, expected MEM_ERROR", id,
-                               read, p - 1, hex_bytes(record, 32)));
-            end else if (record != expect_position) begin
-              fail($sformatf("batch %0d read %0d record %0d: %s, expected %s", id, read, j + p,
-                             hex_bytes(record, 32), hex_bytes(expect_position, 32)));
+              if (record != failed_position(read, p - 1, ST_MEM_ERROR))
+                fail($sformatf("%s: %s, expected MEM_ERROR and zero elsewhere", where,
+                               hex_bytes(record, 32)));
+              b_pos_errors[id]++;
+              cover_pos_failed++;
+            end else begin
+              if (record != expect_position)
+                fail($sformatf("%s: %s, expected %s", where, hex_bytes(record, 32),
+                               hex_bytes(expect_position, 32)));
+              if (record[8*'h0C+:8] == ST_OK)
+                void'(check_position_text(batch, read, smem_seen, record, where));
             end
             seen_index++;
           end
@@ -781,12 +1001,21 @@
             (field(256'(summary), 0, 2) != smems_written || field(256'(summary), 2, 12) != 0))
           fail($sformatf("batch %0d read %0d: MEM_ERROR summary %s with %0d SMEM records written",
                          id, read, hex_bytes(256'(summary), 16), smems_written));
+        if (b_job[id] == JOB_LOCATE && forced == ST_MEM_ERROR &&
+            (field(256'(summary), 0, 2) != smems_written ||
+             field(256'(summary), 2, 4) != positions_reserved || field(256'(summary), 6, 8) != 0))
+          fail($sformatf("batch %0d read %0d: MEM_ERROR summary %s, %0d SMEM records and %0d %s",
+                         id, read, hex_bytes(256'(summary), 16), smems_written,
+                         positions_reserved, "positions written"));
       end
-      if (summary[127:120] == ST_OK && !b_overflow_ok[id] && seen_count != model_count)
-        fail($sformatf("batch %0d read %0d: status OK with %0d records, the model has %0d", id,
-                       read, seen_count, model_count));
+      if (summary[127:120] == ST_OK && !b_overflow_ok[id] && seen_count + dropped != model_count)
+        fail($sformatf("batch %0d read %0d: status OK with %0d records and %0d dropped, %s %0d",
+                       id, read, seen_count, dropped, "the model has", model_count));
       b_read_status[id].push_back(int'(summary[127:120]));
     end
+    if (!write_failed)
+      foreach (hole[i])
+        fail($sformatf("batch %0d: record slot %0d not written, and no dropped position", id, i));
   endfunction
 
   // A batch that completes without dispatching: no read fetched, no result written

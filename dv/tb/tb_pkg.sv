@@ -11,6 +11,9 @@ package tb_pkg;
   import "DPI-C" function longint kn_model_contig_start(chandle index, int contig);
   import "DPI-C" function longint kn_model_genome_length(chandle index);
   import "DPI-C" function int kn_model_genome_base(chandle index, longint position);
+  import "DPI-C" function int kn_model_text_base(chandle index, longint position);
+  import "DPI-C" function int kn_model_contig_set(chandle index, int contig, longint start);
+  import "DPI-C" function int kn_model_contig_set_count(chandle index, int count);
   import "DPI-C" function void kn_model_dram_line(chandle index, longint address,
                                                   output bit [511:0] line);
   import "DPI-C" function void kn_model_extend(chandle index, longint k, longint l,
@@ -100,6 +103,11 @@ package tb_pkg;
   bit dram_error_line[longint];
   longint dram_reads[4];
   longint dram_error_reads;
+
+  // DRAM reads inside [dram_watch_low, dram_watch_high), such as the sample area
+  longint dram_watch_low;
+  longint dram_watch_high;
+  longint dram_watch_reads;
 
   // Cover counts printed at the end of every test
   longint cover_dram_two_open;

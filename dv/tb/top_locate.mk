@@ -1,7 +1,12 @@
 # Locate tests
 
 TOP_TESTS += test-top-locate test-top-locate-cap test-top-locate-overflow \
-	test-top-locate-err-sample
+	test-top-locate-err-sample test-top-locate-sentinel test-top-locate-shift0 \
+	test-top-locate-shift7 test-top-locate-palindrome test-top-locate-boundary \
+	test-top-locate-contigs test-top-locate-sample-edge test-top-locate-contig-reload \
+	test-top-locate-caps test-top-locate-abort test-top-locate-dram-error \
+	test-top-locate-reset test-top-locate-random-s1 test-top-locate-random-s2 \
+	test-top-locate-random-full
 
 test-top-locate:
 	@$(call TOP_TEST,test-top-locate,45,locate,$(TOP_SMALL))
@@ -14,3 +19,51 @@ test-top-locate-overflow:
 
 test-top-locate-err-sample:
 	@$(call TOP_TEST,test-top-locate-err-sample,48,locate_err_sample,$(TOP_SMALL))
+
+# Directed corners
+test-top-locate-sentinel:
+	@$(call TOP_TEST,test-top-locate-sentinel,71,locate_sentinel,$(TOP_SMALL))
+
+test-top-locate-shift0:
+	@$(call TOP_TEST,test-top-locate-shift0,72,locate_shift,$(TOP_SMALL) +sample_shift=0)
+
+test-top-locate-shift7:
+	@$(call TOP_TEST,test-top-locate-shift7,73,locate_shift,$(TOP_SMALL) +sample_shift=7)
+
+test-top-locate-palindrome:
+	@$(call TOP_TEST,test-top-locate-palindrome,74,locate_palindrome,$(TOP_SMALL))
+
+test-top-locate-boundary:
+	@$(call TOP_TEST,test-top-locate-boundary,75,locate_boundary,$(TOP_SMALL))
+
+test-top-locate-contigs:
+	@$(call TOP_TEST,test-top-locate-contigs,76,locate_contigs,$(TOP_SMALL) +sample_shift=3)
+
+test-top-locate-sample-edge:
+	@$(call TOP_TEST,test-top-locate-sample-edge,77,locate_sample_edge,$(TOP_SMALL) +sample_shift=3)
+
+test-top-locate-contig-reload:
+	@$(call TOP_TEST,test-top-locate-contig-reload,78,locate_contig_reload,$(TOP_SMALL))
+
+test-top-locate-caps:
+	@$(call TOP_TEST,test-top-locate-caps,79,locate_caps,$(TOP_SMALL) +sample_shift=1)
+
+# Abort, DRAM errors and reset under locate traffic
+test-top-locate-abort:
+	@$(call TOP_TEST,test-top-locate-abort,81,locate_abort,$(TOP_SMALL))
+
+test-top-locate-dram-error:
+	@$(call TOP_TEST,test-top-locate-dram-error,82,locate_dram_error,$(TOP_SMALL))
+
+test-top-locate-reset:
+	@$(call TOP_TEST,test-top-locate-reset,83,locate_reset,$(TOP_SMALL))
+
+# Random locate runs
+test-top-locate-random-s1:
+	@$(call TOP_TEST,test-top-locate-random-s1,84,locate_random,$(TOP_SMALL) +errors)
+
+test-top-locate-random-s2:
+	@$(call TOP_TEST,test-top-locate-random-s2,85,locate_random,$(TOP_SMALL) +genome=50000)
+
+test-top-locate-random-full:
+	@$(call TOP_TEST,test-top-locate-random-full,86,locate_random,+rounds=2 +errors)
