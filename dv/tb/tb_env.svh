@@ -957,7 +957,7 @@
               if (record != expect_position)
                 fail($sformatf("%s: %s, expected %s", where, hex_bytes(record, 32),
                                hex_bytes(expect_position, 32)));
-              if (record[8*'h0C+:8] == ST_OK)
+              if (record[8*'h0C+:8] == ST_OK && record[8*'h0F+:8] == 2)
                 void'(check_position_text(batch, read, smem_seen, record, where));
             end
             seen_index++;

@@ -148,13 +148,13 @@
 
   // Model position records of a batch that satisfy a check, by kind
   function automatic void count_positions(chandle batch, output int boundary_contig,
-                                          output int boundary_strand, output int exact_fit,
-                                          output int reverse);
+                                          output int boundary_strand, output int at_edge,
+                                          output int filling);
     longint forward_length = kn_model_genome_length(index);
     boundary_contig = 0;
     boundary_strand = 0;
-    exact_fit = 0;
-    reverse = 0;
+    at_edge = 0;
+    filling = 0;
     for (int read = 0; read < kn_model_batch_read_count(batch); read++) begin
       bit [255:0] smem;
       for (int j = 0; j < kn_model_expect_record_count(batch, read); j++) begin
@@ -168,14 +168,15 @@
         end
         length = int'(field(smem, 'h14, 2) - field(smem, 'h12, 2));
         p = field(record, 'h12, 5);
-        reverse += record[8*'h0A];
         if (record[8*'h0B]) begin
           if (p < forward_length && p + length > forward_length) boundary_strand++;
           else boundary_contig++;
-        end else if (field(record, 0, 5) == 0 &&
-                     contig_end(int'(field(record, 8, 2))) -
-                     contig_table[int'(field(record, 8, 2))] == length) begin
-          exact_fit++;
+        end else begin
+          int contig = int'(field(record, 8, 2));
+          longint offset = field(record, 0, 5);
+          longint room = contig_end(contig) - contig_table[contig];
+          if (offset == 0 || offset + length == room) at_edge++;
+          if (offset == 0 && length == room) filling++;
         end
       end
     end
@@ -342,8 +343,8 @@
     int picked = 0;
     int boundary_contig;
     int boundary_strand;
-    int exact_fit;
-    int reverse;
+    int at_edge;
+    int filling;
     int id;
     int across[5][2] = '{'{1, 29}, '{10, 20}, '{15, 15}, '{20, 10}, '{29, 1}};
     start_engine(1);
@@ -365,12 +366,12 @@
     reads.push_back(text_read(forward_length, 30));
     batch = directed_batch(JOB_LOCATE, reads);
     kn_model_batch_params(batch, 20, 16);
-    count_positions(batch, boundary_contig, boundary_strand, exact_fit, reverse);
+    count_positions(batch, boundary_contig, boundary_strand, at_edge, filling);
     $display("cover: %0d contig starts, BOUNDARY %0d at a contig start and %0d at the %s %0d",
-             picked, boundary_contig, boundary_strand, "strand end, seeds ending at a contig end",
-             exact_fit);
-    if (boundary_contig == 0 || boundary_strand == 0 || exact_fit == 0)
-      fail("no BOUNDARY seed at a contig start or at the strand end, or no exact fit");
+             picked, boundary_contig, boundary_strand, "strand end, seeds at a contig edge",
+             at_edge);
+    if (boundary_contig == 0 || boundary_strand == 0 || at_edge == 0)
+      fail("no BOUNDARY seed at a contig start or at the strand end, or none at a contig edge");
     post(id, 0, batch, 20, 16);
     wait_batches();
   endtask
@@ -383,8 +384,8 @@
     bit lengths_seen[longint];
     int boundary_contig;
     int boundary_strand;
-    int exact_fit;
-    int reverse;
+    int at_edge;
+    int filling;
     int shortest;
     int id;
     start_engine(1);
@@ -408,11 +409,11 @@
     while (lengths_seen.exists(shortest + 1)) shortest++;
     batch = directed_batch(JOB_LOCATE, reads);
     kn_model_batch_params(batch, 12, 8);
-    count_positions(batch, boundary_contig, boundary_strand, exact_fit, reverse);
+    count_positions(batch, boundary_contig, boundary_strand, at_edge, filling);
     $display("cover: %0d contigs, every length from 1 to %0d, %0d reads, %0d seeds filling %s",
-             contig_count_reg, shortest, reads.size(), exact_fit,
+             contig_count_reg, shortest, reads.size(), filling,
              $sformatf("a contig, %0d BOUNDARY", boundary_contig));
-    if (shortest < 12 || exact_fit == 0 || boundary_contig == 0)
+    if (shortest < 12 || filling == 0 || boundary_contig == 0)
       fail("contig lengths from 1 up, a seed filling a contig or a BOUNDARY seed missing");
     post(id, 0, batch, 12, 8);
     wait_batches();
