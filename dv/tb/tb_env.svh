@@ -871,10 +871,12 @@
       bit [31:0] mask = host.peek_written(address);
       bit [255:0] record;
       int read;
+      // The completion may count a dropped position or not, so a hole may lie on either
+      // side of its record count
+      if (mask == 0 && holes_ok) hole[i] = 1;
       if (i < records_written) begin
         if (mask != 32'hffff_ffff) begin
           if (!holes_ok) fail($sformatf("batch %0d: record slot %0d not written", id, i));
-          hole[i] = 1;
           continue;
         end
         record = host.peek(address);
@@ -1015,7 +1017,9 @@
     end
     if (!write_failed)
       foreach (hole[i])
-        fail($sformatf("batch %0d: record slot %0d not written, and no dropped position", id, i));
+        if (i < records_written)
+          fail($sformatf("batch %0d: record slot %0d not written, and no dropped position", id,
+                         i));
   endfunction
 
   // A batch that completes without dispatching: no read fetched, no result written
