@@ -4,9 +4,9 @@ TOP_TESTS += test-top-locate test-top-locate-cap test-top-locate-overflow \
 	test-top-locate-err-sample test-top-locate-sentinel test-top-locate-shift0 \
 	test-top-locate-shift7 test-top-locate-palindrome test-top-locate-boundary \
 	test-top-locate-contigs test-top-locate-sample-edge test-top-locate-contig-reload \
-	test-top-locate-caps test-top-locate-abort test-top-locate-dram-error \
-	test-top-locate-reset test-top-locate-random-s1 test-top-locate-random-s2 \
-	test-top-locate-random-full
+	test-top-locate-caps test-top-locate-abort test-top-locate-abort-full \
+	test-top-locate-dram-error test-top-locate-dram-error-full test-top-locate-reset \
+	test-top-locate-random-s1 test-top-locate-random-s2 test-top-locate-random-full
 
 test-top-locate:
 	@$(call TOP_TEST,test-top-locate,45,locate,$(TOP_SMALL))
@@ -52,8 +52,14 @@ test-top-locate-caps:
 test-top-locate-abort:
 	@$(call TOP_TEST,test-top-locate-abort,81,locate_abort,$(TOP_SMALL))
 
+test-top-locate-abort-full:
+	@$(call TOP_TEST,test-top-locate-abort-full,87,locate_abort)
+
 test-top-locate-dram-error:
 	@$(call TOP_TEST,test-top-locate-dram-error,82,locate_dram_error,$(TOP_SMALL))
+
+test-top-locate-dram-error-full:
+	@$(call TOP_TEST,test-top-locate-dram-error-full,88,locate_dram_error)
 
 test-top-locate-reset:
 	@$(call TOP_TEST,test-top-locate-reset,83,locate_reset,$(TOP_SMALL))
