@@ -851,9 +851,10 @@
   endfunction
 
   // Records and summaries of one batch, the records grouped per read. A slot inside the
-  // written count may stay empty only where a write failed or where the batch's ring was
-  // aborted and a reserved position was dropped.
-  function automatic void check_records(int id, longint records_written, bit write_failed);
+  // completion's count may stay empty only in a batch that completed WRITE_ERROR, or
+  // ABORTED where a reserved position of the aborted ring was dropped.
+  function automatic void check_records(int id, longint records_written, bit write_failed,
+                                        bit aborted = 0);
     chandle batch = b_handle[id];
     longint stream;
     longint slots;
@@ -862,7 +863,7 @@
     bit holes_ok;
     stream = b_res_addr[id] + align32(16 * b_count[id]);
     slots = (b_res_addr[id] + b_res_size[id] - stream) / 32;
-    holes_ok = write_failed || b_abort_ok[id];
+    holes_ok = write_failed || aborted;
     b_pos_errors[id] = 0;
     if (records_written > slots)
       fail($sformatf("batch %0d: %0d records written into %0d slots", id, records_written, slots));
@@ -871,12 +872,10 @@
       bit [31:0] mask = host.peek_written(address);
       bit [255:0] record;
       int read;
-      // The completion may count a dropped position or not, so a hole may lie on either
-      // side of its record count
-      if (mask == 0 && holes_ok) hole[i] = 1;
       if (i < records_written) begin
         if (mask != 32'hffff_ffff) begin
           if (!holes_ok) fail($sformatf("batch %0d: record slot %0d not written", id, i));
+          hole[i] = 1;
           continue;
         end
         record = host.peek(address);
@@ -1017,9 +1016,7 @@
     end
     if (!write_failed)
       foreach (hole[i])
-        if (i < records_written)
-          fail($sformatf("batch %0d: record slot %0d not written, and no dropped position", id,
-                         i));
+        fail($sformatf("batch %0d: record slot %0d not written, and no dropped position", id, i));
   endfunction
 
   // A batch that completes without dispatching: no read fetched, no result written
@@ -1079,7 +1076,7 @@
       return;
     end
 
-    check_records(id, records_written, status == ST_WRITE_ERROR);
+    check_records(id, records_written, status == ST_WRITE_ERROR, status == ST_ABORTED);
     if (status == ST_WRITE_ERROR) return;
     if (!b_overflow_ok[id] && !b_partial_ok[id] && !(b_abort_ok[id] && status == ST_ABORTED) &&
         records_written != kn_model_expect_total_records(b_handle[id]))
