@@ -1,7 +1,16 @@
-# Performance runs and counter tests
+# Counter tests and performance runs
+
+TOP_TESTS += test-top-counters test-top-counters-full
+
+test-top-counters:
+	@$(call TOP_TEST,test-top-counters,55,counters,$(TOP_SMALL))
+
+test-top-counters-full:
+	@$(call TOP_TEST,test-top-counters-full,56,counters)
 
 # Long runs join make test with TOP_LONG=1, or run alone with make test-top-long
-TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-locate
+TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-smem-200k \
+	test-top-perf-locate
 
 ifeq ($(TOP_LONG),1)
 TOP_TESTS += $(TOP_TESTS_LONG)
@@ -9,7 +18,7 @@ endif
 
 .PHONY: test-top-long $(TOP_TESTS_LONG)
 
-# A performance run takes one to two minutes, so the limit leaves a wide margin
+# A run on a 4 Mb genome takes a few minutes, so the limit leaves a wide margin
 $(TOP_TESTS_LONG): TEST_TIMEOUT = 2400
 
 test-top-long:
@@ -18,12 +27,16 @@ test-top-long:
 	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(TOP_TESTS_LONG)
 
 # Performance runs at full size with a fixed 300-cycle DRAM latency
+PERF_GENOME := +genome=4000000 +max_cycles=20000000
 
 test-top-perf-count:
-	@$(call TOP_TEST,test-top-perf-count,52,perf_count,+genome=200000 +max_cycles=20000000)
+	@$(call TOP_TEST,test-top-perf-count,52,perf_count,$(PERF_GENOME))
 
 test-top-perf-smem:
-	@$(call TOP_TEST,test-top-perf-smem,53,perf_smem,+genome=200000 +max_cycles=20000000)
+	@$(call TOP_TEST,test-top-perf-smem,53,perf_smem,$(PERF_GENOME))
+
+test-top-perf-smem-200k:
+	@$(call TOP_TEST,test-top-perf-smem-200k,57,perf_smem,+genome=200000 +max_cycles=20000000)
 
 test-top-perf-locate:
-	@$(call TOP_TEST,test-top-perf-locate,54,perf_locate,+genome=200000 +max_cycles=20000000)
+	@$(call TOP_TEST,test-top-perf-locate,54,perf_locate,$(PERF_GENOME) +warmup=100000 +window=50000)
