@@ -135,24 +135,29 @@
     repeat (COUNTER_LAG + 4) @(posedge clk);
   endtask
 
-  // Counter 5 read LO then HI while the ports run: one value, matching the ports at one cycle
-  task automatic check_counter5_live(ref longint previous);
+  // Counter 5 read LO then HI while the ports run: one value, matching the ports at one
+  // cycle. The counter was cleared after the handshakes of a cycle in [clear_low, clear_high].
+  task automatic check_counter5_live(ref longint previous, input longint clear_low,
+                                     input longint clear_high);
     longint value;
     longint first;
     longint last;
-    longint cut;
+    longint low;
+    longint high;
     trace_start();
     read_counter_timed(5, value, first, last);
     ar_trace = 0;
     if (value[63:32] != 0) fail($sformatf("counter 5 HI is %0d below 2^32 events", value[63:32]));
     if (value < previous)
       fail($sformatf("counter 5 went back from %0d to %0d", previous, value));
-    if (!ar_cut(value, first - COUNTER_LAG, last, cut))
-      fail($sformatf("counter 5 read %0d, but the ports made %0d AR handshakes by cycle %0d",
-                     value, seen_ar_total, last));
+    low = ar_history[first-COUNTER_LAG] - clear_high;
+    high = ar_history[last] - clear_low;
+    if (value < low || value > high)
+      fail($sformatf("counter 5 read %0d while running, the ports' count since the clear lies in %0d to %0d",
+                     value, low, high));
     else
-      $display("counters: counter 5 read %0d while running, the ports' count at cycle %0d (%0d cycles before its data)",
-               value, cut, last - cut);
+      $display("counters: counter 5 read %0d while running, the ports' count since the clear lies in %0d to %0d",
+               value, low, high);
     previous = value;
   endtask
 
@@ -508,6 +513,9 @@
     int lines_missing;
     int lines_extra;
     longint bucket_reads;
+    longint kmer_reads;
+    longint sample_reads;
+    longint dram_reads;
     wait_idle();
     repeat (COUNTER_LAG) @(posedge clk);
     for (int id = first_batch; id < batch_total; id++) begin
@@ -521,12 +529,15 @@
       exp_positions += batch_positions;
     end
     read_counters(values);
-    bucket_reads = seen_ar_bucket;
+    dram_reads = seen_ar_total - base_ar_total;
+    bucket_reads = seen_ar_bucket - base_ar_bucket;
+    kmer_reads = seen_ar_kmer - base_ar_kmer;
+    sample_reads = seen_ar_sample - base_ar_sample;
     $display("counters after %s: %0d %0d %0d %0d %0d %0d %0d %0d", phase, values[0], values[1],
              values[2], values[3], values[4], values[5], values[6], values[7]);
     $display("counters: expected descriptors %0d, summaries %0d, steps %0d, lookups %0d, DRAM reads %0d (bucket %0d, 12-mer %0d, sample %0d), positions %0d",
-             exp_descriptors, exp_summaries, exp_steps, exp_lookups, seen_ar_total, bucket_reads,
-             seen_ar_kmer, seen_ar_sample, exp_positions);
+             exp_descriptors, exp_summaries, exp_steps, exp_lookups, dram_reads, bucket_reads,
+             kmer_reads, sample_reads, exp_positions);
     if (exp_inexact) fail("a searched read holds a fragment shorter than its minimum length");
 
     if (values[0] != exp_descriptors)
@@ -550,9 +561,9 @@
     if (values[3] - values[4] < exp_bucket_line.size())
       fail($sformatf("%s: %0d misses on a cold cache, but %0d bucket lines were needed", phase,
                      values[3] - values[4], exp_bucket_line.size()));
-    if (values[5] != seen_ar_total)
+    if (values[5] != dram_reads)
       fail($sformatf("%s: counter 5 (DRAM reads) %0d, the ports took %0d AR handshakes", phase,
-                     values[5], seen_ar_total));
+                     values[5], dram_reads));
     if (values[6] > bucket_reads)
       fail($sformatf("%s: counter 6 (direct reads) %0d above the %0d bucket reads", phase,
                      values[6], bucket_reads));
@@ -564,14 +575,15 @@
                      values[7], exp_positions));
 
     // DRAM traffic against the searches
-    if (seen_ar_kmer != exp_kmer_reads)
+    if (kmer_reads != exp_kmer_reads)
       fail($sformatf("%s: %0d 12-mer line reads, the searches make %0d lookups", phase,
-                     seen_ar_kmer, exp_kmer_reads));
-    if (seen_ar_sample != exp_sample_reads)
-      fail($sformatf("%s: %0d sample line reads, the walks need %0d", phase, seen_ar_sample,
+                     kmer_reads, exp_kmer_reads));
+    if (sample_reads != exp_sample_reads)
+      fail($sformatf("%s: %0d sample line reads, the walks need %0d", phase, sample_reads,
                      exp_sample_reads));
-    if (seen_ar_other != 0)
-      fail($sformatf("%s: %0d DRAM reads outside the index", phase, seen_ar_other));
+    if (seen_ar_other != base_ar_other)
+      fail($sformatf("%s: %0d DRAM reads outside the index", phase,
+                     seen_ar_other - base_ar_other));
     lines_missing = 0;
     lines_extra = 0;
     foreach (exp_bucket_line[line]) if (!seen_bucket_line.exists(line)) lines_missing++;
@@ -594,6 +606,28 @@
     exp_bucket_line.delete();
   endfunction
 
+  // Start counting again from a cold cache: rewrite the index, which invalidates the
+  // cache, then clear the counters while idle
+  longint base_ar_total;
+  longint base_ar_bucket;
+  longint base_ar_kmer;
+  longint base_ar_sample;
+  longint base_ar_other;
+
+  task automatic restart_counting();
+    wait_idle();
+    program_index(index);
+    axil.write(`KN_REG_CONTROL, 1);
+    clear_expected();
+    base_ar_total = seen_ar_total;
+    base_ar_bucket = seen_ar_bucket;
+    base_ar_kmer = seen_ar_kmer;
+    base_ar_sample = seen_ar_sample;
+    base_ar_other = seen_ar_other;
+    seen_bucket_line.delete();
+    check_all_zero("after the index rewrite and COUNTER_CLEAR");
+  endtask
+
   task automatic check_all_zero(string when);
     longint values[8];
     read_counters(values);
@@ -609,12 +643,18 @@
     longint cut;
     longint clear_first;
     longint clear_history[longint];
+    longint direct_reads;
     int first_batch;
     int phase_reads;
     bit small_size = (MSHRS < 8);
 
     start_engine(4);
     clear_expected();
+    base_ar_total = 0;
+    base_ar_bucket = 0;
+    base_ar_kmer = 0;
+    base_ar_sample = 0;
+    base_ar_other = 0;
     check_all_zero("after reset");
 
     // Count jobs, with length errors, Ns and a faulty descriptor
@@ -635,22 +675,11 @@
     post_counted(3, batch, 25);
     wait_batches();
     check_counters("SMEM", first_batch, !small_size);
-
-    // Locate jobs
-    first_batch = batch_total;
-    batch = kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, READS_NO_N | READS_REPEATS);
-    lengthen_short_reads(batch, 19);
-    post_counted(2, batch, 19, 20);
-    batch = kn_model_batch_make(index, JOB_LOCATE, 8, $urandom, READS_NO_N);
-    lengthen_short_reads(batch, 25);
-    post_counted(3, batch, 25, 200);
-    wait_batches();
-    check_counters("locate", first_batch, 0);
     read_counters(values);
-    $display("cover: %0d cache hits, %0d direct reads, %0d cycles with AR handshakes on two or more ports",
-             values[4], values[6], seen_ar_multi_cycles);
-    if (values[4] == 0) fail("no cache hit in the whole run");
-    if (small_size && values[6] == 0) fail("no direct read with two MSHRs a cluster");
+    direct_reads = values[6];
+    $display("cover: %0d cache hits, %0d cycles with AR handshakes on two or more ports",
+             values[4], seen_ar_multi_cycles);
+    if (values[4] == 0) fail("no cache hit in the count and SMEM jobs");
     if (seen_ar_multi_cycles == 0) fail("no cycle with AR handshakes on two ports at once");
 
     // COUNTER_CLEAR while idle
@@ -661,7 +690,6 @@
 
     // LO then HI while running, and COUNTER_CLEAR under traffic
     first_batch = batch_total;
-    phase_reads = 0;
     batch = kn_model_batch_make(index, JOB_SMEM, 64, $urandom, READS_NO_N);
     lengthen_short_reads(batch, 19);
     post_counted(0, batch, 19);
@@ -670,8 +698,8 @@
     previous = 0;
     ar_at_clear = seen_ar_total;
     while (seen_ar_total < ar_at_clear + 300) @(posedge clk);
-    check_counter5_live(previous);
-    check_counter5_live(previous);
+    check_counter5_live(previous, ar_at_clear, ar_at_clear);
+    check_counter5_live(previous, ar_at_clear, ar_at_clear);
 
     trace_start();
     clear_watch = 1;
@@ -687,7 +715,8 @@
     previous = 0;
     for (int i = 0; i < 3; i++) begin
       repeat (500) @(posedge clk);
-      check_counter5_live(previous);
+      check_counter5_live(previous, clear_history[clear_first-COUNTER_LAG],
+                          clear_history[clear_b_cycle]);
     end
     wait_batches();
     wait_idle();
@@ -700,8 +729,8 @@
       fail($sformatf("counter 5 reads %0d after a COUNTER_CLEAR in cycles %0d to %0d, the ports made %0d handshakes since reset, so no cycle of the clear matches",
                      values[5], clear_first, clear_b_cycle, seen_ar_total));
     else
-      $display("counters: COUNTER_CLEAR in cycles %0d to %0d took effect after the handshakes of cycle %0d",
-               clear_first, clear_b_cycle, cut);
+      $display("counters: COUNTER_CLEAR in cycles %0d to %0d took effect after %0d handshakes, first seen at cycle %0d",
+               clear_first, clear_b_cycle, seen_ar_total - values[5], cut);
     ar_history.delete();
     if (values[0] > 2) fail($sformatf("counter 0 counts %0d of 2 descriptors", values[0]));
     if (values[1] > phase_reads)
@@ -713,6 +742,23 @@
     if (values[7] != 0) fail($sformatf("counter 7 counts %0d positions without locate", values[7]));
     if (values[2] == 0 || values[5] == 0)
       fail("counters 2 and 5 count nothing after a COUNTER_CLEAR under traffic");
+    direct_reads += values[6];
+
+    // Locate jobs from a cold cache
+    restart_counting();
+    first_batch = batch_total;
+    batch = kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, READS_NO_N | READS_REPEATS);
+    lengthen_short_reads(batch, 19);
+    post_counted(2, batch, 19, 20);
+    batch = kn_model_batch_make(index, JOB_LOCATE, 8, $urandom, READS_NO_N);
+    lengthen_short_reads(batch, 25);
+    post_counted(3, batch, 25, 200);
+    wait_batches();
+    check_counters("locate", first_batch, 0);
+    read_counters(values);
+    direct_reads += values[6];
+    $display("cover: %0d direct reads in the whole test", direct_reads);
+    if (small_size && direct_reads == 0) fail("no direct read with two MSHRs a cluster");
 
     // Every counter again from zero
     axil.write(`KN_REG_CONTROL, 1);
@@ -848,7 +894,7 @@
       if (i != 5) read_counter(i, start[i]);
     read_counter_timed(5, start[5], start_first, start_last);
     ar_trace = 0;
-    if (!ar_cut(start[5], start_first - COUNTER_LAG, start_last, start_cut)) begin
+    if (!ar_cut(ar_base + start[5], start_first - COUNTER_LAG, start_last, start_cut)) begin
       fail($sformatf("counter 5 read %0d at the window start, no port count matches", start[5]));
       start_cut = start_last;
     end
@@ -864,7 +910,7 @@
       if (i != 5) read_counter(i, finish[i]);
     read_counter_timed(5, finish[5], finish_first, finish_last);
     ar_trace = 0;
-    if (!ar_cut(finish[5], finish_first - COUNTER_LAG, finish_last, finish_cut)) begin
+    if (!ar_cut(ar_base + finish[5], finish_first - COUNTER_LAG, finish_last, finish_cut)) begin
       fail($sformatf("counter 5 read %0d at the window end, no port count matches", finish[5]));
       finish_cut = finish_last;
     end
@@ -878,7 +924,8 @@
     // Per-port split of counter 5 from the ports' own AR counts
     worst_bucket = 1.0e9;
     foreach (bucket_rate[p]) begin
-      real share = (seen_delta > 0) ? real'(seen_ar_port[p] - start_port[p]) / real'(seen_delta) : 0.0;
+      real share = (seen_delta > 0) ?
+          real'(seen_ar_port[p] - start_port[p]) / real'(seen_delta) : 0.0;
       real bucket_share = (seen_delta > 0) ?
           real'(seen_ar_bucket_port[p] - start_bucket_port[p]) / real'(seen_delta) : 0.0;
       dram_rate[p] = real'(delta[5]) * share / real'(window_cycles);
