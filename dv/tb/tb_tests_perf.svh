@@ -14,6 +14,13 @@
   longint seen_ar_multi_cycles;
   bit seen_bucket_line[longint];
 
+  // Port counts when the counters were last cleared
+  longint base_ar_total;
+  longint base_ar_bucket;
+  longint base_ar_kmer;
+  longint base_ar_sample;
+  longint base_ar_other;
+
   // Running AR count at the end of each cycle, kept only while ar_trace is set
   bit ar_trace;
   longint ar_history[longint];
@@ -608,11 +615,6 @@
 
   // Start counting again from a cold cache: rewrite the index, which invalidates the
   // cache, then clear the counters while idle
-  longint base_ar_total;
-  longint base_ar_bucket;
-  longint base_ar_kmer;
-  longint base_ar_sample;
-  longint base_ar_other;
 
   task automatic restart_counting();
     wait_idle();
