@@ -133,8 +133,7 @@ module kn_top #(
   wire [`KN_ROW_W-1:0] cfg_text_len;
   wire cfg_invalidate;
 
-  // Sample, strand and contig settings feed the walk engine and the contig
-  // stage, which come with locate.
+  // sample, strand and contig settings
   wire [`KN_MEM_ADDR_W-1:0] cfg_sample_base;
   wire [`KN_ROW_W-1:0] cfg_fwd_len;
   wire [`KN_SSHIFT_W-1:0] cfg_sample_shift;
@@ -142,8 +141,6 @@ module kn_top #(
   wire contig_wr_valid;
   wire [$clog2(CONTIGS)-1:0] contig_wr_index;
   wire [`KN_ROW_W-1:0] contig_wr_start;
-  wire unused = &{1'b0, cfg_sample_base, cfg_fwd_len, cfg_sample_shift, cfg_contig_count,
-                  contig_wr_valid, contig_wr_index, contig_wr_start};
 
   // counter events and increments
   wire counter_clear;
@@ -262,7 +259,33 @@ module kn_top #(
   wire [CLUSTERS*`KN_RECORD_W-1:0] rec_data;
   wire [CLUSTERS*CTX_W-1:0] sum_ctx;
   wire [CLUSTERS*CTX_W-1:0] rec_ctx;
-  wire unused_ctx = &{1'b0, sum_ctx, rec_ctx};
+
+  // locate work, finished walks and position records
+  wire [CLUSTERS-1:0] loc_valid;
+  wire [CLUSTERS-1:0] loc_ready;
+  wire [CLUSTERS*`KN_EPOCH_W-1:0] loc_epoch;
+  wire [CLUSTERS*`KN_RING_W-1:0] loc_ring;
+  wire [CLUSTERS*`KN_READ_IDX_W-1:0] loc_read;
+  wire [CLUSTERS*`KN_ROW_W-1:0] loc_k;
+  wire [CLUSTERS*`KN_ROW_W-1:0] loc_s;
+  wire [CLUSTERS*`KN_LOC_COUNT_W-1:0] loc_count;
+  wire [CLUSTERS-1:0] loc_capped;
+  wire [CLUSTERS*`KN_LEN_W-1:0] loc_len;
+  wire [CLUSTERS*`KN_REC_IDX_W-1:0] loc_slot;
+  wire [CLUSTERS-1:0] walk_valid;
+  wire [CLUSTERS-1:0] walk_ready;
+  wire [CLUSTERS*`KN_EPOCH_W-1:0] walk_epoch;
+  wire [CLUSTERS*`KN_READ_IDX_W-1:0] walk_read;
+  wire [CLUSTERS*`KN_REC_IDX_W-1:0] walk_slot;
+  wire [CLUSTERS*`KN_LOC_COUNT_W-1:0] walk_occ;
+  wire [CLUSTERS*`KN_LEN_W-1:0] walk_len;
+  wire [CLUSTERS*`KN_ROW_W-1:0] walk_sa;
+  wire [CLUSTERS*`KN_STATUS_W-1:0] walk_status;
+  wire pos_valid;
+  wire pos_ready;
+  wire [`KN_EPOCH_W-1:0] pos_epoch;
+  wire [`KN_REC_IDX_W-1:0] pos_slot;
+  wire [`KN_RECORD_W-1:0] pos_data;
 
   // error events: DMA, read decoder, result writer (writes, then reads)
   wire [ERR_SOURCES-1:0] err_valid;
@@ -293,6 +316,7 @@ module kn_top #(
   wire dma_busy;
   wire rdec_busy;
   wire ret_busy;
+  wire contig_busy;
   wire engine_idle;
 
   // DRAM port signals
@@ -371,7 +395,7 @@ module kn_top #(
     if (!rst_n) engine_idle_reg <= 1'b1;
     else
       engine_idle_reg <= ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
-          ~count_busy & ~(|req_valid);
+          ~contig_busy & ~count_busy & ~(|req_valid);
   end
 
   assign engine_idle = engine_idle_reg;
@@ -380,11 +404,24 @@ module kn_top #(
   assign event_desc = desc_valid & desc_ready & ~desc_error;
   assign event_summary = sum_valid & sum_ready;
   assign event_dram = mem_arvalid & mem_arready;
+  // The walk engines are not in the clusters yet
   assign event_step = {2 * CLUSTERS{1'b0}};
   assign event_lookup = {2 * CLUSTERS{1'b0}};
   assign event_hit = {2 * CLUSTERS{1'b0}};
   assign event_direct = {CLUSTERS{1'b0}};
-  assign event_position = 1'b0;
+  assign loc_ready = {CLUSTERS{1'b0}};
+  assign walk_valid = {CLUSTERS{1'b0}};
+  assign walk_epoch = {CLUSTERS * `KN_EPOCH_W{1'b0}};
+  assign walk_read = {CLUSTERS * `KN_READ_IDX_W{1'b0}};
+  assign walk_slot = {CLUSTERS * `KN_REC_IDX_W{1'b0}};
+  assign walk_occ = {CLUSTERS * `KN_LOC_COUNT_W{1'b0}};
+  assign walk_len = {CLUSTERS * `KN_LEN_W{1'b0}};
+  assign walk_sa = {CLUSTERS * `KN_ROW_W{1'b0}};
+  assign walk_status = {CLUSTERS * `KN_STATUS_W{1'b0}};
+  wire unused_locate = &{1'b0, cfg_sample_base, cfg_sample_shift, loc_valid, loc_epoch, loc_ring,
+                         loc_read, loc_k, loc_s, loc_count, loc_capped, loc_len, loc_slot,
+                         walk_ready};
+  assign event_position = pos_valid & pos_ready & (pos_data[`KN_POS_STATUS] == `KN_ST_OK);
 
   kn_count_sum #(
       .CLUSTERS(CLUSTERS),
@@ -624,6 +661,7 @@ module kn_top #(
 
   kn_ret #(
       .CLUSTERS(CLUSTERS),
+      .CONTEXTS(CONTEXTS),
       .EPOCHS  (EPOCHS)
   ) u_ret (
       .clk          (clk),
@@ -655,10 +693,28 @@ module kn_top #(
       .s_sum_status (sum_status),
       .s_sum_flags  (sum_flags),
       .s_sum_payload(sum_payload),
+      .s_sum_ctx    (sum_ctx),
       .s_rec_valid  (rec_valid),
       .s_rec_ready  (rec_ready),
       .s_rec_epoch  (rec_epoch),
       .s_rec_data   (rec_data),
+      .s_rec_ctx    (rec_ctx),
+      .m_loc_valid  (loc_valid),
+      .m_loc_ready  (loc_ready),
+      .m_loc_epoch  (loc_epoch),
+      .m_loc_ring   (loc_ring),
+      .m_loc_read   (loc_read),
+      .m_loc_k      (loc_k),
+      .m_loc_s      (loc_s),
+      .m_loc_count  (loc_count),
+      .m_loc_capped (loc_capped),
+      .m_loc_len    (loc_len),
+      .m_loc_slot   (loc_slot),
+      .s_pos_valid  (pos_valid),
+      .s_pos_ready  (pos_ready),
+      .s_pos_epoch  (pos_epoch),
+      .s_pos_slot   (pos_slot),
+      .s_pos_data   (pos_data),
       .m_wr_valid   (wr_valid),
       .m_wr_ready   (wr_ready),
       .m_wr_addr    (wr_addr),
@@ -679,6 +735,34 @@ module kn_top #(
       .m_err_ring   (err_ring[2*`KN_RING_W+:`KN_RING_W]),
       .m_err_code   (err_code[2*`KN_STATUS_W+:`KN_STATUS_W]),
       .busy         (ret_busy)
+  );
+
+  kn_loc_contig #(
+      .CLUSTERS(CLUSTERS),
+      .CONTIGS (CONTIGS)
+  ) u_contig (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_walk_valid    (walk_valid),
+      .s_walk_ready    (walk_ready),
+      .s_walk_epoch    (walk_epoch),
+      .s_walk_read     (walk_read),
+      .s_walk_slot     (walk_slot),
+      .s_walk_occ      (walk_occ),
+      .s_walk_len      (walk_len),
+      .s_walk_sa       (walk_sa),
+      .s_walk_status   (walk_status),
+      .m_pos_valid     (pos_valid),
+      .m_pos_ready     (pos_ready),
+      .m_pos_epoch     (pos_epoch),
+      .m_pos_slot      (pos_slot),
+      .m_pos_data      (pos_data),
+      .cfg_fwd_len     (cfg_fwd_len),
+      .cfg_contig_count(cfg_contig_count),
+      .contig_wr_valid (contig_wr_valid),
+      .contig_wr_index (contig_wr_index),
+      .contig_wr_start (contig_wr_start),
+      .busy            (contig_busy)
   );
 
   kn_err #(
@@ -726,52 +810,52 @@ module kn_top #(
           .LINES     (LINES),
           .MSHRS     (MSHRS)
       ) u_cluster (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .cfg_bucket_base(cfg_bucket_base),
-          .cfg_kmer_base  (cfg_kmer_base),
-          .cfg_primary    (cfg_primary),
-          .cfg_c_count    (cfg_c_count),
-          .cfg_text_len   (cfg_text_len),
-          .cfg_invalidate (cfg_invalidate),
-          .ring_drop      (ring_drop),
-          .s_start_valid  (start_valid[c]),
-          .s_start_ready  (start_ready[c]),
-          .s_start_job    (start_job),
-          .s_start_epoch  (start_epoch),
-          .s_start_ring   (start_ring),
-          .s_start_read   (start_read),
-          .s_start_len    (start_len),
-          .s_start_minlen (start_minlen),
-          .s_start_cap    (start_cap),
-          .s_start_word   (start_word),
-          .s_start_last   (start_last),
-          .s_start_bases  (start_bases),
-          .s_start_nmask  (start_nmask),
-          .free_count     (cluster_free[c*(CTX_W+1)+:CTX_W+1]),
-          .m_sum_valid    (sum_valid[c]),
-          .m_sum_ready    (sum_ready[c]),
-          .m_sum_epoch    (sum_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
-          .m_sum_read     (sum_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
-          .m_sum_status   (sum_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
-          .m_sum_flags    (sum_flags[c*`KN_FLAG_W+:`KN_FLAG_W]),
-          .m_sum_payload  (sum_payload[c*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]),
-          .m_sum_ctx      (sum_ctx[c*CTX_W+:CTX_W]),
-          .m_rec_valid    (rec_valid[c]),
-          .m_rec_ready    (rec_ready[c]),
-          .m_rec_epoch    (rec_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
-          .m_rec_data     (rec_data[c*`KN_RECORD_W+:`KN_RECORD_W]),
-          .m_rec_ctx      (rec_ctx[c*CTX_W+:CTX_W]),
-          .m_mem_valid    (cl_mem_valid[c]),
-          .m_mem_ready    (cl_mem_ready[c]),
-          .m_mem_line     (cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W]),
-          .m_mem_tag      (cl_mem_tag[c*`KN_MTAG_W+:`KN_MTAG_W]),
-          .s_mrsp_valid   (cl_rsp_valid[c*`KN_PORTS+:`KN_PORTS]),
-          .s_mrsp_ready   (cl_rsp_ready[c*`KN_PORTS+:`KN_PORTS]),
-          .s_mrsp_tag     (cl_rsp_tag[c*`KN_PORTS*`KN_MTAG_W+:`KN_PORTS*`KN_MTAG_W]),
-          .s_mrsp_data    (mp_rsp_data),
-          .s_mrsp_err     (mp_rsp_err),
-          .busy           (cluster_busy[c])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .cfg_bucket_base (cfg_bucket_base),
+          .cfg_kmer_base   (cfg_kmer_base),
+          .cfg_primary     (cfg_primary),
+          .cfg_c_count     (cfg_c_count),
+          .cfg_text_len    (cfg_text_len),
+          .cfg_invalidate  (cfg_invalidate),
+          .ring_drop       (ring_drop),
+          .s_start_valid   (start_valid[c]),
+          .s_start_ready   (start_ready[c]),
+          .s_start_job     (start_job),
+          .s_start_epoch   (start_epoch),
+          .s_start_ring    (start_ring),
+          .s_start_read    (start_read),
+          .s_start_len     (start_len),
+          .s_start_minlen  (start_minlen),
+          .s_start_cap     (start_cap),
+          .s_start_word    (start_word),
+          .s_start_last    (start_last),
+          .s_start_bases   (start_bases),
+          .s_start_nmask   (start_nmask),
+          .free_count      (cluster_free[c*(CTX_W+1)+:CTX_W+1]),
+          .m_sum_valid     (sum_valid[c]),
+          .m_sum_ready     (sum_ready[c]),
+          .m_sum_epoch     (sum_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
+          .m_sum_read      (sum_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
+          .m_sum_status    (sum_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
+          .m_sum_flags     (sum_flags[c*`KN_FLAG_W+:`KN_FLAG_W]),
+          .m_sum_payload   (sum_payload[c*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]),
+          .m_sum_ctx       (sum_ctx[c*CTX_W+:CTX_W]),
+          .m_rec_valid     (rec_valid[c]),
+          .m_rec_ready     (rec_ready[c]),
+          .m_rec_epoch     (rec_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
+          .m_rec_data      (rec_data[c*`KN_RECORD_W+:`KN_RECORD_W]),
+          .m_rec_ctx       (rec_ctx[c*CTX_W+:CTX_W]),
+          .m_mem_valid     (cl_mem_valid[c]),
+          .m_mem_ready     (cl_mem_ready[c]),
+          .m_mem_line      (cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W]),
+          .m_mem_tag       (cl_mem_tag[c*`KN_MTAG_W+:`KN_MTAG_W]),
+          .s_mrsp_valid    (cl_rsp_valid[c*`KN_PORTS+:`KN_PORTS]),
+          .s_mrsp_ready    (cl_rsp_ready[c*`KN_PORTS+:`KN_PORTS]),
+          .s_mrsp_tag      (cl_rsp_tag[c*`KN_PORTS*`KN_MTAG_W+:`KN_PORTS*`KN_MTAG_W]),
+          .s_mrsp_data     (mp_rsp_data),
+          .s_mrsp_err      (mp_rsp_err),
+          .busy            (cluster_busy[c])
       );
 
       // A register slice carries each line read to its port with the port
