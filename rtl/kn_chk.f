@@ -13,3 +13,4 @@ chk/kn_dma_chk.sv
 chk/kn_rdec_chk.sv
 chk/kn_ocache_bank_chk.sv
 chk/kn_ocache_chk.sv
+chk/kn_loc_walk_chk.sv

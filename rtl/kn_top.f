@@ -19,5 +19,9 @@ kn_occ_lane.v
 kn_occ.v
 kn_ocache_bank.v
 kn_ocache.v
+kn_loc_walk_expand.v
+kn_loc_walk_bank.v
+kn_loc_walk_sample.v
+kn_loc_walk.v
 kn_cluster.v
 kn_top.v

@@ -1,0 +1,333 @@
+// Sample reads of the walk engine: address, line reads, and the join of returned bytes
+`include "kn_defs.vh"
+
+// A walk at a sampled row r needs the five bytes at SAMPLE_BASE + 5 * (r >> s).
+// The issue side finds the address in three stages and sends one aligned line
+// read, or two when the entry straddles a line, and records the entry's byte
+// offset per walk. The return side takes one line a cycle and never stalls: it
+// picks the walk's bytes out of the line, keeps the first half of a straddling
+// entry until the other arrives, and hands each finished sample to its bank.
+module kn_loc_walk_sample #(
+    parameter WALKS  = 512,
+    parameter WALK_W = $clog2(WALKS)
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [`KN_MEM_ADDR_W-1:0] cfg_sample_base,
+    input  wire [  `KN_SSHIFT_W-1:0] cfg_sample_shift,
+    // sample reads wanted, one stream per bank
+    input  wire [               1:0] s_req_valid,
+    output wire [               1:0] s_req_ready,
+    input  wire [  2*(WALK_W-1)-1:0] s_req_walk,
+    input  wire [   2*`KN_ROW_W-1:0] s_req_row,
+    // line reads
+    output wire                      m_mem_valid,
+    input  wire                      m_mem_ready,
+    output wire [    `KN_LINE_W-1:0] m_mem_line,
+    output wire [    `KN_MTAG_W-1:0] m_mem_tag,
+    // returned lines, never stalled
+    input  wire                      s_fill_valid,
+    input  wire [    `KN_MTAG_W-1:0] s_fill_tag,
+    input  wire [`KN_MEM_DATA_W-1:0] s_fill_data,
+    input  wire [    `KN_MERR_W-1:0] s_fill_err,
+    // finished samples
+    output wire                      m_cmp_valid,
+    output wire [        WALK_W-1:0] m_cmp_walk,
+    output wire [  `KN_SAMPLE_W-1:0] m_cmp_value,
+    output wire [  `KN_STATUS_W-1:0] m_cmp_status,
+    output wire                      busy
+);
+
+  localparam ROW_W = `KN_ROW_W;
+  localparam ADDR_W = `KN_MEM_ADDR_W;
+  localparam LINE_W = `KN_LINE_W;
+  localparam BANK_W = WALK_W - 1;
+  localparam LOW_W = ADDR_W / 2;
+  localparam HIGH_W = ADDR_W - LOW_W;
+  localparam OFS_W = 6;
+  localparam SAMPLE_W = `KN_SAMPLE_W;
+  localparam ERR_W = `KN_MERR_W;
+  localparam DATA_W = `KN_MEM_DATA_W;
+  localparam WINDOW_W = 96;
+  localparam INDEX_PAD = `KN_MTAG_W - 2 - WALK_W - 1;
+
+  // An entry at byte offset 60 to 63 runs into the next line
+  localparam [OFS_W-1:0] STRADDLE_OFS = 6'd60;
+
+  reg [ADDR_W-1:0] base_reg;
+  reg [`KN_SSHIFT_W-1:0] shift_reg;
+
+  always @(posedge clk) begin
+    base_reg  <= cfg_sample_base;
+    shift_reg <= cfg_sample_shift;
+  end
+
+  // Issue: pick a bank
+  wire [1:0] grant;
+  wire grant_index;
+  wire i1_ready;
+  wire take = (|s_req_valid) && i1_ready;
+
+  kn_rr_arb #(
+      .N(2)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (s_req_valid),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .advance    (take)
+  );
+
+  assign s_req_ready = grant & {2{i1_ready}};
+
+  // I1: sample index r >> s
+  reg i1_valid_reg;
+  reg [WALK_W-1:0] i1_walk_reg;
+  reg [ROW_W-1:0] i1_row_reg;
+
+  // I2: low half of base + 4x + x
+  reg i2_valid_reg;
+  reg [WALK_W-1:0] i2_walk_reg;
+  reg [ROW_W-1:0] i2_index_reg;
+
+  // I3: high half
+  reg i3_valid_reg;
+  reg [WALK_W-1:0] i3_walk_reg;
+  reg [LOW_W+1:0] i3_low_reg;
+  reg [HIGH_W-1:0] i3_times_four_reg;
+  reg [HIGH_W-1:0] i3_index_high_reg;
+
+  // Line read: the second beat of a straddling entry follows the first
+  reg out_valid_reg;
+  reg [WALK_W-1:0] out_walk_reg;
+  reg [LINE_W-1:0] out_line_reg;
+  reg out_half_reg;
+  reg out_straddle_reg;
+
+  wire out_free = !out_valid_reg || (m_mem_ready && (out_half_reg || !out_straddle_reg));
+  wire i3_ready = !i3_valid_reg || out_free;
+  wire i2_ready = !i2_valid_reg || i3_ready;
+  assign i1_ready = !i1_valid_reg || i2_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i1_valid_reg  <= 1'b0;
+      i2_valid_reg  <= 1'b0;
+      i3_valid_reg  <= 1'b0;
+      out_valid_reg <= 1'b0;
+    end else begin
+      if (i1_ready) i1_valid_reg <= take;
+      if (i2_ready) i2_valid_reg <= i1_valid_reg;
+      if (i3_ready) i3_valid_reg <= i2_valid_reg;
+      if (out_free) out_valid_reg <= i3_valid_reg;
+    end
+  end
+
+  wire [ROW_W-1:0] index = i1_row_reg >> shift_reg;
+  wire [ADDR_W-1:0] index_times_four = {i2_index_reg[ADDR_W-3:0], 2'b00};
+  wire [LOW_W+1:0] low_sum = {2'b00, base_reg[LOW_W-1:0]} + {2'b00, index_times_four[LOW_W-1:0]} +
+      {2'b00, i2_index_reg[LOW_W-1:0]};
+  wire [HIGH_W-1:0] high_sum = base_reg[ADDR_W-1:LOW_W] + i3_times_four_reg + i3_index_high_reg +
+      {{(HIGH_W - 2) {1'b0}}, i3_low_reg[LOW_W+1:LOW_W]};
+  wire [ADDR_W-1:0] address = {high_sum, i3_low_reg[LOW_W-1:0]};
+  wire [OFS_W-1:0] offset = address[OFS_W-1:0];
+
+  // Addresses wrap at 2^40, so the index bits above 40 do not matter
+  wire unused_index = &{1'b0, i2_index_reg[ADDR_W-1:ADDR_W-2]};
+
+  always @(posedge clk) begin
+    if (i1_ready) begin
+      i1_walk_reg <= {
+        grant_index ? s_req_walk[BANK_W+:BANK_W] : s_req_walk[0+:BANK_W], grant_index
+      };
+      i1_row_reg <= grant_index ? s_req_row[ROW_W+:ROW_W] : s_req_row[0+:ROW_W];
+    end
+    if (i2_ready) begin
+      i2_walk_reg  <= i1_walk_reg;
+      i2_index_reg <= index;
+    end
+    if (i3_ready) begin
+      i3_walk_reg       <= i2_walk_reg;
+      i3_low_reg        <= low_sum;
+      i3_times_four_reg <= index_times_four[ADDR_W-1:LOW_W];
+      i3_index_high_reg <= i2_index_reg[ADDR_W-1:LOW_W];
+    end
+    if (out_free) begin
+      out_walk_reg     <= i3_walk_reg;
+      out_line_reg     <= address[ADDR_W-1:OFS_W];
+      out_half_reg     <= 1'b0;
+      out_straddle_reg <= (offset >= STRADDLE_OFS);
+    end else if (m_mem_ready) begin
+      out_half_reg <= 1'b1;
+      out_line_reg <= out_line_reg + {{(LINE_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  assign m_mem_valid = out_valid_reg;
+  assign m_mem_line  = out_line_reg;
+  assign m_mem_tag   = {`KN_MTAG_SAMPLE, {INDEX_PAD{1'b0}}, out_walk_reg, out_half_reg};
+
+  // Byte offset of each walk's entry, written as its read leaves
+  wire [ OFS_W-1:0] fill_offset;
+  wire [WALK_W-1:0] fill_walk = s_fill_tag[1+:WALK_W];
+
+  kn_ram_1r1w #(
+      .WIDTH(OFS_W),
+      .DEPTH(WALKS)
+  ) u_offsets (
+      .clk  (clk),
+      .wen  (out_free && i3_valid_reg),
+      .waddr(i3_walk_reg),
+      .wdata(offset),
+      .ren  (s_fill_valid),
+      .raddr(fill_walk),
+      .rdata(fill_offset)
+  );
+
+  // The kind bits are SAMPLE and the pad is zero
+  wire unused_tag = &{1'b0, s_fill_tag[`KN_MTAG_W-1:1+WALK_W]};
+
+  // R1: the line and its walk's offset
+  reg r1_valid_reg;
+  reg [WALK_W-1:0] r1_walk_reg;
+  reg r1_half_reg;
+  reg [ERR_W-1:0] r1_err_reg;
+  reg [DATA_W-1:0] r1_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r1_valid_reg <= 1'b0;
+    else r1_valid_reg <= s_fill_valid;
+  end
+
+  always @(posedge clk) begin
+    r1_walk_reg <= fill_walk;
+    r1_half_reg <= s_fill_tag[0];
+    r1_err_reg  <= s_fill_err;
+    r1_data_reg <= s_fill_data;
+  end
+
+  // Twelve bytes from the entry's 8-byte group, and the high bytes of a
+  // straddling entry from the start of its second line
+  wire [DATA_W+WINDOW_W-1:0] padded = {{WINDOW_W{1'b0}}, r1_data_reg};
+  wire [WINDOW_W-1:0] window = padded[{1'b0, fill_offset[OFS_W-1:3], 6'd0}+:WINDOW_W];
+  reg [SAMPLE_W-1:0] high_bytes;
+
+  always @* begin
+    case (fill_offset[1:0])
+      2'd0: high_bytes = {r1_data_reg[7:0], 32'd0};
+      2'd1: high_bytes = {r1_data_reg[15:0], 24'd0};
+      2'd2: high_bytes = {r1_data_reg[23:0], 16'd0};
+      default: high_bytes = {r1_data_reg[31:0], 8'd0};
+    endcase
+  end
+
+  // R2: pick the bytes of this half
+  reg r2_valid_reg;
+  reg [WALK_W-1:0] r2_walk_reg;
+  reg r2_half_reg;
+  reg [ERR_W-1:0] r2_err_reg;
+  reg [OFS_W-1:0] r2_offset_reg;
+  reg [WINDOW_W-1:0] r2_window_reg;
+  reg [SAMPLE_W-1:0] r2_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r2_valid_reg <= 1'b0;
+    else r2_valid_reg <= r1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    r2_walk_reg   <= r1_walk_reg;
+    r2_half_reg   <= r1_half_reg;
+    r2_err_reg    <= r1_err_reg;
+    r2_offset_reg <= fill_offset;
+    r2_window_reg <= window;
+    r2_high_reg   <= high_bytes;
+  end
+
+  wire [SAMPLE_W-1:0] low_bytes = r2_window_reg[{1'b0, r2_offset_reg[2:0], 3'd0}+:SAMPLE_W];
+  wire [SAMPLE_W-1:0] part = r2_half_reg ? r2_high_reg : low_bytes;
+
+  // R3: join the halves of a straddling entry
+  localparam PART_W = SAMPLE_W + ERR_W;
+
+  reg r3_valid_reg;
+  reg [WALK_W-1:0] r3_walk_reg;
+  reg r3_straddle_reg;
+  reg [PART_W-1:0] r3_part_reg;
+  reg [WALKS-1:0] pending_reg;
+  reg bypass_valid_reg;
+  reg [PART_W-1:0] bypass_reg;
+  wire [PART_W-1:0] stored;
+
+  wire first_half = r3_valid_reg && r3_straddle_reg && !pending_reg[r3_walk_reg];
+  wire complete = r3_valid_reg && !first_half;
+  wire [PART_W-1:0] other = bypass_valid_reg ? bypass_reg : stored;
+  wire [PART_W-1:0] joined = r3_straddle_reg ? (r3_part_reg | other) : r3_part_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r3_valid_reg <= 1'b0;
+    else r3_valid_reg <= r2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    r3_walk_reg     <= r2_walk_reg;
+    r3_straddle_reg <= (r2_offset_reg >= STRADDLE_OFS);
+    r3_part_reg     <= {part, r2_err_reg};
+  end
+
+  // A first half stored in this cycle is read back by the next line of the
+  // same walk, which the RAM would still show as old data
+  always @(posedge clk) begin
+    if (!rst_n) bypass_valid_reg <= 1'b0;
+    else bypass_valid_reg <= first_half && r2_valid_reg && (r2_walk_reg == r3_walk_reg);
+  end
+
+  always @(posedge clk) begin
+    bypass_reg <= r3_part_reg;
+  end
+
+  kn_ram_1r1w #(
+      .WIDTH(PART_W),
+      .DEPTH(WALKS)
+  ) u_partial (
+      .clk  (clk),
+      .wen  (first_half),
+      .waddr(r3_walk_reg),
+      .wdata(r3_part_reg),
+      .ren  (r2_valid_reg),
+      .raddr(r2_walk_reg),
+      .rdata(stored)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) pending_reg <= {WALKS{1'b0}};
+    else if (r3_valid_reg && r3_straddle_reg) pending_reg[r3_walk_reg] <= first_half;
+  end
+
+  // Finished sample
+  reg cmp_valid_reg;
+  reg [WALK_W-1:0] cmp_walk_reg;
+  reg [SAMPLE_W-1:0] cmp_value_reg;
+  reg cmp_failed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cmp_valid_reg <= 1'b0;
+    else cmp_valid_reg <= complete;
+  end
+
+  always @(posedge clk) begin
+    cmp_walk_reg   <= r3_walk_reg;
+    cmp_value_reg  <= joined[ERR_W+:SAMPLE_W];
+    cmp_failed_reg <= (joined[ERR_W-1:0] != {ERR_W{1'b0}});
+  end
+
+  assign m_cmp_valid = cmp_valid_reg;
+  assign m_cmp_walk = cmp_walk_reg;
+  assign m_cmp_value = cmp_value_reg;
+  assign m_cmp_status = cmp_failed_reg ? `KN_ST_MEM_ERROR : `KN_ST_OK;
+
+  assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || out_valid_reg || r1_valid_reg ||
+      r2_valid_reg || r3_valid_reg || cmp_valid_reg;
+
+endmodule
