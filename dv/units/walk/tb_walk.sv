@@ -1,0 +1,784 @@
+// Walk engine unit test: LF answers and sample lines from the reference model
+`include "kn_defs.vh"
+
+`ifndef WALK_WALKS
+`define WALK_WALKS 512
+`endif
+
+module tb_walk;
+
+  import "DPI-C" function chandle kn_model_index_build(
+    int seed,
+    longint genome_length,
+    int sample_shift,
+    int options
+  );
+  import "DPI-C" function void kn_model_index_free(chandle index);
+  import "DPI-C" function longint kn_model_index_value(
+    chandle index,
+    int address
+  );
+  import "DPI-C" function void kn_model_dram_line(
+    chandle index,
+    longint address,
+    output bit [511:0] line
+  );
+  import "DPI-C" function longint kn_model_lf(
+    chandle index,
+    longint row
+  );
+  import "DPI-C" function longint kn_model_sa(
+    chandle index,
+    longint row
+  );
+
+  localparam WALKS = `WALK_WALKS;
+  localparam CONTEXTS = WALKS;
+  localparam ID_W = $clog2(CONTEXTS);
+  localparam WALK_W = $clog2(WALKS);
+  localparam longint ROW_MASK = (64'd1 << 40) - 1;
+  localparam longint LINE_MASK = (64'd1 << 34) - 1;
+  localparam int DROP_RING = 5;
+  localparam int OPT_HIGH_BASES = 2;
+
+  logic clk = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT
+  logic                       rst_n = 1'b0;
+  logic [ `KN_MEM_ADDR_W-1:0] cfg_sample_base = '0;
+  logic [   `KN_SSHIFT_W-1:0] cfg_sample_shift = '0;
+  logic [      `KN_ROW_W-1:0] cfg_primary = '0;
+  logic [      `KN_RINGS-1:0] ring_drop = '0;
+  logic                       s_loc_valid = 1'b0;
+  wire                        s_loc_ready;
+  logic [    `KN_EPOCH_W-1:0] s_loc_epoch;
+  logic [     `KN_RING_W-1:0] s_loc_ring;
+  logic [ `KN_READ_IDX_W-1:0] s_loc_read;
+  logic [      `KN_ROW_W-1:0] s_loc_k;
+  logic [      `KN_ROW_W-1:0] s_loc_s;
+  logic [`KN_LOC_COUNT_W-1:0] s_loc_count;
+  logic                       s_loc_capped;
+  logic [      `KN_LEN_W-1:0] s_loc_len;
+  logic [  `KN_REC_IDX_W-1:0] s_loc_slot;
+  wire                        m_lf_valid;
+  logic                       m_lf_ready = 1'b0;
+  wire  [           ID_W-1:0] m_lf_walk;
+  wire  [      `KN_ROW_W-1:0] m_lf_row;
+  logic [                1:0] s_lfret_valid = 2'b00;
+  logic [         2*ID_W-1:0] s_lfret_walk;
+  logic [    2*`KN_ROW_W-1:0] s_lfret_row;
+  logic [ 2*`KN_STATUS_W-1:0] s_lfret_status;
+  wire                        m_mem_valid;
+  logic                       m_mem_ready = 1'b0;
+  wire  [     `KN_LINE_W-1:0] m_mem_line;
+  wire  [     `KN_MTAG_W-1:0] m_mem_tag;
+  logic                       s_fill_valid = 1'b0;
+  logic [     `KN_MTAG_W-1:0] s_fill_tag;
+  logic [ `KN_MEM_DATA_W-1:0] s_fill_data;
+  logic [     `KN_MERR_W-1:0] s_fill_err;
+  wire                        m_walk_valid;
+  logic                       m_walk_ready = 1'b0;
+  wire  [    `KN_EPOCH_W-1:0] m_walk_epoch;
+  wire  [ `KN_READ_IDX_W-1:0] m_walk_read;
+  wire  [  `KN_REC_IDX_W-1:0] m_walk_slot;
+  wire  [`KN_LOC_COUNT_W-1:0] m_walk_occ;
+  wire  [      `KN_LEN_W-1:0] m_walk_len;
+  wire  [      `KN_ROW_W-1:0] m_walk_sa;
+  wire  [   `KN_STATUS_W-1:0] m_walk_status;
+  wire                        busy;
+
+  kn_loc_walk #(
+      .CONTEXTS(CONTEXTS),
+      .WALKS   (WALKS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_sample_base (cfg_sample_base),
+      .cfg_sample_shift(cfg_sample_shift),
+      .cfg_primary     (cfg_primary),
+      .ring_drop       (ring_drop),
+      .s_loc_valid     (s_loc_valid),
+      .s_loc_ready     (s_loc_ready),
+      .s_loc_epoch     (s_loc_epoch),
+      .s_loc_ring      (s_loc_ring),
+      .s_loc_read      (s_loc_read),
+      .s_loc_k         (s_loc_k),
+      .s_loc_s         (s_loc_s),
+      .s_loc_count     (s_loc_count),
+      .s_loc_capped    (s_loc_capped),
+      .s_loc_len       (s_loc_len),
+      .s_loc_slot      (s_loc_slot),
+      .m_lf_valid      (m_lf_valid),
+      .m_lf_ready      (m_lf_ready),
+      .m_lf_walk       (m_lf_walk),
+      .m_lf_row        (m_lf_row),
+      .s_lfret_valid   (s_lfret_valid),
+      .s_lfret_walk    (s_lfret_walk),
+      .s_lfret_row     (s_lfret_row),
+      .s_lfret_status  (s_lfret_status),
+      .m_mem_valid     (m_mem_valid),
+      .m_mem_ready     (m_mem_ready),
+      .m_mem_line      (m_mem_line),
+      .m_mem_tag       (m_mem_tag),
+      .s_fill_valid    (s_fill_valid),
+      .s_fill_tag      (s_fill_tag),
+      .s_fill_data     (s_fill_data),
+      .s_fill_err      (s_fill_err),
+      .m_walk_valid    (m_walk_valid),
+      .m_walk_ready    (m_walk_ready),
+      .m_walk_epoch    (m_walk_epoch),
+      .m_walk_read     (m_walk_read),
+      .m_walk_slot     (m_walk_slot),
+      .m_walk_occ      (m_walk_occ),
+      .m_walk_len      (m_walk_len),
+      .m_walk_sa       (m_walk_sa),
+      .m_walk_status   (m_walk_status),
+      .busy            (busy)
+  );
+
+  // Settings
+  int model_seed = 1;
+  longint genome = 20000;
+  int shifts = 8'hFF;
+  int items_per_phase = 400;
+  int position_budget = 20000;
+  int options = 0;
+  int lf_error = 0;
+  int sample_error = 0;
+  int drop_shift = -1;
+  int drop_after = 3000;
+  int max_delay = 40;
+  int lf_ready_percent = 80;
+  int mem_ready_percent = 70;
+  int walk_ready_percent = 70;
+  int item_gap_percent = 30;
+  int watchdog = 20000;
+
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Index of the running phase
+  chandle index;
+  longint text_len;
+  longint primary;
+  longint sample_base;
+  int shift;
+
+  // Errors are a function of the row or line, so the expected end of every
+  // walk follows from its chain alone
+  function automatic longint unsigned mix(input longint unsigned value);
+    longint unsigned z = value + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic int lf_fault(input longint row);
+    longint unsigned h;
+    if (lf_error == 0) return `KN_ST_OK;
+    h = mix(row ^ (longint'(model_seed) << 44) ^ (longint'(shift) << 56));
+    if ((h % 1000) >= lf_error) return `KN_ST_OK;
+    return (h[40]) ? `KN_ST_FORMAT_ERROR : `KN_ST_MEM_ERROR;
+  endfunction
+
+  function automatic bit sample_fault(input longint line);
+    longint unsigned h;
+    if (sample_error == 0) return 1'b0;
+    h = mix(line ^ 64'h5A5A_0000_0000_0000 ^ (longint'(model_seed) << 44));
+    return (h % 1000) < sample_error;
+  endfunction
+
+  function automatic bit sampled(input longint row);
+    return (row & ((longint'(1) << shift) - 1)) == 0;
+  endfunction
+
+  // Expected positions, by record slot
+  typedef struct {
+    int epoch;
+    int ring;
+    int read;
+    int occ;
+    int len;
+    longint row;
+    int status;
+    longint sa;
+    bit after_drop;
+  } position_t;
+
+  typedef struct {
+    int epoch;
+    int ring;
+    int read;
+    longint k;
+    longint s;
+    int count;
+    bit capped;
+    int len;
+    longint slot;
+  } item_t;
+
+  position_t expected[longint];
+  item_t items[$];
+  longint next_slot = 1000;
+  int positions_left = 0;
+  int planned = 0;
+
+  // Cover counts
+  int count_positions = 0;
+  int count_ok = 0;
+  int count_primary_end = 0;
+  int count_primary_sampled = 0;
+  int count_through_primary = 0;
+  int count_straddle = 0;
+  int count_page_end = 0;
+  int count_both_lanes = 0;
+  int count_lf_error = 0;
+  int count_sample_error = 0;
+  int count_aborted = 0;
+  int count_capped = 0;
+  int count_cap1 = 0;
+  int count_cap1023 = 0;
+  int count_lf = 0;
+  int most_walks = 0;
+  longint busy_cycles = 0;
+  longint full_cycles = 0;
+  longint full_lf = 0;
+  int queued_run = 0;
+  int min_lf_rate = 0;
+
+  // Expected end of a walk, from the model's LF and the specification's rule
+  function automatic void walk_chain(input longint row, output int status, output longint sa);
+    longint r = row;
+    longint steps = 0;
+    bit passed_primary = 1'b0;
+    forever begin
+      if (sampled(r)) begin
+        longint number = r >> shift;
+        longint address = (sample_base + 5 * number) & ROW_MASK;
+        longint line = address >> 6;
+        bit straddle = (address & 63) >= 60;
+        if (sample_fault(line) || (straddle && sample_fault((line + 1) & LINE_MASK))) begin
+          status = `KN_ST_MEM_ERROR;
+          sa = 0;
+        end else begin
+          status = `KN_ST_OK;
+          sa = kn_model_sa(index, row);
+        end
+        if (r == primary && steps == 0) count_primary_sampled++;
+        return;
+      end
+      if (r == primary) begin
+        status = `KN_ST_OK;
+        sa = kn_model_sa(index, row);
+        if (sa != steps)
+          fail($sformatf("model SA %0d of row %0d is not its %0d steps to PRIMARY", sa, row, steps
+               ));
+        count_primary_end++;
+        return;
+      end
+      status = lf_fault(r);
+      if (status != `KN_ST_OK) begin
+        sa = 0;
+        return;
+      end
+      r = kn_model_lf(index, r);
+      steps++;
+      if (steps > text_len + 2) begin
+        fail($sformatf("the LF chain of row %0d does not end", row));
+        status = `KN_ST_OK;
+        sa = 0;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void add_item(input longint k, input longint s, input int cap);
+    item_t item;
+    if (s < 1 || k < 0 || k + s > text_len + 1) return;
+    item.epoch = $urandom_range(127);
+    item.ring = $urandom_range(15);
+    item.read = $urandom_range(4095);
+    item.k = k;
+    item.s = s;
+    item.count = (s > cap) ? cap : int'(s);
+    item.capped = (s > cap);
+    item.len = $urandom_range(1, 320);
+    item.slot = next_slot;
+    next_slot += item.count + $urandom_range(3);
+    items.push_back(item);
+    planned += item.count;
+    if (item.capped) count_capped++;
+    if (item.capped && cap == 1) count_cap1++;
+    if (item.capped && cap == 1023) count_cap1023++;
+  endfunction
+
+  // Positions of an item as it is handed over
+  function automatic void expect_item(input item_t item, input bit after_drop);
+    longint step = item.capped ? (item.s / item.count) : 1;
+    for (int j = 0; j < item.count; j++) begin
+      position_t position;
+      position.epoch = item.epoch;
+      position.ring = item.ring;
+      position.read = item.read;
+      position.occ = j;
+      position.len = item.len;
+      position.row = item.k + j * step;
+      position.after_drop = after_drop;
+      walk_chain(position.row, position.status, position.sa);
+      if (expected.exists(item.slot + j)) fail($sformatf("slot %0d used twice", item.slot + j));
+      expected[item.slot+j] = position;
+      positions_left++;
+    end
+  endfunction
+
+  // Rows of the phase
+  function automatic void make_items();
+    longint earlier[$];
+    longint previous[longint];
+    longint r;
+    int found;
+    int budget;
+    int edge_caps[5] = '{1, 2, 3, 7, 100};
+
+    // Row 0, whose sample is the first entry, and PRIMARY
+    add_item(0, 1, 1);
+    add_item(primary, 1, 1);
+
+    // Rows a few LF steps before PRIMARY
+    for (longint row = 0; row <= text_len; row++) begin
+      if (row != primary) previous[kn_model_lf(index, row)] = row;
+    end
+    r = primary;
+    for (int back = 0; back < 6 && previous.exists(r); back++) begin
+      r = previous[r];
+      earlier.push_back(r);
+    end
+    foreach (earlier[i]) begin
+      add_item(earlier[i], 1, 1);
+      count_through_primary++;
+    end
+
+    // Sampled rows whose entries straddle a line
+    found = 0;
+    for (longint number = 0; found < 6 && (number << shift) <= text_len; number++) begin
+      if (((sample_base + 5 * number) & 63) >= 60) begin
+        add_item(number << shift, 1, 1);
+        found++;
+      end
+    end
+
+    // Caps at the quotient edges: s = cap - 1, cap, cap + 1, 2 cap + 1
+    foreach (edge_caps[i]) begin
+      int cap = edge_caps[i];
+      longint sizes[4] = '{cap - 1, cap, cap + 1, 2 * cap + 1};
+      foreach (sizes[n]) begin
+        if (sizes[n] >= 1)
+          add_item($urandom_range(0, int'(text_len + 1 - sizes[n])), sizes[n], cap);
+      end
+    end
+    add_item($urandom_range(0, 100), text_len - 200, 1);
+
+    // Cap 1,023, one case a phase, since each makes up to 1,023 walks
+    begin
+      longint sizes[5] = '{1022, 1023, 1024, 2047, text_len - 5000};
+      longint size = sizes[shift%5];
+      if (shift <= 5) add_item($urandom_range(0, int'(text_len + 1 - size)), size, 1023);
+    end
+
+    // Random items, up to a number of positions that keeps the LF steps of
+    // every phase about equal
+    budget = (position_budget >> shift) + 200;
+    for (int i = 0; i < items_per_phase && planned < budget; i++) begin
+      longint size;
+      int cap;
+      case ($urandom_range(
+          3
+      ))
+        0: size = $urandom_range(1, 4);
+        1: size = $urandom_range(1, 40);
+        2: size = $urandom_range(1, 400);
+        default: size = $urandom_range(1, int'(text_len / 2));
+      endcase
+      case ($urandom_range(
+          7
+      ))
+        0, 1: cap = 1;
+        2, 3: cap = $urandom_range(2, 20);
+        4, 5, 6: cap = $urandom_range(1, 60);
+        default: cap = 1023;
+      endcase
+      add_item($urandom_range(0, int'(text_len + 1 - size)), size, cap);
+    end
+  endfunction
+
+  // Requests in flight, by walk
+  bit lf_open[WALKS];
+  int sample_open[WALKS];
+  bit half_allowed[WALKS];
+  longint half_line[WALKS];
+  int open_walks = 0;
+
+  typedef struct {
+    longint due;
+    int walk;
+    longint row;
+    int status;
+  } answer_t;
+
+  typedef struct {
+    longint due;
+    logic [`KN_MTAG_W-1:0] tag;
+    bit [511:0] data;
+    logic [`KN_MERR_W-1:0] err;
+  } fill_t;
+
+  answer_t answers[2] [$];
+  fill_t   fills  [$];
+
+  function automatic longint delay();
+    int roll = $urandom_range(99);
+    if (roll < 40) return $urandom_range(1, 3);
+    if (roll < 90) return $urandom_range(1, max_delay);
+    return $urandom_range(1, 5 * max_delay);
+  endfunction
+
+  function automatic void take_lf(input int walk, input longint row);
+    answer_t answer;
+    if (walk >= WALKS) begin
+      fail($sformatf("LF step for walk %0d", walk));
+      return;
+    end
+    if (lf_open[walk] || sample_open[walk] != 0) begin
+      fail($sformatf("LF step for walk %0d, which has a read outstanding", walk));
+    end
+    if (row == primary || row > text_len) fail($sformatf("LF step of row %0d", row));
+    lf_open[walk] = 1'b1;
+    half_allowed[walk] = 1'b0;
+    open_walks++;
+    if (open_walks > most_walks) most_walks = open_walks;
+    answer.due = cycle + delay();
+    answer.walk = walk;
+    answer.status = lf_fault(row);
+    answer.row = (answer.status == `KN_ST_OK) ? kn_model_lf(index, row) : 0;
+    if (answer.status != `KN_ST_OK) count_lf_error++;
+    answers[walk%2].push_back(answer);
+    count_lf++;
+  endfunction
+
+  function automatic void take_read(input longint line, input logic [`KN_MTAG_W-1:0] tag);
+    fill_t fill;
+    int walk = tag[1+:WALK_W];
+    bit half = tag[0];
+    if (tag[`KN_MTAG_KIND] != `KN_MTAG_SAMPLE || (tag[`KN_MTAG_INDEX] >> (WALK_W + 1)) != 0) begin
+      fail($sformatf("line read with tag %0h", tag));
+      return;
+    end
+    if (!half) begin
+      if (lf_open[walk] || sample_open[walk] != 0) begin
+        fail($sformatf("sample read for walk %0d, which has a read outstanding", walk));
+      end
+      half_allowed[walk] = 1'b1;
+      half_line[walk] = line;
+      open_walks++;
+      if (open_walks > most_walks) most_walks = open_walks;
+    end else begin
+      if (!half_allowed[walk] || line != ((half_line[walk] + 1) & LINE_MASK)) begin
+        fail($sformatf("second half of walk %0d at line %0h without its first", walk, line));
+      end
+      half_allowed[walk] = 1'b0;
+      count_straddle++;
+      if ((line & 63) == 0) count_page_end++;
+      if (sample_open[walk] == 0) open_walks++;
+    end
+    sample_open[walk]++;
+    fill.due = cycle + delay();
+    fill.tag = tag;
+    kn_model_dram_line(index, line << 6, fill.data);
+    fill.err = sample_fault(line) ? `KN_MERR_SLVERR : `KN_MERR_OK;
+    if (fill.err != `KN_MERR_OK) begin
+      count_sample_error++;
+      fill.data = {16{$urandom()}};
+    end
+    fills.push_back(fill);
+  endfunction
+
+  function automatic void check_walk();
+    longint slot = m_walk_slot;
+    position_t position;
+    if (!expected.exists(slot)) begin
+      fail($sformatf("walk for slot %0d, which is not expected or already done", slot));
+      return;
+    end
+    position = expected[slot];
+    expected.delete(slot);
+    positions_left--;
+    count_positions++;
+    if (m_walk_epoch != position.epoch || m_walk_read != position.read ||
+        m_walk_occ != position.occ || m_walk_len != position.len) begin
+      fail($sformatf(
+           "slot %0d: epoch %0d read %0d occ %0d len %0d, expected %0d %0d %0d %0d",
+           slot,
+           m_walk_epoch,
+           m_walk_read,
+           m_walk_occ,
+           m_walk_len,
+           position.epoch,
+           position.read,
+           position.occ,
+           position.len
+           ));
+    end
+    if (m_walk_status == `KN_ST_ABORTED) begin
+      count_aborted++;
+      if (!(position.ring == DROP_RING && ring_drop[DROP_RING])) begin
+        fail(
+            $sformatf(
+            "slot %0d (row %0d, ring %0d) ABORTED without a drop", slot, position.row, position.ring
+            ));
+      end
+      return;
+    end
+    if (position.after_drop) begin
+      fail($sformatf(
+           "slot %0d of a ring dropped before its item ends with status %0h", slot, m_walk_status));
+    end
+    if (m_walk_status != position.status) begin
+      fail($sformatf(
+           "slot %0d (row %0d): status %0h, expected %0h",
+           slot,
+           position.row,
+           m_walk_status,
+           position.status
+           ));
+    end else if (position.status == `KN_ST_OK) begin
+      count_ok++;
+      if (m_walk_sa != position.sa) begin
+        fail($sformatf(
+             "slot %0d (row %0d): SA %0d, expected %0d", slot, position.row, m_walk_sa, position.sa
+             ));
+      end
+    end
+  endfunction
+
+  // Main loop
+  int phase_shift = -1;
+  bit phase_running = 1'b0;
+  bit drop_done = 1'b0;
+  longint phase_start = 0;
+  longint last_progress = 0;
+  int reset_cycles = 5;
+
+  function automatic void start_phase(input int s);
+    shift = s;
+    index = kn_model_index_build(model_seed, genome, s, options);
+    if (index == null) begin
+      $display("TEST FAILED: the model could not build the index");
+      $error("index");
+      $finish;
+    end
+    text_len = kn_model_index_value(index, 'h0140);
+    primary = kn_model_index_value(index, 'h0118);
+    sample_base = kn_model_index_value(index, 'h0108);
+    if (kn_model_index_value(index, 'h0150) != s) fail("model index has another sample shift");
+    cfg_sample_base = sample_base;
+    cfg_sample_shift = s;
+    cfg_primary = primary;
+    planned = 0;
+    make_items();
+    $display("phase s = %0d: n = %0d, PRIMARY = %0d, sample base %0h, %0d items, %0d positions", s,
+             text_len, primary, sample_base, items.size(), planned);
+    phase_start = cycle;
+    drop_done = 1'b0;
+    phase_running = 1'b1;
+  endfunction
+
+  function automatic void end_phase();
+    for (int walk = 0; walk < WALKS; walk++) begin
+      if (lf_open[walk] || sample_open[walk] != 0)
+        fail($sformatf("walk %0d still has a read", walk));
+    end
+    if (expected.size() != 0) fail($sformatf("%0d positions never came back", expected.size()));
+    kn_model_index_free(index);
+    ring_drop <= '0;
+    phase_running = 1'b0;
+  endfunction
+
+  initial begin
+    void'($value$plusargs("seed=%d", model_seed));
+    void'($value$plusargs("genome=%d", genome));
+    void'($value$plusargs("shifts=%h", shifts));
+    void'($value$plusargs("items=%d", items_per_phase));
+    void'($value$plusargs("positions=%d", position_budget));
+    void'($value$plusargs("options=%d", options));
+    void'($value$plusargs("lf_error=%d", lf_error));
+    void'($value$plusargs("sample_error=%d", sample_error));
+    void'($value$plusargs("drop_shift=%d", drop_shift));
+    void'($value$plusargs("drop_after=%d", drop_after));
+    void'($value$plusargs("max_delay=%d", max_delay));
+    void'($value$plusargs("lf_ready=%d", lf_ready_percent));
+    void'($value$plusargs("mem_ready=%d", mem_ready_percent));
+    void'($value$plusargs("walk_ready=%d", walk_ready_percent));
+    void'($value$plusargs("item_gap=%d", item_gap_percent));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("min_lf_rate=%d", min_lf_rate));
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    if (!rst_n) begin
+      if (reset_cycles > 1 && cycle > 1 && (s_loc_ready || m_lf_valid || m_mem_valid ||
+                                            m_walk_valid || busy)) begin
+        fail("a handshake signal or busy is high in reset");
+      end
+      if (reset_cycles > 0) reset_cycles--;
+      else rst_n <= 1'b1;
+    end else begin
+      // Transfers at this edge
+      if (s_loc_valid && s_loc_ready) begin
+        automatic item_t item = items.pop_front();
+        expect_item(item, item.ring == DROP_RING && ring_drop[DROP_RING]);
+        s_loc_valid <= 1'b0;
+        last_progress = cycle;
+      end
+      if (m_lf_valid && m_lf_ready) take_lf(m_lf_walk, m_lf_row);
+      if (busy) busy_cycles++;
+
+      // LF issue rate while the engine holds LF steps in its queues. Only this
+      // figure looks inside the engine, and no expected value does.
+      if (dut.lf_valid != 2'b00) queued_run++;
+      else queued_run = 0;
+      if (queued_run > 3) begin
+        full_cycles++;
+        if (m_lf_valid && m_lf_ready) full_lf++;
+      end
+      if (m_mem_valid && m_mem_ready) take_read(m_mem_line, m_mem_tag);
+      if (m_walk_valid && m_walk_ready) begin
+        check_walk();
+        last_progress = cycle;
+      end
+
+      // LF answers, one a lane a cycle, in random order among those due
+      for (int lane = 0; lane < 2; lane++) begin
+        automatic int due[$];
+        for (int i = 0; i < answers[lane].size(); i++)
+        if (answers[lane][i].due <= cycle) due.push_back(i);
+        if (due.size() > 0) begin
+          automatic int pick = due[$urandom_range(due.size()-1)];
+          automatic answer_t answer = answers[lane][pick];
+          answers[lane].delete(pick);
+          s_lfret_valid[lane] <= 1'b1;
+          s_lfret_walk[lane*ID_W+:ID_W] <= answer.walk;
+          s_lfret_row[lane*40+:40] <= answer.row;
+          s_lfret_status[lane*8+:8] <= answer.status;
+          lf_open[answer.walk] = 1'b0;
+          open_walks--;
+        end else begin
+          s_lfret_valid[lane] <= 1'b0;
+          s_lfret_walk[lane*ID_W+:ID_W] <= 'x;
+          s_lfret_row[lane*40+:40] <= 'x;
+        end
+      end
+      if (s_lfret_valid == 2'b11) count_both_lanes++;
+
+      // Sample lines, one a cycle
+      begin
+        automatic int due[$];
+        foreach (fills[i]) if (fills[i].due <= cycle) due.push_back(i);
+        if (due.size() > 0) begin
+          automatic int pick = due[$urandom_range(due.size()-1)];
+          automatic fill_t fill = fills[pick];
+          automatic int walk = fill.tag[1+:WALK_W];
+          fills.delete(pick);
+          s_fill_valid <= 1'b1;
+          s_fill_tag   <= fill.tag;
+          s_fill_data  <= fill.data;
+          s_fill_err   <= fill.err;
+          sample_open[walk]--;
+          if (sample_open[walk] == 0) open_walks--;
+        end else begin
+          s_fill_valid <= 1'b0;
+          s_fill_tag   <= 'x;
+          s_fill_data  <= 'x;
+        end
+      end
+
+      m_lf_ready   <= $urandom_range(99) < lf_ready_percent;
+      m_mem_ready  <= $urandom_range(99) < mem_ready_percent;
+      m_walk_ready <= $urandom_range(99) < walk_ready_percent;
+
+      // Phases
+      if (!phase_running) begin
+        while (phase_shift < 8 && !((shifts >> (phase_shift + 1)) & 1)) phase_shift++;
+        phase_shift++;
+        if (phase_shift >= 8) begin
+          if (count_positions == 0) fail("no position was checked");
+          $display("positions %0d (OK %0d), LF steps %0d, ends at PRIMARY %0d, PRIMARY sampled %0d",
+                   count_positions, count_ok, count_lf, count_primary_end, count_primary_sampled);
+          $display("rows before PRIMARY %0d, straddling samples %0d, at a page end %0d",
+                   count_through_primary, count_straddle, count_page_end);
+          $display("both lanes in a cycle %0d, LF errors %0d, sample errors %0d, aborted %0d",
+                   count_both_lanes, count_lf_error, count_sample_error, count_aborted);
+          $display("capped items %0d (cap 1: %0d, cap 1023: %0d), most walks with a read %0d",
+                   count_capped, count_cap1, count_cap1023, most_walks);
+          $display("cycles busy %0d, LF steps per busy cycle %0.3f", busy_cycles,
+                   real'(count_lf) / real'(busy_cycles));
+          $display("cycles with LF steps queued %0d, LF steps per such cycle %0.3f",
+                   full_cycles, (full_cycles > 0) ? real'(full_lf) / real'(full_cycles) : 0.0);
+          $display("reads outstanding at the end %0d", dut.walk_chk.open_count);
+          if (min_lf_rate > 0 && (full_cycles == 0 || full_lf * 1000 < min_lf_rate * full_cycles)) begin
+            fail($sformatf("LF issue rate below %0d per 1000 cycles with steps queued", min_lf_rate));
+          end
+          if (count_both_lanes == 0) fail("the two LF lanes never answered in one cycle");
+          if (count_straddle == 0) fail("no sample straddled a line");
+          if (lf_error > 0 && count_lf_error == 0) fail("no LF error was injected");
+          if (sample_error > 0 && count_sample_error == 0) fail("no sample error was injected");
+          if (drop_shift >= 0 && count_aborted == 0) fail("no walk was aborted");
+          if (errors == 0) $display("TEST PASSED");
+          else $display("TEST FAILED: %0d errors", errors);
+          $finish;
+        end
+        start_phase(phase_shift);
+      end else begin
+        // Items
+        if (!(s_loc_valid && !s_loc_ready) && items.size() > 0 && $urandom_range(
+                99
+            ) >= item_gap_percent) begin
+          automatic item_t item = items[0];
+          s_loc_valid <= 1'b1;
+          s_loc_epoch <= item.epoch;
+          s_loc_ring <= item.ring;
+          s_loc_read <= item.read;
+          s_loc_k <= item.k;
+          s_loc_s <= item.s;
+          s_loc_count <= item.count;
+          s_loc_capped <= item.capped;
+          s_loc_len <= item.len;
+          s_loc_slot <= item.slot;
+        end
+
+        // Ring drop in mid-walk
+        if (shift == drop_shift && !drop_done && cycle - phase_start >= drop_after) begin
+          ring_drop[DROP_RING] <= 1'b1;
+          drop_done = 1'b1;
+        end
+
+        if (items.size() == 0 && !s_loc_valid && positions_left == 0 && !busy) end_phase();
+
+        if (cycle - last_progress > watchdog) begin
+          $display("TEST FAILED: watchdog, %0d positions left, no walk for %0d cycles",
+                   positions_left, watchdog);
+          $error("watchdog");
+          $finish;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,34 @@
+# Walk engine unit tests
+WALK_FILES := dv/units/walk/walk.f
+WALK_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_search.c kn_dpi.c)
+WALK_SMALL := $(call SIM_DEFINE,WALK_WALKS=4)
+
+UNIT_TESTS += test-walk-basic test-walk-errors test-walk-small test-walk-full test-walk-drop
+
+# Every sample shift, quotient edges, rows around PRIMARY and straddling samples
+test-walk-basic:
+	@$(call SIM_TEST,test-walk-basic,$(WALK_FILES),tb_walk,kn_loc_walk,1,$(WALK_MODEL) +seed=1)
+
+# SLVERR and format errors on LF steps, SLVERR on sample lines, samples across
+# a 4 KB page, and a ring dropped in mid-walk
+test-walk-errors:
+	@$(call SIM_TEST,test-walk-errors,$(WALK_FILES),tb_walk,kn_loc_walk,2,$(WALK_MODEL) +seed=2 \
+	  +options=2 +lf_error=20 +sample_error=60 +drop_shift=3 +drop_after=2000)
+
+# Four slots, long answer delays and heavy back-pressure on every stream
+test-walk-small:
+	@$(call SIM_TEST,test-walk-small,$(WALK_FILES),tb_walk,kn_loc_walk,3,$(WALK_MODEL) $(WALK_SMALL) \
+	  +seed=3 +positions=3000 +max_delay=200 +lf_ready=40 +mem_ready=30 +walk_ready=20 \
+	  +lf_error=10 +sample_error=30 +drop_shift=2 +drop_after=500 +watchdog=100000)
+
+# Every slot in use with DRAM-like delays; LF steps must issue at one a cycle
+test-walk-full:
+	@$(call SIM_TEST,test-walk-full,$(WALK_FILES),tb_walk,kn_loc_walk,4,$(WALK_MODEL) +seed=4 \
+	  +shifts=30 +positions=60000 +max_delay=400 +lf_ready=100 +mem_ready=100 +walk_ready=100 \
+	  +item_gap=0 +min_lf_rate=990)
+
+# A ring dropped while every slot is busy, with errors
+test-walk-drop:
+	@$(call SIM_TEST,test-walk-drop,$(WALK_FILES),tb_walk,kn_loc_walk,5,$(WALK_MODEL) +seed=5 \
+	  +shifts=20 +positions=40000 +max_delay=300 +lf_error=5 +sample_error=20 +drop_shift=5 \
+	  +drop_after=6000)
