@@ -38,10 +38,9 @@ module kn_loc_walk_expand (
   localparam ROW_W = `KN_ROW_W;
   localparam COUNT_W = `KN_LOC_COUNT_W;
   localparam DIV_STAGES = ROW_W / 2;
-  localparam ITEM_DEPTH = DIV_STAGES + 4;
+  localparam ITEM_DEPTH = 32;
   localparam OCC_W = $clog2(ITEM_DEPTH + 1);
   localparam [OCC_W-1:0] ITEM_LIMIT = ITEM_DEPTH[OCC_W-1:0];
-  localparam HALF_W = ROW_W / 2;
 
   // Item fields carried beside the divider: {epoch, ring, read, k, count, capped, len, slot}
   localparam INFO_W = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + ROW_W + COUNT_W + 1 +
@@ -161,8 +160,7 @@ module kn_loc_walk_expand (
 
   // Expander
   reg active_reg;
-  reg [HALF_W-1:0] row_low_reg;
-  reg [ROW_W-HALF_W-1:0] row_high_reg;
+  reg [ROW_W-1:0] row_reg;
   reg [ROW_W-1:0] step_reg;
   reg [COUNT_W-1:0] left_reg;
   reg [COUNT_W-1:0] occ_reg;
@@ -179,11 +177,32 @@ module kn_loc_walk_expand (
 
   assign item_pop = load;
 
-  // Next row by carry select, so no 40-bit carry chain sits in the loop
-  wire [HALF_W:0] low_sum = {1'b0, row_low_reg} + {1'b0, step_reg[HALF_W-1:0]};
-  wire [ROW_W-HALF_W-1:0] high_sum = row_high_reg + step_reg[ROW_W-1:HALF_W];
-  wire [ROW_W-HALF_W-1:0] high_sum_carry = row_high_reg + step_reg[ROW_W-1:HALF_W] +
-      {{(ROW_W - HALF_W - 1) {1'b0}}, 1'b1};
+  // Next row by carry select over 8-bit blocks, since a 40-bit ripple
+  // carry does not fit in one cycle
+  localparam BLOCK_W = 8;
+  localparam BLOCKS = ROW_W / BLOCK_W;
+
+  wire [ROW_W-1:0] next_row;
+  wire [ BLOCKS:0] carry;
+
+  assign carry[0] = 1'b0;
+
+  genvar block;
+  generate
+    for (block = 0; block < BLOCKS; block = block + 1) begin : g_add
+      wire [BLOCK_W:0] plain = {1'b0, row_reg[block*BLOCK_W+:BLOCK_W]} +
+          {1'b0, step_reg[block*BLOCK_W+:BLOCK_W]};
+      wire [BLOCK_W:0] plus_one = {1'b0, row_reg[block*BLOCK_W+:BLOCK_W]} +
+          {1'b0, step_reg[block*BLOCK_W+:BLOCK_W]} + {{BLOCK_W{1'b0}}, 1'b1};
+
+      assign next_row[block*BLOCK_W+:BLOCK_W] = carry[block] ? plus_one[BLOCK_W-1:0] :
+          plain[BLOCK_W-1:0];
+      assign carry[block+1] = carry[block] ? plus_one[BLOCK_W] : plain[BLOCK_W];
+    end
+  endgenerate
+
+  // The carry out of the top block is the wrap past 2^40, which never occurs
+  wire unused_carry = &{1'b0, carry[BLOCKS]};
 
   always @(posedge clk) begin
     if (!rst_n) active_reg <= 1'b0;
@@ -193,22 +212,20 @@ module kn_loc_walk_expand (
 
   always @(posedge clk) begin
     if (load) begin
-      row_low_reg  <= item_k[HALF_W-1:0];
-      row_high_reg <= item_k[ROW_W-1:HALF_W];
-      step_reg     <= item_step;
-      left_reg     <= item_count_rows;
-      occ_reg      <= {COUNT_W{1'b0}};
-      slot_reg     <= item_slot;
-      epoch_reg    <= item_epoch;
-      ring_reg     <= item_ring;
-      read_reg     <= item_read;
-      len_reg      <= item_len;
+      row_reg   <= item_k;
+      step_reg  <= item_step;
+      left_reg  <= item_count_rows;
+      occ_reg   <= {COUNT_W{1'b0}};
+      slot_reg  <= item_slot;
+      epoch_reg <= item_epoch;
+      ring_reg  <= item_ring;
+      read_reg  <= item_read;
+      len_reg   <= item_len;
     end else if (emit) begin
-      row_low_reg  <= low_sum[HALF_W-1:0];
-      row_high_reg <= low_sum[HALF_W] ? high_sum_carry : high_sum;
-      left_reg     <= left_reg - {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      occ_reg      <= occ_reg + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-      slot_reg     <= slot_reg + {{(`KN_REC_IDX_W - 1) {1'b0}}, 1'b1};
+      row_reg  <= next_row;
+      left_reg <= left_reg - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      occ_reg  <= occ_reg + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      slot_reg <= slot_reg + {{(`KN_REC_IDX_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -224,9 +241,7 @@ module kn_loc_walk_expand (
       .rst_n(rst_n),
       .s_valid(active_reg),
       .s_ready(out_ready),
-      .s_data({
-        row_high_reg, row_low_reg, epoch_reg, ring_reg, read_reg, slot_reg, occ_reg, len_reg
-      }),
+      .s_data({row_reg, epoch_reg, ring_reg, read_reg, slot_reg, occ_reg, len_reg}),
       .m_valid(m_row_valid),
       .m_ready(m_row_ready),
       .m_data(out_data)

@@ -98,14 +98,16 @@ module kn_loc_walk_sample #(
   reg [HIGH_W-1:0] i3_times_four_reg;
   reg [HIGH_W-1:0] i3_index_high_reg;
 
-  // Line read: the second beat of a straddling entry follows the first
+  // Line read: the second beat of a straddling entry follows the first. A
+  // skid buffer keeps the ports' ready off the issue stages.
   reg out_valid_reg;
   reg [WALK_W-1:0] out_walk_reg;
   reg [LINE_W-1:0] out_line_reg;
   reg out_half_reg;
   reg out_straddle_reg;
+  wire out_ready;
 
-  wire out_free = !out_valid_reg || (m_mem_ready && (out_half_reg || !out_straddle_reg));
+  wire out_free = !out_valid_reg || (out_ready && (out_half_reg || !out_straddle_reg));
   wire i3_ready = !i3_valid_reg || out_free;
   wire i2_ready = !i2_valid_reg || i3_ready;
   assign i1_ready = !i1_valid_reg || i2_ready;
@@ -158,15 +160,24 @@ module kn_loc_walk_sample #(
       out_line_reg     <= address[ADDR_W-1:OFS_W];
       out_half_reg     <= 1'b0;
       out_straddle_reg <= (offset >= STRADDLE_OFS);
-    end else if (m_mem_ready) begin
+    end else if (out_ready) begin
       out_half_reg <= 1'b1;
       out_line_reg <= out_line_reg + {{(LINE_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  assign m_mem_valid = out_valid_reg;
-  assign m_mem_line  = out_line_reg;
-  assign m_mem_tag   = {`KN_MTAG_SAMPLE, {INDEX_PAD{1'b0}}, out_walk_reg, out_half_reg};
+  kn_skid #(
+      .WIDTH(LINE_W + `KN_MTAG_W)
+  ) u_read (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(out_valid_reg),
+      .s_ready(out_ready),
+      .s_data ({out_line_reg, `KN_MTAG_SAMPLE, {INDEX_PAD{1'b0}}, out_walk_reg, out_half_reg}),
+      .m_valid(m_mem_valid),
+      .m_ready(m_mem_ready),
+      .m_data ({m_mem_line, m_mem_tag})
+  );
 
   // Byte offset of each walk's entry, written as its read leaves
   wire [ OFS_W-1:0] fill_offset;
@@ -327,7 +338,7 @@ module kn_loc_walk_sample #(
   assign m_cmp_value = cmp_value_reg;
   assign m_cmp_status = cmp_failed_reg ? `KN_ST_MEM_ERROR : `KN_ST_OK;
 
-  assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || out_valid_reg || r1_valid_reg ||
+  assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || out_valid_reg || m_mem_valid || r1_valid_reg ||
       r2_valid_reg || r3_valid_reg || cmp_valid_reg;
 
 endmodule
