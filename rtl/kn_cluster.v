@@ -1,9 +1,10 @@
-// One search cluster: contexts, 12-mer unit, occ, bucket cache and response routing
+// One search cluster: contexts, 12-mer unit, occ, bucket cache, walk engine and response routing
 //
 // Line returns from the four ports land in one fill queue per port and are
-// steered by tag kind to the cache or the 12-mer unit, each served round-robin
-// across the queues. Cache misses and 12-mer reads share the cluster's single
-// request stream to the ports through a round-robin arbiter and a skid buffer.
+// steered by tag kind to the cache, the 12-mer unit or the walk engine, each
+// served round-robin across the queues. Cache misses, 12-mer reads and sample
+// reads share the cluster's single request stream to the ports through a
+// round-robin arbiter and a skid buffer.
 `include "kn_defs.vh"
 
 module kn_cluster #(
@@ -12,12 +13,15 @@ module kn_cluster #(
     parameter LINES      = 1024,
     parameter MSHRS      = 64,
     parameter FILL_DEPTH = 4,
+    parameter WALKS      = CONTEXTS,
     parameter CTX_W      = $clog2(CONTEXTS)
 ) (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire [          `KN_MEM_ADDR_W-1:0] cfg_bucket_base,
     input  wire [          `KN_MEM_ADDR_W-1:0] cfg_kmer_base,
+    input  wire [          `KN_MEM_ADDR_W-1:0] cfg_sample_base,
+    input  wire [            `KN_SSHIFT_W-1:0] cfg_sample_shift,
     input  wire [               `KN_ROW_W-1:0] cfg_primary,
     input  wire [             4*`KN_ROW_W-1:0] cfg_c_count,
     input  wire [               `KN_ROW_W-1:0] cfg_text_len,
@@ -52,6 +56,27 @@ module kn_cluster #(
     output wire [             `KN_EPOCH_W-1:0] m_rec_epoch,
     output wire [            `KN_RECORD_W-1:0] m_rec_data,
     output wire [                   CTX_W-1:0] m_rec_ctx,
+    // locate work and finished walks
+    input  wire                                s_loc_valid,
+    output wire                                s_loc_ready,
+    input  wire [             `KN_EPOCH_W-1:0] s_loc_epoch,
+    input  wire [              `KN_RING_W-1:0] s_loc_ring,
+    input  wire [          `KN_READ_IDX_W-1:0] s_loc_read,
+    input  wire [               `KN_ROW_W-1:0] s_loc_k,
+    input  wire [               `KN_ROW_W-1:0] s_loc_s,
+    input  wire [         `KN_LOC_COUNT_W-1:0] s_loc_count,
+    input  wire                                s_loc_capped,
+    input  wire [               `KN_LEN_W-1:0] s_loc_len,
+    input  wire [           `KN_REC_IDX_W-1:0] s_loc_slot,
+    output wire                                m_walk_valid,
+    input  wire                                m_walk_ready,
+    output wire [             `KN_EPOCH_W-1:0] m_walk_epoch,
+    output wire [          `KN_READ_IDX_W-1:0] m_walk_read,
+    output wire [           `KN_REC_IDX_W-1:0] m_walk_slot,
+    output wire [         `KN_LOC_COUNT_W-1:0] m_walk_occ,
+    output wire [               `KN_LEN_W-1:0] m_walk_len,
+    output wire [               `KN_ROW_W-1:0] m_walk_sa,
+    output wire [            `KN_STATUS_W-1:0] m_walk_status,
     // DRAM line reads, port chosen at the top
     output wire                                m_mem_valid,
     input  wire                                m_mem_ready,
@@ -63,15 +88,21 @@ module kn_cluster #(
     input  wire [    `KN_PORTS*`KN_MTAG_W-1:0] s_mrsp_tag,
     input  wire [`KN_PORTS*`KN_MEM_DATA_W-1:0] s_mrsp_data,
     input  wire [    `KN_PORTS*`KN_MERR_W-1:0] s_mrsp_err,
+    // counter events
+    output wire [                         1:0] event_step,
+    output wire [                         1:0] event_lookup,
+    output wire [                         1:0] event_hit,
+    output wire                                event_direct,
     output wire                                busy
 );
 
   localparam SLOT_W = CTX_W + 2;
   localparam FILL_W = `KN_MTAG_W + `KN_MERR_W + `KN_MEM_DATA_W;
   localparam REQ_W = `KN_LINE_W + `KN_MTAG_W;
-  localparam SOURCES = 2;
+  localparam SOURCES = 3;
   localparam SRC_CACHE = 0;
   localparam SRC_KMER = 1;
+  localparam SRC_SAMPLE = 2;
 
   // contexts to 12-mer unit
   wire kmer_req_valid;
@@ -106,12 +137,15 @@ module kn_cluster #(
   wire [2*`KN_MEM_DATA_W-1:0] crsp_data;
   wire [2*`KN_MERR_W-1:0] crsp_err;
 
-  // walk engine side of occ, idle until locate is built
+  // walk engine to occ
+  wire lf_valid;
   wire lf_ready;
-  wire [1:0] lf_valid;
-  wire [2*CTX_W-1:0] lf_walk;
-  wire [2*`KN_ROW_W-1:0] lf_row;
-  wire [2*`KN_STATUS_W-1:0] lf_status;
+  wire [CTX_W-1:0] lf_walk;
+  wire [`KN_ROW_W-1:0] lf_row;
+  wire [1:0] lfret_valid;
+  wire [2*CTX_W-1:0] lfret_walk;
+  wire [2*`KN_ROW_W-1:0] lfret_row;
+  wire [2*`KN_STATUS_W-1:0] lfret_status;
 
   // line reads from the cache and the 12-mer unit
   wire [SOURCES-1:0] src_valid;
@@ -129,11 +163,16 @@ module kn_cluster #(
   wire [`KN_MTAG_W-1:0] kfill_tag;
   wire [`KN_MEM_DATA_W-1:0] kfill_data;
   wire [`KN_MERR_W-1:0] kfill_err;
+  wire wfill_valid;
+  wire [`KN_MTAG_W-1:0] wfill_tag;
+  wire [`KN_MEM_DATA_W-1:0] wfill_data;
+  wire [`KN_MERR_W-1:0] wfill_err;
 
   wire ctx_busy;
   wire kmer_busy;
   wire occ_busy;
   wire cache_busy;
+  wire walk_busy;
 
   kn_ctx #(
       .CONTEXTS  (CONTEXTS),
@@ -235,10 +274,10 @@ module kn_cluster #(
       .s_step_dir     (step_dir),
       .s_step_sym     (step_sym),
       .s_step_ivl     (step_ivl),
-      .s_lf_valid     (1'b0),
+      .s_lf_valid     (lf_valid),
       .s_lf_ready     (lf_ready),
-      .s_lf_walk      ({CTX_W{1'b0}}),
-      .s_lf_row       ({`KN_ROW_W{1'b0}}),
+      .s_lf_walk      (lf_walk),
+      .s_lf_row       (lf_row),
       .m_lk_valid     (lk_valid),
       .m_lk_ready     (lk_ready),
       .m_lk_line      (lk_line),
@@ -251,10 +290,10 @@ module kn_cluster #(
       .m_res_ctx      (res_ctx),
       .m_res_ivl      (res_ivl),
       .m_res_status   (res_status),
-      .m_lf_valid     (lf_valid),
-      .m_lf_walk      (lf_walk),
-      .m_lf_row       (lf_row),
-      .m_lf_status    (lf_status),
+      .m_lf_valid     (lfret_valid),
+      .m_lf_walk      (lfret_walk),
+      .m_lf_row       (lfret_row),
+      .m_lf_status    (lfret_status),
       .busy           (occ_busy)
   );
 
@@ -284,6 +323,55 @@ module kn_cluster #(
       .s_fill_data (cfill_data),
       .s_fill_err  (cfill_err),
       .busy        (cache_busy)
+  );
+
+  kn_loc_walk #(
+      .CONTEXTS(CONTEXTS),
+      .WALKS   (WALKS)
+  ) u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_sample_base (cfg_sample_base),
+      .cfg_sample_shift(cfg_sample_shift),
+      .cfg_primary     (cfg_primary),
+      .ring_drop       (ring_drop),
+      .s_loc_valid     (s_loc_valid),
+      .s_loc_ready     (s_loc_ready),
+      .s_loc_epoch     (s_loc_epoch),
+      .s_loc_ring      (s_loc_ring),
+      .s_loc_read      (s_loc_read),
+      .s_loc_k         (s_loc_k),
+      .s_loc_s         (s_loc_s),
+      .s_loc_count     (s_loc_count),
+      .s_loc_capped    (s_loc_capped),
+      .s_loc_len       (s_loc_len),
+      .s_loc_slot      (s_loc_slot),
+      .m_lf_valid      (lf_valid),
+      .m_lf_ready      (lf_ready),
+      .m_lf_walk       (lf_walk),
+      .m_lf_row        (lf_row),
+      .s_lfret_valid   (lfret_valid),
+      .s_lfret_walk    (lfret_walk),
+      .s_lfret_row     (lfret_row),
+      .s_lfret_status  (lfret_status),
+      .m_mem_valid     (src_valid[SRC_SAMPLE]),
+      .m_mem_ready     (src_ready[SRC_SAMPLE]),
+      .m_mem_line      (src_data[SRC_SAMPLE*REQ_W+`KN_MTAG_W+:`KN_LINE_W]),
+      .m_mem_tag       (src_data[SRC_SAMPLE*REQ_W+:`KN_MTAG_W]),
+      .s_fill_valid    (wfill_valid),
+      .s_fill_tag      (wfill_tag),
+      .s_fill_data     (wfill_data),
+      .s_fill_err      (wfill_err),
+      .m_walk_valid    (m_walk_valid),
+      .m_walk_ready    (m_walk_ready),
+      .m_walk_epoch    (m_walk_epoch),
+      .m_walk_read     (m_walk_read),
+      .m_walk_slot     (m_walk_slot),
+      .m_walk_occ      (m_walk_occ),
+      .m_walk_len      (m_walk_len),
+      .m_walk_sa       (m_walk_sa),
+      .m_walk_status   (m_walk_status),
+      .busy            (walk_busy)
   );
 
   // Request stream to the ports
@@ -325,7 +413,12 @@ module kn_cluster #(
 
   assign pick_index = hold_reg ? held_index_reg : src_grant_index;
   assign req_valid  = |src_valid;
-  assign req_data   = src_data[pick_index*REQ_W+:REQ_W];
+  // Padded to a power of two, so no index passes the end
+  wire [(1<<SRC_INDEX_W)*REQ_W-1:0] src_table = {
+    {((1 << SRC_INDEX_W) - SOURCES) * REQ_W{1'b0}}, src_data
+  };
+
+  assign req_data = src_table[pick_index*REQ_W+:REQ_W];
 
   genvar s;
   generate
@@ -391,7 +484,7 @@ module kn_cluster #(
     end
   endgenerate
 
-  // Steer queue heads to the cache and the 12-mer unit
+  // Steer queue heads to the cache, the 12-mer unit and the walk engine
   wire [`KN_PORTS-1:0] cache_grant;
   wire [1:0] cache_grant_index;
   wire [`KN_PORTS-1:0] kmer_grant;
@@ -457,19 +550,62 @@ module kn_cluster #(
   assign kfill_err   = kmer_entry[`KN_MTAG_W+:`KN_MERR_W];
   assign kfill_data  = kmer_entry[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W];
 
-  // Sample returns have no consumer until the walk engine is built, so they
-  // are drained rather than left to block their port.
+  // The walk engine never stalls a sample return, so its choice needs no hold
+  wire [`KN_PORTS-1:0] walk_grant;
+  wire [1:0] walk_pick;
+  wire [FILL_W-1:0] walk_entry = fq_data[walk_pick*FILL_W+:FILL_W];
+
+  kn_rr_arb #(
+      .N(`KN_PORTS)
+  ) u_walk_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (fq_to_walk),
+      .grant      (walk_grant),
+      .grant_index(walk_pick),
+      .advance    (wfill_valid)
+  );
+
+  assign wfill_valid = |fq_to_walk;
+  assign wfill_tag   = walk_entry[0+:`KN_MTAG_W];
+  assign wfill_err   = walk_entry[`KN_MTAG_W+:`KN_MERR_W];
+  assign wfill_data  = walk_entry[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W];
+
   generate
     for (p = 0; p < `KN_PORTS; p = p + 1) begin : g_fill_ready
       assign fq_ready[p] = (cfill_valid & cfill_ready & (cache_pick == p)) |
-          (kfill_valid & kfill_ready & (kmer_pick == p)) | fq_to_walk[p];
+          (kfill_valid & kfill_ready & (kmer_pick == p)) | (wfill_valid & (walk_pick == p));
     end
   endgenerate
 
-  // Unused until the walk engine is built, and the fill queues' occupancy
-  wire unused = &{1'b0, src_grant, cache_grant, kmer_grant, lf_ready, lf_valid, lf_walk, lf_row, lf_status, g_fill[0].fq_count,
+  // Counter events, registered
+  reg [1:0] event_step_reg;
+  reg [1:0] event_lookup_reg;
+  reg event_direct_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_step_reg   <= 2'b00;
+      event_lookup_reg <= 2'b00;
+      event_direct_reg <= 1'b0;
+    end else begin
+      event_step_reg <= res_valid;
+      event_lookup_reg <= lk_valid & lk_ready;
+      event_direct_reg <= m_mem_valid & m_mem_ready & (m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT);
+    end
+  end
+
+  assign event_step   = event_step_reg;
+  assign event_lookup = event_lookup_reg;
+  assign event_direct = event_direct_reg;
+
+  // Cache hits are counted in the cache, which does not report them yet
+  assign event_hit    = 2'b00;
+
+  // Grants go by index, and the fill queues' occupancy is not needed
+  wire unused = &{1'b0, src_grant, cache_grant, kmer_grant, walk_grant, g_fill[0].fq_count,
                   g_fill[1].fq_count, g_fill[2].fq_count, g_fill[3].fq_count};
 
-  assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | (|fq_valid) | out_valid;
+  assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | (|fq_valid) | out_valid;
 
 endmodule
