@@ -106,6 +106,8 @@ module kn_loc_walk_bank #(
   wire                       free_push_ready;
   wire [$clog2(SLOTS+1)-1:0] free_count;
   wire                       done_pop;
+  reg                        freed_reg;
+  reg  [         SLOT_W-1:0] freed_walk_reg;
   wire [         DONE_W-1:0] done_data;
 
   // Event select: LF answer, then finished sample, then new walk
@@ -149,9 +151,9 @@ module kn_loc_walk_bank #(
   ) u_free (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(done_pop),
+      .s_valid(freed_reg),
       .s_ready(free_push_ready),
-      .s_data (done_data[DONE_W-1-:SLOT_W]),
+      .s_data (freed_walk_reg),
       .m_valid(free_valid),
       .m_ready(take_start && !fresh_left),
       .m_data (free_walk),
@@ -359,6 +361,18 @@ module kn_loc_walk_bank #(
   );
 
   assign done_pop = m_done_valid && m_done_ready;
+
+  // A slot is freed the cycle after its walk leaves, to keep the output
+  // handshake off the free list and the slot count
+
+  always @(posedge clk) begin
+    if (!rst_n) freed_reg <= 1'b0;
+    else freed_reg <= done_pop;
+  end
+
+  always @(posedge clk) begin
+    freed_walk_reg <= done_data[DONE_W-1-:SLOT_W];
+  end
   assign {m_lf_walk, m_lf_row} = lf_data;
   assign {m_smp_walk, m_smp_row} = smp_data;
   assign {m_done_epoch, m_done_read, m_done_slot, m_done_occ, m_done_len, m_done_sa, m_done_status} =
@@ -374,7 +388,7 @@ module kn_loc_walk_bank #(
 
   always @(posedge clk) begin
     if (!rst_n) active_reg <= {(SLOT_W + 1) {1'b0}};
-    else active_reg <= active_reg + {{SLOT_W{1'b0}}, take_start} - {{SLOT_W{1'b0}}, done_pop};
+    else active_reg <= active_reg + {{SLOT_W{1'b0}}, take_start} - {{SLOT_W{1'b0}}, freed_reg};
   end
 
   assign busy = (active_reg != {(SLOT_W + 1) {1'b0}});

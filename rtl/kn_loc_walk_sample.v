@@ -2,9 +2,9 @@
 `include "kn_defs.vh"
 
 // A walk at a sampled row r needs the five bytes at SAMPLE_BASE + 5 * (r >> s).
-// The issue side finds the address in three stages and sends one aligned line
-// read, or two when the entry straddles a line, and records the entry's byte
-// offset per walk. The return side takes one line a cycle and never stalls: it
+// The issue side finds the address in three stages, records the entry's byte
+// offset per walk, and sends one aligned line read, or two when the entry
+// straddles a line. The return side takes one line a cycle and never stalls: it
 // picks the walk's bytes out of the line, keeps the first half of a straddling
 // entry until the other arrives, and hands each finished sample to its bank.
 module kn_loc_walk_sample #(
@@ -63,10 +63,33 @@ module kn_loc_walk_sample #(
   end
 
   // Issue: pick a bank
+  //
+  // The three address stages never stall. A request is taken only while the
+  // line queue behind them has room for all in flight, so the ports' ready
+  // never reaches the banks' queues.
+  localparam LINE_DEPTH = 4;
+  localparam HELD_W = $clog2(LINE_DEPTH + 1);
+  localparam [HELD_W-1:0] HELD_LIMIT = LINE_DEPTH[HELD_W-1:0];
+  localparam LINE_ENTRY_W = WALK_W + LINE_W + OFS_W;
+
   wire [1:0] grant;
   wire grant_index;
-  wire i1_ready;
-  wire take = (|s_req_valid) && i1_ready;
+  reg room_reg;
+  reg [HELD_W-1:0] held_reg;
+  wire take = (|s_req_valid) && room_reg;
+  wire line_pop;
+  wire [HELD_W-1:0] held_next = held_reg + {{(HELD_W - 1) {1'b0}}, take} -
+      {{(HELD_W - 1) {1'b0}}, line_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= {HELD_W{1'b0}};
+      room_reg <= 1'b0;
+    end else begin
+      held_reg <= held_next;
+      room_reg <= (held_next < HELD_LIMIT);
+    end
+  end
 
   kn_rr_arb #(
       .N(2)
@@ -79,7 +102,7 @@ module kn_loc_walk_sample #(
       .advance    (take)
   );
 
-  assign s_req_ready = grant & {2{i1_ready}};
+  assign s_req_ready = grant & {2{room_reg}};
 
   // I1: sample index r >> s
   reg i1_valid_reg;
@@ -98,31 +121,15 @@ module kn_loc_walk_sample #(
   reg [HIGH_W-1:0] i3_times_four_reg;
   reg [HIGH_W-1:0] i3_index_high_reg;
 
-  // Line read: the second beat of a straddling entry follows the first. A
-  // skid buffer keeps the ports' ready off the issue stages.
-  reg out_valid_reg;
-  reg [WALK_W-1:0] out_walk_reg;
-  reg [LINE_W-1:0] out_line_reg;
-  reg out_half_reg;
-  reg out_straddle_reg;
-  wire out_ready;
-
-  wire out_free = !out_valid_reg || (out_ready && (out_half_reg || !out_straddle_reg));
-  wire i3_ready = !i3_valid_reg || out_free;
-  wire i2_ready = !i2_valid_reg || i3_ready;
-  assign i1_ready = !i1_valid_reg || i2_ready;
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      i1_valid_reg  <= 1'b0;
-      i2_valid_reg  <= 1'b0;
-      i3_valid_reg  <= 1'b0;
-      out_valid_reg <= 1'b0;
+      i1_valid_reg <= 1'b0;
+      i2_valid_reg <= 1'b0;
+      i3_valid_reg <= 1'b0;
     end else begin
-      if (i1_ready) i1_valid_reg <= take;
-      if (i2_ready) i2_valid_reg <= i1_valid_reg;
-      if (i3_ready) i3_valid_reg <= i2_valid_reg;
-      if (out_free) out_valid_reg <= i3_valid_reg;
+      i1_valid_reg <= take;
+      i2_valid_reg <= i1_valid_reg;
+      i3_valid_reg <= i2_valid_reg;
     end
   end
 
@@ -139,27 +146,64 @@ module kn_loc_walk_sample #(
   wire unused_index = &{1'b0, i2_index_reg[ADDR_W-1:ADDR_W-2]};
 
   always @(posedge clk) begin
-    if (i1_ready) begin
-      i1_walk_reg <= {
-        grant_index ? s_req_walk[BANK_W+:BANK_W] : s_req_walk[0+:BANK_W], grant_index
-      };
-      i1_row_reg <= grant_index ? s_req_row[ROW_W+:ROW_W] : s_req_row[0+:ROW_W];
-    end
-    if (i2_ready) begin
-      i2_walk_reg  <= i1_walk_reg;
-      i2_index_reg <= index;
-    end
-    if (i3_ready) begin
-      i3_walk_reg       <= i2_walk_reg;
-      i3_low_reg        <= low_sum;
-      i3_times_four_reg <= index_times_four[ADDR_W-1:LOW_W];
-      i3_index_high_reg <= i2_index_reg[ADDR_W-1:LOW_W];
-    end
+    i1_walk_reg <= {grant_index ? s_req_walk[BANK_W+:BANK_W] : s_req_walk[0+:BANK_W], grant_index};
+    i1_row_reg <= grant_index ? s_req_row[ROW_W+:ROW_W] : s_req_row[0+:ROW_W];
+    i2_walk_reg <= i1_walk_reg;
+    i2_index_reg <= index;
+    i3_walk_reg <= i2_walk_reg;
+    i3_low_reg <= low_sum;
+    i3_times_four_reg <= index_times_four[ADDR_W-1:LOW_W];
+    i3_index_high_reg <= i2_index_reg[ADDR_W-1:LOW_W];
+  end
+
+  // Line queue
+  wire line_valid;
+  wire [LINE_ENTRY_W-1:0] line_entry;
+  wire line_push_ready;
+  wire [$clog2(LINE_DEPTH+1)-1:0] line_count;
+
+  kn_fifo #(
+      .WIDTH(LINE_ENTRY_W),
+      .DEPTH(LINE_DEPTH)
+  ) u_lines (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(i3_valid_reg),
+      .s_ready(line_push_ready),
+      .s_data ({i3_walk_reg, address[ADDR_W-1:OFS_W], offset}),
+      .m_valid(line_valid),
+      .m_ready(line_pop),
+      .m_data (line_entry),
+      .count  (line_count)
+  );
+
+  // The credit keeps the line queue from filling
+  wire unused_lines = &{1'b0, line_push_ready, line_count};
+
+  // Line read: the second beat of a straddling entry follows the first. A
+  // skid buffer keeps the ports' ready off the line queue.
+  reg out_valid_reg;
+  reg [WALK_W-1:0] out_walk_reg;
+  reg [LINE_W-1:0] out_line_reg;
+  reg out_half_reg;
+  reg out_straddle_reg;
+  wire out_ready;
+
+  wire out_free = !out_valid_reg || (out_ready && (out_half_reg || !out_straddle_reg));
+
+  assign line_pop = out_free && line_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) out_valid_reg <= 1'b0;
+    else if (out_free) out_valid_reg <= line_valid;
+  end
+
+  always @(posedge clk) begin
     if (out_free) begin
-      out_walk_reg     <= i3_walk_reg;
-      out_line_reg     <= address[ADDR_W-1:OFS_W];
+      out_walk_reg     <= line_entry[LINE_ENTRY_W-1-:WALK_W];
+      out_line_reg     <= line_entry[OFS_W+:LINE_W];
       out_half_reg     <= 1'b0;
-      out_straddle_reg <= (offset >= STRADDLE_OFS);
+      out_straddle_reg <= (line_entry[OFS_W-1:0] >= STRADDLE_OFS);
     end else if (out_ready) begin
       out_half_reg <= 1'b1;
       out_line_reg <= out_line_reg + {{(LINE_W - 1) {1'b0}}, 1'b1};
@@ -188,7 +232,7 @@ module kn_loc_walk_sample #(
       .DEPTH(WALKS)
   ) u_offsets (
       .clk  (clk),
-      .wen  (out_free && i3_valid_reg),
+      .wen  (i3_valid_reg),
       .waddr(i3_walk_reg),
       .wdata(offset),
       .ren  (s_fill_valid),
@@ -338,7 +382,7 @@ module kn_loc_walk_sample #(
   assign m_cmp_value = cmp_value_reg;
   assign m_cmp_status = cmp_failed_reg ? `KN_ST_MEM_ERROR : `KN_ST_OK;
 
-  assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || out_valid_reg || m_mem_valid || r1_valid_reg ||
+  assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || line_valid || out_valid_reg || m_mem_valid || r1_valid_reg ||
       r2_valid_reg || r3_valid_reg || cmp_valid_reg;
 
 endmodule

@@ -251,6 +251,10 @@ module tb_walk;
   longint full_lf = 0;
   int queued_run = 0;
   int min_lf_rate = 0;
+  int reset_at = 0;
+  bit reset_done = 1'b0;
+  int count_resets = 0;
+  int count_lost = 0;
 
   // Expected end of a walk, from the model's LF and the specification's rule
   function automatic void walk_chain(input longint row, output int status, output longint sa);
@@ -573,6 +577,7 @@ module tb_walk;
   longint phase_start = 0;
   longint last_progress = 0;
   int reset_cycles = 5;
+  int reset_edges = 0;
 
   function automatic void start_phase(input int s);
     shift = s;
@@ -627,18 +632,40 @@ module tb_walk;
     void'($value$plusargs("item_gap=%d", item_gap_percent));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("min_lf_rate=%d", min_lf_rate));
+    void'($value$plusargs("reset_at=%d", reset_at));
   end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
 
     if (!rst_n) begin
-      if (reset_cycles > 1 && cycle > 1 && (s_loc_ready || m_lf_valid || m_mem_valid ||
-                                            m_walk_valid || busy)) begin
+      // The first reset edge has not cleared the registers yet
+      if (reset_edges > 0 && (s_loc_ready || m_lf_valid || m_mem_valid || m_walk_valid || busy)) begin
         fail("a handshake signal or busy is high in reset");
       end
+      reset_edges++;
       if (reset_cycles > 0) reset_cycles--;
-      else rst_n <= 1'b1;
+      else begin
+        rst_n <= 1'b1;
+        reset_edges   = 0;
+        last_progress = cycle;
+      end
+
+      // Offer the next item through the end of reset, so it is there in the
+      // first cycle after it
+      if (reset_cycles == 0 && phase_running && items.size() > 0 && !s_loc_valid) begin
+        automatic item_t item = items[0];
+        s_loc_valid <= 1'b1;
+        s_loc_epoch <= item.epoch;
+        s_loc_ring <= item.ring;
+        s_loc_read <= item.read;
+        s_loc_k <= item.k;
+        s_loc_s <= item.s;
+        s_loc_count <= item.count;
+        s_loc_capped <= item.capped;
+        s_loc_len <= item.len;
+        s_loc_slot <= item.slot;
+      end
     end else begin
       // Transfers at this edge
       if (s_loc_valid && s_loc_ready) begin
@@ -729,17 +756,19 @@ module tb_walk;
                    count_capped, count_cap1, count_cap1023, most_walks);
           $display("cycles busy %0d, LF steps per busy cycle %0.3f", busy_cycles,
                    real'(count_lf) / real'(busy_cycles));
-          $display("cycles with LF steps queued %0d, LF steps per such cycle %0.3f",
-                   full_cycles, (full_cycles > 0) ? real'(full_lf) / real'(full_cycles) : 0.0);
+          $display("cycles with LF steps queued %0d, LF steps per such cycle %0.3f", full_cycles,
+                   (full_cycles > 0) ? real'(full_lf) / real'(full_cycles) : 0.0);
           $display("reads outstanding at the end %0d", dut.walk_chk.open_count);
           if (min_lf_rate > 0 && (full_cycles == 0 || full_lf * 1000 < min_lf_rate * full_cycles)) begin
-            fail($sformatf("LF issue rate below %0d per 1000 cycles with steps queued", min_lf_rate));
+            fail($sformatf("LF issue rate below %0d per 1000 cycles with steps queued", min_lf_rate
+                 ));
           end
           if (count_both_lanes == 0) fail("the two LF lanes never answered in one cycle");
           if (count_straddle == 0) fail("no sample straddled a line");
           if (lf_error > 0 && count_lf_error == 0) fail("no LF error was injected");
           if (sample_error > 0 && count_sample_error == 0) fail("no sample error was injected");
           if (drop_shift >= 0 && count_aborted == 0) fail("no walk was aborted");
+          if (reset_at > 0 && (count_resets == 0 || count_lost == 0)) fail("no reset in mid-walk");
           if (errors == 0) $display("TEST PASSED");
           else $display("TEST FAILED: %0d errors", errors);
           $finish;
@@ -769,7 +798,31 @@ module tb_walk;
           drop_done = 1'b1;
         end
 
-        if (items.size() == 0 && !s_loc_valid && positions_left == 0 && !busy) end_phase();
+        // Reset in mid-walk: everything handed over so far is lost
+        if (reset_at > 0 && !reset_done && cycle - phase_start >= reset_at) begin
+          reset_done = 1'b1;
+          count_resets++;
+          count_lost = expected.size();
+          expected.delete();
+          positions_left = 0;
+          answers[0].delete();
+          answers[1].delete();
+          fills.delete();
+          foreach (lf_open[walk]) begin
+            lf_open[walk] = 1'b0;
+            sample_open[walk] = 0;
+            half_allowed[walk] = 1'b0;
+          end
+          open_walks = 0;
+          rst_n <= 1'b0;
+          reset_cycles = 4;
+          s_loc_valid   <= 1'b0;
+          s_lfret_valid <= 2'b00;
+          s_fill_valid  <= 1'b0;
+          $display("reset at cycle %0d with %0d positions in the engine", cycle, count_lost);
+        end else if (items.size() == 0 && !s_loc_valid && positions_left == 0 && !busy) begin
+          end_phase();
+        end
 
         if (cycle - last_progress > watchdog) begin
           $display("TEST FAILED: watchdog, %0d positions left, no walk for %0d cycles",

@@ -3,7 +3,8 @@ WALK_FILES := dv/units/walk/walk.f
 WALK_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_search.c kn_dpi.c)
 WALK_SMALL := $(call SIM_DEFINE,WALK_WALKS=4)
 
-UNIT_TESTS += test-walk-basic test-walk-errors test-walk-small test-walk-full test-walk-drop
+UNIT_TESTS += test-walk-basic test-walk-errors test-walk-small test-walk-full test-walk-drop \
+	test-walk-reset
 
 # Every sample shift, quotient edges, rows around PRIMARY and straddling samples
 test-walk-basic:
@@ -32,3 +33,9 @@ test-walk-drop:
 	@$(call SIM_TEST,test-walk-drop,$(WALK_FILES),tb_walk,kn_loc_walk,5,$(WALK_MODEL) +seed=5 \
 	  +shifts=20 +positions=40000 +max_delay=300 +lf_error=5 +sample_error=20 +drop_shift=5 \
 	  +drop_after=6000)
+
+# Reset in mid-walk with every slot busy, then the rest of the items from the
+# first cycle after it
+test-walk-reset:
+	@$(call SIM_TEST,test-walk-reset,$(WALK_FILES),tb_walk,kn_loc_walk,6,$(WALK_MODEL) +seed=6 \
+	  +shifts=28 +positions=20000 +max_delay=300 +sample_error=20 +reset_at=3000)
