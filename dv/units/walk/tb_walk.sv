@@ -194,6 +194,26 @@ module tb_walk;
     return (h % 1000) < sample_error;
   endfunction
 
+  // With +random_samples the sample area holds random 40-bit entries in place
+  // of the suffix array, so every byte of an entry and every carry of
+  // sample + steps matters
+  function automatic longint sample_entry(input longint number);
+    return longint'(mix(number ^ 64'h0123_4567_89AB_CDEF ^ longint'(model_seed))) & ROW_MASK;
+  endfunction
+
+  function automatic bit [511:0] sample_line(input longint line);
+    bit [511:0] data = '0;
+    for (int b = 0; b < 64; b++) begin
+      longint address = (line << 6) + b;
+      longint offset = (address - sample_base) & ROW_MASK;
+      if (offset < 5 * (text_len / (longint'(1) << shift) + 1)) begin
+        longint entry = sample_entry(offset / 5);
+        data[8*b+:8] = entry >> (8 * (offset % 5));
+      end
+    end
+    return data;
+  endfunction
+
   function automatic bit sampled(input longint row);
     return (row & ((longint'(1) << shift) - 1)) == 0;
   endfunction
@@ -251,6 +271,7 @@ module tb_walk;
   longint full_lf = 0;
   int queued_run = 0;
   int min_lf_rate = 0;
+  bit random_samples = 1'b0;
   int reset_at = 0;
   bit reset_done = 1'b0;
   int count_resets = 0;
@@ -272,7 +293,8 @@ module tb_walk;
           sa = 0;
         end else begin
           status = `KN_ST_OK;
-          sa = kn_model_sa(index, row);
+          if (random_samples) sa = (sample_entry(number) + steps) & ROW_MASK;
+          else sa = kn_model_sa(index, row);
         end
         if (r == primary && steps == 0) count_primary_sampled++;
         return;
@@ -503,7 +525,8 @@ module tb_walk;
     sample_open[walk]++;
     fill.due = cycle + delay();
     fill.tag = tag;
-    kn_model_dram_line(index, line << 6, fill.data);
+    if (random_samples) fill.data = sample_line(line);
+    else kn_model_dram_line(index, line << 6, fill.data);
     fill.err = sample_fault(line) ? `KN_MERR_SLVERR : `KN_MERR_OK;
     if (fill.err != `KN_MERR_OK) begin
       count_sample_error++;
@@ -633,6 +656,7 @@ module tb_walk;
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("min_lf_rate=%d", min_lf_rate));
     void'($value$plusargs("reset_at=%d", reset_at));
+    random_samples = $test$plusargs("random_samples");
   end
 
   always @(posedge clk) begin

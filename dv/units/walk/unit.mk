@@ -4,7 +4,7 @@ WALK_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_
 WALK_SMALL := $(call SIM_DEFINE,WALK_WALKS=4)
 
 UNIT_TESTS += test-walk-basic test-walk-errors test-walk-small test-walk-full test-walk-drop \
-	test-walk-reset
+	test-walk-reset test-walk-samples
 
 # Every sample shift, quotient edges, rows around PRIMARY and straddling samples
 test-walk-basic:
@@ -14,13 +14,13 @@ test-walk-basic:
 # a 4 KB page, and a ring dropped in mid-walk
 test-walk-errors:
 	@$(call SIM_TEST,test-walk-errors,$(WALK_FILES),tb_walk,kn_loc_walk,2,$(WALK_MODEL) +seed=2 \
-	  +options=2 +lf_error=20 +sample_error=60 +drop_shift=3 +drop_after=2000)
+	  +options=2 +lf_error=20 +sample_error=60 +drop_shift=3 +drop_after=2000 +random_samples)
 
 # Four slots, long answer delays and heavy back-pressure on every stream
 test-walk-small:
 	@$(call SIM_TEST,test-walk-small,$(WALK_FILES),tb_walk,kn_loc_walk,3,$(WALK_MODEL) $(WALK_SMALL) \
 	  +seed=3 +positions=3000 +max_delay=200 +lf_ready=40 +mem_ready=30 +walk_ready=20 \
-	  +lf_error=10 +sample_error=30 +drop_shift=2 +drop_after=500 +watchdog=100000)
+	  +lf_error=10 +sample_error=30 +drop_shift=2 +drop_after=500 +watchdog=100000 +random_samples)
 
 # Every slot in use with DRAM-like delays; LF steps must issue at one a cycle
 test-walk-full:
@@ -39,3 +39,8 @@ test-walk-drop:
 test-walk-reset:
 	@$(call SIM_TEST,test-walk-reset,$(WALK_FILES),tb_walk,kn_loc_walk,6,$(WALK_MODEL) +seed=6 \
 	  +shifts=28 +positions=20000 +max_delay=300 +sample_error=20 +reset_at=3000)
+
+# Random 40-bit sample entries, so every byte of a straddling entry counts
+test-walk-samples:
+	@$(call SIM_TEST,test-walk-samples,$(WALK_FILES),tb_walk,kn_loc_walk,7,$(WALK_MODEL) +seed=7 \
+	  +shifts=0F +positions=8000 +random_samples)
