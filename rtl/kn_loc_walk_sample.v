@@ -223,9 +223,31 @@ module kn_loc_walk_sample #(
       .m_data ({m_mem_line, m_mem_tag})
   );
 
-  // Byte offset of each walk's entry, written as its read leaves
-  wire [ OFS_W-1:0] fill_offset;
-  wire [WALK_W-1:0] fill_walk = s_fill_tag[1+:WALK_W];
+  // R0: the returned line is registered before the offset lookup, to keep
+  // the fill queues' routing off the offset table's read mux
+  reg r0_valid_reg;
+  reg [WALK_W-1:0] r0_walk_reg;
+  reg r0_half_reg;
+  reg [ERR_W-1:0] r0_err_reg;
+  reg [DATA_W-1:0] r0_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r0_valid_reg <= 1'b0;
+    else r0_valid_reg <= s_fill_valid;
+  end
+
+  always @(posedge clk) begin
+    r0_walk_reg <= s_fill_tag[1+:WALK_W];
+    r0_half_reg <= s_fill_tag[0];
+    r0_err_reg  <= s_fill_err;
+    r0_data_reg <= s_fill_data;
+  end
+
+  // The kind bits are SAMPLE and the pad is zero
+  wire unused_tag = &{1'b0, s_fill_tag[`KN_MTAG_W-1:1+WALK_W]};
+
+  // Byte offset of each walk's entry, written as its address is found
+  wire [OFS_W-1:0] fill_offset;
 
   kn_ram_1r1w #(
       .WIDTH(OFS_W),
@@ -235,13 +257,10 @@ module kn_loc_walk_sample #(
       .wen  (i3_valid_reg),
       .waddr(i3_walk_reg),
       .wdata(offset),
-      .ren  (s_fill_valid),
-      .raddr(fill_walk),
+      .ren  (r0_valid_reg),
+      .raddr(r0_walk_reg),
       .rdata(fill_offset)
   );
-
-  // The kind bits are SAMPLE and the pad is zero
-  wire unused_tag = &{1'b0, s_fill_tag[`KN_MTAG_W-1:1+WALK_W]};
 
   // R1: the line and its walk's offset
   reg r1_valid_reg;
@@ -252,14 +271,14 @@ module kn_loc_walk_sample #(
 
   always @(posedge clk) begin
     if (!rst_n) r1_valid_reg <= 1'b0;
-    else r1_valid_reg <= s_fill_valid;
+    else r1_valid_reg <= r0_valid_reg;
   end
 
   always @(posedge clk) begin
-    r1_walk_reg <= fill_walk;
-    r1_half_reg <= s_fill_tag[0];
-    r1_err_reg  <= s_fill_err;
-    r1_data_reg <= s_fill_data;
+    r1_walk_reg <= r0_walk_reg;
+    r1_half_reg <= r0_half_reg;
+    r1_err_reg  <= r0_err_reg;
+    r1_data_reg <= r0_data_reg;
   end
 
   // Twelve bytes from the entry's 8-byte group, and the high bytes of a
@@ -383,6 +402,6 @@ module kn_loc_walk_sample #(
   assign m_cmp_status = cmp_failed_reg ? `KN_ST_MEM_ERROR : `KN_ST_OK;
 
   assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || line_valid || out_valid_reg || m_mem_valid || r1_valid_reg ||
-      r2_valid_reg || r3_valid_reg || cmp_valid_reg;
+      r2_valid_reg || r3_valid_reg || cmp_valid_reg || r0_valid_reg;
 
 endmodule
