@@ -27,6 +27,7 @@ configurations=(
 )
 if grep -qs 'kn_top\.v' "$rtl/kn_top.f"; then
   configurations+=("kn_top|kn_top||top" "kn_top-macros|kn_top|-DKN_MACROS|top macros")
+  configurations+=("kn_loc_walk-small|kn_loc_walk|-GCONTEXTS=4 -GWALKS=4|top")
 else
   echo "lint: kn_top is not in the shipped file list yet, so only the library is linted"
 fi
