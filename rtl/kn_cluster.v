@@ -173,6 +173,7 @@ module kn_cluster #(
   wire occ_busy;
   wire cache_busy;
   wire walk_busy;
+  wire [1:0] cache_hit;
 
   kn_ctx #(
       .CONTEXTS  (CONTEXTS),
@@ -322,6 +323,7 @@ module kn_cluster #(
       .s_fill_tag  (cfill_tag),
       .s_fill_data (cfill_data),
       .s_fill_err  (cfill_err),
+      .event_hit   (cache_hit),
       .busy        (cache_busy)
   );
 
@@ -599,8 +601,8 @@ module kn_cluster #(
   assign event_lookup = event_lookup_reg;
   assign event_direct = event_direct_reg;
 
-  // Cache hits are counted in the cache, which does not report them yet
-  assign event_hit    = 2'b00;
+  // The cache registers its hit events itself
+  assign event_hit    = cache_hit;
 
   // Grants go by index, and the fill queues' occupancy is not needed
   wire unused = &{1'b0, src_grant, cache_grant, kmer_grant, walk_grant, g_fill[0].fq_count,

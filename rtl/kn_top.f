@@ -5,6 +5,9 @@
 kn_host.v
 kn_err.v
 kn_ret_out.v
+kn_ret_cpl.v
+kn_ret_place.v
+kn_ret_pos.v
 kn_ret.v
 kn_dma.v
 kn_rdec_check.v
@@ -24,4 +27,7 @@ kn_loc_walk_bank.v
 kn_loc_walk_sample.v
 kn_loc_walk.v
 kn_cluster.v
+kn_loc_contig_level.v
+kn_loc_contig.v
+kn_count_sum.v
 kn_top.v
