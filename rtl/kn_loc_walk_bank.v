@@ -204,7 +204,9 @@ module kn_loc_walk_bank #(
   reg [ROW_W-1:0] e2_row_reg;
   reg [STATUS_W-1:0] e2_status_reg;
   reg [INFO_W-1:0] e2_info_reg;
-  reg [STATE_W-1:0] e2_state_reg;
+  reg [INFO_W-1:0] e2_state_info_reg;
+  reg [ROW_W-1:0] e2_steps_reg;
+  reg [ROW_W-1:0] e2_addend_reg;
   reg e2_sampled_reg;
   reg e2_primary_reg;
 
@@ -214,23 +216,27 @@ module kn_loc_walk_bank #(
   end
 
   always @(posedge clk) begin
-    e2_answer_reg  <= e1_answer_reg;
-    e2_sample_reg  <= e1_sample_reg;
-    e2_start_reg   <= e1_start_reg;
-    e2_walk_reg    <= e1_walk_reg;
-    e2_row_reg     <= e1_row_reg;
-    e2_status_reg  <= e1_status_reg;
-    e2_info_reg    <= e1_info_reg;
-    e2_state_reg   <= state_rdata;
-    e2_sampled_reg <= ((e1_row_reg[SHIFT_MASK_W-1:0] & sample_mask_reg) == {SHIFT_MASK_W{1'b0}});
-    e2_primary_reg <= (e1_row_reg == primary_reg);
+    e2_answer_reg     <= e1_answer_reg;
+    e2_sample_reg     <= e1_sample_reg;
+    e2_start_reg      <= e1_start_reg;
+    e2_walk_reg       <= e1_walk_reg;
+    e2_row_reg        <= e1_row_reg;
+    e2_status_reg     <= e1_status_reg;
+    e2_info_reg       <= e1_info_reg;
+    e2_state_info_reg <= state_rdata[ROW_W+:INFO_W];
+
+    // Operands of the sum, selected here to keep the select off the adder
+    e2_steps_reg      <= e1_start_reg ? {ROW_W{1'b0}} : state_rdata[ROW_W-1:0];
+    e2_addend_reg     <= e1_sample_reg ? e1_row_reg : {ROW_W{1'b0}};
+    e2_sampled_reg    <= ((e1_row_reg[SHIFT_MASK_W-1:0] & sample_mask_reg) == {SHIFT_MASK_W{1'b0}});
+    e2_primary_reg    <= (e1_row_reg == primary_reg);
   end
 
   // Decide
   //
   // A sampled row ends the walk before PRIMARY is looked at. A walk of a
   // dropped ring ends ABORTED here, at the event of its last answered read.
-  wire [INFO_W-1:0] info = e2_start_reg ? e2_info_reg : e2_state_reg[ROW_W+:INFO_W];
+  wire [INFO_W-1:0] info = e2_start_reg ? e2_info_reg : e2_state_info_reg;
   wire [`KN_RING_W-1:0] ring = info[INFO_RING+:`KN_RING_W];
   wire dropped = ring_drop[ring];
   wire failed = !e2_start_reg && (e2_status_reg != `KN_ST_OK);
@@ -241,8 +247,8 @@ module kn_loc_walk_bank #(
   wire [STATUS_W-1:0] status = dropped ? `KN_ST_ABORTED : (failed ? e2_status_reg : `KN_ST_OK);
 
   // SA = sample + steps, and an LF answer adds its step; the sum is split at bit 20
-  wire [ROW_W-1:0] steps = e2_start_reg ? {ROW_W{1'b0}} : e2_state_reg[ROW_W-1:0];
-  wire [ROW_W-1:0] addend = e2_sample_reg ? e2_row_reg : {ROW_W{1'b0}};
+  wire [ROW_W-1:0] steps = e2_steps_reg;
+  wire [ROW_W-1:0] addend = e2_addend_reg;
   wire [LOW_W:0] sum_low = {1'b0, steps[LOW_W-1:0]} + {1'b0, addend[LOW_W-1:0]} +
       {{LOW_W{1'b0}}, e2_answer_reg};
 
