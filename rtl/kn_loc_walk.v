@@ -122,23 +122,6 @@ module kn_loc_walk #(
     else if (row_valid && row_ready) prefer_reg <= !choose_one;
   end
 
-  // LF answers are registered on the way in
-  reg [1:0] lfret_valid_reg;
-  reg [2*ID_W-1:0] lfret_walk_reg;
-  reg [2*ROW_W-1:0] lfret_row_reg;
-  reg [2*STATUS_W-1:0] lfret_status_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) lfret_valid_reg <= 2'b00;
-    else lfret_valid_reg <= s_lfret_valid;
-  end
-
-  always @(posedge clk) begin
-    lfret_walk_reg   <= s_lfret_walk;
-    lfret_row_reg    <= s_lfret_row;
-    lfret_status_reg <= s_lfret_status;
-  end
-
   // Banks
   wire [1:0] lf_valid;
   wire [1:0] lf_ready;
@@ -178,10 +161,10 @@ module kn_loc_walk #(
           .cfg_primary     (cfg_primary),
           .cfg_sample_shift(cfg_sample_shift),
           .ring_drop       (ring_drop),
-          .s_ans_valid     (lfret_valid_reg[bank]),
-          .s_ans_walk      (lfret_walk_reg[bank*ID_W+1+:BANK_W]),
-          .s_ans_row       (lfret_row_reg[bank*ROW_W+:ROW_W]),
-          .s_ans_status    (lfret_status_reg[bank*STATUS_W+:STATUS_W]),
+          .s_ans_valid     (s_lfret_valid[bank]),
+          .s_ans_walk      (s_lfret_walk[bank*ID_W+1+:BANK_W]),
+          .s_ans_row       (s_lfret_row[bank*ROW_W+:ROW_W]),
+          .s_ans_status    (s_lfret_status[bank*STATUS_W+:STATUS_W]),
           .s_smp_valid     (cmp_valid && (cmp_walk[0] == bank)),
           .s_smp_walk      (cmp_walk[WALK_W-1:1]),
           .s_smp_value     (cmp_value),
@@ -219,11 +202,11 @@ module kn_loc_walk #(
 
   generate
     if (ID_W > WALK_W) begin : g_walk_high
-      assign unused_walk_high = &{1'b0, lfret_walk_reg[ID_W-1:WALK_W],
-                                  lfret_walk_reg[ID_W+WALK_W+:ID_W-WALK_W], lfret_walk_reg[0],
-                                  lfret_walk_reg[ID_W]};
+      assign unused_walk_high = &{1'b0, s_lfret_walk[ID_W-1:WALK_W],
+                                  s_lfret_walk[ID_W+WALK_W+:ID_W-WALK_W], s_lfret_walk[0],
+                                  s_lfret_walk[ID_W]};
     end else begin : g_walk_exact
-      assign unused_walk_high = &{1'b0, lfret_walk_reg[0], lfret_walk_reg[ID_W]};
+      assign unused_walk_high = &{1'b0, s_lfret_walk[0], s_lfret_walk[ID_W]};
     end
   endgenerate
 
@@ -385,7 +368,6 @@ module kn_loc_walk #(
 
   wire unused_lf_walk = &{1'b0, unused_walk_high, lf_grant, done_grant};
 
-  assign busy = expand_busy || (|bank_busy) || sample_busy || m_lf_valid || m_walk_valid ||
-      (|lfret_valid_reg);
+  assign busy = expand_busy || (|bank_busy) || sample_busy || m_lf_valid || m_walk_valid;
 
 endmodule

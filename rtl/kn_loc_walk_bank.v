@@ -110,15 +110,32 @@ module kn_loc_walk_bank #(
   reg  [         SLOT_W-1:0] freed_walk_reg;
   wire [         DONE_W-1:0] done_data;
 
-  // Event select: LF answer, then finished sample, then new walk
-  reg                        enable_reg;
-  wire                       take_answer = s_ans_valid;
-  wire                       take_sample = !s_ans_valid && cmp_valid;
-  wire                       slot_free = fresh_left || free_valid;
-  wire                       take_start = s_start_valid && s_start_ready;
-  wire [         SLOT_W-1:0] start_walk = fresh_left ? fresh_reg[SLOT_W-1:0] : free_walk;
+  // LF answers are registered on the way in
+  reg                        ans_valid_reg;
+  reg  [         SLOT_W-1:0] ans_walk_reg;
+  reg  [          ROW_W-1:0] ans_row_reg;
+  reg  [       STATUS_W-1:0] ans_status_reg;
 
-  assign s_start_ready = enable_reg && !s_ans_valid && !cmp_valid && slot_free;
+  always @(posedge clk) begin
+    if (!rst_n) ans_valid_reg <= 1'b0;
+    else ans_valid_reg <= s_ans_valid;
+  end
+
+  always @(posedge clk) begin
+    ans_walk_reg   <= s_ans_walk;
+    ans_row_reg    <= s_ans_row;
+    ans_status_reg <= s_ans_status;
+  end
+
+  // Event select: LF answer, then finished sample, then new walk
+  reg               enable_reg;
+  wire              take_answer = ans_valid_reg;
+  wire              take_sample = !ans_valid_reg && cmp_valid;
+  wire              slot_free = fresh_left || free_valid;
+  wire              take_start = s_start_valid && s_start_ready;
+  wire [SLOT_W-1:0] start_walk = fresh_left ? fresh_reg[SLOT_W-1:0] : free_walk;
+
+  assign s_start_ready = enable_reg && !ans_valid_reg && !cmp_valid && slot_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -175,7 +192,7 @@ module kn_loc_walk_bank #(
   reg [INFO_W-1:0] e1_info_reg;
 
   wire e0_valid = take_answer || take_sample || take_start;
-  wire [SLOT_W-1:0] e0_walk = take_answer ? s_ans_walk : (take_sample ? cmp_walk : start_walk);
+  wire [SLOT_W-1:0] e0_walk = take_answer ? ans_walk_reg : (take_sample ? cmp_walk : start_walk);
   wire [STATE_W-1:0] state_rdata;
 
   always @(posedge clk) begin
@@ -188,8 +205,8 @@ module kn_loc_walk_bank #(
     e1_sample_reg <= take_sample;
     e1_start_reg <= !take_answer && !take_sample;
     e1_walk_reg <= e0_walk;
-    e1_row_reg <= take_answer ? s_ans_row : (take_sample ? cmp_value : s_start_row);
-    e1_status_reg <= take_answer ? s_ans_status : (take_sample ? cmp_status : `KN_ST_OK);
+    e1_row_reg <= take_answer ? ans_row_reg : (take_sample ? cmp_value : s_start_row);
+    e1_status_reg <= take_answer ? ans_status_reg : (take_sample ? cmp_status : `KN_ST_OK);
     e1_info_reg <= {
       s_start_epoch, s_start_ring, s_start_read, s_start_slot, s_start_occ, s_start_len
     };
@@ -397,6 +414,6 @@ module kn_loc_walk_bank #(
     else active_reg <= active_reg + {{SLOT_W{1'b0}}, take_start} - {{SLOT_W{1'b0}}, freed_reg};
   end
 
-  assign busy = (active_reg != {(SLOT_W + 1) {1'b0}});
+  assign busy = (active_reg != {(SLOT_W + 1) {1'b0}}) || ans_valid_reg;
 
 endmodule
