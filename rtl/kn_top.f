@@ -22,6 +22,10 @@ kn_occ_lane.v
 kn_occ.v
 kn_ocache_bank.v
 kn_ocache.v
+kn_loc_walk_expand.v
+kn_loc_walk_bank.v
+kn_loc_walk_sample.v
+kn_loc_walk.v
 kn_cluster.v
 kn_loc_contig_level.v
 kn_loc_contig.v

@@ -27,6 +27,7 @@ configurations=(
 )
 if grep -qs 'kn_top\.v' "$rtl/kn_top.f"; then
   configurations+=("kn_top|kn_top||top" "kn_top-macros|kn_top|-DKN_MACROS|top macros")
+  configurations+=("kn_loc_walk-small|kn_loc_walk|-GCONTEXTS=4 -GWALKS=4|top")
   configurations+=("kn_loc_contig|kn_loc_contig||top")
   configurations+=("kn_loc_contig-macros|kn_loc_contig|-DKN_MACROS|top macros")
   configurations+=("kn_loc_contig-small|kn_loc_contig|-GCONTIGS=2 -GCLUSTERS=1 -GDEPTH=1|top")
