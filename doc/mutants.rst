@@ -8,6 +8,29 @@ They are deliberate test bugs, and each is applied only to a copy of the RTL.
 when that test fails through a self-check, an assertion or the cycle
 watchdog. A build error or a wall-clock time-out is not a kill.
 
+Drawing rows
+------------
+
+``make mutants UNIT=kn_<unit>`` draws a unit's share of the 30 rows with
+``shuf`` from a fixed random source, half from control lines (conditions,
+valid, ready, state and count updates) and half from the rest. Each drawn
+line gets one fault from the fixed operator list in ``scripts/mutants.py``.
+A row's catching test is the first test of the file's own part where one
+exists (``test-walk-*`` for ``kn_loc_walk.v``), else the first test of the
+unit.
+
+An operator is never applied to a size. The draw skips parameter and
+localparam declarations and the parameter lists of instances, and on every
+other line it leaves alone replication counts (the pad width of a zero
+fill such as ``{(16 - W) {1'b0}}``), ranges and part-select widths, and
+``$clog2`` arguments. Such a fault either fails to build or elaborates to
+the same netlist, so it tests nothing. Six of the first 33 rows fault such a
+site (M005, M011, M014, M018, M020 and M025), three of them survived as
+equivalent, and all six stay in the table as drawn.
+
+Settling survivors
+------------------
+
 A mutant that survives is settled in one of three ways. We add a test case
 that fails on it, or name an existing test that does. Or eqy proves that the
 unit with the fault behaves exactly like the design at its ports. Or, where

@@ -47,6 +47,15 @@ DECLARATION = re.compile(
     r"function|endfunction|`|\)|\(|//)")
 # Marks a line outside a reset branch, where reset values are not swapped
 RESET_FREE = " /*no-reset*/"
+# Sizes rather than logic: an operator here changes a replication count, a
+# zero pad, a range or a parameter, which either fails to build or gives the
+# same netlist. Such sites are never drawn.
+REPLICATION_COUNT = re.compile(r"(?=\{([^{},]*)\{)")
+RANGE = re.compile(r"\[[^\[\]]*:[^\[\]]*\]")
+CLOG2 = re.compile(r"\$clog2\s*\([^()]*(\([^()]*\)[^()]*)*\)")
+PARAMETER_OVERRIDE = re.compile(r"^\s*\.[A-Z][A-Z0-9_]*\s*\(")
+PARAMETER_LIST = re.compile(r"#\s*\(")
+PARAMETER_DECLARATION = re.compile(r"^\s*(localparam|parameter)\b")
 CONTROL = re.compile(
     r"\bif\b|\bcase\b|\?|(state|valid|ready|fsm|busy|full|empty|pending|grant|count|done|"
     r"credit|lock)\w*\s*(<=|=)", re.IGNORECASE)
@@ -84,11 +93,22 @@ def unit_files():
     return files
 
 
-def code_lines(path):
-    """Lines inside module bodies, without comments and declarations."""
+def size_spans(code):
+    """Character spans of a line that hold sizes, not logic."""
+    spans = [match.span(1) for match in REPLICATION_COUNT.finditer(code)]
+    spans += [match.span() for match in RANGE.finditer(code)]
+    spans += [match.span() for match in CLOG2.finditer(code)]
+    return spans
+
+
+def code_lines(path, parameters=False):
+    """Lines inside module bodies, without comments, declarations and, unless
+    asked for, parameters."""
     result = []
     in_block_comment = False
     in_reset = False
+    in_parameters = False
+    in_parameter_declaration = False
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         code = text
         if in_block_comment:
@@ -100,6 +120,22 @@ def code_lines(path):
             in_block_comment = "*/" not in code.split("/*", 1)[1]
             code = code.split("/*", 1)[0]
         code = code.split("//", 1)[0]
+        # Parameter lists of instances and parameter declarations, which may
+        # run over several lines. Shares still count them, as they did when
+        # the first rows were drawn.
+        if not parameters:
+            if in_parameters:
+                in_parameters = not re.match(r"^\s*\)", code)
+                continue
+            if PARAMETER_LIST.search(code):
+                in_parameters = not re.search(r"\)\s*[A-Za-z_]\w*\s*\(", code) and \
+                    not code.rstrip().endswith(");")
+                continue
+            if in_parameter_declaration or PARAMETER_DECLARATION.match(code):
+                in_parameter_declaration = ";" not in code
+                continue
+            if PARAMETER_OVERRIDE.match(code):
+                continue
         if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)", code):
             in_reset = True
         elif re.search(r"\belse\b|\balways\b", code):
@@ -119,7 +155,9 @@ def mutate(text, code, operator):
         return None if "rst_n" in code else invert_condition(text, code)
     if name == "reset-value-swap" and outside_reset:
         return None
-    match = re.search(pattern, code)
+    sizes = size_spans(code)
+    match = next((m for m in re.finditer(pattern, code)
+                  if not any(m.start() < high and low < m.end() for low, high in sizes)), None)
     if not match:
         return None
     start, end = match.span()
@@ -182,14 +220,27 @@ def unit_tests():
     return result.stdout.split()
 
 
+def test_for_file(path, unit, tests):
+    """The first test of a file's own part (kn_loc_walk.v: test-loc-walk-*, then
+    test-walk-*), else the first test of its unit."""
+    part = path.stem[len(f"kn_{unit}"):].lstrip("_").split("_")[0]
+    prefixes = [f"test-{unit}-{part}-", f"test-{part}-"] if part else []
+    prefixes.append(f"test-{unit}-")
+    for prefix in prefixes:
+        for test in tests:
+            if test.startswith(prefix) or test == prefix.rstrip("-"):
+                return test
+    return ""
+
+
 def draw(unit_name, test_override):
     unit = unit_name[len("kn_"):] if unit_name.startswith("kn_") else unit_name
     files = unit_files()
     if unit not in files:
         sys.exit(f"mutants: no RTL file rtl/kn_{unit}.v")
     rows = read_table()
-    total_lines = sum(len(code_lines(p)) for paths in files.values() for p in paths)
-    unit_lines = sum(len(code_lines(p)) for p in files[unit])
+    total_lines = sum(len(code_lines(p, True)) for paths in files.values() for p in paths)
+    unit_lines = sum(len(code_lines(p, True)) for p in files[unit])
     share = max(MINIMUM_SHARE, round(TOTAL_MUTANTS * unit_lines / total_lines))
     existing = [row for row in rows if row["unit"] == f"kn_{unit}"]
     missing = share - len(existing)
@@ -198,10 +249,13 @@ def draw(unit_name, test_override):
     if missing <= 0:
         return 0
 
-    tests = [t for t in unit_tests() if t.startswith(f"test-{unit}-") or t == f"test-{unit}"]
-    test = test_override or (tests[0] if tests else "")
-    if not test:
-        sys.exit(f"mutants: kn_{unit} has no unit test yet (test-{unit}-*), so none is drawn")
+    tests = unit_tests()
+    test_of = {str(path.relative_to(ROOT)): test_override or test_for_file(path, unit, tests)
+               for path in files[unit]}
+    untested = [name for name, test in test_of.items() if not test]
+    if untested:
+        sys.exit(f"mutants: no unit test yet for {' '.join(untested)} (test-{unit}-* or "
+                 "test-<part>-*), so none is drawn")
 
     # Candidate lines, split into control and data pools
     taken = {(row["file"], row["line"]) for row in rows}
@@ -232,7 +286,8 @@ def draw(unit_name, test_override):
         new = mutate(text, code, operator)
         rows.append({
             "id": f"M{next_id:03d}", "unit": f"kn_{unit}", "file": relative, "line": number,
-            "old": text.strip(), "new": new.strip(), "operator": operator[0], "test": test,
+            "old": text.strip(), "new": new.strip(), "operator": operator[0],
+            "test": test_of[relative],
             "status": "drawn"})
         print(f"  M{next_id:03d} {relative}:{number} {operator[0]}")
         next_id += 1
