@@ -288,6 +288,9 @@ module kn_mport #(
   end
 
   // Response FIFO; RREADY reserves a place for every beat it accepts
+  wire                            queued_valid;
+  wire                            queued_ready;
+  wire [      RESPONSE_WIDTH-1:0] queued_data;
   wire                            response_valid;
   wire                            response_ready;
   wire [      RESPONSE_WIDTH-1:0] response_data;
@@ -305,10 +308,25 @@ module kn_mport #(
       .s_valid(lookup_valid_reg),
       .s_ready(response_ready),
       .s_data ({dest_rdata, lookup_err_reg, lookup_data_reg}),
+      .m_valid(queued_valid),
+      .m_ready(queued_ready),
+      .m_data (queued_data),
+      .count  (response_count)
+  );
+
+  // The clusters see registers only: the FIFO's read pointer fans out to
+  // every data bit, which left too little of the cycle for the cluster side
+  kn_skid #(
+      .WIDTH(RESPONSE_WIDTH)
+  ) response_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(queued_valid),
+      .s_ready(queued_ready),
+      .s_data (queued_data),
       .m_valid(response_valid),
       .m_ready(response_pop),
-      .m_data (response_data),
-      .count  (response_count)
+      .m_data (response_data)
   );
 
   assign response_space = ({1'b0, response_count} +
@@ -350,6 +368,6 @@ module kn_mport #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign busy = (outstanding_reg != {TOKEN_COUNT_WIDTH{1'b0}}) || capture_valid_reg ||
-      lookup_valid_reg || response_valid;
+      lookup_valid_reg || queued_valid || response_valid;
 
 endmodule
