@@ -129,6 +129,8 @@ module kn_rdec #(
   );
 
   // Length table and base fetch
+  localparam BEAT_W = `KN_HOST_DATA_W + 2 + READ_INFO_W;
+
   wire beat_valid;
   wire beat_ready;
   wire [`KN_HOST_DATA_W-1:0] beat_data;
@@ -173,6 +175,29 @@ module kn_rdec #(
       .busy         (fetch_busy)
   );
 
+  // Base beats are registered before decoding. The read fields come out of
+  // the fetch stage's burst queue, and that queue's read mux followed by the
+  // decode did not fit in one cycle.
+  wire decode_valid;
+  wire decode_ready;
+  wire [`KN_HOST_DATA_W-1:0] decode_data;
+  wire decode_error;
+  wire decode_last;
+  wire [READ_INFO_W-1:0] decode_read;
+
+  kn_skid #(
+      .WIDTH(BEAT_W)
+  ) beat_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(beat_valid),
+      .s_ready(beat_ready),
+      .s_data ({beat_data, beat_error, beat_last, beat_read}),
+      .m_valid(decode_valid),
+      .m_ready(decode_ready),
+      .m_data ({decode_data, decode_error, decode_last, decode_read})
+  );
+
   // Decode and dispatch
   wire send_sum_valid;
   wire send_sum_ready;
@@ -189,12 +214,12 @@ module kn_rdec #(
       .clk           (clk),
       .rst_n         (rst_n),
       .ring_drop     (ring_drop),
-      .s_beat_valid  (beat_valid),
-      .s_beat_ready  (beat_ready),
-      .s_beat_data   (beat_data),
-      .s_beat_error  (beat_error),
-      .s_beat_last   (beat_last),
-      .s_beat_read   (beat_read),
+      .s_beat_valid  (decode_valid),
+      .s_beat_ready  (decode_ready),
+      .s_beat_data   (decode_data),
+      .s_beat_error  (decode_error),
+      .s_beat_last   (decode_last),
+      .s_beat_read   (decode_read),
       .cluster_free  (cluster_free),
       .m_start_valid (m_start_valid),
       .m_start_ready (m_start_ready),
@@ -289,7 +314,8 @@ module kn_rdec #(
   assign m_err_ring = err_ring_reg;
   assign m_err_code = err_code_reg;
 
-  assign busy = check_busy || fetch_busy || send_busy || (sum_count != 0) || err_valid_reg;
+  assign busy = check_busy || fetch_busy || decode_valid || send_busy || (sum_count != 0) ||
+      err_valid_reg;
 
   // The ring of a queued summary is only needed for its error event
   wire unused_bits = &{1'b0, sum_out[READ_W+STATUS_W+:RING_W]};

@@ -59,6 +59,7 @@ module kn_rdec_check #(
   localparam [2:0] DESC_WINDOW = 3'd3;
   localparam [2:0] DESC_LIMIT = 3'd4;
   localparam [2:0] DESC_SETUP = 3'd5;
+  localparam [2:0] DESC_CARRY = 3'd6;
 
   reg [2:0] desc_state_reg;
   reg [RING_W-1:0] desc_ring_reg;
@@ -126,7 +127,8 @@ module kn_rdec_check #(
     end else begin
       case (desc_state_reg)
         DESC_IDLE: if (desc_accept) desc_state_reg <= DESC_FIELDS;
-        DESC_FIELDS: desc_state_reg <= DESC_END;
+        DESC_FIELDS: desc_state_reg <= DESC_CARRY;
+        DESC_CARRY: desc_state_reg <= DESC_END;
         DESC_END: desc_state_reg <= DESC_WINDOW;
         DESC_WINDOW: desc_state_reg <= DESC_LIMIT;
         DESC_LIMIT: desc_state_reg <= DESC_SETUP;
@@ -154,10 +156,16 @@ module kn_rdec_check #(
       desc_tag_reg <= s_desc_data[`KN_DESC_TAG];
     end
     if (desc_state_reg == DESC_FIELDS) begin
-      desc_fault_reg     <= fields_bad;
-      desc_win_base_reg  <= win_base[desc_ring_reg*ADDR_W+:ADDR_W];
-      desc_win_limit_reg <= win_limit[desc_ring_reg*ADDR_W+:ADDR_W];
-      desc_res_low_reg   <= {1'b0, desc_res_addr_reg[31:0]} + {1'b0, desc_res_size_reg};
+      desc_fault_reg         <= fields_bad;
+      desc_win_base_reg      <= win_base[desc_ring_reg*ADDR_W+:ADDR_W];
+      desc_win_limit_reg     <= win_limit[desc_ring_reg*ADDR_W+:ADDR_W];
+      desc_res_low_reg[16:0] <= {1'b0, desc_res_addr_reg[15:0]} + {1'b0, desc_res_size_reg[15:0]};
+    end
+
+    // The low word of the area end takes two cycles, a half in each
+    if (desc_state_reg == DESC_CARRY) begin
+      desc_res_low_reg[32:16] <= {1'b0, desc_res_addr_reg[31:16]} +
+          {1'b0, desc_res_size_reg[31:16]} + {16'd0, desc_res_low_reg[16]};
     end
 
     // Area end and the window compares, each 64-bit operation in two halves
