@@ -342,17 +342,19 @@ module kn_ocache_bank #(
       .rdata(data_rdata)
   );
 
-  // MSHR search for a miss
+  // MSHR search for a miss. The line was compared with every MSHR in the
+  // compare stage (below), so only the registered match is used here.
   wire [     KEY_W-1:0] p2_key = {p2_tag_reg, p2_set_reg};
   reg  [BANK_MSHRS-1:0] mshr_match;
-  reg  [    MSHR_W-1:0] match_index;
+  reg  [BANK_MSHRS-1:0] p2_match_reg;
   reg  [    MSHR_W-1:0] free_index;
+  reg  [    SLOT_W-1:0] match_head;
   always @* begin
-    match_index = {MSHR_W{1'b0}};
-    free_index  = {MSHR_W{1'b0}};
+    mshr_match = p2_match_reg;
+    match_head = {SLOT_W{1'b0}};
+    free_index = {MSHR_W{1'b0}};
     for (i = 0; i < BANK_MSHRS; i = i + 1) begin
-      mshr_match[i] = mshr_valid_reg[i] && (mshr_key_reg[i] == p2_key);
-      if (mshr_match[i]) match_index = match_index | i[MSHR_W-1:0];
+      if (mshr_match[i]) match_head = match_head | mshr_head_reg[i];
     end
     for (i = BANK_MSHRS - 1; i >= 0; i = i - 1) begin
       if (!mshr_valid_reg[i]) free_index = i[MSHR_W-1:0];
@@ -381,7 +383,28 @@ module kn_ocache_bank #(
       mshr_head_reg[free_index] <= p2_slot_reg;
       mshr_tail_reg[free_index] <= p2_slot_reg;
     end
-    if (p2_merge) mshr_head_reg[match_index] <= p2_slot_reg;
+    for (i = 0; i < BANK_MSHRS; i = i + 1) begin
+      if (p2_merge && mshr_match[i]) mshr_head_reg[i] <= p2_slot_reg;
+    end
+  end
+
+  // The compare for the operation in the compare stage. The one ahead of it
+  // updates the MSHRs in this cycle, so its allocation of the same line and
+  // its closing of an MSHR are folded in, and the registered match equals a
+  // search of the MSHRs as they stand one cycle later.
+  wire [KEY_W-1:0] p1_key = {p1_tag_reg, p1_set_reg};
+  wire same_line_ahead = p2_allocate && (p2_key == p1_key);
+  reg [BANK_MSHRS-1:0] p1_match;
+  always @* begin
+    for (i = 0; i < BANK_MSHRS; i = i + 1) begin
+      p1_match[i] = (mshr_valid_reg[i] && (mshr_key_reg[i] == p1_key) &&
+                     !(p2_close && (close_index == i[MSHR_W-1:0]))) ||
+          (same_line_ahead && (free_index == i[MSHR_W-1:0]));
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_match_reg <= p1_match;
   end
 
   // Line reads: a new MSHR or a direct read for the slot
@@ -481,14 +504,14 @@ module kn_ocache_bank #(
   reg  [FILL_W-1:0] walk_fill_index_reg;
   reg  [ ERR_W-1:0] walk_err_reg;
   wire [SLOT_W-1:0] next_rdata;
+  wire              target_in_ready;
 
-  wire              walk_advance = !walk_valid_reg || m_target_ready;
+  wire              walk_advance = !walk_valid_reg || target_in_ready;
   wire              walk_last = walk_slot_reg == walk_tail_reg;
   wire              walk_follow = walk_advance && walk_valid_reg && !walk_last;
   assign chain_pop = walk_advance && !walk_follow && chain_valid;
   wire              walk_load = walk_follow || chain_pop;
   wire [SLOT_W-1:0] walk_slot_next = walk_follow ? next_rdata : chain_head;
-  wire              walk_done = walk_valid_reg && m_target_ready && walk_last;
 
   // The pointers are stored 64 bits wide so that the array maps to sixteen
   // 128x64 tiles rather than 64 narrow ones, which cuts the write fanout and
@@ -509,7 +532,7 @@ module kn_ocache_bank #(
       next_wen_reg <= p2_merge;
     end
     next_waddr_reg <= p2_slot_reg;
-    next_wdata_reg <= mshr_head_reg[match_index];
+    next_wdata_reg <= match_head;
   end
 
   kn_ram_1r1w #(
@@ -541,10 +564,27 @@ module kn_ocache_bank #(
     end
   end
 
-  assign m_target_valid = walk_valid_reg;
-  assign m_target_slot  = walk_slot_reg;
-  assign m_target_data  = fill_data_reg[walk_fill_index_reg];
-  assign m_target_err   = walk_err_reg;
+  // Targets leave through a skid buffer, so that the lane switch's grant
+  // never reaches the walker and the pointer RAM in the same cycle. The data
+  // stays in the fill buffer until the last target of its line has left.
+  wire [FILL_W-1:0] target_fill_index;
+  wire              target_last;
+
+  kn_skid #(
+      .WIDTH(SLOT_W + FILL_W + ERR_W + 1)
+  ) target_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(walk_valid_reg),
+      .s_ready(target_in_ready),
+      .s_data ({walk_slot_reg, walk_fill_index_reg, walk_err_reg, walk_last}),
+      .m_valid(m_target_valid),
+      .m_ready(m_target_ready),
+      .m_data ({m_target_slot, target_fill_index, m_target_err, target_last})
+  );
+
+  assign m_target_data = fill_data_reg[target_fill_index];
+  wire walk_done = m_target_valid && m_target_ready && target_last;
 
   // A buffer entry is free once its last target has left
   always @(posedge clk) begin
@@ -553,7 +593,7 @@ module kn_ocache_bank #(
     end else begin
       for (i = 0; i < FILLS; i = i + 1) begin
         if (fill_accept && (fill_free_index == i[FILL_W-1:0])) fill_used_reg[i] <= 1'b1;
-        else if (walk_done && (walk_fill_index_reg == i[FILL_W-1:0])) fill_used_reg[i] <= 1'b0;
+        else if (walk_done && (target_fill_index == i[FILL_W-1:0])) fill_used_reg[i] <= 1'b0;
       end
     end
   end

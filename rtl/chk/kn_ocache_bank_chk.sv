@@ -38,6 +38,7 @@ module kn_ocache_bank_chk #(
     input                        fill_accept,
     input [                 5:0] fill_mshr,
     input [BANK_MSHRS*KEY_W-1:0] mshr_keys,
+    input [      BANK_MSHRS-1:0] p2_match,
     // queues
     input [                 1:0] hit_push,
     input [                 1:0] hit_ready,
@@ -111,6 +112,22 @@ module kn_ocache_bank_chk #(
       p2_key, mshr_valid, mshr_keys
   ))
   else $error("kn_ocache_bank_chk: second MSHR for line key %h", p2_key);
+
+  // The match registered in the compare stage is the search of the MSHRs
+  // as they stand now
+  function automatic logic [BANK_MSHRS-1:0] mshrs_of_key(input logic [KEY_W-1:0] key,
+                                                         input logic [BANK_MSHRS-1:0] valid,
+                                                         input logic [BANK_MSHRS*KEY_W-1:0] keys);
+    for (int m = 0; m < BANK_MSHRS; m++) mshrs_of_key[m] = valid[m] && keys[m*KEY_W+:KEY_W] == key;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) p2_miss |-> p2_match == mshrs_of_key(
+      p2_key, mshr_valid, mshr_keys
+  ))
+  else
+    $error(
+        "kn_ocache_bank_chk: registered MSHR match %b for line key %h is stale", p2_match, p2_key
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n) p2_direct |-> &mshr_valid && !key_in_mshrs(
       p2_key, mshr_valid, mshr_keys

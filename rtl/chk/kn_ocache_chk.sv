@@ -210,6 +210,7 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .fill_accept  (fill_accept),
     .fill_mshr    (6'(fill_mshr)),
     .mshr_keys    (mshr_keys),
+    .p2_match     (p2_match_reg),
     .hit_push     (hit_push),
     .hit_ready    ({g_hit[1].hit_fifo.s_ready, g_hit[0].hit_fifo.s_ready}),
     .req_push     (req_push),
