@@ -143,8 +143,10 @@ every one of them.
 
 M026 is equivalent at the ports of kn_rdec under the contract of the host
 read port. The send stage holds a read's words without its meta only until
-the read's last beat arrives, and until then the fetch stage is busy with
-that read, because its burst is still requested or in flight. A probe in a
-copy of kn_rdec, run with ``test-dmardec-directed`` and
-``test-dmardec-random``, found 12,363 such cycles and the other busy terms
-high in every one. A beat that no burst asked for would tell the two apart.
+the read's last beat arrives, and until then either the fetch stage is busy
+with that read, because its burst is still requested or in flight, or the
+last beat waits in the beat register in front of the decoder, which kn_rdec
+also counts as busy. A probe in a copy of kn_rdec, run with
+``test-dmardec-directed`` and ``test-dmardec-random`` before the beat
+register was added, found 12,363 such cycles and the other busy terms high
+in every one. A beat that no burst asked for would tell the two apart.
