@@ -5,6 +5,9 @@
 kn_host.v
 kn_err.v
 kn_ret_out.v
+kn_ret_cpl.v
+kn_ret_place.v
+kn_ret_pos.v
 kn_ret.v
 kn_dma.v
 kn_rdec_check.v
@@ -20,4 +23,7 @@ kn_occ.v
 kn_ocache_bank.v
 kn_ocache.v
 kn_cluster.v
+kn_loc_contig_level.v
+kn_loc_contig.v
+kn_count_sum.v
 kn_top.v
