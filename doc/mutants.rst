@@ -146,7 +146,9 @@ read port. The send stage holds a read's words without its meta only until
 the read's last beat arrives, and until then either the fetch stage is busy
 with that read, because its burst is still requested or in flight, or the
 last beat waits in the beat register in front of the decoder, which kn_rdec
-also counts as busy. A probe in a copy of kn_rdec, run with
-``test-dmardec-directed`` and ``test-dmardec-random`` before the beat
-register was added, found 12,363 such cycles and the other busy terms high
+also counts as busy. A probe in a copy of kn_rdec counted the cycles in
+which exactly one of the two queues held an entry while the send stage was
+idle, which are the cycles where the fault changes ``busy``. With the beat
+register in place, ``test-dmardec-directed`` gave 1,713 such cycles and
+``test-dmardec-random`` 409, and the other busy terms of kn_rdec were high
 in every one. A beat that no burst asked for would tell the two apart.
