@@ -102,6 +102,13 @@ M026   kn_rdec   ``busy`` of the send stage counts    Waived (below)
                  meta is queued too
 M030   kn_rdec   ``base_second_reg`` resets to 1      Proved equivalent by eqy
                                                       (``dv/mutant_proofs/M030``)
+M037   kn_loc    ``enable_reg`` of a walk bank resets Open (below)
+                 to 1, so the bank is ready to start
+                 a walk while in reset
+M038   kn_loc    A reverse seed is flagged as         Open (below)
+                 crossing only when both its first
+                 and its last base fall outside the
+                 text
 ====== ========= ==================================== ================================
 
 The reset phase of ``test-hostret-ret`` follows the rule that no port accepts
@@ -120,6 +127,23 @@ On M019 the SMEM checks of ``test-ctx-smem`` report the wrong records and
 summaries, and then the C model of the testbench faults before the test can
 print its verdict. The test still fails, but a testbench that ends with its
 own failure line would be the better witness.
+
+M037 and M038 are not settled yet. M037 changes nothing at the ports of
+kn_loc_walk, because the expander's output buffer is empty for more than
+twenty cycles after reset, so no walk can start while the bank's start port
+is wrongly ready. An eqy proof of the whole walk engine at its shipped size
+split into about 45,000 pieces and left the first ones unknown, so it was
+stopped. An assertion in the walk bank's checker that the start port is not
+ready from the second cycle of reset on makes ``test-walk-basic`` fail on
+the mutant and pass on the design (run in a copy); it is not in the
+repository yet.
+
+M038 needs a reverse-strand position whose seed runs past the end of the
+text (p + m > 2L), which only a corrupt sample can give, and the contig
+tests never offer one. A case in ``test-contig-random`` that offers such
+positions and expects BOUNDARY with zero offset and contig index makes the
+test fail on the mutant and pass on the design (run in a copy); it is not in
+the repository yet either.
 
 Waivers
 -------
