@@ -404,23 +404,6 @@ module kn_top #(
   assign event_desc = desc_valid & desc_ready & ~desc_error;
   assign event_summary = sum_valid & sum_ready;
   assign event_dram = mem_arvalid & mem_arready;
-  // The walk engines are not in the clusters yet
-  assign event_step = {2 * CLUSTERS{1'b0}};
-  assign event_lookup = {2 * CLUSTERS{1'b0}};
-  assign event_hit = {2 * CLUSTERS{1'b0}};
-  assign event_direct = {CLUSTERS{1'b0}};
-  assign loc_ready = {CLUSTERS{1'b0}};
-  assign walk_valid = {CLUSTERS{1'b0}};
-  assign walk_epoch = {CLUSTERS * `KN_EPOCH_W{1'b0}};
-  assign walk_read = {CLUSTERS * `KN_READ_IDX_W{1'b0}};
-  assign walk_slot = {CLUSTERS * `KN_REC_IDX_W{1'b0}};
-  assign walk_occ = {CLUSTERS * `KN_LOC_COUNT_W{1'b0}};
-  assign walk_len = {CLUSTERS * `KN_LEN_W{1'b0}};
-  assign walk_sa = {CLUSTERS * `KN_ROW_W{1'b0}};
-  assign walk_status = {CLUSTERS * `KN_STATUS_W{1'b0}};
-  wire unused_locate = &{1'b0, cfg_sample_base, cfg_sample_shift, loc_valid, loc_epoch, loc_ring,
-                         loc_read, loc_k, loc_s, loc_count, loc_capped, loc_len, loc_slot,
-                         walk_ready};
   assign event_position = pos_valid & pos_ready & (pos_data[`KN_POS_STATUS] == `KN_ST_OK);
 
   kn_count_sum #(
@@ -808,12 +791,15 @@ module kn_top #(
           .CONTEXTS  (CONTEXTS),
           .LIST_DEPTH(LIST_DEPTH),
           .LINES     (LINES),
-          .MSHRS     (MSHRS)
+          .MSHRS     (MSHRS),
+          .WALKS     (WALKS)
       ) u_cluster (
           .clk             (clk),
           .rst_n           (rst_n),
           .cfg_bucket_base (cfg_bucket_base),
           .cfg_kmer_base   (cfg_kmer_base),
+          .cfg_sample_base (cfg_sample_base),
+          .cfg_sample_shift(cfg_sample_shift),
           .cfg_primary     (cfg_primary),
           .cfg_c_count     (cfg_c_count),
           .cfg_text_len    (cfg_text_len),
@@ -846,6 +832,26 @@ module kn_top #(
           .m_rec_epoch     (rec_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
           .m_rec_data      (rec_data[c*`KN_RECORD_W+:`KN_RECORD_W]),
           .m_rec_ctx       (rec_ctx[c*CTX_W+:CTX_W]),
+          .s_loc_valid     (loc_valid[c]),
+          .s_loc_ready     (loc_ready[c]),
+          .s_loc_epoch     (loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
+          .s_loc_ring      (loc_ring[c*`KN_RING_W+:`KN_RING_W]),
+          .s_loc_read      (loc_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
+          .s_loc_k         (loc_k[c*`KN_ROW_W+:`KN_ROW_W]),
+          .s_loc_s         (loc_s[c*`KN_ROW_W+:`KN_ROW_W]),
+          .s_loc_count     (loc_count[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W]),
+          .s_loc_capped    (loc_capped[c]),
+          .s_loc_len       (loc_len[c*`KN_LEN_W+:`KN_LEN_W]),
+          .s_loc_slot      (loc_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W]),
+          .m_walk_valid    (walk_valid[c]),
+          .m_walk_ready    (walk_ready[c]),
+          .m_walk_epoch    (walk_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
+          .m_walk_read     (walk_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
+          .m_walk_slot     (walk_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W]),
+          .m_walk_occ      (walk_occ[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W]),
+          .m_walk_len      (walk_len[c*`KN_LEN_W+:`KN_LEN_W]),
+          .m_walk_sa       (walk_sa[c*`KN_ROW_W+:`KN_ROW_W]),
+          .m_walk_status   (walk_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
           .m_mem_valid     (cl_mem_valid[c]),
           .m_mem_ready     (cl_mem_ready[c]),
           .m_mem_line      (cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W]),
@@ -855,6 +861,10 @@ module kn_top #(
           .s_mrsp_tag      (cl_rsp_tag[c*`KN_PORTS*`KN_MTAG_W+:`KN_PORTS*`KN_MTAG_W]),
           .s_mrsp_data     (mp_rsp_data),
           .s_mrsp_err      (mp_rsp_err),
+          .event_step      (event_step[c*2+:2]),
+          .event_lookup    (event_lookup[c*2+:2]),
+          .event_hit       (event_hit[c*2+:2]),
+          .event_direct    (event_direct[c]),
           .busy            (cluster_busy[c])
       );
 
