@@ -126,7 +126,10 @@ The suffix array is sampled at every row that is a multiple of 2^s (register
 ``SAMPLE_BASE + 5j``; entries are packed and may straddle a 64-byte line, in
 which case the engine reads both lines. SA(r) of a row is found by walking
 ``r <- LF(r)`` t times until r is sampled (SA = sample + t) or r = PRIMARY
-(SA = t); a sampled row ends the walk first.
+(SA = t); a sampled row ends the walk first. On a valid index every walk ends
+within n steps. A walk that has taken n steps without ending (a corrupt
+index) ends with FORMAT_ERROR, so a damaged table never holds a walk slot
+for good.
 
 12-mer table
 ~~~~~~~~~~~~
