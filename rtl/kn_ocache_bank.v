@@ -3,11 +3,11 @@
 // Lookups and fills share one in-order pipeline of four stages. The tag stage
 // reads the set's tag row and valid bits, and a fill sets its valid bit there
 // and writes its tag row back in the compare stage, where a lookup picks its
-// hit way. The data stage reads the data array for a hit or writes it for a
-// fill, merges or allocates a miss and closes a filled MSHR, and the last
-// stage queues hits by lane. A closed MSHR hands its chain of targets to the
-// walker, which answers one a cycle from the fill buffer beside the pipeline,
-// so targets never take a lookup slot.
+// hit way and is compared with every MSHR. The data stage reads the data
+// array for a hit or writes it for a fill, merges or allocates a miss and
+// closes a filled MSHR, and the last stage queues hits by lane. A closed MSHR
+// hands its chain of targets to the walker, which answers one a cycle from
+// the fill buffer beside the pipeline, so targets never take a lookup slot.
 `include "kn_defs.vh"
 
 module kn_ocache_bank #(
