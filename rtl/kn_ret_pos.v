@@ -46,11 +46,22 @@ module kn_ret_pos #(
   reg           p1_valid_reg;
   reg           busy_reg;
   reg           p2_valid_reg;
-  wire          space = ({1'b0, pos_queued} + p1_valid_reg + p2_valid_reg) < POS_DEPTH;
+  reg           p3_valid_reg;
   wire          fire = s_pos_valid && s_pos_ready;
   wire [EW-1:0] epoch = s_pos_epoch[EW-1:0];
 
-  assign s_pos_ready = live && space;
+  // Queue space, registered: the queue, the stages and the position taken
+  // now, with the cycle's pop ignored, so the bit is never optimistic
+  reg           space_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) space_reg <= 1'b0;
+    else
+      space_reg <= ({1'b0, pos_queued} + p1_valid_reg + p2_valid_reg + p3_valid_reg + fire) <
+        POS_DEPTH;
+  end
+
+  assign s_pos_ready = live && space_reg;
 
   // Record base of the position's batch
   wire [ADDR_W-1:0] base;
@@ -80,7 +91,7 @@ module kn_ret_pos #(
       busy_reg     <= 1'b0;
     end else begin
       p1_valid_reg <= fire;
-      busy_reg     <= fire || p1_valid_reg;
+      busy_reg     <= fire || p1_valid_reg || p2_valid_reg;
     end
   end
 
@@ -93,55 +104,69 @@ module kn_ret_pos #(
     end
   end
 
-  // The address add is split over both stages, because its operand comes
-  // straight from the RAM
+  // The address add is split over three stages, one adder each, because
+  // its operand comes straight from the RAM
   wire [            16:0] p1_low = {1'b0, base[15:0]} + {1'b0, p1_slot_reg[10:0], 5'd0};
 
-  // Stage 2: upper half, into the write queue
+  // Stage 2: middle part, and the epoch event
   reg  [          EW-1:0] p2_epoch_reg;
   reg  [            47:0] p2_base_reg;
   reg  [            15:0] p2_slot_reg;
   reg  [            16:0] p2_low_reg;
   reg  [`KN_RECORD_W-1:0] p2_data_reg;
-  reg                     event_valid_reg;
-  reg                     event_dropped_reg;
-  reg  [`KN_STATUS_W-1:0] event_status_reg;
+  reg                     p2_drop_reg;
+  reg  [`KN_STATUS_W-1:0] p2_status_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      p2_valid_reg    <= 1'b0;
-      event_valid_reg <= 1'b0;
-    end else begin
-      p2_valid_reg    <= p1_valid_reg && !p1_drop_reg;
-      event_valid_reg <= p1_valid_reg;
-    end
+    if (!rst_n) p2_valid_reg <= 1'b0;
+    else p2_valid_reg <= p1_valid_reg;
   end
 
   always @(posedge clk) begin
     if (p1_valid_reg) begin
-      p2_epoch_reg      <= p1_epoch_reg;
-      p2_base_reg       <= base[ADDR_W-1:16];
-      p2_slot_reg       <= p1_slot_reg[REC_W-1:11];
-      p2_low_reg        <= p1_low;
-      p2_data_reg       <= p1_data_reg;
-      event_dropped_reg <= p1_drop_reg;
-      event_status_reg  <= p1_data_reg[`KN_POS_STATUS];
+      p2_epoch_reg  <= p1_epoch_reg;
+      p2_base_reg   <= base[ADDR_W-1:16];
+      p2_slot_reg   <= p1_slot_reg[REC_W-1:11];
+      p2_low_reg    <= p1_low;
+      p2_data_reg   <= p1_data_reg;
+      p2_drop_reg   <= p1_drop_reg;
+      p2_status_reg <= p1_data_reg[`KN_POS_STATUS];
     end
   end
 
-  assign m_pos_valid = p2_valid_reg;
   wire [16:0] p2_middle = {1'b0, p2_base_reg[15:0]} + {1'b0, p2_slot_reg} + {16'd0, p2_low_reg[16]};
 
-  assign m_pos_addr = {
-    p2_base_reg[47:16] + {31'd0, p2_middle[16]}, p2_middle[15:0], p2_low_reg[15:0]
-  };
-  assign m_pos_data = p2_data_reg;
-  assign m_pos_epoch = p2_epoch_reg;
+  // Stage 3: upper part, into the write queue
+  reg [EW-1:0] p3_epoch_reg;
+  reg [31:0] p3_high_reg;
+  reg [32:0] p3_low_reg;
+  reg [`KN_RECORD_W-1:0] p3_data_reg;
 
-  assign event_valid = event_valid_reg;
+  always @(posedge clk) begin
+    if (!rst_n) p3_valid_reg <= 1'b0;
+    else p3_valid_reg <= p2_valid_reg && !p2_drop_reg;
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      p3_epoch_reg <= p2_epoch_reg;
+      p3_high_reg  <= p2_base_reg[47:16];
+      p3_low_reg   <= {p2_middle, p2_low_reg[15:0]};
+      p3_data_reg  <= p2_data_reg;
+    end
+  end
+
+  assign m_pos_valid = p3_valid_reg;
+  assign m_pos_addr = {p3_high_reg + {31'd0, p3_low_reg[32]}, p3_low_reg[31:0]};
+  assign m_pos_data = p3_data_reg;
+  assign m_pos_epoch = p3_epoch_reg;
+
+  // Every position counts once it has its slot, written or dropped; the
+  // count comes before the write, so never after its response
+  assign event_valid = p2_valid_reg;
   assign event_epoch = p2_epoch_reg;
-  assign event_dropped = event_dropped_reg;
-  assign event_status = event_status_reg;
+  assign event_dropped = p2_drop_reg;
+  assign event_status = p2_status_reg;
   assign busy = busy_reg;
 
   // The epoch port is wider than the table when EPOCHS is small
