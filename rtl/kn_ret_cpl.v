@@ -109,21 +109,24 @@ module kn_ret_cpl #(
   assign ack_completion = ack_valid && issued_reg[ack_epoch];
   assign ack_data = ack_valid && !issued_reg[ack_epoch];
 
-  // Allocation: never-used epochs first, then the free list. The next epoch
-  // to hand out waits in a register, so the port sees no free-list read.
+  // Allocation: never-used epochs first, then the free list. The next two
+  // epochs to hand out wait in registers, so the port sees no free-list read
+  // and the free list is popped on register state alone.
   reg  [OPEN_W-1:0] fresh_reg;
   wire              fresh_available = (fresh_reg != EPOCH_COUNT);
   wire              free_valid;
   wire [    EW-1:0] free_epoch;
-  reg               next_valid_reg;
-  reg  [    EW-1:0] next_epoch_reg;
+  reg  [       1:0] waiting_reg;
+  reg  [    EW-1:0] waiting_epoch_reg                                                 [0:1];
   reg  [ RINGS-1:0] alloc_last_reg;
-  wire              refill = !next_valid_reg || alloc_fire;
-  wire              take_free = refill && !fresh_available && free_valid;
+  wire              waiting_any = (waiting_reg != 2'd0);
+  wire              refill = (waiting_reg != 2'd2) && (fresh_available || free_valid);
+  wire              take_free = refill && !fresh_available;
+  wire [    EW-1:0] refill_epoch = fresh_available ? fresh_reg[EW-1:0] : free_epoch;
 
-  assign alloc_epoch   = next_epoch_reg;
+  assign alloc_epoch   = waiting_epoch_reg[0];
   assign ring_credit   = credit_reg & ~alloc_last_reg;
-  assign s_alloc_ready = live && next_valid_reg && ring_credit[s_alloc_ring];
+  assign s_alloc_ready = live && waiting_any && ring_credit[s_alloc_ring];
 
   // The ring decode of an allocation goes round the credit select, because
   // the ring lists update from it in the same cycle
@@ -133,7 +136,7 @@ module kn_ret_cpl #(
   always @* begin
     for (ring = 0; ring < RINGS; ring = ring + 1) begin
       alloc_ring_hot[ring] = s_alloc_valid && (s_alloc_ring == ring[RW-1:0]) && live &&
-          next_valid_reg && ring_credit[ring];
+          waiting_any && ring_credit[ring];
     end
   end
 
@@ -141,16 +144,22 @@ module kn_ret_cpl #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fresh_reg      <= {OPEN_W{1'b0}};
-      next_valid_reg <= 1'b0;
-      next_epoch_reg <= {EW{1'b0}};
-      alloc_last_reg <= {RINGS{1'b0}};
+      fresh_reg            <= {OPEN_W{1'b0}};
+      waiting_reg          <= 2'd0;
+      waiting_epoch_reg[0] <= {EW{1'b0}};
+      waiting_epoch_reg[1] <= {EW{1'b0}};
+      alloc_last_reg       <= {RINGS{1'b0}};
     end else begin
-      if (refill) begin
-        next_valid_reg <= fresh_available || free_valid;
-        next_epoch_reg <= fresh_available ? fresh_reg[EW-1:0] : free_epoch;
-      end
+      waiting_reg <= waiting_reg + {1'b0, refill} - {1'b0, alloc_fire};
       if (refill && fresh_available) fresh_reg <= fresh_reg + 1'b1;
+      if (alloc_fire) begin
+        waiting_epoch_reg[0] <= (waiting_reg == 2'd2) ? waiting_epoch_reg[1] : refill_epoch;
+        waiting_epoch_reg[1] <= refill_epoch;
+      end else if (waiting_reg == 2'd0) begin
+        waiting_epoch_reg[0] <= refill_epoch;
+      end else if (waiting_reg == 2'd1) begin
+        waiting_epoch_reg[1] <= refill_epoch;
+      end
       alloc_last_reg <= alloc_fire ? (RING_ONE << s_alloc_ring) : {RINGS{1'b0}};
     end
   end
@@ -205,32 +214,42 @@ module kn_ret_cpl #(
   // Completion issue: the next drained epoch of a ring, one ring a cycle.
   // A ring issues its next record only after the response to the previous
   // one, because a failed record must not be followed by another.
+  // The requests wait a cycle in registers, as the retire requests do, and
+  // the ring that issues is held out of the next cycle's. The queue space
+  // counts the record issued now, so it is never optimistic.
   reg cpl1_valid_reg;
   reg cpl2_valid_reg;
-  wire cpl_space = ({1'b0, cpl_queued} + cpl1_valid_reg + cpl2_valid_reg) < CPL_DEPTH;
+  reg cpl3_valid_reg;
+  wire cpl_space = ({1'b0, cpl_queued} + cpl1_valid_reg + cpl2_valid_reg + cpl3_valid_reg +
+      cpl_fire) < CPL_DEPTH;
   reg [RINGS-1:0] issue_request;
+  reg [RINGS-1:0] issue_waiting_reg;
+  wire [RINGS-1:0] issue_grant;
 
   always @* begin
     for (ring = 0; ring < RINGS; ring = ring + 1) begin
       issue_request[ring] = (unissued_reg[ring] != {OPEN_W{1'b0}}) && !cpl_busy_reg[ring] &&
-          !cpl_fault_reg[ring] && drained[issue_ptr_reg[ring]] && cpl_space;
+          !cpl_fault_reg[ring] && drained[issue_ptr_reg[ring]];
     end
   end
 
-  wire [RINGS-1:0] issue_grant;
+  always @(posedge clk) begin
+    if (!rst_n) issue_waiting_reg <= {RINGS{1'b0}};
+    else issue_waiting_reg <= issue_request & ~issue_grant & {RINGS{cpl_space}};
+  end
 
   kn_rr_arb #(
       .N(RINGS)
   ) issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (issue_request),
+      .req        (issue_waiting_reg),
       .grant      (issue_grant),
       .grant_index(issue_ring),
-      .advance    (|issue_request)
+      .advance    (|issue_waiting_reg)
   );
 
-  assign cpl_fire = |issue_request;
+  assign cpl_fire = |issue_waiting_reg;
   assign issue_epoch = issue_ptr_reg[issue_ring];
 
   reg [RW-1:0] cpl1_ring_reg;
@@ -238,8 +257,15 @@ module kn_ret_cpl #(
   reg [`KN_RIDX_W-1:0] cpl1_slot_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) cpl1_valid_reg <= 1'b0;
-    else cpl1_valid_reg <= cpl_fire;
+    if (!rst_n) begin
+      cpl1_valid_reg <= 1'b0;
+      cpl2_valid_reg <= 1'b0;
+      cpl3_valid_reg <= 1'b0;
+    end else begin
+      cpl1_valid_reg <= cpl_fire;
+      cpl2_valid_reg <= cpl1_valid_reg;
+      cpl3_valid_reg <= cpl2_valid_reg;
+    end
   end
 
   always @(posedge clk) begin
@@ -250,58 +276,74 @@ module kn_ret_cpl #(
     end
   end
 
-  // Completion stage 1: build the record
+  // Completion stage 1: gather the batch fields, the epoch's counts and the
+  // ring's slot
   assign query_epoch = cpl1_epoch_reg;
-  wire [`KN_TAG_W-1:0] cpl1_tag = cpl_ram_rdata[`KN_TAG_W-1:0];
-  wire [`KN_RIDX_W-1:0] cpl1_seq = cpl_ram_rdata[`KN_TAG_W+:`KN_RIDX_W];
-  wire [`KN_JOB_W-1:0] cpl1_job = cpl_ram_rdata[`KN_TAG_W+`KN_RIDX_W+:`KN_JOB_W];
-  wire [REMAIN_W-1:0] cpl1_reads = cpl_ram_rdata[CPL_RAM_W-1-:REMAIN_W];
   wire [`KN_STATUS_W-1:0] cpl1_status = (query_status != `KN_ST_OK) ? query_status :
       ring_drop[cpl1_ring_reg] ? `KN_ST_ABORTED : `KN_ST_OK;
-  wire [REMAIN_W-1:0] cpl1_other = cpl1_reads - query_ok;
-  wire [159:0] cpl1_data = {
-    {(16 - REMAIN_W) {1'b0}},
-    cpl1_other,
-    {(16 - REMAIN_W) {1'b0}},
-    query_ok,
-    {(32 - REC_W) {1'b0}},
-    query_records,
-    {(8 - `KN_JOB_W) {1'b0}},
-    cpl1_job,
-    cpl1_status,
-    cpl1_seq,
-    cpl1_tag
-  };
-
   wire [`KN_SIZE_LOG2_W-1:0] cpl1_size = cpl_size_log2[cpl1_ring_reg*`KN_SIZE_LOG2_W+:`KN_SIZE_LOG2_W];
   wire [`KN_RIDX_W-1:0] cpl1_mask = ({{(`KN_RIDX_W - 1) {1'b0}}, 1'b1} << cpl1_size) - 1'b1;
-  wire [`KN_RIDX_W-1:0] cpl1_index = cpl1_slot_reg & cpl1_mask;
-  wire [ADDR_W-1:0] cpl1_base = cpl_base[cpl1_ring_reg*ADDR_W+:ADDR_W];
-  wire [32:0] cpl1_low = {1'b0, cpl1_base[31:0]} + {12'd0, cpl1_index, 5'd0};
 
   reg [EW-1:0] cpl2_epoch_reg;
-  reg [31:0] cpl2_high_reg;
-  reg [32:0] cpl2_low_reg;
-  reg [159:0] cpl2_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) cpl2_valid_reg <= 1'b0;
-    else cpl2_valid_reg <= cpl1_valid_reg;
-  end
+  reg [CPL_RAM_W-1:0] cpl2_fields_reg;
+  reg [`KN_STATUS_W-1:0] cpl2_status_reg;
+  reg [REMAIN_W-1:0] cpl2_ok_reg;
+  reg [REC_W-1:0] cpl2_records_reg;
+  reg [ADDR_W-1:0] cpl2_base_reg;
+  reg [`KN_RIDX_W-1:0] cpl2_index_reg;
 
   always @(posedge clk) begin
     if (cpl1_valid_reg) begin
-      cpl2_epoch_reg <= cpl1_epoch_reg;
-      cpl2_high_reg  <= cpl1_base[63:32];
-      cpl2_low_reg   <= cpl1_low;
-      cpl2_data_reg  <= cpl1_data;
+      cpl2_epoch_reg   <= cpl1_epoch_reg;
+      cpl2_fields_reg  <= cpl_ram_rdata;
+      cpl2_status_reg  <= cpl1_status;
+      cpl2_ok_reg      <= query_ok;
+      cpl2_records_reg <= query_records;
+      cpl2_base_reg    <= cpl_base[cpl1_ring_reg*ADDR_W+:ADDR_W];
+      cpl2_index_reg   <= cpl1_slot_reg & cpl1_mask;
     end
   end
 
-  assign m_cpl_valid = cpl2_valid_reg;
-  assign m_cpl_addr  = {cpl2_high_reg + {31'd0, cpl2_low_reg[32]}, cpl2_low_reg[31:0]};
-  assign m_cpl_data  = cpl2_data_reg;
-  assign m_cpl_epoch = cpl2_epoch_reg;
+  // Completion stage 2: the record and the lower half of its address
+  wire [`KN_TAG_W-1:0] cpl2_tag = cpl2_fields_reg[`KN_TAG_W-1:0];
+  wire [`KN_RIDX_W-1:0] cpl2_seq = cpl2_fields_reg[`KN_TAG_W+:`KN_RIDX_W];
+  wire [`KN_JOB_W-1:0] cpl2_job = cpl2_fields_reg[`KN_TAG_W+`KN_RIDX_W+:`KN_JOB_W];
+  wire [REMAIN_W-1:0] cpl2_reads = cpl2_fields_reg[CPL_RAM_W-1-:REMAIN_W];
+  wire [REMAIN_W-1:0] cpl2_other = cpl2_reads - cpl2_ok_reg;
+  wire [159:0] cpl2_data = {
+    {(16 - REMAIN_W) {1'b0}},
+    cpl2_other,
+    {(16 - REMAIN_W) {1'b0}},
+    cpl2_ok_reg,
+    {(32 - REC_W) {1'b0}},
+    cpl2_records_reg,
+    {(8 - `KN_JOB_W) {1'b0}},
+    cpl2_job,
+    cpl2_status_reg,
+    cpl2_seq,
+    cpl2_tag
+  };
+  wire [32:0] cpl2_low = {1'b0, cpl2_base_reg[31:0]} + {12'd0, cpl2_index_reg, 5'd0};
+
+  reg [EW-1:0] cpl3_epoch_reg;
+  reg [31:0] cpl3_high_reg;
+  reg [32:0] cpl3_low_reg;
+  reg [159:0] cpl3_data_reg;
+
+  always @(posedge clk) begin
+    if (cpl2_valid_reg) begin
+      cpl3_epoch_reg <= cpl2_epoch_reg;
+      cpl3_high_reg  <= cpl2_base_reg[63:32];
+      cpl3_low_reg   <= cpl2_low;
+      cpl3_data_reg  <= cpl2_data;
+    end
+  end
+
+  // Completion stage 3: the upper half, into the write queue
+  assign m_cpl_valid = cpl3_valid_reg;
+  assign m_cpl_addr  = {cpl3_high_reg + {31'd0, cpl3_low_reg[32]}, cpl3_low_reg[31:0]};
+  assign m_cpl_data  = cpl3_data_reg;
+  assign m_cpl_epoch = cpl3_epoch_reg;
 
   // Retire at the head of each ring. An acknowledged record advances
   // CPL_PROD until one fails; from then on no record is issued and the
@@ -324,29 +366,76 @@ module kn_ret_cpl #(
     end
   end
 
+  // The requests wait a cycle in registers, so the head's state reaches no
+  // arbiter in the cycle it is read. A ring that retires is held out of the
+  // next cycle's requests, which were formed before its head moved.
   wire [RINGS-1:0] retire_grant;
+  reg  [RINGS-1:0] retire_waiting_reg;
+  reg  [RINGS-1:0] retire_record_reg;
+  reg  [RINGS-1:0] retire_failed_reg;
+  reg  [RINGS-1:0] retire_quiet_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_waiting_reg <= {RINGS{1'b0}};
+      retire_record_reg  <= {RINGS{1'b0}};
+      retire_failed_reg  <= {RINGS{1'b0}};
+      retire_quiet_reg   <= {RINGS{1'b0}};
+    end else begin
+      retire_waiting_reg <= retire_request & ~retire_grant & ~ring_clear;
+      retire_record_reg  <= retire_record;
+      retire_failed_reg  <= retire_failed;
+      retire_quiet_reg   <= retire_quiet;
+    end
+  end
 
   kn_rr_arb #(
       .N(RINGS)
   ) retire_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (retire_request),
+      .req        (retire_waiting_reg),
       .grant      (retire_grant),
       .grant_index(retire_ring),
-      .advance    (|retire_request)
+      .advance    (|retire_waiting_reg)
   );
 
-  assign retire_fire  = |retire_request;
+  assign retire_fire  = |retire_waiting_reg;
   assign retire_epoch = head_reg[retire_ring];
 
+  // The list link of an allocation is written a cycle later, off the
+  // allocation path; a read of it in that cycle takes it from here
+  reg          link_valid_reg;
+  reg [EW-1:0] link_epoch_reg;
+  reg [EW-1:0] link_next_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) link_valid_reg <= 1'b0;
+    else link_valid_reg <= alloc_fire && (open_count_reg[s_alloc_ring] != {OPEN_W{1'b0}});
+  end
+
+  always @(posedge clk) begin
+    link_epoch_reg <= tail_reg[s_alloc_ring];
+    link_next_reg  <= alloc_epoch;
+  end
+
+  reg [EW-1:0] head_next[0:RINGS-1];
+  wire [EW-1:0] cpl1_next = (link_valid_reg && (link_epoch_reg == cpl1_epoch_reg)) ?
+      link_next_reg : next_reg[cpl1_epoch_reg];
+
+  always @* begin
+    for (ring = 0; ring < RINGS; ring = ring + 1) begin
+      head_next[ring] = (link_valid_reg && (link_epoch_reg == head_reg[ring])) ? link_next_reg :
+          next_reg[head_reg[ring]];
+    end
+  end
+
   // One-hot decodes of every table access
-  wire [RINGS-1:0] cpl1_ring_hot = cpl1_valid_reg ? (RING_ONE << cpl1_ring_reg) : {RINGS{1'b0}};
-  wire [RINGS-1:0] cpl_ack_ring_hot = ack_completion ? (RING_ONE << ack_ring) : {RINGS{1'b0}};
-  wire [RINGS-1:0] cpl_fault_hot = ack_error ? cpl_ack_ring_hot : {RINGS{1'b0}};
+  wire [ RINGS-1:0] cpl1_ring_hot = cpl1_valid_reg ? (RING_ONE << cpl1_ring_reg) : {RINGS{1'b0}};
+  wire [ RINGS-1:0] cpl_ack_ring_hot = ack_completion ? (RING_ONE << ack_ring) : {RINGS{1'b0}};
+  wire [ RINGS-1:0] cpl_fault_hot = ack_error ? cpl_ack_ring_hot : {RINGS{1'b0}};
   wire [EPOCHS-1:0] alloc_hot = alloc_fire ? (EPOCH_ONE << alloc_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] link_hot = (alloc_fire && (open_count_reg[s_alloc_ring] != {OPEN_W{1'b0}})) ?
-      (EPOCH_ONE << tail_reg[s_alloc_ring]) : {EPOCHS{1'b0}};
+  wire [EPOCHS-1:0] link_hot = link_valid_reg ? (EPOCH_ONE << link_epoch_reg) : {EPOCHS{1'b0}};
   wire [EPOCHS-1:0] cpl_ack_hot = ack_completion ? (EPOCH_ONE << ack_epoch) : {EPOCHS{1'b0}};
   wire [EPOCHS-1:0] issue_hot = cpl_fire ? (EPOCH_ONE << issue_epoch) : {EPOCHS{1'b0}};
 
@@ -373,8 +462,8 @@ module kn_ret_cpl #(
     end else begin
       // An epoch freed without a record gives back its slot a cycle later,
       // which only holds back credit for that cycle
-      unclaim_reg <= retire_grant & ~retire_record;
-      busy_reg <= cpl_fire || cpl1_valid_reg;
+      unclaim_reg <= retire_grant & ~retire_record_reg;
+      busy_reg <= cpl_fire || cpl1_valid_reg || cpl2_valid_reg;
 
       for (ring = 0; ring < RINGS; ring = ring + 1) begin
         // Open epochs and the list; an epoch freed without a record was never issued
@@ -384,7 +473,7 @@ module kn_ret_cpl #(
         unissued_reg[ring] <= unissued_reg[ring] +
             {{(OPEN_W - 1) {1'b0}}, alloc_ring_hot[ring]} -
             {{(OPEN_W - 1) {1'b0}}, issue_grant[ring]} -
-            {{(OPEN_W - 1) {1'b0}}, retire_grant[ring] && retire_quiet[ring]};
+            {{(OPEN_W - 1) {1'b0}}, retire_grant[ring] && retire_quiet_reg[ring]};
 
         if (alloc_ring_hot[ring]) begin
           tail_reg[ring] <= alloc_epoch;
@@ -395,26 +484,26 @@ module kn_ret_cpl #(
         if (retire_grant[ring]) begin
           if ((open_count_reg[ring] == OPEN_ONE) && alloc_ring_hot[ring])
             head_reg[ring] <= alloc_epoch;
-          else head_reg[ring] <= next_reg[head_reg[ring]];
+          else head_reg[ring] <= head_next[ring];
         end
 
         // Record in flight and issue pointer
         if (issue_grant[ring]) cpl_busy_reg[ring] <= 1'b1;
         else if (cpl_ack_ring_hot[ring]) cpl_busy_reg[ring] <= 1'b0;
         if (cpl1_ring_hot[ring] && (unissued_reg[ring] != {OPEN_W{1'b0}}))
-          issue_ptr_reg[ring] <= next_reg[cpl1_epoch_reg];
+          issue_ptr_reg[ring] <= cpl1_next;
         if (issue_grant[ring]) slot_reg[ring] <= slot_reg[ring] + 1'b1;
 
         // CPL_PROD and the slots claimed by open epochs
-        irq_reg[ring] <= retire_grant[ring] && retire_record[ring];
-        if (retire_grant[ring] && retire_record[ring]) prod_reg[ring] <= prod_reg[ring] + 1'b1;
+        irq_reg[ring] <= retire_grant[ring] && retire_record_reg[ring];
+        if (retire_grant[ring] && retire_record_reg[ring]) prod_reg[ring] <= prod_reg[ring] + 1'b1;
         claimed_reg[ring] <= claimed_reg[ring] +
             {{(`KN_RIDX_W - 1) {1'b0}}, alloc_ring_hot[ring]} -
             {{(`KN_RIDX_W - 1) {1'b0}}, unclaim_reg[ring]};
 
         // Completion write failures
         if (cpl_fault_hot[ring]) cpl_fault_reg[ring] <= 1'b1;
-        if (retire_grant[ring] && retire_failed[ring]) cpl_stopped_reg[ring] <= 1'b1;
+        if (retire_grant[ring] && retire_failed_reg[ring]) cpl_stopped_reg[ring] <= 1'b1;
 
         if (ring_clear[ring]) begin
           prod_reg[ring]        <= {`KN_RIDX_W{1'b0}};
@@ -447,7 +536,7 @@ module kn_ret_cpl #(
           acked_reg[epoch]     <= 1'b0;
           cpl_error_reg[epoch] <= 1'b0;
         end
-        if (link_hot[epoch]) next_reg[epoch] <= alloc_epoch;
+        if (link_hot[epoch]) next_reg[epoch] <= link_next_reg;
         if (issue_hot[epoch]) issued_reg[epoch] <= 1'b1;
         if (cpl_ack_hot[epoch]) begin
           acked_reg[epoch]     <= 1'b1;
