@@ -2,10 +2,11 @@
 //
 // Every batch holds one epoch from before its descriptor fetch until its
 // completion record is acknowledged. Summaries, SMEM records and position
-// records are placed in the batch's result area, and each epoch counts its
-// unfinished reads and its pending work (writes not yet acknowledged plus
-// reserved positions not yet returned). An epoch has settled when both reach
-// zero; the completion unit then writes its record in ring order.
+// records are placed in the batch's result area. Each epoch counts its
+// unfinished reads, its writes not yet acknowledged, and its filled record
+// slots (records written plus positions returned). An epoch has settled when
+// the first two are zero and the filled slots reach the slots reserved; the
+// completion unit then writes its record in ring order.
 `include "kn_defs.vh"
 
 module kn_ret #(
@@ -100,14 +101,14 @@ module kn_ret #(
   localparam RW = `KN_RING_W;
   localparam EW = (EPOCHS > 1) ? $clog2(EPOCHS) : 1;
   localparam REMAIN_W = `KN_READ_CNT_W;
-  localparam PEND_W = 28;
+  localparam WRITES_W = 28;
   localparam REC_W = `KN_REC_IDX_W;
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam SUM_DEPTH = 8;
   localparam REC_DEPTH = 8;
   localparam POS_DEPTH = 8;
   localparam CPL_DEPTH = 4;
-  localparam LOC_DEPTH = 4;
+  localparam LOC_DEPTH = 6;
   localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
   localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
 
@@ -128,7 +129,8 @@ module kn_ret #(
   reg  [`KN_STATUS_W-1:0] status_reg      [0:EPOCHS-1];
   reg  [    REMAIN_W-1:0] remaining_reg   [0:EPOCHS-1];
   reg  [    REMAIN_W-1:0] ok_reg          [0:EPOCHS-1];
-  reg  [      PEND_W-1:0] pending_reg     [0:EPOCHS-1];
+  reg  [    WRITES_W-1:0] writes_reg      [0:EPOCHS-1];
+  reg  [       REC_W-1:0] filled_reg      [0:EPOCHS-1];
 
   wire [   EPOCHS*RW-1:0] epoch_ring;
   wire [      EPOCHS-1:0] epoch_drop;
@@ -203,14 +205,8 @@ module kn_ret #(
   };
   wire setup_busy = ep1_valid_reg || ep2_valid_reg;
 
-  // Placement takes items only outside setup; the flag has its own register
-  // so that the ready outputs do not wait on a widely loaded one
-  reg place_open_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) place_open_reg <= 1'b0;
-    else place_open_reg <= !(ep_fire || ep1_valid_reg);
-  end
+  // Placement takes items only outside setup; it registers the hold itself
+  wire place_open_next = !(ep_fire || ep1_valid_reg);
 
   // Write responses
   reg ack1_valid_reg;
@@ -321,7 +317,7 @@ module kn_ret #(
   wire                           place_event_summary;
   wire [                 EW-1:0] place_event_epoch;
   wire [       `KN_STATUS_W-1:0] place_event_status;
-  wire [                   16:0] place_event_add;
+  wire [       EPOCHS*REC_W-1:0] epoch_records;
   wire                           place_busy;
 
   kn_ret_place #(
@@ -336,7 +332,7 @@ module kn_ret #(
   ) place (
       .clk          (clk),
       .rst_n        (rst_n),
-      .open         (place_open_reg),
+      .open_next    (place_open_next),
       .area_valid   (ep2_valid_reg),
       .area_epoch   (ep2_epoch_reg),
       .area_job     (ep2_job_reg),
@@ -347,6 +343,7 @@ module kn_ret #(
       .alloc_epoch  (alloc_epoch),
       .epoch_drop   (epoch_drop),
       .epoch_ring   (epoch_ring),
+      .epoch_records(epoch_records),
       .query_epoch  (query_epoch),
       .query_records(query_records),
       .s_sum_valid  (s_sum_valid),
@@ -388,7 +385,6 @@ module kn_ret #(
       .event_summary(place_event_summary),
       .event_epoch  (place_event_epoch),
       .event_status (place_event_status),
-      .event_add    (place_event_add),
       .busy         (place_busy)
   );
 
@@ -440,40 +436,45 @@ module kn_ret #(
   wire [EPOCHS-1:0] data_ack_hot = ack1_data ? (EPOCH_ONE << ack1_epoch_reg) : {EPOCHS{1'b0}};
 
   // Count updates one cycle after their events, decoded into registers so
-  // that only the adders remain in the update path. Every count moves by one
-  // cycle alike, so a write is never seen acknowledged before it is counted.
+  // that only the counters remain in the update path. Every count moves by
+  // one cycle alike, so a write is never seen acknowledged before it is
+  // counted.
   reg [EPOCHS-1:0] place_hot_reg;
   reg [EPOCHS-1:0] sum_hot_reg;
+  reg [EPOCHS-1:0] pos_hot_reg;
   reg [EPOCHS-1:0] pos_drop_hot_reg;
   reg [EPOCHS-1:0] data_ack_hot_reg;
+  reg [EPOCHS-1:0] alloc_hot_reg;
   reg sum_ok_reg;
-  reg [16:0] place_add_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       place_hot_reg    <= {EPOCHS{1'b0}};
       sum_hot_reg      <= {EPOCHS{1'b0}};
+      pos_hot_reg      <= {EPOCHS{1'b0}};
       pos_drop_hot_reg <= {EPOCHS{1'b0}};
       data_ack_hot_reg <= {EPOCHS{1'b0}};
+      alloc_hot_reg    <= {EPOCHS{1'b0}};
     end else begin
       place_hot_reg <= place_event_valid ? (EPOCH_ONE << place_event_epoch) : {EPOCHS{1'b0}};
       sum_hot_reg <= place_event_summary ? (EPOCH_ONE << place_event_epoch) : {EPOCHS{1'b0}};
+      pos_hot_reg <= pos_event_valid ? (EPOCH_ONE << pos_event_epoch) : {EPOCHS{1'b0}};
       pos_drop_hot_reg <= (pos_event_valid && pos_event_dropped) ?
           (EPOCH_ONE << pos_event_epoch) : {EPOCHS{1'b0}};
       data_ack_hot_reg <= data_ack_hot;
+      alloc_hot_reg <= alloc_hot;
     end
   end
 
-  always @(posedge clk) begin
-    sum_ok_reg    <= (place_event_status == `KN_ST_OK);
-    place_add_reg <= place_event_add;
-  end
+  always @(posedge clk) sum_ok_reg <= (place_event_status == `KN_ST_OK);
 
-  wire [PEND_W-1:0] place_add = {{(PEND_W - 17) {1'b0}}, place_add_reg};
+  // Epoch table updates. A placed summary, a written record and a written
+  // position each add a write, and each data response takes one off. A
+  // written record and a returned position, written or dropped, each fill
+  // one slot. All steps are of one or two, so no wide adder is needed.
+  wire [EPOCHS-1:0] record_hot = place_hot_reg & ~sum_hot_reg;
+  wire [EPOCHS-1:0] pos_write_hot = pos_hot_reg & ~pos_drop_hot_reg;
 
-  // Epoch table updates. Pending work goes up by one for a summary, by one
-  // plus its positions for a record, and down by one for each response and
-  // each position that is dropped; a written position trades a walk for a write.
   integer epoch;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -483,7 +484,8 @@ module kn_ret #(
       settled_reg     <= {EPOCHS{1'b0}};
       for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
         remaining_reg[epoch] <= {REMAIN_W{1'b0}};
-        pending_reg[epoch]   <= {PEND_W{1'b0}};
+        writes_reg[epoch]    <= {WRITES_W{1'b0}};
+        filled_reg[epoch]    <= {REC_W{1'b0}};
         ok_reg[epoch]        <= {REMAIN_W{1'b0}};
         status_reg[epoch]    <= `KN_ST_OK;
         ring_of_reg[epoch]   <= {RW{1'b0}};
@@ -491,19 +493,30 @@ module kn_ret #(
     end else begin
       for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
         settled_reg[epoch] <= allocated_reg[epoch] && setup_reg[epoch] &&
-            (remaining_reg[epoch] == {REMAIN_W{1'b0}}) && (pending_reg[epoch] == {PEND_W{1'b0}});
+            (remaining_reg[epoch] == {REMAIN_W{1'b0}}) &&
+            (writes_reg[epoch] == {WRITES_W{1'b0}}) &&
+            (filled_reg[epoch] == epoch_records[epoch*REC_W+:REC_W]);
 
         if (alloc_hot[epoch]) begin
           allocated_reg[epoch]   <= 1'b1;
           setup_reg[epoch]       <= 1'b0;
           write_error_reg[epoch] <= 1'b0;
           ring_of_reg[epoch]     <= alloc_ring;
-          pending_reg[epoch]     <= {PEND_W{1'b0}};
+        end
+
+        // The wide counts clear a cycle after the allocation, before any
+        // event of the new batch can reach them
+        if (alloc_hot_reg[epoch]) begin
+          writes_reg[epoch] <= {WRITES_W{1'b0}};
+          filled_reg[epoch] <= {REC_W{1'b0}};
         end else begin
-          pending_reg[epoch] <= pending_reg[epoch] +
-              (place_hot_reg[epoch] ? place_add : {PEND_W{1'b0}}) -
-              {{(PEND_W - 1) {1'b0}}, pos_drop_hot_reg[epoch]} -
-              {{(PEND_W - 1) {1'b0}}, data_ack_hot_reg[epoch]};
+          writes_reg[epoch] <= writes_reg[epoch] +
+              {{(WRITES_W - 1) {1'b0}}, place_hot_reg[epoch]} +
+              {{(WRITES_W - 1) {1'b0}}, pos_write_hot[epoch]} -
+              {{(WRITES_W - 1) {1'b0}}, data_ack_hot_reg[epoch]};
+          filled_reg[epoch] <= filled_reg[epoch] +
+              {{(REC_W - 1) {1'b0}}, record_hot[epoch]} +
+              {{(REC_W - 1) {1'b0}}, pos_hot_reg[epoch]};
         end
         if (retire_hot[epoch]) allocated_reg[epoch] <= 1'b0;
 
@@ -657,8 +670,20 @@ module kn_ret #(
     end
   endgenerate
 
-  assign busy = (|ring_open) || setup_busy || place_busy || pos_busy || cpl_busy || out_busy ||
-      (|report_waiting_reg) || rerr_valid_reg;
+  // Busy is registered, so it takes the work taken in now as well; it falls
+  // a cycle after the last work has gone
+  wire taken = alloc_fire || ep_fire || (|(s_sum_valid & s_sum_ready)) ||
+      (|(s_rec_valid & s_rec_ready)) || (s_pos_valid && s_pos_ready);
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b1;
+    else
+      busy_reg <= (|ring_open) || setup_busy || place_busy || pos_busy || cpl_busy || out_busy ||
+          (|report_waiting_reg) || rerr_valid_reg || taken;
+  end
+
+  assign busy = busy_reg;
 
   // The setup ring repeats the allocation's; low result-size bits are zero
   wire unused_bits = |{s_ep_ring, ep1_res_size_reg[4:0], retire_ring, issued, cpl_fire,

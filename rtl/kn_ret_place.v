@@ -1,11 +1,12 @@
 // Result writer placement: summaries and records into the batch's result area
 //
-// Records and summaries share one three-stage pipeline, one item a cycle. A
-// record reserves its slot and the slots of its positions in the record
-// stream, and a table per context of every cluster counts what the read got
-// (SMEM records written, positions reserved, a failed reservation); the
-// read's summary takes those counts and clears the entry. Each written
-// locate record also becomes a locate work item for the cluster that sent it.
+// Records and summaries share one pipeline, one item a cycle: a selection
+// stage, then stages A (epoch lookups), B (reservation) and C (context table
+// write and output). A record reserves its slot and the slots of its
+// positions in the record stream, and a table per context of every cluster
+// counts what the read got (SMEM records written, positions reserved, a
+// failed reservation); the read's summary takes those counts and clears the
+// entry. Each written locate record also becomes a locate work item.
 `include "kn_defs.vh"
 
 module kn_ret_place #(
@@ -20,7 +21,7 @@ module kn_ret_place #(
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
-    input  wire                                 open,
+    input  wire                                 open_next,
     // epoch setup and allocation
     input  wire                                 area_valid,
     input  wire [                       EW-1:0] area_epoch,
@@ -32,6 +33,7 @@ module kn_ret_place #(
     input  wire [                       EW-1:0] alloc_epoch,
     input  wire [                   EPOCHS-1:0] epoch_drop,
     input  wire [        EPOCHS*`KN_RING_W-1:0] epoch_ring,
+    output wire [     EPOCHS*`KN_REC_IDX_W-1:0] epoch_records,
     input  wire [                       EW-1:0] query_epoch,
     output wire [            `KN_REC_IDX_W-1:0] query_records,
     // read summaries: the clusters, then the read decoder
@@ -73,12 +75,11 @@ module kn_ret_place #(
     output wire [             `KN_RECORD_W-1:0] m_rec_data,
     output wire [                       EW-1:0] m_rec_epoch,
     input  wire [      $clog2(REC_DEPTH+1)-1:0] rec_queued,
-    // epoch accounting: a summary, or a written record with its walks
+    // epoch accounting: a summary placed or a record written
     output wire                                 event_valid,
     output wire                                 event_summary,
     output wire [                       EW-1:0] event_epoch,
     output wire [             `KN_STATUS_W-1:0] event_status,
-    output wire [                         16:0] event_add,
     output wire                                 busy
 );
 
@@ -88,16 +89,21 @@ module kn_ret_place #(
   localparam TABLE_AW = CL_W + CTX_W;
   localparam TABLE_DEPTH = 1 << TABLE_AW;
   localparam [TABLE_AW-1:0] TABLE_LAST = TABLE_DEPTH - 1;
+  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
   localparam REQUESTERS = CLUSTERS + SOURCES;
   localparam REQ_W = $clog2(REQUESTERS);
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam REC_W = `KN_REC_IDX_W;
   localparam SMEMS_W = 16;
-  localparam NEED_W = 17;
-  localparam ENTRY_W = 1 + REC_W + SMEMS_W;
+  localparam COUNTS_W = REC_W + SMEMS_W;
+  localparam ENTRY_W = 1 + COUNTS_W;
   localparam AREA_W = `KN_JOB_W + 2 * ADDR_W;
   localparam LOC_W = `KN_EPOCH_W + RW + `KN_READ_IDX_W + 2 * `KN_ROW_W + `KN_LOC_COUNT_W + 1 +
       `KN_LEN_W + REC_W;
+  localparam SUM_QW = $clog2(SUM_DEPTH + 1);
+  localparam REC_QW = $clog2(REC_DEPTH + 1);
+  localparam LOC_QW = $clog2(LOC_DEPTH + 1);
+  localparam LOC_FIFO_QW = $clog2(LOC_DEPTH);
 
   // Summary fields as carried in the item data
   localparam SUM_FLAGS_LO = `KN_SUM_PAYLOAD_W;
@@ -126,49 +132,122 @@ module kn_ret_place #(
 
   assign query_records = records_reg[query_epoch];
 
-  // Pipeline valid bits, declared here for the space checks
-  reg b_valid_reg;
-  reg b_rec_reg;
-  reg [CL_W-1:0] b_cluster_reg;
-  reg c_sum_valid_reg;
-  reg c_rec_valid_reg;
-  reg c_loc_valid_reg;
-  reg [CL_W-1:0] c_cluster_reg;
-
-  wire [CLUSTERS*($clog2(LOC_DEPTH+1))-1:0] loc_queued;
-  wire [CLUSTERS-1:0] loc_space;
-  wire b_sum = b_valid_reg && !b_rec_reg;
-  wire b_rec = b_valid_reg && b_rec_reg;
-  wire sum_space = ({1'b0, sum_queued} + b_sum + c_sum_valid_reg) < SUM_DEPTH;
-  wire rec_space = ({1'b0, rec_queued} + b_rec + c_rec_valid_reg) < REC_DEPTH;
-
-  genvar c;
+  genvar e;
   generate
-    for (c = 0; c < CLUSTERS; c = c + 1) begin : g_loc_space
-      wire [$clog2(
-LOC_DEPTH+1
-)-1:0] queued = loc_queued[c*$clog2(
-          LOC_DEPTH+1
-      )+:$clog2(
-          LOC_DEPTH+1
-      )];
-      wire in_b = b_rec && (b_cluster_reg == c);
-      wire in_c = c_rec_valid_reg && (c_cluster_reg == c);
-      assign loc_space[c] = ({1'b0, queued} + in_b + in_c) < LOC_DEPTH;
+    for (e = 0; e < EPOCHS; e = e + 1) begin : g_records_out
+      assign epoch_records[e*REC_W+:REC_W] = records_reg[e];
     end
   endgenerate
 
-  // Stage A: one item from the clusters' records and every summary source.
-  // Nothing enters while an epoch is being set up, because its area row and
-  // room land two cycles after the setup. An item of the epoch in the cycle
-  // of its setup itself is ruled out by the read decoder, which dispatches a
-  // batch's reads only after setting it up (the checker asserts it).
-  wire [  CLUSTERS-1:0] rec_request = s_rec_valid & loc_space &
-      {CLUSTERS{open && rec_space && !sweeping_reg}};
-  wire [SOURCES-1:0] sum_open = {{(SOURCES - CLUSTERS) {1'b1}}, {CLUSTERS{!sweeping_reg}}};
-  wire [SOURCES-1:0] sum_request = s_sum_valid & sum_open & {SOURCES{open && sum_space}};
-  wire [REQUESTERS-1:0] request = {sum_request, rec_request};
+  // Stage valids, declared here for the space counts
+  reg                 a_valid_reg;
+  reg                 a_rec_reg;
+  reg  [    CL_W-1:0] a_cluster_reg;
+  reg                 b_valid_reg;
+  reg                 b_rec_reg;
+  reg  [      EW-1:0] b_epoch_reg;
+  reg  [    CL_W-1:0] b_cluster_reg;
+  reg                 c_valid_reg;
+  reg                 c_table_reg;
+  reg  [TABLE_AW-1:0] c_row_reg;
+  reg                 c_sum_valid_reg;
+  reg                 c_rec_valid_reg;
+  reg                 c_loc_valid_reg;
+  reg  [    CL_W-1:0] c_cluster_reg;
+
+  wire                a_sum = a_valid_reg && !a_rec_reg;
+  wire                a_rec = a_valid_reg && a_rec_reg;
+  wire                b_sum = b_valid_reg && !b_rec_reg;
+  wire                b_rec = b_valid_reg && b_rec_reg;
+
+  // Queue space and the setup hold, registered. Each count takes the queue
+  // and every item on its way to it, plus the item selected now, and ignores
+  // the cycle's pop, so a set bit is never optimistic for the next cycle.
+  reg                 sum_open_reg;
+  reg                 sum_cluster_open_reg;
+  reg                 rec_open_reg;
+  reg  [CLUSTERS-1:0] loc_space_reg;
+
+  // Input slots, one item for each source. A slot takes a new item in the
+  // cycle its item is selected, so a source can still send one a cycle, and
+  // the arbiter and the wide select see only registers.
+  localparam SUM_SLOT_W = SUM_ITEM_W + `KN_EPOCH_W;
+  localparam REC_SLOT_W = `KN_RECORD_W + `KN_EPOCH_W + CTX_W;
+
+  reg                   accept_reg;
+  reg  [  CLUSTERS-1:0] rec_full_reg;
+  reg  [  CLUSTERS-1:0] rec_first_reg;
+  reg  [   SOURCES-1:0] sum_full_reg;
+  reg  [REC_SLOT_W-1:0] rec_slot_reg  [0:CLUSTERS-1];
+  reg  [SUM_SLOT_W-1:0] sum_slot_reg  [ 0:SOURCES-1];
+  reg  [     CTX_W-1:0] sum_ctx_reg   [0:CLUSTERS-1];
   wire [REQUESTERS-1:0] grant;
+
+  assign s_rec_ready = {CLUSTERS{accept_reg}} & (~rec_full_reg | grant[CLUSTERS-1:0]);
+  assign s_sum_ready = {SOURCES{accept_reg}} & (~sum_full_reg | grant[REQUESTERS-1:CLUSTERS]);
+  wire [CLUSTERS-1:0] rec_load = s_rec_valid & s_rec_ready;
+  wire [ SOURCES-1:0] sum_load = s_sum_valid & s_sum_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accept_reg    <= 1'b0;
+      rec_full_reg  <= {CLUSTERS{1'b0}};
+      rec_first_reg <= {CLUSTERS{1'b0}};
+      sum_full_reg  <= {SOURCES{1'b0}};
+    end else begin
+      accept_reg    <= 1'b1;
+      rec_full_reg  <= (rec_full_reg & ~grant[CLUSTERS-1:0]) | rec_load;
+      rec_first_reg <= sum_load[CLUSTERS-1:0] | (rec_first_reg & ~rec_load);
+      sum_full_reg  <= (sum_full_reg & ~grant[REQUESTERS-1:CLUSTERS]) | sum_load;
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < CLUSTERS; slot = slot + 1) begin : g_rec_slot
+      always @(posedge clk) begin
+        if (rec_load[slot]) begin
+          rec_slot_reg[slot] <= {
+            s_rec_ctx[slot*CTX_W+:CTX_W],
+            s_rec_epoch[slot*`KN_EPOCH_W+:`KN_EPOCH_W],
+            s_rec_data[slot*`KN_RECORD_W+:`KN_RECORD_W]
+          };
+        end
+        if (sum_load[slot]) sum_ctx_reg[slot] <= s_sum_ctx[slot*CTX_W+:CTX_W];
+      end
+    end
+    for (slot = 0; slot < SOURCES; slot = slot + 1) begin : g_sum_slot
+      always @(posedge clk) begin
+        if (sum_load[slot]) begin
+          sum_slot_reg[slot] <= {
+            s_sum_epoch[slot*`KN_EPOCH_W+:`KN_EPOCH_W],
+            s_sum_read[slot*`KN_READ_IDX_W+:`KN_READ_IDX_W],
+            s_sum_status[slot*`KN_STATUS_W+:`KN_STATUS_W],
+            s_sum_flags[slot*`KN_FLAG_W+:`KN_FLAG_W],
+            s_sum_payload[slot*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]
+          };
+        end
+      end
+    end
+  endgenerate
+
+  // Selection: one item from the slots. Nothing is taken while an epoch is
+  // being set up, because its area row and room land two cycles after the
+  // setup. An item of the epoch in the cycle of its setup itself is ruled
+  // out by the read decoder, which dispatches a batch's reads only after
+  // setting it up (the checker asserts it). A cluster's record and summary
+  // slots are taken in the order they were filled, because a summary must
+  // find its read's records counted and a record of the context's next read
+  // must find the entry cleared.
+  wire [CLUSTERS-1:0] rec_behind = sum_full_reg[CLUSTERS-1:0] & ~rec_first_reg;
+  wire [CLUSTERS-1:0] sum_behind = rec_full_reg & rec_first_reg;
+  wire [CLUSTERS-1:0] rec_request = rec_full_reg & ~rec_behind & loc_space_reg &
+      {CLUSTERS{rec_open_reg}};
+  wire [SOURCES-1:0] sum_open = {
+    {(SOURCES - CLUSTERS) {sum_open_reg}}, {CLUSTERS{sum_cluster_open_reg}} & ~sum_behind
+  };
+  wire [SOURCES-1:0] sum_request = sum_full_reg & sum_open;
+  wire [REQUESTERS-1:0] request = {sum_request, rec_request};
   wire [REQ_W-1:0] grant_index;
 
   kn_rr_arb #(
@@ -182,66 +261,143 @@ LOC_DEPTH+1
       .advance    (|request)
   );
 
-  assign s_rec_ready = grant[CLUSTERS-1:0];
-  assign s_sum_ready = grant[REQUESTERS-1:CLUSTERS];
-  wire                       a_fire = |request;
+  wire                       select_fire = |request;
+  wire                       select_rec = |grant[CLUSTERS-1:0];
+  wire                       select_sum = |grant[REQUESTERS-1:CLUSTERS];
 
   // One-hot select, so that no index can pass the last source
-  reg     [ `KN_EPOCH_W-1:0] a_epoch_port;
-  reg     [       CTX_W-1:0] a_ctx;
-  reg     [        CL_W-1:0] a_cluster;
-  reg     [`KN_RECORD_W-1:0] a_data;
-  reg                        a_rec;
-  reg                        a_table;
+  reg     [ `KN_EPOCH_W-1:0] select_epoch;
+  reg     [       CTX_W-1:0] select_ctx;
+  reg     [        CL_W-1:0] select_cluster;
+  reg     [`KN_RECORD_W-1:0] select_data;
+  reg                        select_table;
   integer                    source;
 
   always @* begin
-    a_epoch_port = {`KN_EPOCH_W{1'b0}};
-    a_ctx        = {CTX_W{1'b0}};
-    a_cluster    = {CL_W{1'b0}};
-    a_data       = {`KN_RECORD_W{1'b0}};
-    a_rec        = 1'b0;
-    a_table      = 1'b0;
+    select_epoch   = {`KN_EPOCH_W{1'b0}};
+    select_ctx     = {CTX_W{1'b0}};
+    select_cluster = {CL_W{1'b0}};
+    select_data    = {`KN_RECORD_W{1'b0}};
+    select_table   = 1'b0;
     for (source = 0; source < CLUSTERS; source = source + 1) begin
       if (grant[source]) begin
-        a_epoch_port = a_epoch_port | s_rec_epoch[source*`KN_EPOCH_W+:`KN_EPOCH_W];
-        a_ctx = a_ctx | s_rec_ctx[source*CTX_W+:CTX_W];
-        a_cluster = a_cluster | source[CL_W-1:0];
-        a_data = a_data | s_rec_data[source*`KN_RECORD_W+:`KN_RECORD_W];
-        a_rec = 1'b1;
-        a_table = 1'b1;
+        select_ctx = select_ctx | rec_slot_reg[source][REC_SLOT_W-1-:CTX_W];
+        select_epoch = select_epoch | rec_slot_reg[source][`KN_RECORD_W+:`KN_EPOCH_W];
+        select_data = select_data | rec_slot_reg[source][`KN_RECORD_W-1:0];
+        select_cluster = select_cluster | source[CL_W-1:0];
+        select_table = 1'b1;
       end
     end
     for (source = 0; source < SOURCES; source = source + 1) begin
       if (grant[CLUSTERS+source]) begin
-        a_epoch_port = a_epoch_port | s_sum_epoch[source*`KN_EPOCH_W+:`KN_EPOCH_W];
-        a_data[SUM_ITEM_W-1:0] = a_data[SUM_ITEM_W-1:0] | {
-          s_sum_read[source*`KN_READ_IDX_W+:`KN_READ_IDX_W],
-          s_sum_status[source*`KN_STATUS_W+:`KN_STATUS_W],
-          s_sum_flags[source*`KN_FLAG_W+:`KN_FLAG_W],
-          s_sum_payload[source*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]
-        };
+        select_epoch = select_epoch | sum_slot_reg[source][SUM_SLOT_W-1-:`KN_EPOCH_W];
+        select_data[SUM_ITEM_W-1:0] = select_data[SUM_ITEM_W-1:0] |
+            sum_slot_reg[source][SUM_ITEM_W-1:0];
         if (source < CLUSTERS) begin
-          a_ctx = a_ctx | s_sum_ctx[source*CTX_W+:CTX_W];
-          a_cluster = a_cluster | source[CL_W-1:0];
-          a_table = 1'b1;
+          select_ctx = select_ctx | sum_ctx_reg[source];
+          select_cluster = select_cluster | source[CL_W-1:0];
+          select_table = 1'b1;
         end
       end
     end
   end
 
-  wire [EW-1:0] a_epoch = a_epoch_port[EW-1:0];
-  wire [TABLE_AW-1:0] a_row = {a_cluster, a_ctx};
+  // Stage A registers
+  reg                    a_table_reg;
+  reg                    a_behind_reg;
+  reg                    a_locate_reg;
+  reg [      EPOCHS-1:0] a_epoch_hot_reg;
+  reg [          EW-1:0] a_epoch_reg;
+  reg [    TABLE_AW-1:0] a_row_reg;
+  reg [`KN_RECORD_W-1:0] a_data_reg;
 
-  // Room and next slot, with the update of the record now in stage B
-  reg [EW-1:0] b_epoch_reg;
-  wire [REC_W-1:0] b_room_next;
-  wire [REC_W-1:0] b_records_next;
-  wire a_behind = b_rec && (b_epoch_reg == a_epoch);
-  wire [REC_W-1:0] a_room = a_behind ? b_room_next : room_reg[a_epoch];
-  wire [REC_W-1:0] a_records = a_behind ? b_records_next : records_reg[a_epoch];
-  wire [SMEMS_W-1:0] a_positions = locate_reg[a_epoch] ? a_data[`KN_SREC_POSITIONS] :
-      {SMEMS_W{1'b0}};
+  always @(posedge clk) begin
+    if (!rst_n) a_valid_reg <= 1'b0;
+    else a_valid_reg <= select_fire;
+  end
+
+  always @(posedge clk) begin
+    if (select_fire) begin
+      a_rec_reg       <= select_rec;
+      a_table_reg     <= select_table;
+      a_behind_reg    <= a_rec && (a_epoch_reg == select_epoch[EW-1:0]);
+      a_locate_reg    <= locate_reg[select_epoch[EW-1:0]];
+      a_epoch_hot_reg <= EPOCH_ONE << select_epoch[EW-1:0];
+      a_epoch_reg     <= select_epoch[EW-1:0];
+      a_cluster_reg   <= select_cluster;
+      a_row_reg       <= {select_cluster, select_ctx};
+      a_data_reg      <= select_data;
+    end
+  end
+
+  // Space counts for the next cycle
+  reg [CLUSTERS-1:0] loc_space_next;
+  wire [CLUSTERS*LOC_QW-1:0] loc_queued;
+  wire [SUM_QW:0] sum_ahead = {1'b0, sum_queued} + a_sum + b_sum + c_sum_valid_reg + select_sum;
+  wire [REC_QW:0] rec_ahead = {1'b0, rec_queued} + a_rec + b_rec + c_rec_valid_reg + select_rec;
+  integer cluster;
+
+  always @* begin
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
+      loc_space_next[cluster] = ({1'b0, loc_queued[cluster*LOC_QW+:LOC_QW]} +
+          (a_rec && (a_cluster_reg == cluster[CL_W-1:0])) +
+          (b_rec && (b_cluster_reg == cluster[CL_W-1:0])) +
+          (c_loc_valid_reg && (c_cluster_reg == cluster[CL_W-1:0])) + grant[cluster]) < LOC_DEPTH;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_open_reg         <= 1'b0;
+      sum_cluster_open_reg <= 1'b0;
+      rec_open_reg         <= 1'b0;
+      loc_space_reg        <= {CLUSTERS{1'b0}};
+    end else begin
+      sum_open_reg         <= open_next && (sum_ahead < SUM_DEPTH);
+      sum_cluster_open_reg <= open_next && (sum_ahead < SUM_DEPTH) && !sweeping_reg;
+      rec_open_reg         <= open_next && (rec_ahead < REC_DEPTH) && !sweeping_reg;
+      loc_space_reg        <= loc_space_next;
+    end
+  end
+
+  // Stage A: room and next slot, read through the epoch decoded at
+  // selection. When the record ahead, now in stage B, is of the same epoch,
+  // its reservation is not known until late in the cycle. So stage A finds
+  // whether its record fits both after that one and without it, and the fit
+  // and the room are chosen as stage B decides.
+  reg     [TABLE_AW-1:0] b_row_reg;
+  reg                    b_table_reg;
+  reg     [   REC_W-1:0] b_room_reg;
+  reg     [   REC_W-1:0] b_records_reg;
+  reg     [ SMEMS_W-1:0] b_positions_reg;
+  wire                   b_write;
+  wire    [   REC_W-1:0] b_room_next;
+  wire    [   REC_W-1:0] b_records_next;
+  reg     [   REC_W-1:0] a_room_read;
+  reg     [   REC_W-1:0] a_records_read;
+  integer                row;
+
+  always @* begin
+    a_room_read    = {REC_W{1'b0}};
+    a_records_read = {REC_W{1'b0}};
+    for (row = 0; row < EPOCHS; row = row + 1) begin
+      if (a_epoch_hot_reg[row]) begin
+        a_room_read    = a_room_read | room_reg[row];
+        a_records_read = a_records_read | records_reg[row];
+      end
+    end
+  end
+
+  wire [SMEMS_W-1:0] a_positions = a_locate_reg ? a_data_reg[`KN_SREC_POSITIONS] : {SMEMS_W{1'b0}};
+
+  // Adding the complement of the positions takes one slot more than them
+  wire [REC_W:0] a_positions_taken = {{(REC_W + 1 - SMEMS_W) {1'b1}}, ~a_positions};
+  wire [REC_W:0] b_positions_taken = {{(REC_W + 1 - SMEMS_W) {1'b1}}, ~b_positions_reg};
+  wire [REC_W:0] a_left_alone = {1'b0, a_room_read} + a_positions_taken;
+  wire [REC_W:0] a_left_kept = {1'b0, b_room_reg} + a_positions_taken;
+  wire [REC_W:0] a_left_taken = {1'b0, b_room_reg} + b_positions_taken + a_positions_taken;
+  wire a_fits = a_behind_reg ? (b_write ? !a_left_taken[REC_W] : !a_left_kept[REC_W]) :
+      !a_left_alone[REC_W];
 
   // Area row: job, result address and record base
   wire [AREA_W-1:0] area_rdata;
@@ -254,12 +410,16 @@ LOC_DEPTH+1
       .wen  (area_valid),
       .waddr(area_epoch),
       .wdata({area_job, area_res_addr, area_base}),
-      .ren  (a_fire),
-      .raddr(a_epoch),
+      .ren  (a_valid_reg),
+      .raddr(a_epoch_reg),
       .rdata(area_rdata)
   );
 
-  // Context table
+  // Context table. An entry is read in stage A and written in stage C, so
+  // the two items ahead may still change it. Stage B takes the write of the
+  // cycle before from a register. For the item in stage C it takes the new
+  // failed bit, and stage C adds that item's counts, or starts from zero
+  // after a summary. The row matches are compared a stage early.
   wire                table_wen;
   wire [TABLE_AW-1:0] table_waddr;
   wire [ ENTRY_W-1:0] table_wdata;
@@ -273,87 +433,87 @@ LOC_DEPTH+1
       .wen  (table_wen),
       .waddr(table_waddr),
       .wdata(table_wdata),
-      .ren  (a_fire && a_table),
-      .raddr(a_row),
+      .ren  (a_valid_reg && a_table_reg),
+      .raddr(a_row_reg),
       .rdata(table_rdata)
   );
 
-  reg                    b_table_reg;
+  reg [     ENTRY_W-1:0] last_entry_reg;
+
+  // Stage B registers
   reg                    b_locate_reg;
   reg                    b_drop_reg;
-  reg [    TABLE_AW-1:0] b_row_reg;
+  reg                    b_fits_reg;
+  reg                    b_ahead_c_reg;
+  reg                    b_ahead_last_reg;
   reg [`KN_RECORD_W-1:0] b_data_reg;
-  reg [     SMEMS_W-1:0] b_positions_reg;
-  reg [       REC_W-1:0] b_room_reg;
-  reg [       REC_W-1:0] b_records_reg;
 
   always @(posedge clk) begin
     if (!rst_n) b_valid_reg <= 1'b0;
-    else b_valid_reg <= a_fire;
+    else b_valid_reg <= a_valid_reg;
   end
 
   always @(posedge clk) begin
-    if (a_fire) begin
-      b_rec_reg       <= a_rec;
-      b_table_reg     <= a_table;
-      b_locate_reg    <= locate_reg[a_epoch];
-      b_drop_reg      <= epoch_drop[a_epoch];
-      b_epoch_reg     <= a_epoch;
-      b_cluster_reg   <= a_cluster;
-      b_row_reg       <= a_row;
-      b_data_reg      <= a_data;
-      b_positions_reg <= a_positions;
-      b_room_reg      <= a_room;
-      b_records_reg   <= a_records;
+    if (a_valid_reg) begin
+      b_rec_reg        <= a_rec_reg;
+      b_table_reg      <= a_table_reg;
+      b_locate_reg     <= a_locate_reg;
+      b_drop_reg       <= epoch_drop[a_epoch_reg];
+      b_fits_reg       <= a_fits;
+      b_epoch_reg      <= a_epoch_reg;
+      b_cluster_reg    <= a_cluster_reg;
+      b_row_reg        <= a_row_reg;
+      b_ahead_c_reg    <= b_valid_reg && b_table_reg && (b_row_reg == a_row_reg);
+      b_ahead_last_reg <= c_valid_reg && c_table_reg && (c_row_reg == a_row_reg);
+      b_data_reg       <= a_data_reg;
+      b_positions_reg  <= a_positions;
+      b_room_reg       <= a_behind_reg ? b_room_next : a_room_read;
+      b_records_reg    <= a_behind_reg ? b_records_next : a_records_read;
     end
   end
 
-  // Stage B: the table entry, with the write of the cycle before forwarded
-  reg fwd_valid_reg;
-  reg [TABLE_AW-1:0] fwd_row_reg;
-  reg [ENTRY_W-1:0] fwd_entry_reg;
-
-  wire [ENTRY_W-1:0] b_entry = (fwd_valid_reg && (fwd_row_reg == b_row_reg)) ? fwd_entry_reg :
-      table_rdata;
-  wire b_failed = b_entry[ENTRY_W-1];
-  wire [REC_W-1:0] b_reserved = b_entry[SMEMS_W+:REC_W];
-  wire [SMEMS_W-1:0] b_smems = b_entry[SMEMS_W-1:0];
-
-  // Reservation: the record and all its positions fit, and none failed before.
-  // Adding the complement of the positions takes one slot more than them.
-  wire [REC_W:0] b_left = {1'b0, b_room_reg} + {{(REC_W + 1 - SMEMS_W) {1'b1}}, ~b_positions_reg};
+  // Stage B: the failed bit, with both writes ahead forwarded, and the
+  // reservation: the record and all its positions fit, and none failed before
+  reg c_failed_reg;
+  reg c_rec_reg;
+  reg [SMEMS_W-1:0] c_positions_reg;
+  wire                b_failed = b_ahead_c_reg ? c_failed_reg :
+      b_ahead_last_reg ? last_entry_reg[ENTRY_W-1] : table_rdata[ENTRY_W-1];
+  wire [COUNTS_W-1:0] b_counts = b_ahead_last_reg ? last_entry_reg[COUNTS_W-1:0] :
+      table_rdata[COUNTS_W-1:0];
+  wire b_after_summary = b_ahead_c_reg && !c_rec_reg;
+  wire [SMEMS_W-1:0] b_ahead_positions = b_ahead_c_reg ? c_positions_reg : {SMEMS_W{1'b0}};
+  wire b_ahead_write = b_ahead_c_reg && c_rec_valid_reg;
   wire b_try = b_rec && !b_drop_reg && !b_failed;
-  wire b_write = b_try && !b_left[REC_W];
-  wire b_overflow = b_try && b_left[REC_W];
+  wire b_overflow = b_try && !b_fits_reg;
+  wire [SMEMS_W-1:0] b_own_positions = b_write ? b_positions_reg : {SMEMS_W{1'b0}};
 
-  assign b_room_next = b_write ? b_left[REC_W-1:0] : b_room_reg;
+  // What this item and the one ahead add to the entry. The table's failed
+  // bit arrives late, so the sums are formed without it and cleared by it
+  // afterwards. A failed entry adds nothing: the item ahead wrote nothing
+  // either, since then the failed bit would not be set.
+  wire b_may_write = b_rec && !b_drop_reg && b_fits_reg;
+  wire [SMEMS_W-1:0] b_may_positions = b_may_write ? b_positions_reg : {SMEMS_W{1'b0}};
+  wire [SMEMS_W:0] b_added = {1'b0, b_ahead_positions} + {1'b0, b_may_positions};
+  wire [1:0] b_records_added = {1'b0, b_ahead_write} + {1'b0, b_may_write};
+
+  assign b_write = b_try && b_fits_reg;
+  assign b_room_next = b_write ? (b_room_reg + b_positions_taken[REC_W-1:0]) : b_room_reg;
   assign b_records_next = b_write ?
       (b_records_reg + {{(REC_W - SMEMS_W) {1'b0}}, b_positions_reg} + 1'b1) : b_records_reg;
 
-  // A record adds to its entry; a summary clears it
-  // The sums are formed before the reservation is known and chosen after
-  wire [REC_W-1:0] b_reserved_sum = b_reserved + {{(REC_W - SMEMS_W) {1'b0}}, b_positions_reg};
-  wire [SMEMS_W-1:0] b_smems_sum = b_smems + 1'b1;
-  wire [REC_W-1:0] b_reserved_next = b_write ? b_reserved_sum : b_reserved;
-  wire [SMEMS_W-1:0] b_smems_next = b_write ? b_smems_sum : b_smems;
-  wire [ENTRY_W-1:0] b_entry_next = b_rec_reg ?
-      {b_failed || b_overflow, b_reserved_next, b_smems_next} : {ENTRY_W{1'b0}};
-
-  assign table_wen   = sweeping_reg || (b_valid_reg && b_table_reg);
-  assign table_waddr = sweeping_reg ? sweep_reg : b_row_reg;
-  assign table_wdata = sweeping_reg ? {ENTRY_W{1'b0}} : b_entry_next;
+  // Per-epoch room and slots: allocation clears, setup fills, records take.
+  // The clear waits a cycle, since no item of a new epoch comes that soon.
+  reg          clear_valid_reg;
+  reg [EW-1:0] clear_epoch_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) fwd_valid_reg <= 1'b0;
-    else fwd_valid_reg <= b_valid_reg && b_table_reg;
+    if (!rst_n) clear_valid_reg <= 1'b0;
+    else clear_valid_reg <= alloc_fire;
   end
 
-  always @(posedge clk) begin
-    fwd_row_reg   <= b_row_reg;
-    fwd_entry_reg <= b_entry_next;
-  end
+  always @(posedge clk) clear_epoch_reg <= alloc_epoch;
 
-  // Per-epoch room and slots: allocation clears, setup fills, records take
   integer epoch;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -363,7 +523,7 @@ LOC_DEPTH+1
         records_reg[epoch] <= {REC_W{1'b0}};
       end
     end else begin
-      if (alloc_fire) records_reg[alloc_epoch] <= {REC_W{1'b0}};
+      if (clear_valid_reg) records_reg[clear_epoch_reg] <= {REC_W{1'b0}};
       if (area_valid) begin
         room_reg[area_epoch]   <= area_room;
         locate_reg[area_epoch] <= (area_job == `KN_JOB_LOCATE);
@@ -375,7 +535,7 @@ LOC_DEPTH+1
     end
   end
 
-  // Summary entry: SMEM and locate reads take the table's counts
+  // Summary entry: SMEM and locate reads take the table's counts in stage C
   wire [`KN_JOB_W-1:0] b_job = area_rdata[AREA_W-1-:`KN_JOB_W];
   wire [ADDR_W-1:0] b_res_addr = area_rdata[ADDR_W+:ADDR_W];
   wire [ADDR_W-1:0] b_base = area_rdata[ADDR_W-1:0];
@@ -384,13 +544,10 @@ LOC_DEPTH+1
   wire [`KN_STATUS_W-1:0] b_status = b_data_reg[SUM_STATUS_LO+:`KN_STATUS_W];
   wire [`KN_READ_IDX_W-1:0] b_read = b_data_reg[SUM_READ_LO+:`KN_READ_IDX_W];
   wire b_counted = b_table_reg && (b_job != `KN_JOB_COUNT);
-  wire [`KN_SUM_PAYLOAD_W-9:0] b_counted_payload = {
-    b_payload[`KN_SUM_PAYLOAD_W-9:48], {(32 - REC_W) {1'b0}}, b_reserved, b_smems
-  };
   wire [`KN_FLAG_W-1:0] b_overflow_flag = {{(`KN_FLAG_W - 1) {1'b0}}, b_failed} <<
       `KN_FLAG_RESULT_OVERFLOW;
-  wire [`KN_SUM_PAYLOAD_W-9:0] b_sum_payload = b_counted ? b_counted_payload :
-      b_payload[`KN_SUM_PAYLOAD_W-9:0];
+  wire [`KN_SUM_PAYLOAD_W-9:0] b_sum_payload = b_counted ?
+      {b_payload[`KN_SUM_PAYLOAD_W-9:48], 48'd0} : b_payload[`KN_SUM_PAYLOAD_W-9:0];
   wire [`KN_FLAG_W-1:0] b_sum_flags = b_counted ? (b_flags | b_overflow_flag) : b_flags;
   wire [`KN_SUMMARY_W-1:0] b_entry_out = (b_job == `KN_JOB_COUNT) ? {b_status, b_payload} :
       {b_status, b_sum_flags, b_sum_payload};
@@ -402,7 +559,8 @@ LOC_DEPTH+1
   wire [31:0] b_offset = b_rec_reg ? {b_records_reg, 5'd0} : {16'd0, b_read, 4'd0};
   wire [16:0] b_low = {1'b0, b_start[15:0]} + {1'b0, b_offset[15:0]};
 
-  // Stage C: rest of the address, writes, locate work and epoch events
+  // Stage C registers
+  reg c_counted_reg;
   reg [EW-1:0] c_epoch_reg;
   reg [47:0] c_start_reg;
   reg [15:0] c_offset_reg;
@@ -410,14 +568,18 @@ LOC_DEPTH+1
   reg [`KN_RECORD_W-1:0] c_data_reg;
   reg [REC_W-1:0] c_slot_reg;
   reg [`KN_STATUS_W-1:0] c_status_reg;
-  reg [NEED_W-1:0] c_add_reg;
+  reg [COUNTS_W-1:0] c_base_reg;
+  reg [SMEMS_W:0] c_added_reg;
+  reg [1:0] c_records_added_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      c_valid_reg     <= 1'b0;
       c_sum_valid_reg <= 1'b0;
       c_rec_valid_reg <= 1'b0;
       c_loc_valid_reg <= 1'b0;
     end else begin
+      c_valid_reg     <= b_valid_reg;
       c_sum_valid_reg <= b_sum;
       c_rec_valid_reg <= b_write;
       c_loc_valid_reg <= b_write && b_locate_reg && (b_positions_reg != {SMEMS_W{1'b0}});
@@ -426,6 +588,11 @@ LOC_DEPTH+1
 
   always @(posedge clk) begin
     if (b_valid_reg) begin
+      c_rec_reg <= b_rec_reg;
+      c_table_reg <= b_table_reg;
+      c_counted_reg <= b_counted;
+      c_failed_reg <= b_rec_reg && (b_failed || b_overflow);
+      c_row_reg <= b_row_reg;
       c_epoch_reg <= b_epoch_reg;
       c_cluster_reg <= b_cluster_reg;
       c_start_reg <= b_start[ADDR_W-1:16];
@@ -434,19 +601,41 @@ LOC_DEPTH+1
       c_data_reg <= b_rec_reg ? b_data_reg : {{(`KN_RECORD_W - `KN_SUMMARY_W) {1'b0}}, b_entry_out};
       c_slot_reg <= b_records_reg;
       c_status_reg <= b_status;
-      c_add_reg <= b_rec_reg ? ({1'b0, b_positions_reg} + 1'b1) : {{(NEED_W - 1) {1'b0}}, 1'b1};
+      c_positions_reg <= b_own_positions;
+      c_base_reg <= b_after_summary ? {COUNTS_W{1'b0}} : b_counts;
+      c_added_reg <= b_failed ? {(SMEMS_W + 1) {1'b0}} : b_added;
+      c_records_added_reg <= b_failed ? 2'd0 : b_records_added;
     end
   end
 
+  // Stage C: the entry's counts after this item; a summary adds nothing, so
+  // the sums are also its counts. A summary clears the entry.
+  wire [REC_W-1:0] c_reserved = c_base_reg[SMEMS_W+:REC_W] +
+      {{(REC_W - SMEMS_W - 1) {1'b0}}, c_added_reg};
+  wire [SMEMS_W-1:0] c_smems = c_base_reg[SMEMS_W-1:0] +
+      {{(SMEMS_W - 2) {1'b0}}, c_records_added_reg};
+  wire [COUNTS_W-1:0] c_counts_next = {c_reserved, c_smems};
+  wire c_keep = c_rec_reg && !sweeping_reg;
+  wire c_table_write = c_valid_reg && c_table_reg;
+
+  assign table_wen   = sweeping_reg || c_table_write;
+  assign table_waddr = sweeping_reg ? sweep_reg : c_row_reg;
+  assign table_wdata = c_keep ? {c_failed_reg, c_counts_next} : {ENTRY_W{1'b0}};
+
+  always @(posedge clk) last_entry_reg <= table_wdata;
+
+  // Rest of the address
   wire [16:0] c_middle = {1'b0, c_start_reg[15:0]} + {1'b0, c_offset_reg} + {16'd0, c_low_reg[16]};
   wire [ADDR_W-1:0] c_addr = {
     c_start_reg[47:16] + {31'd0, c_middle[16]}, c_middle[15:0], c_low_reg[15:0]
   };
+  wire [47:0] c_counts_field = {{(32 - REC_W) {1'b0}}, c_reserved, c_smems};
 
   assign m_sum_valid = c_sum_valid_reg;
   assign m_sum_addr = {c_addr[ADDR_W-1:5], 5'd0};
   assign m_sum_upper = c_low_reg[4];
-  assign m_sum_entry = c_data_reg[`KN_SUMMARY_W-1:0];
+  assign m_sum_entry = c_data_reg[`KN_SUMMARY_W-1:0] |
+      {{(`KN_SUMMARY_W - 48) {1'b0}}, c_counted_reg ? c_counts_field : 48'd0};
   assign m_sum_epoch = c_epoch_reg;
   assign m_rec_valid = c_rec_valid_reg;
   assign m_rec_addr = c_addr;
@@ -457,7 +646,6 @@ LOC_DEPTH+1
   assign event_summary = c_sum_valid_reg;
   assign event_epoch = c_epoch_reg;
   assign event_status = c_status_reg;
-  assign event_add = c_add_reg;
 
   // Locate work item of the record in stage C
   wire [`KN_EPOCH_W-1:0] c_epoch_port = {{(`KN_EPOCH_W - EW) {1'b0}}, c_epoch_reg};
@@ -475,25 +663,55 @@ LOC_DEPTH+1
     c_first
   };
 
+  // Locate work queues. Each ends in a register, so the outputs come from
+  // flops; the count the space check sees takes both.
+  genvar c;
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : g_loc_queue
-      wire             push_ready;
-      wire [LOC_W-1:0] work;
+      wire                   push_ready;
+      wire                   queue_valid;
+      wire                   queue_ready;
+      wire [      LOC_W-1:0] queue_work;
+      wire [LOC_FIFO_QW-1:0] queue_count;
+      wire [     LOC_QW-1:0] queue_count_wide;
+      reg                    head_valid_reg;
+      reg  [      LOC_W-1:0] head_work_reg;
 
       kn_fifo #(
           .WIDTH(LOC_W),
-          .DEPTH(LOC_DEPTH)
+          .DEPTH(LOC_DEPTH - 1)
       ) loc_queue (
           .clk    (clk),
           .rst_n  (rst_n),
           .s_valid(c_loc_valid_reg && (c_cluster_reg == c)),
           .s_ready(push_ready),
           .s_data (c_work),
-          .m_valid(m_loc_valid[c]),
-          .m_ready(m_loc_ready[c]),
-          .m_data (work),
-          .count  (loc_queued[c*$clog2(LOC_DEPTH+1)+:$clog2(LOC_DEPTH+1)])
+          .m_valid(queue_valid),
+          .m_ready(queue_ready),
+          .m_data (queue_work),
+          .count  (queue_count)
       );
+
+      assign queue_ready = !head_valid_reg || m_loc_ready[c];
+
+      always @(posedge clk) begin
+        if (!rst_n) head_valid_reg <= 1'b0;
+        else if (queue_ready) head_valid_reg <= queue_valid;
+      end
+
+      always @(posedge clk) begin
+        if (queue_ready && queue_valid) head_work_reg <= queue_work;
+      end
+
+      assign m_loc_valid[c] = head_valid_reg;
+      if (LOC_QW > LOC_FIFO_QW) begin : g_pad
+        assign queue_count_wide = {{(LOC_QW - LOC_FIFO_QW) {1'b0}}, queue_count};
+      end else begin : g_same
+        assign queue_count_wide = queue_count;
+      end
+
+      assign loc_queued[c*LOC_QW+:LOC_QW] = queue_count_wide +
+          {{(LOC_QW - 1) {1'b0}}, head_valid_reg};
 
       assign {
         m_loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W],
@@ -505,24 +723,25 @@ LOC_DEPTH+1
         m_loc_capped[c],
         m_loc_len[c*`KN_LEN_W+:`KN_LEN_W],
         m_loc_slot[c*REC_W+:REC_W]
-      } = work;
+      } = head_work_reg;
 
       // Pushes are gated by the space count above
       wire unused_ready = push_ready;
     end
   endgenerate
 
-  // Busy has its own register, so that the output does not load the stage valids
+  // Busy has its own register for the stages, so that the output does not
+  // load their valids. Full slots and the table clear count as busy.
   reg busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) busy_reg <= 1'b0;
-    else busy_reg <= a_fire || b_valid_reg;
+    else busy_reg <= select_fire || a_valid_reg || b_valid_reg;
   end
 
-  assign busy = busy_reg || (|m_loc_valid);
+  assign busy = busy_reg || sweeping_reg || (|rec_full_reg) || (|sum_full_reg) || (|m_loc_valid);
 
   // Record bits the work item does not carry; the epoch port is wider than EW
-  wire unused_bits = |{grant_index, a_epoch_port, c_length, c_data_reg[`KN_SREC_READ]};
+  wire unused_bits = |{grant_index, select_epoch, c_length, c_data_reg[`KN_SREC_READ]};
 
 endmodule

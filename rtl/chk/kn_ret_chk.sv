@@ -6,33 +6,35 @@ module kn_ret_chk #(
     parameter EPOCHS = 128,
     parameter EW     = 7
 ) (
-    input              clk,
-    input              rst_n,
-    input              alloc_fire,
-    input [       3:0] alloc_ring,
-    input [    EW-1:0] alloc_epoch,
-    input              retire_fire,
-    input [       3:0] retire_ring,
-    input [    EW-1:0] retire_epoch,
-    input [EPOCHS-1:0] allocated,
-    input [      15:0] ring_credit,
-    input              s_alloc_valid,
-    input              s_alloc_ready,
-    input [       3:0] s_alloc_ring,
-    input [ 16*16-1:0] cpl_prod,
-    input [ 16*16-1:0] cpl_cons,
-    input [  16*4-1:0] cpl_size_log2,
-    input [      15:0] ring_clear,
-    input              m_wr_valid,
-    input              m_wr_ready,
-    input [     351:0] m_wr_payload,
-    input              ack_data,
-    input [    EW-1:0] ack_epoch,
-    input              ack_pending_zero,
-    input              cpl_issue,
-    input [       3:0] cpl_issue_ring,
-    input              cpl_ack,
-    input [       3:0] cpl_ack_ring
+    input                            clk,
+    input                            rst_n,
+    input                            alloc_fire,
+    input [                     3:0] alloc_ring,
+    input [                  EW-1:0] alloc_epoch,
+    input                            retire_fire,
+    input [                     3:0] retire_ring,
+    input [                  EW-1:0] retire_epoch,
+    input [              EPOCHS-1:0] allocated,
+    input [                    15:0] ring_credit,
+    input                            s_alloc_valid,
+    input                            s_alloc_ready,
+    input [                     3:0] s_alloc_ring,
+    input [               16*16-1:0] cpl_prod,
+    input [               16*16-1:0] cpl_cons,
+    input [                16*4-1:0] cpl_size_log2,
+    input [                    15:0] ring_clear,
+    input                            m_wr_valid,
+    input                            m_wr_ready,
+    input [                   351:0] m_wr_payload,
+    input                            ack_data,
+    input [                  EW-1:0] ack_epoch,
+    input                            ack_pending_zero,
+    input                            cpl_issue,
+    input [                     3:0] cpl_issue_ring,
+    input                            cpl_ack,
+    input [                     3:0] cpl_ack_ring,
+    input [EPOCHS*`KN_REC_IDX_W-1:0] epoch_records,
+    input [       `KN_REC_IDX_W-1:0] filled          [EPOCHS]
 );
 
   // Allocation takes a free epoch and only with credit
@@ -50,6 +52,13 @@ module kn_ret_chk #(
   // Every data write acknowledged was counted
   assert property (@(posedge clk) disable iff (!rst_n) ack_data |-> !ack_pending_zero)
   else $error("kn_ret_chk: write acknowledged for epoch %0d with none pending", ack_epoch);
+
+  // An epoch never fills more record slots than it reserved
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_filled
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     filled[e] <= epoch_records[e*`KN_REC_IDX_W+:`KN_REC_IDX_W])
+    else $error("kn_ret_chk: epoch %0d filled more record slots than it reserved", e);
+  end
 
   // Release order per ring equals allocation order
   logic [EW-1:0] order[16][$];
@@ -132,7 +141,13 @@ module kn_ret_place_chk #(
     input                                    b_valid,
     input                                    b_table,
     input [                    TABLE_AW-1:0] b_row,
-    input [                     ENTRY_W-1:0] b_entry,
+    input                                    b_failed,
+    input                                    c_valid,
+    input                                    c_table,
+    input [                    TABLE_AW-1:0] c_row,
+    input [                     ENTRY_W-2:0] c_counts,
+    input [                            15:0] c_own_positions,
+    input                                    c_own_write,
     input                                    a_fire,
     input [                          EW-1:0] a_epoch,
     input                                    area_valid,
@@ -161,18 +176,44 @@ module kn_ret_place_chk #(
   localparam LOC_W = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + 2 * `KN_ROW_W +
       `KN_LOC_COUNT_W + 1 + `KN_LEN_W + `KN_REC_IDX_W;
 
-  // Every entry read in stage B equals the last one written before it
+  // The failed bit seen in stage B equals the last one written before it; a
+  // write in the same cycle comes first, because stage B forwards it. The
+  // counts left in stage C are the last ones written plus the item's own.
   logic [ENTRY_W-1:0] shadow[logic [TABLE_AW-1:0]];
+  localparam SMEMS_W = 16;
+  localparam RESERVED_W = ENTRY_W - 1 - SMEMS_W;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       shadow.delete();
     end else begin
-      if (b_valid && b_table && shadow.exists(b_row)) begin
-        assert (b_entry == shadow[b_row])
+      if (b_valid && b_table && table_wen && (table_waddr == b_row)) begin
+        assert (b_failed == table_wdata[ENTRY_W-1])
+        else $error("kn_ret_place_chk: row %0d failed bit not forwarded from stage C", b_row);
+      end else if (b_valid && b_table && shadow.exists(b_row)) begin
+        assert (b_failed == shadow[b_row][ENTRY_W-1])
         else
           $error(
-              "kn_ret_place_chk: row %0d read %h, last written %h", b_row, b_entry, shadow[b_row]
+              "kn_ret_place_chk: row %0d read failed bit %b, last written %b",
+              b_row,
+              b_failed,
+              shadow[b_row][ENTRY_W-1]
+          );
+      end
+      if (c_valid && c_table && shadow.exists(c_row)) begin
+        automatic
+        logic [RESERVED_W-1:0]
+        reserved = shadow[c_row][SMEMS_W+:RESERVED_W] + RESERVED_W'(c_own_positions);
+        automatic logic [SMEMS_W-1:0] smems = shadow[c_row][SMEMS_W-1:0] + SMEMS_W'(c_own_write);
+        assert (c_counts == {reserved, smems})
+        else
+          $error(
+              "kn_ret_place_chk: row %0d counts %h after the item, expected %h",
+              c_row,
+              c_counts,
+              {
+                reserved, smems
+              }
           );
       end
       if (table_wen) shadow[table_waddr] = table_wdata;
@@ -260,37 +301,43 @@ bind kn_ret_place kn_ret_place_chk #(
     .REC_DEPTH(REC_DEPTH),
     .LOC_DEPTH(LOC_DEPTH)
 ) place_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .table_wen   (table_wen),
-    .table_waddr (table_waddr),
-    .table_wdata (table_wdata),
-    .b_valid     (b_valid_reg),
-    .b_table     (b_table_reg),
-    .b_row       (b_row_reg),
-    .b_entry     (b_entry),
-    .a_fire      (a_fire),
-    .a_epoch     (a_epoch),
-    .area_valid  (area_valid),
-    .area_epoch  (area_epoch),
-    .sum_push    (m_sum_valid),
-    .sum_queued  (sum_queued),
-    .rec_push    (m_rec_valid),
-    .rec_queued  (rec_queued),
-    .loc_push    (c_loc_valid_reg),
-    .loc_cluster ({{(32 - CL_W) {1'b0}}, c_cluster_reg}),
-    .loc_queued  (loc_queued),
-    .m_loc_valid (m_loc_valid),
-    .m_loc_ready (m_loc_ready),
-    .m_loc_epoch (m_loc_epoch),
-    .m_loc_ring  (m_loc_ring),
-    .m_loc_read  (m_loc_read),
-    .m_loc_k     (m_loc_k),
-    .m_loc_s     (m_loc_s),
-    .m_loc_count (m_loc_count),
-    .m_loc_capped(m_loc_capped),
-    .m_loc_len   (m_loc_len),
-    .m_loc_slot  (m_loc_slot)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .table_wen      (table_wen),
+    .table_waddr    (table_waddr),
+    .table_wdata    (table_wdata),
+    .b_valid        (b_valid_reg),
+    .b_table        (b_table_reg),
+    .b_row          (b_row_reg),
+    .b_failed       (b_failed),
+    .c_valid        (c_valid_reg),
+    .c_table        (c_table_reg),
+    .c_row          (c_row_reg),
+    .c_counts       (c_counts_next),
+    .c_own_positions(c_positions_reg),
+    .c_own_write    (c_rec_valid_reg),
+    .a_fire         (select_fire),
+    .a_epoch        (select_epoch[EW-1:0]),
+    .area_valid     (area_valid),
+    .area_epoch     (area_epoch),
+    .sum_push       (m_sum_valid),
+    .sum_queued     (sum_queued),
+    .rec_push       (m_rec_valid),
+    .rec_queued     (rec_queued),
+    .loc_push       (c_loc_valid_reg),
+    .loc_cluster    ({{(32 - CL_W) {1'b0}}, c_cluster_reg}),
+    .loc_queued     (loc_queued),
+    .m_loc_valid    (m_loc_valid),
+    .m_loc_ready    (m_loc_ready),
+    .m_loc_epoch    (m_loc_epoch),
+    .m_loc_ring     (m_loc_ring),
+    .m_loc_read     (m_loc_read),
+    .m_loc_k        (m_loc_k),
+    .m_loc_s        (m_loc_s),
+    .m_loc_count    (m_loc_count),
+    .m_loc_capped   (m_loc_capped),
+    .m_loc_len      (m_loc_len),
+    .m_loc_slot     (m_loc_slot)
 );
 
 bind kn_ret_pos kn_ret_pos_chk #(
