@@ -219,6 +219,19 @@ module tb_ret;
       .irq_err_event    (irq_err_event)
   );
 
+  // Context table forwarding in the placement pipeline, counted where stage B
+  // takes an entry from the item in stage C or from the last write
+  localparam TABLE_DEPTH = CLUSTERS * CONTEXTS;
+  int forwarded_from_c = 0;
+  int forwarded_from_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.place.b_valid_reg && dut.place.b_table_reg) begin
+      if (dut.place.b_ahead_c_reg) forwarded_from_c++;
+      if (dut.place.b_ahead_last_reg) forwarded_from_last++;
+    end
+  end
+
   task automatic check(input string what, input logic [63:0] got, input logic [63:0] expected);
     if (got !== expected) begin
       errors++;
@@ -1426,6 +1439,8 @@ module tb_ret;
     int before_records = back_to_back_records;
     int before_summary = summary_after_record;
     int before_clear = clear_then_record;
+    int before_from_c = forwarded_from_c;
+    int before_from_last = forwarded_from_last;
     $display("phase: back-to-back records and summaries of one context");
     cfg_cpl_size[13] = 3;
     auto_consume[13] = 1;
@@ -1449,6 +1464,9 @@ module tb_ret;
     check("records on consecutive cycles", (back_to_back_records - before_records) >= 3, 1'b1);
     check("summary the cycle after its record", (summary_after_record - before_summary) >= 1, 1'b1);
     check("record the cycle after a summary", (clear_then_record - before_clear) >= 1, 1'b1);
+    check("entries forwarded from stage C", (forwarded_from_c - before_from_c) >= 3, 1'b1);
+    check("entries forwarded from the last write", (forwarded_from_last - before_from_last) >= 1,
+          1'b1);
     check_area(batch);
   endtask
 
@@ -1589,6 +1607,14 @@ module tb_ret;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // The context table clears one entry a cycle after reset, and the unit
+    // is busy until that ends
+    repeat (TABLE_DEPTH) begin
+      check("busy while the context table clears", busy, 1'b1);
+      @(posedge clk);
+    end
+    wait_until_quiet();
 
     phase_order();
     phase_credit();
