@@ -119,13 +119,17 @@ module kn_ret_cpl #(
   reg  [       1:0] waiting_reg;
   reg  [    EW-1:0] waiting_epoch_reg                                                 [0:1];
   reg  [ RINGS-1:0] alloc_last_reg;
+  reg  [ RINGS-1:0] alloc_before_reg;
   wire              waiting_any = (waiting_reg != 2'd0);
   wire              refill = (waiting_reg != 2'd2) && (fresh_available || free_valid);
   wire              take_free = refill && !fresh_available;
   wire [    EW-1:0] refill_epoch = fresh_available ? fresh_reg[EW-1:0] : free_epoch;
 
   assign alloc_epoch   = waiting_epoch_reg[0];
-  assign ring_credit   = credit_reg & ~alloc_last_reg;
+  // An allocation reaches the claimed count a cycle later, off the
+  // allocation path, and the credit a cycle after that, so the ring's credit
+  // is held for those two cycles
+  assign ring_credit   = credit_reg & ~alloc_last_reg & ~alloc_before_reg;
   assign s_alloc_ready = live && waiting_any && ring_credit[s_alloc_ring];
 
   // The ring decode of an allocation goes round the credit select, because
@@ -149,6 +153,7 @@ module kn_ret_cpl #(
       waiting_epoch_reg[0] <= {EW{1'b0}};
       waiting_epoch_reg[1] <= {EW{1'b0}};
       alloc_last_reg       <= {RINGS{1'b0}};
+      alloc_before_reg     <= {RINGS{1'b0}};
     end else begin
       waiting_reg <= waiting_reg + {1'b0, refill} - {1'b0, alloc_fire};
       if (refill && fresh_available) fresh_reg <= fresh_reg + 1'b1;
@@ -160,7 +165,8 @@ module kn_ret_cpl #(
       end else if (waiting_reg == 2'd1) begin
         waiting_epoch_reg[1] <= refill_epoch;
       end
-      alloc_last_reg <= alloc_fire ? (RING_ONE << s_alloc_ring) : {RINGS{1'b0}};
+      alloc_last_reg   <= alloc_fire ? (RING_ONE << s_alloc_ring) : {RINGS{1'b0}};
+      alloc_before_reg <= alloc_last_reg;
     end
   end
 
@@ -498,7 +504,7 @@ module kn_ret_cpl #(
         irq_reg[ring] <= retire_grant[ring] && retire_record_reg[ring];
         if (retire_grant[ring] && retire_record_reg[ring]) prod_reg[ring] <= prod_reg[ring] + 1'b1;
         claimed_reg[ring] <= claimed_reg[ring] +
-            {{(`KN_RIDX_W - 1) {1'b0}}, alloc_ring_hot[ring]} -
+            {{(`KN_RIDX_W - 1) {1'b0}}, alloc_last_reg[ring]} -
             {{(`KN_RIDX_W - 1) {1'b0}}, unclaim_reg[ring]};
 
         // Completion write failures
