@@ -226,7 +226,6 @@ module kn_ret #(
   wire [RW-1:0] ack1_ring = ring_of_reg[ack1_epoch_reg];
 
   // Allocation, ring lists and completion records
-  wire [3:0] alloc_ring = s_alloc_ring;
   wire alloc_fire;
   wire [EW-1:0] alloc_epoch;
 
@@ -445,6 +444,7 @@ module kn_ret #(
   reg [EPOCHS-1:0] pos_drop_hot_reg;
   reg [EPOCHS-1:0] data_ack_hot_reg;
   reg [EPOCHS-1:0] alloc_hot_reg;
+  reg [RW-1:0] alloc_ring_reg;
   reg sum_ok_reg;
 
   always @(posedge clk) begin
@@ -466,7 +466,10 @@ module kn_ret #(
     end
   end
 
-  always @(posedge clk) sum_ok_reg <= (place_event_status == `KN_ST_OK);
+  always @(posedge clk) begin
+    sum_ok_reg     <= (place_event_status == `KN_ST_OK);
+    alloc_ring_reg <= s_alloc_ring;
+  end
 
   // Epoch table updates. A placed summary, a written record and a written
   // position each add a write, and each data response takes one off. A
@@ -501,14 +504,14 @@ module kn_ret #(
           allocated_reg[epoch]   <= 1'b1;
           setup_reg[epoch]       <= 1'b0;
           write_error_reg[epoch] <= 1'b0;
-          ring_of_reg[epoch]     <= alloc_ring;
         end
 
-        // The wide counts clear a cycle after the allocation, before any
-        // event of the new batch can reach them
+        // The ring and the wide counts are set a cycle after the allocation,
+        // before any event of the new batch can reach them
         if (alloc_hot_reg[epoch]) begin
-          writes_reg[epoch] <= {WRITES_W{1'b0}};
-          filled_reg[epoch] <= {REC_W{1'b0}};
+          ring_of_reg[epoch] <= alloc_ring_reg;
+          writes_reg[epoch]  <= {WRITES_W{1'b0}};
+          filled_reg[epoch]  <= {REC_W{1'b0}};
         end else begin
           writes_reg[epoch] <= writes_reg[epoch] +
               {{(WRITES_W - 1) {1'b0}}, place_hot_reg[epoch]} +

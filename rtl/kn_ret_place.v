@@ -88,8 +88,6 @@ module kn_ret_place #(
   localparam CL_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
   localparam TABLE_AW = CL_W + CTX_W;
   localparam TABLE_DEPTH = 1 << TABLE_AW;
-  localparam [TABLE_AW-1:0] TABLE_LAST = TABLE_DEPTH - 1;
-  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
   localparam REQUESTERS = CLUSTERS + SOURCES;
   localparam REQ_W = $clog2(REQUESTERS);
   localparam ADDR_W = `KN_HOST_ADDR_W;
@@ -97,6 +95,7 @@ module kn_ret_place #(
   localparam SMEMS_W = 16;
   localparam COUNTS_W = REC_W + SMEMS_W;
   localparam ENTRY_W = 1 + COUNTS_W;
+  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
   localparam AREA_W = `KN_JOB_W + 2 * ADDR_W;
   localparam LOC_W = `KN_EPOCH_W + RW + `KN_READ_IDX_W + 2 * `KN_ROW_W + `KN_LOC_COUNT_W + 1 +
       `KN_LEN_W + REC_W;
@@ -111,21 +110,7 @@ module kn_ret_place #(
   localparam SUM_READ_LO = SUM_STATUS_LO + `KN_STATUS_W;
   localparam SUM_ITEM_W = SUM_READ_LO + `KN_READ_IDX_W;
 
-  // Table clear after reset, one entry a cycle; the clusters wait meanwhile
-  reg                sweeping_reg;
-  reg [TABLE_AW-1:0] sweep_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sweeping_reg <= 1'b1;
-      sweep_reg    <= {TABLE_AW{1'b0}};
-    end else if (sweeping_reg) begin
-      sweep_reg <= sweep_reg + 1'b1;
-      if (sweep_reg == TABLE_LAST) sweeping_reg <= 1'b0;
-    end
-  end
-
-  // Per-epoch room, next slot and job
+  // Per-epoch room, slots taken and job
   reg [ REC_W-1:0] room_reg   [0:EPOCHS-1];
   reg [ REC_W-1:0] records_reg[0:EPOCHS-1];
   reg [EPOCHS-1:0] locate_reg;
@@ -148,6 +133,9 @@ module kn_ret_place #(
   reg  [      EW-1:0] b_epoch_reg;
   reg  [    CL_W-1:0] b_cluster_reg;
   reg                 c_valid_reg;
+  reg  [      EW-1:0] c_room_epoch_reg;
+  reg  [   REC_W-1:0] c_left_reg;
+  reg  [   REC_W-1:0] c_taken_reg;
   reg                 c_table_reg;
   reg  [TABLE_AW-1:0] c_row_reg;
   reg                 c_sum_valid_reg;
@@ -164,7 +152,6 @@ module kn_ret_place #(
   // and every item on its way to it, plus the item selected now, and ignores
   // the cycle's pop, so a set bit is never optimistic for the next cycle.
   reg                 sum_open_reg;
-  reg                 sum_cluster_open_reg;
   reg                 rec_open_reg;
   reg  [CLUSTERS-1:0] loc_space_reg;
 
@@ -244,7 +231,7 @@ module kn_ret_place #(
   wire [CLUSTERS-1:0] rec_request = rec_full_reg & ~rec_behind & loc_space_reg &
       {CLUSTERS{rec_open_reg}};
   wire [SOURCES-1:0] sum_open = {
-    {(SOURCES - CLUSTERS) {sum_open_reg}}, {CLUSTERS{sum_cluster_open_reg}} & ~sum_behind
+    {(SOURCES - CLUSTERS) {sum_open_reg}}, {CLUSTERS{sum_open_reg}} & ~sum_behind
   };
   wire [SOURCES-1:0] sum_request = sum_full_reg & sum_open;
   wire [REQUESTERS-1:0] request = {sum_request, rec_request};
@@ -265,7 +252,8 @@ module kn_ret_place #(
   wire                       select_rec = |grant[CLUSTERS-1:0];
   wire                       select_sum = |grant[REQUESTERS-1:CLUSTERS];
 
-  // One-hot select, so that no index can pass the last source
+  // The item is chosen by the grant's index, so that the ready outputs do
+  // not also drive the wide select
   reg     [ `KN_EPOCH_W-1:0] select_epoch;
   reg     [       CTX_W-1:0] select_ctx;
   reg     [        CL_W-1:0] select_cluster;
@@ -280,35 +268,49 @@ module kn_ret_place #(
     select_data    = {`KN_RECORD_W{1'b0}};
     select_table   = 1'b0;
     for (source = 0; source < CLUSTERS; source = source + 1) begin
-      if (grant[source]) begin
-        select_ctx = select_ctx | rec_slot_reg[source][REC_SLOT_W-1-:CTX_W];
-        select_epoch = select_epoch | rec_slot_reg[source][`KN_RECORD_W+:`KN_EPOCH_W];
-        select_data = select_data | rec_slot_reg[source][`KN_RECORD_W-1:0];
-        select_cluster = select_cluster | source[CL_W-1:0];
+      if (grant_index == source[REQ_W-1:0]) begin
+        select_ctx = rec_slot_reg[source][REC_SLOT_W-1-:CTX_W];
+        select_epoch = rec_slot_reg[source][`KN_RECORD_W+:`KN_EPOCH_W];
+        select_data = rec_slot_reg[source][`KN_RECORD_W-1:0];
+        select_cluster = source[CL_W-1:0];
         select_table = 1'b1;
       end
     end
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      if (grant[CLUSTERS+source]) begin
-        select_epoch = select_epoch | sum_slot_reg[source][SUM_SLOT_W-1-:`KN_EPOCH_W];
-        select_data[SUM_ITEM_W-1:0] = select_data[SUM_ITEM_W-1:0] |
-            sum_slot_reg[source][SUM_ITEM_W-1:0];
-        if (source < CLUSTERS) begin
-          select_ctx = select_ctx | sum_ctx_reg[source];
-          select_cluster = select_cluster | source[CL_W-1:0];
+    for (source = CLUSTERS; source < REQUESTERS; source = source + 1) begin
+      if (grant_index == source[REQ_W-1:0]) begin
+        select_epoch = sum_slot_reg[source-CLUSTERS][SUM_SLOT_W-1-:`KN_EPOCH_W];
+        select_data[SUM_ITEM_W-1:0] = sum_slot_reg[source-CLUSTERS][SUM_ITEM_W-1:0];
+        if (source < 2 * CLUSTERS) begin
+          select_ctx = sum_ctx_reg[source-CLUSTERS];
+          select_cluster = source[CL_W-1:0];
           select_table = 1'b1;
         end
       end
     end
   end
 
+  // Stage B registers of the reservation: the record's room and slots taken
+  // before it, and whether it fits. Room and slots after it follow.
+  reg [TABLE_AW-1:0] b_row_reg;
+  reg b_table_reg;
+  reg b_fits_reg;
+  reg b_may_write_reg;
+  reg [SMEMS_W-1:0] b_may_positions_reg;
+  reg [REC_W-1:0] b_room_reg;
+  reg [REC_W-1:0] b_used_reg;
+  reg [SMEMS_W-1:0] b_positions_reg;
+  wire b_write;
+  wire [REC_W-1:0] b_left = b_room_reg + {{(REC_W - SMEMS_W) {1'b1}}, ~b_positions_reg};
+  wire [REC_W-1:0] b_taken = b_used_reg + {{(REC_W - SMEMS_W) {1'b0}}, b_positions_reg} + 1'b1;
+
   // Stage A registers
-  reg                    a_table_reg;
-  reg                    a_behind_reg;
-  reg                    a_locate_reg;
-  reg [      EPOCHS-1:0] a_epoch_hot_reg;
-  reg [          EW-1:0] a_epoch_reg;
-  reg [    TABLE_AW-1:0] a_row_reg;
+  reg a_table_reg;
+  reg a_behind_reg;
+  reg a_locate_reg;
+  reg a_after_c_reg;
+  reg [EPOCHS-1:0] a_epoch_hot_reg;
+  reg [EW-1:0] a_epoch_reg;
+  reg [TABLE_AW-1:0] a_row_reg;
   reg [`KN_RECORD_W-1:0] a_data_reg;
 
   always @(posedge clk) begin
@@ -322,6 +324,7 @@ module kn_ret_place #(
       a_table_reg     <= select_table;
       a_behind_reg    <= a_rec && (a_epoch_reg == select_epoch[EW-1:0]);
       a_locate_reg    <= locate_reg[select_epoch[EW-1:0]];
+      a_after_c_reg   <= b_rec && (b_epoch_reg == select_epoch[EW-1:0]);
       a_epoch_hot_reg <= EPOCH_ONE << select_epoch[EW-1:0];
       a_epoch_reg     <= select_epoch[EW-1:0];
       a_cluster_reg   <= select_cluster;
@@ -348,56 +351,57 @@ module kn_ret_place #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sum_open_reg         <= 1'b0;
-      sum_cluster_open_reg <= 1'b0;
-      rec_open_reg         <= 1'b0;
-      loc_space_reg        <= {CLUSTERS{1'b0}};
+      sum_open_reg  <= 1'b0;
+      rec_open_reg  <= 1'b0;
+      loc_space_reg <= {CLUSTERS{1'b0}};
     end else begin
-      sum_open_reg         <= open_next && (sum_ahead < SUM_DEPTH);
-      sum_cluster_open_reg <= open_next && (sum_ahead < SUM_DEPTH) && !sweeping_reg;
-      rec_open_reg         <= open_next && (rec_ahead < REC_DEPTH) && !sweeping_reg;
-      loc_space_reg        <= loc_space_next;
+      sum_open_reg  <= open_next && (sum_ahead < SUM_DEPTH);
+      rec_open_reg  <= open_next && (rec_ahead < REC_DEPTH);
+      loc_space_reg <= loc_space_next;
     end
   end
 
-  // Stage A: room and next slot, read through the epoch decoded at
-  // selection. When the record ahead, now in stage B, is of the same epoch,
+  // Stage A: when the record ahead, now in stage B, is of the same epoch,
   // its reservation is not known until late in the cycle. So stage A finds
-  // whether its record fits both after that one and without it, and the fit
-  // and the room are chosen as stage B decides.
-  reg     [TABLE_AW-1:0] b_row_reg;
-  reg                    b_table_reg;
-  reg     [   REC_W-1:0] b_room_reg;
-  reg     [   REC_W-1:0] b_records_reg;
-  reg     [ SMEMS_W-1:0] b_positions_reg;
-  wire                   b_write;
-  wire    [   REC_W-1:0] b_room_next;
-  wire    [   REC_W-1:0] b_records_next;
-  reg     [   REC_W-1:0] a_room_read;
-  reg     [   REC_W-1:0] a_records_read;
-  integer                row;
+  // whether this record fits both after that one is written and after it
+  // is not, and stage B chooses by the outcome, registered by then. A record
+  // fits when the room exceeds its positions, or behind a written record
+  // exceeds both records' positions by one. The compares take only the low
+  // bits, since any higher room bit set is enough.
+  localparam FIT_W = SMEMS_W + 1;
+
+  // The epoch's room and slots taken, read through the epoch decoded at
+  // selection. They are stored from stage C, so those of a record of the
+  // epoch written there come from its registers.
+  reg [REC_W-1:0] a_room_stored;
+  reg [REC_W-1:0] a_used_stored;
+  integer row;
 
   always @* begin
-    a_room_read    = {REC_W{1'b0}};
-    a_records_read = {REC_W{1'b0}};
+    a_room_stored = {REC_W{1'b0}};
+    a_used_stored = {REC_W{1'b0}};
     for (row = 0; row < EPOCHS; row = row + 1) begin
       if (a_epoch_hot_reg[row]) begin
-        a_room_read    = a_room_read | room_reg[row];
-        a_records_read = a_records_read | records_reg[row];
+        a_room_stored = a_room_stored | room_reg[row];
+        a_used_stored = a_used_stored | records_reg[row];
       end
     end
   end
 
-  wire [SMEMS_W-1:0] a_positions = a_locate_reg ? a_data_reg[`KN_SREC_POSITIONS] : {SMEMS_W{1'b0}};
+  wire a_after_write = a_after_c_reg && c_rec_valid_reg;
+  wire [REC_W-1:0] a_room = a_after_write ? c_left_reg : a_room_stored;
+  wire [REC_W-1:0] a_used = a_after_write ? c_taken_reg : a_used_stored;
 
-  // Adding the complement of the positions takes one slot more than them
-  wire [REC_W:0] a_positions_taken = {{(REC_W + 1 - SMEMS_W) {1'b1}}, ~a_positions};
-  wire [REC_W:0] b_positions_taken = {{(REC_W + 1 - SMEMS_W) {1'b1}}, ~b_positions_reg};
-  wire [REC_W:0] a_left_alone = {1'b0, a_room_read} + a_positions_taken;
-  wire [REC_W:0] a_left_kept = {1'b0, b_room_reg} + a_positions_taken;
-  wire [REC_W:0] a_left_taken = {1'b0, b_room_reg} + b_positions_taken + a_positions_taken;
-  wire a_fits = a_behind_reg ? (b_write ? !a_left_taken[REC_W] : !a_left_kept[REC_W]) :
-      !a_left_alone[REC_W];
+  wire [SMEMS_W-1:0] a_positions = a_locate_reg ? a_data_reg[`KN_SREC_POSITIONS] : {SMEMS_W{1'b0}};
+  wire [FIT_W-1:0] a_need_behind = {1'b0, a_positions} + {1'b0, b_positions_reg} + 1'b1;
+  wire a_fits_alone = (a_room[REC_W-1:SMEMS_W] != 0) || (a_room[SMEMS_W-1:0] > a_positions);
+  wire a_fits_kept = (b_room_reg[REC_W-1:SMEMS_W] != 0) || (b_room_reg[SMEMS_W-1:0] > a_positions);
+  wire a_fits_written = (b_room_reg[REC_W-1:FIT_W] != 0) || (b_room_reg[FIT_W-1:0] > a_need_behind);
+  wire a_fits = a_behind_reg ? (b_write ? a_fits_written : a_fits_kept) : a_fits_alone;
+
+  // The record writes if it fits, its ring was not dropped and its read has
+  // not failed; all but the last are known before stage B
+  wire a_may_write = a_rec_reg && !epoch_drop[a_epoch_reg] && a_fits;
 
   // Area row: job, result address and record base
   wire [AREA_W-1:0] area_rdata;
@@ -415,24 +419,25 @@ module kn_ret_place #(
       .rdata(area_rdata)
   );
 
-  // Context table. An entry is read in stage A and written in stage C, so
-  // the two items ahead may still change it. Stage B takes the write of the
-  // cycle before from a register. For the item in stage C it takes the new
-  // failed bit, and stage C adds that item's counts, or starts from zero
-  // after a summary. The row matches are compared a stage early.
+  // Context table: the counts in RAM, the failed bits in flops. An entry is
+  // read in stage A and written in stage C, so the two items ahead may still
+  // change it. Stage B takes the write of the cycle before from a register.
+  // For the item in stage C it takes the new failed bit, and stage C adds
+  // that item's counts, or starts from zero after a summary. The row matches
+  // are compared a stage early.
   wire                table_wen;
   wire [TABLE_AW-1:0] table_waddr;
   wire [ ENTRY_W-1:0] table_wdata;
-  wire [ ENTRY_W-1:0] table_rdata;
+  wire [COUNTS_W-1:0] table_rdata;
 
   kn_ram_1r1w #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(COUNTS_W),
       .DEPTH(TABLE_DEPTH)
   ) context_table (
       .clk  (clk),
       .wen  (table_wen),
       .waddr(table_waddr),
-      .wdata(table_wdata),
+      .wdata(table_wdata[COUNTS_W-1:0]),
       .ren  (a_valid_reg && a_table_reg),
       .raddr(a_row_reg),
       .rdata(table_rdata)
@@ -440,12 +445,20 @@ module kn_ret_place #(
 
   reg [     ENTRY_W-1:0] last_entry_reg;
 
+  // Rows written since reset, and failed bits. The table RAM is not cleared,
+  // so a row that was never written reads as zero; reset clears these bits
+  // in one cycle. The failed bits are flops so that the reservation knows
+  // early in stage B whether the record is written.
+  reg [ TABLE_DEPTH-1:0] written_reg;
+  reg [ TABLE_DEPTH-1:0] failed_reg;
+
   // Stage B registers
   reg                    b_locate_reg;
   reg                    b_drop_reg;
-  reg                    b_fits_reg;
   reg                    b_ahead_c_reg;
   reg                    b_ahead_last_reg;
+  reg                    b_written_reg;
+  reg                    b_failed_read_reg;
   reg [`KN_RECORD_W-1:0] b_data_reg;
 
   always @(posedge clk) begin
@@ -455,20 +468,24 @@ module kn_ret_place #(
 
   always @(posedge clk) begin
     if (a_valid_reg) begin
-      b_rec_reg        <= a_rec_reg;
-      b_table_reg      <= a_table_reg;
-      b_locate_reg     <= a_locate_reg;
-      b_drop_reg       <= epoch_drop[a_epoch_reg];
-      b_fits_reg       <= a_fits;
-      b_epoch_reg      <= a_epoch_reg;
-      b_cluster_reg    <= a_cluster_reg;
-      b_row_reg        <= a_row_reg;
-      b_ahead_c_reg    <= b_valid_reg && b_table_reg && (b_row_reg == a_row_reg);
-      b_ahead_last_reg <= c_valid_reg && c_table_reg && (c_row_reg == a_row_reg);
-      b_data_reg       <= a_data_reg;
-      b_positions_reg  <= a_positions;
-      b_room_reg       <= a_behind_reg ? b_room_next : a_room_read;
-      b_records_reg    <= a_behind_reg ? b_records_next : a_records_read;
+      b_rec_reg           <= a_rec_reg;
+      b_table_reg         <= a_table_reg;
+      b_locate_reg        <= a_locate_reg;
+      b_drop_reg          <= epoch_drop[a_epoch_reg];
+      b_fits_reg          <= a_fits;
+      b_may_write_reg     <= a_may_write;
+      b_may_positions_reg <= a_may_write ? a_positions : {SMEMS_W{1'b0}};
+      b_room_reg          <= a_behind_reg ? (b_write ? b_left : b_room_reg) : a_room;
+      b_used_reg          <= a_behind_reg ? (b_write ? b_taken : b_used_reg) : a_used;
+      b_failed_read_reg   <= failed_reg[a_row_reg];
+      b_epoch_reg         <= a_epoch_reg;
+      b_cluster_reg       <= a_cluster_reg;
+      b_row_reg           <= a_row_reg;
+      b_ahead_c_reg       <= b_valid_reg && b_table_reg && (b_row_reg == a_row_reg);
+      b_ahead_last_reg    <= c_valid_reg && c_table_reg && (c_row_reg == a_row_reg);
+      b_written_reg       <= written_reg[a_row_reg];
+      b_data_reg          <= a_data_reg;
+      b_positions_reg     <= a_positions;
     end
   end
 
@@ -478,32 +495,30 @@ module kn_ret_place #(
   reg c_rec_reg;
   reg [SMEMS_W-1:0] c_positions_reg;
   wire                b_failed = b_ahead_c_reg ? c_failed_reg :
-      b_ahead_last_reg ? last_entry_reg[ENTRY_W-1] : table_rdata[ENTRY_W-1];
+      b_ahead_last_reg ? last_entry_reg[ENTRY_W-1] : b_failed_read_reg;
   wire [COUNTS_W-1:0] b_counts = b_ahead_last_reg ? last_entry_reg[COUNTS_W-1:0] :
-      table_rdata[COUNTS_W-1:0];
+      (table_rdata & {COUNTS_W{b_written_reg}});
   wire b_after_summary = b_ahead_c_reg && !c_rec_reg;
-  wire [SMEMS_W-1:0] b_ahead_positions = b_ahead_c_reg ? c_positions_reg : {SMEMS_W{1'b0}};
+  wire [SMEMS_W-1:0] b_ahead_positions = (b_ahead_c_reg && c_rec_valid_reg) ? c_positions_reg :
+      {SMEMS_W{1'b0}};
   wire b_ahead_write = b_ahead_c_reg && c_rec_valid_reg;
   wire b_try = b_rec && !b_drop_reg && !b_failed;
   wire b_overflow = b_try && !b_fits_reg;
-  wire [SMEMS_W-1:0] b_own_positions = b_write ? b_positions_reg : {SMEMS_W{1'b0}};
 
   // What this item and the one ahead add to the entry. The table's failed
   // bit arrives late, so the sums are formed without it and cleared by it
   // afterwards. A failed entry adds nothing: the item ahead wrote nothing
   // either, since then the failed bit would not be set.
-  wire b_may_write = b_rec && !b_drop_reg && b_fits_reg;
-  wire [SMEMS_W-1:0] b_may_positions = b_may_write ? b_positions_reg : {SMEMS_W{1'b0}};
+  wire b_may_write = b_may_write_reg;
+  wire [SMEMS_W-1:0] b_may_positions = b_may_positions_reg;
   wire [SMEMS_W:0] b_added = {1'b0, b_ahead_positions} + {1'b0, b_may_positions};
   wire [1:0] b_records_added = {1'b0, b_ahead_write} + {1'b0, b_may_write};
 
-  assign b_write = b_try && b_fits_reg;
-  assign b_room_next = b_write ? (b_room_reg + b_positions_taken[REC_W-1:0]) : b_room_reg;
-  assign b_records_next = b_write ?
-      (b_records_reg + {{(REC_W - SMEMS_W) {1'b0}}, b_positions_reg} + 1'b1) : b_records_reg;
+  assign b_write = b_valid_reg && b_may_write && !b_failed;
 
-  // Per-epoch room and slots: allocation clears, setup fills, records take.
-  // The clear waits a cycle, since no item of a new epoch comes that soon.
+  // Per-epoch room and slots taken: setup sets the room, allocation clears
+  // the slots, and written records take room and slots from stage C. The
+  // clear waits a cycle, since no item of a new epoch comes that soon.
   reg          clear_valid_reg;
   reg [EW-1:0] clear_epoch_reg;
 
@@ -528,11 +543,18 @@ module kn_ret_place #(
         room_reg[area_epoch]   <= area_room;
         locate_reg[area_epoch] <= (area_job == `KN_JOB_LOCATE);
       end
-      if (b_rec) begin
-        room_reg[b_epoch_reg]    <= b_room_next;
-        records_reg[b_epoch_reg] <= b_records_next;
+      if (c_rec_valid_reg) begin
+        room_reg[c_room_epoch_reg]    <= c_left_reg;
+        records_reg[c_room_epoch_reg] <= c_taken_reg;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    c_room_epoch_reg <= b_epoch_reg;
+    c_left_reg       <= b_left;
+    c_taken_reg      <= b_taken;
+
   end
 
   // Summary entry: SMEM and locate reads take the table's counts in stage C
@@ -556,7 +578,7 @@ module kn_ret_place #(
   // split over stages B and C, because its operands come straight from the
   // area RAM.
   wire [ADDR_W-1:0] b_start = b_rec_reg ? b_base : b_res_addr;
-  wire [31:0] b_offset = b_rec_reg ? {b_records_reg, 5'd0} : {16'd0, b_read, 4'd0};
+  wire [31:0] b_offset = b_rec_reg ? {b_used_reg, 5'd0} : {16'd0, b_read, 4'd0};
   wire [16:0] b_low = {1'b0, b_start[15:0]} + {1'b0, b_offset[15:0]};
 
   // Stage C registers
@@ -599,9 +621,9 @@ module kn_ret_place #(
       c_offset_reg <= b_offset[31:16];
       c_low_reg <= b_low;
       c_data_reg <= b_rec_reg ? b_data_reg : {{(`KN_RECORD_W - `KN_SUMMARY_W) {1'b0}}, b_entry_out};
-      c_slot_reg <= b_records_reg;
+      c_slot_reg <= b_used_reg;
       c_status_reg <= b_status;
-      c_positions_reg <= b_own_positions;
+      c_positions_reg <= b_positions_reg;
       c_base_reg <= b_after_summary ? {COUNTS_W{1'b0}} : b_counts;
       c_added_reg <= b_failed ? {(SMEMS_W + 1) {1'b0}} : b_added;
       c_records_added_reg <= b_failed ? 2'd0 : b_records_added;
@@ -615,14 +637,23 @@ module kn_ret_place #(
   wire [SMEMS_W-1:0] c_smems = c_base_reg[SMEMS_W-1:0] +
       {{(SMEMS_W - 2) {1'b0}}, c_records_added_reg};
   wire [COUNTS_W-1:0] c_counts_next = {c_reserved, c_smems};
-  wire c_keep = c_rec_reg && !sweeping_reg;
   wire c_table_write = c_valid_reg && c_table_reg;
 
-  assign table_wen   = sweeping_reg || c_table_write;
-  assign table_waddr = sweeping_reg ? sweep_reg : c_row_reg;
-  assign table_wdata = c_keep ? {c_failed_reg, c_counts_next} : {ENTRY_W{1'b0}};
+  assign table_wen   = c_table_write;
+  assign table_waddr = c_row_reg;
+  assign table_wdata = c_rec_reg ? {c_failed_reg, c_counts_next} : {ENTRY_W{1'b0}};
 
   always @(posedge clk) last_entry_reg <= table_wdata;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {TABLE_DEPTH{1'b0}};
+      failed_reg  <= {TABLE_DEPTH{1'b0}};
+    end else if (c_table_write) begin
+      written_reg[c_row_reg] <= 1'b1;
+      failed_reg[c_row_reg]  <= table_wdata[ENTRY_W-1];
+    end
+  end
 
   // Rest of the address
   wire [16:0] c_middle = {1'b0, c_start_reg[15:0]} + {1'b0, c_offset_reg} + {16'd0, c_low_reg[16]};
@@ -731,7 +762,7 @@ module kn_ret_place #(
   endgenerate
 
   // Busy has its own register for the stages, so that the output does not
-  // load their valids. Full slots and the table clear count as busy.
+  // load their valids. Full slots count as busy.
   reg busy_reg;
 
   always @(posedge clk) begin
@@ -739,7 +770,7 @@ module kn_ret_place #(
     else busy_reg <= select_fire || a_valid_reg || b_valid_reg;
   end
 
-  assign busy = busy_reg || sweeping_reg || (|rec_full_reg) || (|sum_full_reg) || (|m_loc_valid);
+  assign busy = busy_reg || (|rec_full_reg) || (|sum_full_reg) || (|m_loc_valid);
 
   // Record bits the work item does not carry; the epoch port is wider than EW
   wire unused_bits = |{grant_index, select_epoch, c_length, c_data_reg[`KN_SREC_READ]};

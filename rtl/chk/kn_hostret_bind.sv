@@ -38,7 +38,7 @@ bind kn_ret kn_ret_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .alloc_fire      (alloc_fire),
-    .alloc_ring      (alloc_ring),
+    .alloc_ring      (s_alloc_ring),
     .alloc_epoch     (alloc_epoch),
     .retire_fire     (retire_fire),
     .retire_ring     (retire_ring),

@@ -178,7 +178,8 @@ module kn_ret_place_chk #(
 
   // The failed bit seen in stage B equals the last one written before it; a
   // write in the same cycle comes first, because stage B forwards it. The
-  // counts left in stage C are the last ones written plus the item's own.
+  // counts left in stage C are the last ones written plus the item's own. A
+  // row not written since reset reads as zero.
   logic [ENTRY_W-1:0] shadow[logic [TABLE_AW-1:0]];
   localparam SMEMS_W = 16;
   localparam RESERVED_W = ENTRY_W - 1 - SMEMS_W;
@@ -187,24 +188,25 @@ module kn_ret_place_chk #(
     if (!rst_n) begin
       shadow.delete();
     end else begin
-      if (b_valid && b_table && table_wen && (table_waddr == b_row)) begin
-        assert (b_failed == table_wdata[ENTRY_W-1])
-        else $error("kn_ret_place_chk: row %0d failed bit not forwarded from stage C", b_row);
-      end else if (b_valid && b_table && shadow.exists(b_row)) begin
-        assert (b_failed == shadow[b_row][ENTRY_W-1])
+      if (b_valid && b_table) begin
+        automatic logic expected = 1'b0;
+        if (table_wen && (table_waddr == b_row)) expected = table_wdata[ENTRY_W-1];
+        else if (shadow.exists(b_row)) expected = shadow[b_row][ENTRY_W-1];
+        assert (b_failed == expected)
         else
           $error(
               "kn_ret_place_chk: row %0d read failed bit %b, last written %b",
               b_row,
               b_failed,
-              shadow[b_row][ENTRY_W-1]
+              expected
           );
       end
-      if (c_valid && c_table && shadow.exists(c_row)) begin
+      if (c_valid && c_table) begin
+        automatic logic [ENTRY_W-1:0] last = shadow.exists(c_row) ? shadow[c_row] : '0;
         automatic
         logic [RESERVED_W-1:0]
-        reserved = shadow[c_row][SMEMS_W+:RESERVED_W] + RESERVED_W'(c_own_positions);
-        automatic logic [SMEMS_W-1:0] smems = shadow[c_row][SMEMS_W-1:0] + SMEMS_W'(c_own_write);
+        reserved = last[SMEMS_W+:RESERVED_W] + RESERVED_W'(c_own_positions);
+        automatic logic [SMEMS_W-1:0] smems = last[SMEMS_W-1:0] + SMEMS_W'(c_own_write);
         assert (c_counts == {reserved, smems})
         else
           $error(
@@ -314,7 +316,7 @@ bind kn_ret_place kn_ret_place_chk #(
     .c_table        (c_table_reg),
     .c_row          (c_row_reg),
     .c_counts       (c_counts_next),
-    .c_own_positions(c_positions_reg),
+    .c_own_positions(c_rec_valid_reg ? c_positions_reg : 16'd0),
     .c_own_write    (c_rec_valid_reg),
     .a_fire         (select_fire),
     .a_epoch        (select_epoch[EW-1:0]),

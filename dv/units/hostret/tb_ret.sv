@@ -221,14 +221,16 @@ module tb_ret;
 
   // Context table forwarding in the placement pipeline, counted where stage B
   // takes an entry from the item in stage C or from the last write
-  localparam TABLE_DEPTH = CLUSTERS * CONTEXTS;
   int forwarded_from_c = 0;
   int forwarded_from_last = 0;
+  int failed_from_last = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.place.b_valid_reg && dut.place.b_table_reg) begin
       if (dut.place.b_ahead_c_reg) forwarded_from_c++;
       if (dut.place.b_ahead_last_reg) forwarded_from_last++;
+      if (dut.place.b_ahead_last_reg && !dut.place.b_ahead_c_reg && dut.place.b_failed)
+        failed_from_last++;
     end
   end
 
@@ -1470,6 +1472,38 @@ module tb_ret;
     check_area(batch);
   endtask
 
+  // Records of two reads from two clusters pass in turns, so the records of
+  // each read are two items apart. The first record of read 0 does not fit,
+  // and its next record must find the failed bit from the last table write.
+  task automatic phase_failed_forwarding;
+    int batch;
+    int before_failed = failed_from_last;
+    int before_completions = completions[12];
+    $display("phase: a failed reservation seen two items behind");
+    cfg_cpl_size[12] = 3;
+    auto_consume[12] = 1;
+    allocate(12, batch, 2, `KN_JOB_LOCATE, 6);
+    setup(batch);
+    gap_percent = 0;
+    loc_ready_percent = 100;
+    post_record(batch, 0, 0, 0, 7);  // 8 slots do not fit
+    post_record(batch, 1, 0, 1, 0);
+    post_record(batch, 0, 0, 0, 1);  // would fit, but its read failed
+    post_record(batch, 1, 0, 1, 0);
+    wait_records();
+    gap_percent = 40;
+    loc_ready_percent = 70;
+    post_summary(batch, 0, `KN_ST_OK);
+    post_summary(batch, 1, `KN_ST_OK);
+    wait_until_quiet();
+    check("ring 12 completions", completions[12], before_completions + 1);
+    check_counts(batch, 0, 0, 0, 1);
+    check_counts(batch, 1, 2, 0, 0);
+    check("failed bits forwarded from the last write", (failed_from_last - before_failed) >= 1,
+          1'b1);
+    check_area(batch);
+  endtask
+
   // A result write fails while positions are still out: they are counted
   // and not written, and the batch completes once they are all back
   task automatic phase_write_error_walks;
@@ -1608,14 +1642,6 @@ module tb_ret;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // The context table clears one entry a cycle after reset, and the unit
-    // is busy until that ends
-    repeat (TABLE_DEPTH) begin
-      check("busy while the context table clears", busy, 1'b1);
-      @(posedge clk);
-    end
-    wait_until_quiet();
-
     phase_order();
     phase_credit();
     phase_completion_error();
@@ -1626,6 +1652,7 @@ module tb_ret;
     phase_completion_in_flight();
     phase_reservation();
     phase_forwarding();
+    phase_failed_forwarding();
     phase_write_error_walks();
     phase_walks();
     phase_abort_walks();
