@@ -1,8 +1,8 @@
 // Result writer placement: summaries and records into the batch's result area
 //
-// Records and summaries share one pipeline, one item a cycle: a selection
-// stage, then stages A (epoch lookups), B (reservation) and C (context table
-// write and output). A record reserves its slot and the slots of its
+// Records and summaries wait in one input slot per source and share one
+// pipeline, one item a cycle: a selection stage, then stages A (epoch
+// lookups and fit), B (reservation) and C (context table write and output). A record reserves its slot and the slots of its
 // positions in the record stream, and a table per context of every cluster
 // counts what the read got (SMEM records written, positions reserved, a
 // failed reservation); the read's summary takes those counts and clears the
@@ -90,6 +90,7 @@ module kn_ret_place #(
   localparam TABLE_DEPTH = 1 << TABLE_AW;
   localparam REQUESTERS = CLUSTERS + SOURCES;
   localparam REQ_W = $clog2(REQUESTERS);
+  localparam [REQ_W-1:0] FIRST_SUMMARY = CLUSTERS;
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam REC_W = `KN_REC_IDX_W;
   localparam SMEMS_W = 16;
@@ -276,12 +277,12 @@ module kn_ret_place #(
         select_table = 1'b1;
       end
     end
-    for (source = CLUSTERS; source < REQUESTERS; source = source + 1) begin
-      if (grant_index == source[REQ_W-1:0]) begin
-        select_epoch = sum_slot_reg[source-CLUSTERS][SUM_SLOT_W-1-:`KN_EPOCH_W];
-        select_data[SUM_ITEM_W-1:0] = sum_slot_reg[source-CLUSTERS][SUM_ITEM_W-1:0];
-        if (source < 2 * CLUSTERS) begin
-          select_ctx = sum_ctx_reg[source-CLUSTERS];
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      if (grant_index == source[REQ_W-1:0] + FIRST_SUMMARY) begin
+        select_epoch = sum_slot_reg[source][SUM_SLOT_W-1-:`KN_EPOCH_W];
+        select_data[SUM_ITEM_W-1:0] = sum_slot_reg[source][SUM_ITEM_W-1:0];
+        if (source < CLUSTERS) begin
+          select_ctx = sum_ctx_reg[source];
           select_cluster = source[CL_W-1:0];
           select_table = 1'b1;
         end
