@@ -108,7 +108,7 @@ module kn_ret #(
   localparam REC_DEPTH = 8;
   localparam POS_DEPTH = 8;
   localparam CPL_DEPTH = 4;
-  localparam LOC_DEPTH = 6;
+  localparam LOC_DEPTH = 5;
   localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
   localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
 
