@@ -680,7 +680,7 @@ module kn_ret #(
   reg busy_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) busy_reg <= 1'b1;
+    if (!rst_n) busy_reg <= 1'b0;
     else
       busy_reg <= (|ring_open) || setup_busy || place_busy || pos_busy || cpl_busy || out_busy ||
           (|report_waiting_reg) || rerr_valid_reg || taken;
