@@ -15,8 +15,13 @@ SYNTH_THREADS=${SYNTH_THREADS:-2} gatesyn "$tools/synth.tcl" "$top" "$output" "$
 code=$?
 
 # Netlist timing with estimated wires, and the tool's layout estimate with buffers
-area=$(awk '/^KN-REPORT area/ { getline; print $2; exit }' "$log")
-slack=$(awk '/^KN-REPORT slack/ { getline; print $3; exit }' "$log")
+# Each value is the first line of its form after its marker, and must be a
+# number; a progress note printed between them is skipped
+number='^-?[0-9]+(\.[0-9]+)?$'
+area=$(awk '/^KN-REPORT area/ { on = 1; next } on && /^area / { print $2; exit }' "$log")
+slack=$(awk '/^KN-REPORT slack/ { on = 1; next } on && /^worst slack / { print $3; exit }' "$log")
+[[ $area =~ $number ]] || area=
+[[ $slack =~ $number ]] || slack=
 estimate=$(awk '/^KN-REPORT estimate/ { on = 1 } /^KN-REPORT area/ { on = 0 }
   on && /^Path .* slack / { value = $NF + 0; if (!found || value < least) least = value; found = 1 }
   END { if (found) print least }' "$log")
