@@ -149,7 +149,9 @@ the contig count. A position x belongs to the contig with the largest start
 at or below x; entries at or above the count are treated as greater than any
 position. A seed that crosses the start of the next contig, the end of the
 forward text (x + m > L on the forward strand) or the strand boundary is
-flagged BOUNDARY and carries no coordinate.
+flagged BOUNDARY and carries no coordinate. A suffix-array value that puts the
+seed past the end of the text (p + m > 2L, which only a damaged sample can
+give) is flagged BOUNDARY too.
 
 Host data structures
 --------------------
