@@ -336,6 +336,7 @@ module kn_cluster #(
       .cfg_sample_base (cfg_sample_base),
       .cfg_sample_shift(cfg_sample_shift),
       .cfg_primary     (cfg_primary),
+      .cfg_text_len    (cfg_text_len),
       .ring_drop       (ring_drop),
       .s_loc_valid     (s_loc_valid),
       .s_loc_ready     (s_loc_ready),

@@ -16,6 +16,7 @@ module kn_loc_walk #(
     input  wire [ `KN_MEM_ADDR_W-1:0] cfg_sample_base,
     input  wire [   `KN_SSHIFT_W-1:0] cfg_sample_shift,
     input  wire [      `KN_ROW_W-1:0] cfg_primary,
+    input  wire [      `KN_ROW_W-1:0] cfg_text_len,
     input  wire [      `KN_RINGS-1:0] ring_drop,
     // locate work
     input  wire                       s_loc_valid,
@@ -160,6 +161,7 @@ module kn_loc_walk #(
           .rst_n           (rst_n),
           .cfg_primary     (cfg_primary),
           .cfg_sample_shift(cfg_sample_shift),
+          .cfg_text_len    (cfg_text_len),
           .ring_drop       (ring_drop),
           .s_ans_valid     (s_lfret_valid[bank]),
           .s_ans_walk      (s_lfret_walk[bank*ID_W+1+:BANK_W]),

@@ -6,7 +6,9 @@
 // walk's slot, decides whether the walk reads its sample, takes another LF
 // step or ends, and writes the slot back three cycles later. A walk has one
 // event in flight at most, so the pipeline needs no forwarding. Every queue
-// holds at most one entry per slot of the bank, so none can overflow.
+// holds at most one entry per slot of the bank, so none can overflow. A walk
+// that has taken TEXT_LEN steps and still needs another can only be on a
+// corrupt index, so it ends there with FORMAT_ERROR.
 module kn_loc_walk_bank #(
     parameter SLOTS  = 256,
     parameter SLOT_W = $clog2(SLOTS)
@@ -15,6 +17,7 @@ module kn_loc_walk_bank #(
     input  wire                       rst_n,
     input  wire [      `KN_ROW_W-1:0] cfg_primary,
     input  wire [   `KN_SSHIFT_W-1:0] cfg_sample_shift,
+    input  wire [      `KN_ROW_W-1:0] cfg_text_len,
     input  wire [      `KN_RINGS-1:0] ring_drop,
     // LF answer of this bank's lane, never stalled
     input  wire                       s_ans_valid,
@@ -86,10 +89,14 @@ module kn_loc_walk_bank #(
   // Local copies of the index registers, which change only while the engine is idle
   reg [ROW_W-1:0] primary_reg;
   reg [SHIFT_MASK_W-1:0] sample_mask_reg;
+  reg [ROW_W-1:0] text_len_reg;
+  reg [ROW_W-1:0] last_step_reg;
 
   always @(posedge clk) begin
     primary_reg     <= cfg_primary;
     sample_mask_reg <= ~({SHIFT_MASK_W{1'b1}} << cfg_sample_shift);
+    text_len_reg    <= cfg_text_len;
+    last_step_reg   <= text_len_reg - {{(ROW_W - 1) {1'b0}}, 1'b1};
   end
 
   // Finished samples wait here for a free event cycle
@@ -224,6 +231,7 @@ module kn_loc_walk_bank #(
   reg [INFO_W-1:0] e2_state_info_reg;
   reg [ROW_W-1:0] e2_steps_reg;
   reg [ROW_W-1:0] e2_addend_reg;
+  reg [ROW_W-1:0] e2_limit_reg;
   reg e2_sampled_reg;
   reg e2_primary_reg;
 
@@ -245,6 +253,7 @@ module kn_loc_walk_bank #(
     // Operands of the sum, selected here to keep the select off the adder
     e2_steps_reg      <= e1_start_reg ? {ROW_W{1'b0}} : state_rdata[ROW_W-1:0];
     e2_addend_reg     <= e1_sample_reg ? e1_row_reg : {ROW_W{1'b0}};
+    e2_limit_reg      <= e1_answer_reg ? last_step_reg : text_len_reg;
     e2_sampled_reg    <= ((e1_row_reg[SHIFT_MASK_W-1:0] & sample_mask_reg) == {SHIFT_MASK_W{1'b0}});
     e2_primary_reg    <= (e1_row_reg == primary_reg);
   end
@@ -253,15 +262,21 @@ module kn_loc_walk_bank #(
   //
   // A sampled row ends the walk before PRIMARY is looked at. A walk of a
   // dropped ring ends ABORTED here, at the event of its last answered read.
+  // The limit is compared with the steps taken after this event: the stored
+  // count plus one for an answer, so an answer compares with TEXT_LEN - 1.
   wire [INFO_W-1:0] info = e2_start_reg ? e2_info_reg : e2_state_info_reg;
   wire [`KN_RING_W-1:0] ring = info[INFO_RING+:`KN_RING_W];
   wire dropped = ring_drop[ring];
   wire failed = !e2_start_reg && (e2_status_reg != `KN_ST_OK);
   wire stop = dropped || failed;
-  wire finish = stop || e2_sample_reg || (!e2_sampled_reg && e2_primary_reg);
+  wire step_next = !stop && !e2_sample_reg && !e2_sampled_reg && !e2_primary_reg;
+  wire exhausted = (e2_steps_reg == e2_limit_reg);
+  wire runaway = step_next && exhausted;
+  wire finish = stop || e2_sample_reg || (!e2_sampled_reg && e2_primary_reg) || runaway;
   wire want_sample = !stop && !e2_sample_reg && e2_sampled_reg;
-  wire want_lf = !stop && !e2_sample_reg && !e2_sampled_reg && !e2_primary_reg;
-  wire [STATUS_W-1:0] status = dropped ? `KN_ST_ABORTED : (failed ? e2_status_reg : `KN_ST_OK);
+  wire want_lf = step_next && !exhausted;
+  wire [STATUS_W-1:0] status = dropped ? `KN_ST_ABORTED :
+      (failed ? e2_status_reg : (runaway ? `KN_ST_FORMAT_ERROR : `KN_ST_OK));
 
   // SA = sample + steps, and an LF answer adds its step; the sum is split at bit 20
   wire [ROW_W-1:0] steps = e2_steps_reg;

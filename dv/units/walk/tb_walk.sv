@@ -49,6 +49,7 @@ module tb_walk;
   logic [ `KN_MEM_ADDR_W-1:0] cfg_sample_base = '0;
   logic [   `KN_SSHIFT_W-1:0] cfg_sample_shift = '0;
   logic [      `KN_ROW_W-1:0] cfg_primary = '0;
+  logic [      `KN_ROW_W-1:0] cfg_text_len = '0;
   logic [      `KN_RINGS-1:0] ring_drop = '0;
   logic                       s_loc_valid = 1'b0;
   wire                        s_loc_ready;
@@ -97,6 +98,7 @@ module tb_walk;
       .cfg_sample_base (cfg_sample_base),
       .cfg_sample_shift(cfg_sample_shift),
       .cfg_primary     (cfg_primary),
+      .cfg_text_len    (cfg_text_len),
       .ring_drop       (ring_drop),
       .s_loc_valid     (s_loc_valid),
       .s_loc_ready     (s_loc_ready),
@@ -154,6 +156,8 @@ module tb_walk;
   int walk_ready_percent = 70;
   int item_gap_percent = 30;
   int watchdog = 20000;
+  int corrupt_lf = 0;
+  longint step_limit_cut = 0;
 
   int errors = 0;
   longint cycle = 0;
@@ -166,6 +170,7 @@ module tb_walk;
   // Index of the running phase
   chandle index;
   longint text_len;
+  longint step_limit;
   longint primary;
   longint sample_base;
   int shift;
@@ -185,6 +190,19 @@ module tb_walk;
     h = mix(row ^ (longint'(model_seed) << 44) ^ (longint'(shift) << 56));
     if ((h % 1000) >= lf_error) return `KN_ST_OK;
     return (h[40]) ? `KN_ST_FORMAT_ERROR : `KN_ST_MEM_ERROR;
+  endfunction
+
+  // A corrupt index: with +corrupt_lf some unsampled rows map to themselves
+  // under LF, so a walk that reaches one never ends by itself
+  function automatic bit lf_loops(input longint row);
+    longint unsigned h;
+    if (corrupt_lf == 0 || sampled(row) || row == primary) return 1'b0;
+    h = mix(row ^ 64'h00C0_FFEE_0000_0000 ^ (longint'(model_seed) << 44));
+    return (h % 1000) < corrupt_lf;
+  endfunction
+
+  function automatic longint lf_answer(input longint row);
+    return lf_loops(row) ? row : kn_model_lf(index, row);
   endfunction
 
   function automatic bit sample_fault(input longint line);
@@ -265,6 +283,8 @@ module tb_walk;
   int count_cap1 = 0;
   int count_cap1023 = 0;
   int count_lf = 0;
+  int count_runaway = 0;
+  int count_at_limit = 0;
   int most_walks = 0;
   longint busy_cycles = 0;
   longint full_cycles = 0;
@@ -297,6 +317,7 @@ module tb_walk;
           else sa = kn_model_sa(index, row);
         end
         if (r == primary && steps == 0) count_primary_sampled++;
+        if (steps == step_limit && status == `KN_ST_OK) count_at_limit++;
         return;
       end
       if (r == primary) begin
@@ -306,6 +327,13 @@ module tb_walk;
           fail($sformatf("model SA %0d of row %0d is not its %0d steps to PRIMARY", sa, row, steps
                ));
         count_primary_end++;
+        if (steps == step_limit) count_at_limit++;
+        return;
+      end
+      if (steps == step_limit) begin
+        status = `KN_ST_FORMAT_ERROR;
+        sa = 0;
+        count_runaway++;
         return;
       end
       status = lf_fault(r);
@@ -313,7 +341,7 @@ module tb_walk;
         sa = 0;
         return;
       end
-      r = kn_model_lf(index, r);
+      r = lf_answer(r);
       steps++;
       if (steps > text_len + 2) begin
         fail($sformatf("the LF chain of row %0d does not end", row));
@@ -491,7 +519,7 @@ module tb_walk;
     answer.due = cycle + delay();
     answer.walk = walk;
     answer.status = lf_fault(row);
-    answer.row = (answer.status == `KN_ST_OK) ? kn_model_lf(index, row) : 0;
+    answer.row = (answer.status == `KN_ST_OK) ? lf_answer(row) : 0;
     if (answer.status != `KN_ST_OK) count_lf_error++;
     answers[walk%2].push_back(answer);
     count_lf++;
@@ -617,6 +645,9 @@ module tb_walk;
     cfg_sample_base = sample_base;
     cfg_sample_shift = s;
     cfg_primary = primary;
+    step_limit = text_len;
+    if (step_limit_cut > 0) step_limit = step_limit_cut;
+    cfg_text_len = step_limit;
     planned = 0;
     make_items();
     $display("phase s = %0d: n = %0d, PRIMARY = %0d, sample base %0h, %0d items, %0d positions", s,
@@ -656,6 +687,8 @@ module tb_walk;
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("min_lf_rate=%d", min_lf_rate));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("corrupt_lf=%d", corrupt_lf));
+    void'($value$plusargs("step_limit=%d", step_limit_cut));
     random_samples = $test$plusargs("random_samples");
   end
 
@@ -783,6 +816,12 @@ module tb_walk;
           $display("cycles with LF steps queued %0d, LF steps per such cycle %0.3f", full_cycles,
                    (full_cycles > 0) ? real'(full_lf) / real'(full_cycles) : 0.0);
           $display("reads outstanding at the end %0d", dut.walk_chk.open_count);
+          $display("walks ended at the step limit %0d, ended OK with exactly that many steps %0d",
+                   count_runaway, count_at_limit);
+          if ((corrupt_lf > 0 || step_limit_cut > 0) && count_runaway == 0)
+            fail("no walk reached the step limit");
+          if (step_limit_cut > 0 && count_at_limit == 0)
+            fail("no walk ended OK after exactly the step limit");
           if (min_lf_rate > 0 && (full_cycles == 0 || full_lf * 1000 < min_lf_rate * full_cycles)) begin
             fail($sformatf("LF issue rate below %0d per 1000 cycles with steps queued", min_lf_rate
                  ));

@@ -4,7 +4,7 @@ WALK_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_
 WALK_SMALL := $(call SIM_DEFINE,WALK_WALKS=4)
 
 UNIT_TESTS += test-walk-basic test-walk-errors test-walk-small test-walk-full test-walk-drop \
-	test-walk-reset test-walk-samples
+	test-walk-reset test-walk-samples test-walk-corrupt test-walk-limit
 
 # Every sample shift, quotient edges, rows around PRIMARY and straddling samples
 test-walk-basic:
@@ -44,3 +44,15 @@ test-walk-reset:
 test-walk-samples:
 	@$(call SIM_TEST,test-walk-samples,$(WALK_FILES),tb_walk,kn_loc_walk,7,$(WALK_MODEL) +seed=7 \
 	  +shifts=0F +positions=8000 +random_samples)
+
+# A corrupt index whose LF maps some unsampled rows to themselves: walks that
+# reach one end with FORMAT_ERROR after TEXT_LEN steps
+test-walk-corrupt:
+	@$(call SIM_TEST,test-walk-corrupt,$(WALK_FILES),tb_walk,kn_loc_walk,8,$(WALK_MODEL) +seed=8 \
+	  +genome=1000 +shifts=FE +corrupt_lf=3 +positions=4000 +max_delay=8 +watchdog=200000)
+
+# TEXT_LEN set below the walk lengths: walks of exactly TEXT_LEN steps end
+# normally and longer ones with FORMAT_ERROR
+test-walk-limit:
+	@$(call SIM_TEST,test-walk-limit,$(WALK_FILES),tb_walk,kn_loc_walk,9,$(WALK_MODEL) +seed=9 \
+	  +shifts=38 +step_limit=12 +positions=8000 +lf_error=5)
