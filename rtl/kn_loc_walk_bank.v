@@ -138,9 +138,12 @@ module kn_loc_walk_bank #(
   reg               enable_reg;
   wire              take_answer = ans_valid_reg;
   wire              take_sample = !ans_valid_reg && cmp_valid;
-  wire              slot_free = fresh_left || free_valid;
+  wire              slot_free = fresh_left || free_valid || freed_reg;
   wire              take_start = s_start_valid && s_start_ready;
-  wire [SLOT_W-1:0] start_walk = fresh_left ? fresh_reg[SLOT_W-1:0] : free_walk;
+  wire              take_freed = take_start && !fresh_left && !free_valid;
+  wire              free_push = freed_reg && !take_freed;
+  wire [SLOT_W-1:0] start_walk = fresh_left ? fresh_reg[SLOT_W-1:0] :
+      (free_valid ? free_walk : freed_walk_reg);
 
   assign s_start_ready = enable_reg && !ans_valid_reg && !cmp_valid && slot_free;
 
@@ -175,11 +178,11 @@ module kn_loc_walk_bank #(
   ) u_free (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(freed_reg),
+      .s_valid(free_push),
       .s_ready(free_push_ready),
       .s_data (freed_walk_reg),
       .m_valid(free_valid),
-      .m_ready(take_start && !fresh_left),
+      .m_ready(take_start && !fresh_left && free_valid),
       .m_data (free_walk),
       .count  (free_count)
   );
@@ -401,7 +404,8 @@ module kn_loc_walk_bank #(
   assign done_pop = m_done_valid && m_done_ready;
 
   // A slot is freed the cycle after its walk leaves, to keep the output
-  // handshake off the free list and the slot count
+  // handshake off the free list and the slot count. A start in that cycle
+  // takes it directly when the free list is empty.
 
   always @(posedge clk) begin
     if (!rst_n) freed_reg <= 1'b0;

@@ -239,6 +239,6 @@ bind kn_loc_walk_bank kn_loc_walk_bank_chk #(
     .smp_push_ready   (smp_push_ready),
     .done_push        (e3_valid_reg && e3_finish_reg),
     .done_push_ready  (done_push_ready),
-    .free_push        (freed_reg),
+    .free_push        (free_push),
     .free_push_ready  (free_push_ready)
 );
