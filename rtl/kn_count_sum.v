@@ -1,10 +1,12 @@
 // Counter increments: every unit's event pulses added into one increment per counter
 //
-// The pulses are registered where they arrive, added in groups of four, and the
-// group sums added into one increment per counter, so an event reaches the
-// counters three cycles after it happens. A counter clear empties the whole
-// tree in the cycle it is given, so exactly the events of that cycle and the
-// ones still in the tree are dropped, as the counters themselves are cleared.
+// The pulses pass two registers, one meant to sit near the unit and one near
+// the adders, so a pulse from the far side of the die has a cycle of wire to
+// itself. They are then added in groups of four, and the group sums added into
+// one increment per counter, four cycles after the event. A counter clear
+// empties the tree behind the first register for two cycles, which drops the
+// events of its own cycle and every earlier one still in flight, as the
+// counters themselves are cleared.
 `include "kn_defs.vh"
 
 module kn_count_sum #(
@@ -75,6 +77,15 @@ module kn_count_sum #(
 
   wire [COUNTERS-1:0] counter_busy;
 
+  // The first register is not cleared, so the clear has no long wires. The
+  // stage behind it is cleared once more a cycle later instead.
+  reg clear_again_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) clear_again_reg <= 1'b0;
+    else clear_again_reg <= counter_clear;
+  end
+
   genvar c;
   genvar g;
   generate
@@ -84,6 +95,7 @@ module kn_count_sum #(
       localparam GROUPS = (WIDTH + GROUP - 1) / GROUP;
       localparam PADDED = GROUPS * GROUP;
 
+      reg  [             WIDTH-1:0] launch_reg;
       reg  [             WIDTH-1:0] event_reg;
       reg  [GROUPS*GROUP_SUM_W-1:0] group_sum_reg;
       reg  [             INC_W-1:0] inc_reg;
@@ -92,8 +104,13 @@ module kn_count_sum #(
 
       // Event registers
       always @(posedge clk) begin
-        if (!rst_n || counter_clear) event_reg <= {WIDTH{1'b0}};
-        else event_reg <= events[FIRST+:WIDTH];
+        if (!rst_n) launch_reg <= {WIDTH{1'b0}};
+        else launch_reg <= events[FIRST+:WIDTH];
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || counter_clear || clear_again_reg) event_reg <= {WIDTH{1'b0}};
+        else event_reg <= launch_reg;
       end
 
       assign padded[WIDTH-1:0] = event_reg;
@@ -129,7 +146,7 @@ module kn_count_sum #(
       end
 
       assign count_inc[c*INC_W+:INC_W] = inc_reg;
-      assign counter_busy[c] = (|event_reg) | (|group_sum_reg) | (|inc_reg);
+      assign counter_busy[c] = (|launch_reg) | (|event_reg) | (|group_sum_reg) | (|inc_reg);
     end
   endgenerate
 

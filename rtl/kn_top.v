@@ -246,13 +246,27 @@ module kn_top #(
   wire [`KN_WORD_BASES-1:0] start_nmask;
 
   // summaries (clusters, then the read decoder) and records
+  wire [SOURCES-1:0] src_sum_valid;
+  wire [SOURCES-1:0] src_sum_ready;
+  wire [SOURCES*`KN_EPOCH_W-1:0] src_sum_epoch;
+  wire [SOURCES*`KN_READ_IDX_W-1:0] src_sum_read;
+  wire [SOURCES*`KN_STATUS_W-1:0] src_sum_status;
+  wire [SOURCES*`KN_FLAG_W-1:0] src_sum_flags;
+  wire [SOURCES*`KN_SUM_PAYLOAD_W-1:0] src_sum_payload;
+  wire [CLUSTERS*CTX_W-1:0] src_sum_ctx;
   wire [SOURCES-1:0] sum_valid;
+  wire [SOURCES-1:0] sum_pending;
   wire [SOURCES-1:0] sum_ready;
   wire [SOURCES*`KN_EPOCH_W-1:0] sum_epoch;
   wire [SOURCES*`KN_READ_IDX_W-1:0] sum_read;
   wire [SOURCES*`KN_STATUS_W-1:0] sum_status;
   wire [SOURCES*`KN_FLAG_W-1:0] sum_flags;
   wire [SOURCES*`KN_SUM_PAYLOAD_W-1:0] sum_payload;
+  wire [CLUSTERS-1:0] src_rec_valid;
+  wire [CLUSTERS-1:0] src_rec_ready;
+  wire [CLUSTERS*`KN_EPOCH_W-1:0] src_rec_epoch;
+  wire [CLUSTERS*`KN_RECORD_W-1:0] src_rec_data;
+  wire [CLUSTERS*CTX_W-1:0] src_rec_ctx;
   wire [CLUSTERS-1:0] rec_valid;
   wire [CLUSTERS-1:0] rec_ready;
   wire [CLUSTERS*`KN_EPOCH_W-1:0] rec_epoch;
@@ -395,7 +409,7 @@ module kn_top #(
     if (!rst_n) engine_idle_reg <= 1'b1;
     else
       engine_idle_reg <= ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
-          ~contig_busy & ~count_busy & ~(|req_valid);
+          ~contig_busy & ~count_busy & ~(|req_valid) & ~(|sum_pending) & ~(|rec_valid);
   end
 
   assign engine_idle = engine_idle_reg;
@@ -629,13 +643,13 @@ module kn_top #(
       .m_start_last  (start_last),
       .m_start_bases (start_bases),
       .m_start_nmask (start_nmask),
-      .m_sum_valid   (sum_valid[CLUSTERS]),
-      .m_sum_ready   (sum_ready[CLUSTERS]),
-      .m_sum_epoch   (sum_epoch[CLUSTERS*`KN_EPOCH_W+:`KN_EPOCH_W]),
-      .m_sum_read    (sum_read[CLUSTERS*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
-      .m_sum_status  (sum_status[CLUSTERS*`KN_STATUS_W+:`KN_STATUS_W]),
-      .m_sum_flags   (sum_flags[CLUSTERS*`KN_FLAG_W+:`KN_FLAG_W]),
-      .m_sum_payload (sum_payload[CLUSTERS*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]),
+      .m_sum_valid   (src_sum_valid[CLUSTERS]),
+      .m_sum_ready   (src_sum_ready[CLUSTERS]),
+      .m_sum_epoch   (src_sum_epoch[CLUSTERS*`KN_EPOCH_W+:`KN_EPOCH_W]),
+      .m_sum_read    (src_sum_read[CLUSTERS*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
+      .m_sum_status  (src_sum_status[CLUSTERS*`KN_STATUS_W+:`KN_STATUS_W]),
+      .m_sum_flags   (src_sum_flags[CLUSTERS*`KN_FLAG_W+:`KN_FLAG_W]),
+      .m_sum_payload (src_sum_payload[CLUSTERS*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]),
       .m_err_valid   (err_valid[1]),
       .m_err_ring    (err_ring[1*`KN_RING_W+:`KN_RING_W]),
       .m_err_code    (err_code[1*`KN_STATUS_W+:`KN_STATUS_W]),
@@ -719,6 +733,104 @@ module kn_top #(
       .m_err_code   (err_code[2*`KN_STATUS_W+:`KN_STATUS_W]),
       .busy         (ret_busy)
   );
+
+  // Summaries and records reach the result writer through register slices,
+  // which take its wide accept logic off the clusters' output queues. A
+  // context sends its summary once its last record is in the record slice,
+  // so a summary is held back while a record of its context, or any record
+  // behind a full slice, is still there. Once offered it stays offered.
+  genvar source;
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_slice
+      localparam FIELDS_W = `KN_EPOCH_W + `KN_READ_IDX_W + `KN_STATUS_W + `KN_FLAG_W +
+          `KN_SUM_PAYLOAD_W;
+      wire [FIELDS_W-1:0] fields_in = {
+        src_sum_epoch[source*`KN_EPOCH_W+:`KN_EPOCH_W],
+        src_sum_read[source*`KN_READ_IDX_W+:`KN_READ_IDX_W],
+        src_sum_status[source*`KN_STATUS_W+:`KN_STATUS_W],
+        src_sum_flags[source*`KN_FLAG_W+:`KN_FLAG_W],
+        src_sum_payload[source*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]
+      };
+      wire [FIELDS_W-1:0] fields_out;
+
+      assign {sum_epoch[source*`KN_EPOCH_W+:`KN_EPOCH_W],
+              sum_read[source*`KN_READ_IDX_W+:`KN_READ_IDX_W],
+              sum_status[source*`KN_STATUS_W+:`KN_STATUS_W],
+              sum_flags[source*`KN_FLAG_W+:`KN_FLAG_W],
+              sum_payload[source*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]} = fields_out;
+
+      if (source < CLUSTERS) begin : g_context
+        wire slice_valid;
+        wire [CTX_W-1:0] slice_ctx;
+        wire record_slice_full;
+        wire record_behind;
+        reg offered_reg;
+
+        kn_skid #(
+            .WIDTH(`KN_EPOCH_W + `KN_RECORD_W + CTX_W)
+        ) u_record_slice (
+            .clk(clk),
+            .rst_n(rst_n),
+            .s_valid(src_rec_valid[source]),
+            .s_ready(src_rec_ready[source]),
+            .s_data({
+              src_rec_epoch[source*`KN_EPOCH_W+:`KN_EPOCH_W],
+              src_rec_data[source*`KN_RECORD_W+:`KN_RECORD_W],
+              src_rec_ctx[source*CTX_W+:CTX_W]
+            }),
+            .m_valid(rec_valid[source]),
+            .m_ready(rec_ready[source]),
+            .m_data({
+              rec_epoch[source*`KN_EPOCH_W+:`KN_EPOCH_W],
+              rec_data[source*`KN_RECORD_W+:`KN_RECORD_W],
+              rec_ctx[source*CTX_W+:CTX_W]
+            })
+        );
+
+        kn_skid #(
+            .WIDTH(FIELDS_W + CTX_W)
+        ) u_slice (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(src_sum_valid[source]),
+            .s_ready(src_sum_ready[source]),
+            .s_data ({fields_in, src_sum_ctx[source*CTX_W+:CTX_W]}),
+            .m_valid(slice_valid),
+            .m_ready(sum_ready[source] & sum_valid[source]),
+            .m_data ({fields_out, slice_ctx})
+        );
+
+        // The record slice's second entry is full exactly while it refuses input
+        assign record_slice_full = ~src_rec_ready[source];
+        assign record_behind = rec_valid[source] &
+            (record_slice_full | (rec_ctx[source*CTX_W+:CTX_W] == slice_ctx));
+
+        always @(posedge clk) begin
+          if (!rst_n) offered_reg <= 1'b0;
+          else offered_reg <= sum_valid[source] & ~sum_ready[source];
+        end
+
+        assign sum_valid[source] = slice_valid & (offered_reg | ~record_behind);
+        assign sum_ctx[source*CTX_W+:CTX_W] = slice_ctx;
+        assign sum_pending[source] = slice_valid;
+      end else begin : g_plain
+        kn_skid #(
+            .WIDTH(FIELDS_W)
+        ) u_slice (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(src_sum_valid[source]),
+            .s_ready(src_sum_ready[source]),
+            .s_data (fields_in),
+            .m_valid(sum_valid[source]),
+            .m_ready(sum_ready[source]),
+            .m_data (fields_out)
+        );
+
+        assign sum_pending[source] = sum_valid[source];
+      end
+    end
+  endgenerate
 
   kn_loc_contig #(
       .CLUSTERS(CLUSTERS),
@@ -819,19 +931,19 @@ module kn_top #(
           .s_start_bases   (start_bases),
           .s_start_nmask   (start_nmask),
           .free_count      (cluster_free[c*(CTX_W+1)+:CTX_W+1]),
-          .m_sum_valid     (sum_valid[c]),
-          .m_sum_ready     (sum_ready[c]),
-          .m_sum_epoch     (sum_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
-          .m_sum_read      (sum_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
-          .m_sum_status    (sum_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
-          .m_sum_flags     (sum_flags[c*`KN_FLAG_W+:`KN_FLAG_W]),
-          .m_sum_payload   (sum_payload[c*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]),
-          .m_sum_ctx       (sum_ctx[c*CTX_W+:CTX_W]),
-          .m_rec_valid     (rec_valid[c]),
-          .m_rec_ready     (rec_ready[c]),
-          .m_rec_epoch     (rec_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
-          .m_rec_data      (rec_data[c*`KN_RECORD_W+:`KN_RECORD_W]),
-          .m_rec_ctx       (rec_ctx[c*CTX_W+:CTX_W]),
+          .m_sum_valid     (src_sum_valid[c]),
+          .m_sum_ready     (src_sum_ready[c]),
+          .m_sum_epoch     (src_sum_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
+          .m_sum_read      (src_sum_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
+          .m_sum_status    (src_sum_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
+          .m_sum_flags     (src_sum_flags[c*`KN_FLAG_W+:`KN_FLAG_W]),
+          .m_sum_payload   (src_sum_payload[c*`KN_SUM_PAYLOAD_W+:`KN_SUM_PAYLOAD_W]),
+          .m_sum_ctx       (src_sum_ctx[c*CTX_W+:CTX_W]),
+          .m_rec_valid     (src_rec_valid[c]),
+          .m_rec_ready     (src_rec_ready[c]),
+          .m_rec_epoch     (src_rec_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
+          .m_rec_data      (src_rec_data[c*`KN_RECORD_W+:`KN_RECORD_W]),
+          .m_rec_ctx       (src_rec_ctx[c*CTX_W+:CTX_W]),
           .s_loc_valid     (loc_valid[c]),
           .s_loc_ready     (loc_ready[c]),
           .s_loc_epoch     (loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),

@@ -3,7 +3,8 @@
 
 module kn_top_chk #(
     parameter CLUSTERS = 4,
-    parameter SOURCES  = CLUSTERS + 1
+    parameter SOURCES  = CLUSTERS + 1,
+    parameter CTX_W    = 9
 ) (
     input                                  clk,
     input                                  rst_n,
@@ -20,11 +21,16 @@ module kn_top_chk #(
     input [                  CLUSTERS-1:0] cluster_request,
     input [                CLUSTERS*2-1:0] cluster_port,
     input [       CLUSTERS*`KN_LINE_W-1:0] cluster_line,
-    input [        `KN_PORTS*CLUSTERS-1:0] port_request
+    input [        `KN_PORTS*CLUSTERS-1:0] port_request,
+    input [                   SOURCES-1:0] summary_valid,
+    input [                   SOURCES-1:0] summary_ready,
+    input [            CLUSTERS*CTX_W-1:0] summary_ctx,
+    input [                  CLUSTERS-1:0] record_valid,
+    input [            CLUSTERS*CTX_W-1:0] record_ctx
 );
 
   localparam int INC_W = `KN_CNT_INC_W;
-  localparam int LATENCY = 3;
+  localparam int LATENCY = 4;
 
   // Every counter's events fit its increment
   initial begin
@@ -47,21 +53,18 @@ module kn_top_chk #(
     expected[`KN_CNT_POSITIONS*INC_W+:INC_W] = INC_W'(event_position);
   end
 
-  // No event lost or doubled: each increment is the events of three cycles
+  // Clears and resets of the last four cycles
+  logic [LATENCY-1:0] clear_history;
+  always_ff @(posedge clk) clear_history <= {clear_history[LATENCY-2:0], counter_clear | !rst_n};
+
+  // No event lost or doubled: each increment is the events of four cycles
   // before, unless a clear or reset came in between
   for (genvar c = 0; c < `KN_COUNTERS; c++) begin : g_counter
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n, LATENCY
-    ) && !$past(
-        counter_clear, 1
-    ) && !$past(
-        counter_clear, 2
-    ) && !$past(
-        counter_clear, 3
-    ) |-> count_inc[c*INC_W+:INC_W] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n) clear_history == '0 |->
+                     count_inc[c*INC_W+:INC_W] == $past(
         expected[c*INC_W+:INC_W], LATENCY
     ))
-    else $error("kn_top_chk: counter %0d increment is not the events of three cycles before", c);
+    else $error("kn_top_chk: counter %0d increment is not the events of four cycles before", c);
   end
 
   // A cluster's line read goes to exactly one port, the fold of its line
@@ -94,11 +97,30 @@ module kn_top_chk #(
     else $error("kn_top_chk: cluster %0d port request without a line read", k);
   end
 
+  // A summary reaches the result writer only after every record of its
+  // context, and an offered summary stays offered
+  for (genvar k = 0; k < CLUSTERS; k++) begin : g_order
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     summary_valid[k] && summary_ready[k] && record_valid[k] |->
+                     record_ctx[k*CTX_W+:CTX_W] != summary_ctx[k*CTX_W+:CTX_W])
+    else
+      $error(
+          "kn_top_chk: cluster %0d summary of context %0d passed one of its records",
+          k,
+          summary_ctx[k*CTX_W+:CTX_W]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     summary_valid[k] && !summary_ready[k] |=> summary_valid[k])
+    else $error("kn_top_chk: cluster %0d summary withdrawn before it was taken", k);
+  end
+
 endmodule
 
 bind kn_top kn_top_chk #(
     .CLUSTERS(CLUSTERS),
-    .SOURCES (SOURCES)
+    .SOURCES (SOURCES),
+    .CTX_W   (CTX_W)
 ) top_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -115,5 +137,10 @@ bind kn_top kn_top_chk #(
     .cluster_request(req_valid),
     .cluster_port   (req_port),
     .cluster_line   (req_line),
-    .port_request   (mp_req_valid)
+    .port_request   (mp_req_valid),
+    .summary_valid  (sum_valid),
+    .summary_ready  (sum_ready),
+    .summary_ctx    (sum_ctx),
+    .record_valid   (rec_valid),
+    .record_ctx     (rec_ctx)
 );
