@@ -10,6 +10,9 @@
   int poll_gap = 64;
   bit verbose;
 
+  // Index build options of the model, such as the high area bases (2)
+  int index_options;
+
   // Watchdog armed while the testbench waits on the engine
   bit waiting;
 
@@ -1225,6 +1228,7 @@
     axil.read_check(`KN_REG_ID, `KN_ID_VALUE);
     axil.read_check(`KN_REG_VERSION, `KN_VERSION_VALUE);
     axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_ffff);
-    build_index(model_seed, genome_length, sample_shift);
+    void'($value$plusargs("index_options=%d", index_options));
+    build_index(model_seed, genome_length, sample_shift, index_options);
     for (int q = 0; q < rings; q++) ring_setup(q, size_log2, cpl_log2);
   endtask

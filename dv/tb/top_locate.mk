@@ -3,7 +3,8 @@
 TOP_TESTS += test-top-locate test-top-locate-cap test-top-locate-overflow \
 	test-top-locate-err-sample test-top-locate-sentinel test-top-locate-shift0 \
 	test-top-locate-shift7 test-top-locate-palindrome test-top-locate-boundary \
-	test-top-locate-contigs test-top-locate-sample-edge test-top-locate-contig-reload \
+	test-top-locate-contigs test-top-locate-sample-edge test-top-locate-sample-edge-high \
+	test-top-locate-contig-reload \
 	test-top-locate-caps test-top-locate-abort test-top-locate-abort-full \
 	test-top-locate-dram-error test-top-locate-dram-error-full test-top-locate-reset \
 	test-top-locate-random-s1 test-top-locate-random-s2 test-top-locate-random-full
@@ -41,6 +42,10 @@ test-top-locate-contigs:
 
 test-top-locate-sample-edge:
 	@$(call TOP_TEST,test-top-locate-sample-edge,77,locate_sample_edge,$(TOP_SMALL) +sample_shift=3)
+
+test-top-locate-sample-edge-high:
+	@$(call TOP_TEST,test-top-locate-sample-edge-high,80,locate_sample_edge,$(TOP_SMALL) \
+	  +sample_shift=3 +index_options=2)
 
 test-top-locate-contig-reload:
 	@$(call TOP_TEST,test-top-locate-contig-reload,78,locate_contig_reload,$(TOP_SMALL))
