@@ -1,0 +1,407 @@
+// Sample reads of the walk engine: address, line reads, and the join of returned bytes
+`include "kn_defs.vh"
+
+// A walk at a sampled row r needs the five bytes at SAMPLE_BASE + 5 * (r >> s).
+// The issue side finds the address in three stages, records the entry's byte
+// offset per walk, and sends one aligned line read, or two when the entry
+// straddles a line. The return side takes one line a cycle and never stalls: it
+// picks the walk's bytes out of the line, keeps the first half of a straddling
+// entry until the other arrives, and hands each finished sample to its bank.
+module kn_loc_walk_sample #(
+    parameter WALKS  = 512,
+    parameter WALK_W = $clog2(WALKS)
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [`KN_MEM_ADDR_W-1:0] cfg_sample_base,
+    input  wire [  `KN_SSHIFT_W-1:0] cfg_sample_shift,
+    // sample reads wanted, one stream per bank
+    input  wire [               1:0] s_req_valid,
+    output wire [               1:0] s_req_ready,
+    input  wire [  2*(WALK_W-1)-1:0] s_req_walk,
+    input  wire [   2*`KN_ROW_W-1:0] s_req_row,
+    // line reads
+    output wire                      m_mem_valid,
+    input  wire                      m_mem_ready,
+    output wire [    `KN_LINE_W-1:0] m_mem_line,
+    output wire [    `KN_MTAG_W-1:0] m_mem_tag,
+    // returned lines, never stalled
+    input  wire                      s_fill_valid,
+    input  wire [    `KN_MTAG_W-1:0] s_fill_tag,
+    input  wire [`KN_MEM_DATA_W-1:0] s_fill_data,
+    input  wire [    `KN_MERR_W-1:0] s_fill_err,
+    // finished samples
+    output wire                      m_cmp_valid,
+    output wire [        WALK_W-1:0] m_cmp_walk,
+    output wire [  `KN_SAMPLE_W-1:0] m_cmp_value,
+    output wire [  `KN_STATUS_W-1:0] m_cmp_status,
+    output wire                      busy
+);
+
+  localparam ROW_W = `KN_ROW_W;
+  localparam ADDR_W = `KN_MEM_ADDR_W;
+  localparam LINE_W = `KN_LINE_W;
+  localparam BANK_W = WALK_W - 1;
+  localparam LOW_W = ADDR_W / 2;
+  localparam HIGH_W = ADDR_W - LOW_W;
+  localparam OFS_W = 6;
+  localparam SAMPLE_W = `KN_SAMPLE_W;
+  localparam ERR_W = `KN_MERR_W;
+  localparam DATA_W = `KN_MEM_DATA_W;
+  localparam WINDOW_W = 96;
+  localparam INDEX_PAD = `KN_MTAG_W - 2 - WALK_W - 1;
+
+  // An entry at byte offset 60 to 63 runs into the next line
+  localparam [OFS_W-1:0] STRADDLE_OFS = 6'd60;
+
+  reg [ADDR_W-1:0] base_reg;
+  reg [`KN_SSHIFT_W-1:0] shift_reg;
+
+  always @(posedge clk) begin
+    base_reg  <= cfg_sample_base;
+    shift_reg <= cfg_sample_shift;
+  end
+
+  // Issue: pick a bank
+  //
+  // The three address stages never stall. A request is taken only while the
+  // line queue behind them has room for all in flight, so the ports' ready
+  // never reaches the banks' queues.
+  localparam LINE_DEPTH = 4;
+  localparam HELD_W = $clog2(LINE_DEPTH + 1);
+  localparam [HELD_W-1:0] HELD_LIMIT = LINE_DEPTH[HELD_W-1:0];
+  localparam LINE_ENTRY_W = WALK_W + LINE_W + OFS_W;
+
+  wire [1:0] grant;
+  wire grant_index;
+  reg room_reg;
+  reg [HELD_W-1:0] held_reg;
+  wire take = (|s_req_valid) && room_reg;
+  wire line_pop;
+  wire [HELD_W-1:0] held_next = held_reg + {{(HELD_W - 1) {1'b0}}, take} -
+      {{(HELD_W - 1) {1'b0}}, line_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= {HELD_W{1'b0}};
+      room_reg <= 1'b0;
+    end else begin
+      held_reg <= held_next;
+      room_reg <= (held_next < HELD_LIMIT);
+    end
+  end
+
+  kn_rr_arb #(
+      .N(2)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (s_req_valid),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .advance    (take)
+  );
+
+  assign s_req_ready = grant & {2{room_reg}};
+
+  // I1: sample index r >> s
+  reg i1_valid_reg;
+  reg [WALK_W-1:0] i1_walk_reg;
+  reg [ROW_W-1:0] i1_row_reg;
+
+  // I2: low half of base + 4x + x
+  reg i2_valid_reg;
+  reg [WALK_W-1:0] i2_walk_reg;
+  reg [ROW_W-1:0] i2_index_reg;
+
+  // I3: high half
+  reg i3_valid_reg;
+  reg [WALK_W-1:0] i3_walk_reg;
+  reg [LOW_W+1:0] i3_low_reg;
+  reg [HIGH_W-1:0] i3_times_four_reg;
+  reg [HIGH_W-1:0] i3_index_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i1_valid_reg <= 1'b0;
+      i2_valid_reg <= 1'b0;
+      i3_valid_reg <= 1'b0;
+    end else begin
+      i1_valid_reg <= take;
+      i2_valid_reg <= i1_valid_reg;
+      i3_valid_reg <= i2_valid_reg;
+    end
+  end
+
+  wire [ROW_W-1:0] index = i1_row_reg >> shift_reg;
+  wire [ADDR_W-1:0] index_times_four = {i2_index_reg[ADDR_W-3:0], 2'b00};
+  wire [LOW_W+1:0] low_sum = {2'b00, base_reg[LOW_W-1:0]} + {2'b00, index_times_four[LOW_W-1:0]} +
+      {2'b00, i2_index_reg[LOW_W-1:0]};
+  wire [HIGH_W-1:0] high_sum = base_reg[ADDR_W-1:LOW_W] + i3_times_four_reg + i3_index_high_reg +
+      {{(HIGH_W - 2) {1'b0}}, i3_low_reg[LOW_W+1:LOW_W]};
+  wire [ADDR_W-1:0] address = {high_sum, i3_low_reg[LOW_W-1:0]};
+  wire [OFS_W-1:0] offset = address[OFS_W-1:0];
+
+  // Addresses wrap at 2^40, so the index bits above 40 do not matter
+  wire unused_index = &{1'b0, i2_index_reg[ADDR_W-1:ADDR_W-2]};
+
+  always @(posedge clk) begin
+    i1_walk_reg <= {grant_index ? s_req_walk[BANK_W+:BANK_W] : s_req_walk[0+:BANK_W], grant_index};
+    i1_row_reg <= grant_index ? s_req_row[ROW_W+:ROW_W] : s_req_row[0+:ROW_W];
+    i2_walk_reg <= i1_walk_reg;
+    i2_index_reg <= index;
+    i3_walk_reg <= i2_walk_reg;
+    i3_low_reg <= low_sum;
+    i3_times_four_reg <= index_times_four[ADDR_W-1:LOW_W];
+    i3_index_high_reg <= i2_index_reg[ADDR_W-1:LOW_W];
+  end
+
+  // Line queue
+  wire line_valid;
+  wire [LINE_ENTRY_W-1:0] line_entry;
+  wire line_push_ready;
+  wire [$clog2(LINE_DEPTH+1)-1:0] line_count;
+
+  kn_fifo #(
+      .WIDTH(LINE_ENTRY_W),
+      .DEPTH(LINE_DEPTH)
+  ) u_lines (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(i3_valid_reg),
+      .s_ready(line_push_ready),
+      .s_data ({i3_walk_reg, address[ADDR_W-1:OFS_W], offset}),
+      .m_valid(line_valid),
+      .m_ready(line_pop),
+      .m_data (line_entry),
+      .count  (line_count)
+  );
+
+  // The credit keeps the line queue from filling
+  wire unused_lines = &{1'b0, line_push_ready, line_count};
+
+  // Line read: the second beat of a straddling entry follows the first. A
+  // skid buffer keeps the ports' ready off the line queue.
+  reg out_valid_reg;
+  reg [WALK_W-1:0] out_walk_reg;
+  reg [LINE_W-1:0] out_line_reg;
+  reg out_half_reg;
+  reg out_straddle_reg;
+  wire out_ready;
+
+  wire out_free = !out_valid_reg || (out_ready && (out_half_reg || !out_straddle_reg));
+
+  assign line_pop = out_free && line_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) out_valid_reg <= 1'b0;
+    else if (out_free) out_valid_reg <= line_valid;
+  end
+
+  always @(posedge clk) begin
+    if (out_free) begin
+      out_walk_reg     <= line_entry[LINE_ENTRY_W-1-:WALK_W];
+      out_line_reg     <= line_entry[OFS_W+:LINE_W];
+      out_half_reg     <= 1'b0;
+      out_straddle_reg <= (line_entry[OFS_W-1:0] >= STRADDLE_OFS);
+    end else if (out_ready) begin
+      out_half_reg <= 1'b1;
+      out_line_reg <= out_line_reg + {{(LINE_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  kn_skid #(
+      .WIDTH(LINE_W + `KN_MTAG_W)
+  ) u_read (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(out_valid_reg),
+      .s_ready(out_ready),
+      .s_data ({out_line_reg, `KN_MTAG_SAMPLE, {INDEX_PAD{1'b0}}, out_walk_reg, out_half_reg}),
+      .m_valid(m_mem_valid),
+      .m_ready(m_mem_ready),
+      .m_data ({m_mem_line, m_mem_tag})
+  );
+
+  // R0: the returned line is registered before the offset lookup, to keep
+  // the fill queues' routing off the offset table's read mux
+  reg r0_valid_reg;
+  reg [WALK_W-1:0] r0_walk_reg;
+  reg r0_half_reg;
+  reg [ERR_W-1:0] r0_err_reg;
+  reg [DATA_W-1:0] r0_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r0_valid_reg <= 1'b0;
+    else r0_valid_reg <= s_fill_valid;
+  end
+
+  always @(posedge clk) begin
+    r0_walk_reg <= s_fill_tag[1+:WALK_W];
+    r0_half_reg <= s_fill_tag[0];
+    r0_err_reg  <= s_fill_err;
+    r0_data_reg <= s_fill_data;
+  end
+
+  // The kind bits are SAMPLE and the pad is zero
+  wire unused_tag = &{1'b0, s_fill_tag[`KN_MTAG_W-1:1+WALK_W]};
+
+  // Byte offset of each walk's entry, written as its address is found
+  wire [OFS_W-1:0] fill_offset;
+
+  kn_ram_1r1w #(
+      .WIDTH(OFS_W),
+      .DEPTH(WALKS)
+  ) u_offsets (
+      .clk  (clk),
+      .wen  (i3_valid_reg),
+      .waddr(i3_walk_reg),
+      .wdata(offset),
+      .ren  (r0_valid_reg),
+      .raddr(r0_walk_reg),
+      .rdata(fill_offset)
+  );
+
+  // R1: the line and its walk's offset
+  reg r1_valid_reg;
+  reg [WALK_W-1:0] r1_walk_reg;
+  reg r1_half_reg;
+  reg [ERR_W-1:0] r1_err_reg;
+  reg [DATA_W-1:0] r1_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r1_valid_reg <= 1'b0;
+    else r1_valid_reg <= r0_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    r1_walk_reg <= r0_walk_reg;
+    r1_half_reg <= r0_half_reg;
+    r1_err_reg  <= r0_err_reg;
+    r1_data_reg <= r0_data_reg;
+  end
+
+  // Twelve bytes from the entry's 8-byte group, and the high bytes of a
+  // straddling entry from the start of its second line
+  wire [DATA_W+WINDOW_W-1:0] padded = {{WINDOW_W{1'b0}}, r1_data_reg};
+  wire [WINDOW_W-1:0] window = padded[{1'b0, fill_offset[OFS_W-1:3], 6'd0}+:WINDOW_W];
+  reg [SAMPLE_W-1:0] high_bytes;
+
+  always @* begin
+    case (fill_offset[1:0])
+      2'd0: high_bytes = {r1_data_reg[7:0], 32'd0};
+      2'd1: high_bytes = {r1_data_reg[15:0], 24'd0};
+      2'd2: high_bytes = {r1_data_reg[23:0], 16'd0};
+      default: high_bytes = {r1_data_reg[31:0], 8'd0};
+    endcase
+  end
+
+  // R2: pick the bytes of this half
+  reg r2_valid_reg;
+  reg [WALK_W-1:0] r2_walk_reg;
+  reg r2_half_reg;
+  reg [ERR_W-1:0] r2_err_reg;
+  reg [OFS_W-1:0] r2_offset_reg;
+  reg [WINDOW_W-1:0] r2_window_reg;
+  reg [SAMPLE_W-1:0] r2_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r2_valid_reg <= 1'b0;
+    else r2_valid_reg <= r1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    r2_walk_reg   <= r1_walk_reg;
+    r2_half_reg   <= r1_half_reg;
+    r2_err_reg    <= r1_err_reg;
+    r2_offset_reg <= fill_offset;
+    r2_window_reg <= window;
+    r2_high_reg   <= high_bytes;
+  end
+
+  wire [SAMPLE_W-1:0] low_bytes = r2_window_reg[{1'b0, r2_offset_reg[2:0], 3'd0}+:SAMPLE_W];
+  wire [SAMPLE_W-1:0] part = r2_half_reg ? r2_high_reg : low_bytes;
+
+  // R3: join the halves of a straddling entry
+  localparam PART_W = SAMPLE_W + ERR_W;
+
+  reg r3_valid_reg;
+  reg [WALK_W-1:0] r3_walk_reg;
+  reg r3_straddle_reg;
+  reg [PART_W-1:0] r3_part_reg;
+  reg [WALKS-1:0] pending_reg;
+  reg bypass_valid_reg;
+  reg [PART_W-1:0] bypass_reg;
+  wire [PART_W-1:0] stored;
+
+  wire first_half = r3_valid_reg && r3_straddle_reg && !pending_reg[r3_walk_reg];
+  wire complete = r3_valid_reg && !first_half;
+  wire [PART_W-1:0] other = bypass_valid_reg ? bypass_reg : stored;
+  wire [PART_W-1:0] joined = r3_straddle_reg ? (r3_part_reg | other) : r3_part_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r3_valid_reg <= 1'b0;
+    else r3_valid_reg <= r2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    r3_walk_reg     <= r2_walk_reg;
+    r3_straddle_reg <= (r2_offset_reg >= STRADDLE_OFS);
+    r3_part_reg     <= {part, r2_err_reg};
+  end
+
+  // A first half stored in this cycle is read back by the next line of the
+  // same walk, which the RAM would still show as old data
+  always @(posedge clk) begin
+    if (!rst_n) bypass_valid_reg <= 1'b0;
+    else bypass_valid_reg <= first_half && r2_valid_reg && (r2_walk_reg == r3_walk_reg);
+  end
+
+  always @(posedge clk) begin
+    bypass_reg <= r3_part_reg;
+  end
+
+  kn_ram_1r1w #(
+      .WIDTH(PART_W),
+      .DEPTH(WALKS)
+  ) u_partial (
+      .clk  (clk),
+      .wen  (first_half),
+      .waddr(r3_walk_reg),
+      .wdata(r3_part_reg),
+      .ren  (r2_valid_reg),
+      .raddr(r2_walk_reg),
+      .rdata(stored)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) pending_reg <= {WALKS{1'b0}};
+    else if (r3_valid_reg && r3_straddle_reg) pending_reg[r3_walk_reg] <= first_half;
+  end
+
+  // Finished sample
+  reg cmp_valid_reg;
+  reg [WALK_W-1:0] cmp_walk_reg;
+  reg [SAMPLE_W-1:0] cmp_value_reg;
+  reg cmp_failed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cmp_valid_reg <= 1'b0;
+    else cmp_valid_reg <= complete;
+  end
+
+  always @(posedge clk) begin
+    cmp_walk_reg   <= r3_walk_reg;
+    cmp_value_reg  <= joined[ERR_W+:SAMPLE_W];
+    cmp_failed_reg <= (joined[ERR_W-1:0] != {ERR_W{1'b0}});
+  end
+
+  assign m_cmp_valid = cmp_valid_reg;
+  assign m_cmp_walk = cmp_walk_reg;
+  assign m_cmp_value = cmp_value_reg;
+  assign m_cmp_status = cmp_failed_reg ? `KN_ST_MEM_ERROR : `KN_ST_OK;
+
+  assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || line_valid || out_valid_reg || m_mem_valid || r1_valid_reg ||
+      r2_valid_reg || r3_valid_reg || cmp_valid_reg || r0_valid_reg;
+
+endmodule
