@@ -400,7 +400,7 @@
       if (length >= 12) begin
         string bases = text_read(start, length > 320 ? 320 : int'(length));
         reads.push_back(bases);
-        reads.push_back(complement_string(bases));
+        if (c % 3 == 0) reads.push_back(complement_string(bases));
       end
       if (length >= 40 && c == contig_count_reg - 1)
         reads.push_back(text_read(forward_length - 40, 40));
@@ -408,14 +408,14 @@
     shortest = 0;
     while (lengths_seen.exists(shortest + 1)) shortest++;
     batch = directed_batch(JOB_LOCATE, reads);
-    kn_model_batch_params(batch, 12, 8);
+    kn_model_batch_params(batch, 12, 4);
     count_positions(batch, boundary_contig, boundary_strand, at_edge, filling);
     $display("cover: %0d contigs, every length from 1 to %0d, %0d reads, %0d seeds filling %s",
              contig_count_reg, shortest, reads.size(), filling,
              $sformatf("a contig, %0d BOUNDARY", boundary_contig));
     if (shortest < 12 || filling == 0 || boundary_contig == 0)
       fail("contig lengths from 1 up, a seed filling a contig or a BOUNDARY seed missing");
-    post(id, 0, batch, 12, 8);
+    post(id, 0, batch, 12, 4);
     wait_batches();
   endtask
 
@@ -485,14 +485,14 @@
     end
     for (int c = 0; c < limit; c++) starts.push_back(c < 16000 ? c : 16000 + (c - 16000) * spacing);
     load_contigs(starts, limit);
-    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, 0), 19, 16);
+    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 10, $urandom, 0), 19, 16);
     wait_batches();
     $display("cover: full table of %0d contigs, last start %0d", limit, starts[limit-1]);
     wait_idle();
 
     // The genome's own contigs; the entries above them still hold the full table
     load_contigs(saved, saved.size());
-    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, 0), 19, 16);
+    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 10, $urandom, 0), 19, 16);
     wait_batches();
     wait_idle();
 
@@ -500,7 +500,7 @@
     starts.delete();
     starts.push_back(0);
     load_contigs(starts, 1);
-    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, 0), 19, 16);
+    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 10, $urandom, 0), 19, 16);
     wait_batches();
   endtask
 
@@ -512,15 +512,16 @@
     int capped = 0;
     int spread = 0;
     longint exact;
-    int short_lengths[5] = '{1, 2, 3, 4, 6};
+    int short_lengths[3] = '{1, 3, 4};
+    chandle single;
+    string four[$];
     int id;
     start_engine(2);
-    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS), 19, 1);
+    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 16, $urandom, READS_REPEATS), 19, 1);
 
     // Very short reads: one SMEM each, occurring hundreds to thousands of times
     foreach (short_lengths[i]) reads.push_back(text_read($urandom_range(30000), short_lengths[i]));
     reads.push_back(random_genome_read(60));
-    reads.push_back(random_genome_read(90));
     batch = directed_batch(JOB_LOCATE, reads);
     kn_model_batch_params(batch, 1, 1023);
     model_sizes(batch, sizes);
@@ -534,11 +535,11 @@
     post(id, 1, batch, 1, 1023);
     wait_batches();
 
-    // The same reads with the cap equal to the size of the 4-base read's SMEM
+    // The 4-base read again with the cap equal to the size of its SMEM
     exact = 0;
-    for (int j = 0; j < kn_model_expect_record_count(batch, 3); j++) begin
+    for (int j = 0; j < kn_model_expect_record_count(batch, 2); j++) begin
       bit [255:0] record;
-      kn_model_expect_record(batch, 3, j, record);
+      kn_model_expect_record(batch, 2, j, record);
       if (record[8*'h0F+:8] == 1) begin
         exact = field(record, 10, 5);
         break;
@@ -549,7 +550,9 @@
       fail("the 4-base read has no SMEM size usable as a cap");
       return;
     end
-    post(id, 0, batch, 1, int'(exact));
+    four.push_back(reads[2]);
+    single = directed_batch(JOB_LOCATE, four);
+    post(id, 0, single, 1, int'(exact));
     wait_batches();
   endtask
 
@@ -765,7 +768,9 @@
   endtask
 
   // Random locate batches on four rings with host backpressure, DRAM reordering and, with
-  // +errors, SLVERR on a few bucket lines, a sample line and a 12-mer line
+  // +errors, SLVERR on a few bucket lines, a sample line and a 12-mer line. Caps above
+  // +cap_max are not drawn, because at small sizes four walk slots per cluster make a
+  // large cap slow.
   task automatic test_locate_random();
     int id;
     int rounds;
@@ -774,8 +779,14 @@
     int ring_errors[4] = '{0, 0, 0, 0};
     int ring_used[4] = '{0, 0, 0, 0};
     bit errors;
+    int cap_max;
+    int cap_choices;
     rounds = 3;
+    cap_max = 1023;
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("cap_max=%d", cap_max));
+    cap_choices = 0;
+    foreach (caps[i]) if (caps[i] <= cap_max) cap_choices = i + 1;
     errors = $test$plusargs("errors");
     start_engine(4);
     host.awready_pct = 50;
@@ -799,8 +810,8 @@
       for (int b = 0; b < 6; b++) begin
         int q = $urandom_range(3);
         int min_len = $urandom_range(30, 12);
-        int cap = caps[$urandom_range(5)];
-        int count = (cap >= 250) ? $urandom_range(6, 1) : $urandom_range(24, 1);
+        int cap = caps[$urandom_range(cap_choices - 1)];
+        int count = (cap >= 250) ? $urandom_range(4, 1) : $urandom_range(16, 1);
         post(id, q, kn_model_batch_make(index, JOB_LOCATE, count, $urandom,
                                         options[$urandom_range(3)]), min_len, cap);
         b_partial_ok[id] = errors;

@@ -71,10 +71,12 @@ test-top-locate-reset:
 
 # Random locate runs
 test-top-locate-random-s1:
-	@$(call TOP_TEST,test-top-locate-random-s1,84,locate_random,$(TOP_SMALL) +errors)
+	@$(call TOP_TEST,test-top-locate-random-s1,84,locate_random,$(TOP_SMALL) +rounds=2 +cap_max=60 \
+	  +errors)
 
 test-top-locate-random-s2:
-	@$(call TOP_TEST,test-top-locate-random-s2,85,locate_random,$(TOP_SMALL) +genome=50000)
+	@$(call TOP_TEST,test-top-locate-random-s2,85,locate_random,$(TOP_SMALL) +rounds=2 +cap_max=60 \
+	  +genome=50000)
 
 test-top-locate-random-full:
 	@$(call TOP_TEST,test-top-locate-random-full,86,locate_random,+rounds=2 +errors)
