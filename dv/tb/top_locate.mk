@@ -3,7 +3,8 @@
 TOP_TESTS += test-top-locate test-top-locate-cap test-top-locate-overflow \
 	test-top-locate-err-sample test-top-locate-sentinel test-top-locate-shift0 \
 	test-top-locate-shift7 test-top-locate-palindrome test-top-locate-boundary \
-	test-top-locate-contigs test-top-locate-sample-edge test-top-locate-contig-reload \
+	test-top-locate-contigs test-top-locate-sample-edge test-top-locate-sample-edge-high \
+	test-top-locate-contig-reload \
 	test-top-locate-caps test-top-locate-abort test-top-locate-abort-full \
 	test-top-locate-dram-error test-top-locate-dram-error-full test-top-locate-reset \
 	test-top-locate-random-s1 test-top-locate-random-s2 test-top-locate-random-full
@@ -42,6 +43,10 @@ test-top-locate-contigs:
 test-top-locate-sample-edge:
 	@$(call TOP_TEST,test-top-locate-sample-edge,77,locate_sample_edge,$(TOP_SMALL) +sample_shift=3)
 
+test-top-locate-sample-edge-high:
+	@$(call TOP_TEST,test-top-locate-sample-edge-high,80,locate_sample_edge,$(TOP_SMALL) \
+	  +sample_shift=3 +index_options=2)
+
 test-top-locate-contig-reload:
 	@$(call TOP_TEST,test-top-locate-contig-reload,78,locate_contig_reload,$(TOP_SMALL))
 
@@ -66,10 +71,12 @@ test-top-locate-reset:
 
 # Random locate runs
 test-top-locate-random-s1:
-	@$(call TOP_TEST,test-top-locate-random-s1,84,locate_random,$(TOP_SMALL) +errors)
+	@$(call TOP_TEST,test-top-locate-random-s1,84,locate_random,$(TOP_SMALL) +rounds=2 +cap_max=60 \
+	  +errors)
 
 test-top-locate-random-s2:
-	@$(call TOP_TEST,test-top-locate-random-s2,85,locate_random,$(TOP_SMALL) +genome=50000)
+	@$(call TOP_TEST,test-top-locate-random-s2,85,locate_random,$(TOP_SMALL) +rounds=2 +cap_max=60 \
+	  +genome=50000)
 
 test-top-locate-random-full:
 	@$(call TOP_TEST,test-top-locate-random-full,86,locate_random,+rounds=2 +errors)
