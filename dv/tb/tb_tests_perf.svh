@@ -690,7 +690,9 @@
     repeat (200) @(posedge clk);
     check_all_zero("200 cycles after COUNTER_CLEAR");
 
-    // LO then HI while running, and COUNTER_CLEAR under traffic
+    // LO then HI while running, and COUNTER_CLEAR under traffic. The index rewrite empties
+    // the cache, because at full size the whole test genome fits in it.
+    program_index(index);
     first_batch = batch_total;
     batch = kn_model_batch_make(index, JOB_SMEM, 64, $urandom, READS_NO_N);
     lengthen_short_reads(batch, 19);
@@ -699,7 +701,10 @@
     phase_reads = 64 + 128;
     previous = 0;
     ar_at_clear = seen_ar_total;
-    while (seen_ar_total < ar_at_clear + 300) @(posedge clk);
+    waiting = 1;
+    progress_cycle = cycle;
+    while (seen_ar_total < ar_at_clear + 100) @(posedge clk);
+    waiting = 0;
     check_counter5_live(previous, ar_at_clear, ar_at_clear);
     check_counter5_live(previous, ar_at_clear, ar_at_clear);
 
@@ -742,8 +747,8 @@
     if (values[3] < values[2])
       fail($sformatf("counter 3 (lookups) %0d below counter 2 (steps) %0d", values[3], values[2]));
     if (values[7] != 0) fail($sformatf("counter 7 counts %0d positions without locate", values[7]));
-    if (values[2] == 0 || values[5] == 0)
-      fail("counters 2 and 5 count nothing after a COUNTER_CLEAR under traffic");
+    if (values[5] == 0) fail("no DRAM read after the COUNTER_CLEAR under traffic");
+    if (values[2] == 0) fail("counter 2 counts nothing after the COUNTER_CLEAR under traffic");
     direct_reads += values[6];
 
     // Locate jobs from a cold cache
