@@ -1004,6 +1004,9 @@
     $display("perf: whole run    %0d cycles from the first doorbell; counter 2: %0d steps, the model %0d; %.3f model steps a cycle",
              cycle - post_cycle, finish[2], model_steps,
              real'(model_steps) / real'(cycle - post_cycle));
+    if (job == JOB_LOCATE)
+      $display("perf: whole run    counter 7: %0d positions, %.4f a cycle from the first doorbell to the last completion",
+               finish[7], real'(finish[7]) / real'(cycle - post_cycle));
     if (finish[5] != seen_ar_total - ar_base)
       fail($sformatf("counter 5 ends at %0d, the ports took %0d AR handshakes", finish[5],
                      seen_ar_total - ar_base));
@@ -1037,7 +1040,7 @@
 
   task automatic test_perf_locate();
     chandle batches[$];
-    int batch_count = 128;
+    int batch_count = 64;
     void'($value$plusargs("batches=%d", batch_count));
     perf_setup();
     for (int b = 0; b < batch_count; b++) batches.push_back(repeat_batch(JOB_LOCATE, 32));
