@@ -942,7 +942,7 @@
     steps_rate = real'(delta[2]) / real'(window_cycles);
     positions_rate = real'(delta[7]) / real'(window_cycles);
 
-    $display("perf: ==== %s", title);
+    $display("perf: ==== %s on a %0d-base genome", title, genome_length);
     $display("perf: mix          %0d reads in %0d batches on 16 rings, mean length %.1f, minimum length %0d, cap %0d, s = %0d",
              reads_total, batches.size(), real'(length_total) / real'(reads_total), min_len, cap,
              sample_shift);
@@ -1027,7 +1027,7 @@
     for (int b = 0; b < 48; b++)
       batches.push_back(kn_model_batch_make(index, JOB_COUNT, 128, $urandom,
                                             READS_NO_N | READS_EXACT));
-    perf_measure("test-top-perf-count: count jobs", JOB_COUNT, batches, 0, 0);
+    perf_measure("count jobs", JOB_COUNT, batches, 0, 0);
   endtask
 
   task automatic test_perf_smem();
@@ -1035,7 +1035,7 @@
     perf_setup();
     for (int b = 0; b < 64; b++)
       batches.push_back(kn_model_batch_make(index, JOB_SMEM, 64, $urandom, READS_NO_N));
-    perf_measure("test-top-perf-smem: SMEM jobs", JOB_SMEM, batches, 19, 0);
+    perf_measure("SMEM jobs", JOB_SMEM, batches, 19, 0);
   endtask
 
   task automatic test_perf_locate();
@@ -1044,7 +1044,7 @@
     void'($value$plusargs("batches=%d", batch_count));
     perf_setup();
     for (int b = 0; b < batch_count; b++) batches.push_back(repeat_batch(JOB_LOCATE, 32));
-    perf_measure("test-top-perf-locate: locate jobs on reads drawn from planted repeats",
+    perf_measure("locate jobs on reads drawn from planted repeats",
                  JOB_LOCATE, batches, 19, 100);
   endtask
 

@@ -18,7 +18,7 @@ endif
 
 .PHONY: test-top-long $(TOP_TESTS_LONG)
 
-# A run on a 4 Mb genome takes a few minutes, so the limit leaves a wide margin
+# A run on a 4 Mb genome takes two to eight minutes, so the limit leaves a wide margin
 $(TOP_TESTS_LONG): TEST_TIMEOUT = 2400
 
 test-top-long:
