@@ -14,6 +14,9 @@
   longint seen_ar_multi_cycles;
   bit seen_bucket_line[longint];
 
+  // Reads whose first bases the engine has fetched from host memory
+  longint seen_reads_fetched;
+
   // Port counts when the counters were last cleared
   longint base_ar_total;
   longint base_ar_bucket;
@@ -89,6 +92,24 @@
       seen_ar_total += handshakes;
       if (handshakes > 1) seen_ar_multi_cycles++;
       if (ar_trace) ar_history[cycle] = seen_ar_total;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reads_fetched = 0;
+    end else if (host_arvalid && host_arready) begin
+      automatic longint first = longint'(host_araddr);
+      automatic longint last = first + 32 * (longint'(host_arlen) + 1);
+      foreach (b_read_addr[id]) begin
+        longint base = b_read_addr[id];
+        if (first < base + 320 * b_count[id] && last > base) begin
+          longint low = (first <= base) ? 0 : (first - base + 319) / 320;
+          longint high = (last - 1 - base) / 320;
+          if (high > b_count[id] - 1) high = b_count[id] - 1;
+          if (high >= low) seen_reads_fetched += high - low + 1;
+        end
+      end
     end
   end
 
@@ -840,6 +861,8 @@
     longint start_port[4];
     longint start_bucket_port[4];
     longint ar_base;
+    longint start_fetched;
+    longint finish_fetched;
     longint start_seen_bucket;
     longint post_cycle;
     longint window_cycles;
@@ -906,6 +929,7 @@
       start_cut = start_last;
     end
     start_seen_bucket = seen_ar_bucket;
+    start_fetched = seen_reads_fetched;
     foreach (start_port[p]) begin
       start_port[p] = seen_ar_port[p];
       start_bucket_port[p] = seen_ar_bucket_port[p];
@@ -921,6 +945,7 @@
       fail($sformatf("counter 5 read %0d at the window end, no port count matches", finish[5]));
       finish_cut = finish_last;
     end
+    finish_fetched = seen_reads_fetched;
     window_cycles = finish_last - start_last;
     seen_delta = 0;
     foreach (seen_ar_port[p]) seen_delta += seen_ar_port[p] - start_port[p];
@@ -966,6 +991,8 @@
              delta[7], positions_rate, (delta[7] > 0) ? real'(delta[5]) / real'(delta[7]) : 0.0);
     $display("perf: ports        %0d AR handshakes in the window, %0d of them bucket reads; counter 5 matched the ports %0d and %0d cycles before its reads",
              seen_delta, seen_bucket_delta, start_last - start_cut, finish_last - finish_cut);
+    $display("perf: contexts     reads fetched less counter 1: %0d at the window start, %0d at its end, of %0d contexts",
+             start_fetched - start[1], finish_fetched - finish[1], CLUSTERS * CONTEXTS);
     $display("perf: ports        bucket reads a cycle at each port's own AR count %.3f %.3f %.3f %.3f (cross-check only)",
              real'(seen_ar_bucket_port[0] - start_bucket_port[0]) / real'(window_cycles),
              real'(seen_ar_bucket_port[1] - start_bucket_port[1]) / real'(window_cycles),
