@@ -303,16 +303,34 @@ pass.
 Result writer (kn_ret)
 ~~~~~~~~~~~~~~~~~~~~~~
 
+The result writer is split into five modules. ``kn_ret`` holds the epoch
+setup, the epoch table, the write responses and the error reports;
+``kn_ret_cpl`` allocates epochs, keeps each ring's list of epochs and writes
+completion records; ``kn_ret_place`` places summaries and records;
+``kn_ret_pos`` takes positions; ``kn_ret_out`` queues the host writes.
+
 The epoch table has ``EPOCHS`` entries. An epoch is allocated before the
 descriptor fetch and counts toward its ring's completion credit from then on
 (specification, "Completion credit"). Every read of a batch produces exactly
-one summary; the writer places it at the read's index, writes it, and counts
-writes issued and acknowledged per epoch. An epoch is released when all its
-reads have finished, all its writes are acknowledged and every older epoch of
+one summary; the writer places it at the read's index and writes it.
+Summaries and records wait in one input slot per source and share one
+placement pipeline, one item a cycle: a selection stage, then stage A
+(epoch lookups, and whether the record fits for both outcomes of the record
+ahead), stage B (the reservation) and stage C (the context table write and
+the output). The context table keeps its counts in a RAM and its written
+and failed bits in flops, so it needs no clearing pass after reset. A
+cluster's record and summary slots are taken in the order they arrived, so
+a summary never passes its read's records.
+
+Each epoch counts writes not yet acknowledged and slots filled (records
+written plus positions returned). An epoch is drained when all its reads
+have finished, it has no write outstanding and its filled slots equal its
+reserved slots. It is released when it is drained and every older epoch of
 its ring has been released: the writer writes the completion record, waits
 for its response, advances the completion index and raises the interrupt.
 Each ring has at most one completion record in flight; other rings go on
-meanwhile, one record a cycle.
+meanwhile. Each cluster's locate work waits in a queue of four entries and
+an output register.
 
 Errors and abort (kn_err)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -375,17 +393,36 @@ only by finishing walks.
 Walk engine (in each cluster)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine expands each work item into rows, one row a cycle, with the
-quotient ``floor(s / count)`` from a shift-subtract unit, and starts one walk
-per row in a free slot of ``WALKS`` (at most ``CONTEXTS``, since the walk
-number shares the requester slot field of the cache). A walk whose row is
-sampled reads its sample; a walk at ``PRIMARY`` ends with SA equal to its step
-count; any other row takes an LF step through ``kn_occ``'s LF port
-(``s_lf_*``, answers on ``m_lf_*``, two lanes, never stalled). Sample reads
-join the cluster's line-read stream with tag kind SAMPLE and index
-``{walk, half}``; an entry that straddles a line is two single-beat reads. A
-sample return is never stalled. A walk of a dropped ring ends at its next
-event with status ABORTED, once its outstanding read has answered.
+``kn_loc_walk`` sits in each cluster beside the contexts. A work item first
+passes a divider of 20 stages that finds ``floor(s / count)`` two quotient
+bits a stage by shift and subtract. The divider never stalls and takes an
+item only while the queue behind it has room for every item inside it, so
+one item a cycle can enter. The expander (``kn_loc_walk_expand``) then sends
+the item's rows one a cycle, each with its occurrence number and record
+slot.
+
+The ``WALKS`` slots (a power of two from 4 to 1,024, at most ``CONTEXTS``,
+because the walk number shares the requester-slot field of the cache) are
+split into two banks by walk bit 0, the lane on which ``kn_occ`` answers its
+LF steps. Each bank (``kn_loc_walk_bank``) takes one event a cycle: the LF
+answer of its lane, which never waits, else a finished sample read, else a
+new walk. The event reads the slot, decides whether the walk reads its
+sample, takes another LF step or ends, and writes the slot back three
+cycles later. A walk has one event in flight, so no forwarding is needed,
+and every queue of a bank holds at most one entry per slot, so none can
+overflow. A freed slot goes straight back to the start of a new walk, ahead
+of the free list.
+
+A sampled row reads its sample through ``kn_loc_walk_sample``, which turns
+the entry's byte address into one or two line reads (two when the five
+bytes straddle a line) and joins the halves per walk. A walk at ``PRIMARY``
+ends with SA equal to its step count, and any other row asks ``kn_occ`` for
+an LF step. A walk that has taken ``TEXT_LEN`` steps without ending can only
+be on a corrupt index and ends with FORMAT_ERROR. A walk of a dropped ring
+ends ABORTED at its next event, after the read it had outstanding has
+answered. Finished walks leave round-robin over the two banks' done queues.
+The engine issues one LF step a cycle whenever steps are queued
+(``make test-walk-full``).
 
 Finished walks (cluster to contig stage)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -407,14 +444,20 @@ status       ``KN_STATUS_W``        OK, MEM_ERROR, FORMAT_ERROR or ABORTED
 Contig stage (shared)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The stage takes finished walks round-robin from the clusters, converts the
-strand (specification, "Contigs and strands"), searches the contig table
-once for the first base and once for the last base of the seed, one lookup a
-cycle through 14 pipelined levels, and builds the complete 32-byte position
-record. The seed crosses a contig start when the two searches disagree. A
-walk that did not end OK gives a record with its status, its read, occurrence
-number and record type, and zero elsewhere. The host writes the table
-through ``contig_wr_*`` while the engine is idle.
+``kn_loc_contig`` takes a finished walk from the clusters every other cycle,
+round-robin, and only when a place in its 32-entry output queue is free, so
+its search never stalls. It converts the strand (specification, "Contigs
+and strands") with every 40-bit add and compare split into 20-bit halves,
+then looks up the seed's first and last base back to back in a binary
+search of the contig starts. The search has 14 levels, each in its own RAM
+(``kn_loc_contig_level``) holding the 2^b starts that level b reads, and
+takes two stages a level, three for the levels held in macros. Entries at or
+above ``CONTIG_COUNT`` compare greater than any position. Entry 0 is not
+stored, because the specification fixes the first start at zero. The seed
+crosses a contig start when the two lookups disagree. A walk that did not
+end OK gives a record with its status, read, occurrence number and record
+type, and zero elsewhere. ``CONTIGS`` must be a power of two. The stage takes
+0.5 walks a cycle (``make test-contig-rate``), four times the locate target.
 
 Positions (contig stage to result writer)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -429,9 +472,15 @@ FORMAT_ERROR positions report to the ring's error state.
 Counters
 --------
 
-Each unit gives its events as pulses; ``kn_top`` adds them in a registered
-tree and passes one increment of ``KN_CNT_INC_W`` bits per counter to
-``kn_host``, which adds it to the 64-bit count. The events are: a descriptor
+Each unit gives its events as pulses. ``kn_count_sum`` passes them through
+two registers, so a pulse from the far side of the die has a cycle of wire
+to itself, adds them in groups of four and then into one increment of
+``KN_CNT_INC_W`` bits per counter, four cycles after the event. ``kn_host``
+registers the increment, adds it to the 32-bit low word and carries into
+the high word a cycle later, so no add is wider than 32 bits. A read of LO
+returns the low word and latches the high word plus any carry in flight.
+A counter clear empties the adder tree, which drops the events still in
+it, as the counters themselves are cleared. The events are: a descriptor
 handed to decoding without a fetch error (0), a summary accepted by the
 result writer (1), a bidirectional extension step answered by ``kn_occ`` (2,
 ``m_res_valid``, one per lane), a lookup accepted by the cache (3, search
