@@ -9,3 +9,4 @@ tb_host_mem.sv
 tb_dram.sv
 tb_axi_chk.sv
 tb.sv
+tb_probe.sv
