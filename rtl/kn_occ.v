@@ -1,11 +1,13 @@
 // Occurrence counting: bucket requests, popcount, bidirectional update, LF step
 `include "kn_defs.vh"
 
-// A step or LF request is accepted into a four-stage request pipeline that
+// A step or LF request is accepted into a three-stage request pipeline that
 // finds the rows x-1 and x+s-1, their bucket lines and the sentinel term,
 // writes what the response needs into the step table of the requester's lane,
-// and sends one or two lookups to the cache banks. Each of the two response
-// lanes (kn_occ_lane) counts one returned line a cycle and never stalls.
+// and queues the step to send its one or two lookups to the cache banks. The
+// pipeline never stalls: a request is taken only while the issue queue has
+// room for everything in flight. Each of the two response lanes (kn_occ_lane)
+// counts one returned line a cycle and never stalls.
 module kn_occ #(
     parameter CONTEXTS = 512,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2
@@ -73,21 +75,30 @@ module kn_occ #(
   end
 
   // Accept: one step or LF request a cycle, round-robin
-  reg              accept_enable_reg;
-  reg              accept_valid_reg;
-  reg              accept_lf_reg;
-  reg  [ ID_W-1:0] accept_id_reg;
-  reg              accept_dir_reg;
-  reg  [      1:0] accept_sym_reg;
-  reg  [ROW_W-1:0] accept_x_reg;
-  reg  [ROW_W-1:0] accept_other_reg;
-  reg  [ROW_W-1:0] accept_size_reg;
-  reg              accept_empty_reg;
+  //
+  // The stages behind accept never stall, so ready comes from a register: a
+  // request is taken only while the issue queue can hold every request in
+  // flight. That keeps the cache's ready and the stage enables off s_*_ready.
+  localparam ISSUE_DEPTH = 8;
+  localparam ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
+  localparam [ISSUE_COUNT_W-1:0] ISSUE_LIMIT = ISSUE_DEPTH;
 
-  wire             position_ready;
-  wire             accept_ready = accept_enable_reg && (!accept_valid_reg || position_ready);
-  wire [      1:0] arb_grant;
-  wire             arb_index;
+  reg                      accept_enable_reg;
+  reg                      accept_valid_reg;
+  reg                      accept_lf_reg;
+  reg  [         ID_W-1:0] accept_id_reg;
+  reg                      accept_dir_reg;
+  reg  [              1:0] accept_sym_reg;
+  reg  [        ROW_W-1:0] accept_x_reg;
+  reg  [        ROW_W-1:0] accept_other_reg;
+  reg  [        ROW_W-1:0] accept_size_reg;
+  reg                      accept_empty_reg;
+  reg  [ISSUE_COUNT_W-1:0] queued_reg;
+
+  wire                     issue_pop;
+  wire                     accept_ready = accept_enable_reg;
+  wire [              1:0] arb_grant;
+  wire                     arb_index;
 
   kn_rr_arb #(
       .N(2)
@@ -103,6 +114,8 @@ module kn_occ #(
   wire take_step = s_step_valid && s_step_ready;
   wire take_lf = s_lf_valid && s_lf_ready;
   wire take = take_step || take_lf;
+  wire [ISSUE_COUNT_W-1:0] queued_next = queued_reg + {{(ISSUE_COUNT_W - 1) {1'b0}}, take} -
+      {{(ISSUE_COUNT_W - 1) {1'b0}}, issue_pop};
 
   assign s_step_ready = accept_ready && arb_grant[0];
   assign s_lf_ready   = accept_ready && arb_grant[1];
@@ -111,15 +124,17 @@ module kn_occ #(
     if (!rst_n) begin
       accept_enable_reg <= 1'b0;
       accept_valid_reg  <= 1'b0;
+      queued_reg        <= {ISSUE_COUNT_W{1'b0}};
     end else begin
-      accept_enable_reg <= 1'b1;
-      if (accept_ready) accept_valid_reg <= take;
+      accept_enable_reg <= (queued_next != ISSUE_LIMIT);
+      accept_valid_reg  <= take;
+      queued_reg        <= queued_next;
     end
   end
 
   // A forward step is the backward step of (l, k, s) by the complement symbol
   always @(posedge clk) begin
-    if (accept_ready) begin
+    if (take) begin
       accept_lf_reg <= arb_index;
       if (arb_index) begin
         accept_id_reg    <= s_lf_walk;
@@ -173,6 +188,14 @@ module kn_occ #(
   // PRIMARY - x - s never decide its sign, so only the rest goes on.
   wire unused_low_bits = &{1'b0, low_line_low[OFS_W-1:0], high_line_low[OFS_W-1:0], distance_low[LO_W-1:0]};
 
+  // The high halves of x + s and of their sums with the base line and
+  // PRIMARY do not wait for any carry, so they are formed beside the low
+  // halves and leave only the carries for the next stage.
+  wire [HI_W-1:0] primary_high = primary_reg[ROW_W-1:LO_W];
+  wire [BASE_HI_W-1:0] base_high = base_line_reg[LINE_W-1:BASE_LO_W];
+  wire [HI_W-1:0] accept_x_high = accept_x_reg[ROW_W-1:LO_W];
+  wire [HI_W:0] accept_x_size_high = {1'b0, accept_x_high} + {1'b0, accept_size_reg[ROW_W-1:LO_W]};
+
   reg position_valid_reg;
   reg position_lf_reg;
   reg [ID_W-1:0] position_id_reg;
@@ -180,7 +203,11 @@ module kn_occ #(
   reg [1:0] position_sym_reg;
   reg [ROW_W-1:0] position_other_reg;
   reg [HI_W-1:0] position_x_reg;
-  reg [HI_W-1:0] position_size_reg;
+  reg [HI_W:0] position_x_size_reg;
+  reg [BASE_HI_W-1:0] position_base_x_reg;
+  reg [BASE_HI_W-1:0] position_base_x_size_reg;
+  reg [HI_W:0] position_primary_x_reg;
+  reg [HI_W+1:0] position_primary_x_size_reg;
   reg position_empty_reg;
   reg [LO_W:0] position_low_row_reg;
   reg [LO_W+1:0] position_high_row_reg;
@@ -189,55 +216,50 @@ module kn_occ #(
   reg position_order_reg;
   reg [1:0] position_distance_reg;
 
-  wire bucket_ready;
-
-  assign position_ready = !position_valid_reg || bucket_ready;
-
   always @(posedge clk) begin
     if (!rst_n) position_valid_reg <= 1'b0;
-    else if (position_ready) position_valid_reg <= accept_valid_reg;
+    else position_valid_reg <= accept_valid_reg;
   end
 
   always @(posedge clk) begin
-    if (position_ready) begin
-      position_lf_reg        <= accept_lf_reg;
-      position_id_reg        <= accept_id_reg;
-      position_dir_reg       <= accept_dir_reg;
-      position_sym_reg       <= accept_sym_reg;
-      position_other_reg     <= accept_other_reg;
-      position_x_reg         <= accept_x_reg[ROW_W-1:LO_W];
-      position_size_reg      <= accept_size_reg[ROW_W-1:LO_W];
-      position_empty_reg     <= accept_empty_reg;
-      position_low_row_reg   <= low_row_low;
-      position_high_row_reg  <= high_row_low;
-      position_low_line_reg  <= low_line_low[LO_W+1:OFS_W];
-      position_high_line_reg <= high_line_low[LO_W+1:OFS_W];
-      position_order_reg     <= order_low[LO_W];
-      position_distance_reg  <= distance_low[LO_W+1:LO_W];
+    if (accept_valid_reg) begin
+      position_lf_reg             <= accept_lf_reg;
+      position_id_reg             <= accept_id_reg;
+      position_dir_reg            <= accept_dir_reg;
+      position_sym_reg            <= accept_sym_reg;
+      position_other_reg          <= accept_other_reg;
+      position_x_reg              <= accept_x_high;
+      position_x_size_reg         <= accept_x_size_high;
+      position_base_x_reg         <= base_high + {1'b0, accept_x_high};
+      position_base_x_size_reg    <= base_high + accept_x_size_high;
+      position_primary_x_reg      <= {1'b0, primary_high} - {1'b0, accept_x_high};
+      position_primary_x_size_reg <= {2'b00, primary_high} - {1'b0, accept_x_size_high};
+      position_empty_reg          <= accept_empty_reg;
+      position_low_row_reg        <= low_row_low;
+      position_high_row_reg       <= high_row_low;
+      position_low_line_reg       <= low_line_low[LO_W+1:OFS_W];
+      position_high_line_reg      <= high_line_low[LO_W+1:OFS_W];
+      position_order_reg          <= order_low[LO_W];
+      position_distance_reg       <= distance_low[LO_W+1:LO_W];
     end
   end
 
   // Bucket: high halves, and the sentinel term
   wire [HI_W-1:0] x_high = position_x_reg;
-  wire [HI_W-1:0] size_high = position_size_reg;
-  wire [HI_W-1:0] primary_high = primary_reg[ROW_W-1:LO_W];
-  wire [BASE_HI_W-1:0] base_high = base_line_reg[LINE_W-1:BASE_LO_W];
   wire step_back = !position_empty_reg;
   wire [HI_W+1:0] distance_carry = {{HI_W{position_distance_reg[1]}}, position_distance_reg};
 
   // The top bit is the carry of x + (2^40 - 1), so it is clear only for x = 0
   wire [       HI_W:0] low_row_high = {1'b0, x_high} + {1'b0, {HI_W{1'b1}}} +
       {{HI_W{1'b0}}, position_low_row_reg[LO_W]};
-  wire [     HI_W+1:0] high_row_high = {2'b00, x_high} + {2'b00, size_high} + {2'b00, {HI_W{step_back}}} +
+  wire [     HI_W+1:0] high_row_high = {1'b0, position_x_size_reg} + {2'b00, {HI_W{step_back}}} +
       {{HI_W{1'b0}}, position_high_row_reg[LO_W+1:LO_W]};
-  wire [BASE_HI_W-1:0] low_line_high = base_high + {1'b0, x_high} + {BASE_HI_W{1'b1}} +
+  wire [BASE_HI_W-1:0] low_line_high = position_base_x_reg + {BASE_HI_W{1'b1}} +
       {{(BASE_HI_W - 2) {1'b0}}, position_low_line_reg[LO_W+1:LO_W]};
-  wire [BASE_HI_W-1:0] high_line_high = base_high + {1'b0, x_high} + {1'b0, size_high} +
-      {BASE_HI_W{step_back}} + {{(BASE_HI_W - 2) {1'b0}}, position_high_line_reg[LO_W+1:LO_W]};
-  wire [       HI_W:0] order_high = {1'b0, primary_high} - {1'b0, x_high} -
-      {{HI_W{1'b0}}, position_order_reg};
-  wire [     HI_W+1:0] distance_high = {2'b00, primary_high} - {2'b00, x_high} - {2'b00, size_high} +
-      distance_carry;
+  wire [BASE_HI_W-1:0] high_line_high = position_base_x_size_reg + {BASE_HI_W{step_back}} +
+      {{(BASE_HI_W - 2) {1'b0}}, position_high_line_reg[LO_W+1:LO_W]};
+  wire [HI_W:0] order_high = position_primary_x_reg - {{HI_W{1'b0}}, position_order_reg};
+  wire [HI_W+1:0] distance_high = position_primary_x_size_reg + distance_carry;
 
   // x+s-1 wraps past 2^40 only for rows outside any index. The line then
   // takes bit 33 back, so it still equals base plus the wrapped bucket.
@@ -257,19 +279,15 @@ module kn_occ #(
   reg [LINE_W-1:0] bucket_high_line_reg;
   reg bucket_sent_reg;
 
-  reg spare_valid_reg;
-
-  assign bucket_ready = !bucket_valid_reg || !spare_valid_reg;
-
   always @(posedge clk) begin
     if (!rst_n) bucket_valid_reg <= 1'b0;
-    else if (bucket_ready) bucket_valid_reg <= position_valid_reg;
+    else bucket_valid_reg <= position_valid_reg;
   end
 
   // x-1 = -1 reads nothing. x+s-1 = -1 only for s = 0 at x = 0, which reads
   // bucket 0 and counts nothing there.
   always @(posedge clk) begin
-    if (bucket_ready) begin
+    if (position_valid_reg) begin
       bucket_lf_reg <= position_lf_reg;
       bucket_id_reg <= position_id_reg;
       bucket_dir_reg <= position_dir_reg;
@@ -299,85 +317,77 @@ module kn_occ #(
   wire                low_primary = has_low && (low_bucket == primary_bucket);
   wire                high_primary = has_high && (high_bucket == primary_bucket);
 
-  // The table is written as the step moves to issue, so it is in place
-  // before any of its lookups can return.
-  wire                table_write = bucket_valid_reg && !spare_valid_reg;
+  // The table is written as the step enters the issue queue, so it is in
+  // place before any of its lookups can return.
+  wire                table_write = bucket_valid_reg;
   wire [    ID_W-1:0] table_address = {bucket_lf_reg, bucket_id_reg[ID_W-1:1]};
 
   // Issue: one lookup per bank a cycle, two lookups of one bank in turn
-  //
-  // A spare entry behind the issue registers takes a step while the cache
-  // holds the lookups, so the request pipeline moves on a registered ready
-  // and the cache's ready never reaches it.
-  reg                 issue_valid_reg;
-  reg                 issue_lf_reg;
-  reg  [    ID_W-1:0] issue_id_reg;
-  reg                 issue_two_reg;
-  reg  [  LINE_W-1:0] issue_low_line_reg;
-  reg  [  LINE_W-1:0] issue_high_line_reg;
-  reg                 issue_low_done_reg;
-  reg                 issue_high_done_reg;
-  reg                 spare_lf_reg;
-  reg  [    ID_W-1:0] spare_id_reg;
-  reg                 spare_two_reg;
-  reg  [  LINE_W-1:0] spare_low_line_reg;
-  reg  [  LINE_W-1:0] spare_high_line_reg;
+  localparam ISSUE_W = 1 + ID_W + 1 + 2 * LINE_W;
 
-  wire                need_low = issue_two_reg && !issue_low_done_reg;
-  wire                need_high = !issue_high_done_reg;
-  wire [         1:0] offer_low;
-  wire [         1:0] offer_high;
+  wire                             issue_valid;
+  wire                             issue_lf;
+  wire [                 ID_W-1:0] issue_id;
+  wire                             issue_two;
+  wire [               LINE_W-1:0] issue_low_line;
+  wire [               LINE_W-1:0] issue_high_line;
+  wire                             issue_queue_ready;
+  wire [$clog2(ISSUE_DEPTH+1)-1:0] issue_queue_count;
+  reg                              issue_low_done_reg;
+  reg                              issue_high_done_reg;
+
+  kn_fifo #(
+      .WIDTH(ISSUE_W),
+      .DEPTH(ISSUE_DEPTH)
+  ) u_issue_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(bucket_valid_reg),
+      .s_ready(issue_queue_ready),
+      .s_data({
+        bucket_lf_reg, bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg
+      }),
+      .m_valid(issue_valid),
+      .m_ready(issue_pop),
+      .m_data({issue_lf, issue_id, issue_two, issue_low_line, issue_high_line}),
+      .count(issue_queue_count)
+  );
+
+  // The accept credit keeps the queue from filling, so its ready and count are not needed
+  wire       unused_issue_queue = &{1'b0, issue_queue_ready, issue_queue_count};
+
+  wire       need_low = issue_two && !issue_low_done_reg;
+  wire       need_high = !issue_high_done_reg;
+  wire [1:0] offer_low;
+  wire [1:0] offer_high;
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      assign offer_low[bank] = need_low && (issue_low_line_reg[0] == bank);
-      assign offer_high[bank] = need_high && (issue_high_line_reg[0] == bank) && !offer_low[bank];
-      assign m_lk_valid[bank] = issue_valid_reg && (offer_low[bank] || offer_high[bank]);
-      assign m_lk_line[bank*LINE_W+:LINE_W] = offer_low[bank] ? issue_low_line_reg : issue_high_line_reg;
-      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = {issue_lf_reg, issue_id_reg, !offer_low[bank]};
+      assign offer_low[bank] = need_low && (issue_low_line[0] == bank);
+      assign offer_high[bank] = need_high && (issue_high_line[0] == bank) && !offer_low[bank];
+      assign m_lk_valid[bank] = issue_valid && (offer_low[bank] || offer_high[bank]);
+      assign m_lk_line[bank*LINE_W+:LINE_W] = offer_low[bank] ? issue_low_line : issue_high_line;
+      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = {issue_lf, issue_id, !offer_low[bank]};
     end
   endgenerate
 
   wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
   wire       low_sent = |(lookup_taken & offer_low);
   wire       high_sent = |(lookup_taken & offer_high);
-  wire       issue_done = issue_valid_reg && (!need_low || low_sent) && (!need_high || high_sent);
-  wire       issue_ready = !issue_valid_reg || issue_done;
+
+  assign issue_pop = issue_valid && (!need_low || low_sent) && (!need_high || high_sent);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_valid_reg     <= 1'b0;
       issue_low_done_reg  <= 1'b0;
       issue_high_done_reg <= 1'b0;
-      spare_valid_reg     <= 1'b0;
+    end else if (issue_pop) begin
+      issue_low_done_reg  <= 1'b0;
+      issue_high_done_reg <= 1'b0;
     end else begin
-      spare_valid_reg <= (spare_valid_reg || table_write) && !issue_ready;
-      if (issue_ready) begin
-        issue_valid_reg     <= spare_valid_reg || table_write;
-        issue_low_done_reg  <= 1'b0;
-        issue_high_done_reg <= 1'b0;
-      end else begin
-        issue_low_done_reg  <= issue_low_done_reg || low_sent;
-        issue_high_done_reg <= issue_high_done_reg || high_sent;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (issue_ready) begin
-      issue_lf_reg        <= spare_valid_reg ? spare_lf_reg : bucket_lf_reg;
-      issue_id_reg        <= spare_valid_reg ? spare_id_reg : bucket_id_reg;
-      issue_two_reg       <= spare_valid_reg ? spare_two_reg : two_buckets;
-      issue_low_line_reg  <= spare_valid_reg ? spare_low_line_reg : bucket_low_line_reg;
-      issue_high_line_reg <= spare_valid_reg ? spare_high_line_reg : bucket_high_line_reg;
-    end
-    if (!spare_valid_reg) begin
-      spare_lf_reg        <= bucket_lf_reg;
-      spare_id_reg        <= bucket_id_reg;
-      spare_two_reg       <= two_buckets;
-      spare_low_line_reg  <= bucket_low_line_reg;
-      spare_high_line_reg <= bucket_high_line_reg;
+      issue_low_done_reg  <= issue_low_done_reg || low_sent;
+      issue_high_done_reg <= issue_high_done_reg || high_sent;
     end
   end
 

@@ -234,26 +234,69 @@ module kn_occ_lane #(
     take_syms_reg   <= s_rsp_data[`KN_BKT_SYM];
   end
 
+  // Look: the table entry is registered beside the line, so the table's
+  // output drives only these flops and the count logic starts from registers.
+  // The block sums depend on the line alone, so they are formed here.
+  wire [4*ROWS-1:0] take_match;
+  wire [4*BLOCKS*PREFIX_W-1:0] take_prefixes;
+
+  genvar take_row;
+  genvar take_symbol;
+  generate
+    for (take_row = 0; take_row < ROWS; take_row = take_row + 1) begin : g_take_match
+      wire [1:0] code = take_syms_reg[2*take_row+:2];
+      assign take_match[0*ROWS+take_row] = code == 2'd0;
+      assign take_match[1*ROWS+take_row] = code == 2'd1;
+      assign take_match[2*ROWS+take_row] = code == 2'd2;
+      assign take_match[3*ROWS+take_row] = code == 2'd3;
+    end
+    for (take_symbol = 0; take_symbol < 4; take_symbol = take_symbol + 1) begin : g_take_prefix
+      assign take_prefixes[take_symbol*BLOCKS*PREFIX_W+:BLOCKS*PREFIX_W] = block_prefixes(
+          take_match[take_symbol*ROWS+:ROWS]
+      );
+    end
+  endgenerate
+
+  reg [4*BLOCKS*PREFIX_W-1:0] look_prefixes_reg;
+  reg look_valid_reg;
+  reg [SLOT_W-1:0] look_slot_reg;
+  reg [ERR_W-1:0] look_err_reg;
+  reg [COUNTS_W-1:0] look_counts_reg;
+  reg [SYMS_W-1:0] look_syms_reg;
+  reg [ENTRY_W-1:0] look_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) look_valid_reg <= 1'b0;
+    else look_valid_reg <= take_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    look_slot_reg   <= take_slot_reg;
+    look_err_reg    <= take_err_reg;
+    look_counts_reg <= take_counts_reg;
+    look_syms_reg   <= take_syms_reg;
+    look_entry_reg  <= entry;
+    look_prefixes_reg <= take_prefixes;
+  end
+
   // Count: popcount of every symbol at both positions
-  wire take_half = take_slot_reg[0];
-  wire take_walk = take_slot_reg[SLOT_W-1];
-  wire entry_two = entry[E_TWO] && !take_walk;
-  wire here0 = entry[E_HAS0] && !take_walk && (!entry_two || !take_half);
-  wire here1 = entry[E_HAS1] && (!entry_two || take_half);
-  wire here_primary = take_half ? entry[E_PRIMARY1] : entry[E_PRIMARY0];
-  wire [OFS_W-1:0] offset0 = entry[E_OFFSET0+:OFS_W];
-  wire [OFS_W-1:0] offset1 = entry[E_OFFSET1+:OFS_W];
+  wire look_half = look_slot_reg[0];
+  wire look_walk = look_slot_reg[SLOT_W-1];
+  wire entry_two = look_entry_reg[E_TWO] && !look_walk;
+  wire here0 = look_entry_reg[E_HAS0] && !look_walk && (!entry_two || !look_half);
+  wire here1 = look_entry_reg[E_HAS1] && (!entry_two || look_half);
+  wire here_primary = look_half ? look_entry_reg[E_PRIMARY1] : look_entry_reg[E_PRIMARY0];
+  wire [OFS_W-1:0] offset0 = look_entry_reg[E_OFFSET0+:OFS_W];
+  wire [OFS_W-1:0] offset1 = look_entry_reg[E_OFFSET1+:OFS_W];
 
   // A position's count is the matches in the 16-row blocks below it plus
-  // those in its own block up to its offset. The block sums depend on the
-  // line alone, so only the short count inside one block waits for the
-  // table read.
+  // those in its own block up to its offset.
   wire [4*ROWS-1:0] match;
 
   genvar row;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_match
-      wire [1:0] code = take_syms_reg[2*row+:2];
+      wire [1:0] code = look_syms_reg[2*row+:2];
       assign match[0*ROWS+row] = code == 2'd0;
       assign match[1*ROWS+row] = code == 2'd1;
       assign match[2*ROWS+row] = code == 2'd2;
@@ -266,7 +309,7 @@ module kn_occ_lane #(
   // block, or taken off the block sum when it lies in a block below.
   wire [OFS_W-INNER_W-1:0] primary_block = cfg_primary_offset[OFS_W-1:INNER_W];
   wire [   BLOCK_ROWS-1:0] primary_row = {{(BLOCK_ROWS - 1) {1'b0}}, 1'b1} << cfg_primary_offset[INNER_W-1:0];
-  wire primary_is_a = take_syms_reg[2*cfg_primary_offset+:2] == 2'd0;
+  wire primary_is_a = look_syms_reg[2*cfg_primary_offset+:2] == 2'd0;
   wire [OFS_W-INNER_W-1:0] block0 = offset0[OFS_W-1:INNER_W];
   wire [OFS_W-INNER_W-1:0] block1 = offset1[OFS_W-1:INNER_W];
   wire [   BLOCK_ROWS-1:0] skip_row0 = (here_primary && (primary_block == block0)) ? primary_row :
@@ -282,7 +325,7 @@ module kn_occ_lane #(
   genvar symbol;
   generate
     for (symbol = 0; symbol < 4; symbol = symbol + 1) begin : g_pop
-      wire [BLOCKS*PREFIX_W-1:0] prefixes = block_prefixes(match[symbol*ROWS+:ROWS]);
+      wire [BLOCKS*PREFIX_W-1:0] prefixes = look_prefixes_reg[symbol*BLOCKS*PREFIX_W+:BLOCKS*PREFIX_W];
       if (symbol == 0) begin : g_placeholder
         assign pop0[0+:PAIR_W] = position_count(
             match[0+:ROWS], prefixes, offset0, skip_row0, skip_below0
@@ -301,8 +344,8 @@ module kn_occ_lane #(
     end
   endgenerate
 
-  wire [         1:0] row_symbol = take_syms_reg[2*offset1+:2];
-  wire [         1:0] symbol_next = take_walk ? row_symbol : entry[E_SYM+:2];
+  wire [         1:0] row_symbol = look_syms_reg[2*offset1+:2];
+  wire [         1:0] symbol_next = look_walk ? row_symbol : look_entry_reg[E_SYM+:2];
 
   reg                 count_valid_reg;
   reg  [  SLOT_W-1:0] count_slot_reg;
@@ -323,27 +366,27 @@ module kn_occ_lane #(
 
   always @(posedge clk) begin
     if (!rst_n) count_valid_reg <= 1'b0;
-    else count_valid_reg <= take_valid_reg;
+    else count_valid_reg <= look_valid_reg;
   end
 
   always @(posedge clk) begin
-    count_slot_reg <= take_slot_reg;
-    count_err_reg <= take_err_reg;
-    count_counts_reg <= take_counts_reg;
+    count_slot_reg <= look_slot_reg;
+    count_err_reg <= look_err_reg;
+    count_counts_reg <= look_counts_reg;
     count_pop0_reg <= pop0;
     count_pop1_reg <= pop1;
     count_here0_reg <= here0;
     count_here1_reg <= here1;
     count_two_reg <= entry_two;
-    count_dir_reg <= entry[E_DIR];
+    count_dir_reg <= look_entry_reg[E_DIR];
     count_sym_reg <= symbol_next;
     count_base_reg <= count_field(cfg_c_count, symbol_next);
-    count_lf_here_reg <= here1 && take_walk;
-    count_lf_count_reg <= (here1 && take_walk) ? count_field(
-        take_counts_reg, symbol_next
+    count_lf_here_reg <= here1 && look_walk;
+    count_lf_count_reg <= (here1 && look_walk) ? count_field(
+        look_counts_reg, symbol_next
     ) : {ROW_W{1'b0}};
-    count_sent_reg <= entry[E_SENT];
-    count_other_reg <= entry[E_OTHER+:ROW_W];
+    count_sent_reg <= look_entry_reg[E_SENT];
+    count_other_reg <= look_entry_reg[E_OTHER+:ROW_W];
   end
 
   // Occ: bucket count plus popcount, zero for a position not in this bucket
