@@ -1,9 +1,10 @@
 // Search contexts: event pipeline, count and SMEM algorithms, interval lists
 //
 // Each context keeps its state, its read, its last step result and its
-// interval list in RAMs. A four-stage pipeline takes one event a cycle (a
-// start, a 12-mer return, a step return or a retry), reads the context's
-// state, lets kn_ctx_decide pick the next request and writes the state back.
+// interval list in RAMs. A six-stage pipeline takes one event a cycle (a
+// start, a 12-mer return, a step return or a retry), registers its choice,
+// reads the context's state, its read window and one list entry, lets
+// kn_ctx_decide pick the next request and writes the state back.
 // A context has at most one event and one request in flight, so the pipeline
 // needs no forwarding. Even and odd contexts take turns from cycle to cycle,
 // so each one-port list bank sees its read and its write in different cycles.
@@ -66,13 +67,13 @@ module kn_ctx #(
     output wire [     `KN_STATUS_W-1:0] m_sum_status,
     output wire [       `KN_FLAG_W-1:0] m_sum_flags,
     output wire [`KN_SUM_PAYLOAD_W-1:0] m_sum_payload,
-    output wire [  $clog2(CONTEXTS)-1:0] m_sum_ctx,
+    output wire [ $clog2(CONTEXTS)-1:0] m_sum_ctx,
     // SMEM records
     output wire                         m_rec_valid,
     input  wire                         m_rec_ready,
     output wire [      `KN_EPOCH_W-1:0] m_rec_epoch,
     output wire [     `KN_RECORD_W-1:0] m_rec_data,
-    output wire [  $clog2(CONTEXTS)-1:0] m_rec_ctx,
+    output wire [ $clog2(CONTEXTS)-1:0] m_rec_ctx,
     output wire                         busy
 );
 
@@ -93,6 +94,8 @@ module kn_ctx #(
       `KN_MINLEN_W + `KN_CAP_W;
   localparam START_W = `KN_KMER_W + INFO_W + CTX_W;
   localparam INFO_RING = `KN_JOB_W + `KN_EPOCH_W;
+  localparam PREP_W = 3 + 3 * `KN_SYM_W + `KN_KMER_W + 1 + `KN_SYM_W + 1 + `KN_SYM_W + 5 + 3 + 3 + 16 +
+      1 + 3;
 
   // Context state, laid out by kn_ctx_decide
   localparam STATE_W = INFO_W + 3 + 3 + `KN_LEN_W + 1 + `KN_SYM_W + `KN_KMER_W + `KN_STATUS_W +
@@ -109,6 +112,9 @@ module kn_ctx #(
   localparam SUMMARY_W = CTX_W + `KN_EPOCH_W + `KN_READ_IDX_W + `KN_STATUS_W + `KN_FLAG_W +
       `KN_SUM_PAYLOAD_W;
   localparam RECORD_W = `KN_EPOCH_W + `KN_RECORD_W + CTX_W;
+  localparam QUEUE_DEPTH = 2;
+  localparam STEP_QUEUE_DEPTH = 3;
+  localparam QUEUE_COUNT_W = $clog2(STEP_QUEUE_DEPTH + 1);
 
   genvar bank;
 
@@ -128,27 +134,75 @@ module kn_ctx #(
     else drop_reg <= ring_drop;
   end
 
-  // One-base intervals from the C registers
+  // One-base intervals from the C registers. The registers change only while
+  // the engine is idle, so we take a local copy and form each 40-bit sum over
+  // two cycles, the low halves first with their carries kept.
+  localparam ROW_W = `KN_ROW_W;
+  localparam LO_W = ROW_W / 2;
+  localparam HI_W = ROW_W - LO_W;
+
+  reg [4*ROW_W-1:0] c_count_reg;
+  reg [ROW_W-1:0] text_len_reg;
+  reg [LO_W:0] start_low_reg[0:3];
+  reg [LO_W:0] opposite_low_reg[0:3];
+  reg [LO_W:0] size_low_reg[0:3];
+  reg [HI_W-1:0] start_high_reg[0:3];
+  reg [HI_W-1:0] opposite_high_reg[0:3];
+  reg [HI_W-1:0] size_minuend_reg[0:3];
+  reg [HI_W-1:0] size_subtrahend_reg[0:3];
   reg [`KN_IVL_W-1:0] one_base_reg[0:3];
+  reg [3:0] one_base_empty_reg;
   integer symbol;
 
   always @(posedge clk) begin
+    c_count_reg  <= cfg_c_count;
+    text_len_reg <= cfg_text_len;
+  end
+
+  always @(posedge clk) begin
     for (symbol = 0; symbol < 4; symbol = symbol + 1) begin
-      one_base_reg[symbol][`KN_IVL_K] <= cfg_c_count[symbol*`KN_ROW_W+:`KN_ROW_W] + 1'b1;
-      one_base_reg[symbol][`KN_IVL_L] <= cfg_c_count[(3-symbol)*`KN_ROW_W+:`KN_ROW_W] + 1'b1;
+      start_low_reg[symbol] <= {1'b0, c_count_reg[symbol*ROW_W+:LO_W]} + 1'b1;
+      start_high_reg[symbol] <= c_count_reg[symbol*ROW_W+LO_W+:HI_W];
+      opposite_low_reg[symbol] <= {1'b0, c_count_reg[(3-symbol)*ROW_W+:LO_W]} + 1'b1;
+      opposite_high_reg[symbol] <= c_count_reg[(3-symbol)*ROW_W+LO_W+:HI_W];
+      size_subtrahend_reg[symbol] <= c_count_reg[symbol*ROW_W+LO_W+:HI_W];
       if (symbol == 3) begin
-        one_base_reg[symbol][`KN_IVL_S] <= cfg_text_len - cfg_c_count[symbol*`KN_ROW_W+:`KN_ROW_W];
+        size_low_reg[symbol] <= {1'b0, text_len_reg[LO_W-1:0]} -
+            {1'b0, c_count_reg[symbol*ROW_W+:LO_W]};
+        size_minuend_reg[symbol] <= text_len_reg[ROW_W-1:LO_W];
       end else begin
-        one_base_reg[symbol][`KN_IVL_S] <= cfg_c_count[(symbol+1)*`KN_ROW_W+:`KN_ROW_W] -
-            cfg_c_count[symbol*`KN_ROW_W+:`KN_ROW_W];
+        size_low_reg[symbol] <= {1'b0, c_count_reg[(symbol+1)*ROW_W+:LO_W]} -
+            {1'b0, c_count_reg[symbol*ROW_W+:LO_W]};
+        size_minuend_reg[symbol] <= c_count_reg[(symbol+1)*ROW_W+LO_W+:HI_W];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (symbol = 0; symbol < 4; symbol = symbol + 1) begin
+      one_base_reg[symbol][`KN_IVL_K] <= {
+        start_high_reg[symbol] + {{(HI_W - 1) {1'b0}}, start_low_reg[symbol][LO_W]},
+        start_low_reg[symbol][LO_W-1:0]
+      };
+      one_base_reg[symbol][`KN_IVL_L] <= {
+        opposite_high_reg[symbol] + {{(HI_W - 1) {1'b0}}, opposite_low_reg[symbol][LO_W]},
+        opposite_low_reg[symbol][LO_W-1:0]
+      };
+      one_base_reg[symbol][`KN_IVL_S] <= {
+        size_minuend_reg[symbol] - size_subtrahend_reg[symbol] -
+            {{(HI_W - 1) {1'b0}}, size_low_reg[symbol][LO_W]},
+        size_low_reg[symbol][LO_W-1:0]
+      };
+      one_base_empty_reg[symbol] <= (one_base_reg[symbol][`KN_IVL_S] == {ROW_W{1'b0}});
     end
   end
 
   // Context allocation
   //
   // Contexts never used since reset come from a counter, freed ones from the
-  // free queue, so the queue needs no filling after reset.
+  // free queue, so the queue needs no filling after reset. One freed context
+  // waits in a register, so the start handshake never reaches the queue's
+  // pop logic.
   reg in_read_reg;
   reg [CTX_W-1:0] start_ctx_reg;
   reg [`KN_WORD_W-1:0] previous_bases_reg;
@@ -161,16 +215,31 @@ module kn_ctx #(
   wire summary_done;
   wire [CTX_W-1:0] summary_ctx;
 
+  reg spare_valid_reg;
+  reg [CTX_W-1:0] spare_ctx_reg;
+
   wire fresh_left = (fresh_reg != CONTEXT_COUNT);
-  wire context_available = fresh_left || free_valid;
+  wire context_available = fresh_left || spare_valid_reg;
   wire start_beat = s_start_valid && s_start_ready;
   wire allocate = start_beat && !in_read_reg;
-  wire free_pop = allocate && !fresh_left;
+  wire spare_take = allocate && !fresh_left;
+  wire free_pop = free_valid && !spare_valid_reg;
   wire [        CTX_W-1:0] beat_ctx = in_read_reg ? start_ctx_reg :
-      fresh_left ? fresh_reg[CTX_W-1:0] : free_ctx;
+      fresh_left ? fresh_reg[CTX_W-1:0] : spare_ctx_reg;
 
   assign s_start_ready = start_queue_ready && (in_read_reg || context_available);
-  assign free_count = (CONTEXT_COUNT - fresh_reg) + free_queue_count;
+  assign free_count = (CONTEXT_COUNT - fresh_reg) + free_queue_count +
+      {{CTX_W{1'b0}}, spare_valid_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) spare_valid_reg <= 1'b0;
+    else if (free_pop) spare_valid_reg <= 1'b1;
+    else if (spare_take) spare_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (free_pop) spare_ctx_reg <= free_ctx;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,6 +392,10 @@ module kn_ctx #(
   wire [    2*RESULT_W-1:0] result_word;
   wire [2*LIST_ENTRY_W-1:0] list_word;
 
+  reg                       pick_valid_reg;
+  reg  [         CTX_W-1:0] pick_ctx_reg;
+  reg  [               1:0] retry_push_reg;
+  reg  [        HALF_W-1:0] retry_half_reg;
   reg                       s1_valid_reg;
   reg  [         CTX_W-1:0] s1_ctx_reg;
   reg                       s2_valid_reg;
@@ -331,6 +404,12 @@ module kn_ctx #(
   reg  [        LIST_W-1:0] s2_list_index_reg;
   reg                       s3_valid_reg;
   reg  [         CTX_W-1:0] s3_ctx_reg;
+  reg                       s4_valid_reg;
+  reg  [         CTX_W-1:0] s4_ctx_reg;
+  reg                       list_write_reg;
+  reg  [         CTX_W-1:0] list_write_ctx_reg;
+  reg  [        LIST_W-1:0] list_write_index_reg;
+  reg  [  LIST_ENTRY_W-1:0] list_write_entry_reg;
   wire                      list_read;
   wire [        LIST_W-1:0] list_read_index;
   wire                      list_write;
@@ -343,7 +422,7 @@ module kn_ctx #(
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       wire [HALF_W-1:0] response_half = s_res_ctx[bank*CTX_W+1+:HALF_W];
       wire bank_read = s2_valid_reg && s2_list_read_reg && (s2_ctx_reg[0] == bank);
-      wire bank_write = s3_valid_reg && list_write && (s3_ctx_reg[0] == bank);
+      wire bank_write = list_write_reg && (list_write_ctx_reg[0] == bank);
       wire lane_queue_ready;
       wire retry_queue_ready;
       wire [$clog2(HALF+1)-1:0] lane_queue_count;
@@ -380,8 +459,8 @@ module kn_ctx #(
           .wdata({
             s_res_status[bank*`KN_STATUS_W+:`KN_STATUS_W], s_res_ivl[bank*`KN_IVL_W+:`KN_IVL_W]
           }),
-          .ren(event_valid && (event_ctx[0] == bank)),
-          .raddr(event_ctx[CTX_W-1:1]),
+          .ren(pick_valid_reg && (pick_ctx_reg[0] == bank)),
+          .raddr(pick_ctx_reg[CTX_W-1:1]),
           .rdata(result_word[bank*RESULT_W+:RESULT_W])
       );
 
@@ -391,16 +470,17 @@ module kn_ctx #(
       ) retry_queue (
           .clk    (clk),
           .rst_n  (rst_n),
-          .s_valid(retry_push[bank]),
+          .s_valid(retry_push_reg[bank]),
           .s_ready(retry_queue_ready),
-          .s_data (s3_ctx_reg[CTX_W-1:1]),
+          .s_data (retry_half_reg),
           .m_valid(retry_valid[bank]),
           .m_ready(retry_pop[bank]),
           .m_data (retry_head[bank*HALF_W+:HALF_W]),
           .count  (retry_queue_count)
       );
 
-      // The read (stage 2) and the write (stage 3) are on opposite parities
+      // The read (stage 2) and the registered write (stage 5) are three
+      // cycles apart, so they are always on opposite parities
       kn_ram_1rw #(
           .WIDTH(LIST_ENTRY_W),
           .DEPTH(HALF * LIST_DEPTH)
@@ -408,85 +488,143 @@ module kn_ctx #(
           .clk(clk),
           .en(bank_read || bank_write),
           .we(bank_write),
-          .addr (bank_write ? {s3_ctx_reg[CTX_W-1:1], list_write_index} :
+          .addr (bank_write ? {list_write_ctx_reg[CTX_W-1:1], list_write_index_reg} :
                               {s2_ctx_reg[CTX_W-1:1], s2_list_index_reg}),
-          .wdata(list_write_entry),
+          .wdata(list_write_entry_reg),
           .rdata(list_word[bank*LIST_ENTRY_W+:LIST_ENTRY_W])
       );
     end
   endgenerate
 
   // Stage 0: pick one event of this cycle's parity
-  wire [3:0] event_request;
+  //
+  // Each parity has its own arbiter and its own choice of context, and the
+  // cycle's parity only picks between the two at the end, so it stays off the
+  // arbitration and the queue heads.
   wire [3:0] event_grant;
   wire [1:0] event_kind;
+  wire [3:0] parity_grant[0:1];
+  wire [1:0] parity_kind[0:1];
+  wire [CTX_W-1:0] parity_ctx[0:1];
 
-  assign event_request = {
-    retry_valid[parity_reg],
-    start_valid && (start_head_ctx[0] == parity_reg),
-    lane_valid[parity_reg],
-    kret_valid && (kret_ctx[0] == parity_reg)
-  };
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_pick
+      wire [3:0] request = {
+        retry_valid[bank],
+        start_valid && (start_head_ctx[0] == bank),
+        lane_valid[bank],
+        kret_valid && (kret_ctx[0] == bank)
+      };
+      wire parity_bit = bank;
 
-  kn_rr_arb #(
-      .N(4)
-  ) event_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (event_request),
-      .grant      (event_grant),
-      .grant_index(event_kind),
-      .advance    (1'b1)
-  );
+      kn_rr_arb #(
+          .N(4)
+      ) event_arbiter (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (request),
+          .grant      (parity_grant[bank]),
+          .grant_index(parity_kind[bank]),
+          .advance    (parity_reg == parity_bit)
+      );
 
+      assign parity_ctx[bank] = parity_grant[bank][EVENT_KRET] ? kret_ctx :
+          parity_grant[bank][EVENT_STEP] ? {lane_head[bank*HALF_W+:HALF_W], parity_bit} :
+          parity_grant[bank][EVENT_START] ? start_head_ctx :
+          {retry_head[bank*HALF_W+:HALF_W], parity_bit};
+    end
+  endgenerate
+
+  assign event_grant = parity_reg ? parity_grant[1] : parity_grant[0];
+  assign event_kind = parity_reg ? parity_kind[1] : parity_kind[0];
+  assign event_ctx = parity_reg ? parity_ctx[1] : parity_ctx[0];
   assign event_valid = |event_grant;
   assign kret_pop = event_grant[EVENT_KRET];
   assign start_pop = event_grant[EVENT_START];
   assign lane_pop = {2{event_grant[EVENT_STEP]}} & {parity_reg, !parity_reg};
   assign retry_pop = {2{event_grant[EVENT_RETRY]}} & {parity_reg, !parity_reg};
 
-  wire [HALF_W-1:0] lane_half = parity_reg ? lane_head[2*HALF_W-1:HALF_W] : lane_head[HALF_W-1:0];
-  wire [HALF_W-1:0] retry_half = parity_reg ? retry_head[2*HALF_W-1:HALF_W] :
-      retry_head[HALF_W-1:0];
-
-  assign event_ctx = event_grant[EVENT_KRET] ? kret_ctx :
-      event_grant[EVENT_STEP] ? {lane_half, parity_reg} :
-      event_grant[EVENT_START] ? start_head_ctx : {retry_half, parity_reg};
-
-  // Context state
+  // Context state. The write is registered after stage 3, so the decision
+  // ends at flops rather than at the RAM's data pins. A context's next read
+  // of its state comes at least two cycles after that write.
   wire               state_write;
   wire [STATE_W-1:0] state_write_word;
   wire [STATE_W-1:0] state_word;
+  reg                state_write_reg;
+  reg  [  CTX_W-1:0] state_ctx_reg;
+  reg  [STATE_W-1:0] state_word_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) state_write_reg <= 1'b0;
+    else state_write_reg <= state_write;
+  end
+
+  always @(posedge clk) begin
+    state_ctx_reg  <= s4_ctx_reg;
+    state_word_reg <= state_write_word;
+  end
 
   kn_ram_1r1w #(
       .WIDTH(STATE_W),
       .DEPTH(CONTEXTS)
   ) state_store (
       .clk  (clk),
-      .wen  (state_write),
-      .waddr(s3_ctx_reg),
-      .wdata(state_write_word),
-      .ren  (event_valid),
-      .raddr(event_ctx),
+      .wen  (state_write_reg),
+      .waddr(state_ctx_reg),
+      .wdata(state_word_reg),
+      .ren  (pick_valid_reg),
+      .raddr(pick_ctx_reg),
       .rdata(state_word)
   );
 
-  // Stage 0 to 1
-  reg [   1:0] s1_kind_reg;
-  reg [RESULT_W-1:0] s1_kret_reg;
-  reg [ START_W-1:0] s1_start_reg;
+  // Stage 0 to the read stage. The picked event is registered before it
+  // addresses the state and result RAMs, because the parity choice and the
+  // arbiter would otherwise drive every RAM tile's address pins directly.
+  reg [         1:0] pick_kind_reg;
+  reg [RESULT_W-1:0] pick_kret_reg;
+  reg [ START_W-1:0] pick_start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) pick_valid_reg <= 1'b0;
+    else pick_valid_reg <= event_valid;
+  end
+
+  // These load every cycle, to keep the grant off a wide enable
+  always @(posedge clk) begin
+    pick_kind_reg  <= event_kind;
+    pick_ctx_reg   <= event_ctx;
+    pick_kret_reg  <= kret_result;
+    pick_start_reg <= start_head;
+  end
+
+  // Read stage to stage 1
+  reg     [            1:0] s1_kind_reg;
+  reg     [   RESULT_W-1:0] s1_kret_reg;
+  reg     [    START_W-1:0] s1_start_reg;
+  reg     [READ_ADDR_W-1:0] s1_read_address_reg[0:READ_BANK_WORDS-1];
+  integer                   word_pair;
 
   always @(posedge clk) begin
     if (!rst_n) s1_valid_reg <= 1'b0;
-    else s1_valid_reg <= event_valid;
+    else s1_valid_reg <= pick_valid_reg;
   end
 
   always @(posedge clk) begin
-    if (event_valid) begin
-      s1_kind_reg  <= event_kind;
-      s1_ctx_reg   <= event_ctx;
-      s1_kret_reg  <= kret_result;
-      s1_start_reg <= start_head;
+    if (pick_valid_reg) begin
+      s1_kind_reg  <= pick_kind_reg;
+      s1_ctx_reg   <= pick_ctx_reg;
+      s1_kret_reg  <= pick_kret_reg;
+      s1_start_reg <= pick_start_reg;
+    end
+  end
+
+  // The read store address of each word pair of the context, ready before
+  // the state tells which pair the event needs
+  always @(posedge clk) begin
+    if (pick_valid_reg) begin
+      for (word_pair = 0; word_pair < READ_BANK_WORDS; word_pair = word_pair + 1) begin
+        s1_read_address_reg[word_pair] <= read_address(pick_ctx_reg, word_pair[`KN_WORD_IDX_W-2:0]);
+      end
     end
   end
 
@@ -528,8 +666,8 @@ module kn_ctx #(
       s2_kret_reg <= s1_kret_reg;
       s2_start_reg <= s1_start_reg;
       s2_odd_reg <= s1_word_clamped[0];
-      s2_even_address_reg <= read_address(s1_ctx_reg, s1_next_word[`KN_WORD_IDX_W-1:1]);
-      s2_odd_address_reg <= read_address(s1_ctx_reg, s1_word_clamped[`KN_WORD_IDX_W-1:1]);
+      s2_even_address_reg <= s1_read_address_reg[s1_next_word[`KN_WORD_IDX_W-1:1]];
+      s2_odd_address_reg <= s1_read_address_reg[s1_word_clamped[`KN_WORD_IDX_W-1:1]];
       s2_list_read_reg <= list_read;
       s2_list_index_reg <= list_read_index;
     end
@@ -568,10 +706,37 @@ module kn_ctx #(
     end
   end
 
-  // Stage 3: decide and write back
-  wire [   RESULT_W-1:0] response = (s3_kind_reg == EVENT_KRET) ? s3_kret_reg : s3_result_reg;
-  wire [READ_ENTRY_W-1:0] low_word = s3_odd_reg ? odd_word : even_word;
-  wire [READ_ENTRY_W-1:0] high_word = s3_odd_reg ? even_word : odd_word;
+  // Stage 3: the window, the list entry and the response are reduced to the
+  // few values the decision needs, and registered with the list entry, so
+  // the output multiplexers of the RAM tiles stay off the decision
+  wire [STATE_W-1:0] s3_state;
+  wire [PREP_W-1:0] s3_prep;
+  wire [RESULT_W-1:0] s3_response = (s3_kind_reg == EVENT_KRET) ? s3_kret_reg : s3_result_reg;
+  wire [READ_ENTRY_W-1:0] s3_low_word = s3_odd_reg ? odd_word : even_word;
+  wire [READ_ENTRY_W-1:0] s3_high_word = s3_odd_reg ? even_word : odd_word;
+  wire [LIST_ENTRY_W-1:0] s3_list_entry = s3_ctx_reg[0] ? list_word[2*LIST_ENTRY_W-1:LIST_ENTRY_W] :
+      list_word[LIST_ENTRY_W-1:0];
+  reg [STATE_W-1:0] s4_state_reg;
+  reg [RESULT_W-1:0] s4_response_reg;
+  reg [LIST_ENTRY_W-1:0] s4_list_entry_reg;
+  reg [PREP_W-1:0] s4_prep_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) s4_valid_reg <= 1'b0;
+    else s4_valid_reg <= s3_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid_reg) begin
+      s4_ctx_reg <= s3_ctx_reg;
+      s4_state_reg <= s3_state;
+      s4_response_reg <= s3_response;
+      s4_list_entry_reg <= s3_list_entry;
+      s4_prep_reg <= s3_prep;
+    end
+  end
+
+  // Stage 4: decide and write back
   wire kmer_queue_ready;
   wire step_queue_ready;
   wire summary_queue_ready;
@@ -591,16 +756,25 @@ module kn_ctx #(
   wire [`KN_FLAG_W-1:0] summary_flags;
   wire [`KN_SUM_PAYLOAD_W-1:0] summary_payload;
   wire [`KN_RECORD_W-1:0] record_data;
-  wire [1:0] kmer_queue_count;
-  wire [1:0] step_queue_count;
-  wire [1:0] summary_queue_count;
-  wire [1:0] record_queue_count;
+  wire [QUEUE_COUNT_W-1:0] kmer_queue_count;
+  wire [QUEUE_COUNT_W-1:0] step_queue_count;
+  wire [QUEUE_COUNT_W-1:0] summary_queue_count;
+  wire [QUEUE_COUNT_W-1:0] record_queue_count;
+  wire kmer_push_ready;
+  reg kmer_hold_reg;
+  reg step_hold_reg;
+  reg summary_hold_reg;
+  reg record_hold_reg;
+  wire step_push_ready;
+  wire summary_push_ready;
+  wire record_push_ready;
 
   kn_ctx_decide #(
       .LIST_DEPTH(LIST_DEPTH),
       .LIST_W    (LIST_W),
       .INFO_W    (INFO_W),
-      .STATE_W   (STATE_W)
+      .STATE_W   (STATE_W),
+      .PREP_W    (PREP_W)
   ) decide (
       .s1_kind(s1_kind_reg),
       .s1_state(state_word),
@@ -609,24 +783,34 @@ module kn_ctx #(
       .s1_list_index(list_read_index),
       .abort_info(s2_info),
       .abort_state(abort_state),
-      .valid(s3_valid_reg),
-      .kind(s3_kind_reg),
-      .state(s3_state_reg),
-      .start_info(s3_start_reg[CTX_W+:INFO_W]),
-      .start_kmer(s3_start_reg[START_W-1-:`KN_KMER_W]),
-      .response_ivl(response[`KN_IVL_W-1:0]),
-      .response_status(response[RESULT_W-1-:`KN_STATUS_W]),
-      .window_bases({high_word[`KN_WORD_W-1:0], low_word[`KN_WORD_W-1:0]}),
-      .window_nmask({high_word[READ_ENTRY_W-1:`KN_WORD_W], low_word[READ_ENTRY_W-1:`KN_WORD_W]}),
-      .list_entry     (s3_ctx_reg[0] ? list_word[2*LIST_ENTRY_W-1:LIST_ENTRY_W] :
-                                     list_word[LIST_ENTRY_W-1:0]),
+      .s3_kind(s3_kind_reg),
+      .s3_response_status(s3_response[RESULT_W-1-:`KN_STATUS_W]),
+      .s3_start_info(s3_start_reg[CTX_W+:INFO_W]),
+      .s3_start_kmer(s3_start_reg[START_W-1-:`KN_KMER_W]),
+      .s3_stored_state(s3_state_reg),
+      .s3_state(s3_state),
+      .s3_response_ivl(s3_response[`KN_IVL_W-1:0]),
+      .s3_window_bases({s3_high_word[`KN_WORD_W-1:0], s3_low_word[`KN_WORD_W-1:0]}),
+      .s3_window_nmask({
+        s3_high_word[READ_ENTRY_W-1:`KN_WORD_W], s3_low_word[READ_ENTRY_W-1:`KN_WORD_W]
+      }),
+      .s3_list_entry(s3_list_entry),
+      .s3_prep(s3_prep),
+      .one_base_empty(one_base_empty_reg),
+      .valid(s4_valid_reg),
+      .state(s4_state_reg),
+      .response_ivl(s4_response_reg[`KN_IVL_W-1:0]),
+      .response_status(s4_response_reg[RESULT_W-1-:`KN_STATUS_W]),
+      .prep(s4_prep_reg),
+      .list_entry(s4_list_entry_reg),
       .one_base({one_base_reg[3], one_base_reg[2], one_base_reg[1], one_base_reg[0]}),
       .kmer_ready(kmer_queue_ready),
       .step_ready(step_queue_ready),
       .summary_ready(summary_queue_ready),
       .record_ready(record_queue_ready),
-      .records_drained(record_queue_count == 2'd0),
+      .records_drained((record_queue_count == {QUEUE_COUNT_W{1'b0}}) && !record_hold_reg),
       .next_state(state_write_word),
+      .held_state(state_word_reg),
       .issue_kmer(issue_kmer),
       .issue_step(issue_step),
       .issue_summary(issue_summary),
@@ -647,21 +831,74 @@ module kn_ctx #(
       .list_write_entry(list_write_entry)
   );
 
-  assign state_write = s3_valid_reg;
-  assign retry_push  = {2{self_event}} & {s3_ctx_reg[0], !s3_ctx_reg[0]};
+  assign state_write = s4_valid_reg;
+  assign retry_push  = {2{self_event}} & {s4_ctx_reg[0], !s4_ctx_reg[0]};
+
+  // Retries enter their queue a cycle after the decision, to keep the queue's
+  // count and ready off the decision path
+  always @(posedge clk) begin
+    if (!rst_n) retry_push_reg <= 2'b00;
+    else retry_push_reg <= retry_push;
+  end
+
+  always @(posedge clk) begin
+    retry_half_reg <= s4_ctx_reg[CTX_W-1:1];
+  end
+
+  // List writes are registered like the state write
+  always @(posedge clk) begin
+    if (!rst_n) list_write_reg <= 1'b0;
+    else list_write_reg <= s4_valid_reg && list_write;
+  end
+
+  always @(posedge clk) begin
+    list_write_ctx_reg   <= s4_ctx_reg;
+    list_write_index_reg <= list_write_index;
+    list_write_entry_reg <= list_write_entry;
+  end
 
   // Requests out
+  //
+  // A request enters its queue one cycle after the decision, with its
+  // payload taken from the registered new state, so the decision drives a few
+  // flops and not the enables and data of every queue entry. A queue counts
+  // as ready only while it has room for the request on its way as well. The
+  // step queue has a third entry so that steps can still leave one a cycle.
+  localparam KMER_REQUEST_W = CTX_W + `KN_KMER_W;
+  localparam [QUEUE_COUNT_W-1:0] QUEUE_LIMIT = QUEUE_DEPTH;
+  localparam [QUEUE_COUNT_W-1:0] STEP_QUEUE_LIMIT = STEP_QUEUE_DEPTH;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kmer_hold_reg    <= 1'b0;
+      step_hold_reg    <= 1'b0;
+      summary_hold_reg <= 1'b0;
+      record_hold_reg  <= 1'b0;
+    end else begin
+      kmer_hold_reg    <= issue_kmer;
+      step_hold_reg    <= issue_step;
+      summary_hold_reg <= issue_summary;
+      record_hold_reg  <= issue_record;
+    end
+  end
+
+  assign kmer_queue_ready = (kmer_queue_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, kmer_hold_reg}) < QUEUE_LIMIT;
+  assign step_queue_ready = (step_queue_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, step_hold_reg}) <
+      STEP_QUEUE_LIMIT;
+  assign summary_queue_ready = (summary_queue_count +
+      {{(QUEUE_COUNT_W - 1) {1'b0}}, summary_hold_reg}) < QUEUE_LIMIT;
+  assign record_queue_ready = (record_queue_count +
+      {{(QUEUE_COUNT_W - 1) {1'b0}}, record_hold_reg}) < QUEUE_LIMIT;
 
   kn_fifo #(
-      .WIDTH(CTX_W + `KN_KMER_W),
-      .DEPTH(2)
+      .WIDTH(KMER_REQUEST_W),
+      .DEPTH(QUEUE_DEPTH)
   ) kmer_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(issue_kmer),
-      .s_ready(kmer_queue_ready),
-      .s_data ({kmer_value, s3_ctx_reg}),
+      .s_valid(kmer_hold_reg),
+      .s_ready(kmer_push_ready),
+      .s_data ({kmer_value, state_ctx_reg}),
       .m_valid(m_kmer_valid),
       .m_ready(m_kmer_ready),
       .m_data ({m_kmer_value, m_kmer_ctx}),
@@ -670,13 +907,13 @@ module kn_ctx #(
 
   kn_fifo #(
       .WIDTH(STEP_REQUEST_W),
-      .DEPTH(2)
+      .DEPTH(STEP_QUEUE_DEPTH)
   ) step_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(issue_step),
-      .s_ready(step_queue_ready),
-      .s_data ({step_ivl, step_sym, step_dir, s3_ctx_reg}),
+      .s_valid(step_hold_reg),
+      .s_ready(step_push_ready),
+      .s_data ({step_ivl, step_sym, step_dir, state_ctx_reg}),
       .m_valid(m_step_valid),
       .m_ready(m_step_ready),
       .m_data ({m_step_ivl, m_step_sym, m_step_dir, m_step_ctx}),
@@ -685,13 +922,13 @@ module kn_ctx #(
 
   kn_fifo #(
       .WIDTH(SUMMARY_W),
-      .DEPTH(2)
+      .DEPTH(QUEUE_DEPTH)
   ) summary_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(issue_summary),
-      .s_ready(summary_queue_ready),
-      .s_data ({summary_payload, summary_flags, summary_status, read_index, epoch, s3_ctx_reg}),
+      .s_valid(summary_hold_reg),
+      .s_ready(summary_push_ready),
+      .s_data ({summary_payload, summary_flags, summary_status, read_index, epoch, state_ctx_reg}),
       .m_valid(m_sum_valid),
       .m_ready(m_sum_ready),
       .m_data ({m_sum_payload, m_sum_flags, m_sum_status, m_sum_read, m_sum_epoch, summary_ctx}),
@@ -700,13 +937,13 @@ module kn_ctx #(
 
   kn_fifo #(
       .WIDTH(RECORD_W),
-      .DEPTH(2)
+      .DEPTH(QUEUE_DEPTH)
   ) record_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(issue_record),
-      .s_ready(record_queue_ready),
-      .s_data ({record_data, epoch, s3_ctx_reg}),
+      .s_valid(record_hold_reg),
+      .s_ready(record_push_ready),
+      .s_data ({record_data, epoch, state_ctx_reg}),
       .m_valid(m_rec_valid),
       .m_ready(m_rec_ready),
       .m_data ({m_rec_data, m_rec_epoch, m_rec_ctx}),
@@ -718,12 +955,32 @@ module kn_ctx #(
 
   // Free queue space is implied by the context count; occupancies are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = &{1'b0, free_queue_ready, start_queue_count, kret_queue_count, kmer_queue_count,
-      step_queue_count, summary_queue_count, record_queue_count, s_res_ctx[CTX_W], s_res_ctx[0],
+  wire unused = &{1'b0, free_queue_ready, start_queue_count, kret_queue_count, kmer_push_ready,
+      step_push_ready, summary_push_ready, record_push_ready, s_res_ctx[CTX_W], s_res_ctx[0],
       last_base_index[`KN_LEN_W-1:5], s3_start_reg[CTX_W-1:0], s1_next_word[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = (free_count != CONTEXT_COUNT) || start_valid || kret_valid || (|lane_valid) ||
-      (|retry_valid) || s1_valid_reg || s2_valid_reg || s3_valid_reg;
+  // Busy is registered to keep its wide OR off the output. Only a start beat
+  // can wake an idle unit, so a flop of that beat raises busy in the same
+  // cycle as before, and busy falls one cycle late.
+  wire busy_next = (free_count != CONTEXT_COUNT) || start_valid || kret_valid || (|lane_valid) ||
+      (|retry_valid) || pick_valid_reg || s1_valid_reg || s2_valid_reg || s3_valid_reg ||
+      s4_valid_reg || list_write_reg ||
+      state_write_reg || (|retry_push_reg) || kmer_hold_reg || step_hold_reg || summary_hold_reg ||
+      record_hold_reg;
+  reg busy_reg;
+  reg start_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg       <= 1'b0;
+      start_seen_reg <= 1'b0;
+    end else begin
+      busy_reg       <= busy_next;
+      start_seen_reg <= start_beat;
+    end
+  end
+
+  assign busy = busy_reg || start_seen_reg;
 
 endmodule

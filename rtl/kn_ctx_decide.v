@@ -1,18 +1,21 @@
 // Next action of one context event: count search and the SMEM passes
 //
 // Stage 1 of the context pipeline asks which read word and list entry an event
-// needs. Stage 2 brings the context's state, the response, a 64-base window of
-// the read and the list entry, and we return the new state, at most one
-// request, and whether the context must schedule its own next event. A request
-// whose queue is full is kept in the state and retried later. A read of a
-// dropped ring is handed to us as a retry of the state that abort_state builds.
+// needs. Stage 4 brings the context's state (a start event's read fields are
+// already in it), the response, a 64-base window of the read and the list
+// entry, and we return the new state, at most one request, and whether the
+// context must schedule its own next event. The request's payload is formed a
+// cycle later from the registered new state. A request whose queue is full is
+// kept in the state and retried later. A read of a dropped ring is handed to
+// us as a retry of the state that abort_state builds.
 `include "kn_defs.vh"
 
 module kn_ctx_decide #(
     parameter LIST_DEPTH = 64,
     parameter LIST_W     = $clog2(LIST_DEPTH),
     parameter INFO_W     = 53,
-    parameter STATE_W    = 492
+    parameter STATE_W    = 492,
+    parameter PREP_W     = 70
 ) (
     // stage 1
     input  wire [                    1:0] s1_kind,
@@ -23,16 +26,26 @@ module kn_ctx_decide #(
     // aborted read
     input  wire [             INFO_W-1:0] abort_info,
     output wire [            STATE_W-1:0] abort_state,
-    // stage 2
+    // stage 3: what the decision needs from the window, the list entry and
+    // the response, formed a cycle early
+    input  wire [                    1:0] s3_kind,
+    input  wire [       `KN_STATUS_W-1:0] s3_response_status,
+    input  wire [             INFO_W-1:0] s3_start_info,
+    input  wire [         `KN_KMER_W-1:0] s3_start_kmer,
+    input  wire [            STATE_W-1:0] s3_stored_state,
+    output wire [            STATE_W-1:0] s3_state,
+    input  wire [          `KN_IVL_W-1:0] s3_response_ivl,
+    input  wire [       2*`KN_WORD_W-1:0] s3_window_bases,
+    input  wire [   2*`KN_WORD_BASES-1:0] s3_window_nmask,
+    input  wire [`KN_LEN_W+`KN_IVL_W-1:0] s3_list_entry,
+    output wire [             PREP_W-1:0] s3_prep,
+    input  wire [                    3:0] one_base_empty,
+    // stage 4
     input  wire                           valid,
-    input  wire [                    1:0] kind,
     input  wire [            STATE_W-1:0] state,
-    input  wire [             INFO_W-1:0] start_info,
-    input  wire [         `KN_KMER_W-1:0] start_kmer,
     input  wire [          `KN_IVL_W-1:0] response_ivl,
     input  wire [       `KN_STATUS_W-1:0] response_status,
-    input  wire [       2*`KN_WORD_W-1:0] window_bases,
-    input  wire [   2*`KN_WORD_BASES-1:0] window_nmask,
+    input  wire [             PREP_W-1:0] prep,
     input  wire [`KN_LEN_W+`KN_IVL_W-1:0] list_entry,
     input  wire [        4*`KN_IVL_W-1:0] one_base,
     input  wire                           kmer_ready,
@@ -41,6 +54,8 @@ module kn_ctx_decide #(
     input  wire                           record_ready,
     input  wire                           records_drained,
     output wire [            STATE_W-1:0] next_state,
+    // request payloads, from the new state once it is registered
+    input  wire [            STATE_W-1:0] held_state,
     output wire                           issue_kmer,
     output wire                           issue_step,
     output wire                           issue_summary,
@@ -100,7 +115,18 @@ module kn_ctx_decide #(
   localparam STATE_PHASE = INFO_W + 3;
   localparam STATE_POSITION = STATE_PHASE + 3;
   localparam STATE_STATUS = STATE_POSITION + POS_W + 1 + `KN_SYM_W + `KN_KMER_W;
+  localparam STATE_KMER = STATE_POSITION + POS_W + 1 + `KN_SYM_W;
+  localparam STATE_IVL = STATE_STATUS + `KN_STATUS_W;
+  localparam STATE_ANCHOR = STATE_IVL + IVL_W + (LIST_W + 1);
+  localparam STATE_FRAGMENT = STATE_ANCHOR + POS_W;
+  localparam STATE_BACK = STATE_FRAGMENT + POS_W;
   localparam STATE_READ_INDEX = STATE_STATUS + `KN_STATUS_W + IVL_W + (LIST_W + 1) + 4 * POS_W;
+  localparam STATE_SURVIVOR_SIZE = STATE_READ_INDEX + 3 * LIST_W + 1;
+  localparam STATE_LAST_START = STATE_SURVIVOR_SIZE + ROW_W + 1;
+  localparam STATE_CAND = STATE_LAST_START + POS_W;
+  localparam STATE_CAND_END = STATE_CAND + IVL_W;
+  localparam STATE_RECORDS = STATE_CAND_END + 2 * POS_W;
+  localparam STATE_NO_SEED = STATE_RECORDS + 16;
 
   // State layout, most significant field first
   wire                    o_capped;
@@ -160,18 +186,15 @@ module kn_ctx_decide #(
   };
 
   // Read fields of this event
-  wire                 is_start = (kind == EVENT_START);
-  wire [   INFO_W-1:0] info = is_start ? start_info : o_info;
+  wire [   INFO_W-1:0] info = o_info;
   wire [`KN_JOB_W-1:0] job = info[`KN_JOB_W-1:0];
   wire [    POS_W-1:0] length = info[INFO_LEN+:POS_W];
   wire [    POS_W-1:0] minimum = info[INFO_MINLEN+:POS_W];
   wire [`KN_CAP_W-1:0] cap = info[INFO_CAP+:`KN_CAP_W];
 
-  assign epoch = info[INFO_EPOCH+:`KN_EPOCH_W];
-  assign read_index = info[INFO_READ+:`KN_READ_IDX_W];
 
   // One-base intervals by symbol
-  wire [IVL_W-1:0] one_base_of[0:3];
+  wire [    IVL_W-1:0] one_base_of                        [0:3];
 
   assign one_base_of[0] = one_base[IVL_W-1:0];
   assign one_base_of[1] = one_base[2*IVL_W-1:IVL_W];
@@ -187,20 +210,128 @@ module kn_ctx_decide #(
     end
   endfunction
 
-  wire [4:0] here = is_start ? 5'd0 : o_position[4:0];
-  wire [5:0] here_offset = {1'b0, here};
+  // Stage 3 preparation. A start event takes its read fields, its first
+  // phase and the cleared fields of a new read into the state here, so the
+  // decision never chooses between the start values and the stored state.
+  wire s3_start = (s3_kind == EVENT_START);
+
+  wire [2:0] start_phase = (s3_start_info[`KN_JOB_W-1:0] == `KN_JOB_COUNT) ? PHASE_COUNT :
+      PHASE_ANCHOR;
+
+  assign s3_state = s3_start ? {
+    3'b000,
+    16'd0,
+    s3_stored_state[STATE_RECORDS-1:STATE_BACK],
+    {(2 * POS_W + LIST_W + 1 + IVL_W) {1'b0}},
+    `KN_ST_OK,
+    s3_start_kmer,
+    s3_stored_state[STATE_KMER-1:STATE_POSITION+POS_W],
+    {POS_W{1'b0}},
+    start_phase,
+    ACTION_NONE,
+    s3_start_info
+  } : s3_stored_state;
+
+  wire    [           POS_W-1:0] q_position = s3_state[STATE_POSITION+:POS_W];
+  wire    [           ROW_W-1:0] q_ivl_size = s3_state[STATE_IVL+2*ROW_W+:ROW_W];
+  wire    [           POS_W-1:0] q_anchor = s3_state[STATE_ANCHOR+:POS_W];
+  wire    [           POS_W-1:0] q_fragment = s3_state[STATE_FRAGMENT+:POS_W];
+  wire    [           POS_W-1:0] q_back = s3_state[STATE_BACK+:POS_W];
+  wire    [           ROW_W-1:0] q_survivor_size = s3_state[STATE_SURVIVOR_SIZE+:ROW_W];
+  wire    [           POS_W-1:0] q_last_start = s3_state[STATE_LAST_START+:POS_W];
+  wire    [           ROW_W-1:0] q_cand_size = s3_state[STATE_CAND+2*ROW_W+:ROW_W];
+  wire    [           POS_W-1:0] q_cand_end = s3_state[STATE_CAND_END+:POS_W];
+  wire    [                15:0] q_records = s3_state[STATE_RECORDS+:16];
+  wire                           q_no_seed = s3_state[STATE_NO_SEED];
+  wire    [           POS_W-1:0] q_length = s3_state[INFO_LEN+:POS_W];
+  wire    [           POS_W-1:0] q_minimum = s3_state[INFO_MINLEN+:POS_W];
+  wire    [       `KN_CAP_W-1:0] q_cap = s3_state[INFO_CAP+:`KN_CAP_W];
+  wire    [           ROW_W-1:0] q_limit = {{(ROW_W - `KN_CAP_W) {1'b0}}, q_cap};
+  wire    [           ROW_W-1:0] q_size = s3_response_ivl[`KN_IVL_S];
+  wire    [           POS_W-1:0] q_list_end = s3_list_entry[POS_W+IVL_W-1:IVL_W];
+  wire    [           POS_W-1:0] q_last_position = q_length - 1'b1;
+  wire    [           POS_W-1:0] q_step_position = q_length - 9'd2;
+  wire    [                 5:0] q_here = {1'b0, q_position[4:0]};
 
   // Twelve bases from the position, first base most significant
-  wire [2*`KN_WORD_W-1:0] seed_window = window_bases >> {here_offset, 1'b0};
-  wire [2*`KN_WORD_BASES-1:0] seed_nmask = window_nmask >> here_offset;
-  reg [`KN_KMER_W-1:0] window_kmer;
-  integer base;
+  wire    [    2*`KN_WORD_W-1:0] seed_window = s3_window_bases >> {q_here, 1'b0};
+  wire    [2*`KN_WORD_BASES-1:0] seed_nmask = s3_window_nmask >> q_here;
+  reg     [      `KN_KMER_W-1:0] window_kmer;
+  integer                        base;
 
   always @* begin
     for (base = 0; base < `KN_KMER_LEN; base = base + 1) begin
       window_kmer[2*(`KN_KMER_LEN-1-base)+:2] = seed_window[2*base+:2];
     end
   end
+
+  wire [`KN_SYM_W-1:0] q_last_base = base_of(s3_window_bases, {1'b0, q_last_position[4:0]});
+  wire [`KN_SYM_W-1:0] q_here_base = base_of(s3_window_bases, q_here);
+
+  assign s3_prep = {
+    s3_start,
+    (s3_kind == EVENT_RETRY) && (s3_state[INFO_W+:3] != ACTION_NONE),
+    (s3_kind != EVENT_START) && (s3_kind != EVENT_RETRY) && (s3_response_status != `KN_ST_OK),
+    seed_nmask[0],
+    seed_nmask[1],
+    seed_nmask[`KN_KMER_LEN],
+    q_here_base,
+    base_of(s3_window_bases, q_here + 1'b1),
+    base_of(s3_window_bases, q_here + 6'd12),
+    window_kmer,
+    seed_nmask[`KN_KMER_LEN-1:0] == {`KN_KMER_LEN{1'b0}},
+    q_last_base,
+    one_base_empty[q_last_base],
+    s3_start ? base_of(s3_window_bases, {1'b0, q_step_position[4:0]}) : q_here_base,
+    q_anchor >= q_length,
+    !q_no_seed && (q_anchor + KMER_LENGTH <= q_length) &&
+        (q_anchor + KMER_LENGTH - 1'b1 - q_fragment < q_minimum),
+    q_anchor + 1'b1 == q_length,
+    q_anchor + KMER_LENGTH == q_length,
+    q_position + 1'b1 == q_length,
+    q_size == {ROW_W{1'b0}},
+    q_size != q_ivl_size,
+    q_size != q_survivor_size,
+    {1'b0, q_list_end} >= {1'b0, q_back} + {1'b0, q_minimum},
+    q_cand_end - q_back >= q_minimum,
+    q_back < q_last_start,
+    q_records + 1'b1,
+    q_cand_size > q_limit
+  };
+
+  // Stage 4 view of the preparation
+  wire                  is_start;
+  wire                  parked_retry;
+  wire                  failed;
+  wire                  here_n;
+  wire                  next_n;
+  wire                  kmer_next_n;
+  wire [ `KN_SYM_W-1:0] here_base;
+  wire [ `KN_SYM_W-1:0] next_base;
+  wire [ `KN_SYM_W-1:0] kmer_next_base;
+  wire [`KN_KMER_W-1:0] prep_kmer;
+  wire                  kmer_clean;
+  wire [ `KN_SYM_W-1:0] last_base;
+  wire                  last_base_empty;
+  wire [ `KN_SYM_W-1:0] count_base;
+  wire                  anchor_end;
+  wire                  kmer_fits;
+  wire                  anchor_next_end;
+  wire                  kmer_end;
+  wire                  position_next_end;
+  wire                  size_zero;
+  wire                  size_changed;
+  wire                  survivor_changed;
+  wire                  list_long;
+  wire                  cand_long;
+  wire                  back_before_last;
+  wire [          15:0] records_next;
+  wire                  cand_capped;
+
+  assign {is_start, parked_retry, failed, here_n, next_n, kmer_next_n, here_base, next_base, kmer_next_base, prep_kmer, kmer_clean,
+          last_base, last_base_empty, count_base, anchor_end, kmer_fits, anchor_next_end,
+          kmer_end, position_next_end, size_zero, size_changed, survivor_changed, list_long,
+          cand_long, back_before_last, records_next, cand_capped} = prep;
 
   // Decision
   reg  [             2:0] action;
@@ -233,7 +364,6 @@ module kn_ctx_decide #(
 
   wire [       ROW_W-1:0] response_size = response_ivl[`KN_IVL_S];
   wire                    response_ok = (response_status == `KN_ST_OK);
-  wire [       POS_W-1:0] last_position = length - 1'b1;
   wire [       POS_W-1:0] count_step_position = is_start ? length - 9'd2 : o_position;
 
   // Forward pass: push an interval, with its end, onto the list
@@ -281,21 +411,17 @@ module kn_ctx_decide #(
 
   // A candidate that cannot grow is a match unless a longer one already covers it
   task match;
-    input [POS_W-1:0] start;
-    input [POS_W-1:0] shortest;
-    input is_locate;
-    input [`KN_CAP_W-1:0] limit;
+    input long_enough;
+    input over_cap;
     begin
-      if (!n_emitted || start < n_last_start) begin
+      if (!o_emitted || back_before_last) begin
         n_emitted      = 1'b1;
-        n_last_start   = start;
-        n_record_start = start;
-        if (n_cand_end - start >= shortest) begin
+        n_last_start   = o_back;
+        n_record_start = o_back;
+        if (long_enough) begin
           action    = ACTION_REC;
-          n_records = n_records + 1'b1;
-          if (is_locate && n_cand[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, limit}) begin
-            n_capped = 1'b1;
-          end
+          n_records = records_next;
+          if (job == `KN_JOB_LOCATE && over_cap) n_capped = 1'b1;
         end
       end
     end
@@ -342,22 +468,7 @@ module kn_ctx_decide #(
     n_overflow       = o_overflow;
     n_capped         = o_capped;
 
-    if (is_start) begin
-      n_status   = `KN_ST_OK;
-      n_ivl      = {IVL_W{1'b0}};
-      n_count    = {(LIST_W + 1) {1'b0}};
-      n_records  = 16'd0;
-      n_overflow = 1'b0;
-      n_capped   = 1'b0;
-      n_no_seed  = 1'b0;
-      n_anchor   = {POS_W{1'b0}};
-      n_fragment = {POS_W{1'b0}};
-      n_position = {POS_W{1'b0}};
-      n_phase    = (job == `KN_JOB_COUNT) ? PHASE_COUNT : PHASE_ANCHOR;
-      n_kmer     = start_kmer;
-    end
-
-    if (kind == EVENT_RETRY && o_action != ACTION_NONE) begin
+    if (parked_retry) begin
       // A parked request goes out again as it was
       action = o_action;
 
@@ -368,15 +479,15 @@ module kn_ctx_decide #(
           n_more     = (length != KMER_LENGTH);
           n_position = length - KMER_LENGTH - 1'b1;
         end else begin
-          n_ivl = one_base_of[base_of(window_bases, {1'b0, last_position[4:0]})];
-          if (n_ivl[`KN_IVL_S] == {ROW_W{1'b0}}) begin
+          n_ivl = one_base_of[last_base];
+          if (last_base_empty) begin
             n_ivl  = {IVL_W{1'b0}};
             action = ACTION_SUM;
           end else if (length == 1) begin
             action = ACTION_SUM;
           end else begin
             action     = ACTION_STEP;
-            n_symbol   = base_of(window_bases, {1'b0, count_step_position[4:0]});
+            n_symbol   = count_base;
             n_more     = (count_step_position != {POS_W{1'b0}});
             n_position = count_step_position - 1'b1;
           end
@@ -384,50 +495,48 @@ module kn_ctx_decide #(
       end else begin
         n_status = response_status;
         n_ivl    = response_ivl;
-        if (!response_ok || response_size == {ROW_W{1'b0}}) begin
+        if (!response_ok || size_zero) begin
           n_ivl  = {IVL_W{1'b0}};
           action = ACTION_SUM;
         end else if (!o_more) begin
           action = ACTION_SUM;
         end else begin
           action     = ACTION_STEP;
-          n_symbol   = base_of(window_bases, {1'b0, o_position[4:0]});
+          n_symbol   = count_base;
           n_more     = (o_position != {POS_W{1'b0}});
           n_position = o_position - 1'b1;
         end
       end
 
-    end else if (kind != EVENT_START && kind != EVENT_RETRY && !response_ok) begin
+    end else if (failed) begin
       // A failed 12-mer or step ends the read with what it has written
       finish(response_status);
 
     end else begin
       case (n_phase)
         PHASE_ANCHOR: begin
-          if (n_anchor >= length) begin
+          if (anchor_end) begin
             finish(`KN_ST_OK);
-          end else if (window_nmask[here_offset]) begin
+          end else if (here_n) begin
             n_anchor   = n_anchor + 1'b1;
             n_fragment = n_anchor;
             n_position = n_anchor;
           end else begin
             n_count   = {(LIST_W + 1) {1'b0}};
             n_emitted = 1'b0;
-            if (!n_no_seed && (n_anchor + KMER_LENGTH <= length) &&
-                (seed_nmask[`KN_KMER_LEN-1:0] == {`KN_KMER_LEN{1'b0}}) &&
-                (n_anchor + KMER_LENGTH - 1'b1 - n_fragment < minimum)) begin
+            if (kmer_fits && kmer_clean) begin
               action  = ACTION_KMER;
-              n_kmer  = window_kmer;
+              n_kmer  = prep_kmer;
               n_phase = PHASE_KMER;
             end else begin
-              n_ivl      = one_base_of[base_of(window_bases, here_offset)];
+              n_ivl      = one_base_of[here_base];
               n_position = n_anchor + 1'b1;
-              if (n_position == length || window_nmask[here_offset+1'b1]) begin
+              if (anchor_next_end || next_n) begin
                 push_forward(n_position, n_ivl);
                 start_backward;
               end else begin
                 action   = ACTION_STEP;
-                n_symbol = base_of(window_bases, here_offset + 1'b1);
+                n_symbol = next_base;
                 n_phase  = PHASE_FORWARD;
               end
             end
@@ -435,31 +544,31 @@ module kn_ctx_decide #(
         end
 
         PHASE_KMER: begin
-          if (response_size == {ROW_W{1'b0}}) begin
+          if (size_zero) begin
             n_phase   = PHASE_ANCHOR;
             n_no_seed = 1'b1;
           end else begin
             n_ivl      = response_ivl;
             n_position = n_anchor + KMER_LENGTH;
-            if (n_position == length || window_nmask[here_offset+6'd12]) begin
+            if (kmer_end || kmer_next_n) begin
               push_forward(n_position, n_ivl);
               start_backward;
             end else begin
               action   = ACTION_STEP;
-              n_symbol = base_of(window_bases, here_offset + 6'd12);
+              n_symbol = kmer_next_base;
               n_phase  = PHASE_FORWARD;
             end
           end
         end
 
         PHASE_FORWARD: begin
-          if (response_size != o_ivl[`KN_IVL_S]) push_forward(o_position, o_ivl);
-          if (push_failed || response_size == {ROW_W{1'b0}}) begin
+          if (size_changed) push_forward(o_position, o_ivl);
+          if (push_failed || size_zero) begin
             start_backward;
           end else begin
             n_ivl      = response_ivl;
             n_position = o_position + 1'b1;
-            if (n_position == length || window_nmask[here_offset+1'b1]) begin
+            if (position_next_end || next_n) begin
               if (list_write) begin
                 n_phase = PHASE_FORWARD_LAST;
               end else begin
@@ -468,7 +577,7 @@ module kn_ctx_decide #(
               end
             end else begin
               action   = ACTION_STEP;
-              n_symbol = base_of(window_bases, here_offset + 1'b1);
+              n_symbol = next_base;
             end
           end
         end
@@ -481,21 +590,21 @@ module kn_ctx_decide #(
         PHASE_BACK_NEXT: begin
           n_cand     = list_entry[IVL_W-1:0];
           n_cand_end = list_entry[POS_W+IVL_W-1:IVL_W];
-          if (o_back == {POS_W{1'b0}} || window_nmask[here_offset]) begin
+          if (o_back == {POS_W{1'b0}} || here_n) begin
             // Read start or an N: the longest survivor is the only candidate
-            match(o_back, minimum, job == `KN_JOB_LOCATE, cap);
+            match(list_long, list_entry[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, cap});
             next_anchor;
           end else begin
             action   = ACTION_STEP;
-            n_symbol = base_of(window_bases, here_offset);
+            n_symbol = here_base;
             n_phase  = PHASE_BACK;
           end
         end
 
         PHASE_BACK: begin
-          if (response_size == {ROW_W{1'b0}}) begin
-            if (!o_survivors) match(o_back, minimum, job == `KN_JOB_LOCATE, cap);
-          end else if (!o_survivors || response_size != o_survivor_size) begin
+          if (size_zero) begin
+            if (!o_survivors) match(cand_long, cand_capped);
+          end else if (!o_survivors || survivor_changed) begin
             list_write       = 1'b1;
             list_write_index = o_write_index;
             list_write_entry = {o_cand_end, response_ivl};
@@ -580,30 +689,71 @@ module kn_ctx_decide #(
     info
   };
 
-  // Request payloads, all taken from the new state
-  wire is_back = (n_phase == PHASE_BACK);
+  // Request payloads, all taken from the new state a cycle after the decision
+  wire                    h_capped;
+  wire                    h_overflow;
+  wire                    h_no_seed;
+  wire [            15:0] h_records;
+  wire [       POS_W-1:0] h_record_start;
+  wire [       POS_W-1:0] h_cand_end;
+  wire [       IVL_W-1:0] h_cand;
+  wire [       POS_W-1:0] h_last_start;
+  wire                    h_emitted;
+  wire [       ROW_W-1:0] h_survivor_size;
+  wire                    h_survivors;
+  wire [      LIST_W-1:0] h_low;
+  wire [      LIST_W-1:0] h_write_index;
+  wire [      LIST_W-1:0] h_read_index;
+  wire [       POS_W-1:0] h_next_anchor;
+  wire [       POS_W-1:0] h_back;
+  wire [       POS_W-1:0] h_fragment;
+  wire [       POS_W-1:0] h_anchor;
+  wire [        LIST_W:0] h_count;
+  wire [       IVL_W-1:0] h_ivl;
+  wire [`KN_STATUS_W-1:0] h_status;
+  wire [  `KN_KMER_W-1:0] h_kmer;
+  wire [   `KN_SYM_W-1:0] h_symbol;
+  wire                    h_more;
+  wire [       POS_W-1:0] h_position;
+  wire [             2:0] h_phase;
+  wire [             2:0] h_action;
+  wire [      INFO_W-1:0] h_info;
 
-  assign kmer_value = n_kmer;
-  assign step_dir = (n_phase == PHASE_FORWARD);
-  assign step_sym = n_symbol;
-  assign step_ivl = is_back ? n_cand : n_ivl;
+  assign {h_capped, h_overflow, h_no_seed, h_records, h_record_start, h_cand_end, h_cand,
+          h_last_start, h_emitted, h_survivor_size, h_survivors, h_low, h_write_index,
+          h_read_index, h_next_anchor, h_back, h_fragment, h_anchor, h_count, h_ivl, h_status,
+          h_kmer, h_symbol, h_more, h_position, h_phase, h_action, h_info} = held_state;
 
-  assign summary_status = n_status;
-  assign summary_flags = (job == `KN_JOB_COUNT) ? {`KN_FLAG_W{1'b0}} :
-      {{(`KN_FLAG_W - 3) {1'b0}}, n_capped, 1'b0, n_overflow};
-  assign summary_payload = (job == `KN_JOB_COUNT) ? n_ivl :
-      {{(`KN_SUM_PAYLOAD_W - 16) {1'b0}}, n_records};
+  wire [`KN_JOB_W-1:0] h_job = h_info[`KN_JOB_W-1:0];
+  wire [`KN_CAP_W-1:0] h_cap = h_info[INFO_CAP+:`KN_CAP_W];
+
+  assign epoch = h_info[INFO_EPOCH+:`KN_EPOCH_W];
+  assign read_index = h_info[INFO_READ+:`KN_READ_IDX_W];
+  assign kmer_value = h_kmer;
+  assign step_dir = (h_phase == PHASE_FORWARD);
+  assign step_sym = h_symbol;
+  assign step_ivl = (h_phase == PHASE_BACK) ? h_cand : h_ivl;
+
+  assign summary_status = h_status;
+  assign summary_flags = (h_job == `KN_JOB_COUNT) ? {`KN_FLAG_W{1'b0}} :
+      {{(`KN_FLAG_W - 3) {1'b0}}, h_capped, 1'b0, h_overflow};
+  assign summary_payload = (h_job == `KN_JOB_COUNT) ? h_ivl :
+      {{(`KN_SUM_PAYLOAD_W - 16) {1'b0}}, h_records};
 
   // SMEM record; locate jobs add the position count and CAPPED
-  wire                 record_capped = (job == `KN_JOB_LOCATE) &&
-      (n_cand[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, cap});
-  wire [         15:0] record_positions = (job != `KN_JOB_LOCATE) ? 16'd0 :
-      {{(16 - `KN_CAP_W) {1'b0}}, record_capped ? cap : n_cand[2*ROW_W+:`KN_CAP_W]};
+  wire                 record_capped = (h_job == `KN_JOB_LOCATE) &&
+      (h_cand[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, h_cap});
+  wire [         15:0] record_positions = (h_job != `KN_JOB_LOCATE) ? 16'd0 :
+      {{(16 - `KN_CAP_W) {1'b0}}, record_capped ? h_cap : h_cand[2*ROW_W+:`KN_CAP_W]};
 
   // Stage 1 reads a few state fields only; windows are wider than the fields taken
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = &{1'b0, s1_state, s1_position[4:0], seed_nmask[2*`KN_WORD_BASES-1:`KN_KMER_LEN],
-      last_position[POS_W-1:5]};
+  wire unused = &{1'b0, s1_state, s1_position[4:0], minimum, cap, seed_nmask[2*`KN_WORD_BASES-1:`KN_KMER_LEN+1],
+      seed_window[2*`KN_WORD_W-1:2*`KN_KMER_LEN], q_last_position[POS_W-1:5],
+      q_step_position[POS_W-1:5], s3_response_ivl[2*ROW_W-1:0], s3_list_entry[IVL_W-1:0], h_info,
+      h_no_seed, h_last_start, h_emitted, h_survivor_size, h_survivors,
+      h_low, h_write_index, h_read_index, h_next_anchor, h_back, h_fragment, h_anchor, h_count,
+      h_more, h_position, h_action};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign record_data = {
@@ -613,13 +763,13 @@ module kn_ctx_decide #(
     2'd0,
     record_positions,
     {(16 - POS_W) {1'b0}},
-    n_cand_end,
+    h_cand_end,
     {(16 - POS_W) {1'b0}},
-    n_record_start,
+    h_record_start,
     {(16 - `KN_READ_IDX_W) {1'b0}},
     read_index,
     `KN_REC_TYPE_SMEM,
-    n_cand
+    h_cand
   };
 
 endmodule

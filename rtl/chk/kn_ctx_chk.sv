@@ -198,7 +198,7 @@ module kn_ctx_chk #(
     end
   end
 
-  // One event per context, from its queue entry until it leaves stage 3
+  // One event per context, from its queue entry until it leaves stage 4
   always @(posedge clk) begin
     logic [CONTEXTS-1:0] next;
     if (!rst_n) begin
@@ -276,12 +276,12 @@ bind kn_ctx kn_ctx_chk #(
     .start_push_ctx   (beat_ctx),
     .kret_push        (s_kret_valid && s_kret_ready),
     .retry_push       (retry_push),
-    .retire           (s3_valid_reg),
-    .retire_ctx       (s3_ctx_reg),
+    .retire           (s4_valid_reg),
+    .retire_ctx       (s4_ctx_reg),
     .list_read        (s2_valid_reg && s2_list_read_reg),
     .list_read_parity (s2_ctx_reg[0]),
-    .list_write       (s3_valid_reg && list_write),
-    .list_write_parity(s3_ctx_reg[0]),
+    .list_write       (list_write_reg),
+    .list_write_parity(list_write_ctx_reg[0]),
     .event_valid      (event_valid),
     .event_parity     (event_ctx[0]),
     .parity           (parity_reg)

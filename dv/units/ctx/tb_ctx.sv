@@ -476,8 +476,8 @@ module tb_ctx;
         fail($sformatf("12-mer request from context %0d of aborted read %0d", kmer_ctx, read_of_ctx[kmer_ctx]));
       if (m_step_valid && m_step_ready && must_abort[read_of_ctx[m_step_ctx]])
         fail($sformatf("step request from context %0d of aborted read %0d", m_step_ctx, read_of_ctx[m_step_ctx]));
-      if (ctx.issue_record && must_abort[read_of_ctx[ctx.s3_ctx_reg]])
-        fail($sformatf("record from context %0d of aborted read %0d", ctx.s3_ctx_reg, read_of_ctx[ctx.s3_ctx_reg]));
+      if (ctx.issue_record && must_abort[read_of_ctx[ctx.s4_ctx_reg]])
+        fail($sformatf("record from context %0d of aborted read %0d", ctx.s4_ctx_reg, read_of_ctx[ctx.s4_ctx_reg]));
 
       if (s_start_valid && s_start_ready && s_start_last) begin
         read_of_ctx[ctx.beat_ctx] = s_start_read;
@@ -506,12 +506,12 @@ module tb_ctx;
   always @(posedge clk) begin
     if (rst_n) begin
       if (s_start_valid && !s_start_ready && free_count == 0) start_stalls++;
-      if (ctx.s3_valid_reg && ctx.self_event && ctx.decide.action != 0 && ctx.decide.kept_action != 0) begin
+      if (ctx.s4_valid_reg && ctx.self_event && ctx.decide.action != 0 && ctx.decide.kept_action != 0) begin
         parks++;
         parks_of[ctx.decide.action]++;
       end
       if (ctx.s3_valid_reg && ctx.s3_kind_reg == 2'd3) retries++;
-      if (ctx.s3_valid_reg) events++;
+      if (ctx.s4_valid_reg) events++;
       if (m_step_valid && m_step_ready) steps_issued++;
     end
   end

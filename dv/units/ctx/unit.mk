@@ -30,9 +30,11 @@ test-ctx-full:
 	  +reads=3000 +start_gap=0 +max_delay=200 +step_error_rate=300 +line_error_rate=20 \
 	  +expect_park=7 +expect_full=1 +bursts=1)
 
+# The longest read here runs for about two million cycles on its own, so
+# the watchdog is set well past that
 test-ctx-full-reset:
 	@$(call SIM_TEST,test-ctx-full-reset,$(CTX_FILES),tb_ctx,kn_ctx,5,$(CTX_MODEL) $(CTX_FULL) \
-	  +seed=5 +reads=2000 +start_gap=0 +max_delay=200 +reset_at=20000 $(CTX_MIX))
+	  +seed=5 +reads=2000 +start_gap=0 +max_delay=200 +reset_at=20000 $(CTX_MIX) +watchdog=4000000)
 
 # The 12-mer unit from a random start state
 test-ctx-kmer-start:
