@@ -69,9 +69,8 @@ module tb_probe;
                 tb.dut.g_cluster[c].u_cluster.u_ctx.retry_valid[!tb.dut.g_cluster[c].u_cluster.u_ctx.parity_reg])
               idle_other_parity[c]++;
           end
-          if (tb.dut.g_cluster[c].u_cluster.u_ctx.s3_valid_reg &&
-              tb.dut.g_cluster[c].u_cluster.u_ctx.s3_kind_reg == 2'd3 &&
-              tb.dut.g_cluster[c].u_cluster.u_ctx.decide.o_action != 3'd0)
+          if (tb.dut.g_cluster[c].u_cluster.u_ctx.s4_valid_reg &&
+              tb.dut.g_cluster[c].u_cluster.u_ctx.decide.parked_retry)
             parked_retries[c]++;
           if (tb.dut.g_cluster[c].u_cluster.u_ctx.self_event) begin
             if (tb.dut.g_cluster[c].u_cluster.u_ctx.decide.kept_action != 3'd0) parks[c]++;
