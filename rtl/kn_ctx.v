@@ -82,6 +82,7 @@ module kn_ctx #(
   localparam LIST_W = $clog2(LIST_DEPTH);
   localparam READ_BANK_WORDS = `KN_READ_WORDS / 2;
   localparam READ_DEPTH = CONTEXTS * READ_BANK_WORDS;
+  localparam READ_PAIRS = 1 << (`KN_WORD_IDX_W - 1);
   localparam READ_ADDR_W = $clog2(READ_DEPTH);
   localparam READ_ENTRY_W = `KN_WORD_BASES + `KN_WORD_W;
   localparam RESULT_W = `KN_STATUS_W + `KN_IVL_W;
@@ -95,7 +96,7 @@ module kn_ctx #(
   localparam START_W = `KN_KMER_W + INFO_W + CTX_W;
   localparam INFO_RING = `KN_JOB_W + `KN_EPOCH_W;
   localparam PREP_W = 3 + 3 * `KN_SYM_W + `KN_KMER_W + 1 + `KN_SYM_W + 1 + `KN_SYM_W + 5 + 3 + 3 + 16 +
-      1 + 3;
+      1 + 3 + 1 + LIST_W * 2 + 1 + 3 * `KN_LEN_W + 3 * LIST_W;
 
   // Context state, laid out by kn_ctx_decide
   localparam STATE_W = INFO_W + 3 + 3 + `KN_LEN_W + 1 + `KN_SYM_W + `KN_KMER_W + `KN_STATUS_W +
@@ -113,8 +114,9 @@ module kn_ctx #(
       `KN_SUM_PAYLOAD_W;
   localparam RECORD_W = `KN_EPOCH_W + `KN_RECORD_W + CTX_W;
   localparam QUEUE_DEPTH = 2;
-  localparam STEP_QUEUE_DEPTH = 3;
-  localparam QUEUE_COUNT_W = $clog2(STEP_QUEUE_DEPTH + 1);
+  localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam STEP_QUEUE_DEPTH = 2;
+  localparam STEP_COUNT_W = $clog2(STEP_QUEUE_DEPTH + 1) + 1;
 
   genvar bank;
 
@@ -357,29 +359,43 @@ module kn_ctx #(
       .count  (start_queue_count)
   );
 
-  wire [   CTX_W-1:0] start_head_ctx = start_head[CTX_W-1:0];
+  wire [     CTX_W-1:0] start_head_ctx = start_head[CTX_W-1:0];
 
-  // 12-mer returns
-  wire                kret_valid;
-  wire                kret_pop;
-  wire [   CTX_W-1:0] kret_ctx;
-  wire [RESULT_W-1:0] kret_result;
-  wire [         1:0] kret_queue_count;
+  // 12-mer returns, in one queue per context parity, so an event's request
+  // comes straight from a queue's valid flop
+  wire [           1:0] kret_valid;
+  wire [           1:0] kret_pop;
+  wire [           1:0] kret_ready;
+  wire [   2*CTX_W-1:0] kret_ctx;
+  wire [2*RESULT_W-1:0] kret_result;
 
-  kn_fifo #(
-      .WIDTH(CTX_W + RESULT_W),
-      .DEPTH(2)
-  ) kret_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_kret_valid),
-      .s_ready(s_kret_ready),
-      .s_data ({s_kret_status, s_kret_ivl, s_kret_ctx}),
-      .m_valid(kret_valid),
-      .m_ready(kret_pop),
-      .m_data ({kret_result, kret_ctx}),
-      .count  (kret_queue_count)
-  );
+  assign s_kret_ready = kret_ready[s_kret_ctx[0]];
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_kret
+      wire [1:0] kret_queue_count;
+
+      // Occupancy is not needed
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_kret = &{1'b0, kret_queue_count};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      kn_fifo #(
+          .WIDTH(CTX_W + RESULT_W),
+          .DEPTH(2)
+      ) kret_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_kret_valid && (s_kret_ctx[0] == bank)),
+          .s_ready(kret_ready[bank]),
+          .s_data ({s_kret_status, s_kret_ivl, s_kret_ctx}),
+          .m_valid(kret_valid[bank]),
+          .m_ready(kret_pop[bank]),
+          .m_data ({kret_result[bank*RESULT_W+:RESULT_W], kret_ctx[bank*CTX_W+:CTX_W]}),
+          .count  (kret_queue_count)
+      );
+    end
+  endgenerate
 
   // Per-parity step returns, retries, results and lists
   wire [               1:0] lane_valid;
@@ -513,7 +529,7 @@ module kn_ctx #(
         retry_valid[bank],
         start_valid && (start_head_ctx[0] == bank),
         lane_valid[bank],
-        kret_valid && (kret_ctx[0] == bank)
+        kret_valid[bank]
       };
       wire parity_bit = bank;
 
@@ -528,7 +544,7 @@ module kn_ctx #(
           .advance    (parity_reg == parity_bit)
       );
 
-      assign parity_ctx[bank] = parity_grant[bank][EVENT_KRET] ? kret_ctx :
+      assign parity_ctx[bank] = parity_grant[bank][EVENT_KRET] ? kret_ctx[bank*CTX_W+:CTX_W] :
           parity_grant[bank][EVENT_STEP] ? {lane_head[bank*HALF_W+:HALF_W], parity_bit} :
           parity_grant[bank][EVENT_START] ? start_head_ctx :
           {retry_head[bank*HALF_W+:HALF_W], parity_bit};
@@ -539,7 +555,7 @@ module kn_ctx #(
   assign event_kind = parity_reg ? parity_kind[1] : parity_kind[0];
   assign event_ctx = parity_reg ? parity_ctx[1] : parity_ctx[0];
   assign event_valid = |event_grant;
-  assign kret_pop = event_grant[EVENT_KRET];
+  assign kret_pop = {2{event_grant[EVENT_KRET]}} & {parity_reg, !parity_reg};
   assign start_pop = event_grant[EVENT_START];
   assign lane_pop = {2{event_grant[EVENT_STEP]}} & {parity_reg, !parity_reg};
   assign retry_pop = {2{event_grant[EVENT_RETRY]}} & {parity_reg, !parity_reg};
@@ -593,7 +609,7 @@ module kn_ctx #(
   always @(posedge clk) begin
     pick_kind_reg  <= event_kind;
     pick_ctx_reg   <= event_ctx;
-    pick_kret_reg  <= kret_result;
+    pick_kret_reg  <= parity_reg ? kret_result[2*RESULT_W-1:RESULT_W] : kret_result[RESULT_W-1:0];
     pick_start_reg <= start_head;
   end
 
@@ -601,7 +617,7 @@ module kn_ctx #(
   reg     [            1:0] s1_kind_reg;
   reg     [   RESULT_W-1:0] s1_kret_reg;
   reg     [    START_W-1:0] s1_start_reg;
-  reg     [READ_ADDR_W-1:0] s1_read_address_reg[0:READ_BANK_WORDS-1];
+  reg     [READ_ADDR_W-1:0] s1_read_address_reg[0:READ_PAIRS-1];
   integer                   word_pair;
 
   always @(posedge clk) begin
@@ -622,7 +638,7 @@ module kn_ctx #(
   // the state tells which pair the event needs
   always @(posedge clk) begin
     if (pick_valid_reg) begin
-      for (word_pair = 0; word_pair < READ_BANK_WORDS; word_pair = word_pair + 1) begin
+      for (word_pair = 0; word_pair < READ_PAIRS; word_pair = word_pair + 1) begin
         s1_read_address_reg[word_pair] <= read_address(pick_ctx_reg, word_pair[`KN_WORD_IDX_W-2:0]);
       end
     end
@@ -757,12 +773,13 @@ module kn_ctx #(
   wire [`KN_SUM_PAYLOAD_W-1:0] summary_payload;
   wire [`KN_RECORD_W-1:0] record_data;
   wire [QUEUE_COUNT_W-1:0] kmer_queue_count;
-  wire [QUEUE_COUNT_W-1:0] step_queue_count;
+  wire [STEP_COUNT_W-2:0] step_queue_count;
   wire [QUEUE_COUNT_W-1:0] summary_queue_count;
   wire [QUEUE_COUNT_W-1:0] record_queue_count;
   wire kmer_push_ready;
   reg kmer_hold_reg;
   reg step_hold_reg;
+  reg step_out_valid_reg;
   reg summary_hold_reg;
   reg record_hold_reg;
   wire step_push_ready;
@@ -862,11 +879,12 @@ module kn_ctx #(
   // A request enters its queue one cycle after the decision, with its
   // payload taken from the registered new state, so the decision drives a few
   // flops and not the enables and data of every queue entry. A queue counts
-  // as ready only while it has room for the request on its way as well. The
-  // step queue has a third entry so that steps can still leave one a cycle.
+  // as ready only while it has room for the request on its way as well.
+  // Steps have a third place, their output register, so that they can still
+  // leave one a cycle.
   localparam KMER_REQUEST_W = CTX_W + `KN_KMER_W;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_LIMIT = QUEUE_DEPTH;
-  localparam [QUEUE_COUNT_W-1:0] STEP_QUEUE_LIMIT = STEP_QUEUE_DEPTH;
+  localparam [STEP_COUNT_W-1:0] STEP_QUEUE_LIMIT = 3;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -883,8 +901,9 @@ module kn_ctx #(
   end
 
   assign kmer_queue_ready = (kmer_queue_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, kmer_hold_reg}) < QUEUE_LIMIT;
-  assign step_queue_ready = (step_queue_count + {{(QUEUE_COUNT_W - 1) {1'b0}}, step_hold_reg}) <
-      STEP_QUEUE_LIMIT;
+  assign step_queue_ready = ({1'b0, step_queue_count} +
+      {{(STEP_COUNT_W - 1) {1'b0}}, step_out_valid_reg} +
+      {{(STEP_COUNT_W - 1) {1'b0}}, step_hold_reg}) < STEP_QUEUE_LIMIT;
   assign summary_queue_ready = (summary_queue_count +
       {{(QUEUE_COUNT_W - 1) {1'b0}}, summary_hold_reg}) < QUEUE_LIMIT;
   assign record_queue_ready = (record_queue_count +
@@ -905,18 +924,40 @@ module kn_ctx #(
       .count  (kmer_queue_count)
   );
 
+  // Steps leave from an output register, which takes the queue's head or,
+  // with the queue empty, the request on its way, so the port is driven by
+  // flops and a step loses no cycle
+  wire step_queue_valid;
+  wire [STEP_REQUEST_W-1:0] step_queue_head;
+  wire [STEP_REQUEST_W-1:0] step_request = {step_ivl, step_sym, step_dir, state_ctx_reg};
+  reg [STEP_REQUEST_W-1:0] step_out_reg;
+  wire step_out_load = !step_out_valid_reg || m_step_ready;
+  wire step_bypass = step_out_load && !step_queue_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) step_out_valid_reg <= 1'b0;
+    else if (step_out_load) step_out_valid_reg <= step_queue_valid || step_hold_reg;
+  end
+
+  always @(posedge clk) begin
+    if (step_out_load) step_out_reg <= step_queue_valid ? step_queue_head : step_request;
+  end
+
+  assign m_step_valid = step_out_valid_reg;
+  assign {m_step_ivl, m_step_sym, m_step_dir, m_step_ctx} = step_out_reg;
+
   kn_fifo #(
       .WIDTH(STEP_REQUEST_W),
       .DEPTH(STEP_QUEUE_DEPTH)
   ) step_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(step_hold_reg),
+      .s_valid(step_hold_reg && !step_bypass),
       .s_ready(step_push_ready),
-      .s_data ({step_ivl, step_sym, step_dir, state_ctx_reg}),
-      .m_valid(m_step_valid),
-      .m_ready(m_step_ready),
-      .m_data ({m_step_ivl, m_step_sym, m_step_dir, m_step_ctx}),
+      .s_data (step_request),
+      .m_valid(step_queue_valid),
+      .m_ready(step_out_load),
+      .m_data (step_queue_head),
       .count  (step_queue_count)
   );
 
@@ -955,7 +996,7 @@ module kn_ctx #(
 
   // Free queue space is implied by the context count; occupancies are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = &{1'b0, free_queue_ready, start_queue_count, kret_queue_count, kmer_push_ready,
+  wire unused = &{1'b0, free_queue_ready, start_queue_count, kmer_push_ready,
       step_push_ready, summary_push_ready, record_push_ready, s_res_ctx[CTX_W], s_res_ctx[0],
       last_base_index[`KN_LEN_W-1:5], s3_start_reg[CTX_W-1:0], s1_next_word[0]};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -963,7 +1004,7 @@ module kn_ctx #(
   // Busy is registered to keep its wide OR off the output. Only a start beat
   // can wake an idle unit, so a flop of that beat raises busy in the same
   // cycle as before, and busy falls one cycle late.
-  wire busy_next = (free_count != CONTEXT_COUNT) || start_valid || kret_valid || (|lane_valid) ||
+  wire busy_next = (free_count != CONTEXT_COUNT) || start_valid || (|kret_valid) || (|lane_valid) ||
       (|retry_valid) || pick_valid_reg || s1_valid_reg || s2_valid_reg || s3_valid_reg ||
       s4_valid_reg || list_write_reg ||
       state_write_reg || (|retry_push_reg) || kmer_hold_reg || step_hold_reg || summary_hold_reg ||

@@ -15,7 +15,7 @@ module kn_ctx_decide #(
     parameter LIST_W     = $clog2(LIST_DEPTH),
     parameter INFO_W     = 53,
     parameter STATE_W    = 492,
-    parameter PREP_W     = 70
+    parameter PREP_W     = 129
 ) (
     // stage 1
     input  wire [                    1:0] s1_kind,
@@ -117,6 +117,7 @@ module kn_ctx_decide #(
   localparam STATE_STATUS = STATE_POSITION + POS_W + 1 + `KN_SYM_W + `KN_KMER_W;
   localparam STATE_KMER = STATE_POSITION + POS_W + 1 + `KN_SYM_W;
   localparam STATE_IVL = STATE_STATUS + `KN_STATUS_W;
+  localparam STATE_COUNT = STATE_IVL + IVL_W;
   localparam STATE_ANCHOR = STATE_IVL + IVL_W + (LIST_W + 1);
   localparam STATE_FRAGMENT = STATE_ANCHOR + POS_W;
   localparam STATE_BACK = STATE_FRAGMENT + POS_W;
@@ -191,10 +192,11 @@ module kn_ctx_decide #(
   wire [    POS_W-1:0] length = info[INFO_LEN+:POS_W];
   wire [    POS_W-1:0] minimum = info[INFO_MINLEN+:POS_W];
   wire [`KN_CAP_W-1:0] cap = info[INFO_CAP+:`KN_CAP_W];
+  wire                 is_locate = (job == `KN_JOB_LOCATE);
 
 
   // One-base intervals by symbol
-  wire [    IVL_W-1:0] one_base_of                        [0:3];
+  wire [    IVL_W-1:0] one_base_of                         [0:3];
 
   assign one_base_of[0] = one_base[IVL_W-1:0];
   assign one_base_of[1] = one_base[2*IVL_W-1:IVL_W];
@@ -237,6 +239,10 @@ module kn_ctx_decide #(
   wire    [           POS_W-1:0] q_anchor = s3_state[STATE_ANCHOR+:POS_W];
   wire    [           POS_W-1:0] q_fragment = s3_state[STATE_FRAGMENT+:POS_W];
   wire    [           POS_W-1:0] q_back = s3_state[STATE_BACK+:POS_W];
+  wire    [            LIST_W:0] q_count = s3_state[STATE_COUNT+:LIST_W+1];
+  wire    [          LIST_W-1:0] q_read_index = s3_state[STATE_READ_INDEX+:LIST_W];
+  wire    [          LIST_W-1:0] q_write_index = s3_state[STATE_READ_INDEX+LIST_W+:LIST_W];
+  wire    [           POS_W-1:0] q_back_less = q_back - 1'b1;
   wire    [           ROW_W-1:0] q_survivor_size = s3_state[STATE_SURVIVOR_SIZE+:ROW_W];
   wire    [           POS_W-1:0] q_last_start = s3_state[STATE_LAST_START+:POS_W];
   wire    [           ROW_W-1:0] q_cand_size = s3_state[STATE_CAND+2*ROW_W+:ROW_W];
@@ -296,6 +302,15 @@ module kn_ctx_decide #(
     q_cand_end - q_back >= q_minimum,
     q_back < q_last_start,
     q_records + 1'b1,
+    q_count == LIST_FULL,
+    q_count[LIST_W-1:0] - 1'b1,
+    q_count + 1'b1,
+    (q_anchor == {POS_W{1'b0}}) ? {POS_W{1'b0}} : q_anchor - 1'b1,
+    q_back_less,
+    (q_back_less == {POS_W{1'b0}}) ? {POS_W{1'b0}} : q_back_less - 1'b1,
+    q_read_index - 1'b1,
+    q_write_index - 1'b1,
+    q_write_index + 1'b1,
     q_cand_size > q_limit
   };
 
@@ -326,12 +341,22 @@ module kn_ctx_decide #(
   wire                  cand_long;
   wire                  back_before_last;
   wire [          15:0] records_next;
+  wire                  count_full;
+  wire [    LIST_W-1:0] count_last;
+  wire [      LIST_W:0] count_plus;
+  wire [     POS_W-1:0] anchor_low;
+  wire [     POS_W-1:0] back_less;
+  wire [     POS_W-1:0] back_low;
+  wire [    LIST_W-1:0] read_less;
+  wire [    LIST_W-1:0] write_less;
+  wire [    LIST_W-1:0] write_plus;
   wire                  cand_capped;
 
   assign {is_start, parked_retry, failed, here_n, next_n, kmer_next_n, here_base, next_base, kmer_next_base, prep_kmer, kmer_clean,
           last_base, last_base_empty, count_base, anchor_end, kmer_fits, anchor_next_end,
           kmer_end, position_next_end, size_zero, size_changed, survivor_changed, list_long,
-          cand_long, back_before_last, records_next, cand_capped} = prep;
+          cand_long, back_before_last, records_next, count_full, count_last, count_plus, anchor_low,
+          back_less, back_low, read_less, write_less, write_plus, cand_capped} = prep;
 
   // Decision
   reg  [             2:0] action;
@@ -361,6 +386,11 @@ module kn_ctx_decide #(
   reg                     n_no_seed;
   reg                     n_overflow;
   reg                     n_capped;
+  reg                     n_count_full;
+  reg  [       POS_W-1:0] n_anchor_low;
+  reg  [      LIST_W-1:0] n_count_index;
+  reg  [      LIST_W-1:0] n_count_last;
+  reg  [        LIST_W:0] n_count_plus;
 
   wire [       ROW_W-1:0] response_size = response_ivl[`KN_IVL_S];
   wire                    response_ok = (response_status == `KN_ST_OK);
@@ -373,14 +403,17 @@ module kn_ctx_decide #(
     input [POS_W-1:0] match_end;
     input [IVL_W-1:0] interval;
     begin
-      if (n_count == LIST_FULL) begin
+      if (n_count_full) begin
         n_overflow  = 1'b1;
         push_failed = 1'b1;
       end else begin
         list_write       = 1'b1;
-        list_write_index = n_count[LIST_W-1:0];
+        list_write_index = n_count_index;
         list_write_entry = {match_end, interval};
-        n_count          = n_count + 1'b1;
+        n_count          = n_count_plus;
+        n_count_last     = n_count_index;
+        n_count_index    = n_count_plus[LIST_W-1:0];
+        n_count_full     = n_count_plus[LIST_W];
         n_next_anchor    = match_end;
       end
     end
@@ -391,9 +424,9 @@ module kn_ctx_decide #(
     begin
       n_phase       = PHASE_BACK_NEXT;
       n_back        = n_anchor;
-      n_position    = (n_anchor == {POS_W{1'b0}}) ? {POS_W{1'b0}} : n_anchor - 1'b1;
-      n_read_index  = n_count[LIST_W-1:0] - 1'b1;
-      n_write_index = n_count[LIST_W-1:0] - 1'b1;
+      n_position    = n_anchor_low;
+      n_read_index  = n_count_last;
+      n_write_index = n_count_last;
       n_low         = {LIST_W{1'b0}};
       n_survivors   = 1'b0;
     end
@@ -411,17 +444,21 @@ module kn_ctx_decide #(
 
   // A candidate that cannot grow is a match unless a longer one already covers it
   task match;
+    input emitted;
+    input covered;
+    input [POS_W-1:0] start;
     input long_enough;
-    input over_cap;
+    input capped;
+    input [15:0] records;
     begin
-      if (!o_emitted || back_before_last) begin
+      if (!emitted || covered) begin
         n_emitted      = 1'b1;
-        n_last_start   = o_back;
-        n_record_start = o_back;
+        n_last_start   = start;
+        n_record_start = start;
         if (long_enough) begin
           action    = ACTION_REC;
-          n_records = records_next;
-          if (job == `KN_JOB_LOCATE && over_cap) n_capped = 1'b1;
+          n_records = records;
+          if (capped) n_capped = 1'b1;
         end
       end
     end
@@ -467,6 +504,11 @@ module kn_ctx_decide #(
     n_no_seed        = o_no_seed;
     n_overflow       = o_overflow;
     n_capped         = o_capped;
+    n_count_full     = count_full;
+    n_anchor_low     = anchor_low;
+    n_count_index    = o_count[LIST_W-1:0];
+    n_count_last     = count_last;
+    n_count_plus     = count_plus;
 
     if (parked_retry) begin
       // A parked request goes out again as it was
@@ -522,8 +564,12 @@ module kn_ctx_decide #(
             n_fragment = n_anchor;
             n_position = n_anchor;
           end else begin
-            n_count   = {(LIST_W + 1) {1'b0}};
-            n_emitted = 1'b0;
+            n_count       = {(LIST_W + 1) {1'b0}};
+            n_count_full  = 1'b0;
+            n_count_index = {LIST_W{1'b0}};
+            n_count_last  = {LIST_W{1'b1}};
+            n_count_plus  = {{LIST_W{1'b0}}, 1'b1};
+            n_emitted     = 1'b0;
             if (kmer_fits && kmer_clean) begin
               action  = ACTION_KMER;
               n_kmer  = prep_kmer;
@@ -592,7 +638,9 @@ module kn_ctx_decide #(
           n_cand_end = list_entry[POS_W+IVL_W-1:IVL_W];
           if (o_back == {POS_W{1'b0}} || here_n) begin
             // Read start or an N: the longest survivor is the only candidate
-            match(list_long, list_entry[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, cap});
+            match(o_emitted, back_before_last, o_back, list_long,
+                  is_locate && (list_entry[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, cap}),
+                  records_next);
             next_anchor;
           end else begin
             action   = ACTION_STEP;
@@ -603,18 +651,21 @@ module kn_ctx_decide #(
 
         PHASE_BACK: begin
           if (size_zero) begin
-            if (!o_survivors) match(cand_long, cand_capped);
+            if (!o_survivors) begin
+              match(o_emitted, back_before_last, o_back, cand_long, is_locate && cand_capped,
+                    records_next);
+            end
           end else if (!o_survivors || survivor_changed) begin
             list_write       = 1'b1;
             list_write_index = o_write_index;
             list_write_entry = {o_cand_end, response_ivl};
-            n_write_index    = o_write_index - 1'b1;
+            n_write_index    = write_less;
             n_survivors      = 1'b1;
             n_survivor_size  = response_size;
           end
 
           if (o_read_index != o_low) begin
-            n_read_index = o_read_index - 1'b1;
+            n_read_index = read_less;
             if (action == ACTION_REC) begin
               n_phase = PHASE_BACK_NEXT;
             end else begin
@@ -627,11 +678,11 @@ module kn_ctx_decide #(
           end else begin
             // Next round one base to the left, over the survivors
             n_phase       = PHASE_BACK_NEXT;
-            n_back        = o_back - 1'b1;
-            n_position    = (n_back == {POS_W{1'b0}}) ? {POS_W{1'b0}} : n_back - 1'b1;
-            n_low         = n_write_index + 1'b1;
-            n_read_index  = n_count[LIST_W-1:0] - 1'b1;
-            n_write_index = n_count[LIST_W-1:0] - 1'b1;
+            n_back        = back_less;
+            n_position    = back_low;
+            n_low         = list_write ? o_write_index : write_plus;
+            n_read_index  = count_last;
+            n_write_index = count_last;
             n_survivors   = 1'b0;
           end
         end
