@@ -881,7 +881,7 @@ module kn_ctx #(
   // flops and not the enables and data of every queue entry. A queue counts
   // as ready only while it has room for the request on its way as well.
   // Steps have a third place, their output register, so that they can still
-  // leave one a cycle.
+  // leave one a cycle while the port stalls now and then.
   localparam KMER_REQUEST_W = CTX_W + `KN_KMER_W;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_LIMIT = QUEUE_DEPTH;
   localparam [STEP_COUNT_W-1:0] STEP_QUEUE_LIMIT = 3;
@@ -924,27 +924,36 @@ module kn_ctx #(
       .count  (kmer_queue_count)
   );
 
-  // Steps leave from an output register, which takes the queue's head or,
-  // with the queue empty, the request on its way, so the port is driven by
-  // flops and a step loses no cycle
+  // A step goes to the port straight from the registered new state when
+  // nothing older waits, so it loses no cycle. Otherwise it waits in the
+  // output register or behind it in the queue, and the queue's head moves
+  // into the register as the port takes each step.
   wire step_queue_valid;
   wire [STEP_REQUEST_W-1:0] step_queue_head;
   wire [STEP_REQUEST_W-1:0] step_request = {step_ivl, step_sym, step_dir, state_ctx_reg};
   reg [STEP_REQUEST_W-1:0] step_out_reg;
-  wire step_out_load = !step_out_valid_reg || m_step_ready;
-  wire step_bypass = step_out_load && !step_queue_valid;
+  wire step_out_taken = step_out_valid_reg && m_step_ready;
+  wire step_from_queue = step_out_taken && step_queue_valid;
+  wire step_from_hold = step_hold_reg && ((step_out_taken && !step_queue_valid) ||
+      (!step_out_valid_reg && !m_step_ready));
+  wire step_direct = step_hold_reg && !step_out_valid_reg && m_step_ready;
+  wire step_push = step_hold_reg && !step_from_hold && !step_direct;
 
   always @(posedge clk) begin
     if (!rst_n) step_out_valid_reg <= 1'b0;
-    else if (step_out_load) step_out_valid_reg <= step_queue_valid || step_hold_reg;
+    else
+      step_out_valid_reg <= step_from_queue || step_from_hold ||
+        (step_out_valid_reg && !m_step_ready);
   end
 
   always @(posedge clk) begin
-    if (step_out_load) step_out_reg <= step_queue_valid ? step_queue_head : step_request;
+    if (step_from_queue) step_out_reg <= step_queue_head;
+    else if (step_from_hold) step_out_reg <= step_request;
   end
 
-  assign m_step_valid = step_out_valid_reg;
-  assign {m_step_ivl, m_step_sym, m_step_dir, m_step_ctx} = step_out_reg;
+  assign m_step_valid = step_out_valid_reg || step_hold_reg;
+  assign {m_step_ivl, m_step_sym, m_step_dir, m_step_ctx} = step_out_valid_reg ? step_out_reg :
+      step_request;
 
   kn_fifo #(
       .WIDTH(STEP_REQUEST_W),
@@ -952,11 +961,11 @@ module kn_ctx #(
   ) step_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(step_hold_reg && !step_bypass),
+      .s_valid(step_push),
       .s_ready(step_push_ready),
       .s_data (step_request),
       .m_valid(step_queue_valid),
-      .m_ready(step_out_load),
+      .m_ready(step_from_queue),
       .m_data (step_queue_head),
       .count  (step_queue_count)
   );
