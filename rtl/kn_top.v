@@ -124,6 +124,7 @@ module kn_top #(
   localparam CTX_W = $clog2(CONTEXTS);
   localparam SOURCES = CLUSTERS + 1;
   localparam ERR_SOURCES = 4;
+  localparam PORT_QUEUE_DEPTH = 4;
 
   // index registers
   wire [`KN_MEM_ADDR_W-1:0] cfg_bucket_base;
@@ -311,12 +312,11 @@ module kn_top #(
   wire [CLUSTERS-1:0] cl_mem_ready;
   wire [CLUSTERS*`KN_LINE_W-1:0] cl_mem_line;
   wire [CLUSTERS*`KN_MTAG_W-1:0] cl_mem_tag;
-  wire [CLUSTERS-1:0] req_valid;
-  wire [CLUSTERS*2-1:0] req_port;
-  wire [CLUSTERS*`KN_LINE_W-1:0] req_line;
-  wire [CLUSTERS*`KN_MTAG_W-1:0] req_tag;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_valid;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_ready;
+  wire [`KN_PORTS*CLUSTERS*`KN_LINE_W-1:0] mp_req_line;
+  wire [`KN_PORTS*CLUSTERS*`KN_MTAG_W-1:0] mp_req_tag;
+  wire [CLUSTERS*`KN_PORTS-1:0] voq_ready;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_rsp_valid;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_rsp_ready;
   wire [`KN_PORTS*CLUSTERS*`KN_MTAG_W-1:0] mp_rsp_tag;
@@ -409,7 +409,7 @@ module kn_top #(
     if (!rst_n) engine_idle_reg <= 1'b1;
     else
       engine_idle_reg <= ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
-          ~contig_busy & ~count_busy & ~(|req_valid) & ~(|sum_pending) & ~(|rec_valid);
+          ~contig_busy & ~count_busy & ~(|mp_req_valid) & ~(|sum_pending) & ~(|rec_valid);
   end
 
   assign engine_idle = engine_idle_reg;
@@ -887,7 +887,6 @@ module kn_top #(
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : g_cluster
       wire [`KN_LINE_W-1:0] line = cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W];
-      wire [1:0] port = req_port[c*2+:2];
 
       // Port of a line: XOR fold of its line address in 2-bit groups
       reg [1:0] fold;
@@ -980,26 +979,34 @@ module kn_top #(
           .busy            (cluster_busy[c])
       );
 
-      // A register slice carries each line read to its port with the port
-      // already folded, so the fold and the port arbitration are in
-      // different cycles and the ports' ready never reaches the cluster.
-      kn_skid #(
-          .WIDTH(2 + `KN_LINE_W + `KN_MTAG_W)
-      ) u_req_slice (
-          .clk(clk),
-          .rst_n(rst_n),
-          .s_valid(cl_mem_valid[c]),
-          .s_ready(cl_mem_ready[c]),
-          .s_data({fold, line, cl_mem_tag[c*`KN_MTAG_W+:`KN_MTAG_W]}),
-          .m_valid(req_valid[c]),
-          .m_ready(mp_req_ready[port*CLUSTERS+c]),
-          .m_data({
-            req_port[c*2+:2], req_line[c*`KN_LINE_W+:`KN_LINE_W], req_tag[c*`KN_MTAG_W+:`KN_MTAG_W]
-          })
-      );
+      // One request queue per port, so a read for a busy port does not
+      // hold up the cluster's reads for the other ports
+      assign cl_mem_ready[c] = voq_ready[c*`KN_PORTS+fold];
 
       for (p = 0; p < `KN_PORTS; p = p + 1) begin : g_route
-        assign mp_req_valid[p*CLUSTERS+c] = req_valid[c] & (port == p);
+        wire [$clog2(PORT_QUEUE_DEPTH+1)-1:0] port_queue_count;
+
+        // The ports' busy covers nothing queued here, but the cluster stays
+        // busy until each of these reads answers
+        wire unused_port_queue = &{1'b0, port_queue_count};
+
+        kn_fifo #(
+            .WIDTH(`KN_LINE_W + `KN_MTAG_W),
+            .DEPTH(PORT_QUEUE_DEPTH)
+        ) u_port_queue (
+            .clk(clk),
+            .rst_n(rst_n),
+            .s_valid(cl_mem_valid[c] && (fold == p)),
+            .s_ready(voq_ready[c*`KN_PORTS+p]),
+            .s_data({line, cl_mem_tag[c*`KN_MTAG_W+:`KN_MTAG_W]}),
+            .m_valid(mp_req_valid[p*CLUSTERS+c]),
+            .m_ready(mp_req_ready[p*CLUSTERS+c]),
+            .m_data({
+              mp_req_line[(p*CLUSTERS+c)*`KN_LINE_W+:`KN_LINE_W],
+              mp_req_tag[(p*CLUSTERS+c)*`KN_MTAG_W+:`KN_MTAG_W]
+            }),
+            .count(port_queue_count)
+        );
         assign cl_rsp_valid[c*`KN_PORTS+p] = mp_rsp_valid[p*CLUSTERS+c];
         assign mp_rsp_ready[p*CLUSTERS+c] = cl_rsp_ready[c*`KN_PORTS+p];
         assign cl_rsp_tag[(c*`KN_PORTS+p)*`KN_MTAG_W+:`KN_MTAG_W] =
@@ -1016,8 +1023,8 @@ module kn_top #(
           .rst_n        (rst_n),
           .s_req_valid  (mp_req_valid[p*CLUSTERS+:CLUSTERS]),
           .s_req_ready  (mp_req_ready[p*CLUSTERS+:CLUSTERS]),
-          .s_req_line   (req_line),
-          .s_req_tag    (req_tag),
+          .s_req_line   (mp_req_line[p*CLUSTERS*`KN_LINE_W+:CLUSTERS*`KN_LINE_W]),
+          .s_req_tag    (mp_req_tag[p*CLUSTERS*`KN_MTAG_W+:CLUSTERS*`KN_MTAG_W]),
           .m_axi_arvalid(mem_arvalid[p]),
           .m_axi_arready(mem_arready[p]),
           .m_axi_araddr (mem_araddr[p*`KN_MEM_ADDR_W+:`KN_MEM_ADDR_W]),

@@ -18,10 +18,8 @@ module kn_top_chk #(
     input [                  CLUSTERS-1:0] event_direct,
     input                                  event_position,
     input [`KN_COUNTERS*`KN_CNT_INC_W-1:0] count_inc,
-    input [                  CLUSTERS-1:0] cluster_request,
-    input [                CLUSTERS*2-1:0] cluster_port,
-    input [       CLUSTERS*`KN_LINE_W-1:0] cluster_line,
     input [        `KN_PORTS*CLUSTERS-1:0] port_request,
+    input [`KN_PORTS*CLUSTERS*`KN_LINE_W-1:0] port_line,
     input [                   SOURCES-1:0] summary_valid,
     input [                   SOURCES-1:0] summary_ready,
     input [            CLUSTERS*CTX_W-1:0] summary_ctx,
@@ -67,34 +65,22 @@ module kn_top_chk #(
     else $error("kn_top_chk: counter %0d increment is not the events of four cycles before", c);
   end
 
-  // A cluster's line read goes to exactly one port, the fold of its line
-  for (genvar k = 0; k < CLUSTERS; k++) begin : g_cluster
-    logic [`KN_PORTS-1:0] ports;
+  // Every line read waits in the queue of its own port, the fold of its line
+  for (genvar q = 0; q < `KN_PORTS * CLUSTERS; q++) begin : g_queue
     logic [1:0] fold;
-    for (genvar p = 0; p < `KN_PORTS; p++) begin : g_port
-      assign ports[p] = port_request[p*CLUSTERS+k];
-    end
-
     always_comb begin
       fold = '0;
-      for (int i = 0; i < `KN_LINE_W / 2; i++) fold ^= cluster_line[k*`KN_LINE_W+2*i+:2];
+      for (int i = 0; i < `KN_LINE_W / 2; i++) fold ^= port_line[q*`KN_LINE_W+2*i+:2];
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     cluster_request[k] |-> cluster_port[k*2+:2] == fold)
+    assert property (@(posedge clk) disable iff (!rst_n) port_request[q] |-> fold == q / CLUSTERS)
     else
       $error(
-          "kn_top_chk: cluster %0d line read sent to port %0d, not its fold %0d",
-          k,
-          cluster_port[k*2+:2],
+          "kn_top_chk: cluster %0d line read queued for port %0d, not its fold %0d",
+          q % CLUSTERS,
+          q / CLUSTERS,
           fold
       );
-
-    assert property (@(posedge clk) disable iff (!rst_n) cluster_request[k] |-> $onehot(ports))
-    else $error("kn_top_chk: cluster %0d line read offered to %0d ports", k, $countones(ports));
-
-    assert property (@(posedge clk) disable iff (!rst_n) !cluster_request[k] |-> ports == '0)
-    else $error("kn_top_chk: cluster %0d port request without a line read", k);
   end
 
   // A summary reaches the result writer only after every record of its
@@ -134,10 +120,8 @@ bind kn_top kn_top_chk #(
     .event_direct   (event_direct),
     .event_position (event_position),
     .count_inc      (count_inc),
-    .cluster_request(req_valid),
-    .cluster_port   (req_port),
-    .cluster_line   (req_line),
     .port_request   (mp_req_valid),
+    .port_line      (mp_req_line),
     .summary_valid  (sum_valid),
     .summary_ready  (sum_ready),
     .summary_ctx    (sum_ctx),
