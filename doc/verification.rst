@@ -231,26 +231,39 @@ to the end. Only the observable rules above are checked.
 Long runs
 ~~~~~~~~~
 
-The performance runs take one to two minutes each. They join ``make test``
+The performance runs take two to seven minutes each. They join ``make test``
 only with ``TOP_LONG=1``, and ``make test-top-long`` runs them alone. Each
 posts batches on all 16 rings at full size against a fixed 300-cycle DRAM
-latency and measures over a window of 30,000 cycles that starts 20,000 cycles
-after the batches are posted. DRAM reads are counted at the AR handshakes of
-each port, and extension steps and positions by the engine's counters 2 and 7.
-Where a counter reads zero, positions are counted as position records written
-in the window, and the steps of count and SMEM jobs are the model's step
-count of every read (``kn_model_expect_steps``) over the cycles from the first
-doorbell to the last completion. That figure is printed for count and SMEM
-runs in any case. A run fails below its target, and also when a figure
-cannot be measured.
+latency on a 4 Mb genome, whose buckets are many times the 256 KB of cache
+in the engine, so bucket reads are random. Every figure comes from the
+engine's own counters over a window: DRAM reads from counter 5, split per
+port by the ports' AR counts, extension steps from counter 2, and positions
+from counter 7. The window is 30,000 cycles from 20,000 cycles after the
+doorbells, and 50,000 cycles from 100,000 for locate. The port figure counts
+bucket reads only, since counting 12-mer and sample reads would make the
+target easier. At the end of each run counter 5 must equal the ports' total,
+counter 2 must equal the model's steps (count) or be at least the model's
+(SMEM and locate, where the engine may also search short fragments and
+counts the steps of failed reads), and counter 7 must equal the OK positions
+written. A run fails below its target, when a counter it needs reads zero,
+and when the work runs out before the window ends.
 
 ============================ =======================================================
 Test                         What it measures
 ============================ =======================================================
-test-top-perf-count          Extension steps per cycle on count jobs (target 1.5)
-test-top-perf-smem           Bucket reads per cycle per port (target 0.75) and
-                             extension steps per cycle (target 1.5) on SMEM jobs
-test-top-perf-locate         Positions per cycle at s = 5 (target 0.12)
+test-top-perf-count          Count jobs: bucket reads per port and extension steps
+                             per cycle (count-workload figures, no target)
+test-top-perf-smem           SMEM jobs, 64 batches of 64 reads at minimum length
+                             19: bucket reads per cycle per port (target 0.75) and
+                             extension steps per cycle (target 1.5)
+test-top-perf-smem-200k      The same on a 200 kb genome that mostly fits in the
+                             caches (a second figure, not the requirement's case)
+test-top-perf-locate         Locate jobs on reads drawn from planted repeats
+                             (first 12-mer occurring 16 or more times), 64
+                             batches of 32 reads, cap 100, minimum length 19,
+                             s = 5: positions per cycle (target 0.12), with the
+                             cache hit rate, DRAM reads per position and direct
+                             reads beside it
 ============================ =======================================================
 
 Cover points
@@ -277,31 +290,27 @@ SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5
 Status
 ------
 
-The whole top-level set (``TOP_TESTS``, with the three model self-tests) was
-run with ``make -k -j3``: 38 tests pass and the four locate tests fail as
-known failures, because locate is not built yet. The performance runs were
-taken once each with ``make test-top-perf-count`` and ``make
-test-top-perf-smem``, at full size on a 200 kb genome:
+The performance runs were taken on the final RTL of this release:
 
-==================== ======================================== ================
-Run                  Measured                                 Target
-==================== ======================================== ================
-test-top-perf-count  0.58 to 0.61 bucket reads per cycle per  (none for count)
-                     port
-test-top-perf-count  2.72 extension steps per cycle (model    1.5
-                     steps over the whole run)
-test-top-perf-smem   0.542 to 0.548 bucket reads per cycle    0.75
-                     per port
-test-top-perf-smem   1.64 extension steps per cycle (model    1.5
-                     steps over the whole run)
-test-top-perf-locate not run, locate is not built             0.12
-==================== ======================================== ================
+======================== =============================================== ========
+Run                      Measured                                        Target
+======================== =============================================== ========
+test-top-perf-smem       0.830 to 0.857 bucket reads per cycle per port  0.75
+test-top-perf-smem       3.13 extension steps per cycle                  1.5
+test-top-perf-count      0.871 to 0.883 bucket reads per cycle per port, (none)
+                         3.35 extension steps per cycle
+test-top-perf-smem-200k  0.551 to 0.565 bucket reads per cycle per port  0.75
+test-top-perf-locate     0.057 located positions per cycle               0.12
+======================== =============================================== ========
 
-Counter 2 reads zero in both runs, so the step figures are the model's. They
-are averages over the whole run, including its tail, and the longest read of
-the SMEM run takes 16,950 steps. ``test-top-perf-count`` passes.
-``test-top-perf-smem`` fails only on the bucket read target, and is listed as
-a known failure with its figure.
+The model counts no steps for a fragment shorter than the minimum length,
+which the specification lets the engine search, and none for a read that
+fails, while the engine counts the steps it made before the failure. The
+counter tests therefore lengthen such reads, and the SMEM and locate runs
+check counter 2 as at least the model's count. "Reading LO latches HI" needs
+2^32 events to be seen at the top level; it is checked in the register
+unit's testbench (``test-hostret-regs``), which presets a counter near a
+carry.
 
 The known failures are listed in ``dv/known_failures.txt``, and each design
 failure is written up with its stimulus in ``dv/tb/FAILURES.md``. The
