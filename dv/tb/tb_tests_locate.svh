@@ -458,8 +458,10 @@
     $display("cover: walks ending on a sample across a line %0d, ending a 4 KB page %0d, %s %0d",
              found[0], found[1], "across a 4 KB page", found[2]);
     $display("cover: samples at 0x%010h, buckets at 0x%010h", idx_sample_base, idx_bucket_base);
-    if (found[0] == 0 || found[1] == 0 || found[2] == 0)
+    if (found[0] == 0 || found[1] == 0 || found[2] == 0) begin
       fail("no walk ends on a sample across a line, at the end of a page or across a page");
+      if (reads.size() == 0) return;
+    end
     post(id, 0, batch, 20, 200);
     wait_batches();
   endtask
