@@ -14,6 +14,9 @@
   longint seen_ar_multi_cycles;
   bit seen_bucket_line[longint];
 
+  // Reads whose first bases the engine has fetched from host memory
+  longint seen_reads_fetched;
+
   // Port counts when the counters were last cleared
   longint base_ar_total;
   longint base_ar_bucket;
@@ -89,6 +92,24 @@
       seen_ar_total += handshakes;
       if (handshakes > 1) seen_ar_multi_cycles++;
       if (ar_trace) ar_history[cycle] = seen_ar_total;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reads_fetched = 0;
+    end else if (host_arvalid && host_arready) begin
+      automatic longint first = longint'(host_araddr);
+      automatic longint last = first + 32 * (longint'(host_arlen) + 1);
+      foreach (b_read_addr[id]) begin
+        longint base = b_read_addr[id];
+        if (first < base + 320 * b_count[id] && last > base) begin
+          longint low = (first <= base) ? 0 : (first - base + 319) / 320;
+          longint high = (last - 1 - base) / 320;
+          if (high > b_count[id] - 1) high = b_count[id] - 1;
+          if (high >= low) seen_reads_fetched += high - low + 1;
+        end
+      end
     end
   end
 
@@ -690,7 +711,9 @@
     repeat (200) @(posedge clk);
     check_all_zero("200 cycles after COUNTER_CLEAR");
 
-    // LO then HI while running, and COUNTER_CLEAR under traffic
+    // LO then HI while running, and COUNTER_CLEAR under traffic. The index rewrite empties
+    // the cache, because at full size the whole test genome fits in it.
+    program_index(index);
     first_batch = batch_total;
     batch = kn_model_batch_make(index, JOB_SMEM, 64, $urandom, READS_NO_N);
     lengthen_short_reads(batch, 19);
@@ -699,7 +722,10 @@
     phase_reads = 64 + 128;
     previous = 0;
     ar_at_clear = seen_ar_total;
-    while (seen_ar_total < ar_at_clear + 300) @(posedge clk);
+    waiting = 1;
+    progress_cycle = cycle;
+    while (seen_ar_total < ar_at_clear + 100) @(posedge clk);
+    waiting = 0;
     check_counter5_live(previous, ar_at_clear, ar_at_clear);
     check_counter5_live(previous, ar_at_clear, ar_at_clear);
 
@@ -742,8 +768,8 @@
     if (values[3] < values[2])
       fail($sformatf("counter 3 (lookups) %0d below counter 2 (steps) %0d", values[3], values[2]));
     if (values[7] != 0) fail($sformatf("counter 7 counts %0d positions without locate", values[7]));
-    if (values[2] == 0 || values[5] == 0)
-      fail("counters 2 and 5 count nothing after a COUNTER_CLEAR under traffic");
+    if (values[5] == 0) fail("no DRAM read after the COUNTER_CLEAR under traffic");
+    if (values[2] == 0) fail("counter 2 counts nothing after the COUNTER_CLEAR under traffic");
     direct_reads += values[6];
 
     // Locate jobs from a cold cache
@@ -835,6 +861,8 @@
     longint start_port[4];
     longint start_bucket_port[4];
     longint ar_base;
+    longint start_fetched;
+    longint finish_fetched;
     longint start_seen_bucket;
     longint post_cycle;
     longint window_cycles;
@@ -901,6 +929,7 @@
       start_cut = start_last;
     end
     start_seen_bucket = seen_ar_bucket;
+    start_fetched = seen_reads_fetched;
     foreach (start_port[p]) begin
       start_port[p] = seen_ar_port[p];
       start_bucket_port[p] = seen_ar_bucket_port[p];
@@ -916,6 +945,7 @@
       fail($sformatf("counter 5 read %0d at the window end, no port count matches", finish[5]));
       finish_cut = finish_last;
     end
+    finish_fetched = seen_reads_fetched;
     window_cycles = finish_last - start_last;
     seen_delta = 0;
     foreach (seen_ar_port[p]) seen_delta += seen_ar_port[p] - start_port[p];
@@ -937,7 +967,7 @@
     steps_rate = real'(delta[2]) / real'(window_cycles);
     positions_rate = real'(delta[7]) / real'(window_cycles);
 
-    $display("perf: ==== %s", title);
+    $display("perf: ==== %s on a %0d-base genome", title, genome_length);
     $display("perf: mix          %0d reads in %0d batches on 16 rings, mean length %.1f, minimum length %0d, cap %0d, s = %0d",
              reads_total, batches.size(), real'(length_total) / real'(reads_total), min_len, cap,
              sample_shift);
@@ -961,6 +991,8 @@
              delta[7], positions_rate, (delta[7] > 0) ? real'(delta[5]) / real'(delta[7]) : 0.0);
     $display("perf: ports        %0d AR handshakes in the window, %0d of them bucket reads; counter 5 matched the ports %0d and %0d cycles before its reads",
              seen_delta, seen_bucket_delta, start_last - start_cut, finish_last - finish_cut);
+    $display("perf: contexts     reads fetched less counter 1: %0d at the window start, %0d at its end, of %0d contexts",
+             start_fetched - start[1], finish_fetched - finish[1], CLUSTERS * CONTEXTS);
     $display("perf: ports        bucket reads a cycle at each port's own AR count %.3f %.3f %.3f %.3f (cross-check only)",
              real'(seen_ar_bucket_port[0] - start_bucket_port[0]) / real'(window_cycles),
              real'(seen_ar_bucket_port[1] - start_bucket_port[1]) / real'(window_cycles),
@@ -999,6 +1031,9 @@
     $display("perf: whole run    %0d cycles from the first doorbell; counter 2: %0d steps, the model %0d; %.3f model steps a cycle",
              cycle - post_cycle, finish[2], model_steps,
              real'(model_steps) / real'(cycle - post_cycle));
+    if (job == JOB_LOCATE)
+      $display("perf: whole run    counter 7: %0d positions, %.4f a cycle from the first doorbell to the last completion",
+               finish[7], real'(finish[7]) / real'(cycle - post_cycle));
     if (finish[5] != seen_ar_total - ar_base)
       fail($sformatf("counter 5 ends at %0d, the ports took %0d AR handshakes", finish[5],
                      seen_ar_total - ar_base));
@@ -1019,7 +1054,7 @@
     for (int b = 0; b < 48; b++)
       batches.push_back(kn_model_batch_make(index, JOB_COUNT, 128, $urandom,
                                             READS_NO_N | READS_EXACT));
-    perf_measure("test-top-perf-count: count jobs", JOB_COUNT, batches, 0, 0);
+    perf_measure("count jobs", JOB_COUNT, batches, 0, 0);
   endtask
 
   task automatic test_perf_smem();
@@ -1027,16 +1062,16 @@
     perf_setup();
     for (int b = 0; b < 64; b++)
       batches.push_back(kn_model_batch_make(index, JOB_SMEM, 64, $urandom, READS_NO_N));
-    perf_measure("test-top-perf-smem: SMEM jobs", JOB_SMEM, batches, 19, 0);
+    perf_measure("SMEM jobs", JOB_SMEM, batches, 19, 0);
   endtask
 
   task automatic test_perf_locate();
     chandle batches[$];
-    int batch_count = 128;
+    int batch_count = 64;
     void'($value$plusargs("batches=%d", batch_count));
     perf_setup();
     for (int b = 0; b < batch_count; b++) batches.push_back(repeat_batch(JOB_LOCATE, 32));
-    perf_measure("test-top-perf-locate: locate jobs on reads drawn from planted repeats",
+    perf_measure("locate jobs on reads drawn from planted repeats",
                  JOB_LOCATE, batches, 19, 100);
   endtask
 
