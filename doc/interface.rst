@@ -147,9 +147,9 @@ p >= L is on the reverse strand and maps to forward position 2L - p - m. The
 host writes up to 16,384 contig starts in increasing order (start 0 = 0) and
 the contig count. A position x belongs to the contig with the largest start
 at or below x; entries at or above the count are treated as greater than any
-position. A seed that crosses the start of the next contig, the end of the
-forward text (x + m > L on the forward strand) or the strand boundary is
-flagged BOUNDARY and carries no coordinate. A suffix-array value that puts the
+position. A seed that crosses the start of the next contig, or the end of
+the forward strand (p < L < p + m), is flagged BOUNDARY and carries no
+coordinate. A suffix-array value that puts the
 seed past the end of the text (p + m > 2L, which only a damaged sample can
 give) is flagged BOUNDARY too.
 
@@ -506,7 +506,12 @@ not written or walked, nor is any later SMEM of the same read, and the
 summary carries RESULT_OVERFLOW. The summary's CAPPED flag is set when any
 SMEM the search found has s above the cap, written or not. A position with
 the BOUNDARY flag has zero offset and contig index and keeps its strand,
-suffix-array value and occurrence number.
+suffix-array value and occurrence number. A position whose walk reads a failing
+line has status MEM_ERROR (FORMAT_ERROR for a bucket line with nonzero
+reserved bits, or for a walk that runs past n steps), its read index,
+occurrence number and record type, and zero elsewhere. A failed walk does
+not change its read's status, and the ring records the error as it does for
+a read.
 
 Status codes
 ------------
