@@ -43,7 +43,13 @@ ring come in descriptor order), and must match the model's record. Then every
 summary entry of the batch is compared with the model. The record stream is
 split per read by its read index, and each read's records must equal the
 model's list in order, with each SMEM record's positions in the slots right
-after it. A completion raises ``irq`` and the ring's ``IRQ_STATUS`` bit. The
+after it. Besides the model's answer, every OK position is checked against
+the indexed text itself: the read's bases from match start to match end must
+stand at its suffix-array value and, without BOUNDARY, at the reported
+contig, offset and strand (reverse complement on the reverse strand), with
+the contig found by the testbench's own search of the table the engine
+holds. A BOUNDARY position must really cross a contig start or the end of
+the forward strand. A completion raises ``irq`` and the ring's ``IRQ_STATUS`` bit. The
 host then writes ``CPL_CONS``, unless a test holds it back.
 
 Reads whose outcome an injected fault decides are judged by the rules of the
@@ -174,9 +180,40 @@ test-top-smem-full           SMEM batches at full size
 test-top-locate              Locate at caps 20 and 200
 test-top-locate-cap          s = cap - 1, cap, cap + 1 and 2 cap + 1 (design
                              review R5)
+test-top-locate-caps         Cap 1, cap 1,023 with a row step above 1, and a cap
+                             equal to an SMEM's size
 test-top-locate-overflow     A result area that runs out in the middle of the
                              SMEMs (design review R2)
 test-top-locate-err-sample   SLVERR on sample lines: MEM_ERROR in those positions
+                             and only there
+test-top-locate-sentinel     SMEM intervals that hold PRIMARY and a walk that
+                             reaches PRIMARY after steps
+test-top-locate-shift0/7     SAMPLE_SHIFT 0 and 7
+test-top-locate-palindrome   Planted reverse-complement palindromes, located on
+                             both strands at one coordinate
+test-top-locate-boundary     Seeds across contig starts and the end of the
+                             forward strand, flagged BOUNDARY
+test-top-locate-contigs      Contigs of every length from 1 to 140, seeds that
+                             fill a contig exactly, the first and last contig
+test-top-locate-sample-edge  Samples across a 64-byte line, ending a 4 KB page
+                             and across a page (design review R6); ``-high``
+                             with the index at high addresses
+test-top-locate-contig-      A full table of 16,384 contigs, then the genome's
+reload                       own table over the stale entries, then one contig
+                             (design review S5)
+test-top-locate-abort        A ring aborted with locate epochs open; ``-full`` at
+                             full size
+test-top-locate-dram-error   SLVERR on search and walk bucket lines, a sample
+                             line and a 12-mer line with many epochs open;
+                             ``-full`` at full size
+test-top-locate-reset        Reset after 40 sample reads, a register access in
+                             the first cycle after it, then locate again
+test-top-locate-random-s1/s2 Random locate batches with host backpressure, DRAM
+                             reordering and SLVERR (s1); ``-full`` at full size
+test-top-counters            Every counter against what the testbench saw over
+                             count, SMEM and locate phases, COUNTER_CLEAR idle
+                             and under traffic, LO then HI while running;
+                             ``-full`` at full size
 test-top-abort               Rings 0 to 2 run 14 batches each, small count and SMEM
                              batches with one 256-read count and one 48-read SMEM
                              batch. Ring 1 is aborted (ENABLE kept set) once its
