@@ -234,6 +234,30 @@ module tb_ret;
     end
   end
 
+  // Summaries that reach stage B right behind an item of their own context
+  int summary_behind_record = 0;
+  int summary_behind_failed = 0;
+  int summary_behind_summary = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.place.b_valid_reg && !dut.place.b_rec_reg && dut.place.b_table_reg &&
+        dut.place.b_ahead_c_reg) begin
+      if (dut.place.c_rec_reg) summary_behind_record++;
+      if (dut.place.c_rec_reg && dut.place.c_failed_reg) summary_behind_failed++;
+      if (!dut.place.c_rec_reg) summary_behind_summary++;
+    end
+  end
+
+  // A record leaving stage C and a position counted in the same cycle, of
+  // one epoch
+  int record_with_position = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.place.c_rec_valid_reg && dut.positions.p2_valid_reg &&
+        dut.place.c_epoch_reg == dut.positions.p2_epoch_reg)
+      record_with_position++;
+  end
+
   task automatic check(input string what, input logic [63:0] got, input logic [63:0] expected);
     if (got !== expected) begin
       errors++;
@@ -255,11 +279,38 @@ module tb_ret;
   } ack_t;
   ack_t acks[$];
 
+  // A completion record is written only after every data write of its
+  // batch has been answered, and no data write of the batch follows it
+  int ack_delay_max = 40;
+  bit epoch_closed[128];
+
+  function automatic bit completion_slot(input logic [63:0] addr);
+    for (int q = 0; q < 16; q++)
+    if (addr >= cfg_cpl_base[q] && addr < cfg_cpl_base[q] + (64'd32 << cfg_cpl_size[q])) return 1;
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && wr_valid && wr_ready) begin
       automatic logic [63:0] beat = {wr_addr[63:5], 5'd0};
       automatic bit fail = bad_beat.exists(beat);
       automatic ack_t entry;
+      if (completion_slot(beat)) begin
+        foreach (acks[i]) begin
+          if (acks[i].epoch == wr_epoch) begin
+            errors++;
+            $display(
+                "ERROR completion of epoch %0d written before its data was answered (cycle %0d)",
+                wr_epoch, cycle);
+            break;
+          end
+        end
+        epoch_closed[wr_epoch] = 1;
+      end else if (epoch_closed[wr_epoch]) begin
+        errors++;
+        $display("ERROR data write %h of epoch %0d after its completion (cycle %0d)", wr_addr,
+                 wr_epoch, cycle);
+      end
       if (wr_addr[4:0] != 5'd0) begin
         errors++;
         $display("ERROR write address %h not 32-byte aligned", wr_addr);
@@ -273,7 +324,7 @@ module tb_ret;
       else writes_seen[beat] = 1;
       entry.epoch = wr_epoch;
       entry.error = fail;
-      entry.due   = cycle + $urandom_range(3, 40);
+      entry.due   = cycle + $urandom_range(3, ack_delay_max);
       acks.push_back(entry);
     end
   end
@@ -398,6 +449,7 @@ module tb_ret;
     alloc_valid <= 1'b0;
     b.ring = ring;
     b.epoch = alloc_epoch;
+    epoch_closed[alloc_epoch] = 0;
     b.seq = seq_next[ring]++;
     b.tag = {$urandom(), $urandom()};
     b.job = job;
@@ -535,6 +587,7 @@ module tb_ret;
   bit hold_walks = 0;
   int walk_delay = 60;
   int loc_ready_percent = 70;
+  bit [CLUSTERS-1:0] loc_hold = '0;
   int positions_taken = 0;
   logic [7:0] position_status_next = `KN_ST_OK;
 
@@ -675,9 +728,7 @@ module tb_ret;
             end
           end
         end
-        loc_ready <= (rst_n && ($urandom_range(
-            99
-        ) < loc_ready_percent)) ? {CLUSTERS{1'b1}} : {CLUSTERS{1'b0}};
+        loc_ready[c] <= rst_n && !loc_hold[c] && ($urandom_range(99) < loc_ready_percent);
       end
     end
   end
@@ -689,7 +740,9 @@ module tb_ret;
       if (sum_valid[CLUSTERS] && sum_ready[CLUSTERS]) begin
         sums_sent.push_back(sum_queue[CLUSTERS].pop_front());
         sum_valid[CLUSTERS] <= 1'b0;
-      end else if (!sum_valid[CLUSTERS] && sum_queue[CLUSTERS].size() != 0 && $urandom_range(
+      end
+      if ((!sum_valid[CLUSTERS] || sum_ready[CLUSTERS]) && sum_queue[CLUSTERS].size() != 0 &&
+          $urandom_range(
               99
           ) >= gap_percent) begin
         sum_valid[CLUSTERS] <= 1'b1;
@@ -1625,6 +1678,297 @@ module tb_ret;
     pulse_clear(15);
   endtask
 
+  // Cluster 0's walk engine takes no work for 10,000 cycles. Its records wait
+  // in its own input slot, and cluster 1 and the read decoder must still get
+  // one item placed every cycle.
+  task automatic phase_locate_hold;
+    int held_batch, smem_batch, count_batch[3];
+    int window = 10000;
+    int ring0_before = completions[0];
+    int ring1_before = completions[1];
+    int ring12_before = completions[12];
+    int placed_items = 0;
+    int held_grants = 0;
+    int waited = 0;
+    bit fed = 0;
+    $display("phase: one cluster's locate work held off");
+    for (int q = 0; q < 2; q++) begin
+      cfg_cpl_size[q] = 3;
+      auto_consume[q] = 1;
+    end
+    cfg_cpl_size[12] = 3;
+    auto_consume[12] = 1;
+    allocate(12, held_batch, 1, `KN_JOB_LOCATE, 32);
+    setup(held_batch);
+    allocate(1, smem_batch, 4000, `KN_JOB_SMEM, 4000);
+    next_area += 64'h10_0000;
+    setup(smem_batch);
+    for (int i = 0; i < 3; i++) begin
+      allocate(0, count_batch[i], 4000, `KN_JOB_COUNT);
+      setup(count_batch[i]);
+    end
+    gap_percent = 0;
+    write_ready_percent = 100;
+    loc_ready_percent = 100;
+    walk_delay = 10;
+    loc_hold[0] = 1'b1;
+
+    // Cluster 0: five records fill its locate work queue, the sixth waits
+    for (int k = 0; k < 8; k++) post_record(held_batch, 0, 0, 0, 2);
+    while (!(dut.place.rec_full_reg[0] && !dut.place.loc_space_reg[0]) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check("cluster 0 record held in its slot", waited < 1000, 1'b1);
+
+    // Cluster 1 and the read decoder send without gaps
+    for (int i = 0; i < 3; i++)
+      for (int r = 0; r < 4000; r++) post_summary(count_batch[i], r, `KN_ST_OK, CLUSTERS);
+    fork
+      begin
+        for (int r = 0; r < 4000; r++) begin
+          post_record(smem_batch, 1, 0, r);
+          post_summary(smem_batch, r, `KN_ST_OK);
+          while (rec_queue[1].size() > 2) @(posedge clk);
+        end
+        fed = 1;
+      end
+    join_none
+    repeat (20) @(posedge clk);
+    for (int t = 0; t < window; t++) begin
+      @(posedge clk);
+      if (dut.place.select_fire) placed_items++;
+      if (dut.place.grant[0] || dut.place.grant[CLUSTERS]) held_grants++;
+    end
+    $display("placed %0d items in %0d cycles with cluster 0's locate work held", placed_items,
+             window);
+    check("items placed while cluster 0 is held", placed_items, window);
+    check("cluster 0 items placed while held", held_grants, 0);
+    check("cluster 0 locate work still offered", loc_valid[0], 1'b1);
+    loc_hold[0] = 1'b0;
+    post_summary(held_batch, 0, `KN_ST_OK);
+    wait (fed);
+    wait_until_quiet(60000);
+    gap_percent = 40;
+    write_ready_percent = 70;
+    loc_ready_percent = 70;
+    walk_delay = 60;
+    check("ring 12 completions", completions[12], ring12_before + 1);
+    check("ring 1 completions", completions[1], ring1_before + 1);
+    check("ring 0 completions", completions[0], ring0_before + 3);
+    check_counts(held_batch, 0, 8, 16, 0);
+    check_area(held_batch);
+    check_area(smem_batch);
+    for (int i = 0; i < 3; i++) check_area(count_batch[i]);
+  endtask
+
+  // Hold cluster 0's records: five fill its locate work queue and the sixth
+  // waits in its input slot
+  task automatic hold_cluster0(input int batch, input int read);
+    loc_hold[0] = 1'b1;
+    for (int k = 0; k < 5; k++) post_record(batch, 0, 0, read, 1);
+    wait_records();
+  endtask
+
+  task automatic wait_both_held(input string what, input bit summary_offered = 0);
+    int waited = 0;
+    while (!(dut.place.rec_full_reg[0] && dut.place.sum_full_reg[0] &&
+             (!summary_offered || sum_valid[0])) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    check({what, " held in the input slots"},
+          dut.place.rec_full_reg[0] && dut.place.sum_full_reg[0], 1'b1);
+  endtask
+
+  task automatic release_cluster0;
+    loc_hold[0] = 1'b0;
+    repeat (100) @(posedge clk);
+    wait_work();
+  endtask
+
+  // A record and its summary, and two summaries of one context, wait until
+  // they pass the pipeline on consecutive cycles. The room is 40 slots; the
+  // counts below follow the locate rule.
+  task automatic phase_stalled_pairs;
+    int batch;
+    int filler = 4;
+    int before_record = summary_behind_record;
+    int before_failed = summary_behind_failed;
+    int before_summary = summary_behind_summary;
+    $display("phase: summaries right behind a record or summary of their context");
+    cfg_cpl_size[13] = 3;
+    auto_consume[13] = 1;
+    allocate(13, batch, 5, `KN_JOB_LOCATE, 40);
+    setup(batch);
+    gap_percent = 0;
+    loc_ready_percent = 100;
+
+    // Read 0: a record that fits, then its summary (13 slots used)
+    hold_cluster0(batch, filler);
+    post_record(batch, 0, 0, 0, 2);
+    wait_records();
+    post_summary(batch, 0, `KN_ST_OK);
+    wait_both_held("record and summary of read 0");
+    release_cluster0();
+
+    // Read 1: one record written, then one that does not fit (25 used)
+    post_record(batch, 0, 0, 1, 1);
+    wait_records();
+    wait_work();
+    hold_cluster0(batch, filler);
+    post_record(batch, 0, 0, 1, 20);
+    wait_records();
+    post_summary(batch, 1, `KN_ST_OK);
+    wait_both_held("failed record and summary of read 1");
+    release_cluster0();
+
+    // Read 2 writes one record and fails one (27 used); read 3 takes its
+    // context and has no records. Both summaries wait behind a sixth record
+    // of the filler read (39 used).
+    post_record(batch, 0, 0, 2, 1);
+    post_record(batch, 0, 0, 2, 20);
+    wait_records();
+    wait_work();
+    hold_cluster0(batch, filler);
+    post_record(batch, 0, 0, filler, 1);
+    wait_records();
+    post_summary(batch, 2, `KN_ST_OK);
+    bind_read(batch, 3, 0, read_ctx[read_key(batch, 2)], 1);
+    post_summary(batch, 3, `KN_ST_OK);
+    wait_both_held("summaries of reads 2 and 3", 1);
+    release_cluster0();
+
+    post_summary(batch, filler, `KN_ST_OK);
+    gap_percent = 40;
+    loc_ready_percent = 70;
+    wait_until_quiet();
+    check("ring 13 completions", completions[13], 3);
+    check_counts(batch, 0, 1, 2, 0);
+    check_counts(batch, 1, 1, 1, 1);
+    check_counts(batch, 2, 1, 1, 1);
+    check_counts(batch, 3, 0, 0, 0);
+    check_counts(batch, filler, 16, 16, 0);
+    check("summaries right behind their record", (summary_behind_record - before_record) >= 2,
+          1'b1);
+    check("summaries right behind a failed record", (summary_behind_failed - before_failed) >= 1,
+          1'b1);
+    check("summaries right behind a summary", (summary_behind_summary - before_summary) >= 1, 1'b1);
+    check_area(batch);
+  endtask
+
+  // Every write of a batch but its last position's is answered, then that
+  // position is taken while the host takes no write. The batch must stay open
+  // with the write counted, and complete only after it is answered (the write
+  // monitor checks the order).
+  task automatic phase_held_writes;
+    int batch;
+    int waited = 0;
+    bit settled_early = 0;
+    logic [6:0] epoch;
+    $display("phase: last position taken while host writes are held off");
+    cfg_cpl_size[14] = 3;
+    auto_consume[14] = 1;
+    allocate(14, batch, 2, `KN_JOB_LOCATE, 20);
+    setup(batch);
+    epoch = batches[batch].epoch;
+    hold_walks = 1;
+    post_record(batch, 0, 0, 0, 3);
+    post_record(batch, 1, 0, 1, 2);
+    wait_records();
+    wait_work();
+    post_summary(batch, 0, `KN_ST_OK);
+    post_summary(batch, 1, `KN_ST_OK);
+    wait_summaries();
+    for (int i = 0; i + 1 < walks.size(); i++) begin
+      walks[i].held = 0;
+      walks[i].due  = cycle;
+    end
+    repeat (30) @(posedge clk);
+    while ((walks.size() > 1 || pos_valid || acks.size() != 0 || wr_valid || ack_valid) &&
+           waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (5) @(posedge clk);
+    check("batch writes answered before the last position", dut.writes_reg[epoch], 0);
+    check("one position left", walks.size(), 1);
+
+    write_ready_percent = 0;
+    repeat (3) @(posedge clk);
+    hold_walks = 0;
+    walks[0].held = 0;
+    walks[0].due = cycle;
+    waited = 0;
+    while (waited < 300) begin
+      @(posedge clk);
+      if (dut.settled_reg[epoch]) settled_early = 1;
+      if (walks.size() == 0 && !pos_valid) waited++;
+    end
+    check("epoch settled with its last position unanswered", settled_early, 1'b0);
+    check("slots filled with writes held off", dut.filled_reg[epoch], 17'(batches[batch].records));
+    check("slots reserved", dut.place.records_reg[epoch], 17'(batches[batch].records));
+    check("position write outstanding", dut.writes_reg[epoch], 1);
+    check("ring 14 completions with writes held off", completions[14], 1);
+
+    write_ready_percent = 20;
+    ack_delay_max = 200;
+    wait_until_quiet();
+    write_ready_percent = 70;
+    ack_delay_max = 40;
+    check("ring 14 completions", completions[14], 2);
+    check_area(batch);
+  endtask
+
+  // Records of a locate batch and the positions of earlier ones arrive
+  // together, so a record leaves stage C in the cycle a position of the
+  // same epoch is counted. Every slot must be counted filled.
+  task automatic phase_record_with_position;
+    int batch;
+    int before_count = record_with_position;
+    int waited = 0;
+    logic [6:0] epoch;
+    $display("phase: a record and a position of one epoch in one cycle");
+    allocate(12, batch, 2, `KN_JOB_LOCATE, 200);
+    setup(batch);
+    epoch = batches[batch].epoch;
+    gap_percent = 0;
+    loc_ready_percent = 100;
+    walk_delay = 4;
+    write_ready_percent = 20;
+    ack_delay_max = 200;
+    for (int k = 0; k < 40; k++) begin
+      post_record(batch, 0, 0, 0, 1);
+      post_record(batch, 1, 0, 1, 1);
+    end
+    wait_records();
+    wait_work();
+    while ((walks.size() != 0 || pos_valid) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    write_ready_percent = 0;
+    repeat (20) @(posedge clk);
+    check("slots filled by records and positions", dut.filled_reg[epoch], 17'd160);
+    check("slots reserved by the records", dut.place.records_reg[epoch], 17'd160);
+    check("records and positions in one cycle", (record_with_position - before_count) >= 1, 1'b1);
+    $display("records and positions of one epoch counted in one cycle: %0d",
+             record_with_position - before_count);
+    write_ready_percent = 20;
+    post_summary(batch, 0, `KN_ST_OK);
+    post_summary(batch, 1, `KN_ST_OK);
+    wait_until_quiet();
+    gap_percent = 40;
+    loc_ready_percent = 70;
+    walk_delay = 60;
+    write_ready_percent = 70;
+    ack_delay_max = 40;
+    check_counts(batch, 0, 40, 40, 0);
+    check_counts(batch, 1, 40, 40, 0);
+    check_area(batch);
+  endtask
+
   initial begin
     for (int q = 0; q < 16; q++) begin
       cfg_cpl_base[q] = 64'h0000_0010_0000_0000 + 64'h1_0000 * q + 64'h20;
@@ -1656,6 +2000,10 @@ module tb_ret;
     phase_write_error_walks();
     phase_walks();
     phase_abort_walks();
+    phase_stalled_pairs();
+    phase_held_writes();
+    phase_record_with_position();
+    phase_locate_hold();
 
     check("busy at the end", busy, 1'b0);
     check("open rings at the end", ring_open, 16'h0);
