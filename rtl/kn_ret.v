@@ -474,7 +474,10 @@ module kn_ret #(
   // Epoch table updates. A placed summary, a written record and a written
   // position each add a write, and each data response takes one off. A
   // written record and a returned position, written or dropped, each fill
-  // one slot. All steps are of one or two, so no wide adder is needed.
+  // one slot. A write is counted in the same cycle as the slot it fills, and
+  // a record and a position in one cycle both count, so an epoch never looks
+  // drained while a write of its slots is still queued. All steps are of one
+  // or two, so no wide adder is needed.
   wire [EPOCHS-1:0] record_hot = place_hot_reg & ~sum_hot_reg;
   wire [EPOCHS-1:0] pos_write_hot = pos_hot_reg & ~pos_drop_hot_reg;
 

@@ -2,11 +2,14 @@
 //
 // Records and summaries wait in one input slot per source and share one
 // pipeline, one item a cycle: a selection stage, then stages A (epoch
-// lookups and fit), B (reservation) and C (context table write and output). A record reserves its slot and the slots of its
-// positions in the record stream, and a table per context of every cluster
-// counts what the read got (SMEM records written, positions reserved, a
-// failed reservation); the read's summary takes those counts and clears the
-// entry. Each written locate record also becomes a locate work item.
+// lookups and fit), B (reservation) and C (context table write and output).
+// A record reserves its slot and the slots of its positions in the record
+// stream, and a table per context of every cluster counts what the read got
+// (SMEM records written, positions reserved, a failed reservation); the
+// read's summary takes those counts and clears the entry. Each written locate
+// record also becomes a locate work item. A record is selected only when its
+// cluster's locate work queue has room for it and for every record of that
+// cluster already in stages A to C, so the pipeline itself never stalls.
 `include "kn_defs.vh"
 
 module kn_ret_place #(
