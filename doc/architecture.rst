@@ -104,7 +104,14 @@ Cluster
 A cluster takes a read start stream from ``kn_rdec``, sends summaries and
 records to ``kn_ret``, and sends one line-read stream to the ports. The top
 picks the port of a line as the XOR of the line address's 2-bit groups, so
-buckets spread evenly. Returns come back on one input per port; each input
+buckets spread evenly, and queues the read in one of four four-entry queues
+per cluster, one per port. Each port takes round-robin from its four queues.
+With one stream per cluster and no queues, a read for a busy port held up
+the cluster's reads for the other ports, and the ports saturated near 0.65
+reads a cycle, the limit of a 4x4 switch with head-of-line blocking.
+Summaries, records and finished walks pass register slices at the top, and
+a summary is held while a record of its context is still in the record
+slice, so the result writer never sees a summary ahead of its records. Returns come back on one input per port; each input
 has its own fill queue, and a router steers an entry by tag kind to the cache
 (MSHR and DIRECT), the 12-mer unit (KMER) or the walk engine (SAMPLE).
 
@@ -140,8 +147,17 @@ of its last base, which the C registers give without an access. The summary
 payload is ``{s, l, k}`` (bits 119:80, 79:40, 39:0), all zero when the size
 reaches zero.
 
-The pipeline has four stages: S0 picks an event, S1 reads the state, S2
-reads the read window and one list entry, and S3 decides and writes back.
+The pipeline has six stages. S0 picks an event, one arbiter per parity,
+and registers the pick. A read stage addresses the state and result RAMs. S1
+finds the read word and list entry the event needs and S2 reads them. S3
+prepares what the decision needs (window bases, N flags, the 12-mer value,
+length, count and index arithmetic) and merges a start event's fields into
+the state, and S4 decides. The state, list and request writes are registered
+after S4. A list bank is read at S2 and written after S4, three cycles
+later, and events alternate parity, so a bank never sees a read and a write
+in one cycle. A step goes to ``kn_occ`` straight from the registered new
+state when no older request waits. The 12-mer return queue is split by
+context parity.
 The read store keeps even and odd words in separate RAMs, so every event sees
 a 64-base window with its N mask. A request whose queue is full is kept in
 the context's state and retried through the retry queue, which also carries
