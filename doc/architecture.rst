@@ -540,9 +540,10 @@ Budgets
 -------
 
 The targets are set with a DRAM latency of 300 cycles and random bucket
-reads. A port at 0.75 reads per cycle keeps 225 reads in flight; each port can
-hold 512 (256 IDs, two reads each), so the four ports carry up to about 6.8
-reads per cycle in all.
+reads. Each port issues at most one single-beat read a cycle, so the engine
+can issue at most four reads a cycle. A port at 0.75 reads per cycle keeps
+225 reads in flight, and each port can hold 512 (256 IDs, two reads each),
+so the IDs never bind: the AR channel does.
 
 An extension step costs 1 to 2 bucket reads, about 1.03 on a large index
 because most SMEM intervals are small. Reaching 0.75 reads per port per cycle
@@ -550,15 +551,50 @@ takes about 2.9 steps per cycle across the engine, 0.73 per cluster, against a
 design rate of one event per cluster per cycle; the 1.5 steps per cycle target
 needs half of that.
 
+We measured where the SMEM workload waits with a testbench probe
+(``dv/tb/tb_probe.sv``, ``+define+KN_PROBE``) on the run of
+``make test-top-perf-smem`` (4 Mb genome), over cycles 40,000 to 70,000,
+per cluster unless stated:
+
+======================================== ==================== ==================
+Item                                     One stream a cluster Per-port queues
+======================================== ==================== ==================
+Bucket reads per cycle per port          0.647 to 0.658       0.835 to 0.852
+Extension steps per cycle (engine)       2.46                 3.13
+Contexts holding a read                  511 of 512           511
+Contexts with a step outstanding         194                  252
+Event slots: steps, retries              0.61, 0.38           0.78, 0.21
+Events per step                          1.63                 1.27
+kn_occ refusing steps                    0.37 of cycles       0.21
+Cache refusing lookups                   0.34 of cycles       0.16
+Cluster request stuck at a port          0.34 of cycles       0.03
+MSHRs busy, direct reads in flight       63 of 64, 140        63, 202
+ARID tokens in flight per port           about 200 of 512     about 257
+======================================== ==================== ==================
+
+With one line-read stream per cluster, two clusters whose head reads wanted
+one port made one of them wait, and its reads for the other ports waited
+behind it. The backlog filled the cache's request queues, the cache refused
+lookups, ``kn_occ`` refused steps, and 36% of event slots went to retrying
+parked requests. The read decoder was not the limit: every context held a
+read. With a queue per port the engine runs 3.13 steps a cycle (0.78 a
+cluster, above the plan's 0.73) at 1.07 reads a step. What limits it now is
+the miss path: the 64 MSHRs of a cluster are full, so about 80% of misses
+go as direct reads, and each cluster issues one line read a cycle.
+
 A located position at s = 5 costs on average 31 LF reads and about 1.06
-sample reads, plus its share of the SMEM search that found its seed. On the
-locate-heavy mix (reads drawn from planted repeats, a few SMEMs of tens of
-occurrences per read) the search adds roughly 3 reads per position, so about
-35 reads per position. At 6.8 reads per cycle this is 0.19 positions per
-cycle with no cache hit at all, above the 0.12 target. Walks of a
-repeat-derived seed stay on adjacent rows under LF, and chained MSHR targets
-turn each such group into one read, which adds margin. The 2,048 walk slots
-carry 2,048 / (31 x 320) = 0.21 positions per cycle.
+sample reads, plus its share of the SMEM search that found its seed, about
+3 reads on the locate-heavy mix. That is about 35 reads a position, so at the
+ceiling of four reads a cycle and with no read shared, the engine could
+locate at most 0.114 positions a cycle, below the 0.12 target, and at 0.75
+reads per port only 0.086. The target therefore rests on walks sharing
+lines: walks of a repeat-derived seed stay on adjacent rows under LF, so at
+0.75 reads per port at least 29% of locate reads must be served by cache
+hits or MSHR merges. The LF steps themselves need 3.7 a cycle, 0.93 a
+cluster, which is close to the one LF step a cycle each walk engine issues,
+and ``kn_occ`` must take them beside the cluster's search steps. The 2,048
+walk slots carry 2,048 / (32 x 320) = 0.2 positions per cycle. The measured
+figures are in the verification document, "Status".
 
 Each batch holds an epoch, so with 128 epochs batches of 16 reads still keep
 2,048 reads in flight. Per cluster the SRAM is about 4.5 Mbit of interval
