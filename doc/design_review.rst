@@ -7,6 +7,9 @@ and showed to fail, the change made, and the test or run that covers it. The
 state says whether that test exists and passes in the last ``make ci`` run
 (``make model`` and the long runs of ``make test-top-long`` run outside CI).
 Rows R1 to R13 come from the first review and S1 to S5 from the second.
+Rows T1 to T8 come from a third review, of the changes made to reach the
+SMEM target and of the locate path as built, by a reviewer who had the
+requirements, the plan and the documents but not the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +31,8 @@ Rows R1 to R13 come from the first review and S1 to S5 from the second.
      - high
      - A locate read's summary is written with status OK, then the result area fills and positions are dropped with no status left to change
      - Position slots are reserved with the SMEM record, before the summary; unreserved rows are not walked and the summary carries RESULT_OVERFLOW; a failed walk writes its own record with a status
-     - test-top-locate-overflow, test-top-locate-err-sample
-     - not built (locate); tests listed as known failures
+     - test-top-locate-overflow (result area runs out in the middle of the SMEMs); test-top-locate-err-sample and test-top-locate-dram-error (failed walks write MEM_ERROR records); test-hostret-ret (reservation at exactly full room, record fits but positions do not, later smaller record of the same read)
+     - passes
    * - R3
      - high
      - A fill picks as victim the way a pending hit is about to read; the hit counts the wrong bucket with status OK
@@ -46,14 +49,14 @@ Rows R1 to R13 come from the first review and S1 to S5 from the second.
      - medium
      - s = 1000 and cap = 500 resolve rows k..k+499 where BWA-MEM resolves k, k+2, ..., k+998
      - Rows k + j*floor(s/cap) when s exceeds the cap, quotient by shift-subtract once per SMEM
-     - test-top-locate-cap (s = cap-1, cap, cap+1, 2cap+1)
-     - not built (locate); listed as a known failure
+     - test-top-locate-cap (s = cap-1, cap, cap+1, 2cap+1); test-top-locate-caps (caps 1 and 1,023); test-walk-basic (caps 1 to 1,023 around s)
+     - passes
    * - R6
      - high
      - A two-beat sample read at bytes 4095..4099 of a page is a burst crossing 4 KB
      - A straddling sample is two single-beat reads joined in the walk slot; every DRAM read is one beat
-     - DRAM protocol checker of the top-level testbench (single beats, no 4 KB crossing) in every top test; the walk engine test is not written
-     - checker passes; walk engine not built
+     - DRAM protocol checker of the top-level testbench (single beats, no 4 KB crossing) in every top test; test-top-locate-sample-edge and -sample-edge-high (samples across a line, ending a page and across a page); test-walk-samples
+     - passes
    * - R7
      - high
      - A length of 400 after 3,000 reads were dispatched overwrites the next context's read, truncates or hangs the epoch
@@ -76,8 +79,8 @@ Rows R1 to R13 come from the first review and S1 to S5 from the second.
      - high
      - A repeat seed starts 128 walks on one line; with eight targets per MSHR most go as direct reads to one port
      - Targets chained by a next pointer per requester slot, so a merge never fails while the line is in flight
-     - test-ocache-full (merge storm of 128 requests on one line); test-top-perf-locate
-     - merge storm passes; locate performance not built
+     - test-ocache-full (merge storm of 128 requests on one line); test-top-perf-locate (make test-top-long)
+     - merge storm passes; locate rate below target (known issue)
    * - R11
      - high
      - Fill presence checks take tag read bandwidth and the SMEM port rate falls to about 0.67
@@ -106,8 +109,8 @@ Rows R1 to R13 come from the first review and S1 to S5 from the second.
      - high
      - With one read per ARID, 1,024 reads in flight give 0.106 positions per cycle, below 0.12, and the SMEM search before locate was not budgeted
      - Two reads in flight per ARID with a two-deep destination queue per ID, 512 per port; the locate budget counts the search reads
-     - test-mport-random, test-mport-exhaust, test-mport-reorder (two per ID, in order per ID); test-top-perf-locate
-     - port tests pass; locate performance not built
+     - test-mport-random, test-mport-exhaust, test-mport-reorder (two per ID, in order per ID); test-top-perf-locate (make test-top-long)
+     - port tests pass; locate rate below target (known issue)
    * - S3
      - high
      - A read with an N has no representation: the read RAM holds two bits a base, and fragments given their own contexts would share one summary
@@ -124,5 +127,5 @@ Rows R1 to R13 come from the first review and S1 to S5 from the second.
      - medium
      - A 25-contig table loaded over a 16,384-contig one is searched through the old upper entries
      - A contig count register; entries at or above the count compare greater than any position
-     - walk engine test loading a short table over a long one
-     - not built (contig stage); the register and the rule are in the specification
+     - test-top-locate-contig-reload (a full table of 16,384 contigs, then a short one over it, then one contig); test-contig-random and test-contig-small (reload with fewer contigs)
+     - passes
