@@ -286,6 +286,15 @@ module kn_top #(
   wire [CLUSTERS-1:0] loc_capped;
   wire [CLUSTERS*`KN_LEN_W-1:0] loc_len;
   wire [CLUSTERS*`KN_REC_IDX_W-1:0] loc_slot;
+  wire [CLUSTERS-1:0] src_walk_valid;
+  wire [CLUSTERS-1:0] src_walk_ready;
+  wire [CLUSTERS*`KN_EPOCH_W-1:0] src_walk_epoch;
+  wire [CLUSTERS*`KN_READ_IDX_W-1:0] src_walk_read;
+  wire [CLUSTERS*`KN_REC_IDX_W-1:0] src_walk_slot;
+  wire [CLUSTERS*`KN_LOC_COUNT_W-1:0] src_walk_occ;
+  wire [CLUSTERS*`KN_LEN_W-1:0] src_walk_len;
+  wire [CLUSTERS*`KN_ROW_W-1:0] src_walk_sa;
+  wire [CLUSTERS*`KN_STATUS_W-1:0] src_walk_status;
   wire [CLUSTERS-1:0] walk_valid;
   wire [CLUSTERS-1:0] walk_ready;
   wire [CLUSTERS*`KN_EPOCH_W-1:0] walk_epoch;
@@ -409,7 +418,8 @@ module kn_top #(
     if (!rst_n) engine_idle_reg <= 1'b1;
     else
       engine_idle_reg <= ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
-          ~contig_busy & ~count_busy & ~(|req_valid) & ~(|sum_pending) & ~(|rec_valid);
+          ~contig_busy & ~count_busy & ~(|req_valid) & ~(|sum_pending) & ~(|rec_valid) &
+          ~(|walk_valid);
   end
 
   assign engine_idle = engine_idle_reg;
@@ -955,15 +965,15 @@ module kn_top #(
           .s_loc_capped    (loc_capped[c]),
           .s_loc_len       (loc_len[c*`KN_LEN_W+:`KN_LEN_W]),
           .s_loc_slot      (loc_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W]),
-          .m_walk_valid    (walk_valid[c]),
-          .m_walk_ready    (walk_ready[c]),
-          .m_walk_epoch    (walk_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
-          .m_walk_read     (walk_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
-          .m_walk_slot     (walk_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W]),
-          .m_walk_occ      (walk_occ[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W]),
-          .m_walk_len      (walk_len[c*`KN_LEN_W+:`KN_LEN_W]),
-          .m_walk_sa       (walk_sa[c*`KN_ROW_W+:`KN_ROW_W]),
-          .m_walk_status   (walk_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
+          .m_walk_valid    (src_walk_valid[c]),
+          .m_walk_ready    (src_walk_ready[c]),
+          .m_walk_epoch    (src_walk_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
+          .m_walk_read     (src_walk_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W]),
+          .m_walk_slot     (src_walk_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W]),
+          .m_walk_occ      (src_walk_occ[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W]),
+          .m_walk_len      (src_walk_len[c*`KN_LEN_W+:`KN_LEN_W]),
+          .m_walk_sa       (src_walk_sa[c*`KN_ROW_W+:`KN_ROW_W]),
+          .m_walk_status   (src_walk_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
           .m_mem_valid     (cl_mem_valid[c]),
           .m_mem_ready     (cl_mem_ready[c]),
           .m_mem_line      (cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W]),
@@ -995,6 +1005,38 @@ module kn_top #(
           .m_ready(mp_req_ready[port*CLUSTERS+c]),
           .m_data({
             req_port[c*2+:2], req_line[c*`KN_LINE_W+:`KN_LINE_W], req_tag[c*`KN_MTAG_W+:`KN_MTAG_W]
+          })
+      );
+
+      // Finished walks cross to the shared contig stage through a register
+      // slice, so the stage's round-robin choice starts from registers.
+      kn_skid #(
+          .WIDTH(`KN_EPOCH_W + `KN_READ_IDX_W + `KN_REC_IDX_W + `KN_LOC_COUNT_W + `KN_LEN_W +
+                 `KN_ROW_W + `KN_STATUS_W)
+      ) u_walk_slice (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(src_walk_valid[c]),
+          .s_ready(src_walk_ready[c]),
+          .s_data({
+            src_walk_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W],
+            src_walk_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W],
+            src_walk_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W],
+            src_walk_occ[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W],
+            src_walk_len[c*`KN_LEN_W+:`KN_LEN_W],
+            src_walk_sa[c*`KN_ROW_W+:`KN_ROW_W],
+            src_walk_status[c*`KN_STATUS_W+:`KN_STATUS_W]
+          }),
+          .m_valid(walk_valid[c]),
+          .m_ready(walk_ready[c]),
+          .m_data({
+            walk_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W],
+            walk_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W],
+            walk_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W],
+            walk_occ[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W],
+            walk_len[c*`KN_LEN_W+:`KN_LEN_W],
+            walk_sa[c*`KN_ROW_W+:`KN_ROW_W],
+            walk_status[c*`KN_STATUS_W+:`KN_STATUS_W]
           })
       );
 
