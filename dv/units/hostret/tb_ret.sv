@@ -219,6 +219,21 @@ module tb_ret;
       .irq_err_event    (irq_err_event)
   );
 
+  // Context table forwarding in the placement pipeline, counted where stage B
+  // takes an entry from the item in stage C or from the last write
+  int forwarded_from_c = 0;
+  int forwarded_from_last = 0;
+  int failed_from_last = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.place.b_valid_reg && dut.place.b_table_reg) begin
+      if (dut.place.b_ahead_c_reg) forwarded_from_c++;
+      if (dut.place.b_ahead_last_reg) forwarded_from_last++;
+      if (dut.place.b_ahead_last_reg && !dut.place.b_ahead_c_reg && dut.place.b_failed)
+        failed_from_last++;
+    end
+  end
+
   task automatic check(input string what, input logic [63:0] got, input logic [63:0] expected);
     if (got !== expected) begin
       errors++;
@@ -1426,6 +1441,8 @@ module tb_ret;
     int before_records = back_to_back_records;
     int before_summary = summary_after_record;
     int before_clear = clear_then_record;
+    int before_from_c = forwarded_from_c;
+    int before_from_last = forwarded_from_last;
     $display("phase: back-to-back records and summaries of one context");
     cfg_cpl_size[13] = 3;
     auto_consume[13] = 1;
@@ -1449,6 +1466,41 @@ module tb_ret;
     check("records on consecutive cycles", (back_to_back_records - before_records) >= 3, 1'b1);
     check("summary the cycle after its record", (summary_after_record - before_summary) >= 1, 1'b1);
     check("record the cycle after a summary", (clear_then_record - before_clear) >= 1, 1'b1);
+    check("entries forwarded from stage C", (forwarded_from_c - before_from_c) >= 3, 1'b1);
+    check("entries forwarded from the last write", (forwarded_from_last - before_from_last) >= 1,
+          1'b1);
+    check_area(batch);
+  endtask
+
+  // Records of two reads from two clusters pass in turns, so the records of
+  // each read are two items apart. The first record of read 0 does not fit,
+  // and its next record must find the failed bit from the last table write.
+  task automatic phase_failed_forwarding;
+    int batch;
+    int before_failed = failed_from_last;
+    int before_completions = completions[12];
+    $display("phase: a failed reservation seen two items behind");
+    cfg_cpl_size[12] = 3;
+    auto_consume[12] = 1;
+    allocate(12, batch, 2, `KN_JOB_LOCATE, 6);
+    setup(batch);
+    gap_percent = 0;
+    loc_ready_percent = 100;
+    post_record(batch, 0, 0, 0, 7);  // 8 slots do not fit
+    post_record(batch, 1, 0, 1, 0);
+    post_record(batch, 0, 0, 0, 1);  // would fit, but its read failed
+    post_record(batch, 1, 0, 1, 0);
+    wait_records();
+    gap_percent = 40;
+    loc_ready_percent = 70;
+    post_summary(batch, 0, `KN_ST_OK);
+    post_summary(batch, 1, `KN_ST_OK);
+    wait_until_quiet();
+    check("ring 12 completions", completions[12], before_completions + 1);
+    check_counts(batch, 0, 0, 0, 1);
+    check_counts(batch, 1, 2, 0, 0);
+    check("failed bits forwarded from the last write", (failed_from_last - before_failed) >= 1,
+          1'b1);
     check_area(batch);
   endtask
 
@@ -1600,6 +1652,7 @@ module tb_ret;
     phase_completion_in_flight();
     phase_reservation();
     phase_forwarding();
+    phase_failed_forwarding();
     phase_write_error_walks();
     phase_walks();
     phase_abort_walks();
