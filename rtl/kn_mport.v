@@ -160,12 +160,15 @@ module kn_mport #(
   end
 
   // R beat capture; the destination lookup happens a cycle later so that
-  // RID only goes to a register
+  // RID only goes to a register. The beat registers load every cycle with no
+  // enable, because RVALID and RREADY would otherwise fan out to 530 flops
+  // from an input port; capture_valid_reg says whether they hold a beat.
+  reg                       rready_reg;
   reg                       capture_valid_reg;
   reg  [      ID_WIDTH-1:0] capture_id_reg;
   reg  [`KN_MEM_DATA_W-1:0] capture_data_reg;
   reg  [    `KN_MERR_W-1:0] capture_err_reg;
-  wire                      beat_take = m_axi_rvalid && m_axi_rready;
+  wire                      beat_take = m_axi_rvalid && rready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) capture_valid_reg <= 1'b0;
@@ -173,11 +176,9 @@ module kn_mport #(
   end
 
   always @(posedge clk) begin
-    if (beat_take) begin
-      capture_id_reg   <= m_axi_rid[ID_WIDTH-1:0];
-      capture_data_reg <= m_axi_rdata;
-      capture_err_reg  <= m_axi_rresp[1] ? `KN_MERR_SLVERR : `KN_MERR_OK;
-    end
+    capture_id_reg   <= m_axi_rid[ID_WIDTH-1:0];
+    capture_data_reg <= m_axi_rdata;
+    capture_err_reg  <= m_axi_rresp[1] ? `KN_MERR_SLVERR : `KN_MERR_OK;
   end
 
   // Destination queues, addressed by token; the oldest slot of an ID is
@@ -295,7 +296,6 @@ module kn_mport #(
   wire                            response_ready;
   wire [      RESPONSE_WIDTH-1:0] response_data;
   wire [RESPONSE_COUNT_WIDTH-1:0] response_count;
-  wire                            response_space;
   wire [       CLUSTER_WIDTH-1:0] response_cluster;
   wire                            response_pop;
 
@@ -329,10 +329,28 @@ module kn_mport #(
       .m_data (response_data)
   );
 
-  assign response_space = ({1'b0, response_count} +
-      {{RESPONSE_COUNT_WIDTH{1'b0}}, capture_valid_reg} +
-      {{RESPONSE_COUNT_WIDTH{1'b0}}, lookup_valid_reg}) < RESPONSE_LIMIT;
-  assign m_axi_rready = ready_enable_reg && response_space && rst_n;
+  // RREADY is a register. Every beat taken and not yet popped from the
+  // response FIFO holds a place in it (capture, lookup or queued), and the
+  // count of those places is kept a cycle ahead so that RREADY for the next
+  // cycle is known at the clock edge.
+  reg  [RESPONSE_COUNT_WIDTH:0] reserved_reg;
+  wire [RESPONSE_COUNT_WIDTH:0] reserved_next;
+  wire                          queued_pop = queued_valid && queued_ready;
+
+  assign reserved_next = reserved_reg + {{RESPONSE_COUNT_WIDTH{1'b0}}, beat_take} -
+      {{RESPONSE_COUNT_WIDTH{1'b0}}, queued_pop};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_reg <= {(RESPONSE_COUNT_WIDTH + 1) {1'b0}};
+      rready_reg   <= 1'b0;
+    end else begin
+      reserved_reg <= reserved_next;
+      rready_reg   <= reserved_next < RESPONSE_LIMIT;
+    end
+  end
+
+  assign m_axi_rready = rready_reg && rst_n;
 
   assign response_cluster = response_data[RESPONSE_WIDTH-1-:CLUSTER_WIDTH];
   assign response_pop = response_valid && rst_n && m_rsp_ready[response_cluster];
@@ -363,7 +381,7 @@ module kn_mport #(
   // beat is the last, and IDs above PORT_IDS are never issued
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`KN_MEM_ID_W:0] rid_padded = {1'b0, m_axi_rid};
-  wire unused = &{1'b0, returned_ready, returned_count, response_ready, m_axi_rlast,
+  wire unused = &{1'b0, returned_ready, returned_count, response_ready, response_count, m_axi_rlast,
       rid_padded[`KN_MEM_ID_W:ID_WIDTH], m_axi_rresp[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -31,6 +31,9 @@ module kn_mport_chk #(
     input [$clog2(2*PORT_IDS+1)-1:0] outstanding,
     input                            response_push,
     input                            response_ready,
+    input [                     2:0] response_count,
+    input [                     3:0] reserved,
+    input                            capture_valid,
     input                            issue_advance,
     input [      $clog2(PORT_IDS):0] issue_token
 );
@@ -158,6 +161,16 @@ module kn_mport_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) response_push |-> response_ready)
   else $error("kn_mport_chk: R beat with no room in the response FIFO");
 
+  // The registered RREADY counts every beat between RREADY and the FIFO's head
+  assert property (@(posedge clk) disable iff (!rst_n) int'(reserved) == int'(response_count) +
+                   int'(capture_valid) + int'(response_push))
+  else
+    $error(
+        "kn_mport_chk: %0d places reserved for %0d beats",
+        reserved,
+        int'(response_count) + int'(capture_valid) + int'(response_push)
+    );
+
 endmodule
 
 bind kn_mport kn_mport_chk #(
@@ -192,6 +205,9 @@ bind kn_mport kn_mport_chk #(
     .outstanding    (outstanding_reg),
     .response_push  (lookup_valid_reg),
     .response_ready (response_ready),
+    .response_count (response_count),
+    .reserved       (reserved_reg),
+    .capture_valid  (capture_valid_reg),
     .issue_advance  (issue_advance),
     .issue_token    (issue_token_reg)
 );
