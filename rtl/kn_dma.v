@@ -222,6 +222,12 @@ module kn_dma #(
   // Writes
   wire aw_in_ready;
   wire w_in_ready;
+  wire aw_queued_valid;
+  wire aw_queued_ready;
+  wire [ADDR_W+EPOCH_W-1:0] aw_queued_entry;
+  wire w_queued_valid;
+  wire w_queued_ready;
+  wire [DATA_W+STRB_W-1:0] w_queued_entry;
   wire aw_out_valid;
   wire w_out_valid;
   wire [ADDR_W+EPOCH_W-1:0] aw_out_entry;
@@ -232,8 +238,8 @@ module kn_dma #(
   reg [EPOCH_W-1:0] ack_epoch_reg;
   reg ack_error_reg;
   wire write_accept;
-  wire [2:0] aw_count;
-  wire [2:0] w_count;
+  wire [1:0] aw_count;
+  wire [1:0] w_count;
   wire write_done = m_axi_host_bvalid && bready_reg;
 
   // Unpack ring fields
@@ -580,38 +586,66 @@ module kn_dma #(
     end
   endgenerate
 
-  // Writes: AW and W queue separately so neither waits on the other
+  // Writes: AW and W queue separately so neither waits on the other. Each
+  // queue ends in a skid buffer, so the AW and W outputs come straight from
+  // flops and not through the queue's read multiplexer.
   assign write_accept = s_wr_valid && s_wr_ready;
   assign s_wr_ready   = aw_in_ready && w_in_ready && (write_count_reg != WRITE_COUNT_MAX);
 
   kn_fifo #(
       .WIDTH(ADDR_W + EPOCH_W),
-      .DEPTH(4)
+      .DEPTH(2)
   ) aw_queue (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(write_accept),
       .s_ready(aw_in_ready),
       .s_data ({s_wr_addr, s_wr_epoch}),
+      .m_valid(aw_queued_valid),
+      .m_ready(aw_queued_ready),
+      .m_data (aw_queued_entry),
+      .count  (aw_count)
+  );
+
+  kn_skid #(
+      .WIDTH(ADDR_W + EPOCH_W)
+  ) aw_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(aw_queued_valid),
+      .s_ready(aw_queued_ready),
+      .s_data (aw_queued_entry),
       .m_valid(aw_out_valid),
       .m_ready(m_axi_host_awready),
-      .m_data (aw_out_entry),
-      .count  (aw_count)
+      .m_data (aw_out_entry)
   );
 
   kn_fifo #(
       .WIDTH(DATA_W + STRB_W),
-      .DEPTH(4)
+      .DEPTH(2)
   ) w_queue (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(write_accept),
       .s_ready(w_in_ready),
       .s_data ({s_wr_data, s_wr_strb}),
+      .m_valid(w_queued_valid),
+      .m_ready(w_queued_ready),
+      .m_data (w_queued_entry),
+      .count  (w_count)
+  );
+
+  kn_skid #(
+      .WIDTH(DATA_W + STRB_W)
+  ) w_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(w_queued_valid),
+      .s_ready(w_queued_ready),
+      .s_data (w_queued_entry),
       .m_valid(w_out_valid),
       .m_ready(m_axi_host_wready),
-      .m_data (w_out_entry),
-      .count  (w_count)
+      .m_data (w_out_entry)
   );
 
   assign m_axi_host_awvalid = rst_n && aw_out_valid;
@@ -661,8 +695,8 @@ module kn_dma #(
 
   assign busy = slots_busy || alloc_valid_reg || ar_valid_reg || r_valid ||
       (read_count_reg != {READ_COUNT_W{1'b0}}) || (write_count_reg != {WRITE_COUNT_W{1'b0}}) ||
-      (error_pending_reg != {RINGS{1'b0}}) || err_valid_reg || (aw_count != 3'd0) ||
-      (w_count != 3'd0);
+      (error_pending_reg != {RINGS{1'b0}}) || err_valid_reg || (aw_count != 2'd0) ||
+      (w_count != 2'd0) || aw_out_valid || w_out_valid;
 
   // Epochs fit the low bits of the ID; OKAY and EXOKAY differ only in bit 0
   wire unused_inputs = &{1'b0, m_axi_host_bid[ID_W-1:EPOCH_W], m_axi_host_bresp[0], r_resp[0], EPOCHS[0]};
