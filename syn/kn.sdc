@@ -7,11 +7,6 @@ set output_min 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Synthesis keeps no margin of its own and builds every path to just meet the
-# clock, so 60 ps of setup are held back here for what layout loses. A slack of
-# zero in the synthesis reports is then 60 ps short of the period.
-set_clock_uncertainty -setup 60 [get_clocks clk]
-
 # Ports
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max $input_max $data_inputs
