@@ -341,7 +341,10 @@ a summary never passes its read's records.
 Each epoch counts writes not yet acknowledged and slots filled (records
 written plus positions returned). An epoch is drained when all its reads
 have finished, it has no write outstanding and its filled slots equal its
-reserved slots. It is released when it is drained and every older epoch of
+reserved slots. A write counts as outstanding in the same cycle as the slot
+it fills, and a record and a position of one epoch in one cycle both count,
+so an epoch never drains ahead of its last write. It is released when it is
+drained and every older epoch of
 its ring has been released: the writer writes the completion record, waits
 for its response, advances the completion index and raises the interrupt.
 Each ring has at most one completion record in flight; other rings go on
@@ -377,7 +380,12 @@ positions fit in the room left in the area and no earlier record of the same
 read failed. The table entry is merged into the read's summary (bits 15:0
 SMEM records written, bits 47:16 positions reserved, RESULT_OVERFLOW) and
 cleared as the summary passes. The context sends its summary only after its
-last record was accepted, so the table is complete when the summary reads it.
+last record was accepted, and a cluster's record and summary slots are taken
+in arrival order. The reservation stage takes a matching entry from the item
+one stage ahead and from the last table write, for summaries as for records,
+so a summary right behind a record of its context counts it and its failed
+bit, and a summary right behind the previous read's summary finds the entry
+cleared.
 SMEM jobs use the same table with no positions.
 
 Locate work (result writer to cluster)
@@ -402,9 +410,12 @@ slot         ``KN_REC_IDX_W``       Record stream index of position j = 0;
                                     position j goes to ``slot + j``
 ============ ====================== =============================================
 
-The stream may stall the result writer's record path. It never stalls the
-position channel below, because a walk engine whose queue is full drains
-only by finishing walks.
+A record is selected only while its cluster's locate work queue has room for
+it and for every record of that cluster in the later placement stages. A
+record whose cluster has no room waits in that cluster's input slot and the
+other sources go on, so the stream never stalls the placement pipeline, nor
+the position channel below, because a walk engine whose queue is full
+drains only by finishing walks.
 
 Walk engine (in each cluster)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
