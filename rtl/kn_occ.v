@@ -1,13 +1,15 @@
 // Occurrence counting: bucket requests, popcount, bidirectional update, LF step
 `include "kn_defs.vh"
 
-// A step or LF request is accepted into a three-stage request pipeline that
-// finds the rows x-1 and x+s-1, their bucket lines and the sentinel term,
-// writes what the response needs into the step table of the requester's lane,
-// and queues the step to send its one or two lookups to the cache banks. The
-// pipeline never stalls: a request is taken only while the issue queue has
-// room for everything in flight. Each of the two response lanes (kn_occ_lane)
-// counts one returned line a cycle and never stalls.
+// A step and an LF request can each be accepted every cycle. A step goes
+// through three stages that find the rows x-1 and x+s-1, their bucket lines
+// and the sentinel term, and an LF request through three lighter stages that
+// find its one line. Each then writes its lane's table and waits in an issue
+// queue of its kind, and the two queue heads share the two cache banks, so up
+// to two lookups leave a cycle. The stages never stall: a request is taken
+// only while its queue has room for everything of its kind in flight. Each of
+// the two response lanes (kn_occ_lane) counts one returned line a cycle and
+// never stalls.
 module kn_occ #(
     parameter CONTEXTS = 512,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2
@@ -74,86 +76,69 @@ module kn_occ #(
     c_count_reg   <= cfg_c_count;
   end
 
-  // Accept: one step or LF request a cycle, round-robin
+  // Accept: a step and an LF request can both be taken in one cycle
   //
-  // The stages behind accept never stall, so ready comes from a register: a
-  // request is taken only while the issue queue can hold every request in
-  // flight. That keeps the cache's ready and the stage enables off s_*_ready.
+  // The stages behind accept never stall, so each ready comes from a
+  // register: a request is taken only while its issue queue can hold every
+  // request of its kind in flight. That keeps the cache's ready and the stage
+  // enables off s_*_ready.
   localparam ISSUE_DEPTH = 8;
   localparam ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
   localparam [ISSUE_COUNT_W-1:0] ISSUE_LIMIT = ISSUE_DEPTH;
 
-  reg                      accept_enable_reg;
-  reg                      accept_valid_reg;
-  reg                      accept_lf_reg;
-  reg  [         ID_W-1:0] accept_id_reg;
-  reg                      accept_dir_reg;
-  reg  [              1:0] accept_sym_reg;
-  reg  [        ROW_W-1:0] accept_x_reg;
-  reg  [        ROW_W-1:0] accept_other_reg;
-  reg  [        ROW_W-1:0] accept_size_reg;
-  reg                      accept_empty_reg;
-  reg  [ISSUE_COUNT_W-1:0] queued_reg;
+  reg step_enable_reg;
+  reg lf_enable_reg;
+  reg accept_valid_reg;
+  reg [ID_W-1:0] accept_id_reg;
+  reg accept_dir_reg;
+  reg [1:0] accept_sym_reg;
+  reg [ROW_W-1:0] accept_x_reg;
+  reg [ROW_W-1:0] accept_other_reg;
+  reg [ROW_W-1:0] accept_size_reg;
+  reg accept_empty_reg;
+  reg [ISSUE_COUNT_W-1:0] step_queued_reg;
+  reg [ISSUE_COUNT_W-1:0] lf_queued_reg;
 
-  wire                     issue_pop;
-  wire                     accept_ready = accept_enable_reg;
-  wire [              1:0] arb_grant;
-  wire                     arb_index;
-
-  kn_rr_arb #(
-      .N(2)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        ({s_lf_valid, s_step_valid}),
-      .grant      (arb_grant),
-      .grant_index(arb_index),
-      .advance    (accept_ready)
-  );
+  wire step_pop;
+  wire lf_pop;
 
   wire take_step = s_step_valid && s_step_ready;
   wire take_lf = s_lf_valid && s_lf_ready;
-  wire take = take_step || take_lf;
-  wire [ISSUE_COUNT_W-1:0] queued_next = queued_reg + {{(ISSUE_COUNT_W - 1) {1'b0}}, take} -
-      {{(ISSUE_COUNT_W - 1) {1'b0}}, issue_pop};
+  wire [ISSUE_COUNT_W-1:0] step_queued_next = step_queued_reg +
+      {{(ISSUE_COUNT_W - 1) {1'b0}}, take_step} - {{(ISSUE_COUNT_W - 1) {1'b0}}, step_pop};
+  wire [ISSUE_COUNT_W-1:0] lf_queued_next = lf_queued_reg +
+      {{(ISSUE_COUNT_W - 1) {1'b0}}, take_lf} - {{(ISSUE_COUNT_W - 1) {1'b0}}, lf_pop};
 
-  assign s_step_ready = accept_ready && arb_grant[0];
-  assign s_lf_ready   = accept_ready && arb_grant[1];
+  assign s_step_ready = step_enable_reg;
+  assign s_lf_ready   = lf_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      accept_enable_reg <= 1'b0;
-      accept_valid_reg  <= 1'b0;
-      queued_reg        <= {ISSUE_COUNT_W{1'b0}};
+      step_enable_reg  <= 1'b0;
+      lf_enable_reg    <= 1'b0;
+      accept_valid_reg <= 1'b0;
+      step_queued_reg  <= {ISSUE_COUNT_W{1'b0}};
+      lf_queued_reg    <= {ISSUE_COUNT_W{1'b0}};
     end else begin
-      accept_enable_reg <= (queued_next != ISSUE_LIMIT);
-      accept_valid_reg  <= take;
-      queued_reg        <= queued_next;
+      step_enable_reg  <= (step_queued_next != ISSUE_LIMIT);
+      lf_enable_reg    <= (lf_queued_next != ISSUE_LIMIT);
+      accept_valid_reg <= take_step;
+      step_queued_reg  <= step_queued_next;
+      lf_queued_reg    <= lf_queued_next;
     end
   end
 
   // A forward step is the backward step of (l, k, s) by the complement symbol
   always @(posedge clk) begin
-    if (take) begin
-      accept_lf_reg <= arb_index;
-      if (arb_index) begin
-        accept_id_reg    <= s_lf_walk;
-        accept_dir_reg   <= 1'b0;
-        accept_sym_reg   <= 2'd0;
-        accept_x_reg     <= s_lf_row;
-        accept_other_reg <= {ROW_W{1'b0}};
-        accept_size_reg  <= {{(ROW_W - 1) {1'b0}}, 1'b1};
-        accept_empty_reg <= 1'b0;
-      end else begin
-        accept_id_reg <= s_step_ctx;
-        accept_dir_reg <= s_step_dir;
-        accept_sym_reg <= s_step_dir ? ~s_step_sym : s_step_sym;
-        accept_x_reg <= s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K];
-        accept_other_reg <= s_step_dir ? s_step_ivl[`KN_IVL_K] : s_step_ivl[`KN_IVL_L];
-        accept_size_reg <= s_step_ivl[`KN_IVL_S];
-        accept_empty_reg <= (s_step_ivl[`KN_IVL_S] == {ROW_W{1'b0}}) &&
-            ((s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K]) == {ROW_W{1'b0}});
-      end
+    if (take_step) begin
+      accept_id_reg <= s_step_ctx;
+      accept_dir_reg <= s_step_dir;
+      accept_sym_reg <= s_step_dir ? ~s_step_sym : s_step_sym;
+      accept_x_reg <= s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K];
+      accept_other_reg <= s_step_dir ? s_step_ivl[`KN_IVL_K] : s_step_ivl[`KN_IVL_L];
+      accept_size_reg <= s_step_ivl[`KN_IVL_S];
+      accept_empty_reg <= (s_step_ivl[`KN_IVL_S] == {ROW_W{1'b0}}) &&
+          ((s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K]) == {ROW_W{1'b0}});
     end
   end
 
@@ -197,7 +182,6 @@ module kn_occ #(
   wire [HI_W:0] accept_x_size_high = {1'b0, accept_x_high} + {1'b0, accept_size_reg[ROW_W-1:LO_W]};
 
   reg position_valid_reg;
-  reg position_lf_reg;
   reg [ID_W-1:0] position_id_reg;
   reg position_dir_reg;
   reg [1:0] position_sym_reg;
@@ -223,7 +207,6 @@ module kn_occ #(
 
   always @(posedge clk) begin
     if (accept_valid_reg) begin
-      position_lf_reg             <= accept_lf_reg;
       position_id_reg             <= accept_id_reg;
       position_dir_reg            <= accept_dir_reg;
       position_sym_reg            <= accept_sym_reg;
@@ -266,7 +249,6 @@ module kn_occ #(
   wire high_wrap = high_row_high[HI_W+1] || (high_row_high[HI_W] && !step_back);
 
   reg bucket_valid_reg;
-  reg bucket_lf_reg;
   reg [ID_W-1:0] bucket_id_reg;
   reg bucket_dir_reg;
   reg [1:0] bucket_sym_reg;
@@ -288,12 +270,11 @@ module kn_occ #(
   // bucket 0 and counts nothing there.
   always @(posedge clk) begin
     if (position_valid_reg) begin
-      bucket_lf_reg <= position_lf_reg;
       bucket_id_reg <= position_id_reg;
       bucket_dir_reg <= position_dir_reg;
       bucket_sym_reg <= position_sym_reg;
       bucket_other_reg <= position_other_reg;
-      bucket_has_low_reg <= low_row_high[HI_W] && !position_lf_reg;
+      bucket_has_low_reg <= low_row_high[HI_W];
       bucket_has_high_reg <= !position_empty_reg;
       bucket_low_reg <= {low_row_high[HI_W-1:0], position_low_row_reg[LO_W-1:0]};
       bucket_high_reg <= {high_row_high[HI_W-1:0], position_high_row_reg[LO_W-1:0]};
@@ -303,7 +284,7 @@ module kn_occ #(
         high_line_high[BASE_HI_W-2:0],
         position_high_line_reg[LO_W-1:OFS_W]
       };
-      bucket_sent_reg <= !order_high[HI_W] && distance_high[HI_W+1] && !position_lf_reg;
+      bucket_sent_reg <= !order_high[HI_W] && distance_high[HI_W+1];
     end
   end
 
@@ -317,77 +298,197 @@ module kn_occ #(
   wire                low_primary = has_low && (low_bucket == primary_bucket);
   wire                high_primary = has_high && (high_bucket == primary_bucket);
 
-  // The table is written as the step enters the issue queue, so it is in
-  // place before any of its lookups can return.
-  wire                table_write = bucket_valid_reg;
-  wire [    ID_W-1:0] table_address = {bucket_lf_reg, bucket_id_reg[ID_W-1:1]};
+  // LF path: one row, one line, and whether the bucket holds PRIMARY
+  //
+  // The line is base + (r >> 7), split at the same bit as the step path's
+  // line sums, so it takes the same three stages and the same credit rule.
+  reg                 lf_accept_valid_reg;
+  reg  [    ID_W-1:0] lf_accept_walk_reg;
+  reg  [   ROW_W-1:0] lf_accept_row_reg;
 
-  // Issue: one lookup per bank a cycle, two lookups of one bank in turn
-  localparam ISSUE_W = 1 + ID_W + 1 + 2 * LINE_W;
+  always @(posedge clk) begin
+    if (!rst_n) lf_accept_valid_reg <= 1'b0;
+    else lf_accept_valid_reg <= take_lf;
+  end
 
-  wire                             issue_valid;
-  wire                             issue_lf;
-  wire [                 ID_W-1:0] issue_id;
-  wire                             issue_two;
-  wire [               LINE_W-1:0] issue_low_line;
-  wire [               LINE_W-1:0] issue_high_line;
-  wire                             issue_queue_ready;
-  wire [$clog2(ISSUE_DEPTH+1)-1:0] issue_queue_count;
-  reg                              issue_low_done_reg;
-  reg                              issue_high_done_reg;
+  always @(posedge clk) begin
+    if (take_lf) begin
+      lf_accept_walk_reg <= s_lf_walk;
+      lf_accept_row_reg  <= s_lf_row;
+    end
+  end
+
+  wire [BASE_LO_W:0] lf_line_low = {1'b0, base_line_reg[BASE_LO_W-1:0]} +
+      {1'b0, lf_accept_row_reg[LO_W-1:OFS_W]};
+  wire [BASE_HI_W-1:0] lf_line_high = base_high + {{(BASE_HI_W - HI_W) {1'b0}}, lf_accept_row_reg[ROW_W-1:LO_W]};
+
+  reg lf_position_valid_reg;
+  reg [ID_W-1:0] lf_position_walk_reg;
+  reg [OFS_W-1:0] lf_position_offset_reg;
+  reg lf_position_primary_reg;
+  reg [BASE_LO_W:0] lf_position_line_low_reg;
+  reg [BASE_HI_W-1:0] lf_position_line_high_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) lf_position_valid_reg <= 1'b0;
+    else lf_position_valid_reg <= lf_accept_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (lf_accept_valid_reg) begin
+      lf_position_walk_reg      <= lf_accept_walk_reg;
+      lf_position_offset_reg    <= lf_accept_row_reg[OFS_W-1:0];
+      lf_position_primary_reg   <= lf_accept_row_reg[ROW_W-1:OFS_W] == primary_bucket;
+      lf_position_line_low_reg  <= lf_line_low;
+      lf_position_line_high_reg <= lf_line_high;
+    end
+  end
+
+  reg              lf_bucket_valid_reg;
+  reg [  ID_W-1:0] lf_bucket_walk_reg;
+  reg [ OFS_W-1:0] lf_bucket_offset_reg;
+  reg              lf_bucket_primary_reg;
+  reg [LINE_W-1:0] lf_bucket_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) lf_bucket_valid_reg <= 1'b0;
+    else lf_bucket_valid_reg <= lf_position_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (lf_position_valid_reg) begin
+      lf_bucket_walk_reg <= lf_position_walk_reg;
+      lf_bucket_offset_reg <= lf_position_offset_reg;
+      lf_bucket_primary_reg <= lf_position_primary_reg;
+      lf_bucket_line_reg <= {
+        lf_position_line_high_reg + {{(BASE_HI_W - 1) {1'b0}}, lf_position_line_low_reg[BASE_LO_W]},
+        lf_position_line_low_reg[BASE_LO_W-1:0]
+      };
+    end
+  end
+
+  // The tables are written as a request enters its issue queue, so the entry
+  // is in place before any of its lookups can return.
+  wire            table_write = bucket_valid_reg;
+  wire [ID_W-2:0] table_address = bucket_id_reg[ID_W-1:1];
+  wire            lf_table_write = lf_bucket_valid_reg;
+  wire [ID_W-2:0] lf_table_address = lf_bucket_walk_reg[ID_W-1:1];
+
+  // Issue queues, one per kind
+  localparam STEP_ISSUE_W = ID_W + 1 + 2 * LINE_W;
+  localparam LF_ISSUE_W = ID_W + LINE_W;
+
+  wire                             step_valid;
+  wire [                 ID_W-1:0] step_id;
+  wire                             step_two;
+  wire [               LINE_W-1:0] step_low_line;
+  wire [               LINE_W-1:0] step_high_line;
+  wire                             step_queue_ready;
+  wire [$clog2(ISSUE_DEPTH+1)-1:0] step_queue_count;
+  wire                             lf_valid;
+  wire [                 ID_W-1:0] lf_walk;
+  wire [               LINE_W-1:0] lf_line;
+  wire                             lf_queue_ready;
+  wire [$clog2(ISSUE_DEPTH+1)-1:0] lf_queue_count;
 
   kn_fifo #(
-      .WIDTH(ISSUE_W),
+      .WIDTH(STEP_ISSUE_W),
       .DEPTH(ISSUE_DEPTH)
   ) u_issue_queue (
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(bucket_valid_reg),
-      .s_ready(issue_queue_ready),
-      .s_data({
-        bucket_lf_reg, bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg
-      }),
-      .m_valid(issue_valid),
-      .m_ready(issue_pop),
-      .m_data({issue_lf, issue_id, issue_two, issue_low_line, issue_high_line}),
-      .count(issue_queue_count)
+      .s_ready(step_queue_ready),
+      .s_data({bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg}),
+      .m_valid(step_valid),
+      .m_ready(step_pop),
+      .m_data({step_id, step_two, step_low_line, step_high_line}),
+      .count(step_queue_count)
   );
 
-  // The accept credit keeps the queue from filling, so its ready and count are not needed
-  wire       unused_issue_queue = &{1'b0, issue_queue_ready, issue_queue_count};
+  kn_fifo #(
+      .WIDTH(LF_ISSUE_W),
+      .DEPTH(ISSUE_DEPTH)
+  ) u_lf_issue_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(lf_bucket_valid_reg),
+      .s_ready(lf_queue_ready),
+      .s_data({lf_bucket_walk_reg, lf_bucket_line_reg}),
+      .m_valid(lf_valid),
+      .m_ready(lf_pop),
+      .m_data({lf_walk, lf_line}),
+      .count(lf_queue_count)
+  );
 
-  wire       need_low = issue_two && !issue_low_done_reg;
-  wire       need_high = !issue_high_done_reg;
+  // The accept credits keep the queues from filling, so their ready and count are not needed
+  wire unused_issue_queue = &{1'b0, step_queue_ready, step_queue_count, lf_queue_ready, lf_queue_count};
+
+  // Issue: one lookup per bank a cycle
+  //
+  // The head step offers its one or two lookups, two of one bank in turn, and
+  // the head LF request offers its one. When both want a bank, the turn bit of
+  // that bank picks one and flips after the lookup is taken. A bank that was
+  // offered and not taken keeps its choice, so the offer stays stable.
+  reg step_low_done_reg;
+  reg step_high_done_reg;
+  reg [1:0] lf_turn_reg;
+  reg [1:0] hold_reg;
+  reg [1:0] hold_lf_reg;
+
+  wire need_low = step_two && !step_low_done_reg;
+  wire need_high = !step_high_done_reg;
   wire [1:0] offer_low;
   wire [1:0] offer_high;
+  wire [1:0] step_want;
+  wire [1:0] lf_want;
+  wire [1:0] lf_grant;
+  wire [1:0] step_grant;
 
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      assign offer_low[bank] = need_low && (issue_low_line[0] == bank);
-      assign offer_high[bank] = need_high && (issue_high_line[0] == bank) && !offer_low[bank];
-      assign m_lk_valid[bank] = issue_valid && (offer_low[bank] || offer_high[bank]);
-      assign m_lk_line[bank*LINE_W+:LINE_W] = offer_low[bank] ? issue_low_line : issue_high_line;
-      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = {issue_lf, issue_id, !offer_low[bank]};
+      assign offer_low[bank] = need_low && (step_low_line[0] == bank);
+      assign offer_high[bank] = need_high && (step_high_line[0] == bank) && !offer_low[bank];
+      assign step_want[bank] = step_valid && (offer_low[bank] || offer_high[bank]);
+      assign lf_want[bank] = lf_valid && (lf_line[0] == bank);
+      assign lf_grant[bank] = lf_want[bank] &&
+          (hold_reg[bank] ? hold_lf_reg[bank] : (!step_want[bank] || lf_turn_reg[bank]));
+      assign step_grant[bank] = step_want[bank] && !lf_grant[bank];
+      assign m_lk_valid[bank] = step_grant[bank] || lf_grant[bank];
+      assign m_lk_line[bank*LINE_W+:LINE_W] = lf_grant[bank] ? lf_line :
+          (offer_low[bank] ? step_low_line : step_high_line);
+      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = lf_grant[bank] ? {1'b1, lf_walk, 1'b1} :
+          {1'b0, step_id, !offer_low[bank]};
     end
   endgenerate
 
   wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
-  wire       low_sent = |(lookup_taken & offer_low);
-  wire       high_sent = |(lookup_taken & offer_high);
+  wire       low_sent = |(lookup_taken & step_grant & offer_low);
+  wire       high_sent = |(lookup_taken & step_grant & offer_high);
+  wire [1:0] contended = step_want & lf_want;
 
-  assign issue_pop = issue_valid && (!need_low || low_sent) && (!need_high || high_sent);
+  assign step_pop = step_valid && (!need_low || low_sent) && (!need_high || high_sent);
+  assign lf_pop   = |(lookup_taken & lf_grant);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_low_done_reg  <= 1'b0;
-      issue_high_done_reg <= 1'b0;
-    end else if (issue_pop) begin
-      issue_low_done_reg  <= 1'b0;
-      issue_high_done_reg <= 1'b0;
+      step_low_done_reg  <= 1'b0;
+      step_high_done_reg <= 1'b0;
+      lf_turn_reg        <= 2'b00;
+      hold_reg           <= 2'b00;
+      hold_lf_reg        <= 2'b00;
     end else begin
-      issue_low_done_reg  <= issue_low_done_reg || low_sent;
-      issue_high_done_reg <= issue_high_done_reg || high_sent;
+      if (step_pop) begin
+        step_low_done_reg  <= 1'b0;
+        step_high_done_reg <= 1'b0;
+      end else begin
+        step_low_done_reg  <= step_low_done_reg || low_sent;
+        step_high_done_reg <= step_high_done_reg || high_sent;
+      end
+      lf_turn_reg <= lf_turn_reg ^ (contended & lookup_taken);
+      hold_reg    <= m_lk_valid & ~m_lk_ready;
+      hold_lf_reg <= lf_grant;
     end
   end
 
@@ -419,6 +520,10 @@ module kn_occ #(
           .table_offset1     (bucket_high_reg[OFS_W-1:0]),
           .table_sent        (bucket_sent_reg),
           .table_other       (bucket_other_reg),
+          .lf_table_wen      (lf_table_write && (lf_bucket_walk_reg[0] == lane)),
+          .lf_table_waddr    (lf_table_address),
+          .lf_table_primary  (lf_bucket_primary_reg),
+          .lf_table_offset   (lf_bucket_offset_reg),
           .s_rsp_valid       (s_rsp_valid[lane]),
           .s_rsp_slot        (s_rsp_slot[lane*SLOT_W+:SLOT_W]),
           .s_rsp_data        (s_rsp_data[lane*`KN_MEM_DATA_W+:`KN_MEM_DATA_W]),
@@ -441,22 +546,24 @@ module kn_occ #(
   // Busy: requests accepted and not yet answered. A request is counted one
   // cycle after it is taken, to keep the count off the ready path, and busy
   // covers that cycle on its own.
-  reg take_reg;
+  reg [1:0] take_reg;
   reg [INFLIGHT_W-1:0] inflight_reg;
+  wire [INFLIGHT_W-1:0] started = {{(INFLIGHT_W - 1) {1'b0}}, take_reg[0]} +
+      {{(INFLIGHT_W - 1) {1'b0}}, take_reg[1]};
   wire [INFLIGHT_W-1:0] finished = {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[0]} +
       {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[1]} + {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[0]} +
       {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      take_reg     <= 1'b0;
+      take_reg     <= 2'b00;
       inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
-      take_reg     <= take;
-      inflight_reg <= inflight_reg + {{(INFLIGHT_W - 1) {1'b0}}, take_reg} - finished;
+      take_reg     <= {take_lf, take_step};
+      inflight_reg <= inflight_reg + started - finished;
     end
   end
 
-  assign busy = take_reg || (inflight_reg != {INFLIGHT_W{1'b0}});
+  assign busy = (|take_reg) || (inflight_reg != {INFLIGHT_W{1'b0}});
 
 endmodule

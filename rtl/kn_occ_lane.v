@@ -17,7 +17,7 @@ module kn_occ_lane #(
     input  wire [     4*`KN_ROW_W-1:0] cfg_c_count,
     // step table write from the request side
     input  wire                        table_wen,
-    input  wire [$clog2(CONTEXTS)-1:0] table_waddr,
+    input  wire [$clog2(CONTEXTS)-2:0] table_waddr,
     input  wire                        table_two,
     input  wire                        table_dir,
     input  wire [       `KN_SYM_W-1:0] table_sym,
@@ -29,6 +29,11 @@ module kn_occ_lane #(
     input  wire [`KN_BUCKET_OFS_W-1:0] table_offset1,
     input  wire                        table_sent,
     input  wire [       `KN_ROW_W-1:0] table_other,
+    // LF table write from the request side
+    input  wire                        lf_table_wen,
+    input  wire [$clog2(CONTEXTS)-2:0] lf_table_waddr,
+    input  wire                        lf_table_primary,
+    input  wire [`KN_BUCKET_OFS_W-1:0] lf_table_offset,
     // bucket line from the cache
     input  wire                        s_rsp_valid,
     input  wire [          SLOT_W-1:0] s_rsp_slot,
@@ -196,20 +201,54 @@ module kn_occ_lane #(
     table_sent,
     table_other
   };
-  wire [ENTRY_W-1:0] entry;
+
+  wire [ENTRY_W-1:0] step_entry;
+  wire [OFS_W:0] lf_entry;
+  wire rsp_walk = s_rsp_slot[SLOT_W-1];
+  wire [ID_W-2:0] table_raddr = s_rsp_slot[SLOT_W-2:2];
 
   kn_ram_1r1w #(
       .WIDTH(ENTRY_W),
-      .DEPTH(CONTEXTS)
+      .DEPTH(CONTEXTS / 2)
   ) u_table (
       .clk  (clk),
       .wen  (table_wen),
       .waddr(table_waddr),
       .wdata(table_wdata),
-      .ren  (s_rsp_valid),
-      .raddr({s_rsp_slot[SLOT_W-1], s_rsp_slot[SLOT_W-2:2]}),
-      .rdata(entry)
+      .ren  (s_rsp_valid && !rsp_walk),
+      .raddr(table_raddr),
+      .rdata(step_entry)
   );
+
+  // LF table: an LF step reads one row of one bucket, so it keeps only the offset
+  kn_ram_1r1w #(
+      .WIDTH(OFS_W + 1),
+      .DEPTH(CONTEXTS / 2)
+  ) u_lf_table (
+      .clk  (clk),
+      .wen  (lf_table_wen),
+      .waddr(lf_table_waddr),
+      .wdata({lf_table_primary, lf_table_offset}),
+      .ren  (s_rsp_valid && rsp_walk),
+      .raddr(table_raddr),
+      .rdata(lf_entry)
+  );
+
+  wire [ENTRY_W-1:0] lf_entry_wide;
+
+  assign lf_entry_wide = {
+    1'b0,
+    1'b0,
+    2'd0,
+    1'b0,
+    1'b0,
+    {OFS_W{1'b0}},
+    1'b1,
+    lf_entry[OFS_W],
+    lf_entry[OFS_W-1:0],
+    1'b0,
+    {ROW_W{1'b0}}
+  };
 
   // Take: register the line while the table is read
   reg take_valid_reg;
@@ -275,7 +314,7 @@ module kn_occ_lane #(
     look_err_reg    <= take_err_reg;
     look_counts_reg <= take_counts_reg;
     look_syms_reg   <= take_syms_reg;
-    look_entry_reg  <= entry;
+    look_entry_reg  <= take_slot_reg[SLOT_W-1] ? lf_entry_wide : step_entry;
     look_prefixes_reg <= take_prefixes;
   end
 
