@@ -378,16 +378,14 @@ module kn_occ #(
   localparam STEP_ISSUE_W = ID_W + 1 + 2 * LINE_W;
   localparam LF_ISSUE_W = ID_W + LINE_W;
 
-  wire                             step_valid;
-  wire [                 ID_W-1:0] step_id;
-  wire                             step_two;
-  wire [               LINE_W-1:0] step_low_line;
-  wire [               LINE_W-1:0] step_high_line;
+  wire                             step_queue_valid;
+  wire                             step_queue_pop;
+  wire [         STEP_ISSUE_W-1:0] step_queue_data;
   wire                             step_queue_ready;
   wire [$clog2(ISSUE_DEPTH+1)-1:0] step_queue_count;
-  wire                             lf_valid;
-  wire [                 ID_W-1:0] lf_walk;
-  wire [               LINE_W-1:0] lf_line;
+  wire                             lf_queue_valid;
+  wire                             lf_queue_pop;
+  wire [           LF_ISSUE_W-1:0] lf_queue_data;
   wire                             lf_queue_ready;
   wire [$clog2(ISSUE_DEPTH+1)-1:0] lf_queue_count;
 
@@ -400,9 +398,9 @@ module kn_occ #(
       .s_valid(bucket_valid_reg),
       .s_ready(step_queue_ready),
       .s_data({bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg}),
-      .m_valid(step_valid),
-      .m_ready(step_pop),
-      .m_data({step_id, step_two, step_low_line, step_high_line}),
+      .m_valid(step_queue_valid),
+      .m_ready(step_queue_pop),
+      .m_data(step_queue_data),
       .count(step_queue_count)
   );
 
@@ -415,14 +413,43 @@ module kn_occ #(
       .s_valid(lf_bucket_valid_reg),
       .s_ready(lf_queue_ready),
       .s_data({lf_bucket_walk_reg, lf_bucket_line_reg}),
-      .m_valid(lf_valid),
-      .m_ready(lf_pop),
-      .m_data({lf_walk, lf_line}),
+      .m_valid(lf_queue_valid),
+      .m_ready(lf_queue_pop),
+      .m_data(lf_queue_data),
       .count(lf_queue_count)
   );
 
   // The accept credits keep the queues from filling, so their ready and count are not needed
   wire unused_issue_queue = &{1'b0, step_queue_ready, step_queue_count, lf_queue_ready, lf_queue_count};
+
+  // Queue heads, in registers to keep the queue's read select off the lookup ports
+  reg step_head_valid_reg;
+  reg [ID_W-1:0] step_head_id_reg;
+  reg step_head_two_reg;
+  reg [LINE_W-1:0] step_head_low_line_reg;
+  reg [LINE_W-1:0] step_head_high_line_reg;
+  reg lf_head_valid_reg;
+  reg [ID_W-1:0] lf_head_walk_reg;
+  reg [LINE_W-1:0] lf_head_line_reg;
+
+  assign step_queue_pop = step_queue_valid && (!step_head_valid_reg || step_pop);
+  assign lf_queue_pop   = lf_queue_valid && (!lf_head_valid_reg || lf_pop);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_head_valid_reg <= 1'b0;
+      lf_head_valid_reg   <= 1'b0;
+    end else begin
+      step_head_valid_reg <= step_queue_pop || (step_head_valid_reg && !step_pop);
+      lf_head_valid_reg   <= lf_queue_pop || (lf_head_valid_reg && !lf_pop);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step_queue_pop)
+      {step_head_id_reg, step_head_two_reg, step_head_low_line_reg, step_head_high_line_reg} <= step_queue_data;
+    if (lf_queue_pop) {lf_head_walk_reg, lf_head_line_reg} <= lf_queue_data;
+  end
 
   // Issue: one lookup per bank a cycle
   //
@@ -436,7 +463,7 @@ module kn_occ #(
   reg [1:0] hold_reg;
   reg [1:0] hold_lf_reg;
 
-  wire need_low = step_two && !step_low_done_reg;
+  wire need_low = step_head_two_reg && !step_low_done_reg;
   wire need_high = !step_high_done_reg;
   wire [1:0] offer_low;
   wire [1:0] offer_high;
@@ -448,18 +475,18 @@ module kn_occ #(
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      assign offer_low[bank] = need_low && (step_low_line[0] == bank);
-      assign offer_high[bank] = need_high && (step_high_line[0] == bank) && !offer_low[bank];
-      assign step_want[bank] = step_valid && (offer_low[bank] || offer_high[bank]);
-      assign lf_want[bank] = lf_valid && (lf_line[0] == bank);
+      assign offer_low[bank] = need_low && (step_head_low_line_reg[0] == bank);
+      assign offer_high[bank] = need_high && (step_head_high_line_reg[0] == bank) && !offer_low[bank];
+      assign step_want[bank] = step_head_valid_reg && (offer_low[bank] || offer_high[bank]);
+      assign lf_want[bank] = lf_head_valid_reg && (lf_head_line_reg[0] == bank);
       assign lf_grant[bank] = lf_want[bank] &&
           (hold_reg[bank] ? hold_lf_reg[bank] : (!step_want[bank] || lf_turn_reg[bank]));
       assign step_grant[bank] = step_want[bank] && !lf_grant[bank];
       assign m_lk_valid[bank] = step_grant[bank] || lf_grant[bank];
-      assign m_lk_line[bank*LINE_W+:LINE_W] = lf_grant[bank] ? lf_line :
-          (offer_low[bank] ? step_low_line : step_high_line);
-      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = lf_grant[bank] ? {1'b1, lf_walk, 1'b1} :
-          {1'b0, step_id, !offer_low[bank]};
+      assign m_lk_line[bank*LINE_W+:LINE_W] = lf_grant[bank] ? lf_head_line_reg :
+          (offer_low[bank] ? step_head_low_line_reg : step_head_high_line_reg);
+      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = lf_grant[bank] ? {1'b1, lf_head_walk_reg, 1'b1} :
+          {1'b0, step_head_id_reg, !offer_low[bank]};
     end
   endgenerate
 
@@ -468,7 +495,7 @@ module kn_occ #(
   wire       high_sent = |(lookup_taken & step_grant & offer_high);
   wire [1:0] contended = step_want & lf_want;
 
-  assign step_pop = step_valid && (!need_low || low_sent) && (!need_high || high_sent);
+  assign step_pop = step_head_valid_reg && (!need_low || low_sent) && (!need_high || high_sent);
   assign lf_pop   = |(lookup_taken & lf_grant);
 
   always @(posedge clk) begin
