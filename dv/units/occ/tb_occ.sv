@@ -19,6 +19,8 @@ module tb_occ;
   localparam longint ROW_MASK = (64'd1 << 40) - 1;
   localparam longint LINE_MASK = (64'd1 << LINE_W) - 1;
   localparam longint WATCHDOG_CYCLES = 20000;
+  // Requests of one kind that the unit holds until their lookups are sent
+  localparam int CREDITS = 8;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -108,6 +110,10 @@ module tb_occ;
   int count_errors = 0;
   int count_lf = 0;
   int count_low_none = 0;
+  int count_both_taken = 0;
+  int count_both_banks = 0;
+  int count_mixed_banks = 0;
+  int count_contended = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -261,6 +267,12 @@ module tb_occ;
   int ready_percent = 90;
   int gap_percent = 10;
   int chase_percent = 30;
+  int lf_percent = 15;
+  bit quick_responses = 1'b0;
+
+  // Credit model: requests taken whose lookups are not all sent, by kind
+  int pending[2] = '{0, 0};
+  bit credit_known = 1'b0;
 
   function automatic void open_record(input int key, input job_t job);
     record_t record;
@@ -330,6 +342,7 @@ module tb_occ;
     if (line[0] != bank) fail($sformatf("line %0h on bank %0d", line, bank));
     records[key].need[half] = 1'b0;
     records[key].waiting[half] = 1'b1;
+    if (!records[key].need[0] && !records[key].need[1]) pending[records[key].job.lf]--;
 
     err = records[key].job.force_err[half];
     if (err < 0) begin
@@ -380,7 +393,7 @@ module tb_occ;
     if (err != 0) count_errors++;
 
     roll = $urandom_range(99);
-    if (roll < 55) response.due = cycle + $urandom_range(0, 3);
+    if (quick_responses || roll < 55) response.due = cycle + $urandom_range(0, 3);
     else if (roll < 90) response.due = cycle + $urandom_range(4, 40);
     else response.due = cycle + $urandom_range(41, 300);
     response.chase = 1'b0;
@@ -526,6 +539,7 @@ module tb_occ;
     responses[1].delete();
     free_steps.delete();
     free_walks.delete();
+    pending = '{0, 0};
     for (int id = 0; id < CONTEXTS; id++) begin
       free_steps.push_back(id);
       free_walks.push_back(id);
@@ -563,6 +577,7 @@ module tb_occ;
         fail("a handshake signal or busy is high in reset");
       end
       reset_edges++;
+      credit_known = 1'b0;
       s_rsp_valid <= 2'b00;
       m_lk_ready  <= 2'b00;
 
@@ -582,20 +597,46 @@ module tb_occ;
       reset_left = reset_request;
       reset_request = 0;
       rst_n <= 1'b0;
+      credit_known = 1'b0;
       s_step_valid <= 1'b0;
-      s_lf_valid <= 1'b0;
-      s_rsp_valid <= 2'b00;
-      m_lk_ready <= 2'b00;
+      s_lf_valid   <= 1'b0;
+      s_rsp_valid  <= 2'b00;
+      m_lk_ready   <= 2'b00;
       drop_all();
     end else begin
       bit valid;
       response_t picked;
 
+      // Each ready must be high exactly while its kind has a free credit
+      if (credit_known) begin
+        if (s_step_ready !== (pending[0] < CREDITS)) begin
+          fail($sformatf("step ready %0b with %0d steps waiting to issue", s_step_ready, pending[0]
+               ));
+        end
+        if (s_lf_ready !== (pending[1] < CREDITS)) begin
+          fail($sformatf(
+               "LF ready %0b with %0d LF requests waiting to issue", s_lf_ready, pending[1]));
+        end
+      end
+
       // Inputs taken at this edge
-      if (s_step_valid && s_step_ready) s_step_valid <= 1'b0;
-      if (s_lf_valid && s_lf_ready) s_lf_valid <= 1'b0;
+      if (s_step_valid && s_step_ready) begin
+        s_step_valid <= 1'b0;
+        pending[0]++;
+      end
+      if (s_lf_valid && s_lf_ready) begin
+        s_lf_valid <= 1'b0;
+        pending[1]++;
+      end
+      if (s_step_valid && s_step_ready && s_lf_valid && s_lf_ready) count_both_taken++;
+      if ((m_lk_valid & m_lk_ready) == 2'b11) begin
+        count_both_banks++;
+        if (m_lk_slot[SLOT_W-1] != m_lk_slot[2*SLOT_W-1]) count_mixed_banks++;
+      end
+      if (dut.contended != 2'b00) count_contended++;
       for (int bank = 0; bank < 2; bank++)
       if (m_lk_valid[bank] && m_lk_ready[bank]) take_lookup(bank);
+      credit_known = 1'b1;
       for (int lane = 0; lane < 2; lane++) begin
         if (m_res_valid[lane]) check_done(m_res_ctx[lane*ID_W+:ID_W], lane, 1'b0);
         if (m_lf_valid[lane]) check_done(CONTEXTS + m_lf_walk[lane*ID_W+:ID_W], lane, 1'b1);
@@ -796,7 +837,7 @@ module tb_occ;
       int index = $urandom_range(regions.size() - 1);
       longint start = regions[index].first * 128;
       longint last = region_rows_end(index);
-      if ($urandom_range(99) < 15) begin
+      if ($urandom_range(99) < lf_percent) begin
         longint row = start + {$urandom(), $urandom()} % (last - start + 1);
         if (row != primary) lf_jobs.push_back(lf_job(row));
       end else begin
@@ -923,11 +964,41 @@ module tb_occ;
     add_random(random_jobs / 4);
     drain("random after reset");
 
+    // Steps and LF requests offered every cycle, both banks always ready
+    begin : saturated
+      longint first_cycle;
+      int steps_before;
+      int lfs_before;
+      real rate;
+      gap_percent = 0;
+      ready_percent = 100;
+      err_percent = 0;
+      lf_percent = 50;
+      quick_responses = 1'b1;
+      add_random(random_jobs / 2);
+      first_cycle = cycle;
+      drain("steps and LF every cycle");
+      rate = real'(random_jobs / 2) / real'(cycle - 20 - first_cycle);
+      $display("steps and LF every cycle: %0.3f requests taken a cycle", rate);
+      // Two banks and two lanes carry well over one request a cycle, unless
+      // a few contexts and the response delay hold the rate down.
+      if (CONTEXTS >= 64 && rate < 1.2) fail($sformatf("%0.3f requests a cycle, under 1.2", rate));
+      gap_percent = 10;
+      ready_percent = 90;
+      lf_percent = 15;
+      quick_responses = 1'b0;
+    end
+
     $display("two-bucket %0d, same bank %0d, x-1 = -1 %0d, halves back-to-back %0d, far apart %0d",
              count_two, count_same_bank, count_low_none, count_back_to_back, count_far_apart);
     $display("both lanes in one cycle %0d, error responses %0d, LF %0d, counts across 2^32 %0d",
              count_same_cycle_lanes, count_errors, count_lf, count_cross_32);
-    if (count_two == 0 || count_same_bank == 0 || count_back_to_back == 0 || count_far_apart == 0 ||
+    $display(
+        "step and LF taken in one cycle %0d, both banks %0d, step and LF on the banks %0d, a bank wanted by both %0d",
+        count_both_taken, count_both_banks, count_mixed_banks, count_contended);
+    if (count_both_taken == 0 || count_both_banks == 0 || count_mixed_banks == 0 ||
+        count_contended == 0 ||
+        count_two == 0 || count_same_bank == 0 || count_back_to_back == 0 || count_far_apart == 0 ||
         count_cross_32 == 0 ||
         count_same_cycle_lanes == 0 || count_errors == 0 || count_lf == 0 || count_low_none == 0) begin
       fail("a required case was never reached");
