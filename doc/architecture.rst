@@ -212,6 +212,12 @@ status (OK, MEM_ERROR on SLVERR in either half, FORMAT_ERROR on a line whose
 reserved bits are not zero). The arithmetic is in the specification's
 "Index arithmetic" section.
 
+Steps and LF requests each have their own three request stages, credit and
+eight-entry issue queue, so the unit can take one of each every cycle, and
+the two queue heads share the two cache banks: when both want one bank, a
+turn bit of that bank picks one, and a bank that was offered but not taken
+keeps its choice. The readies come from registers.
+
 An LF request names a walk and a row ``r`` (never PRIMARY; the walk engine
 ends the walk there). The unit reads the bucket of ``r`` and returns
 ``LF(r) = C(c) + occ(c, r)`` with ``c`` the symbol at ``r``, on lane
