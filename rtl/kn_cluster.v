@@ -163,6 +163,9 @@ module kn_cluster #(
   wire [`KN_MTAG_W-1:0] kfill_tag;
   wire [`KN_MEM_DATA_W-1:0] kfill_data;
   wire [`KN_MERR_W-1:0] kfill_err;
+  wire kmer_fill_valid;
+  wire kmer_fill_ready;
+  wire [FILL_W-1:0] kmer_fill_data;
   wire wfill_valid;
   wire [`KN_MTAG_W-1:0] wfill_tag;
   wire [`KN_MEM_DATA_W-1:0] wfill_data;
@@ -247,11 +250,11 @@ module kn_cluster #(
       .m_mem_ready  (src_ready[SRC_KMER]),
       .m_mem_line   (src_data[SRC_KMER*REQ_W+`KN_MTAG_W+:`KN_LINE_W]),
       .m_mem_tag    (src_data[SRC_KMER*REQ_W+:`KN_MTAG_W]),
-      .s_fill_valid (kfill_valid),
-      .s_fill_ready (kfill_ready),
-      .s_fill_tag   (kfill_tag),
-      .s_fill_data  (kfill_data),
-      .s_fill_err   (kfill_err),
+      .s_fill_valid (kmer_fill_valid),
+      .s_fill_ready (kmer_fill_ready),
+      .s_fill_tag   (kmer_fill_data[0+:`KN_MTAG_W]),
+      .s_fill_data  (kmer_fill_data[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W]),
+      .s_fill_err   (kmer_fill_data[`KN_MTAG_W+:`KN_MERR_W]),
       .m_ret_valid  (kret_valid),
       .m_ret_ready  (kret_ready),
       .m_ret_ctx    (kret_ctx),
@@ -553,6 +556,22 @@ module kn_cluster #(
   assign kfill_err   = kmer_entry[`KN_MTAG_W+:`KN_MERR_W];
   assign kfill_data  = kmer_entry[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W];
 
+  // 12-mer returns pass a register slice on their way to the 12-mer unit, to
+  // cut the path from the fill queues through the steering into its entry
+  // select
+  kn_skid #(
+      .WIDTH(FILL_W)
+  ) u_kmer_fill (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(kfill_valid),
+      .s_ready(kfill_ready),
+      .s_data ({kfill_data, kfill_err, kfill_tag}),
+      .m_valid(kmer_fill_valid),
+      .m_ready(kmer_fill_ready),
+      .m_data (kmer_fill_data)
+  );
+
   // The walk engine never stalls a sample return, so its choice needs no hold
   wire [`KN_PORTS-1:0] walk_grant;
   wire [1:0] walk_pick;
@@ -609,6 +628,7 @@ module kn_cluster #(
   wire unused = &{1'b0, src_grant, cache_grant, kmer_grant, walk_grant, g_fill[0].fq_count,
                   g_fill[1].fq_count, g_fill[2].fq_count, g_fill[3].fq_count};
 
-  assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | (|fq_valid) | out_valid;
+  assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | (|fq_valid) | out_valid |
+      kmer_fill_valid;
 
 endmodule
