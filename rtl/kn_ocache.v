@@ -12,6 +12,8 @@ module kn_ocache #(
     parameter CONTEXTS = 512,
     parameter LINES    = 1024,
     parameter MSHRS    = 64,
+    // MSHRs of each bank that a search miss leaves free for walk misses
+    parameter RESERVE  = MSHRS / 4,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2
 ) (
     input  wire                        clk,
@@ -92,10 +94,11 @@ module kn_ocache #(
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
       kn_ocache_bank #(
-          .BANK  (b),
-          .LINES (LINES),
-          .MSHRS (MSHRS),
-          .SLOT_W(SLOT_W)
+          .BANK   (b),
+          .LINES  (LINES),
+          .MSHRS  (MSHRS),
+          .RESERVE(RESERVE),
+          .SLOT_W (SLOT_W)
       ) bank (
           .clk           (clk),
           .rst_n         (rst_n),

@@ -8,12 +8,15 @@
 // closes a filled MSHR, and the last stage queues hits by lane. A closed MSHR
 // hands its chain of targets to the walker, which answers one a cycle from
 // the fill buffer beside the pipeline, so targets never take a lookup slot.
+// A search miss leaves the last RESERVE free MSHRs to walk misses, because
+// the walks of one seed ask for the same lines and only an MSHR merges them.
 `include "kn_defs.vh"
 
 module kn_ocache_bank #(
-    parameter BANK   = 0,
-    parameter LINES  = 1024,
-    parameter MSHRS  = 64,
+    parameter BANK = 0,
+    parameter LINES = 1024,
+    parameter MSHRS = 64,
+    parameter RESERVE = 8,
     parameter SLOT_W = 11
 ) (
     input  wire                        clk,
@@ -63,6 +66,9 @@ module kn_ocache_bank #(
 
   localparam BANK_MSHRS = (MSHRS / 2 > 0) ? MSHRS / 2 : 1;
   localparam MSHR_W = (BANK_MSHRS > 1) ? $clog2(BANK_MSHRS) : 1;
+  localparam FREE_W = $clog2(BANK_MSHRS + 1);
+  localparam integer FREE_ALL = BANK_MSHRS;
+  localparam integer FREE_KEEP = (RESERVE < BANK_MSHRS) ? RESERVE : BANK_MSHRS;
 
   // Fill buffer entries, hit queue and request queue depths
   localparam FILLS = 4;
@@ -361,11 +367,17 @@ module kn_ocache_bank #(
     end
   end
 
+  // Free MSHRs, counted so that the reserve test is one registered compare
+  reg  [FREE_W-1:0] free_count_reg;
+  reg               search_room_reg;
+
+  wire              p2_walk = p2_slot_reg[SLOT_W-1];
   wire              any_match = |mshr_match;
   wire              any_free = !(&mshr_valid_reg);
+  wire              may_allocate = any_free && (p2_walk || search_room_reg);
   wire              p2_merge = p2_miss && any_match;
-  wire              p2_allocate = p2_miss && !any_match && any_free;
-  wire              p2_direct = p2_miss && !any_match && !any_free;
+  wire              p2_allocate = p2_miss && !any_match && may_allocate;
+  wire              p2_direct = p2_miss && !any_match && !may_allocate;
   wire [MSHR_W-1:0] close_index = p2_close_index_reg;
 
   always @(posedge clk) begin
@@ -374,6 +386,19 @@ module kn_ocache_bank #(
     end else begin
       if (p2_allocate) mshr_valid_reg[free_index] <= 1'b1;
       if (p2_close) mshr_valid_reg[close_index] <= 1'b0;
+    end
+  end
+
+  wire [FREE_W-1:0] free_count_next = (p2_close && !p2_allocate) ? free_count_reg + 1'b1 :
+      (p2_allocate && !p2_close) ? free_count_reg - 1'b1 : free_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_count_reg  <= FREE_ALL[FREE_W-1:0];
+      search_room_reg <= FREE_ALL > FREE_KEEP;
+    end else begin
+      free_count_reg  <= free_count_next;
+      search_room_reg <= {1'b0, free_count_next} > FREE_KEEP[FREE_W:0];
     end
   end
 

@@ -6,7 +6,8 @@ module kn_ocache_bank_chk #(
     parameter SET_W      = 7,
     parameter TAG_W      = 26,
     parameter KEY_W      = 33,
-    parameter BANK_MSHRS = 32
+    parameter BANK_MSHRS = 32,
+    parameter RESERVE    = 8
 ) (
     input                        clk,
     input                        rst_n,
@@ -39,6 +40,8 @@ module kn_ocache_bank_chk #(
     input [                 5:0] fill_mshr,
     input [BANK_MSHRS*KEY_W-1:0] mshr_keys,
     input [      BANK_MSHRS-1:0] p2_match,
+    input                        p2_walk,
+    input [                 6:0] free_count,
     // queues
     input [                 1:0] hit_push,
     input [                 1:0] hit_ready,
@@ -129,10 +132,40 @@ module kn_ocache_bank_chk #(
         "kn_ocache_bank_chk: registered MSHR match %b for line key %h is stale", p2_match, p2_key
     );
 
-  assert property (@(posedge clk) disable iff (!rst_n) p2_direct |-> &mshr_valid && !key_in_mshrs(
-      p2_key, mshr_valid, mshr_keys
-  ))
-  else $error("kn_ocache_bank_chk: direct read with an MSHR free or holding the line");
+  // A direct read finds no MSHR of its line, and none free that it may take:
+  // a search miss may not take the last RESERVE
+  localparam int Keep = RESERVE;
+  logic [6:0] free_mshrs;
+  wire        search_room = int'(free_mshrs) > Keep;
+
+  always_comb begin
+    free_mshrs = '0;
+    for (int m = 0; m < BANK_MSHRS; m++) free_mshrs += {6'd0, !mshr_valid[m]};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == free_mshrs)
+  else $error("kn_ocache_bank_chk: free count %0d, but %0d MSHRs free", free_count, free_mshrs);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p2_direct |-> (&mshr_valid || (!p2_walk && !search_room)) &&
+                   !key_in_mshrs(p2_key, mshr_valid, mshr_keys))
+  else $error("kn_ocache_bank_chk: direct read with an MSHR it may take or one holding the line");
+
+  assert property (@(posedge clk) disable iff (!rst_n) p2_allocate && !p2_walk |-> search_room)
+  else $error("kn_ocache_bank_chk: search miss took one of the last %0d free MSHRs", RESERVE);
+
+  // Cover: a search miss refused at the reserve, and a walk miss taking one
+  // of the reserved MSHRs
+  int search_refused = 0;
+  int walk_reserved = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && p2_direct && !p2_walk && !(&mshr_valid)) search_refused <= search_refused + 1;
+    if (rst_n && p2_allocate && p2_walk && !search_room) walk_reserved <= walk_reserved + 1;
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) p2_direct && !p2_walk && !(&mshr_valid));
+  cover property (@(posedge clk) disable iff (!rst_n) p2_allocate && p2_walk && !search_room);
 
   // A line returns only to an MSHR that waits for it
   assert property (@(posedge clk) disable iff (!rst_n) fill_accept |-> mshr_valid[fill_mshr])
@@ -151,6 +184,52 @@ module kn_ocache_bank_chk #(
   // The data port serves one access a cycle
   assert property (@(posedge clk) disable iff (!rst_n) !(p2_read && p2_write))
   else $error("kn_ocache_bank_chk: read and write of the data array in one cycle");
+
+  // Miss statistics by requester kind, printed at the end with +ocache_stats.
+  // A direct read counts as repeated when its line had a direct read in the
+  // last 300 cycles, which an MSHR would have merged.
+  longint stat_hit[2] = '{0, 0};
+  longint stat_merge[2] = '{0, 0};
+  longint stat_allocate[2] = '{0, 0};
+  longint stat_direct[2] = '{0, 0};
+  longint stat_repeat[2] = '{0, 0};
+  longint stat_cycles = 0;
+  longint stat_free = 0;
+  longint last_direct[logic [KEY_W-1:0]];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stat_cycles <= stat_cycles + 1;
+      stat_free   <= stat_free + longint'(free_mshrs);
+      if (p2_read) stat_hit[p2_walk] <= stat_hit[p2_walk] + 1;
+      if (p2_merge) stat_merge[p2_walk] <= stat_merge[p2_walk] + 1;
+      if (p2_allocate) stat_allocate[p2_walk] <= stat_allocate[p2_walk] + 1;
+      if (p2_direct) begin
+        stat_direct[p2_walk] <= stat_direct[p2_walk] + 1;
+        if (last_direct.exists(p2_key) && stat_cycles - last_direct[p2_key] < 300)
+          stat_repeat[p2_walk] <= stat_repeat[p2_walk] + 1;
+        last_direct[p2_key] = stat_cycles;
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("ocache_stats") && stat_cycles != 0)
+      $display(
+          "%m: search hit %0d merge %0d allocate %0d direct %0d (repeated %0d); walk hit %0d merge %0d allocate %0d direct %0d (repeated %0d); mean free MSHRs %0.1f",
+          stat_hit[0],
+          stat_merge[0],
+          stat_allocate[0],
+          stat_direct[0],
+          stat_repeat[0],
+          stat_hit[1],
+          stat_merge[1],
+          stat_allocate[1],
+          stat_direct[1],
+          stat_repeat[1],
+          real'(stat_free) / real'(stat_cycles)
+      );
+  end
 
   // Cover: a fill takes the way that a hit still in the pipeline reads
   wire victim_read_next = p1_valid && !p1_fill && (|p1_hit_ways) && p1_set == p0_set &&

@@ -181,7 +181,8 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .SET_W     (SET_W),
     .TAG_W     (TAG_W),
     .KEY_W     (KEY_W),
-    .BANK_MSHRS(BANK_MSHRS)
+    .BANK_MSHRS(BANK_MSHRS),
+    .RESERVE   (FREE_KEEP)
 ) chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -211,6 +212,8 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .fill_mshr    (6'(fill_mshr)),
     .mshr_keys    (mshr_keys),
     .p2_match     (p2_match_reg),
+    .p2_walk      (p2_walk),
+    .free_count   (7'(free_count_reg)),
     .hit_push     (hit_push),
     .hit_ready    ({g_hit[1].hit_fifo.s_ready, g_hit[0].hit_fifo.s_ready}),
     .req_push     (req_push),

@@ -7,18 +7,23 @@ module tb;
   parameter CONTEXTS = 512;
   parameter LINES = 1024;
   parameter MSHRS = 64;
+  parameter RESERVE = 8;
 `elsif OCACHE_MID
   parameter CONTEXTS = 32;
   parameter LINES = 128;
   parameter MSHRS = 8;
+  parameter RESERVE = 2;
 `else
   parameter CONTEXTS = 8;
   parameter LINES = 64;
   parameter MSHRS = 2;
+  parameter RESERVE = 0;
 `endif
 
   localparam SLOT_W = $clog2(CONTEXTS) + 2;
   localparam SLOTS = 1 << SLOT_W;
+  // Slots with the top bit set belong to walks
+  localparam WALK = SLOTS / 2;
   localparam SETS = LINES / 8;
   localparam SET_W = $clog2(SETS);
   localparam LINE_W = `KN_LINE_W;
@@ -60,7 +65,8 @@ module tb;
   kn_ocache #(
       .CONTEXTS(CONTEXTS),
       .LINES   (LINES),
-      .MSHRS   (MSHRS)
+      .MSHRS   (MSHRS),
+      .RESERVE (RESERVE)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -661,11 +667,11 @@ module tb;
   endtask
 
   // More lines than MSHRs: the rest go direct, merges still merge, and
-  // direct reads leave nothing in the cache
+  // direct reads leave nothing in the cache. Walk slots may take every MSHR.
   task automatic test_exhaust();
     logic [LINE_W-1:0] line;
     int count = BANK_MSHRS + 6;
-    int slot = 0;
+    int slot = WALK;
     new_index(0);
     reset_counts();
     hold_returns = 1'b1;
@@ -686,7 +692,7 @@ module tb;
     // Lines that went direct were not filled
     reset_counts();
     hit_mark = hit_events;
-    for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), k);
+    for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), WALK + k);
     drain();
     expect_hits("exhaustion", BANK_MSHRS);
     for (int k = 0; k < count; k++) begin
@@ -697,6 +703,116 @@ module tb;
         fail($sformatf("exhaustion: direct line %h was cached", line));
     end
     $display("exhaustion: %0d MSHRs per bank, passed", BANK_MSHRS);
+  endtask
+
+  function automatic int refused_count();
+    return dut.g_bank[0].bank.chk.search_refused + dut.g_bank[1].bank.chk.search_refused;
+  endfunction
+
+  function automatic int reserved_count();
+    return dut.g_bank[0].bank.chk.walk_reserved + dut.g_bank[1].bank.chk.walk_reserved;
+  endfunction
+
+  // The reserve: search misses leave the last RESERVE free MSHRs of a bank
+  // to walk misses, walk misses take any free MSHR, and a lookup of a line in
+  // flight merges whatever its kind
+  task automatic test_reserve();
+    int bank = $urandom_range(1);
+    int search_lines = BANK_MSHRS - RESERVE;
+    int refused_before = refused_count();
+    int reserved_before = reserved_count();
+    longint expect_mshr;
+    longint expect_direct;
+    new_index(0);
+    reset_counts();
+    hit_mark = hit_events;
+    hold_returns = 1'b1;
+
+    // Search misses on as many lines as the bank has MSHRs
+    for (int k = 0; k < BANK_MSHRS; k++) directed(make_line(bank, k % SETS, 300 + k), k);
+    wait_accepted();
+    if (mshr_reads != search_lines || direct_reads != RESERVE)
+      fail($sformatf(
+           "reserve, search misses: %0d MSHR and %0d direct reads, expected %0d and %0d",
+           mshr_reads,
+           direct_reads,
+           search_lines,
+           RESERVE
+           ));
+
+    // Merges of both kinds into a search line, with the reserve still free
+    if (search_lines > 0) begin
+      directed(make_line(bank, 0, 300), BANK_MSHRS);
+      directed(make_line(bank, 0, 300), WALK);
+      wait_accepted();
+    end
+
+    // Walk misses take the reserved MSHRs, then find none
+    for (int k = 0; k < RESERVE + 1; k++)
+      directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
+    wait_accepted();
+    expect_mshr   = BANK_MSHRS;
+    expect_direct = RESERVE + 1;
+    if (mshr_reads != expect_mshr || direct_reads != expect_direct)
+      fail($sformatf(
+           "reserve, walk misses: %0d MSHR and %0d direct reads, expected %0d and %0d",
+           mshr_reads,
+           direct_reads,
+           expect_mshr,
+           expect_direct
+           ));
+
+    // With every MSHR busy, merges of both kinds into a walk line and into a
+    // search line still merge, and a new search line goes direct
+    if (RESERVE > 0) begin
+      directed(make_line(bank, 0, 400), BANK_MSHRS + 1);
+      directed(make_line(bank, 0, 400), WALK + RESERVE + 2);
+    end
+    if (search_lines > 0) begin
+      directed(make_line(bank, (search_lines - 1) % SETS, 300 + search_lines - 1), BANK_MSHRS + 2);
+      directed(make_line(bank, (search_lines - 1) % SETS, 300 + search_lines - 1),
+               WALK + RESERVE + 3);
+    end
+    directed(make_line(bank, 1 % SETS, 500), BANK_MSHRS + 3);
+    wait_accepted();
+    expect_direct++;
+    if (mshr_reads != expect_mshr || direct_reads != expect_direct)
+      fail($sformatf(
+           "reserve, merges with every MSHR busy: %0d MSHR and %0d direct reads, expected %0d and %0d",
+           mshr_reads,
+           direct_reads,
+           expect_mshr,
+           expect_direct
+           ));
+    drain();
+
+    // Exactly the MSHR lines were cached
+    reset_counts();
+    for (int k = 0; k < search_lines; k++) directed(make_line(bank, k % SETS, 300 + k), k);
+    for (int k = 0; k < RESERVE; k++) directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
+    drain();
+    expect_hits("reserve", BANK_MSHRS);
+    if (mshr_reads + direct_reads != 0)
+      fail($sformatf("reserve: %0d reads for lines that were filled", mshr_reads + direct_reads));
+
+    // With the MSHRs free again, a search miss allocates
+    reset_counts();
+    if (search_lines > 0) begin
+      directed(make_line(bank, 2 % SETS, 600), 0);
+      drain();
+      if (mshr_reads != 1 || direct_reads != 0)
+        fail($sformatf(
+             "reserve, search miss after the drain: %0d MSHR and %0d direct reads",
+             mshr_reads,
+             direct_reads
+             ));
+    end
+
+    if (RESERVE > 0 && refused_count() == refused_before)
+      fail("no search miss was refused at the reserve");
+    if (RESERVE > 0 && reserved_count() == reserved_before)
+      fail("no walk miss took a reserved MSHR");
+    $display("reserve: %0d of %0d MSHRs per bank kept for walks, passed", RESERVE, BANK_MSHRS);
   endtask
 
   // A fill into a full set while one of its lines is hit every cycle, for
@@ -785,7 +901,7 @@ module tb;
   // up again: the lookups merge, and every line is read once
   task automatic test_queued_fills();
     int lines = (BANK_MSHRS < 12) ? BANK_MSHRS : 12;
-    int slot = 0;
+    int slot = WALK;
     longint stalls_before = fill_stalls;
     new_index(0);
     reset_counts();
@@ -1011,7 +1127,8 @@ module tb;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
-    $display("ocache test %s: CONTEXTS=%0d LINES=%0d MSHRS=%0d", test_name, CONTEXTS, LINES, MSHRS);
+    $display("ocache test %s: CONTEXTS=%0d LINES=%0d MSHRS=%0d RESERVE=%0d", test_name, CONTEXTS,
+             LINES, MSHRS, RESERVE);
     while (in_reset) @(negedge clk);
     wait_cycles(2);
 
@@ -1021,6 +1138,7 @@ module tb;
       test_storm(2);
     end
     if (test_name == "all" || test_name == "exhaust") test_exhaust();
+    if (test_name == "all" || test_name == "reserve") test_reserve();
     if (test_name == "all" || test_name == "same_set") test_same_set();
     if (test_name == "all" || test_name == "one_lane") test_one_lane();
     if (test_name == "all" || test_name == "fill_then_hit") test_fill_then_hit();
