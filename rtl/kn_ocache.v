@@ -140,8 +140,13 @@ module kn_ocache #(
   wire [DATA_W-1:0] direct_data;
   wire [ ERR_W-1:0] direct_err;
 
-  kn_skid #(
-      .WIDTH(DIRECT_W)
+  wire [       1:0] direct_count;
+
+  // A FIFO rather than a skid buffer, so that the lane grant moves only its
+  // pointers and never reaches the enables of the 512-bit entries
+  kn_fifo #(
+      .WIDTH(DIRECT_W),
+      .DEPTH(2)
   ) direct_buffer (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -150,8 +155,11 @@ module kn_ocache #(
       .s_data ({fill_index[SLOT_W-1:0], s_fill_data, fill_err}),
       .m_valid(direct_valid),
       .m_ready(direct_ready_out),
-      .m_data ({direct_slot, direct_data, direct_err})
+      .m_data ({direct_slot, direct_data, direct_err}),
+      .count  (direct_count)
   );
+
+  wire                  unused_direct_count = |direct_count;
 
   // Line reads from the two banks, alternating when both wait
   reg                   mem_valid_reg;
