@@ -1,5 +1,6 @@
 -- Bucket-cache bank as built: fill targets answered by a walker beside the
--- pipeline, hit queues per lane with credits, delayed next-pointer writes
+-- pipeline, hit queues per lane with credits, delayed next-pointer writes,
+-- and search misses that leave the last RESERVE free MSHRs to walk misses
 
 const
   SLOT_COUNT: 3;
@@ -9,6 +10,10 @@ const
   HIT_DEPTH: 1;
   -- lanes on which the other bank may compete, 0 to 2
   OTHER_LANES: 2;
+  -- the highest slots are walks; a search miss allocates only while more
+  -- than RESERVE MSHRs are free
+  WALK_SLOTS: 1;
+  RESERVE: 1;
 
 type
   slot_t: 0..SLOT_COUNT - 1;
@@ -127,6 +132,11 @@ var
 function lane_of(s: slot_t): lane_t;
 begin
   return s % 2;
+end;
+
+function may_allocate(s: slot_t): boolean;
+begin
+  return s >= SLOT_COUNT - WALK_SLOTS | 1 > RESERVE;
 end;
 
 procedure answer(s: slot_t; l: lane_t; d: line_t; good: boolean);
@@ -319,7 +329,7 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
         merge_address := p2.slot;
         merge_data := mshr_head;
         mshr_head := p2.slot;
-      elsif !mshr_valid then
+      elsif !mshr_valid & may_allocate(p2.slot) then
         mshr_valid := true;
         mshr_line := p2.line;
         mshr_head := p2.slot;
