@@ -13,7 +13,7 @@ module kn_ocache #(
     parameter LINES    = 1024,
     parameter MSHRS    = 64,
     // MSHRs of each bank that a search miss leaves free for walk misses
-    parameter RESERVE  = MSHRS / 4,
+    parameter RESERVE  = MSHRS / 8,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2
 ) (
     input  wire                        clk,
