@@ -40,7 +40,8 @@ Compare  Lookup: compare the four tags, pick the hit way. Fill: write the tag
          row back with the victim's tag replaced
 Data     Hit: read the data array. Fill: write the line into the data array,
          close the MSHR and pass its chain to the walker. Miss: merge into
-         the MSHR of the line, else allocate one, else send a direct read
+         the MSHR of the line, else allocate one if the reserve allows, else
+         send a direct read
 Output   Hit: the line goes into the hit queue of its lane
 ======== ========================================================================
 
@@ -53,7 +54,8 @@ reads the old line, because it reaches the data stage, where the fill writes,
 at least a cycle earlier. A lookup after the fill sees the new tag and hits. A
 miss ahead of the fill reaches the data stage first and joins the chain before
 the fill closes the MSHR. No lookup after the fill can join that chain, because
-it either hits or, after a failed line, finds no MSHR and allocates a new one.
+it either hits or, after a failed line, finds no MSHR and allocates a new one
+or goes direct.
 
 The data array of a bank is one single-port RAM of ``LINES/2`` entries of 512
 bits, addressed by set and way (four 256x256 macros at full size). The data
@@ -80,15 +82,85 @@ tail     ``SLOT_W``     First target (the allocating lookup), where it stops
 
 A miss whose line has an MSHR writes the old head into its own entry of the
 bank's next-pointer RAM (one entry per requester slot, ``2^SLOT_W`` entries)
-and becomes the new head. A merge never fails while the line is in flight. A
-miss with no MSHR for its line takes the lowest free one and sends a line read
-with tag kind MSHR. Only when all of the bank's MSHRs are busy does the miss
-send a direct read (tag kind DIRECT, index = slot). A direct read never fills,
-so a line in flight never has more than one MSHR and no fill meets its own tag.
+and becomes the new head. A merge never fails while the line is in flight,
+whether the requester is a context or a walk. A miss with no MSHR for its line
+takes the lowest free one and sends a line read with tag kind MSHR, subject to
+the reserve below. A miss that may not allocate sends a direct read (tag kind
+DIRECT, index = slot). A direct read never fills, so a line in flight never
+has more than one MSHR and no fill meets its own tag.
 
 For example, three contexts asking for line 0x1234 at full size make one DRAM
 read. The first allocates a free MSHR of bank 0, say number 4 (tag 0x0004), the
 second and third merge, and the chain runs from the third back to the first.
+
+MSHR reserve for walks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The walks of one seed start on adjacent rows of its interval, and LF keeps
+rows that share their preceding symbol adjacent, so a group of up to a few tens
+of walks asks for the same bucket line within a few hundred cycles. An MSHR
+turns the group's lookups into one DRAM read, but only if one is free when the
+first walk of the group misses. If none is, every walk of the group goes
+direct and each one costs a DRAM read. On the locate mix a walk MSHR serves
+about six walk lookups. Search misses rarely merge (under 1% of them do), yet
+without a limit they took almost half of the MSHRs allocated.
+
+We therefore keep the last ``RESERVE`` free MSHRs of each bank for walk
+lookups. The walk bit is the top bit of the requester slot.
+
+=================== ===================== ==================================
+Miss of             MSHR of its line      No MSHR of its line
+=================== ===================== ==================================
+a context (search)  merge                 allocate if more than ``RESERVE``
+                                          MSHRs are free, else direct
+a walk              merge                 allocate if any MSHR is free, else
+                                          direct
+=================== ===================== ==================================
+
+``RESERVE`` is a parameter of ``kn_ocache`` and counts MSHRs of one bank. Its
+default is ``MSHRS/8``, which is 8 of the 32 MSHRs of a bank at full size and
+0 at the small sizes of the top-level tests, where the rule is then the plain
+one. With 8, a search miss that finds 9 free MSHRs takes one and a search miss
+that finds 8 goes direct, while a walk miss takes one of the 8. A lookup of
+either kind for a line whose MSHR a lookup of the other kind allocated merges.
+A value of 0 gives every miss any free MSHR. The bank keeps a count of its
+free MSHRs, updated with each allocation and close, and registers whether it
+is above ``RESERVE``, so the data stage adds one gate to its choice.
+
+The reserve was chosen on the locate mix (``make test-top-perf-locate``) with
+one request queue per DRAM port in ``kn_top``. The window figures are the
+test's, and the last column is its whole run from the first doorbell to the
+last completion:
+
+======== ========= ========== ====== ======== ======== ===========
+RESERVE  Positions DRAM reads Hit    Direct   DRAM     Positions a
+         a cycle   a position rate   reads    reads    cycle, whole
+                                                       run
+======== ========= ========== ====== ======== ======== ===========
+0        0.0590    44.5       0.144  88,458   131,503  0.0631
+4        0.0595    40.2       0.158  80,908   119,841  0.0626
+8        0.0627    39.0       0.149  87,904   122,348  0.0583
+16       0.0634    40.5       0.122  102,397  128,415  0.0583
+======== ========= ========== ====== ======== ======== ===========
+
+The checker's miss statistics (``make test-top-perf-locate
+SIM_FLAGS=+ocache_stats``) show what changes. Over the
+whole run and all eight banks, with a reserve of 0, walk misses allocated
+400,681 MSHRs and went direct 199,657 times, 107,237 of them for a line that
+another direct read had fetched in the 300 cycles before. With 8, walk misses
+went direct 24,940 times. Search misses paid for it. They allocated 194,511
+MSHRs instead of 339,323, so fewer search lines were cached and search hits
+fell from 455,101 to 385,906. The whole run took 1,705,935 cycles instead of
+1,576,536. Its end is a long search tail (the longest read takes 34,451 steps),
+and we believe the lost search hits are what slows it, though this was not
+traced. The locate target of 0.12 positions a cycle is not met at any value.
+The ports stay near 0.6 reads a cycle, well below their limit, so the locate
+rate is bounded elsewhere than in the DRAM reads.
+
+On SMEM jobs (``make test-top-perf-smem``, same port queues) the reserve does
+not lower the port rate. The bucket reads a cycle per port were 0.856, 0.834,
+0.837 and 0.842 with a reserve of 0 and 0.886, 0.859, 0.866 and 0.864 with 8,
+with 3.13 and 3.19 steps a cycle. The hit rate fell from 0.117 to 0.108.
 
 Line returns
 ------------
@@ -184,18 +256,26 @@ cycle: the four stages with the tag-row forwarding, the valid bits, the
 delayed next-pointer write, the fill buffer, inject and chain queues, the
 walker, the hit queues with their credits, the direct buffer, and the lane
 switch with round-robin pointers and the other bank competing on either lane
-in any cycle. It has three requester slots (two on lane 0), two lines in one
-set of one way, one MSHR, two fill-buffer entries and one entry per hit queue,
-and the memory returns any outstanding read in any cycle, good or failed. It
+in any cycle. It has three requester slots (two on lane 0, the last of them a
+walk), two lines in one set of one way, one MSHR, two fill-buffer entries and
+one entry per hit queue, and the memory returns any outstanding read in any
+cycle, good or failed. Its ``RESERVE`` is 1, so the two search slots never
+allocate the one MSHR and only merge into the walk's, and a direct read and an
+MSHR read of one line are often in flight together. It
 checks that every answer reaches a waiting slot on its lane with the line it
 asked for, that a hit never reads a way that a later fill overwrote, that no
 fill meets its own tag, that the tag file matches the tags the pipeline
 decided, that queues never overflow, and that everything drains from every
-state. It was run with rumur (``-O2 -mcx16``, two threads): 242,233 states in
-125 s, no error. It leaves out invalidate, reset, the request queue and
-``m_mem`` backpressure, more than one MSHR or way, and the error classes (a
-failed line is one kind). With the forwarding removed, the credits removed, or
-the fill's data write dropped, the model finds a counterexample.
+state. ``make model-kn_ocache_bank`` ran it with rumur (``-O2 -mcx16``, two
+threads): 68,973 states in 66 s, no error. With ``RESERVE`` set to 0, the rule
+before the reserve, it gave 242,233 states in 192 s, no error (the same make
+target with ``MODEL_SET`` given on the command line). It leaves out the free-MSHR
+counter, which needs more than one MSHR, and invalidate, reset, the request
+queue and ``m_mem`` backpressure, more than one MSHR or way, and the error
+classes (a failed line is one kind). With the forwarding removed, the credits
+removed, or the fill's data write dropped, the model found a counterexample
+before the reserve was added. With the reserve, only the forwarding was
+removed again, and the model still finds a hit that reads an overwritten way.
 
 Verification
 ------------
@@ -207,19 +287,22 @@ reserved bits set. Every answer is checked against the line contents, its slot
 and its lane, and every lookup must be answered exactly once. The bound
 checkers (``kn_ocache_chk`` and ``kn_ocache_bank_chk``) check the handshakes,
 reset outputs, one answer per lookup, no tag twice in a set, one MSHR per line,
-direct reads only with every MSHR busy, and queue room. ``make test`` runs
-six configurations, all but one from a random start state:
+the free-MSHR count, direct reads only when the miss may take no free MSHR, no
+search allocation inside the reserve, and queue room. With ``+ocache_stats``
+the bank checker prints, at the end of a run, its hits, merges, allocations and
+direct reads by requester kind and the mean number of free MSHRs. ``make
+test`` runs six configurations, all but one from a random start state:
 
-============================ ========= ======== ======= ======================
-Test                         Contexts  Lines    MSHRs   Traffic
-============================ ========= ======== ======= ======================
-``test-ocache-small``        8         64       2       all directed, random
-``test-ocache-small-top``    8         64       2       the same, other seed
-``test-ocache-mid``          32        128      8       all directed, random
-``test-ocache-full``         512       1024     64      all directed, random
-``test-ocache-full-random``  512       1024     64      random only, 12 rounds
-``test-ocache-xstart``       8         64       2       all, from unknown state
-============================ ========= ======== ======= ======================
+============================ ========= ======== ======= ======= =====================
+Test                         Contexts  Lines    MSHRs   Reserve Traffic
+============================ ========= ======== ======= ======= =====================
+``test-ocache-small``        8         64       2       0       all directed, random
+``test-ocache-small-top``    8         64       2       0       the same, other seed
+``test-ocache-mid``          32        128      8       2       all directed, random
+``test-ocache-full``         512       1024     64      8       all directed, random
+``test-ocache-full-random``  512       1024     64      8       random only, 12 rounds
+``test-ocache-xstart``       8         64       2       0       all, from unknown state
+============================ ========= ======== ======= ======= =====================
 
 The directed cases, with the counterexample of the miss-path models that each
 one answers (Miss-path models, "Counterexamples"):
@@ -234,7 +317,10 @@ one answers (Miss-path models, "Counterexamples"):
    * - Merge storm of 128 lookups (32 at small size) on one held line: good, SLVERR and bad reserved bits
      - one DRAM read and every lookup answered; with SLVERR or FORMAT every target errs, and the next lookup reads the line again
      -
-   * - More lines than MSHRs in one bank
+   * - Search misses on as many lines as a bank has MSHRs, then walk misses, then merges of both kinds with every MSHR busy
+     - the last ``RESERVE`` search misses go direct with MSHRs free, walk misses take those MSHRs and then go direct, every merge merges, and only MSHR lines are cached
+     -
+   * - More lines than MSHRs in one bank (walk slots)
      - the rest go direct, merges still merge, and direct lines are not cached
      - direct reads fill
    * - Fill into a full set under a stream of hits, for every line and six return offsets
@@ -261,7 +347,7 @@ one answers (Miss-path models, "Counterexamples"):
 
 The hit-only case measures the lookup rate of the two banks with random lanes.
 It must reach 1.5 lookups a cycle, the rate the locate mix needs, and
-``make test-ocache-full`` gave 1.69. The rest of the two-lookup peak is lost
+``make test-ocache-full`` gave 1.68. The rest of the two-lookup peak is lost
 when both lanes' queues of a bank fill while the other lane is idle. The
 miss-only case looks up lines that are never cached, with 10 to 30 cycles of
 memory latency, and must issue at least 0.75 line reads a cycle, the port rate
@@ -277,14 +363,16 @@ slow corner, with the arrays over 4,096 bits in macros.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack (netlist)     +142 ps at 2,083 ps
-Slack with estimated layout     +79 ps
-Area                            44,538 um2, of which 31,922 um2 macros
+Worst setup slack (netlist)     +297 ps at 2,083 ps
+Slack with estimated layout     +273 ps
+Area                            44,671 um2, of which 31,922 um2 macros
 Macros                          8 fakeram7_256x256 (data), 36 fakeregfile_128x64
                                 (4 tag files, 32 for the next pointers)
-Cells                           85,494, of which 22,579 registers
+Cells                           86,770, of which 22,730 registers
 =============================== ==============================================
 
-The paths nearest the limit are the MSHR search of a miss, from the data
-stage's line through the 32 comparators to the head pointers, and the lookup
-ports into the valid-bit read.
+The path nearest the limit runs from the direct buffer's read pointer through
+the lane switch's data select to the answer register. The same code with a
+reserve of 16 gave +192 ps with estimated layout, so small changes move the
+figure by about 80 ps. The direct buffer is a FIFO because, as a skid buffer,
+its entry enables hung on the lane grant and the estimate fell to +76 ps.
