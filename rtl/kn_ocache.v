@@ -12,6 +12,8 @@ module kn_ocache #(
     parameter CONTEXTS = 512,
     parameter LINES    = 1024,
     parameter MSHRS    = 64,
+    // MSHRs of each bank that a search miss leaves free for walk misses
+    parameter RESERVE  = MSHRS / 8,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2
 ) (
     input  wire                        clk,
@@ -92,10 +94,11 @@ module kn_ocache #(
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
       kn_ocache_bank #(
-          .BANK  (b),
-          .LINES (LINES),
-          .MSHRS (MSHRS),
-          .SLOT_W(SLOT_W)
+          .BANK   (b),
+          .LINES  (LINES),
+          .MSHRS  (MSHRS),
+          .RESERVE(RESERVE),
+          .SLOT_W (SLOT_W)
       ) bank (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -137,8 +140,13 @@ module kn_ocache #(
   wire [DATA_W-1:0] direct_data;
   wire [ ERR_W-1:0] direct_err;
 
-  kn_skid #(
-      .WIDTH(DIRECT_W)
+  wire [       1:0] direct_count;
+
+  // A FIFO rather than a skid buffer, so that the lane grant moves only its
+  // pointers and never reaches the enables of the 512-bit entries
+  kn_fifo #(
+      .WIDTH(DIRECT_W),
+      .DEPTH(2)
   ) direct_buffer (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -147,8 +155,11 @@ module kn_ocache #(
       .s_data ({fill_index[SLOT_W-1:0], s_fill_data, fill_err}),
       .m_valid(direct_valid),
       .m_ready(direct_ready_out),
-      .m_data ({direct_slot, direct_data, direct_err})
+      .m_data ({direct_slot, direct_data, direct_err}),
+      .count  (direct_count)
   );
+
+  wire                  unused_direct_count = |direct_count;
 
   // Line reads from the two banks, alternating when both wait
   reg                   mem_valid_reg;
