@@ -236,9 +236,12 @@ The data array of a bank is single-port (256x256 macros).
 
 A miss merges into the MSHR that holds its line, or else allocates one of the
 ``MSHRS``. Targets are chained through a next pointer per requester slot, so a
-merge never fails while the line is in flight. Only a miss that finds no MSHR
-for its line and none free goes as a direct read (tag DIRECT); direct reads
-never fill, so a line in flight has at most one MSHR and a fill never meets
+merge never fails while the line is in flight. A miss that finds no MSHR for
+its line goes as a direct read (tag DIRECT) when no MSHR of its bank is free
+that it may take: a walk lookup may take any free MSHR, while a search
+lookup allocates only while more than ``RESERVE`` (default ``MSHRS/8``, 8 of
+a bank's 32) are free, so the last ones stay for walks, whose groups share
+lines. Merges are always allowed. Direct reads never fill, so a line in flight has at most one MSHR and a fill never meets
 its own tag in the set. A line whose reserved bits are not zero, or whose read
 ended in SLVERR, is never filled, and every target gets an error response.
 
@@ -274,7 +277,8 @@ address of its destination entry. Tokens of one ID are handed out as slot 0,
 1, 0, 1, so a single read pointer per ID finds the oldest read. Each accepted
 R beat first reserves a place in a four-entry response queue, so RREADY falls
 only while that queue is full, which happens only while a cluster refuses a
-response. The port accepts requests from the second cycle after reset. Its
+response. RREADY comes from a register: a count of the queue places taken
+gives the next cycle's RREADY a cycle ahead, with the same result. The port accepts requests from the second cycle after reset. Its
 ``busy`` covers every token out of the free list and every beat inside the
 port.
 

@@ -395,13 +395,18 @@ i   Counter            Event counted
                        step (one or two) or an LF step (one)
 4   Cache hits         A bucket lookup that found its line in the cache
 5   DRAM reads         An AR handshake on any of the four DRAM ports
-6   Direct reads       A bucket read sent without an MSHR (no MSHR free)
+6   Direct reads       A bucket read sent without an MSHR (none free that the
+                       lookup may take; see below)
 7   Positions located  A position record with status OK taken for writing,
                        BOUNDARY or not
 === ================== ========================================================
 
 An event counts when it happens, not when its batch completes; an event
 in the same cycle as COUNTER_CLEAR is not counted.
+
+A search lookup leaves the last ``MSHRS/8`` free MSHRs of its cache bank to
+locate walks, so direct reads can happen with MSHRs free. The engine's own
+choice of MSHR or direct read is not otherwise visible at the ports.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -597,6 +602,7 @@ Two batches of one ring                         Completions in descriptor order
 Batches of different rings                      Completion order is free
 Two steps on one bucket line                    Both served; merged in one MSHR
                                                 while the line is in flight
+                                                in one, else each read alone
 An index write while a job runs                 Refused with SLVERR
 A register write and a doorbell in one cycle    AXI4-Lite serializes them
 Two reads of one ARID                           Returned in issue order
