@@ -129,3 +129,57 @@ requirements, the plan and the documents but not the RTL.
      - A contig count register; entries at or above the count compare greater than any position
      - test-top-locate-contig-reload (a full table of 16,384 contigs, then a short one over it, then one contig); test-contig-random and test-contig-small (reload with fewer contigs)
      - passes
+   * - T1
+     - high
+     - The locate budget took the in-flight limit (6.8 reads a cycle) for the issue limit; the four ports issue at most 4, so with no shared read the engine locates at most 0.114 positions a cycle, and 0.086 at 0.75 reads per port
+     - Budget restated at four reads a cycle; at least 29% of locate reads must be hits or MSHR merges; the locate run prints counters 3 to 6
+     - test-top-perf-locate (make test-top-long)
+     - budget corrected; locate rate below target (known issue)
+   * - T2
+     - high
+     - kn_occ takes one request a cycle, a step or an LF step, so a cluster cannot reach the 0.93 LF steps a cycle the target needs beside its search steps
+     - kn_occ takes a step and an LF request in one cycle, each with its own queue, and issues one lookup to each bank. The walk engine still issues one LF step a cycle per cluster
+     - test-occ-512 and test-occ-4 (both kinds taken in one cycle, both banks at once); test-top-perf-locate
+     - occ tests pass; locate rate below target (known issue)
+   * - T3
+     - high
+     - One cluster whose walk engine is full stalls the shared placement pipeline through its locate work stream, and every cluster and ring stops placing results
+     - Already so as built: a record is selected only while its cluster has locate room, counting its records in the later stages; it waits in its own input slot
+     - test-hostret-ret (one cluster's locate work held off for 10,000 cycles while the others place one item a cycle)
+     - passes
+   * - T4
+     - high
+     - A record and its context's summary pass the pipeline in consecutive cycles after a stall; the summary reads the table before the record's write. Two summaries of one context back to back show the first read's counts
+     - Already so as built: the reservation stage takes the entry of the item ahead and of the last table write, for summaries as for records
+     - test-hostret-ret (held pairs: a record that fits, a failed record, two summaries of one context)
+     - passes
+   * - T5
+     - medium
+     - The last position fills its epoch while its host write still waits, so the completion could pass the data; a record and a position of one epoch in one cycle could lose a count
+     - Already so as built: a write counts as outstanding in the cycle its slot fills, and both counts of one cycle are taken
+     - test-hostret-ret (held host writes; record and position in one cycle; completion never written ahead of an unanswered data write)
+     - passes
+   * - T6
+     - medium
+     - "Fewer than RESERVE free" keeps only RESERVE - 1 MSHRs for walks, and the reserve contradicts counter 6 and the bank checker
+     - A search miss allocates only while more than RESERVE are free; counter 6, the contract and the checker reworded
+     - test-ocache-mid and test-ocache-full (reserve case); kn_ocache_bank model with walk slots (make model)
+     - passes
+   * - T7
+     - low
+     - The per-port queues move head-of-line blocking rather than remove it: port 0's AR held 10% of cycles drops every port from 0.749 to 0.681 in a queue model
+     - None: the requirement's DRAM model has no AR backpressure, where the queues sustain 0.75 and saturate at 0.92
+     - none (a measurement with ARREADY held low was not run)
+     - not covered
+   * - T8
+     - low
+     - README, failure log and known failures still described locate as not built and the old SMEM figures
+     - Documents updated with this release
+     - none (documents)
+     - done
+   * - T9
+     - medium
+     - With RESERVE 8 the window locate rate rises 6% but the whole-run rate falls 8%, and the ports sit near 0.6 to 0.75 reads a cycle, so the bound on the locate rate is neither DRAM nor LF issue
+     - Not traced in this release. RESERVE kept at 8 by the window figure
+     - test-top-perf-locate
+     - open (known issue)
