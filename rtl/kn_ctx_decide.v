@@ -1,13 +1,11 @@
 // Next action of one context event: count search and the SMEM passes
 //
-// Stage 1 of the context pipeline asks which read word and list entry an event
-// needs. Stage 4 brings the context's state (a start event's read fields are
-// already in it), the response, a 64-base window of the read and the list
-// entry, and we return the new state, at most one request, and whether the
-// context must schedule its own next event. The request's payload is formed a
-// cycle later from the registered new state. A request whose queue is full is
-// kept in the state and retried later. A read of a dropped ring is handed to
-// us as a retry of the state that abort_state builds.
+// We take the state of an event's context, its response, the list entry it
+// read and the values kn_ctx_prep formed a cycle earlier, and return the new
+// state, at most one request, and whether the context must schedule its own
+// next event. The request's payload is formed a cycle later from the
+// registered new state. A request whose queue is full is kept in the state
+// and retried later.
 `include "kn_defs.vh"
 
 module kn_ctx_decide #(
@@ -17,30 +15,6 @@ module kn_ctx_decide #(
     parameter STATE_W    = 492,
     parameter PREP_W     = 129
 ) (
-    // stage 1
-    input  wire [                    1:0] s1_kind,
-    input  wire [            STATE_W-1:0] s1_state,
-    output wire [     `KN_WORD_IDX_W-1:0] s1_word_index,
-    output wire                           s1_list_read,
-    output wire [             LIST_W-1:0] s1_list_index,
-    // aborted read
-    input  wire [             INFO_W-1:0] abort_info,
-    output wire [            STATE_W-1:0] abort_state,
-    // stage 3: what the decision needs from the window, the list entry and
-    // the response, formed a cycle early
-    input  wire [                    1:0] s3_kind,
-    input  wire [       `KN_STATUS_W-1:0] s3_response_status,
-    input  wire [             INFO_W-1:0] s3_start_info,
-    input  wire [         `KN_KMER_W-1:0] s3_start_kmer,
-    input  wire [            STATE_W-1:0] s3_stored_state,
-    output wire [            STATE_W-1:0] s3_state,
-    input  wire [          `KN_IVL_W-1:0] s3_response_ivl,
-    input  wire [       2*`KN_WORD_W-1:0] s3_window_bases,
-    input  wire [   2*`KN_WORD_BASES-1:0] s3_window_nmask,
-    input  wire [`KN_LEN_W+`KN_IVL_W-1:0] s3_list_entry,
-    output wire [             PREP_W-1:0] s3_prep,
-    input  wire [                    3:0] one_base_empty,
-    // stage 4
     input  wire                           valid,
     input  wire [            STATE_W-1:0] state,
     input  wire [          `KN_IVL_W-1:0] response_ivl,
@@ -80,11 +54,6 @@ module kn_ctx_decide #(
   localparam ROW_W = `KN_ROW_W;
   localparam IVL_W = `KN_IVL_W;
 
-  // Event kinds
-  localparam [1:0] EVENT_STEP = 2'd1;
-  localparam [1:0] EVENT_START = 2'd2;
-  localparam [1:0] EVENT_RETRY = 2'd3;
-
   // Requests a context can hold while parked
   localparam [2:0] ACTION_NONE = 3'd0;
   localparam [2:0] ACTION_KMER = 3'd1;
@@ -101,7 +70,6 @@ module kn_ctx_decide #(
   localparam [2:0] PHASE_BACK_NEXT = 3'd5;
   localparam [2:0] PHASE_BACK = 3'd6;
 
-  localparam [LIST_W:0] LIST_FULL = LIST_DEPTH[LIST_W:0];
   localparam [POS_W-1:0] KMER_LENGTH = `KN_KMER_LEN;
 
   // Read fields
@@ -110,24 +78,6 @@ module kn_ctx_decide #(
   localparam INFO_LEN = INFO_READ + `KN_READ_IDX_W;
   localparam INFO_MINLEN = INFO_LEN + POS_W;
   localparam INFO_CAP = INFO_MINLEN + `KN_MINLEN_W;
-
-  // Field offsets that stage 1 needs
-  localparam STATE_PHASE = INFO_W + 3;
-  localparam STATE_POSITION = STATE_PHASE + 3;
-  localparam STATE_STATUS = STATE_POSITION + POS_W + 1 + `KN_SYM_W + `KN_KMER_W;
-  localparam STATE_KMER = STATE_POSITION + POS_W + 1 + `KN_SYM_W;
-  localparam STATE_IVL = STATE_STATUS + `KN_STATUS_W;
-  localparam STATE_COUNT = STATE_IVL + IVL_W;
-  localparam STATE_ANCHOR = STATE_IVL + IVL_W + (LIST_W + 1);
-  localparam STATE_FRAGMENT = STATE_ANCHOR + POS_W;
-  localparam STATE_BACK = STATE_FRAGMENT + POS_W;
-  localparam STATE_READ_INDEX = STATE_STATUS + `KN_STATUS_W + IVL_W + (LIST_W + 1) + 4 * POS_W;
-  localparam STATE_SURVIVOR_SIZE = STATE_READ_INDEX + 3 * LIST_W + 1;
-  localparam STATE_LAST_START = STATE_SURVIVOR_SIZE + ROW_W + 1;
-  localparam STATE_CAND = STATE_LAST_START + POS_W;
-  localparam STATE_CAND_END = STATE_CAND + IVL_W;
-  localparam STATE_RECORDS = STATE_CAND_END + 2 * POS_W;
-  localparam STATE_NO_SEED = STATE_RECORDS + 16;
 
   // State layout, most significant field first
   wire                    o_capped;
@@ -164,28 +114,6 @@ module kn_ctx_decide #(
           o_read_index, o_next_anchor, o_back, o_fragment, o_anchor, o_count, o_ivl, o_status,
           o_kmer, o_symbol, o_more, o_position, o_phase, o_action, o_info} = state;
 
-  // Stage 1: the word of the position and the list entry the phase reads
-  wire [    POS_W-1:0] s1_position = s1_state[STATE_POSITION+:POS_W];
-  wire [          2:0] s1_phase = s1_state[STATE_PHASE+:3];
-  wire [`KN_JOB_W-1:0] s1_job = s1_state[`KN_JOB_W-1:0];
-  wire [   LIST_W-1:0] s1_read_index = s1_state[STATE_READ_INDEX+:LIST_W];
-
-  assign s1_word_index = (s1_kind == EVENT_START) ? {`KN_WORD_IDX_W{1'b0}} :
-      s1_position[POS_W-1:POS_W-`KN_WORD_IDX_W];
-  assign s1_list_read = (s1_kind != EVENT_START) && (s1_job != `KN_JOB_COUNT) &&
-      (s1_phase == PHASE_BACK_NEXT || (s1_phase == PHASE_BACK && s1_kind == EVENT_STEP));
-  assign s1_list_index = (s1_phase == PHASE_BACK && s1_kind == EVENT_STEP) ?
-      s1_read_index - 1'b1 : s1_read_index;
-
-  // Aborted read: a parked ABORTED summary with zero payload and flags
-  assign abort_state = {
-    {(STATE_W - STATE_STATUS - `KN_STATUS_W) {1'b0}},
-    `KN_ST_ABORTED,
-    {(STATE_STATUS - INFO_W - 3) {1'b0}},
-    ACTION_SUM,
-    abort_info
-  };
-
   // Read fields of this event
   wire [   INFO_W-1:0] info = o_info;
   wire [`KN_JOB_W-1:0] job = info[`KN_JOB_W-1:0];
@@ -193,7 +121,6 @@ module kn_ctx_decide #(
   wire [    POS_W-1:0] minimum = info[INFO_MINLEN+:POS_W];
   wire [`KN_CAP_W-1:0] cap = info[INFO_CAP+:`KN_CAP_W];
   wire                 is_locate = (job == `KN_JOB_LOCATE);
-
 
   // One-base intervals by symbol
   wire [    IVL_W-1:0] one_base_of                         [0:3];
@@ -203,118 +130,7 @@ module kn_ctx_decide #(
   assign one_base_of[2] = one_base[3*IVL_W-1:2*IVL_W];
   assign one_base_of[3] = one_base[4*IVL_W-1:3*IVL_W];
 
-  // Read window: the word of the stored position and the word after it
-  function [`KN_SYM_W-1:0] base_of;
-    input [2*`KN_WORD_W-1:0] bases;
-    input [5:0] offset;
-    begin
-      base_of = bases[{offset, 1'b0}+:`KN_SYM_W];
-    end
-  endfunction
-
-  // Stage 3 preparation. A start event takes its read fields, its first
-  // phase and the cleared fields of a new read into the state here, so the
-  // decision never chooses between the start values and the stored state.
-  wire s3_start = (s3_kind == EVENT_START);
-
-  wire [2:0] start_phase = (s3_start_info[`KN_JOB_W-1:0] == `KN_JOB_COUNT) ? PHASE_COUNT :
-      PHASE_ANCHOR;
-
-  assign s3_state = s3_start ? {
-    3'b000,
-    16'd0,
-    s3_stored_state[STATE_RECORDS-1:STATE_BACK],
-    {(2 * POS_W + LIST_W + 1 + IVL_W) {1'b0}},
-    `KN_ST_OK,
-    s3_start_kmer,
-    s3_stored_state[STATE_KMER-1:STATE_POSITION+POS_W],
-    {POS_W{1'b0}},
-    start_phase,
-    ACTION_NONE,
-    s3_start_info
-  } : s3_stored_state;
-
-  wire    [           POS_W-1:0] q_position = s3_state[STATE_POSITION+:POS_W];
-  wire    [           ROW_W-1:0] q_ivl_size = s3_state[STATE_IVL+2*ROW_W+:ROW_W];
-  wire    [           POS_W-1:0] q_anchor = s3_state[STATE_ANCHOR+:POS_W];
-  wire    [           POS_W-1:0] q_fragment = s3_state[STATE_FRAGMENT+:POS_W];
-  wire    [           POS_W-1:0] q_back = s3_state[STATE_BACK+:POS_W];
-  wire    [            LIST_W:0] q_count = s3_state[STATE_COUNT+:LIST_W+1];
-  wire    [          LIST_W-1:0] q_read_index = s3_state[STATE_READ_INDEX+:LIST_W];
-  wire    [          LIST_W-1:0] q_write_index = s3_state[STATE_READ_INDEX+LIST_W+:LIST_W];
-  wire    [           POS_W-1:0] q_back_less = q_back - 1'b1;
-  wire    [           ROW_W-1:0] q_survivor_size = s3_state[STATE_SURVIVOR_SIZE+:ROW_W];
-  wire    [           POS_W-1:0] q_last_start = s3_state[STATE_LAST_START+:POS_W];
-  wire    [           ROW_W-1:0] q_cand_size = s3_state[STATE_CAND+2*ROW_W+:ROW_W];
-  wire    [           POS_W-1:0] q_cand_end = s3_state[STATE_CAND_END+:POS_W];
-  wire    [                15:0] q_records = s3_state[STATE_RECORDS+:16];
-  wire                           q_no_seed = s3_state[STATE_NO_SEED];
-  wire    [           POS_W-1:0] q_length = s3_state[INFO_LEN+:POS_W];
-  wire    [           POS_W-1:0] q_minimum = s3_state[INFO_MINLEN+:POS_W];
-  wire    [       `KN_CAP_W-1:0] q_cap = s3_state[INFO_CAP+:`KN_CAP_W];
-  wire    [           ROW_W-1:0] q_limit = {{(ROW_W - `KN_CAP_W) {1'b0}}, q_cap};
-  wire    [           ROW_W-1:0] q_size = s3_response_ivl[`KN_IVL_S];
-  wire    [           POS_W-1:0] q_list_end = s3_list_entry[POS_W+IVL_W-1:IVL_W];
-  wire    [           POS_W-1:0] q_last_position = q_length - 1'b1;
-  wire    [           POS_W-1:0] q_step_position = q_length - 9'd2;
-  wire    [                 5:0] q_here = {1'b0, q_position[4:0]};
-
-  // Twelve bases from the position, first base most significant
-  wire    [    2*`KN_WORD_W-1:0] seed_window = s3_window_bases >> {q_here, 1'b0};
-  wire    [2*`KN_WORD_BASES-1:0] seed_nmask = s3_window_nmask >> q_here;
-  reg     [      `KN_KMER_W-1:0] window_kmer;
-  integer                        base;
-
-  always @* begin
-    for (base = 0; base < `KN_KMER_LEN; base = base + 1) begin
-      window_kmer[2*(`KN_KMER_LEN-1-base)+:2] = seed_window[2*base+:2];
-    end
-  end
-
-  wire [`KN_SYM_W-1:0] q_last_base = base_of(s3_window_bases, {1'b0, q_last_position[4:0]});
-  wire [`KN_SYM_W-1:0] q_here_base = base_of(s3_window_bases, q_here);
-
-  assign s3_prep = {
-    s3_start,
-    (s3_kind == EVENT_RETRY) && (s3_state[INFO_W+:3] != ACTION_NONE),
-    (s3_kind != EVENT_START) && (s3_kind != EVENT_RETRY) && (s3_response_status != `KN_ST_OK),
-    seed_nmask[0],
-    seed_nmask[1],
-    seed_nmask[`KN_KMER_LEN],
-    q_here_base,
-    base_of(s3_window_bases, q_here + 1'b1),
-    base_of(s3_window_bases, q_here + 6'd12),
-    window_kmer,
-    seed_nmask[`KN_KMER_LEN-1:0] == {`KN_KMER_LEN{1'b0}},
-    q_last_base,
-    one_base_empty[q_last_base],
-    s3_start ? base_of(s3_window_bases, {1'b0, q_step_position[4:0]}) : q_here_base,
-    q_anchor >= q_length,
-    !q_no_seed && (q_anchor + KMER_LENGTH <= q_length) &&
-        (q_anchor + KMER_LENGTH - 1'b1 - q_fragment < q_minimum),
-    q_anchor + 1'b1 == q_length,
-    q_anchor + KMER_LENGTH == q_length,
-    q_position + 1'b1 == q_length,
-    q_size == {ROW_W{1'b0}},
-    q_size != q_ivl_size,
-    q_size != q_survivor_size,
-    {1'b0, q_list_end} >= {1'b0, q_back} + {1'b0, q_minimum},
-    q_cand_end - q_back >= q_minimum,
-    q_back < q_last_start,
-    q_records + 1'b1,
-    q_count == LIST_FULL,
-    q_count[LIST_W-1:0] - 1'b1,
-    q_count + 1'b1,
-    (q_anchor == {POS_W{1'b0}}) ? {POS_W{1'b0}} : q_anchor - 1'b1,
-    q_back_less,
-    (q_back_less == {POS_W{1'b0}}) ? {POS_W{1'b0}} : q_back_less - 1'b1,
-    q_read_index - 1'b1,
-    q_write_index - 1'b1,
-    q_write_index + 1'b1,
-    q_cand_size > q_limit
-  };
-
-  // Stage 4 view of the preparation
+  // Values prepared a cycle early
   wire                  is_start;
   wire                  parked_retry;
   wire                  failed;
@@ -797,14 +613,11 @@ module kn_ctx_decide #(
   wire [         15:0] record_positions = (h_job != `KN_JOB_LOCATE) ? 16'd0 :
       {{(16 - `KN_CAP_W) {1'b0}}, record_capped ? h_cap : h_cand[2*ROW_W+:`KN_CAP_W]};
 
-  // Stage 1 reads a few state fields only; windows are wider than the fields taken
+  // Only some read fields and the payload's fields of the held state are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = &{1'b0, s1_state, s1_position[4:0], minimum, cap, seed_nmask[2*`KN_WORD_BASES-1:`KN_KMER_LEN+1],
-      seed_window[2*`KN_WORD_W-1:2*`KN_KMER_LEN], q_last_position[POS_W-1:5],
-      q_step_position[POS_W-1:5], s3_response_ivl[2*ROW_W-1:0], s3_list_entry[IVL_W-1:0], h_info,
-      h_no_seed, h_last_start, h_emitted, h_survivor_size, h_survivors,
-      h_low, h_write_index, h_read_index, h_next_anchor, h_back, h_fragment, h_anchor, h_count,
-      h_more, h_position, h_action};
+  wire unused = &{1'b0, minimum, h_info, h_no_seed, h_last_start, h_emitted, h_survivor_size,
+      h_survivors, h_low, h_write_index, h_read_index, h_next_anchor, h_back, h_fragment,
+      h_anchor, h_count, h_more, h_position, h_action};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign record_data = {

@@ -16,7 +16,11 @@ kn_rdec_send.v
 kn_rdec.v
 kn_mport.v
 kn_kmer.v
+kn_ctx_event.v
+kn_ctx_read.v
+kn_ctx_prep.v
 kn_ctx_decide.v
+kn_ctx_issue.v
 kn_ctx.v
 kn_occ_lane.v
 kn_occ.v

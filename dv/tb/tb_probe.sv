@@ -65,8 +65,8 @@ module tb_probe;
             events[c][tb.dut.g_cluster[c].u_cluster.u_ctx.event_kind]++;
           else begin
             idle_slots[c]++;
-            if (tb.dut.g_cluster[c].u_cluster.u_ctx.lane_valid[!tb.dut.g_cluster[c].u_cluster.u_ctx.parity_reg] ||
-                tb.dut.g_cluster[c].u_cluster.u_ctx.retry_valid[!tb.dut.g_cluster[c].u_cluster.u_ctx.parity_reg])
+            if (tb.dut.g_cluster[c].u_cluster.u_ctx.lane_valid[!tb.dut.g_cluster[c].u_cluster.u_ctx.parity] ||
+                tb.dut.g_cluster[c].u_cluster.u_ctx.retry_valid[!tb.dut.g_cluster[c].u_cluster.u_ctx.parity])
               idle_other_parity[c]++;
           end
           if (tb.dut.g_cluster[c].u_cluster.u_ctx.s4_valid_reg &&
@@ -79,7 +79,7 @@ module tb_probe;
           steps_issued[c] += tb.dut.g_cluster[c].u_cluster.u_ctx.issue_step;
           steps_answered[c] += tb.dut.g_cluster[c].u_cluster.u_ctx.s_res_valid[0] +
               tb.dut.g_cluster[c].u_cluster.u_ctx.s_res_valid[1];
-          step_queue_full[c] += (tb.dut.g_cluster[c].u_cluster.u_ctx.step_queue_count == 2);
+          step_queue_full[c] += (tb.dut.g_cluster[c].u_cluster.u_ctx.issue.step_queue_count == 2);
           step_stalled[c] += tb.dut.g_cluster[c].u_cluster.step_valid &&
               !tb.dut.g_cluster[c].u_cluster.step_ready;
           lookup_stalled[c] += |(tb.dut.g_cluster[c].u_cluster.lk_valid &
@@ -97,10 +97,10 @@ module tb_probe;
               tb.dut.g_cluster[c].u_cluster.u_ocache.g_bank[1].bank.mshr_valid_reg
           );
           direct_sum[c] += tb.dut.g_cluster[c].u_cluster.u_ocache.direct_outstanding_reg;
-          lane_queue_sum[c] += tb.dut.g_cluster[c].u_cluster.u_ctx.g_bank[0].lane_queue_count +
-              tb.dut.g_cluster[c].u_cluster.u_ctx.g_bank[1].lane_queue_count;
-          retry_queue_sum[c] += tb.dut.g_cluster[c].u_cluster.u_ctx.g_bank[0].retry_queue_count +
-              tb.dut.g_cluster[c].u_cluster.u_ctx.g_bank[1].retry_queue_count;
+          lane_queue_sum[c] += tb.dut.g_cluster[c].u_cluster.u_ctx.event_pick.g_queue[0].lane_queue_count +
+              tb.dut.g_cluster[c].u_cluster.u_ctx.event_pick.g_queue[1].lane_queue_count;
+          retry_queue_sum[c] += tb.dut.g_cluster[c].u_cluster.u_ctx.event_pick.g_queue[0].retry_queue_count +
+              tb.dut.g_cluster[c].u_cluster.u_ctx.event_pick.g_queue[1].retry_queue_count;
           start_beats[c] += tb.dut.g_cluster[c].u_cluster.s_start_valid &&
               tb.dut.g_cluster[c].u_cluster.s_start_ready;
           start_reads[c] += tb.dut.g_cluster[c].u_cluster.s_start_valid &&

@@ -284,5 +284,5 @@ bind kn_ctx kn_ctx_chk #(
     .list_write_parity(list_write_ctx_reg[0]),
     .event_valid      (event_valid),
     .event_parity     (event_ctx[0]),
-    .parity           (parity_reg)
+    .parity           (parity)
 );
