@@ -6,18 +6,32 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
-### SMEM bucket read rate below target (test-top-perf-smem)
+### Locate rate below target (test-top-perf-locate)
 
-- Stimulus: full size, 200 kb genome, fixed 300-cycle DRAM latency, every
-  host channel always ready; 64 SMEM batches of 64 reads at minimum length 19
-  posted on all 16 rings at once. The rate is taken over 30,000 cycles that
-  start 20,000 cycles after the doorbells.
-- Expected: at least 0.75 bucket reads per cycle on every DRAM port.
-- Seen: 0.542 to 0.548 per port. Everything else passes: every record matches
-  the model, no checker fires, and the run takes 1.64 extension steps per
-  cycle over the whole run (model steps, target 1.5).
+- Stimulus: full size, 4 Mb genome, fixed 300-cycle DRAM latency, every host
+  channel always ready; 64 locate batches of 32 reads drawn from planted
+  repeats (first 12-mer occurring 16 or more times), minimum length 19,
+  cap 100, s = 5, posted on all 16 rings. The rate is taken from counter 7
+  over 50,000 cycles that start 100,000 cycles after the doorbells.
+- Expected: at least 0.12 located positions per cycle.
+- Seen: 0.092 positions per cycle, 29.7 DRAM reads a position, cache hit
+  rate 0.073, 110,295 direct reads of 136,702 DRAM reads in the window, and
+  0.65 to 0.67 bucket reads per cycle per port. Every record matches the
+  model and the text. Over the whole run the rate is 0.055, because the
+  longest search of the mix takes 34,451 dependent steps.
 
 ## Closed
+
+### SMEM bucket read rate below target (test-top-perf-smem)
+
+On a 200 kb genome the ports gave 0.54 bucket reads per cycle. The run now
+uses a 4 Mb genome, as the targets are defined on random reads, and takes
+its figures from the engine's counters. The cause of the low rate was
+head-of-line blocking between each cluster's single line-read stream and the
+four ports; with one queue per cluster and port the run gives 0.83 to 0.86
+bucket reads per cycle per port and 3.13 extension steps per cycle. The
+200 kb run is kept as test-top-perf-smem-200k, where most reads hit the
+caches, and its port rate (0.55) is a listed known failure.
 
 ### A batch fetched after a descriptor fetch error (test-top-err-desc)
 
