@@ -162,8 +162,16 @@ module kn_loc_walk_bank_chk #(
     input              done_push,
     input              done_push_ready,
     input              free_push,
-    input              free_push_ready
+    input              free_push_ready,
+    input              start_ready
 );
+
+  // No new walk is taken while the bank is held in reset
+  logic reset_before;
+  always_ff @(posedge clk) reset_before <= !rst_n;
+
+  assert property (@(posedge clk) !rst_n && reset_before |-> !start_ready)
+  else $error("kn_loc_walk_bank_chk: new walk offered ready in reset");
 
   // The slot word is written three cycles after it is read, with no forwarding
   assert property (@(posedge clk) disable iff (!rst_n) e0_valid |->
@@ -240,5 +248,6 @@ bind kn_loc_walk_bank kn_loc_walk_bank_chk #(
     .done_push        (e3_valid_reg && e3_finish_reg),
     .done_push_ready  (done_push_ready),
     .free_push        (free_push),
-    .free_push_ready  (free_push_ready)
+    .free_push_ready  (free_push_ready),
+    .start_ready      (s_start_ready)
 );

@@ -126,6 +126,7 @@ module tb_contig;
     reverse = (p >= fwd_len);
     record[87:80] = {7'd0, reverse};
     if (!reverse && p + m > fwd_len) boundary = 1'b1;
+    else if (reverse && p + m > 2 * fwd_len) boundary = 1'b1;
     else begin
       x = reverse ? 2 * fwd_len - p - m : p;
       first = contig_of(x);
@@ -351,13 +352,18 @@ module tb_contig;
     end else begin
       // first and last base of the forward text
       case ($urandom_range(
-          3
+          4
       ))
         0: return seed_at(0, $urandom_range(max_len(fwd_len), 1), reverse);
         1: return seed_at(fwd_len - 1, 1, reverse);
         2: begin
           int m = $urandom_range(max_len(fwd_len), 1);
           return seed_at(fwd_len - m, m, reverse);
+        end
+        3: begin
+          // a damaged sample: a reverse seed that runs past the end of the text
+          int m = $urandom_range(max_len(fwd_len), 2);
+          return new_walk(2 * fwd_len - $urandom_range(m - 1, 1), m, `KN_ST_OK);
         end
         default: return new_walk(fwd_len, 1, `KN_ST_OK);
       endcase
