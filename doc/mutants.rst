@@ -26,7 +26,8 @@ fill such as ``{(16 - W) {1'b0}}``), ranges and part-select widths, and
 ``$clog2`` arguments. Such a fault either fails to build or elaborates to
 the same netlist, so it tests nothing. Six of the first 33 rows fault such a
 site (M005, M011, M014, M018, M020 and M025), three of them survived as
-equivalent, and all six stay in the table as drawn.
+equivalent, and they stay in the table as drawn (M011 has since left with
+its line).
 
 Settling survivors
 ------------------
@@ -85,11 +86,6 @@ M005   kn_host   30 zero bits instead of 2 fill the   Proved equivalent by eqy
 M008   kn_ret    ``live_reg`` resets to 1, so the     New test: the mid-traffic reset
                  setup and summary inputs are ready   phase of ``test-hostret-ret``
                  while reset is held
-M009   kn_ret    ``busy`` of the write port counts a  Waived (below)
-                 queued summary or record only when
-                 both are queued
-M011   kn_ret    An 18-bit operand in the 16-bit      Proved equivalent by eqy
-                 update of the claimed slot count     (``dv/mutant_proofs/M011``)
 M018   kn_ctx    A zero narrower than ``fresh_reg``   Proved equivalent by eqy
                  resets it                            (``dv/mutant_proofs/M018``)
 M019   kn_ctx    The list banks are enabled only for  Caught by ``test-ctx-smem``
@@ -102,11 +98,11 @@ M026   kn_rdec   ``busy`` of the send stage counts    Waived (below)
                  meta is queued too
 M030   kn_rdec   ``base_second_reg`` resets to 1      Proved equivalent by eqy
                                                       (``dv/mutant_proofs/M030``)
-M037   kn_loc    ``enable_reg`` of a walk bank resets Open (below)
-                 to 1, so the bank is ready to start
-                 a walk while in reset
-M038   kn_loc    A reverse seed is flagged as         Open (below)
-                 crossing only when both its first
+M037   kn_loc    ``enable_reg`` of a walk bank resets New assertion in the walk bank
+                 to 1, so the bank is ready to start  checker, caught by
+                 a walk while in reset                ``test-walk-basic``
+M038   kn_loc    A reverse seed is flagged as         New case in
+                 crossing only when both its first    ``test-contig-random``
                  and its last base fall outside the
                  text
 ====== ========= ==================================== ================================
@@ -124,46 +120,33 @@ contexts the status and the top eight bits of s are lost, and the MEM_ERROR
 reads of ``test-ctx-full`` show it.
 
 On M019 the SMEM checks of ``test-ctx-smem`` report the wrong records and
-summaries, and then the C model of the testbench faults before the test can
-print its verdict. The test still fails, but a testbench that ends with its
-own failure line would be the better witness.
+summaries, and the test ends with its own failure line.
 
-M037 and M038 are not settled yet. M037 changes nothing at the ports of
-kn_loc_walk, because the expander's output buffer is empty for more than
-twenty cycles after reset, so no walk can start while the bank's start port
-is wrongly ready. An eqy proof of the whole walk engine at its shipped size
-split into about 45,000 pieces and left the first ones unknown, so it was
-stopped. An assertion in the walk bank's checker that the start port is not
-ready from the second cycle of reset on makes ``test-walk-basic`` fail on
-the mutant and pass on the design (run in a copy); it is not in the
-repository yet.
+M037 changes nothing at the ports of kn_loc_walk, because the expander's
+output buffer is empty for more than twenty cycles after reset, so no walk
+can start while the bank's start port is wrongly ready. The walk bank's
+checker now asserts that the start port is not ready from the second cycle
+of reset on, as no port may accept a transfer while the logic behind it is
+in reset, and ``test-walk-basic`` fails on the mutant through it.
 
 M038 needs a reverse-strand position whose seed runs past the end of the
-text (p + m > 2L), which only a corrupt sample can give, and the contig
-tests never offer one. A case in ``test-contig-random`` that offers such
-positions and expects BOUNDARY with zero offset and contig index makes the
-test fail on the mutant and pass on the design (run in a copy); it is not in
-the repository yet either.
+text (p + m > 2L), which only a damaged sample can give. The specification
+flags such a seed BOUNDARY, and ``test-contig-random`` now offers such
+positions and fails on the mutant.
+
+Rows M002, M009, M011 and M012 left the table because their lines are gone
+(the occurrence unit and the result writer were rewritten), and M040 to M044
+were drawn in their place. M001's line left kn_occ when the unit took a
+second request path, and the proofs of M003 and M018 were run again on the
+current RTL and pass (2,963 s and 2,466 s).
 
 Waivers
 -------
 
-Both waivers are for a ``busy`` output that feeds ENGINE_IDLE, where another
+The one waiver is for a ``busy`` output that feeds ENGINE_IDLE, where another
 term of the same unit already covers the case the fault drops. No proof can
 hold without the unit's input contract, and eqy cannot take a contract as an
 assumption.
-
-M009 is equivalent at the ports of kn_ret, but only for inputs that keep the
-unit's contract, so no proof without that contract can hold. A summary or
-record beat waiting in the write queues belongs to an epoch whose write is
-counted until it is acknowledged, so that epoch is still open and the
-open-epoch term already holds ``busy`` high. The two designs differ only for
-inputs outside the contract, such as an acknowledgement for a write that was
-never issued (which the kn_ret checker flags) or a summary for an epoch that
-is not open, and no stimulus that keeps the contract can tell the two apart.
-A probe in a copy of kn_ret, run with the three ``test-hostret-ret`` tests,
-found 408 cycles with only one of the two queues valid and an epoch open in
-every one of them.
 
 M026 is equivalent at the ports of kn_rdec under the contract of the host
 read port. The send stage holds a read's words without its meta only until
