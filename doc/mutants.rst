@@ -137,7 +137,8 @@ positions and fails on the mutant.
 Rows M002, M009, M011 and M012 left the table because their lines are gone
 (the occurrence unit and the result writer were rewritten), and M040 to M044
 were drawn in their place. M001's line left kn_occ when the unit took a
-second request path, and the proofs of M003 and M018 were run again on the
+second request path, and M045 was drawn in its place (killed by
+``test-occ-512``), and the proofs of M003 and M018 were run again on the
 current RTL and pass (2,963 s and 2,466 s).
 
 Waivers
