@@ -166,11 +166,13 @@ module kn_loc_walk_bank_chk #(
     input              start_ready
 );
 
-  // No new walk is taken while the bank is held in reset
-  logic reset_before;
-  always_ff @(posedge clk) reset_before <= !rst_n;
+  // No new walk is taken while the bank is held in reset. The first clock
+  // edge of the simulation has no past reset value, so the check starts
+  // from the second.
+  bit past_valid = 1'b0;
+  always_ff @(posedge clk) past_valid <= 1'b1;
 
-  assert property (@(posedge clk) !rst_n && reset_before |-> !start_ready)
+  assert property (@(posedge clk) past_valid && !rst_n && $past(!rst_n) |-> !start_ready)
   else $error("kn_loc_walk_bank_chk: new walk offered ready in reset");
 
   // The slot word is written three cycles after it is read, with no forwarding
