@@ -147,7 +147,12 @@ of its last base, which the C registers give without an access. The summary
 payload is ``{s, l, k}`` (bits 119:80, 79:40, 39:0), all zero when the size
 reaches zero.
 
-The pipeline has six stages. S0 picks an event, one arbiter per parity,
+The unit is split into ``kn_ctx`` (allocation, the 12-mer return queues, the
+result and list banks, the state RAM and the stages), ``kn_ctx_event`` (the
+step-return and retry queues and the registered pick), ``kn_ctx_read`` (the
+read store), ``kn_ctx_prep`` (the decision's inputs and the one-base
+intervals), ``kn_ctx_decide`` (the decision) and ``kn_ctx_issue`` (the
+request queues). The pipeline has six stages. S0 picks an event, one arbiter per parity,
 and registers the pick. A read stage addresses the state and result RAMs. S1
 finds the read word and list entry the event needs and S2 reads them. S3
 prepares what the decision needs (window bases, N flags, the 12-mer value,

@@ -108,7 +108,8 @@ Tests
 The CI tests use a 20 to 50 kb genome. Most run at small sizes (4 contexts,
 8 IDs per port, 2 MSHRs, 8 epochs, 4 walk slots) to reach full queues and ID
 and MSHR exhaustion. The ``-full`` tests use the default sizes. Each takes 3
-to 80 s in the simulator, and the set takes about 12 CPU minutes.
+to about 200 s in the simulator, and with the unit tests the whole ``make
+test`` runs in about six minutes on eight cores.
 
 ============================ =======================================================
 Test                         What it covers
@@ -332,12 +333,12 @@ The performance runs were taken on the final RTL of this release:
 ======================== =============================================== ========
 Run                      Measured                                        Target
 ======================== =============================================== ========
-test-top-perf-smem       0.830 to 0.857 bucket reads per cycle per port  0.75
-test-top-perf-smem       3.13 extension steps per cycle                  1.5
+test-top-perf-smem       0.855 to 0.879 bucket reads per cycle per port  0.75
+test-top-perf-smem       3.17 extension steps per cycle                  1.5
 test-top-perf-count      0.871 to 0.883 bucket reads per cycle per port, (none)
                          3.35 extension steps per cycle
 test-top-perf-smem-200k  0.551 to 0.565 bucket reads per cycle per port  0.75
-test-top-perf-locate     0.057 located positions per cycle               0.12
+test-top-perf-locate     0.092 located positions per cycle               0.12
 ======================== =============================================== ========
 
 The model counts no steps for a fragment shorter than the minimum length,
