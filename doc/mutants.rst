@@ -138,8 +138,11 @@ Rows M002, M009, M011 and M012 left the table because their lines are gone
 (the occurrence unit and the result writer were rewritten), and M040 to M044
 were drawn in their place. M001's line left kn_occ when the unit took a
 second request path, and M045 was drawn in its place (killed by
-``test-occ-512``), and the proofs of M003 and M018 were run again on the
-current RTL and pass (2,963 s and 2,466 s).
+``test-occ-512``). The proof of M018 was run again on the split context unit
+and passes (2,466 s). The proof of M003 passed (2,963 s) on the occurrence
+unit before its second request path, which moved the faulted line but not
+the partial-buffer join it reads; its run on the current RTL is listed in
+the README.
 
 Waivers
 -------
