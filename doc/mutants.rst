@@ -139,10 +139,10 @@ Rows M002, M009, M011 and M012 left the table because their lines are gone
 were drawn in their place. M001's line left kn_occ when the unit took a
 second request path, and M045 was drawn in its place (killed by
 ``test-occ-512``). The proof of M018 was run again on the split context unit
-and passes (2,466 s). The proof of M003 passed (2,963 s) on the occurrence
-unit before its second request path, which moved the faulted line but not
-the partial-buffer join it reads; its run on the current RTL is listed in
-the README.
+and passes (2,466 s). The proof of M003 was run again on the occurrence
+unit with its second request path, which moved the faulted line but not the
+partial-buffer join it reads, and passes (1,057 s); M005's passes too
+(104 s).
 
 Waivers
 -------
