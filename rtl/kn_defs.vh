@@ -48,6 +48,13 @@
 `define KN_MEM_ID_W 8
 `define KN_PORTS 4
 
+// Port of a line: XOR fold of its 34-bit line address in 2-bit groups
+`define KN_PORT_FOLD(line) ( \
+    (line[1:0]) ^ (line[3:2]) ^ (line[5:4]) ^ (line[7:6]) ^ \
+    (line[9:8]) ^ (line[11:10]) ^ (line[13:12]) ^ (line[15:14]) ^ (line[17:16]) ^ \
+    (line[19:18]) ^ (line[21:20]) ^ (line[23:22]) ^ (line[25:24]) ^ (line[27:26]) ^ \
+    (line[29:28]) ^ (line[31:30]) ^ (line[33:32]))
+
 // Memory request tag, routed back to the requesting cluster
 `define KN_MTAG_W 13
 `define KN_MTAG_KIND 12:11
