@@ -8,8 +8,10 @@
 // closes a filled MSHR, and the last stage queues hits by lane. A closed MSHR
 // hands its chain of targets to the walker, which answers one a cycle from
 // the fill buffer beside the pipeline, so targets never take a lookup slot.
-// A search miss leaves the last RESERVE free MSHRs to walk misses, because
-// the walks of one seed ask for the same lines and only an MSHR merges them.
+// A search miss leaves the last RESERVE free MSHRs to walk misses, and a walk
+// miss that finds none free waits in the wait list and is looked up again
+// later, because the walks of one seed ask for the same lines and only an
+// MSHR merges them. A search miss that finds none free is read directly.
 `include "kn_defs.vh"
 
 module kn_ocache_bank #(
@@ -84,7 +86,6 @@ module kn_ocache_bank #(
   localparam [3:0] REQ_LIMIT = REQ_DEPTH;
 
   localparam INDEX_W = `KN_MTAG_W - 2;
-  localparam NEXT_W = (SLOTS * SLOT_W > 4096) ? 64 : SLOT_W;
   localparam [0:0] BANK_BIT = BANK;
 
   integer i;
@@ -202,13 +203,38 @@ module kn_ocache_bank #(
   wire [3:0] req_reserved = {1'b0, req_count} + {3'd0, p1_lookup} + {3'd0, p2_lookup};
   wire       credit_ok = (&hit_room) && (req_reserved < REQ_LIMIT);
 
-  // Tag stage: a waiting fill takes the slot
-  wire       p0_fill = inject_valid;
-  assign s_lk_ready = !p0_fill && credit_ok;
-  wire             p0_lookup = s_lk_valid && s_lk_ready;
-  wire             p0_valid = p0_fill || p0_lookup;
+  // Tag stage: a waiting fill takes the slot. A waiting walk is offered again
+  // when the lookup port is idle, or in turn with the port while a free MSHR
+  // is not yet claimed by another walk offered again.
+  wire              wait_valid;
+  wire [SLOT_W-1:0] wait_slot;
+  wire [ KEY_W-1:0] wait_key;
+  wire              wait_any;
+  reg               p1_again_reg;
+  reg               p2_again_reg;
+  reg               again_turn_reg;
+  reg  [FREE_W-1:0] free_count_reg;
 
-  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : s_lk_line[`KN_LINE_W-1:1];
+  wire [FREE_W-1:0] again_in_flight = {{(FREE_W - 1) {1'b0}}, p1_again_reg} +
+      {{(FREE_W - 1) {1'b0}}, p2_again_reg};
+  wire again_claim = wait_valid && (free_count_reg > again_in_flight);
+  wire p0_fill = inject_valid;
+  wire p0_open = !p0_fill && credit_ok;
+  assign s_lk_ready = p0_open && !(again_claim && again_turn_reg);
+  wire             p0_lookup = s_lk_valid && s_lk_ready;
+  wire             p0_again = p0_open && wait_valid && (!s_lk_valid || (again_claim && again_turn_reg));
+  wire             p0_valid = p0_fill || p0_lookup || p0_again;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      again_turn_reg <= 1'b0;
+    end else if (again_claim) begin
+      if (p0_again) again_turn_reg <= 1'b0;
+      else if (p0_lookup) again_turn_reg <= 1'b1;
+    end
+  end
+
+  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : p0_again ? wait_key : s_lk_line[`KN_LINE_W-1:1];
   wire [SET_W-1:0] p0_set = p0_key[SET_W-1:0];
   wire [TAG_W-1:0] p0_tag = p0_key[KEY_W-1:SET_W];
   wire             p0_fill_good = p0_fill && inject_good;
@@ -285,14 +311,16 @@ module kn_ocache_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       p1_valid_reg <= 1'b0;
+      p1_again_reg <= 1'b0;
     end else begin
       p1_valid_reg <= p0_valid;
+      p1_again_reg <= p0_again;
     end
     p1_fill_reg       <= p0_fill;
     p1_fill_good_reg  <= p0_fill_good;
     p1_set_reg        <= p0_set;
     p1_tag_reg        <= p0_tag;
-    p1_slot_reg       <= s_lk_slot;
+    p1_slot_reg       <= p0_again ? wait_slot : s_lk_slot;
     p1_fill_index_reg <= inject_index;
     p1_way_reg        <= p0_victim;
     // A lookup in the cycle of an invalidate already sees the cache empty
@@ -313,8 +341,10 @@ module kn_ocache_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       p2_valid_reg <= 1'b0;
+      p2_again_reg <= 1'b0;
     end else begin
       p2_valid_reg <= p1_valid_reg;
+      p2_again_reg <= p1_again_reg;
     end
     p2_fill_reg        <= p1_fill_reg;
     p2_fill_good_reg   <= p1_fill_good_reg;
@@ -368,7 +398,6 @@ module kn_ocache_bank #(
   end
 
   // Free MSHRs, counted so that the reserve test is one registered compare
-  reg  [FREE_W-1:0] free_count_reg;
   reg               search_room_reg;
 
   wire              p2_walk = p2_slot_reg[SLOT_W-1];
@@ -377,7 +406,8 @@ module kn_ocache_bank #(
   wire              may_allocate = any_free && (p2_walk || search_room_reg);
   wire              p2_merge = p2_miss && any_match;
   wire              p2_allocate = p2_miss && !any_match && may_allocate;
-  wire              p2_direct = p2_miss && !any_match && !may_allocate;
+  wire              p2_wait = p2_miss && !any_match && !may_allocate && p2_walk;
+  wire              p2_direct = p2_miss && !any_match && !may_allocate && !p2_walk;
   wire [MSHR_W-1:0] close_index = p2_close_index_reg;
 
   always @(posedge clk) begin
@@ -465,6 +495,7 @@ module kn_ocache_bank #(
   wire chain_ready;
   wire [2:0] chain_count;
   wire chain_pop;
+  wire chain_take = chain_valid && chain_pop;
   wire [SLOT_W-1:0] chain_head;
   wire [SLOT_W-1:0] chain_tail;
   wire [FILL_W-1:0] chain_fill_index;
@@ -480,7 +511,7 @@ module kn_ocache_bank #(
       .s_ready(chain_ready),
       .s_data (chain_in),
       .m_valid(chain_valid),
-      .m_ready(chain_pop),
+      .m_ready(chain_take),
       .m_data ({chain_head, chain_tail, chain_fill_index, chain_err}),
       .count  (chain_count)
   );
@@ -520,92 +551,41 @@ module kn_ocache_bank #(
     end
   endgenerate
 
-  // Target walker: follows the chain from head to tail, one target a cycle.
-  // The next pointer of the target on offer is read while it waits, so the
-  // RAM's output is the following target.
-  reg               walk_valid_reg;
-  reg  [SLOT_W-1:0] walk_slot_reg;
-  reg  [SLOT_W-1:0] walk_tail_reg;
-  reg  [FILL_W-1:0] walk_fill_index_reg;
-  reg  [ ERR_W-1:0] walk_err_reg;
-  wire [SLOT_W-1:0] next_rdata;
-  wire              target_in_ready;
-
-  wire              walk_advance = !walk_valid_reg || target_in_ready;
-  wire              walk_last = walk_slot_reg == walk_tail_reg;
-  wire              walk_follow = walk_advance && walk_valid_reg && !walk_last;
-  assign chain_pop = walk_advance && !walk_follow && chain_valid;
-  wire              walk_load = walk_follow || chain_pop;
-  wire [SLOT_W-1:0] walk_slot_next = walk_follow ? next_rdata : chain_head;
-
-  // The pointers are stored 64 bits wide so that the array maps to sixteen
-  // 128x64 tiles rather than 64 narrow ones, which cuts the write fanout and
-  // the macro area.
-  wire [NEXT_W-1:0] next_row;
-
-  // The pointer of a merge is written a cycle late to keep the MSHR search
-  // off the RAM's input. The walker reads it no earlier than two cycles
-  // after the merge, when the fill behind it has closed the MSHR.
-  reg               next_wen_reg;
-  reg  [SLOT_W-1:0] next_waddr_reg;
-  reg  [SLOT_W-1:0] next_wdata_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      next_wen_reg <= 1'b0;
-    end else begin
-      next_wen_reg <= p2_merge;
-    end
-    next_waddr_reg <= p2_slot_reg;
-    next_wdata_reg <= match_head;
-  end
-
-  kn_ram_1r1w #(
-      .WIDTH(NEXT_W),
-      .DEPTH(SLOTS)
-  ) next_ram (
-      .clk  (clk),
-      .wen  (next_wen_reg),
-      .waddr(next_waddr_reg),
-      .wdata({{(NEXT_W - SLOT_W) {1'b0}}, next_wdata_reg}),
-      .ren  (walk_load),
-      .raddr(walk_slot_next),
-      .rdata(next_row)
-  );
-
-  assign next_rdata = next_row[SLOT_W-1:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      walk_valid_reg <= 1'b0;
-    end else if (walk_advance) begin
-      walk_valid_reg <= walk_load;
-    end
-    if (walk_load) walk_slot_reg <= walk_slot_next;
-    if (chain_pop) begin
-      walk_tail_reg       <= chain_tail;
-      walk_fill_index_reg <= chain_fill_index;
-      walk_err_reg        <= chain_err;
-    end
-  end
-
-  // Targets leave through a skid buffer, so that the lane switch's grant
-  // never reaches the walker and the pointer RAM in the same cycle. The data
-  // stays in the fill buffer until the last target of its line has left.
+  // Target chains and the wait list
   wire [FILL_W-1:0] target_fill_index;
   wire              target_last;
 
-  kn_skid #(
-      .WIDTH(SLOT_W + FILL_W + ERR_W + 1)
-  ) target_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(walk_valid_reg),
-      .s_ready(target_in_ready),
-      .s_data ({walk_slot_reg, walk_fill_index_reg, walk_err_reg, walk_last}),
-      .m_valid(m_target_valid),
-      .m_ready(m_target_ready),
-      .m_data ({m_target_slot, target_fill_index, m_target_err, target_last})
+  kn_ocache_chain #(
+      .SLOT_W(SLOT_W),
+      .KEY_W (KEY_W),
+      .FILL_W(FILL_W),
+      .ERR_W (ERR_W)
+  ) chains (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .link_valid         (p2_merge),
+      .link_slot          (p2_slot_reg),
+      .link_next          (match_head),
+      .s_chain_valid      (chain_valid),
+      .s_chain_ready      (chain_pop),
+      .s_chain_head       (chain_head),
+      .s_chain_tail       (chain_tail),
+      .s_chain_fill_index (chain_fill_index),
+      .s_chain_err        (chain_err),
+      .m_target_valid     (m_target_valid),
+      .m_target_ready     (m_target_ready),
+      .m_target_slot      (m_target_slot),
+      .m_target_fill_index(target_fill_index),
+      .m_target_err       (m_target_err),
+      .m_target_last      (target_last),
+      .wait_push          (p2_wait),
+      .wait_push_slot     (p2_slot_reg),
+      .wait_push_key      (p2_key),
+      .wait_pop           (p0_again),
+      .wait_valid         (wait_valid),
+      .wait_slot          (wait_slot),
+      .wait_key           (wait_key),
+      .wait_any           (wait_any)
   );
 
   assign m_target_data = fill_data_reg[target_fill_index];
@@ -626,11 +606,11 @@ module kn_ocache_bank #(
   // Queue readies are covered by the credits; the line's bank bit is this
   // bank; the MSHR view serves the checker
   wire unused = &{1'b0, inject_ready, inject_count, req_ready, chain_ready, chain_count, hit_ready,
-      s_lk_line[0], s_fill_mshr, mshr_keys, next_row};
+      s_lk_line[0], s_fill_mshr, mshr_keys};
 
   assign event_hit = p3_hit_reg;
 
-  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid_reg) ||
+  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid_reg) || wait_any ||
       (|fill_used_reg) || (|m_hit_valid) ||
       (req_count != {REQ_COUNT_W{1'b0}});
 

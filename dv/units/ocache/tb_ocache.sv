@@ -189,6 +189,10 @@ module tb;
   longint hits_possible = 0;
   longint hits_certain = 0;
   bit certain_hit[SLOTS];
+  // A walk that waited is looked up again later, and may then hit a line
+  // filled after its first lookup
+  bit possible_hit[SLOTS];
+  bit waited[SLOTS];
   longint filled_cycle[logic [LINE_W-1:0]];
   int filled_order[logic [LINE_W-1:0]];
   longint set_fills[int][$];
@@ -226,7 +230,16 @@ module tb;
           (set_fills[key].size() - 1 - order <= ((order < 3) ? 3 - order : (order == 3) ? 0 : 3));
     end
     if (possible) hits_possible++;
+    possible_hit[slot] = possible;
+    waited[slot] = 1'b0;
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.g_bank[0].bank.p2_wait) waited[dut.g_bank[0].bank.p2_slot_reg] = 1'b1;
+      if (dut.g_bank[1].bank.p2_wait) waited[dut.g_bank[1].bank.p2_slot_reg] = 1'b1;
+    end
+  end
 
   task automatic record_fill(input logic [LINE_W-1:0] line, input logic [MTAG_W-1:0] tag,
                              input logic [ERR_W-1:0] err);
@@ -278,15 +291,19 @@ module tb;
     if (rst_n && s_fill_valid && !s_fill_ready) fill_stalls <= fill_stalls + 1;
   end
 
+  // Random lookups from search slots only, when set
+  bit search_only = 1'b0;
+
   function automatic int pick_free_slot();
     int slot;
+    int range = search_only ? WALK : SLOTS;
     for (int attempt = 0; attempt < 8; attempt++) begin
-      slot = $urandom_range(SLOTS - 1);
+      slot = $urandom_range(range - 1);
       if (!pending[slot] && !offered[slot]) return slot;
     end
-    slot = $urandom_range(SLOTS - 1);
-    for (int step = 0; step < SLOTS; step++) begin
-      if (!pending[(slot+step)%SLOTS] && !offered[(slot+step)%SLOTS]) return (slot + step) % SLOTS;
+    slot = $urandom_range(range - 1);
+    for (int step = 0; step < range; step++) begin
+      if (!pending[(slot+step)%range] && !offered[(slot+step)%range]) return (slot + step) % range;
     end
     return -1;
   endfunction
@@ -371,6 +388,7 @@ module tb;
           default: fail($sformatf("slot %0d: error code %0d", slot, err));
         endcase
         if (certain_hit[slot]) hits_certain++;
+        if (waited[slot] && !possible_hit[slot] && filled_cycle.exists(line)) hits_possible++;
         pending[slot] = 1'b0;
         pending_count--;
       end
@@ -666,43 +684,88 @@ module tb;
     $display("storm mode %0d: %0d targets on one line, passed", mode, count);
   endtask
 
-  // More lines than MSHRs: the rest go direct, merges still merge, and
-  // direct reads leave nothing in the cache. Walk slots may take every MSHR.
+  // More walk lines than MSHRs: the rest wait without a read, a second
+  // lookup of a waiting line waits too, and once MSHRs free up every waiting
+  // line is read once through an MSHR and cached. Search lines go direct.
+  function automatic longint wait_count();
+    return dut.g_bank[0].bank.chk.stat_wait + dut.g_bank[1].bank.chk.stat_wait;
+  endfunction
+
   task automatic test_exhaust();
     logic [LINE_W-1:0] line;
     int count = BANK_MSHRS + 6;
     int slot = WALK;
+    longint waits_before;
     new_index(0);
     reset_counts();
     hold_returns = 1'b1;
+    waits_before = wait_count();
     for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), slot++);
     wait_accepted();
-    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS)
+    if (mshr_reads != BANK_MSHRS || direct_reads != 0)
       fail(
           $sformatf(
-          "exhaustion: %0d MSHR and %0d direct reads for %0d lines", mshr_reads, direct_reads, count
+          "exhaustion: %0d MSHR and %0d direct reads for %0d walk lines", mshr_reads, direct_reads, count
           ));
-    // A second lookup of an MSHR line merges; one of a direct line goes direct again
+    if (wait_count() == waits_before) fail("exhaustion: no walk miss waited");
+    // A second lookup of an MSHR line merges, one of a waiting line waits, a
+    // search miss goes direct
     directed(make_line(0, 0, 50), slot++);
     directed(make_line(0, (count - 1) % SETS, 50 + count - 1), slot++);
+    directed(make_line(0, (count + 1) % SETS, 50 + count + 1), 0);
     wait_accepted();
-    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS + 1)
+    if (mshr_reads != BANK_MSHRS || direct_reads != 1)
       fail($sformatf("exhaustion merge: %0d MSHR and %0d direct reads", mshr_reads, direct_reads));
     drain();
-    // Lines that went direct were not filled
+    if (mshr_reads != count)
+      fail($sformatf("exhaustion: %0d MSHR reads for %0d walk lines", mshr_reads, count));
+    // Every walk line was filled, the search line was not
     reset_counts();
     hit_mark = hit_events;
     for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), WALK + k);
     drain();
-    expect_hits("exhaustion", BANK_MSHRS);
+    expect_hits("exhaustion", count);
     for (int k = 0; k < count; k++) begin
       line = make_line(0, k % SETS, 50 + k);
-      if (k < BANK_MSHRS && reads_of_line.exists(line))
-        fail($sformatf("exhaustion: filled line %h read again", line));
-      if (k >= BANK_MSHRS && !reads_of_line.exists(line))
-        fail($sformatf("exhaustion: direct line %h was cached", line));
+      if (reads_of_line.exists(line)) fail($sformatf("exhaustion: filled line %h read again", line));
     end
-    $display("exhaustion: %0d MSHRs per bank, passed", BANK_MSHRS);
+    $display("exhaustion: %0d MSHRs per bank, %0d walk misses waited, passed", BANK_MSHRS,
+             wait_count() - waits_before);
+  endtask
+
+  // A group of walks on one line with every MSHR busy: all wait, and when an
+  // MSHR frees the group costs one read
+  function automatic longint again_merge_count();
+    return dut.g_bank[0].bank.chk.again_merged + dut.g_bank[1].bank.chk.again_merged;
+  endfunction
+
+  task automatic test_wait_group();
+    int bank = $urandom_range(1);
+    int group = (SLOTS / 2 < 40) ? SLOTS / 2 - BANK_MSHRS : 32;
+    logic [LINE_W-1:0] line = make_line(bank, 1 % SETS, 900);
+    longint merged_before = again_merge_count();
+    for (int offset = 0; offset < 3; offset++) begin
+      new_index(0);
+      reset_counts();
+      hold_returns = 1'b1;
+      for (int k = 0; k < BANK_MSHRS; k++) directed(make_line(bank, k % SETS, 800 + k), WALK + k);
+      wait_accepted();
+      for (int k = 0; k < group; k++) directed(line, WALK + BANK_MSHRS + k);
+      wait_accepted();
+      if (reads_of_line.exists(line))
+        fail($sformatf("wait group: line read with every MSHR busy"));
+      // Free one MSHR, or all of them
+      if (offset == 2) release_all();
+      else release_line(make_line(bank, offset % SETS, 800 + offset));
+      wait_cycles(offset * 3);
+      drain();
+      if (reads_of_line[line] != 1)
+        fail($sformatf("wait group: %0d reads for a group of %0d", reads_of_line[line], group));
+      if (mshr_reads != BANK_MSHRS + 1 || direct_reads != 0)
+        fail($sformatf("wait group: %0d MSHR and %0d direct reads", mshr_reads, direct_reads));
+    end
+    if (again_merge_count() == merged_before) fail("wait group: no waiting walk merged");
+    $display("wait group: %0d walks on one line, one read each time, passed", group);
   endtask
 
   function automatic int refused_count();
@@ -747,12 +810,12 @@ module tb;
       wait_accepted();
     end
 
-    // Walk misses take the reserved MSHRs, then find none
+    // Walk misses take the reserved MSHRs, then find none and wait
     for (int k = 0; k < RESERVE + 1; k++)
       directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
     wait_accepted();
     expect_mshr   = BANK_MSHRS;
-    expect_direct = RESERVE + 1;
+    expect_direct = RESERVE;
     if (mshr_reads != expect_mshr || direct_reads != expect_direct)
       fail($sformatf(
            "reserve, walk misses: %0d MSHR and %0d direct reads, expected %0d and %0d",
@@ -786,12 +849,14 @@ module tb;
            ));
     drain();
 
-    // Exactly the MSHR lines were cached
+    // Exactly the MSHR lines were cached, the waiting walk's line among them
     reset_counts();
+    hit_mark = hit_events;
     for (int k = 0; k < search_lines; k++) directed(make_line(bank, k % SETS, 300 + k), k);
-    for (int k = 0; k < RESERVE; k++) directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
+    for (int k = 0; k < RESERVE + 1; k++)
+      directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
     drain();
-    expect_hits("reserve", BANK_MSHRS);
+    expect_hits("reserve", BANK_MSHRS + 1);
     if (mshr_reads + direct_reads != 0)
       fail($sformatf("reserve: %0d reads for lines that were filled", mshr_reads + direct_reads));
 
@@ -1078,15 +1143,19 @@ module tb;
     set_base = 0;
     set_range = SETS;
     issue_rate = '{100, 100};
-    latency_min = 10;
-    latency_max = 30;
+    // Search slots only, as walk misses wait for MSHRs; at the small sizes
+    // they are few, so the latency is cut to keep enough reads in flight
+    latency_min = (WALK < 256) ? 2 : 10;
+    latency_max = (WALK < 256) ? 8 : 30;
     mem_ready_rate = 100;
+    search_only = 1'b1;
     wait_cycles(200);
     start_reads = mshr_reads + direct_reads;
     start_cycle = cycle;
     wait_cycles(3000);
     rate = real'(mshr_reads + direct_reads - start_reads) / real'(cycle - start_cycle);
     drain();
+    search_only = 1'b0;
     mem_ready_rate = 80;
     latency_min = 1;
     latency_max = 40;
@@ -1139,6 +1208,7 @@ module tb;
     end
     if (test_name == "all" || test_name == "exhaust") test_exhaust();
     if (test_name == "all" || test_name == "reserve") test_reserve();
+    if (test_name == "all" || test_name == "wait_group") test_wait_group();
     if (test_name == "all" || test_name == "same_set") test_same_set();
     if (test_name == "all" || test_name == "one_lane") test_one_lane();
     if (test_name == "all" || test_name == "fill_then_hit") test_fill_then_hit();
