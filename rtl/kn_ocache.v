@@ -1,11 +1,13 @@
 // Bucket cache: two banks, four-way tags, 64 MSHRs with chained targets
 //
-// Each bank takes the lookups of its half of the lines (line bit 0) and owns
-// half of the MSHRs. Line returns are steered by tag: MSHR reads go to the
-// fill buffer of the bank named by bit 0 of the MSHR number, direct reads
-// straight to a response buffer. Each lane of the switch takes the bank hit
-// queues of its own lane, the two target walkers and the direct buffer, with
-// round-robin priority, so a source that loses only waits.
+// Each bank takes the lookups of its half of the lines (line bit 0), owns
+// half of the MSHRs and sends its own line reads, so the cache issues up to
+// two reads a cycle. A lookup enters its bank only with a place reserved in
+// the cluster's queue for its line's port. Line returns are steered by tag:
+// MSHR reads go to the fill buffer of the bank named by bit 0 of the MSHR
+// number, direct reads straight to a response buffer. Each lane of the
+// switch takes the bank hit queues of its own lane, the two target walkers
+// and the direct buffer, with round-robin priority.
 `include "kn_defs.vh"
 
 module kn_ocache #(
@@ -29,11 +31,17 @@ module kn_ocache #(
     output wire [        2*SLOT_W-1:0] m_rsp_slot,
     output wire [2*`KN_MEM_DATA_W-1:0] m_rsp_data,
     output wire [    2*`KN_MERR_W-1:0] m_rsp_err,
-    // miss and direct reads
-    output wire                        m_mem_valid,
-    input  wire                        m_mem_ready,
-    output wire [      `KN_LINE_W-1:0] m_mem_line,
-    output wire [      `KN_MTAG_W-1:0] m_mem_tag,
+    // port queue reservations, one per bank
+    input  wire [       `KN_PORTS-1:0] rsv_room,
+    output wire [                 1:0] rsv_valid,
+    output wire [                 3:0] rsv_port,
+    output wire [                 1:0] rel_valid,
+    output wire [                 3:0] rel_port,
+    // miss and direct reads, one stream per bank
+    output wire [                 1:0] m_mem_valid,
+    input  wire [                 1:0] m_mem_ready,
+    output wire [    2*`KN_LINE_W-1:0] m_mem_line,
+    output wire [    2*`KN_MTAG_W-1:0] m_mem_tag,
     // line returns (tag kinds MSHR and DIRECT)
     input  wire                        s_fill_valid,
     output wire                        s_fill_ready,
@@ -52,6 +60,7 @@ module kn_ocache #(
   localparam SOURCE_W = 3;
   localparam DIRECT_W = SLOT_W + DATA_W + ERR_W;
   localparam OUTSTANDING_W = SLOT_W + 1;
+  localparam [OUTSTANDING_W-1:0] ONE = 1;
 
   genvar b;
   genvar l;
@@ -76,10 +85,9 @@ module kn_ocache #(
 
   // Banks
   wire [           1:0] bank_lk_ready;
+  wire [           1:0] bank_rsv_valid;
+  wire [           1:0] bank_rel_valid;
   wire [           1:0] request_valid;
-  wire [           1:0] request_ready;
-  wire [`KN_LINE_W-1:0] request_line  [0:1];
-  wire [`KN_MTAG_W-1:0] request_tag   [0:1];
   wire [           1:0] hit_valid     [0:1];
   wire [           1:0] hit_ready     [0:1];
   wire [  2*SLOT_W-1:0] hit_slot      [0:1];
@@ -112,10 +120,15 @@ module kn_ocache #(
           .s_fill_mshr   ({1'b0, fill_index[INDEX_W-1:1]}),
           .s_fill_data   (s_fill_data),
           .s_fill_err    (fill_err),
+          .rsv_room      (rsv_room),
+          .rsv_valid     (bank_rsv_valid[b]),
+          .rsv_port      (rsv_port[b*2+:2]),
+          .rel_valid     (bank_rel_valid[b]),
+          .rel_port      (rel_port[b*2+:2]),
           .m_req_valid   (request_valid[b]),
-          .m_req_ready   (request_ready[b]),
-          .m_req_line    (request_line[b]),
-          .m_req_tag     (request_tag[b]),
+          .m_req_ready   (m_mem_ready[b]),
+          .m_req_line    (m_mem_line[b*`KN_LINE_W+:`KN_LINE_W]),
+          .m_req_tag     (m_mem_tag[b*`KN_MTAG_W+:`KN_MTAG_W]),
           .m_hit_valid   (hit_valid[b]),
           .m_hit_ready   (hit_ready[b]),
           .m_hit_slot    (hit_slot[b]),
@@ -131,7 +144,10 @@ module kn_ocache #(
     end
   endgenerate
 
-  assign s_lk_ready = rst_n ? bank_lk_ready : 2'b00;
+  assign s_lk_ready  = rst_n ? bank_lk_ready : 2'b00;
+  assign rsv_valid   = rst_n ? bank_rsv_valid : 2'b00;
+  assign rel_valid   = rst_n ? bank_rel_valid : 2'b00;
+  assign m_mem_valid = rst_n ? request_valid : 2'b00;
 
   // Direct responses
   wire              direct_valid;
@@ -161,49 +177,24 @@ module kn_ocache #(
 
   wire                  unused_direct_count = |direct_count;
 
-  // Line reads from the two banks, alternating when both wait
-  reg                   mem_valid_reg;
-  reg  [`KN_LINE_W-1:0] mem_line_reg;
-  reg  [`KN_MTAG_W-1:0] mem_tag_reg;
-  reg                   mem_prefer_reg;
-
-  wire                  mem_load = !mem_valid_reg || m_mem_ready;
-  wire                  mem_pick = (request_valid == 2'b11) ? mem_prefer_reg : request_valid[1];
-  wire                  mem_take = mem_load && (|request_valid);
-
-  assign request_ready[0] = mem_take && !mem_pick;
-  assign request_ready[1] = mem_take && mem_pick;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mem_valid_reg  <= 1'b0;
-      mem_prefer_reg <= 1'b0;
-    end else begin
-      if (mem_load) mem_valid_reg <= |request_valid;
-      if (mem_take) mem_prefer_reg <= !mem_pick;
-    end
-    if (mem_take) begin
-      mem_line_reg <= request_line[mem_pick];
-      mem_tag_reg  <= request_tag[mem_pick];
-    end
-  end
-
-  assign m_mem_valid = rst_n && mem_valid_reg;
-  assign m_mem_line  = mem_line_reg;
-  assign m_mem_tag   = mem_tag_reg;
-
   // Direct reads in flight
   reg [OUTSTANDING_W-1:0] direct_outstanding_reg;
-  wire direct_sent = m_mem_valid && m_mem_ready && (m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT);
+  wire [1:0] direct_sent;
   wire direct_back = s_fill_valid && s_fill_ready && fill_to_direct;
+
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_direct_sent
+      assign direct_sent[b] = m_mem_valid[b] && m_mem_ready[b] &&
+          (m_mem_tag[b*`KN_MTAG_W+`KN_MTAG_KIND_LO+:2] == `KN_MTAG_DIRECT);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       direct_outstanding_reg <= {OUTSTANDING_W{1'b0}};
-    end else if (direct_sent && !direct_back) begin
-      direct_outstanding_reg <= direct_outstanding_reg + 1'b1;
-    end else if (direct_back && !direct_sent) begin
-      direct_outstanding_reg <= direct_outstanding_reg - 1'b1;
+    end else begin
+      direct_outstanding_reg <= direct_outstanding_reg + (direct_sent[0] ? ONE : 0) +
+          (direct_sent[1] ? ONE : 0) - (direct_back ? ONE : 0);
     end
   end
 
@@ -301,7 +292,7 @@ module kn_ocache #(
   assign target_ready[1] = lane_grant[0][3] || lane_grant[1][3];
   assign direct_ready_out = lane_grant[0][4] || lane_grant[1][4];
 
-  assign busy = (|bank_busy) || direct_valid || mem_valid_reg ||
+  assign busy = (|bank_busy) || direct_valid ||
       (direct_outstanding_reg != {OUTSTANDING_W{1'b0}}) || rsp_valid_reg[0] || rsp_valid_reg[1];
 
 endmodule

@@ -35,6 +35,12 @@ module kn_ocache_bank #(
     input  wire [      `KN_MTAG_W-3:0] s_fill_mshr,
     input  wire [  `KN_MEM_DATA_W-1:0] s_fill_data,
     input  wire [      `KN_MERR_W-1:0] s_fill_err,
+    // port queue reservations
+    input  wire [       `KN_PORTS-1:0] rsv_room,
+    output wire                        rsv_valid,
+    output wire [                 1:0] rsv_port,
+    output wire                        rel_valid,
+    output wire [                 1:0] rel_port,
     // miss and direct reads
     output wire                        m_req_valid,
     input  wire                        m_req_ready,
@@ -69,7 +75,6 @@ module kn_ocache_bank #(
   localparam BANK_MSHRS = (MSHRS / 2 > 0) ? MSHRS / 2 : 1;
   localparam MSHR_W = (BANK_MSHRS > 1) ? $clog2(BANK_MSHRS) : 1;
   localparam FREE_W = $clog2(BANK_MSHRS + 1);
-  localparam integer FREE_ALL = BANK_MSHRS;
   localparam integer FREE_KEEP = (RESERVE < BANK_MSHRS) ? RESERVE : BANK_MSHRS;
 
   // Fill buffer entries, hit queue and request queue depths
@@ -108,21 +113,13 @@ module kn_ocache_bank #(
   wire fill_accept = s_fill_valid && s_fill_ready;
   assign s_fill_ready = !(&fill_used_reg);
 
-  // MSHRs
-  reg  [      BANK_MSHRS-1:0] mshr_valid_reg;
-  reg  [           KEY_W-1:0] mshr_key_reg                        [0:BANK_MSHRS-1];
-  reg  [          SLOT_W-1:0] mshr_head_reg                       [0:BANK_MSHRS-1];
-  reg  [          SLOT_W-1:0] mshr_tail_reg                       [0:BANK_MSHRS-1];
-
-  wire [          MSHR_W-1:0] fill_mshr = s_fill_mshr[MSHR_W-1:0];
-
-  // Flat view of the MSHR lines for the checker
+  // MSHR view for the checker and the wait list
+  wire [      BANK_MSHRS-1:0] mshr_valid;
   wire [BANK_MSHRS*KEY_W-1:0] mshr_keys;
-  generate
-    for (w = 0; w < BANK_MSHRS; w = w + 1) begin : g_mshr_key
-      assign mshr_keys[w*KEY_W+:KEY_W] = mshr_key_reg[w];
-    end
-  endgenerate
+  wire [      BANK_MSHRS-1:0] mshr_match;
+  wire [          FREE_W-1:0] free_count;
+  wire [           KEY_W-1:0] fill_key;
+  wire [          MSHR_W-1:0] fill_mshr = s_fill_mshr[MSHR_W-1:0];
 
   always @(posedge clk) begin
     if (fill_accept) begin
@@ -149,7 +146,7 @@ module kn_ocache_bank #(
       .rst_n  (rst_n),
       .s_valid(fill_accept),
       .s_ready(inject_ready),
-      .s_data ({fill_free_index, mshr_key_reg[fill_mshr], s_fill_err == `KN_MERR_OK}),
+      .s_data ({fill_free_index, fill_key, s_fill_err == `KN_MERR_OK}),
       .m_valid(inject_valid),
       .m_ready(inject_valid),
       .m_data ({inject_index, inject_key, inject_good}),
@@ -162,6 +159,7 @@ module kn_ocache_bank #(
   reg  [      SET_W-1:0] p1_set_reg;
   reg  [      TAG_W-1:0] p1_tag_reg;
   reg  [     SLOT_W-1:0] p1_slot_reg;
+  reg  [            1:0] p1_port_reg;
   reg  [     FILL_W-1:0] p1_fill_index_reg;
   reg  [            1:0] p1_way_reg;
   reg  [       WAYS-1:0] p1_ways_valid_reg;
@@ -172,6 +170,7 @@ module kn_ocache_bank #(
   reg  [      SET_W-1:0] p2_set_reg;
   reg  [      TAG_W-1:0] p2_tag_reg;
   reg  [     SLOT_W-1:0] p2_slot_reg;
+  reg  [            1:0] p2_port_reg;
   reg  [     FILL_W-1:0] p2_fill_index_reg;
   reg  [            1:0] p2_way_reg;
   reg  [     MSHR_W-1:0] p2_close_index_reg;
@@ -213,17 +212,30 @@ module kn_ocache_bank #(
   reg               p1_again_reg;
   reg               p2_again_reg;
   reg               again_turn_reg;
-  reg  [FREE_W-1:0] free_count_reg;
 
   wire [FREE_W-1:0] again_in_flight = {{(FREE_W - 1) {1'b0}}, p1_again_reg} +
       {{(FREE_W - 1) {1'b0}}, p2_again_reg};
-  wire again_claim = wait_valid && (free_count_reg > again_in_flight);
+  wire again_claim = wait_valid && (free_count > again_in_flight);
+  //
+  // Every lookup also needs a place reserved in the queue of its line's
+  // port, taken as it enters, so that a miss never waits on a full port
+  // queue after the tag stage.
+  wire [`KN_LINE_W-1:0] wait_line = {wait_key, BANK_BIT};
+  wire [1:0] lookup_port = `KN_PORT_FOLD(s_lk_line);
+  wire [1:0] wait_port = `KN_PORT_FOLD(wait_line);
+  wire lookup_room = rsv_room[lookup_port];
+  wire again_room = wait_valid && rsv_room[wait_port];
+  wire again_first = again_room && again_claim && again_turn_reg;
+
   wire p0_fill = inject_valid;
   wire p0_open = !p0_fill && credit_ok;
-  assign s_lk_ready = p0_open && !(again_claim && again_turn_reg);
+  assign s_lk_ready = p0_open && lookup_room && !again_first;
   wire             p0_lookup = s_lk_valid && s_lk_ready;
-  wire             p0_again = p0_open && wait_valid && (!s_lk_valid || (again_claim && again_turn_reg));
+  wire             p0_again = p0_open && again_room && (again_first || !(s_lk_valid && lookup_room));
   wire             p0_valid = p0_fill || p0_lookup || p0_again;
+
+  assign rsv_valid = p0_lookup || p0_again;
+  assign rsv_port  = p0_again ? wait_port : lookup_port;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -321,6 +333,7 @@ module kn_ocache_bank #(
     p1_set_reg        <= p0_set;
     p1_tag_reg        <= p0_tag;
     p1_slot_reg       <= p0_again ? wait_slot : s_lk_slot;
+    p1_port_reg       <= rsv_port;
     p1_fill_index_reg <= inject_index;
     p1_way_reg        <= p0_victim;
     // A lookup in the cycle of an invalidate already sees the cache empty
@@ -353,6 +366,7 @@ module kn_ocache_bank #(
     p2_set_reg         <= p1_set_reg;
     p2_tag_reg         <= p1_tag_reg;
     p2_slot_reg        <= p1_slot_reg;
+    p2_port_reg        <= p1_port_reg;
     p2_fill_index_reg  <= p1_fill_index_reg;
     p2_way_reg         <= p1_fill_reg ? p1_way_reg : p1_hit_way;
     p2_close_index_reg <= fill_mshr_reg[p1_fill_index_reg];
@@ -378,89 +392,51 @@ module kn_ocache_bank #(
       .rdata(data_rdata)
   );
 
-  // MSHR search for a miss. The line was compared with every MSHR in the
-  // compare stage (below), so only the registered match is used here.
-  wire [     KEY_W-1:0] p2_key = {p2_tag_reg, p2_set_reg};
-  reg  [BANK_MSHRS-1:0] mshr_match;
-  reg  [BANK_MSHRS-1:0] p2_match_reg;
-  reg  [    MSHR_W-1:0] free_index;
-  reg  [    SLOT_W-1:0] match_head;
-  always @* begin
-    mshr_match = p2_match_reg;
-    match_head = {SLOT_W{1'b0}};
-    free_index = {MSHR_W{1'b0}};
-    for (i = 0; i < BANK_MSHRS; i = i + 1) begin
-      if (mshr_match[i]) match_head = match_head | mshr_head_reg[i];
-    end
-    for (i = BANK_MSHRS - 1; i >= 0; i = i - 1) begin
-      if (!mshr_valid_reg[i]) free_index = i[MSHR_W-1:0];
-    end
-  end
-
-  // Free MSHRs, counted so that the reserve test is one registered compare
-  reg               search_room_reg;
-
-  wire              p2_walk = p2_slot_reg[SLOT_W-1];
-  wire              any_match = |mshr_match;
-  wire              any_free = !(&mshr_valid_reg);
-  wire              may_allocate = any_free && (p2_walk || search_room_reg);
-  wire              p2_merge = p2_miss && any_match;
-  wire              p2_allocate = p2_miss && !any_match && may_allocate;
-  wire              p2_wait = p2_miss && !any_match && !may_allocate && p2_walk;
-  wire              p2_direct = p2_miss && !any_match && !may_allocate && !p2_walk;
-  wire [MSHR_W-1:0] close_index = p2_close_index_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mshr_valid_reg <= {BANK_MSHRS{1'b0}};
-    end else begin
-      if (p2_allocate) mshr_valid_reg[free_index] <= 1'b1;
-      if (p2_close) mshr_valid_reg[close_index] <= 1'b0;
-    end
-  end
-
-  wire [FREE_W-1:0] free_count_next = (p2_close && !p2_allocate) ? free_count_reg + 1'b1 :
-      (p2_allocate && !p2_close) ? free_count_reg - 1'b1 : free_count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_count_reg  <= FREE_ALL[FREE_W-1:0];
-      search_room_reg <= FREE_ALL > FREE_KEEP;
-    end else begin
-      free_count_reg  <= free_count_next;
-      search_room_reg <= {1'b0, free_count_next} > FREE_KEEP[FREE_W:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p2_allocate) begin
-      mshr_key_reg[free_index]  <= p2_key;
-      mshr_head_reg[free_index] <= p2_slot_reg;
-      mshr_tail_reg[free_index] <= p2_slot_reg;
-    end
-    for (i = 0; i < BANK_MSHRS; i = i + 1) begin
-      if (p2_merge && mshr_match[i]) mshr_head_reg[i] <= p2_slot_reg;
-    end
-  end
-
-  // The compare for the operation in the compare stage. The one ahead of it
-  // updates the MSHRs in this cycle, so its allocation of the same line and
-  // its closing of an MSHR are folded in, and the registered match equals a
-  // search of the MSHRs as they stand one cycle later.
+  // Misses
   wire [KEY_W-1:0] p1_key = {p1_tag_reg, p1_set_reg};
-  wire same_line_ahead = p2_allocate && (p2_key == p1_key);
-  reg [BANK_MSHRS-1:0] p1_match;
-  always @* begin
-    for (i = 0; i < BANK_MSHRS; i = i + 1) begin
-      p1_match[i] = (mshr_valid_reg[i] && (mshr_key_reg[i] == p1_key) &&
-                     !(p2_close && (close_index == i[MSHR_W-1:0]))) ||
-          (same_line_ahead && (free_index == i[MSHR_W-1:0]));
-    end
-  end
+  wire [KEY_W-1:0] p2_key = {p2_tag_reg, p2_set_reg};
+  wire p2_walk = p2_slot_reg[SLOT_W-1];
+  wire p2_merge;
+  wire p2_allocate;
+  wire p2_wait;
+  wire p2_direct;
+  wire [MSHR_W-1:0] free_index;
+  wire [SLOT_W-1:0] match_head;
+  wire [SLOT_W-1:0] close_head;
+  wire [SLOT_W-1:0] close_tail;
 
-  always @(posedge clk) begin
-    p2_match_reg <= p1_match;
-  end
+  kn_ocache_mshr #(
+      .BANK_MSHRS(BANK_MSHRS),
+      .KEY_W     (KEY_W),
+      .SLOT_W    (SLOT_W),
+      .RESERVE   (RESERVE),
+      .MSHR_W    (MSHR_W),
+      .FREE_W    (FREE_W)
+  ) mshrs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fill_mshr     (fill_mshr),
+      .fill_key      (fill_key),
+      .p1_key        (p1_key),
+      .p2_miss       (p2_miss),
+      .p2_walk       (p2_walk),
+      .p2_key        (p2_key),
+      .p2_slot       (p2_slot_reg),
+      .p2_close      (p2_close),
+      .p2_close_index(p2_close_index_reg),
+      .p2_merge      (p2_merge),
+      .p2_allocate   (p2_allocate),
+      .p2_wait       (p2_wait),
+      .p2_direct     (p2_direct),
+      .free_index    (free_index),
+      .match_head    (match_head),
+      .close_head    (close_head),
+      .close_tail    (close_tail),
+      .free_count    (free_count),
+      .valid         (mshr_valid),
+      .keys          (mshr_keys),
+      .match         (mshr_match)
+  );
 
   // Line reads: a new MSHR or a direct read for the slot
   wire [MSHR_W:0] mshr_number = {free_index, BANK_BIT};
@@ -471,6 +447,22 @@ module kn_ocache_bank #(
   wire [`KN_MTAG_W-1:0] request_tag = {p2_direct ? `KN_MTAG_DIRECT : `KN_MTAG_MSHR, request_index};
   wire req_push = p2_allocate || p2_direct;
   wire req_ready;
+
+  // A lookup that leaves without a line read gives its place back
+  reg rel_valid_reg;
+  reg [1:0] rel_port_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_valid_reg <= 1'b0;
+    end else begin
+      rel_valid_reg <= p2_lookup && !req_push;
+    end
+    rel_port_reg <= p2_port_reg;
+  end
+
+  assign rel_valid = rel_valid_reg;
+  assign rel_port  = rel_port_reg;
 
   kn_fifo #(
       .WIDTH(REQ_W),
@@ -488,9 +480,7 @@ module kn_ocache_bank #(
   );
 
   // Closed chains wait here for the walker
-  wire [CHAIN_W-1:0] chain_in = {
-    mshr_head_reg[close_index], mshr_tail_reg[close_index], p2_fill_index_reg, p2_fill_err_reg
-  };
+  wire [CHAIN_W-1:0] chain_in = {close_head, close_tail, p2_fill_index_reg, p2_fill_err_reg};
   wire chain_valid;
   wire chain_ready;
   wire [2:0] chain_count;
@@ -606,12 +596,12 @@ module kn_ocache_bank #(
   // Queue readies are covered by the credits; the line's bank bit is this
   // bank; the MSHR view serves the checker
   wire unused = &{1'b0, inject_ready, inject_count, req_ready, chain_ready, chain_count, hit_ready,
-      s_lk_line[0], s_fill_mshr, mshr_keys};
+      s_fill_mshr, mshr_keys, mshr_match};
 
   assign event_hit = p3_hit_reg;
 
-  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid_reg) || wait_any ||
+  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) || wait_any ||
       (|fill_used_reg) || (|m_hit_valid) ||
-      (req_count != {REQ_COUNT_W{1'b0}});
+      rel_valid_reg || (req_count != {REQ_COUNT_W{1'b0}});
 
 endmodule

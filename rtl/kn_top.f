@@ -25,6 +25,7 @@ kn_ctx.v
 kn_occ_lane.v
 kn_occ.v
 kn_ocache_chain.v
+kn_ocache_mshr.v
 kn_ocache_bank.v
 kn_ocache.v
 kn_loc_walk_expand.v

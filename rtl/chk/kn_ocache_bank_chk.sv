@@ -218,8 +218,31 @@ module kn_ocache_bank_chk #(
   longint stat_free = 0;
   longint last_direct[logic [KEY_W-1:0]];
 
+  // The counts can be limited to a window of clock cycles counted from the
+  // start of the run (+ocache_stats_from, +ocache_stats_to), for instance a
+  // performance test's measuring window, and are then printed at its end
+  longint stat_from = 0;
+  longint stat_to = 0;
+  longint stat_clock = 0;
+  bit stat_printed = 1'b0;
+
+  initial begin
+    void'($value$plusargs("ocache_stats_from=%d", stat_from));
+    void'($value$plusargs("ocache_stats_to=%d", stat_to));
+  end
+
+  wire stat_window = stat_clock >= stat_from && (stat_to == 0 || stat_clock < stat_to);
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    stat_clock <= stat_clock + 1;
+    if (stat_to != 0 && stat_clock == stat_to) begin
+      print_stats();
+      stat_printed = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && stat_window) begin
       stat_cycles <= stat_cycles + 1;
       stat_free   <= stat_free + longint'(free_mshrs);
       if (p2_read) stat_hit[p2_walk] <= stat_hit[p2_walk] + 1;
@@ -237,6 +260,10 @@ module kn_ocache_bank_chk #(
   end
 
   final begin
+    if (!stat_printed) print_stats();
+  end
+
+  function automatic void print_stats();
     if ($test$plusargs("ocache_stats") && stat_cycles != 0)
       $display(
           "%m: search hit %0d merge %0d allocate %0d direct %0d (repeated %0d); walk hit %0d merge %0d allocate %0d direct %0d (repeated %0d) wait %0d again %0d; mean free MSHRs %0.1f",
@@ -254,7 +281,7 @@ module kn_ocache_bank_chk #(
           stat_again,
           real'(stat_free) / real'(stat_cycles)
       );
-  end
+  endfunction
 
   // Cover: a fill takes the way that a hit still in the pipeline reads
   wire victim_read_next = p1_valid && !p1_fill && (|p1_hit_ways) && p1_set == p0_set &&

@@ -13,10 +13,15 @@ module kn_ocache_chk #(
     input [      2*SLOT_W-1:0] s_lk_slot,
     input [               1:0] m_rsp_valid,
     input [      2*SLOT_W-1:0] m_rsp_slot,
-    input                      m_mem_valid,
-    input                      m_mem_ready,
-    input [    `KN_LINE_W-1:0] m_mem_line,
-    input [    `KN_MTAG_W-1:0] m_mem_tag,
+    input [     `KN_PORTS-1:0] rsv_room,
+    input [               1:0] rsv_valid,
+    input [               3:0] rsv_port,
+    input [               1:0] rel_valid,
+    input [               3:0] rel_port,
+    input [               1:0] m_mem_valid,
+    input [               1:0] m_mem_ready,
+    input [  2*`KN_LINE_W-1:0] m_mem_line,
+    input [  2*`KN_MTAG_W-1:0] m_mem_tag,
     input                      s_fill_valid,
     input                      s_fill_ready,
     input [    `KN_MTAG_W-1:0] s_fill_tag,
@@ -57,15 +62,95 @@ module kn_ocache_chk #(
     end
   endgenerate
 
-  kn_hs_chk #(
-      .WIDTH(`KN_LINE_W + `KN_MTAG_W)
-  ) memory_handshake (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(m_mem_valid),
-      .ready(m_mem_ready),
-      .data ({m_mem_line, m_mem_tag})
-  );
+  // Line reads: handshakes, tags, and the reservation each one uses. Every
+  // place a lookup reserves is used by exactly one read of its bank on that
+  // port or given back exactly once, so the places held per bank and port
+  // never go below zero and are all back when the cache is idle.
+  int held[2][`KN_PORTS];
+  wire [`KN_LINE_W-1:0] read_line[0:1];
+  wire [`KN_MTAG_W-1:0] read_tag[0:1];
+  wire [1:0] read_port[0:1];
+  wire [1:0] read_fire = m_mem_valid & m_mem_ready;
+
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_read
+      assign read_line[b] = m_mem_line[b*`KN_LINE_W+:`KN_LINE_W];
+      assign read_tag[b]  = m_mem_tag[b*`KN_MTAG_W+:`KN_MTAG_W];
+      assign read_port[b] = `KN_PORT_FOLD(read_line[b]);
+
+      kn_hs_chk #(
+          .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+      ) memory_handshake (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(m_mem_valid[b]),
+          .ready(m_mem_ready[b]),
+          .data ({read_line[b], read_tag[b]})
+      );
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_mem_valid[b] && read_tag[b][`KN_MTAG_KIND] == `KN_MTAG_MSHR |->
+          read_tag[b][`KN_MTAG_INDEX] < MSHRS && read_tag[b][0] == b && read_line[b][0] == b)
+      else $error("kn_ocache_chk: bank %0d MSHR read with tag %h for line %h", b, read_tag[b],
+                  read_line[b]);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_mem_valid[b] |-> read_tag[b][`KN_MTAG_KIND] == `KN_MTAG_MSHR ||
+          read_tag[b][`KN_MTAG_KIND] == `KN_MTAG_DIRECT)
+      else $error("kn_ocache_chk: line read of kind %0d", read_tag[b][`KN_MTAG_KIND]);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rsv_valid[b] |-> rsv_room[rsv_port[b*2+:2]])
+      else $error("kn_ocache_chk: bank %0d reserves on port %0d without room", b, rsv_port[b*2+:2]);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_fire[b] |-> held[b][read_port[b]] > 0)
+      else $error("kn_ocache_chk: bank %0d reads on port %0d with no place reserved", b,
+                  read_port[b]);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rel_valid[b] |-> held[b][rel_port[b*2+:2]] > 0)
+      else $error("kn_ocache_chk: bank %0d gives back a place on port %0d it does not hold", b,
+                  rel_port[b*2+:2]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < 2; bank++)
+        for (int port = 0; port < `KN_PORTS; port++) held[bank][port] <= 0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++)
+        for (int port = 0; port < `KN_PORTS; port++)
+          held[bank][port] <= held[bank][port] +
+              int'(rsv_valid[bank] && rsv_port[bank*2+:2] == port) -
+              int'(rel_valid[bank] && rel_port[bank*2+:2] == port) -
+              int'(read_fire[bank] && read_port[bank] == port);
+    end
+  end
+
+  // Sampled like any signal, so the assertion sees the count of its own cycle
+  bit nothing_held;
+
+  always_comb begin
+    nothing_held = 1'b1;
+    for (int bank = 0; bank < 2; bank++)
+      for (int port = 0; port < `KN_PORTS; port++) if (held[bank][port] != 0) nothing_held = 1'b0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> nothing_held)
+  else $error("kn_ocache_chk: places still reserved with the cache idle");
+
+  // Reservations used and given back, for the testbench
+  longint reservations = 0;
+  longint releases = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reservations <= reservations + longint'(rsv_valid[0]) + longint'(rsv_valid[1]);
+      releases <= releases + longint'(rel_valid[0]) + longint'(rel_valid[1]);
+    end
+  end
 
   kn_hs_chk #(
       .WIDTH(`KN_MTAG_W + `KN_MEM_DATA_W + `KN_MERR_W)
@@ -79,19 +164,9 @@ module kn_ocache_chk #(
 
   // Reset: no valid or ready output while rst_n is low
   assert property (@(posedge clk) !rst_n |->
-      s_lk_ready == 2'b00 && m_rsp_valid == 2'b00 && !m_mem_valid && !s_fill_ready)
+      s_lk_ready == 2'b00 && m_rsp_valid == 2'b00 && m_mem_valid == 2'b00 && !s_fill_ready &&
+      rsv_valid == 2'b00 && rel_valid == 2'b00)
   else $error("kn_ocache_chk: valid or ready output high in reset");
-
-  // Line reads: MSHR numbers in range, bank in bit 0, only kinds MSHR and DIRECT
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_valid && m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR |->
-      m_mem_tag[`KN_MTAG_INDEX] < MSHRS && m_mem_tag[0] == m_mem_line[0])
-  else $error("kn_ocache_chk: MSHR read with tag %h for line %h", m_mem_tag, m_mem_line);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_mem_valid |-> m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR ||
-      m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT)
-  else $error("kn_ocache_chk: line read of kind %0d", m_mem_tag[`KN_MTAG_KIND]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       s_fill_valid |-> s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR ||
@@ -162,6 +237,11 @@ bind kn_ocache kn_ocache_chk #(
     .s_lk_slot         (s_lk_slot),
     .m_rsp_valid       (m_rsp_valid),
     .m_rsp_slot        (m_rsp_slot),
+    .rsv_room          (rsv_room),
+    .rsv_valid         (rsv_valid),
+    .rsv_port          (rsv_port),
+    .rel_valid         (rel_valid),
+    .rel_port          (rel_port),
     .m_mem_valid       (m_mem_valid),
     .m_mem_ready       (m_mem_ready),
     .m_mem_line        (m_mem_line),
@@ -209,13 +289,13 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .p2_merge     (p2_merge),
     .p2_close     (p2_close),
     .p2_key       (p2_key),
-    .mshr_valid   (mshr_valid_reg),
+    .mshr_valid   (mshr_valid),
     .fill_accept  (fill_accept),
     .fill_mshr    (6'(fill_mshr)),
     .mshr_keys    (mshr_keys),
-    .p2_match     (p2_match_reg),
+    .p2_match     (mshr_match),
     .p2_walk      (p2_walk),
-    .free_count   (7'(free_count_reg)),
+    .free_count   (7'(free_count)),
     .hit_push     (hit_push),
     .hit_ready    ({g_hit[1].hit_fifo.s_ready, g_hit[0].hit_fifo.s_ready}),
     .req_push     (req_push),

@@ -50,10 +50,15 @@ module tb;
   wire  [2*SLOT_W-1:0] m_rsp_slot;
   wire  [2*DATA_W-1:0] m_rsp_data;
   wire  [ 2*ERR_W-1:0] m_rsp_err;
-  wire                 m_mem_valid;
-  logic                m_mem_ready = 1'b0;
-  wire  [  LINE_W-1:0] m_mem_line;
-  wire  [  MTAG_W-1:0] m_mem_tag;
+  logic [         3:0] rsv_room = '0;
+  wire  [         1:0] rsv_valid;
+  wire  [         3:0] rsv_port;
+  wire  [         1:0] rel_valid;
+  wire  [         3:0] rel_port;
+  wire  [         1:0] m_mem_valid;
+  logic [         1:0] m_mem_ready = '0;
+  wire  [2*LINE_W-1:0] m_mem_line;
+  wire  [2*MTAG_W-1:0] m_mem_tag;
   logic                s_fill_valid = 1'b0;
   wire                 s_fill_ready;
   logic [  MTAG_W-1:0] s_fill_tag = '0;
@@ -79,6 +84,11 @@ module tb;
       .m_rsp_slot  (m_rsp_slot),
       .m_rsp_data  (m_rsp_data),
       .m_rsp_err   (m_rsp_err),
+      .rsv_room    (rsv_room),
+      .rsv_valid   (rsv_valid),
+      .rsv_port    (rsv_port),
+      .rel_valid   (rel_valid),
+      .rel_port    (rel_port),
       .m_mem_valid (m_mem_valid),
       .m_mem_ready (m_mem_ready),
       .m_mem_line  (m_mem_line),
@@ -169,9 +179,13 @@ module tb;
   int reads_of_line[logic [LINE_W-1:0]];
 
   logic [1:0] lk_fire;
-  logic mem_fire;
-  logic [LINE_W-1:0] mem_fire_line;
-  logic [MTAG_W-1:0] mem_fire_tag;
+  logic [1:0] mem_fire;
+  logic [LINE_W-1:0] mem_fire_line[2];
+  logic [MTAG_W-1:0] mem_fire_tag[2];
+  logic [1:0] rsv_fire;
+  logic [1:0] rsv_fire_port[2];
+  logic [1:0] rel_fire;
+  logic [1:0] rel_fire_port[2];
   logic fill_fire;
   longint fill_stalls = 0;
 
@@ -284,9 +298,15 @@ module tb;
 
   always @(posedge clk) begin
     lk_fire <= s_lk_valid & s_lk_ready;
-    mem_fire <= m_mem_valid && m_mem_ready;
-    mem_fire_line <= m_mem_line;
-    mem_fire_tag <= m_mem_tag;
+    mem_fire <= m_mem_valid & m_mem_ready;
+    rsv_fire <= rsv_valid;
+    rel_fire <= rel_valid;
+    for (int bank = 0; bank < 2; bank++) begin
+      mem_fire_line[bank] <= m_mem_line[bank*LINE_W+:LINE_W];
+      mem_fire_tag[bank]  <= m_mem_tag[bank*MTAG_W+:MTAG_W];
+      rsv_fire_port[bank] <= rsv_port[bank*2+:2];
+      rel_fire_port[bank] <= rel_port[bank*2+:2];
+    end
     fill_fire <= s_fill_valid && s_fill_ready;
     if (rst_n && s_fill_valid && !s_fill_ready) fill_stalls <= fill_stalls + 1;
   end
@@ -398,16 +418,32 @@ module tb;
   // ---------------------------------------------------------------------
   // Memory: random latency, any order, SLVERR, returns held on request
   // ---------------------------------------------------------------------
+  // The cluster side: one request queue per port, whose places are taken by
+  // queued reads plus reservations, and which tells a bank that it may
+  // reserve only while two places are left (one for each bank)
   typedef struct {
     logic [LINE_W-1:0] line;
     logic [MTAG_W-1:0] tag;
     longint due;
     bit held;
+    bit queued;
+    int port;
+    longint id;
   } read_t;
+
+  localparam PORTS = `KN_PORTS;
+  localparam PORT_DEPTH = 8;
+  localparam longint NOT_DUE = 64'h7fff_ffff_ffff_ffff;
 
   read_t reads[$];
   read_t offer;
+  longint read_id = 0;
+  longint port_queue[PORTS][$];
+  int reserved[PORTS];
+  bit port_blocked[PORTS];
+  int port_rate = 100;
   int mem_ready_rate = 80;
+  bit [1:0] mem_ready_hold = 2'b00;
   int fill_rate = 100;
   int latency_min = 1;
   int latency_max = 40;
@@ -415,6 +451,16 @@ module tb;
   bit hold_returns = 1'b0;
   logic [LINE_W-1:0] slverr_line;
   bit slverr_line_set = 1'b0;
+  longint reads_on_port[PORTS];
+  longint reservation_count = 0;
+  longint release_count = 0;
+  longint reads_taken = 0;
+
+  function automatic int port_of(input logic [LINE_W-1:0] line);
+    int port = 0;
+    for (int k = 0; k < LINE_W; k += 2) port ^= int'(line[k+:2]);
+    return port;
+  endfunction
 
   function automatic bit mshr_read_open(input logic [MTAG_W-1:0] tag, input logic [LINE_W-1:0] line,
                                         output string why);
@@ -443,40 +489,87 @@ module tb;
     return s_fill_valid && s_fill_tag == tag;
   endfunction
 
-  task automatic drive_memory();
+  task automatic take_read(input int bank);
     read_t read;
     string why;
+    int slot;
+    read.line = mem_fire_line[bank];
+    read.tag = mem_fire_tag[bank];
+    read.due = NOT_DUE;
+    read.held = hold_returns;
+    read.queued = 1'b1;
+    read.port = port_of(read.line);
+    read.id = read_id++;
+    reads_taken++;
+    reads_of_line[read.line] = reads_of_line.exists(read.line) ? reads_of_line[read.line] + 1 : 1;
+    if (read.line[0] != bank) fail($sformatf("bank %0d read line %h of the other bank", bank, read.line));
+    if (reserved[read.port] == 0)
+      fail($sformatf("bank %0d read on port %0d with no place reserved", bank, read.port));
+    else reserved[read.port]--;
+    if (port_queue[read.port].size() >= PORT_DEPTH)
+      fail($sformatf("port %0d queue overflows", read.port));
+    case (read.tag[`KN_MTAG_KIND])
+      `KN_MTAG_MSHR: begin
+        mshr_reads++;
+        if (read.tag[`KN_MTAG_INDEX] >= MSHRS) fail($sformatf("MSHR number %0d", read.tag[10:0]));
+        if (mshr_read_open(read.tag, read.line, why))
+          fail($sformatf("MSHR read of line %h: %s", read.line, why));
+      end
+      `KN_MTAG_DIRECT: begin
+        direct_reads++;
+        slot = read.tag[`KN_MTAG_INDEX];
+        if (slot >= SLOTS || !pending[slot] || pending_line[slot] != read.line)
+          fail($sformatf(
+               "direct read of line %h for slot %0d, which does not wait for it", read.line, slot
+               ));
+        if (direct_read_open(read.tag)) fail($sformatf("second direct read for slot %0d", slot));
+      end
+      default: fail($sformatf("line read with tag kind %0d", read.tag[`KN_MTAG_KIND]));
+    endcase
+    port_queue[read.port].push_back(read.id);
+    reads.push_back(read);
+  endtask
+
+  task automatic drive_ports();
+    longint id;
+    for (int bank = 0; bank < 2; bank++) begin
+      if (rsv_fire[bank]) begin
+        reserved[rsv_fire_port[bank]]++;
+        reservation_count++;
+      end
+      if (rel_fire[bank]) begin
+        if (reserved[rel_fire_port[bank]] == 0)
+          fail($sformatf("bank %0d gave back a place on port %0d it did not hold", bank,
+                         rel_fire_port[bank]));
+        else reserved[rel_fire_port[bank]]--;
+        release_count++;
+      end
+    end
+    for (int bank = 0; bank < 2; bank++) if (mem_fire[bank]) take_read(bank);
+    // Each port sends one read a cycle on to the memory
+    for (int port = 0; port < PORTS; port++) begin
+      if (port_blocked[port] || port_queue[port].size() == 0) continue;
+      if ($urandom_range(99) >= port_rate) continue;
+      id = port_queue[port].pop_front();
+      reads_on_port[port]++;
+      foreach (reads[k]) begin
+        if (reads[k].id == id) begin
+          reads[k].queued = 1'b0;
+          reads[k].due = cycle + $urandom_range(latency_max, latency_min);
+        end
+      end
+    end
+    for (int port = 0; port < PORTS; port++)
+      rsv_room[port] = !port_blocked[port] &&
+          (port_queue[port].size() + reserved[port] + 2 <= PORT_DEPTH);
+    for (int bank = 0; bank < 2; bank++)
+      m_mem_ready[bank] = !mem_ready_hold[bank] && ($urandom_range(99) < mem_ready_rate);
+  endtask
+
+  task automatic drive_memory();
     int ready[$];
     int index;
-    int slot;
-    if (mem_fire) begin
-      read.line = mem_fire_line;
-      read.tag = mem_fire_tag;
-      read.due = cycle + $urandom_range(latency_max, latency_min);
-      read.held = hold_returns;
-      reads_of_line[read.line] = reads_of_line.exists(read.line) ? reads_of_line[read.line] + 1 : 1;
-      case (read.tag[`KN_MTAG_KIND])
-        `KN_MTAG_MSHR: begin
-          mshr_reads++;
-          if (read.tag[`KN_MTAG_INDEX] >= MSHRS) fail($sformatf("MSHR number %0d", read.tag[10:0]));
-          if (mshr_read_open(read.tag, read.line, why))
-            fail($sformatf("MSHR read of line %h: %s", read.line, why));
-        end
-        `KN_MTAG_DIRECT: begin
-          direct_reads++;
-          slot = read.tag[`KN_MTAG_INDEX];
-          if (slot >= SLOTS || !pending[slot] || pending_line[slot] != read.line)
-            fail($sformatf(
-                 "direct read of line %h for slot %0d, which does not wait for it", read.line, slot
-                 ));
-          if (direct_read_open(read.tag)) fail($sformatf("second direct read for slot %0d", slot));
-        end
-        default: fail($sformatf("line read with tag kind %0d", read.tag[`KN_MTAG_KIND]));
-      endcase
-      reads.push_back(read);
-    end
-    m_mem_ready = ($urandom_range(99) < mem_ready_rate);
-
+    drive_ports();
     if (fill_fire && s_fill_err == `KN_MERR_SLVERR) slverr_cycle[offer.line] = cycle;
     if (fill_fire) record_fill(offer.line, offer.tag, s_fill_err);
     if (!s_fill_valid || fill_fire) begin
@@ -507,7 +600,7 @@ module tb;
     foreach (reads[k]) begin
       if (reads[k].line == line) begin
         reads[k].held = 1'b0;
-        reads[k].due  = cycle;
+        if (!reads[k].queued) reads[k].due = cycle;
       end
     end
   endtask
@@ -535,6 +628,17 @@ module tb;
     end
     pending_count = 0;
     reads.delete();
+    for (int port = 0; port < PORTS; port++) begin
+      port_queue[port].delete();
+      reserved[port] = 0;
+      port_blocked[port] = 1'b0;
+    end
+    rsv_room = '0;
+    m_mem_ready = '0;
+    reservation_count = 0;
+    release_count = 0;
+    reads_taken = 0;
+    mem_ready_hold = 2'b00;
     for (int bank = 0; bank < 2; bank++) begin
       directed_line[bank].delete();
       directed_slot[bank].delete();
@@ -553,11 +657,13 @@ module tb;
       clear_traffic();
     end else if (in_reset) begin
       reset_cycles++;
-      if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid || s_fill_ready)
+      if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid != 2'b00 || s_fill_ready ||
+          rsv_valid != 2'b00 || rel_valid != 2'b00)
         fail("a valid or ready output is high in reset");
       if (reset_cycles == 4) begin
         rst_n = 1'b1;
         in_reset = 1'b0;
+        drive_ports();
         drive_lookups();
         first_offer = s_lk_valid;
       end
@@ -581,6 +687,8 @@ module tb;
     int waited = 0;
     issue_rate   = '{0, 0};
     hold_returns = 1'b0;
+    mem_ready_hold = 2'b00;
+    for (int port = 0; port < PORTS; port++) port_blocked[port] = 1'b0;
     release_all();
     while (pending_count != 0 || reads.size() != 0 || s_fill_valid || s_lk_valid != 2'b00 ||
            directed_line[0].size() != 0 || directed_line[1].size() != 0) begin
@@ -601,6 +709,13 @@ module tb;
       end
     end
     check_hits("drained");
+    wait_cycles(2);
+    if (reservation_count != release_count + reads_taken)
+      fail($sformatf("drained: %0d places reserved, %0d given back and %0d used by reads",
+                     reservation_count, release_count, reads_taken));
+    for (int port = 0; port < PORTS; port++)
+      if (reserved[port] != 0)
+        fail($sformatf("drained: %0d places still reserved on port %0d", reserved[port], port));
   endtask
 
   task automatic new_index(input int bad);
@@ -632,7 +747,7 @@ module tb;
     while (directed_line[0].size() != 0 || directed_line[1].size() != 0 || s_lk_valid != 2'b00)
       @(negedge clk);
     wait_cycles(8);
-    while (m_mem_valid) @(negedge clk);
+    while (m_mem_valid != 2'b00) @(negedge clk);
     wait_cycles(8);
   endtask
 
@@ -1132,28 +1247,52 @@ module tb;
     if (rate < 1.5) fail($sformatf("hit lookups %0.2f per cycle, below 1.5", rate));
   endtask
 
-  // Miss rate: lookups of lines that are never cached yet, with short memory
-  // latency, so that the cache alone limits the line reads issued per cycle
-  task automatic test_miss_rate();
+  // Miss rate: lookups of lines that are never cached yet, so that the
+  // cache alone limits the line reads issued per cycle. Line returns come
+  // one a cycle at most, which bounds the rate over a long run, so at full
+  // size the issue rate of the two banks is measured first with the returns
+  // held, over a window short enough for the free search slots, and must be
+  // at least 1.4. The run with returns flowing must reach 0.75.
+  task automatic miss_window(input int cycles, output real rate);
     longint start_reads;
     longint start_cycle;
+    longint port_start[PORTS];
+    start_reads = mshr_reads + direct_reads;
+    start_cycle = cycle;
+    port_start  = reads_on_port;
+    wait_cycles(cycles);
+    rate = real'(mshr_reads + direct_reads - start_reads) / real'(cycle - start_cycle);
+    $display("miss rate: per port %0d %0d %0d %0d reads in %0d cycles",
+             reads_on_port[0] - port_start[0], reads_on_port[1] - port_start[1],
+             reads_on_port[2] - port_start[2], reads_on_port[3] - port_start[3],
+             cycle - start_cycle);
+  endtask
+
+  task automatic test_miss_rate();
     real rate;
     new_index(0);
     tag_range = 1 << 20;
     set_base = 0;
     set_range = SETS;
-    issue_rate = '{100, 100};
+    mem_ready_rate = 100;
+    search_only = 1'b1;
+    if (WALK >= 1024) begin
+      hold_returns = 1'b1;
+      issue_rate = '{100, 100};
+      wait_cycles(50);
+      miss_window(400, rate);
+      issue_rate = '{0, 0};
+      drain();
+      $display("miss rate, returns held: %0.2f line reads per cycle", rate);
+      if (rate < 1.4) fail($sformatf("line reads %0.2f per cycle with returns held, below 1.4", rate));
+    end
     // Search slots only, as walk misses wait for MSHRs; at the small sizes
     // they are few, so the latency is cut to keep enough reads in flight
     latency_min = (WALK < 256) ? 2 : 10;
     latency_max = (WALK < 256) ? 8 : 30;
-    mem_ready_rate = 100;
-    search_only = 1'b1;
-    wait_cycles(200);
-    start_reads = mshr_reads + direct_reads;
-    start_cycle = cycle;
-    wait_cycles(3000);
-    rate = real'(mshr_reads + direct_reads - start_reads) / real'(cycle - start_cycle);
+    issue_rate = '{100, 100};
+    wait_cycles(400);
+    miss_window(3000, rate);
     drain();
     search_only = 1'b0;
     mem_ready_rate = 80;
@@ -1161,6 +1300,99 @@ module tb;
     latency_max = 40;
     $display("miss rate: %0.2f line reads per cycle", rate);
     if (rate < 0.75) fail($sformatf("line reads %0.2f per cycle, below 0.75", rate));
+  endtask
+
+  // One port's queue held full: lookups for the other ports, hits and fills
+  // go on, and the lookup for the full port waits at the bank's input
+  function automatic logic [LINE_W-1:0] line_on_port(input int bank, input int port,
+                                                     input int set, input int tag);
+    logic [LINE_W-1:0] line;
+    for (int t = tag; ; t++) begin
+      line = make_line(bank, set, t);
+      if (port_of(line) == port) return line;
+    end
+  endfunction
+
+  task automatic test_port_full();
+    int full = $urandom_range(PORTS - 1);
+    int slot = 0;
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] held_lines[$];
+    logic [LINE_W-1:0] blocked;
+    new_index(0);
+    // Lines to hit later, and MSHR lines on other ports whose fills return
+    // while the port is full
+    for (int bank = 0; bank < 2; bank++) begin
+      line = line_on_port(bank, (full + 1) % PORTS, 0, 700);
+      directed(line, slot++);
+    end
+    drain();
+    reset_counts();
+    hit_mark = hit_events;
+    hold_returns = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      line = line_on_port(k % 2, (full + 1 + k % 3) % PORTS, (k + 1) % SETS, 720 + 40 * k);
+      held_lines.push_back(line);
+      directed(line, slot++);
+    end
+    wait_accepted();
+    port_blocked[full] = 1'b1;
+    wait_cycles(4);
+    // The lookup for the full port stalls its bank's input
+    blocked = line_on_port(0, full, 2 % SETS, 760);
+    directed(blocked, slot++);
+    wait_cycles(20);
+    if (!pending[slot-1] && !offered[slot-1]) fail("port full: lookup for the full port was lost");
+    if (pending[slot-1]) fail("port full: lookup entered with no place in its port queue");
+    // Bank 1 goes on: misses on the other ports, hits, and the held fills
+    for (int k = 0; k < 12; k++) begin
+      line = line_on_port(1, (full + 1 + k % 3) % PORTS, (k + 3) % SETS, 800 + 40 * k);
+      directed(line, slot++);
+    end
+    directed(line_on_port(1, (full + 1) % PORTS, 0, 700), slot++);
+    foreach (held_lines[k]) release_line(held_lines[k]);
+    wait_cycles(150);
+    if (directed_line[1].size() != 0) fail("port full: the other bank stalled");
+    if (mshr_reads + direct_reads < 12)
+      fail($sformatf("port full: only %0d reads for the other ports", mshr_reads + direct_reads));
+    if (hit_events - hit_mark != 1) fail("port full: the hit did not go on");
+    foreach (held_lines[k])
+      if (!filled_cycle.exists(held_lines[k]))
+        fail($sformatf("port full: fill of line %h waited", held_lines[k]));
+    if (!offered[slot-14]) fail("port full: lookup for the full port entered");
+    port_blocked[full] = 1'b0;
+    drain();
+    $display("port %0d held full: other ports, hits and fills went on, passed", full);
+  endtask
+
+  // m_mem_ready low for long stretches on one bank: the other bank's reads
+  // go on, the held bank's hits too, and nothing is lost
+  task automatic test_mem_ready();
+    int slot = 0;
+    longint reads_before;
+    new_index(0);
+    for (int bank = 0; bank < 2; bank++) begin
+      directed(make_line(bank, 0, 950), slot++);
+      drain();
+    end
+    reset_counts();
+    hit_mark = hit_events;
+    for (int held = 0; held < 2; held++) begin
+      mem_ready_hold[held] = 1'b1;
+      for (int k = 0; k < 10; k++) directed(make_line(held, (k + 1) % SETS, 960 + k), slot++);
+      for (int k = 0; k < 10; k++) directed(make_line(1 - held, (k + 1) % SETS, 980 + k), slot++);
+      directed(make_line(held, 0, 950), slot++);
+      wait_cycles(200);
+      if (reads_of_line.exists(make_line(held, 1, 960)))
+        fail($sformatf("m_mem_ready: bank %0d read while held", held));
+      for (int k = 0; k < 10; k++)
+        if (!reads_of_line.exists(make_line(1 - held, (k + 1) % SETS, 980 + k)))
+          fail($sformatf("m_mem_ready: bank %0d stalled behind bank %0d", 1 - held, held));
+      mem_ready_hold[held] = 1'b0;
+      drain();
+    end
+    expect_hits("m_mem_ready", 2);
+    $display("m_mem_ready held low per bank: passed");
   endtask
 
   // Reset in mid-traffic, and a lookup in the first cycle after it
@@ -1217,6 +1449,8 @@ module tb;
     if (test_name == "all" || test_name == "invalidate") test_invalidate();
     if (test_name == "all" || test_name == "hit_rate") test_hit_rate();
     if (test_name == "all" || test_name == "miss_rate") test_miss_rate();
+    if (test_name == "all" || test_name == "port_full") test_port_full();
+    if (test_name == "all" || test_name == "mem_ready") test_mem_ready();
     if (test_name == "all" || test_name == "random") begin
       for (int round = 0; round < rounds; round++) begin
         new_index(round % 2 ? 30 : 0);

@@ -4,7 +4,7 @@ OCACHE_MID := $(call SIM_DEFINE,OCACHE_MID)
 OCACHE_FULL := $(call SIM_DEFINE,OCACHE_FULL)
 
 UNIT_TESTS += test-ocache-small test-ocache-small-top test-ocache-mid test-ocache-full \
-	test-ocache-full-random test-ocache-xstart
+	test-ocache-full-random test-ocache-xstart test-ocache-miss-rate
 
 # Two MSHRs and eight contexts: exhaustion, direct reads, evictions, every directed case
 test-ocache-small:
@@ -28,3 +28,7 @@ test-ocache-full-random:
 # Every register starts unknown, so reset alone must bring the cache up
 test-ocache-xstart:
 	@$(call SIM_TEST,test-ocache-xstart,$(OCACHE_FILES),tb,,6,+test=all +rounds=2)
+
+# Line reads a cycle with every lookup a miss, at full size (at least 1.4)
+test-ocache-miss-rate:
+	@$(call SIM_TEST,test-ocache-miss-rate,$(OCACHE_FILES),tb,kn_ocache,7,$(OCACHE_FULL) +test=miss_rate)
