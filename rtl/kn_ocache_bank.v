@@ -8,10 +8,9 @@
 // closes a filled MSHR, and the last stage queues hits by lane. A closed MSHR
 // hands its chain of targets to the walker, which answers one a cycle from
 // the fill buffer beside the pipeline, so targets never take a lookup slot.
-// A search miss leaves the last RESERVE free MSHRs to walk misses, and a walk
-// miss that finds none free waits in the wait list and is looked up again
-// later, because the walks of one seed ask for the same lines and only an
-// MSHR merges them. A search miss that finds none free is read directly.
+// A search miss leaves the last RESERVE free MSHRs to walk misses, because
+// the walks of one seed ask for the same lines and only an MSHR merges them.
+// Every lookup enters with a place reserved in the queue of its line's port.
 `include "kn_defs.vh"
 
 module kn_ocache_bank #(
@@ -113,7 +112,7 @@ module kn_ocache_bank #(
   wire fill_accept = s_fill_valid && s_fill_ready;
   assign s_fill_ready = !(&fill_used_reg);
 
-  // MSHR view for the checker and the wait list
+  // MSHR view for the checker
   wire [      BANK_MSHRS-1:0] mshr_valid;
   wire [BANK_MSHRS*KEY_W-1:0] mshr_keys;
   wire [      BANK_MSHRS-1:0] mshr_match;
@@ -202,51 +201,19 @@ module kn_ocache_bank #(
   wire [3:0] req_reserved = {1'b0, req_count} + {3'd0, p1_lookup} + {3'd0, p2_lookup};
   wire       credit_ok = (&hit_room) && (req_reserved < REQ_LIMIT);
 
-  // Tag stage: a waiting fill takes the slot. A waiting walk is offered again
-  // when the lookup port is idle, or in turn with the port while a free MSHR
-  // is not yet claimed by another walk offered again.
-  wire              wait_valid;
-  wire [SLOT_W-1:0] wait_slot;
-  wire [ KEY_W-1:0] wait_key;
-  wire              wait_any;
-  reg               p1_again_reg;
-  reg               p2_again_reg;
-  reg               again_turn_reg;
-
-  wire [FREE_W-1:0] again_in_flight = {{(FREE_W - 1) {1'b0}}, p1_again_reg} +
-      {{(FREE_W - 1) {1'b0}}, p2_again_reg};
-  wire again_claim = wait_valid && (free_count > again_in_flight);
-  //
-  // Every lookup also needs a place reserved in the queue of its line's
-  // port, taken as it enters, so that a miss never waits on a full port
-  // queue after the tag stage.
-  wire [`KN_LINE_W-1:0] wait_line = {wait_key, BANK_BIT};
+  // Tag stage: a waiting fill takes the slot. A lookup enters only with a
+  // place reserved in the queue of its line's port, taken in this cycle, so
+  // that a miss never waits on a full port queue after the tag stage.
   wire [1:0] lookup_port = `KN_PORT_FOLD(s_lk_line);
-  wire [1:0] wait_port = `KN_PORT_FOLD(wait_line);
-  wire lookup_room = rsv_room[lookup_port];
-  wire again_room = wait_valid && rsv_room[wait_port];
-  wire again_first = again_room && again_claim && again_turn_reg;
-
   wire p0_fill = inject_valid;
-  wire p0_open = !p0_fill && credit_ok;
-  assign s_lk_ready = p0_open && lookup_room && !again_first;
-  wire             p0_lookup = s_lk_valid && s_lk_ready;
-  wire             p0_again = p0_open && again_room && (again_first || !(s_lk_valid && lookup_room));
-  wire             p0_valid = p0_fill || p0_lookup || p0_again;
+  assign s_lk_ready = !p0_fill && credit_ok && rsv_room[lookup_port];
+  wire p0_lookup = s_lk_valid && s_lk_ready;
+  wire p0_valid = p0_fill || p0_lookup;
 
-  assign rsv_valid = p0_lookup || p0_again;
-  assign rsv_port  = p0_again ? wait_port : lookup_port;
+  assign rsv_valid = p0_lookup;
+  assign rsv_port  = lookup_port;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      again_turn_reg <= 1'b0;
-    end else if (again_claim) begin
-      if (p0_again) again_turn_reg <= 1'b0;
-      else if (p0_lookup) again_turn_reg <= 1'b1;
-    end
-  end
-
-  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : p0_again ? wait_key : s_lk_line[`KN_LINE_W-1:1];
+  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : s_lk_line[`KN_LINE_W-1:1];
   wire [SET_W-1:0] p0_set = p0_key[SET_W-1:0];
   wire [TAG_W-1:0] p0_tag = p0_key[KEY_W-1:SET_W];
   wire             p0_fill_good = p0_fill && inject_good;
@@ -323,16 +290,14 @@ module kn_ocache_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       p1_valid_reg <= 1'b0;
-      p1_again_reg <= 1'b0;
     end else begin
       p1_valid_reg <= p0_valid;
-      p1_again_reg <= p0_again;
     end
     p1_fill_reg       <= p0_fill;
     p1_fill_good_reg  <= p0_fill_good;
     p1_set_reg        <= p0_set;
     p1_tag_reg        <= p0_tag;
-    p1_slot_reg       <= p0_again ? wait_slot : s_lk_slot;
+    p1_slot_reg       <= s_lk_slot;
     p1_port_reg       <= rsv_port;
     p1_fill_index_reg <= inject_index;
     p1_way_reg        <= p0_victim;
@@ -354,10 +319,8 @@ module kn_ocache_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       p2_valid_reg <= 1'b0;
-      p2_again_reg <= 1'b0;
     end else begin
       p2_valid_reg <= p1_valid_reg;
-      p2_again_reg <= p1_again_reg;
     end
     p2_fill_reg        <= p1_fill_reg;
     p2_fill_good_reg   <= p1_fill_good_reg;
@@ -398,7 +361,6 @@ module kn_ocache_bank #(
   wire p2_walk = p2_slot_reg[SLOT_W-1];
   wire p2_merge;
   wire p2_allocate;
-  wire p2_wait;
   wire p2_direct;
   wire [MSHR_W-1:0] free_index;
   wire [SLOT_W-1:0] match_head;
@@ -426,7 +388,6 @@ module kn_ocache_bank #(
       .p2_close_index(p2_close_index_reg),
       .p2_merge      (p2_merge),
       .p2_allocate   (p2_allocate),
-      .p2_wait       (p2_wait),
       .p2_direct     (p2_direct),
       .free_index    (free_index),
       .match_head    (match_head),
@@ -541,13 +502,12 @@ module kn_ocache_bank #(
     end
   endgenerate
 
-  // Target chains and the wait list
+  // Target chains
   wire [FILL_W-1:0] target_fill_index;
   wire              target_last;
 
   kn_ocache_chain #(
       .SLOT_W(SLOT_W),
-      .KEY_W (KEY_W),
       .FILL_W(FILL_W),
       .ERR_W (ERR_W)
   ) chains (
@@ -567,15 +527,7 @@ module kn_ocache_bank #(
       .m_target_slot      (m_target_slot),
       .m_target_fill_index(target_fill_index),
       .m_target_err       (m_target_err),
-      .m_target_last      (target_last),
-      .wait_push          (p2_wait),
-      .wait_push_slot     (p2_slot_reg),
-      .wait_push_key      (p2_key),
-      .wait_pop           (p0_again),
-      .wait_valid         (wait_valid),
-      .wait_slot          (wait_slot),
-      .wait_key           (wait_key),
-      .wait_any           (wait_any)
+      .m_target_last      (target_last)
   );
 
   assign m_target_data = fill_data_reg[target_fill_index];
@@ -600,7 +552,7 @@ module kn_ocache_bank #(
 
   assign event_hit = p3_hit_reg;
 
-  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) || wait_any ||
+  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) ||
       (|fill_used_reg) || (|m_hit_valid) ||
       rel_valid_reg || (req_count != {REQ_COUNT_W{1'b0}});
 

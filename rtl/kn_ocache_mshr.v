@@ -3,8 +3,8 @@
 // The line of the operation in the compare stage is compared with every
 // MSHR and the match is registered, so the data stage only decides. A miss
 // merges into the MSHR of its line, else allocates a free one if the reserve
-// allows, else a walk waits and a search miss is read directly. A search
-// miss leaves the last RESERVE free MSHRs to walk misses.
+// allows, else it is read directly. A search miss leaves the last RESERVE
+// free MSHRs to walk misses.
 module kn_ocache_mshr #(
     parameter BANK_MSHRS = 32,
     parameter KEY_W      = 33,
@@ -29,13 +29,12 @@ module kn_ocache_mshr #(
     input  wire [          MSHR_W-1:0] p2_close_index,
     output wire                        p2_merge,
     output wire                        p2_allocate,
-    output wire                        p2_wait,
     output wire                        p2_direct,
     output reg  [          MSHR_W-1:0] free_index,
     output reg  [          SLOT_W-1:0] match_head,
     output wire [          SLOT_W-1:0] close_head,
     output wire [          SLOT_W-1:0] close_tail,
-    // state, for the wait list and the checker
+    // state, for the checker
     output wire [          FREE_W-1:0] free_count,
     output wire [      BANK_MSHRS-1:0] valid,
     output wire [BANK_MSHRS*KEY_W-1:0] keys,
@@ -86,8 +85,7 @@ module kn_ocache_mshr #(
   wire may_allocate = any_free && (p2_walk || search_room_reg);
   assign p2_merge    = p2_miss && any_match;
   assign p2_allocate = p2_miss && !any_match && may_allocate;
-  assign p2_wait     = p2_miss && !any_match && !may_allocate && p2_walk;
-  assign p2_direct   = p2_miss && !any_match && !may_allocate && !p2_walk;
+  assign p2_direct   = p2_miss && !any_match && !may_allocate;
 
   // Entries
   always @(posedge clk) begin

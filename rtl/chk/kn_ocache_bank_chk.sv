@@ -31,8 +31,6 @@ module kn_ocache_bank_chk #(
     input                        p2_miss,
     input                        p2_allocate,
     input                        p2_direct,
-    input                        p2_wait,
-    input                        p2_again,
     input                        p2_merge,
     input                        p2_close,
     input [           KEY_W-1:0] p2_key,
@@ -55,11 +53,11 @@ module kn_ocache_bank_chk #(
 
   integer             i;
 
-  // A miss merges, allocates, waits or goes direct, exactly one of the four,
-  // and nothing else does
+  // A miss merges, allocates or goes direct, exactly one of the three, and
+  // nothing else does
   assert property (@(posedge clk) disable iff (!rst_n)
-                   $onehot0({p2_allocate, p2_merge, p2_direct, p2_wait}) &&
-                   (p2_miss == (p2_allocate || p2_merge || p2_direct || p2_wait)))
+                   $onehot0({p2_allocate, p2_merge, p2_direct}) &&
+                   (p2_miss == (p2_allocate || p2_merge || p2_direct)))
   else $error("kn_ocache_bank_chk: a miss did not take exactly one path");
 
 
@@ -120,13 +118,6 @@ module kn_ocache_bank_chk #(
   ))
   else $error("kn_ocache_bank_chk: second MSHR for line key %h", p2_key);
 
-  // Walk misses wait rather than read directly, and only with every MSHR busy
-  assert property (@(posedge clk) disable iff (!rst_n) p2_direct |-> !p2_walk)
-  else $error("kn_ocache_bank_chk: direct read for a walk");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   p2_wait |-> p2_walk && &mshr_valid && !key_in_mshrs(p2_key, mshr_valid, mshr_keys))
-  else $error("kn_ocache_bank_chk: walk waits with an MSHR free or one holding its line");
 
   // The match registered in the compare stage is the search of the MSHRs
   // as they stand now
@@ -159,15 +150,15 @@ module kn_ocache_bank_chk #(
   else $error("kn_ocache_bank_chk: free count %0d, but %0d MSHRs free", free_count, free_mshrs);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   p2_direct |-> (&mshr_valid || !search_room) &&
+                   p2_direct |-> (&mshr_valid || (!p2_walk && !search_room)) &&
                    !key_in_mshrs(p2_key, mshr_valid, mshr_keys))
   else $error("kn_ocache_bank_chk: direct read with an MSHR it may take or one holding the line");
 
   assert property (@(posedge clk) disable iff (!rst_n) p2_allocate && !p2_walk |-> search_room)
   else $error("kn_ocache_bank_chk: search miss took one of the last %0d free MSHRs", RESERVE);
 
-  // Cover: a search miss refused at the reserve, a walk miss taking one of
-  // the reserved MSHRs, and a waiting walk that merges when offered again
+  // Cover: a search miss refused at the reserve, and a walk miss taking one
+  // of the reserved MSHRs
   int search_refused = 0;
   int walk_reserved = 0;
 
@@ -178,13 +169,7 @@ module kn_ocache_bank_chk #(
 
   cover property (@(posedge clk) disable iff (!rst_n) p2_direct && !p2_walk && !(&mshr_valid));
   cover property (@(posedge clk) disable iff (!rst_n) p2_allocate && p2_walk && !search_room);
-  cover property (@(posedge clk) disable iff (!rst_n) p2_again && p2_merge);
 
-  int again_merged = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && p2_again && p2_merge) again_merged <= again_merged + 1;
-  end
 
   // A line returns only to an MSHR that waits for it
   assert property (@(posedge clk) disable iff (!rst_n) fill_accept |-> mshr_valid[fill_mshr])
@@ -212,8 +197,6 @@ module kn_ocache_bank_chk #(
   longint stat_allocate[2] = '{0, 0};
   longint stat_direct[2] = '{0, 0};
   longint stat_repeat[2] = '{0, 0};
-  longint stat_wait = 0;
-  longint stat_again = 0;
   longint stat_cycles = 0;
   longint stat_free = 0;
   longint last_direct[logic [KEY_W-1:0]];
@@ -248,8 +231,6 @@ module kn_ocache_bank_chk #(
       if (p2_read) stat_hit[p2_walk] <= stat_hit[p2_walk] + 1;
       if (p2_merge) stat_merge[p2_walk] <= stat_merge[p2_walk] + 1;
       if (p2_allocate) stat_allocate[p2_walk] <= stat_allocate[p2_walk] + 1;
-      if (p2_wait) stat_wait <= stat_wait + 1;
-      if (p2_again) stat_again <= stat_again + 1;
       if (p2_direct) begin
         stat_direct[p2_walk] <= stat_direct[p2_walk] + 1;
         if (last_direct.exists(p2_key) && stat_cycles - last_direct[p2_key] < 300)
@@ -266,7 +247,7 @@ module kn_ocache_bank_chk #(
   function automatic void print_stats();
     if ($test$plusargs("ocache_stats") && stat_cycles != 0)
       $display(
-          "%m: search hit %0d merge %0d allocate %0d direct %0d (repeated %0d); walk hit %0d merge %0d allocate %0d direct %0d (repeated %0d) wait %0d again %0d; mean free MSHRs %0.1f",
+          "%m: search hit %0d merge %0d allocate %0d direct %0d (repeated %0d); walk hit %0d merge %0d allocate %0d direct %0d (repeated %0d); mean free MSHRs %0.1f",
           stat_hit[0],
           stat_merge[0],
           stat_allocate[0],
@@ -277,8 +258,6 @@ module kn_ocache_bank_chk #(
           stat_allocate[1],
           stat_direct[1],
           stat_repeat[1],
-          stat_wait,
-          stat_again,
           real'(stat_free) / real'(stat_cycles)
       );
   endfunction

@@ -284,8 +284,6 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .p2_miss      (p2_miss),
     .p2_allocate  (p2_allocate),
     .p2_direct    (p2_direct),
-    .p2_wait      (p2_wait),
-    .p2_again     (p2_again_reg),
     .p2_merge     (p2_merge),
     .p2_close     (p2_close),
     .p2_key       (p2_key),

@@ -203,10 +203,6 @@ module tb;
   longint hits_possible = 0;
   longint hits_certain = 0;
   bit certain_hit[SLOTS];
-  // A walk that waited is looked up again later, and may then hit a line
-  // filled after its first lookup
-  bit possible_hit[SLOTS];
-  bit waited[SLOTS];
   longint filled_cycle[logic [LINE_W-1:0]];
   int filled_order[logic [LINE_W-1:0]];
   longint set_fills[int][$];
@@ -244,16 +240,7 @@ module tb;
           (set_fills[key].size() - 1 - order <= ((order < 3) ? 3 - order : (order == 3) ? 0 : 3));
     end
     if (possible) hits_possible++;
-    possible_hit[slot] = possible;
-    waited[slot] = 1'b0;
   endtask
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.g_bank[0].bank.p2_wait) waited[dut.g_bank[0].bank.p2_slot_reg] = 1'b1;
-      if (dut.g_bank[1].bank.p2_wait) waited[dut.g_bank[1].bank.p2_slot_reg] = 1'b1;
-    end
-  end
 
   task automatic record_fill(input logic [LINE_W-1:0] line, input logic [MTAG_W-1:0] tag,
                              input logic [ERR_W-1:0] err);
@@ -311,12 +298,9 @@ module tb;
     if (rst_n && s_fill_valid && !s_fill_ready) fill_stalls <= fill_stalls + 1;
   end
 
-  // Random lookups from search slots only, when set
-  bit search_only = 1'b0;
-
   function automatic int pick_free_slot();
     int slot;
-    int range = search_only ? WALK : SLOTS;
+    int range = SLOTS;
     for (int attempt = 0; attempt < 8; attempt++) begin
       slot = $urandom_range(range - 1);
       if (!pending[slot] && !offered[slot]) return slot;
@@ -408,7 +392,6 @@ module tb;
           default: fail($sformatf("slot %0d: error code %0d", slot, err));
         endcase
         if (certain_hit[slot]) hits_certain++;
-        if (waited[slot] && !possible_hit[slot] && filled_cycle.exists(line)) hits_possible++;
         pending[slot] = 1'b0;
         pending_count--;
       end
@@ -799,88 +782,68 @@ module tb;
     $display("storm mode %0d: %0d targets on one line, passed", mode, count);
   endtask
 
-  // More walk lines than MSHRs: the rest wait without a read, a second
-  // lookup of a waiting line waits too, and once MSHRs free up every waiting
-  // line is read once through an MSHR and cached. Search lines go direct.
-  function automatic longint wait_count();
-    return dut.g_bank[0].bank.chk.stat_wait + dut.g_bank[1].bank.chk.stat_wait;
-  endfunction
-
+  // More lines than MSHRs: the rest go direct, merges still merge, and
+  // direct reads leave nothing in the cache. Walk slots may take every MSHR.
   task automatic test_exhaust();
     logic [LINE_W-1:0] line;
     int count = BANK_MSHRS + 6;
     int slot = WALK;
-    longint waits_before;
     new_index(0);
     reset_counts();
     hold_returns = 1'b1;
-    waits_before = wait_count();
     for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), slot++);
     wait_accepted();
-    if (mshr_reads != BANK_MSHRS || direct_reads != 0)
+    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS)
       fail(
           $sformatf(
-          "exhaustion: %0d MSHR and %0d direct reads for %0d walk lines", mshr_reads, direct_reads, count
+          "exhaustion: %0d MSHR and %0d direct reads for %0d lines", mshr_reads, direct_reads, count
           ));
-    if (wait_count() == waits_before) fail("exhaustion: no walk miss waited");
-    // A second lookup of an MSHR line merges, one of a waiting line waits, a
-    // search miss goes direct
+    // A second lookup of an MSHR line merges; one of a direct line goes direct again
     directed(make_line(0, 0, 50), slot++);
     directed(make_line(0, (count - 1) % SETS, 50 + count - 1), slot++);
-    directed(make_line(0, (count + 1) % SETS, 50 + count + 1), 0);
     wait_accepted();
-    if (mshr_reads != BANK_MSHRS || direct_reads != 1)
+    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS + 1)
       fail($sformatf("exhaustion merge: %0d MSHR and %0d direct reads", mshr_reads, direct_reads));
     drain();
-    if (mshr_reads != count)
-      fail($sformatf("exhaustion: %0d MSHR reads for %0d walk lines", mshr_reads, count));
-    // Every walk line was filled, the search line was not
+    // Lines that went direct were not filled
     reset_counts();
     hit_mark = hit_events;
     for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), WALK + k);
     drain();
-    expect_hits("exhaustion", count);
+    expect_hits("exhaustion", BANK_MSHRS);
     for (int k = 0; k < count; k++) begin
       line = make_line(0, k % SETS, 50 + k);
-      if (reads_of_line.exists(line)) fail($sformatf("exhaustion: filled line %h read again", line));
+      if (k < BANK_MSHRS && reads_of_line.exists(line))
+        fail($sformatf("exhaustion: filled line %h read again", line));
+      if (k >= BANK_MSHRS && !reads_of_line.exists(line))
+        fail($sformatf("exhaustion: direct line %h was cached", line));
     end
-    $display("exhaustion: %0d MSHRs per bank, %0d walk misses waited, passed", BANK_MSHRS,
-             wait_count() - waits_before);
+    $display("exhaustion: %0d MSHRs per bank, passed", BANK_MSHRS);
   endtask
 
-  // A group of walks on one line with every MSHR busy: all wait, and when an
-  // MSHR frees the group costs one read
-  function automatic longint again_merge_count();
-    return dut.g_bank[0].bank.chk.again_merged + dut.g_bank[1].bank.chk.again_merged;
-  endfunction
-
-  task automatic test_wait_group();
+  // A group of walks on one line: with every MSHR busy each member is read
+  // directly, and with one MSHR free the group costs one read
+  task automatic test_walk_group();
     int bank = $urandom_range(1);
     int group = (SLOTS / 2 < 40) ? SLOTS / 2 - BANK_MSHRS : 32;
     logic [LINE_W-1:0] line = make_line(bank, 1 % SETS, 900);
-    longint merged_before = again_merge_count();
-    for (int offset = 0; offset < 3; offset++) begin
+    for (int busy_mshrs = 0; busy_mshrs < 2; busy_mshrs++) begin
       new_index(0);
       reset_counts();
       hold_returns = 1'b1;
-      for (int k = 0; k < BANK_MSHRS; k++) directed(make_line(bank, k % SETS, 800 + k), WALK + k);
-      wait_accepted();
+      if (busy_mshrs == 1) begin
+        for (int k = 0; k < BANK_MSHRS; k++)
+          directed(make_line(bank, k % SETS, 800 + k), WALK + k);
+        wait_accepted();
+      end
       for (int k = 0; k < group; k++) directed(line, WALK + BANK_MSHRS + k);
       wait_accepted();
-      if (reads_of_line.exists(line))
-        fail($sformatf("wait group: line read with every MSHR busy"));
-      // Free one MSHR, or all of them
-      if (offset == 2) release_all();
-      else release_line(make_line(bank, offset % SETS, 800 + offset));
-      wait_cycles(offset * 3);
       drain();
-      if (reads_of_line[line] != 1)
-        fail($sformatf("wait group: %0d reads for a group of %0d", reads_of_line[line], group));
-      if (mshr_reads != BANK_MSHRS + 1 || direct_reads != 0)
-        fail($sformatf("wait group: %0d MSHR and %0d direct reads", mshr_reads, direct_reads));
+      if (reads_of_line[line] != ((busy_mshrs == 1) ? group : 1))
+        fail($sformatf("walk group: %0d reads for a group of %0d with %s", reads_of_line[line],
+                       group, (busy_mshrs == 1) ? "every MSHR busy" : "an MSHR free"));
     end
-    if (again_merge_count() == merged_before) fail("wait group: no waiting walk merged");
-    $display("wait group: %0d walks on one line, one read each time, passed", group);
+    $display("walk group: %0d walks on one line, one read with an MSHR free, passed", group);
   endtask
 
   function automatic int refused_count();
@@ -925,12 +888,12 @@ module tb;
       wait_accepted();
     end
 
-    // Walk misses take the reserved MSHRs, then find none and wait
+    // Walk misses take the reserved MSHRs, then find none
     for (int k = 0; k < RESERVE + 1; k++)
       directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
     wait_accepted();
     expect_mshr   = BANK_MSHRS;
-    expect_direct = RESERVE;
+    expect_direct = RESERVE + 1;
     if (mshr_reads != expect_mshr || direct_reads != expect_direct)
       fail($sformatf(
            "reserve, walk misses: %0d MSHR and %0d direct reads, expected %0d and %0d",
@@ -964,14 +927,12 @@ module tb;
            ));
     drain();
 
-    // Exactly the MSHR lines were cached, the waiting walk's line among them
+    // Exactly the MSHR lines were cached
     reset_counts();
-    hit_mark = hit_events;
     for (int k = 0; k < search_lines; k++) directed(make_line(bank, k % SETS, 300 + k), k);
-    for (int k = 0; k < RESERVE + 1; k++)
-      directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
+    for (int k = 0; k < RESERVE; k++) directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
     drain();
-    expect_hits("reserve", BANK_MSHRS + 1);
+    expect_hits("reserve", BANK_MSHRS);
     if (mshr_reads + direct_reads != 0)
       fail($sformatf("reserve: %0d reads for lines that were filled", mshr_reads + direct_reads));
 
@@ -1251,7 +1212,7 @@ module tb;
   // cache alone limits the line reads issued per cycle. Line returns come
   // one a cycle at most, which bounds the rate over a long run, so at full
   // size the issue rate of the two banks is measured first with the returns
-  // held, over a window short enough for the free search slots, and must be
+  // held, over a window short enough for the free slots, and must be
   // at least 1.4. The run with returns flowing must reach 0.75.
   task automatic miss_window(input int cycles, output real rate);
     longint start_reads;
@@ -1275,7 +1236,6 @@ module tb;
     set_base = 0;
     set_range = SETS;
     mem_ready_rate = 100;
-    search_only = 1'b1;
     if (WALK >= 1024) begin
       hold_returns = 1'b1;
       issue_rate = '{100, 100};
@@ -1286,15 +1246,12 @@ module tb;
       $display("miss rate, returns held: %0.2f line reads per cycle", rate);
       if (rate < 1.4) fail($sformatf("line reads %0.2f per cycle with returns held, below 1.4", rate));
     end
-    // Search slots only, as walk misses wait for MSHRs; at the small sizes
-    // they are few, so the latency is cut to keep enough reads in flight
-    latency_min = (WALK < 256) ? 2 : 10;
-    latency_max = (WALK < 256) ? 8 : 30;
+    latency_min = 10;
+    latency_max = 30;
     issue_rate = '{100, 100};
     wait_cycles(400);
     miss_window(3000, rate);
     drain();
-    search_only = 1'b0;
     mem_ready_rate = 80;
     latency_min = 1;
     latency_max = 40;
@@ -1440,7 +1397,7 @@ module tb;
     end
     if (test_name == "all" || test_name == "exhaust") test_exhaust();
     if (test_name == "all" || test_name == "reserve") test_reserve();
-    if (test_name == "all" || test_name == "wait_group") test_wait_group();
+    if (test_name == "all" || test_name == "walk_group") test_walk_group();
     if (test_name == "all" || test_name == "same_set") test_same_set();
     if (test_name == "all" || test_name == "one_lane") test_one_lane();
     if (test_name == "all" || test_name == "fill_then_hit") test_fill_then_hit();
