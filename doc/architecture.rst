@@ -246,9 +246,22 @@ its line goes as a direct read (tag DIRECT) when no MSHR of its bank is free
 that it may take: a walk lookup may take any free MSHR, while a search
 lookup allocates only while more than ``RESERVE`` (default ``MSHRS/8``, 8 of
 a bank's 32) are free, so the last ones stay for walks, whose groups share
-lines. Merges are always allowed. Direct reads never fill, so a line in flight has at most one MSHR and a fill never meets
-its own tag in the set. A line whose reserved bits are not zero, or whose read
-ended in SLVERR, is never filled, and every target gets an error response.
+lines. Merges are always allowed. A walk miss that finds no MSHR free is read
+directly too. Letting it wait for an MSHR instead, holding only its walk slot,
+was built and measured on the locate mix, and it gave fewer positions a cycle
+(0.0903 against 0.0919 with ``make test-top-perf-locate``), so it was not
+kept. Direct reads never fill, so a line in flight has at most one MSHR and a
+fill never meets its own tag in the set. A line whose reserved bits are not
+zero, or whose read ended in SLVERR, is never filled, and every target gets an
+error response.
+
+Each bank sends its own line reads (``m_mem[0]`` and ``m_mem[1]``), so the
+cache issues up to two a cycle, one per bank. A lookup enters its bank only
+when ``rsv_room`` shows a place in the cluster's request queue for the port of
+its line, and reserves that place as it enters. The place is used by the
+lookup's line read, or given back (``rel_valid``) after a hit or a merge, so
+a bank never waits on a full port queue once a lookup is inside, and the
+hits, fills and misses for other ports go on while one port is busy.
 
 Responses pass a 2x2 switch that steers them by ``id[0]`` of the slot onto the
 two lanes to ``kn_occ``; the lanes are never stalled.
@@ -262,9 +275,10 @@ returned line are answered by a walker beside the pipeline, one a cycle, from
 a small fill buffer, so they never take lookup slots, and hits wait in a hit
 queue per lane that a lookup reserves before it enters. The lane switch
 therefore never has to stall a bank: it chooses round-robin among the hit
-queues, the walkers and the direct-read buffer. A lookup in the same cycle as
-``invalidate`` misses. The bucket cache document gives the details, and the
-miss-path models document records the models this design was checked with.
+queues, the walkers and the direct-read buffer. The cache takes one line
+return a cycle. A lookup in the same cycle as ``invalidate`` misses. The
+bucket cache document gives the details, and the miss-path models document
+records the models this design was checked with.
 
 DRAM port (kn_mport)
 ~~~~~~~~~~~~~~~~~~~~

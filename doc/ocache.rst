@@ -5,11 +5,14 @@ Each cluster has a 64 KB read-only cache of bucket lines (``kn_ocache``). It
 holds ``LINES`` lines of 64 bytes in two banks, split on line bit 0, and each
 bank is a four-way set-associative cache of ``LINES/8`` sets with its own
 pipeline, its own half of the ``MSHRS`` miss registers and its own walker that
-answers the targets of a returned line. A lane switch after the banks sends
-every answer to ``kn_occ`` on lane ``slot[1]`` (the context or walk number's
-bit 0). The bank logic is in ``kn_ocache_bank``, and ``kn_ocache`` holds the two
-banks, the line-return router, the direct-read buffer, the request merge and
-the lane switch.
+answers the targets of a returned line. Each bank sends its own line reads,
+so the cache can issue two a cycle, and a lookup enters a bank only with a
+place reserved in the cluster's request queue for its line's port. A lane
+switch after the banks sends every answer to ``kn_occ`` on lane ``slot[1]``
+(the context or walk number's bit 0). The bank pipeline is in
+``kn_ocache_bank``, its MSHRs in ``kn_ocache_mshr`` and its walker and
+next-pointer RAM in ``kn_ocache_chain``. ``kn_ocache`` holds the two banks, the
+line-return router, the direct-read buffer and the lane switch.
 
 .. code-block:: text
 
@@ -21,7 +24,8 @@ the lane switch.
                         +-- target walker ------+
    s_fill --> router --+-- fill buffer, bank 0 or 1
                        +-- direct buffer -----------> both lanes
-   bank request queues --> m_mem
+   bank 0 request queue --> m_mem[0]     bank 1 request queue --> m_mem[1]
+   rsv_room --> both banks               rsv/rel[b] <-- bank b
 
 Bank pipeline
 -------------
@@ -93,6 +97,50 @@ For example, three contexts asking for line 0x1234 at full size make one DRAM
 read. The first allocates a free MSHR of bank 0, say number 4 (tag 0x0004), the
 second and third merge, and the chain runs from the third back to the first.
 
+Line reads and port queue reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has its own line-read stream, ``m_mem[b]``, which the cluster's
+request path takes into one queue per DRAM port (the port of a line is
+``KN_PORT_FOLD(line)``). Because the port is a fixed fold of the address, it
+is known before the tag stage, and a lookup enters its bank only when
+``rsv_room`` says that its port queue has a place for it. It reserves that
+place in the cycle it enters. The place is later used by the line read of the
+lookup, or given back when the lookup leaves without a read (a hit or a
+merge). A fill needs no place. So once a lookup has entered, its read never
+waits for room in a port queue, and a busy port holds up only the lookups for
+that port at the input of the bank, never the hits, the misses for other
+ports or the fills behind it.
+
+=============== ====== ======== ==================================================
+Port            Width  Dir      Meaning
+=============== ====== ======== ==================================================
+``rsv_room``    4      in       Port ``p`` can take one reservation from each bank
+                                in this cycle (a register of the request path)
+``rsv_valid``   2      out      Bank ``b`` reserves a place as its lookup enters
+``rsv_port``    2x2    out      Port of that place
+``rel_valid``   2      out      Bank ``b`` gives back a place it did not use
+``rel_port``    2x2    out      Port of that place
+``m_mem_valid`` 2      out      Line read of bank ``b`` (tag kind MSHR or DIRECT)
+``m_mem_ready`` 2      in       Taken by the request path
+``m_mem_line``  2x34   out      Line address
+``m_mem_tag``   2x13   out      Request tag
+=============== ====== ======== ==================================================
+
+Every reservation is used by exactly one ``m_mem`` handshake of its bank on
+its port, or given back by exactly one ``rel_valid`` pulse. The pulse comes
+from a register, one cycle after the lookup's data stage. ``rsv_valid``
+depends on ``s_lk_valid`` and ``s_lk_line`` in the same cycle, and
+``s_lk_ready`` on ``rsv_room`` and ``s_lk_line``. The request path may hold
+``m_mem_ready`` low only while it gives the path to a sample or 12-mer read,
+so the bank's four-entry request queue drains on its own.
+
+For example, a lookup of line 0x1234 enters bank 0 while ``rsv_room[1]`` is
+set (the fold of 0x1234 is 1) and reserves a place on port 1. If it hits, bank
+0 pulses ``rel_valid[0]`` with ``rel_port[1:0] = 1`` three cycles later. If it
+misses with no MSHR of its line, its MSHR read leaves on ``m_mem[0]`` and
+uses the place.
+
 MSHR reserve for walks
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -162,6 +210,41 @@ not lower the port rate. The bucket reads a cycle per port were 0.856, 0.834,
 0.837 and 0.842 with a reserve of 0 and 0.886, 0.859, 0.866 and 0.864 with 8,
 with 3.13 and 3.19 steps a cycle. The hit rate fell from 0.117 to 0.108.
 
+Walk misses with no MSHR free
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk miss that finds no MSHR of its line and none free is read directly, as
+a search miss is. We also built the other choice, in which such a walk waits
+for an MSHR while holding only its slot. The waiting walks were kept in a list
+linked through the next-pointer RAM (each row holding the next slot and its
+line) and offered again as lookups, first in turn with the lookup port while
+an MSHR was free and otherwise whenever the port was idle, so that the rest of
+a group merged into one read. Both ran on the locate mix with the checker's
+statistics limited to the test's window (``make test-top-perf-locate
+SIM_FLAGS="+ocache_stats +ocache_stats_from=120254 +ocache_stats_to=170347"``),
+with the single line-read stream of the cache at the time:
+
+=============================== ============ ============
+Figure                          Direct read  Wait for an
+                                             MSHR
+=============================== ============ ============
+Positions a cycle               0.0919       0.0903
+DRAM reads a position           29.7         28.9
+Hit rate                        0.073        0.089
+MSHR merges (search, walk)      162, 96,531  142, 96,611
+Direct reads (counter 6)        110,295      102,763
+of them walk misses             9,458        0
+Walk misses that waited         0            28,511
+=============================== ============ ============
+
+On a second genome (the same target with ``+model_seed=500``) the figures were
+0.0929 and 0.0908 positions a cycle, and 28.4 and 29.1 DRAM reads a position.
+Waiting lost positions on both genomes, so it was removed. The statistics show
+why it could not gain much. Walk misses that went direct were only 9,458 of
+the 136,702 DRAM reads of the window, while search misses read directly
+100,838 lines, because the walks keep the MSHRs busy. A waiting walk also
+holds its walk slot, so fewer walks are in flight.
+
 Line returns
 ------------
 
@@ -205,8 +288,9 @@ bank's request queue have room for every lookup already in the pipeline
 =============================== ===============================================
 Path                            Waits on
 =============================== ===============================================
-Lookup (``s_lk_ready``)         a waiting fill, hit-queue and request-queue room
-Line read (``m_mem``)           ``m_mem_ready`` only
+Lookup (``s_lk_ready``)         a waiting fill, hit-queue and request-queue
+                                room, ``rsv_room`` of its line's port
+Line read (``m_mem[b]``)        ``m_mem_ready[b]`` only
 Line return (``s_fill_ready``)  a free fill-buffer entry, or direct-buffer room
 Fill into the pipeline          nothing
 Walker and direct answers       the lane switch only
@@ -222,7 +306,7 @@ Sizes
 Item                      Value            Note
 ========================= ================ ======================================
 Hit queue                 4 per lane, bank 523 bits an entry, flops
-Request queue             4 per bank       line and tag
+Request queue             4 per bank       line and tag, one stream per bank
 Fill buffer               4 per bank       512-bit line, error, line address
 Chain queue               4 per bank       head, tail, fill-buffer entry, error
 Direct buffer             2                slot, line, error
@@ -233,8 +317,9 @@ writes while the engine is idle. A fill already past the tag stage when it
 arrives still writes its line.
 
 ``busy`` is high while any operation is in a pipeline, any MSHR is valid, any
-direct read is outstanding (counted from ``m_mem`` to ``s_fill``), or any queue,
-buffer or output register holds an entry. All valid and ready outputs are low
+direct read is outstanding (counted from ``m_mem`` to ``s_fill``), a release
+is on its way, or any queue, buffer or output register holds an entry. Every
+reservation has been used or given back once ``busy`` is low. All valid and ready outputs are low
 while ``rst_n`` is low, and a lookup in the first cycle after reset is
 accepted.
 
@@ -253,45 +338,75 @@ holding the whole bank, and the credits keep the queues from overflowing.
 
 ``dv/murphi/kn_ocache_bank.m`` models the bank as built, cycle by
 cycle: the four stages with the tag-row forwarding, the valid bits, the
-delayed next-pointer write, the fill buffer, inject and chain queues, the
-walker, the hit queues with their credits, the direct buffer, and the lane
-switch with round-robin pointers and the other bank competing on either lane
-in any cycle. It has three requester slots (two on lane 0, the last of them a
-walk), two lines in one set of one way, one MSHR, two fill-buffer entries and
-one entry per hit queue, and the memory returns any outstanding read in any
-cycle, good or failed. Its ``RESERVE`` is 1, so the two search slots never
-allocate the one MSHR and only merge into the walk's, and a direct read and an
-MSHR read of one line are often in flight together. It
-checks that every answer reaches a waiting slot on its lane with the line it
-asked for, that a hit never reads a way that a later fill overwrote, that no
-fill meets its own tag, that the tag file matches the tags the pipeline
-decided, that queues never overflow, and that everything drains from every
-state. ``make model-kn_ocache_bank`` ran it with rumur (``-O2 -mcx16``, two
-threads): 68,973 states in 66 s, no error. With ``RESERVE`` set to 0, the rule
-before the reserve, it gave 242,233 states in 192 s, no error (the same make
-target with ``MODEL_SET`` given on the command line). It leaves out the free-MSHR
-counter, which needs more than one MSHR, and invalidate, reset, the request
-queue and ``m_mem`` backpressure, more than one MSHR or way, and the error
-classes (a failed line is one kind). With the forwarding removed, the credits
-removed, or the fill's data write dropped, the model found a counterexample
-before the reserve was added. With the reserve, only the forwarding was
-removed again, and the model still finds a hit that reads an overwritten way.
+delayed next-pointer write, the RAM output that the walker holds, the fill
+buffer, inject and chain queues, the walker, the hit queues with their
+credits, the request queue with its credit, the places held in the port
+queues with the registered release, the direct buffer, and the lane switch
+with round-robin pointers and the other bank competing on either lane in any
+cycle. It has three requester slots (two on lane 0, the last of them a walk),
+two lines in one set of one way, each line on its own port, one MSHR, two
+fill-buffer entries, one entry per hit queue and two in the request queue. The
+memory returns any outstanding read in any cycle, good or failed. Its
+``RESERVE`` is 1, so the two search slots never allocate the one MSHR and only
+merge into the walk's, and a direct read and an MSHR read of one line are
+often in flight together. A lookup that finds no room in its port queue does
+not enter, which the bank cannot tell from no lookup at all, so room is not a
+separate choice in the model.
+
+It checks that every answer reaches a waiting slot on its lane with the line
+it asked for, that a hit never reads a way that a later fill overwrote, that
+no fill meets its own tag, that the tag file matches the tags the pipeline
+decided, that queues never overflow, that the places held on each port are
+exactly the lookups in the compare and data stages, the release on its way
+and the reads in the request queue (so each place is used by one read or
+given back once), that every line read finds a place held, and that
+everything drains from every state with no place held.
+
+``make model-kn_ocache_bank`` ran it with rumur (``-O2 -mcx16``, two threads),
+with ``m_mem_ready`` free to fall in any cycle: 88,289 states in 100 s, no
+error. With ``MEM_STALLS`` set to 0, so that ``m_mem_ready`` stays high (the
+same make target with ``MODEL_SET_kn_ocache_bank="MEM_STALLS 0"``), it gave
+74,557 states in 170 s on a busier machine, no error. Two copies of the model run by hand, one that also
+gives back the place of an allocating miss and one that never takes a release
+back, each ended in a counterexample within a second (the held places no
+longer match). It leaves out the free-MSHR counter, which
+needs more than one MSHR, and invalidate, reset, more than one MSHR or way, a
+second bank's reservations, and the error classes (a failed line is one
+kind). Before the reservations were added, a model without the request queue
+found a counterexample with the forwarding removed, the credits removed, or
+the fill's data write dropped, and with the reserve in place the forwarding
+alone was checked again.
 
 Verification
 ------------
 
 The testbench in ``dv/units/ocache`` drives both lookup ports with random and
-directed traffic and answers line reads from a memory model with random
-latency, out-of-order returns, random ``m_mem_ready``, SLVERR and lines with
-reserved bits set. Every answer is checked against the line contents, its slot
-and its lane, and every lookup must be answered exactly once. The bound
-checkers (``kn_ocache_chk`` and ``kn_ocache_bank_chk``) check the handshakes,
-reset outputs, one answer per lookup, no tag twice in a set, one MSHR per line,
-the free-MSHR count, direct reads only when the miss may take no free MSHR, no
-search allocation inside the reserve, and queue room. With ``+ocache_stats``
-the bank checker prints, at the end of a run, its hits, merges, allocations and
-direct reads by requester kind and the mean number of free MSHRs. ``make
-test`` runs six configurations, all but one from a random start state:
+directed traffic. Its model of the cluster's request path keeps one queue of
+eight places per port, counts the places taken by queued reads and
+reservations, raises ``rsv_room`` for a port while two places are left, and
+sends one read a cycle from each port to a memory model with random latency,
+out-of-order returns, SLVERR and lines with reserved bits set. ``m_mem_ready``
+is random per bank. Every answer is checked against the line contents, its
+slot and its lane, and every lookup must be answered exactly once. At every
+drain the reservations must equal the releases plus the reads, and no place
+may stay reserved.
+
+The bound checkers (``kn_ocache_chk`` and ``kn_ocache_bank_chk``) check the
+handshakes, reset outputs, one answer per lookup, no tag twice in a set, one
+MSHR per line, the free-MSHR count, direct reads only when the miss may take
+no free MSHR, no search allocation inside the reserve, and queue room. For the
+reservations they check that a bank reserves only on a port with room, that
+every read and every release finds a place held by its bank on its port, and
+that no place is held while the cache is idle.
+
+With ``+ocache_stats`` the bank checker prints its hits, merges, allocations
+and direct reads by requester kind and the mean number of free MSHRs. The
+counts cover the whole run and are printed at its end, unless
+``+ocache_stats_from=N`` and ``+ocache_stats_to=M`` limit them to clock cycles
+N to M-1 from the start of the simulation, when they are printed at cycle M.
+For the locate performance test the window of its own counters is cycles
+120254 to 170347. ``make test`` runs seven configurations, all but two from a
+random start state:
 
 ============================ ========= ======== ======= ======= =====================
 Test                         Contexts  Lines    MSHRs   Reserve Traffic
@@ -302,6 +417,7 @@ Test                         Contexts  Lines    MSHRs   Reserve Traffic
 ``test-ocache-full``         512       1024     64      8       all directed, random
 ``test-ocache-full-random``  512       1024     64      8       random only, 12 rounds
 ``test-ocache-xstart``       8         64       2       0       all, from unknown state
+``test-ocache-miss-rate``    512       1024     64      8       miss rate only
 ============================ ========= ======== ======= ======= =====================
 
 The directed cases, with the counterexample of the miss-path models that each
@@ -341,18 +457,34 @@ one answers (Miss-path models, "Counterexamples"):
    * - Invalidate, and a lookup in its cycle
      - no line of the old index survives
      -
+   * - A group of 32 walks (fewer at small size) on one line, with one MSHR free and with every MSHR busy
+     - one read with an MSHR free, one direct read a walk with none
+     -
+   * - One port queue held full, with MSHR reads held for other ports
+     - the lookup for the full port stays at the bank's input, while the other bank's misses for other ports, a hit and the held fills go on
+     -
+   * - ``m_mem_ready`` held low on one bank for 200 cycles, then on the other
+     - the other bank's reads and the held bank's hits go on, and nothing is lost
+     -
    * - Reset in mid-traffic, and lookups in the first cycle after it
      - outputs low in reset, the new lookups answered
      -
 
 The hit-only case measures the lookup rate of the two banks with random lanes.
 It must reach 1.5 lookups a cycle, the rate the locate mix needs, and
-``make test-ocache-full`` gave 1.68. The rest of the two-lookup peak is lost
-when both lanes' queues of a bank fill while the other lane is idle. The
-miss-only case looks up lines that are never cached, with 10 to 30 cycles of
-memory latency, and must issue at least 0.75 line reads a cycle, the port rate
-of the requirements. The same test gave 1.00, the limit of the one ``m_mem``
-stream.
+``make test-ocache-full`` gave 1.69. The rest of the two-lookup peak is lost
+when both lanes' queues of a bank fill while the other lane is idle.
+
+The miss-only case looks up lines that are never cached. At full size it first
+offers a lookup to each bank every cycle with the line returns held, over 400
+cycles, which the free slots last for, and the two banks must issue at least
+1.4 line reads a cycle. ``make test-ocache-miss-rate`` gave 2.00. The cache
+takes at most one line return a cycle (``s_fill``), so over a long run the
+reads a cycle cannot stay above one. The case then runs 3,000 cycles with 10
+to 30 cycles of memory latency and must reach 0.75 reads a cycle, the port
+rate of the requirements. The same test gave 1.58 at full size, while the
+slots in flight were still filling up, and ``make test-ocache-small`` gave
+0.97.
 
 Synthesis
 ---------
@@ -363,16 +495,18 @@ slow corner, with the arrays over 4,096 bits in macros.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack (netlist)     +297 ps at 2,083 ps
-Slack with estimated layout     +273 ps
-Area                            44,671 um2, of which 31,922 um2 macros
+Worst setup slack (netlist)     +316 ps at 2,083 ps
+Slack with estimated layout     +128 ps
+Area                            44,683 um2, of which 31,922 um2 macros
 Macros                          8 fakeram7_256x256 (data), 36 fakeregfile_128x64
                                 (4 tag files, 32 for the next pointers)
-Cells                           86,770, of which 22,730 registers
+Cells                           86,639, of which 22,696 registers
 =============================== ==============================================
 
-The path nearest the limit runs from the direct buffer's read pointer through
-the lane switch's data select to the answer register. The same code with a
-reserve of 16 gave +192 ps with estimated layout, so small changes move the
-figure by about 80 ps. The direct buffer is a FIFO because, as a skid buffer,
-its entry enables hung on the lane grant and the estimate fell to +76 ps.
+The path nearest the limit now runs from ``s_lk_line`` through the port fold
+and the ``rsv_room`` select to ``rsv_valid``, a path from input to output
+whose budget the port delays of the constraints set. The next one runs from
+the direct buffer's read pointer through the lane switch's data select to the
+answer register (+174 ps). Small changes move these figures by about 80 ps.
+The direct buffer is a FIFO because, as a skid buffer, its entry enables hung
+on the lane grant and the estimate fell to +76 ps.

@@ -1,6 +1,7 @@
 -- Bucket-cache bank as built: fill targets answered by a walker beside the
 -- pipeline, hit queues per lane with credits, delayed next-pointer writes,
--- and search misses that leave the last RESERVE free MSHRs to walk misses
+-- search misses that leave the last RESERVE free MSHRs to walk misses, and a
+-- reserved place in a port queue for every lookup
 
 const
   SLOT_COUNT: 3;
@@ -8,17 +9,22 @@ const
   WAY_COUNT: 1;
   FILL_COUNT: 2;
   HIT_DEPTH: 1;
+  REQ_DEPTH: 2;
   -- lanes on which the other bank may compete, 0 to 2
   OTHER_LANES: 2;
   -- the highest slots are walks; a search miss allocates only while more
   -- than RESERVE MSHRs are free
   WALK_SLOTS: 1;
   RESERVE: 1;
+  -- 1 lets m_mem_ready fall in any cycle; 0 keeps it high
+  MEM_STALLS: 1;
 
 type
   slot_t: 0..SLOT_COUNT - 1;
   pick_t: 0..SLOT_COUNT;
   line_t: 0..LINE_COUNT - 1;
+  -- the port of a line is the line itself
+  port_t: 0..LINE_COUNT - 1;
   way_t: 0..WAY_COUNT - 1;
   fill_t: 0..FILL_COUNT - 1;
   lane_t: 0..1;
@@ -29,6 +35,9 @@ type
   hit_count_t: 0..HIT_DEPTH;
   hit_index_t: 0..HIT_DEPTH - 1;
   fill_count_t: 0..FILL_COUNT;
+  req_count_t: 0..REQ_DEPTH;
+  req_index_t: 0..REQ_DEPTH - 1;
+  held_t: 0..REQ_DEPTH + 3;
   -- lane sources in priority order: hit queue, walker, direct buffer, other bank
   source_t: 0..3;
 
@@ -81,6 +90,13 @@ type
     good: boolean;
   end;
 
+  -- a line read waiting for m_mem: the MSHR's, or a slot's direct read
+  req_rec: record
+    line: line_t;
+    direct: boolean;
+    slot: slot_t;
+  end;
+
 var
   slot: array [slot_t] of slot_rec;
 
@@ -108,6 +124,15 @@ var
   next_write: boolean;
   next_address: slot_t;
   next_data: slot_t;
+  -- the pointer RAM's output, held between reads
+  ram_slot: slot_t;
+
+  -- reservations held in the port queues, and the request queue
+  held: array [port_t] of held_t;
+  rel_valid: boolean;
+  rel_port: port_t;
+  req_count: req_count_t;
+  req_queue: array [req_index_t] of req_rec;
 
   fill_buffer: array [fill_t] of fill_rec;
   inject_count: fill_count_t;
@@ -117,7 +142,6 @@ var
 
   walk_valid: boolean;
   walk_slot: slot_t;
-  walk_next: slot_t;
   walk_tail: slot_t;
   walk_fill: fill_t;
   walk_good: boolean;
@@ -150,12 +174,18 @@ begin
   undefine slot[s].line;
 end;
 
-ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: other_t do
+-- A lookup that finds no room in its port queue does not enter, which to
+-- the bank is the same as no lookup offered, so room is not a choice here
+-- and only the places taken are counted.
+ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: other_t;
+        mem_ready: boolean do
   rule "clock"
     (pick = SLOT_COUNT | slot[pick].state = SLOT_IDLE)
     & (pick != SLOT_COUNT | pick_line = 0)
     & (ret != SLOT_COUNT + 1 | ret_good)
     & other <= OTHER_LANES
+    & (req_count > 0 | !mem_ready)
+    & (MEM_STALLS = 1 | mem_ready = (req_count > 0))
   ==>
   var
     credit_ok: boolean;
@@ -170,6 +200,8 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     granted: array [lane_t] of boolean;
     s: source_t;
     walk_advance: boolean;
+    walk_follow: boolean;
+    walk_load: boolean;
     walk_granted: boolean;
     free_walk_fill: boolean;
     freed_fill: fill_t;
@@ -188,6 +220,9 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     f: fill_t;
     lane: lane_t;
     hit_before: array [lane_t] of hit_count_t;
+    req_before: req_count_t;
+    release: boolean;
+    release_port: port_t;
   begin
     -- State as it stands at the start of the cycle
     for l: lane_t do
@@ -203,7 +238,9 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     if p3_valid then
       reserved[lane_of(p3.slot)] := reserved[lane_of(p3.slot)] + 1;
     end;
-    credit_ok := reserved[0] < HIT_DEPTH & reserved[1] < HIT_DEPTH;
+    req_before := req_count;
+    credit_ok := reserved[0] < HIT_DEPTH & reserved[1] < HIT_DEPTH
+      & req_count + (p1.kind = OP_LOOKUP ? 1 : 0) + (p2.kind = OP_LOOKUP ? 1 : 0) < REQ_DEPTH;
     for w: way_t do
       ram_before[w] := tag_ram[w];
     end;
@@ -216,6 +253,30 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     end;
     inject_before := inject_count;
     direct_before := direct_valid;
+    -- Released places from last cycle's data stage, and the line read
+    if rel_valid then
+      assert held[rel_port] > 0 "place given back that is not held";
+      held[rel_port] := held[rel_port] - 1;
+    end;
+    if mem_ready then
+      assert held[req_queue[0].line] > 0 "line read without a reserved place";
+      held[req_queue[0].line] := held[req_queue[0].line] - 1;
+      if req_queue[0].direct then
+        assert !slot[req_queue[0].slot].direct "second direct read for a slot";
+        slot[req_queue[0].slot].direct := true;
+      else
+        assert mshr_valid & !mshr_read & mshr_line = req_queue[0].line "MSHR read out of turn";
+        mshr_read := true;
+      end;
+      for k: req_index_t do
+        if k + 1 < req_count then
+          req_queue[k] := req_queue[k + 1];
+        else
+          undefine req_queue[k];
+        end;
+      end;
+      req_count := req_count - 1;
+    end;
 
     -- Lane switch: round-robin over the sources that ask for the lane
     free_walk_fill := false;
@@ -262,31 +323,21 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
 
     -- Walker: the RAM output holds the next pointer of the target on offer
     walk_advance := !walk_valid | walk_granted;
+    walk_follow := walk_advance & walk_valid & walk_slot != walk_tail;
+    walk_load := walk_follow | (walk_advance & !walk_follow & chain_count > 0);
     if walk_valid & walk_granted & walk_slot = walk_tail then
       free_walk_fill := true;
       freed_fill := walk_fill;
     end;
     if walk_advance then
-      if walk_valid & walk_slot != walk_tail then
-        walk_slot := walk_next;
-        if walk_slot != walk_tail then
-          walk_next := next[walk_slot];
-          undefine next[walk_slot];
-        else
-          undefine walk_next;
-        end;
+      if walk_follow then
+        walk_slot := ram_slot;
       elsif chain_count > 0 then
         walk_valid := true;
         walk_slot := chain_queue[0].head;
         walk_tail := chain_queue[0].tail;
         walk_fill := chain_queue[0].fill;
         walk_good := chain_queue[0].good;
-        if walk_slot != walk_tail then
-          walk_next := next[walk_slot];
-          undefine next[walk_slot];
-        else
-          undefine walk_next;
-        end;
         for k: fill_t do
           if k + 1 < chain_count then
             chain_queue[k] := chain_queue[k + 1];
@@ -298,10 +349,17 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       else
         walk_valid := false;
         undefine walk_slot;
-        undefine walk_next;
         undefine walk_tail;
         undefine walk_fill;
         undefine walk_good;
+      end;
+    end;
+    if walk_load then
+      if walk_slot != walk_tail then
+        ram_slot := next[walk_slot];
+        undefine next[walk_slot];
+      else
+        undefine ram_slot;
       end;
     end;
 
@@ -317,8 +375,11 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     new_p3_valid := false;
     undefine new_p3;
     merge_write := false;
+    release := false;
     switch p2.kind
     case OP_LOOKUP:
+      release := true;
+      release_port := p2.line;
       if p2.hit then
         assert data[p2.way] = p2.line "hit reads a line that a fill overwrote";
         new_p3_valid := true;
@@ -334,10 +395,19 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
         mshr_line := p2.line;
         mshr_head := p2.slot;
         mshr_tail := p2.slot;
-        mshr_read := true;
+        mshr_read := false;
+        release := false;
+        assert req_before < REQ_DEPTH "request queue overflow";
+        req_queue[req_count].line := p2.line;
+        req_queue[req_count].direct := false;
+        req_count := req_count + 1;
       else
-        assert !slot[p2.slot].direct "second direct read for a slot";
-        slot[p2.slot].direct := true;
+        release := false;
+        assert req_before < REQ_DEPTH "request queue overflow";
+        req_queue[req_count].line := p2.line;
+        req_queue[req_count].direct := true;
+        req_queue[req_count].slot := p2.slot;
+        req_count := req_count + 1;
       end;
     case OP_FILL:
       if p2.good then
@@ -351,6 +421,7 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       chain_queue[chain_count].good := p2.good;
       chain_count := chain_count + 1;
       mshr_valid := false;
+      mshr_read := false;
       undefine mshr_line;
       undefine mshr_head;
       undefine mshr_tail;
@@ -398,7 +469,8 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       end;
     end;
 
-    -- Tag stage: a waiting fill takes the slot, else the offered lookup enters
+    -- Tag stage: a waiting fill takes the slot, else the offered lookup
+    -- enters and takes a place in its port queue
     undefine new_p1;
     new_p1.kind := OP_NONE;
     if inject_before > 0 then
@@ -444,6 +516,8 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       new_p1.kind := OP_LOOKUP;
       new_p1.slot := pick;
       new_p1.line := pick_line;
+      assert held[new_p1.line] < REQ_DEPTH + 3 "more places held than lookups in flight";
+      held[new_p1.line] := held[new_p1.line] + 1;
       for w: way_t do
         new_p1.row[w] := ram_before[w];
         new_p1.ways_valid[w] := way_valid[w];
@@ -481,6 +555,13 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     else
       undefine next_address;
       undefine next_data;
+    end;
+
+    rel_valid := release;
+    if release then
+      rel_port := release_port;
+    else
+      undefine rel_port;
     end;
 
     if free_walk_fill then
@@ -527,6 +608,11 @@ begin
   mshr_valid := false;
   mshr_read := false;
   next_write := false;
+  for p: port_t do
+    held[p] := 0;
+  end;
+  rel_valid := false;
+  req_count := 0;
   for e: fill_t do
     fill_buffer[e].used := false;
   end;
@@ -552,8 +638,20 @@ invariant "every buffer entry in use belongs to a fill on its way"
     | (walk_valid & walk_fill = e)
   end;
 
+-- Every place held is one of a lookup in the pipeline, a release on its
+-- way, or a read in the request queue, so each is used or given back once
+invariant "places held match the lookups that hold them"
+  forall p: port_t do
+    held[p] = (p1.kind = OP_LOOKUP & p1.line = p ? 1 : 0)
+      + (p2.kind = OP_LOOKUP & p2.line = p ? 1 : 0)
+      + (rel_valid & rel_port = p ? 1 : 0)
+      + (req_count > 0 & req_queue[0].line = p ? 1 : 0)
+      + (req_count > 1 & req_queue[1].line = p ? 1 : 0)
+  end;
+
 liveness "everything drains"
   (forall s: slot_t do slot[s].state = SLOT_IDLE end)
   & p1.kind = OP_NONE & p2.kind = OP_NONE & !p3_valid
   & hit_count[0] = 0 & hit_count[1] = 0 & !mshr_valid & !walk_valid & !direct_valid
-  & inject_count = 0 & chain_count = 0;
+  & inject_count = 0 & chain_count = 0 & req_count = 0
+  & held[0] = 0 & held[1] = 0;
