@@ -622,6 +622,66 @@ and ``kn_occ`` must take them beside the cluster's search steps. The 2,048
 walk slots carry 2,048 / (32 x 320) = 0.2 positions per cycle. The measured
 figures are in the verification document, "Status".
 
+Where a walk step waits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The locate probe (``make probe-locate``, the run of
+``make test-top-perf-locate`` with ``+define+KN_PROBE``) stamps every LF step
+of every walk as it enters each stage: by walk number up to the cache
+lookup, and by read tag along the miss path. It averages over the steps
+answered in cycles 120,000 to 170,000, which is the test's own window. The
+figures below were taken with one line-read stream per cluster and one
+four-entry queue per port at the top. Each cell gives the range over the
+four clusters.
+
+All 512 walk slots of every cluster stay busy, and a cluster answers 0.67 to
+0.73 LF steps a cycle, so by Little's law a step takes 700 to 770 cycles,
+which the probe's stage sums match. Against 300 cycles of DRAM latency, the
+time goes as follows:
+
+========================================== ============ ========================
+Stage of an LF step                        Cycles       Full or stalled
+========================================== ============ ========================
+Walk bank LF queue and LF skid             211 to 256   skid full 0.28 to 0.34
+``kn_occ`` accept to lookup offer          10 to 11     LF queue 7.3 of 8
+Lookup offered, refused by the cache       0.1          0.05 to 0.08 a bank
+Hit, lookup to answer                      0.8 to 1.4
+Merge, waiting on another step's MSHR      318 to 354   MSHRs full 0.07 to 0.27
+Cache request queue and read register      0.7 to 1.3   full 0.003 to 0.011
+Cluster request path (arbiter, skid)       0.2 to 0.3   stalled 0.02 to 0.04
+Port queue at the top                      0.4 to 0.7   full 0.001 to 0.037
+Port token and AR                          0.1 to 0.2   no token 0 to 0.04
+AR to R beat in the fill queue             75 to 128    R stalled 0.30
+Fill queue                                 1.1 to 2.2   full 0.12 to 0.19
+Fill return (cache fill, lanes, kn_occ)    4.2 to 4.5   refused 0.17 to 0.20
+Walk bank event, answer to next LF push    22 to 23
+========================================== ============ ========================
+
+Stage times are means over all LF steps, so the hit, merge and miss rows
+are weighted by how often each happens. A walk lookup merges into an MSHR in
+62% to 74% of steps, hits in 8% to 13%, allocates in 12% to 15% and goes
+direct in 2% to 10%. A cluster sends 0.63 to 0.69 line reads a cycle, 0.51
+to 0.59 of them direct (mostly search misses, which find no MSHR above the
+reserve) and about 0.024 sample reads. The MSHRs hold 55 to 58 of 64 lines
+on average, and about 300 direct reads are in flight per cluster.
+
+Three things follow. First, the cluster's request path and the port queues
+cost about one cycle of a step: a cluster issues well under one read a
+cycle, and its reads for a busy port rarely wait. Second, ``kn_occ`` takes
+LF steps only 0.7 times a cycle, because its one LF issue queue is nearly
+always full behind a head that shares the two banks with the search steps,
+so each step waits about 240 cycles before its lookup. Third, a missed line
+takes about 520 cycles from its AR to its beat in the fill queue, not 300.
+Every port's R channel is stalled 30% of cycles: a port's responses leave in
+order, and the head waits whenever its cluster's fill queue for that port is
+full. That happens 12% to 19% of cycles, because the cluster's single fill
+stream into the cache is refused 17% to 20% of cycles, mostly while the
+cache's two-entry direct-read buffer is full. A merged step waits on that
+same long read, about 500 cycles. The walk step therefore needs the
+two-wide LF path and a wider fill return into the cache. The two-wide
+request path with a queue per port in the cluster keeps the request side
+from becoming the next limit once the LF rate doubles.
+
 Each batch holds an epoch, so with 128 epochs batches of 16 reads still keep
 2,048 reads in flight. Per cluster the SRAM is about 4.5 Mbit of interval
 list, 0.33 Mbit of bases and 0.16 Mbit of N masks, 0.15 Mbit of state and
