@@ -15,4 +15,5 @@ chk/kn_ocache_bank_chk.sv
 chk/kn_ocache_chk.sv
 chk/kn_loc_walk_chk.sv
 chk/kn_loc_contig_chk.sv
+chk/kn_cluster_req_chk.sv
 chk/kn_top_chk.sv

@@ -1,0 +1,14 @@
+# kn_cluster_req tests
+UNIT_TESTS += test-creq-random test-creq-rate test-creq-full test-creq-hold
+
+test-creq-random:
+	@$(call SIM_TEST,test-creq-random,dv/units/creq/creq.f,tb_creq,kn_cluster_req,81)
+
+test-creq-rate:
+	@$(call SIM_TEST,test-creq-rate,dv/units/creq/creq.f,tb_creq,kn_cluster_req,82,$(call SIM_DEFINE,TEST_RATE))
+
+test-creq-full:
+	@$(call SIM_TEST,test-creq-full,dv/units/creq/creq.f,tb_creq,kn_cluster_req,83,$(call SIM_DEFINE,TEST_FULL))
+
+test-creq-hold:
+	@$(call SIM_TEST,test-creq-hold,dv/units/creq/creq.f,tb_creq,kn_cluster_req,84,$(call SIM_DEFINE,TEST_HOLD))

@@ -1,0 +1,188 @@
+// Checker bound to every kn_cluster_req
+`include "kn_defs.vh"
+
+module kn_cluster_req_chk #(
+    parameter DEPTH = 8
+) (
+    input                                    clk,
+    input                                    rst_n,
+    input [                   `KN_PORTS-1:0] rsv_room,
+    input [                             1:0] rsv_valid,
+    input [                             3:0] rsv_port,
+    input [                             1:0] rel_valid,
+    input [                             3:0] rel_port,
+    input [                             1:0] s_cache_valid,
+    input [                             1:0] s_cache_ready,
+    input [                2*`KN_LINE_W-1:0] s_cache_line,
+    input                                    s_kmer_valid,
+    input                                    s_kmer_ready,
+    input [                  `KN_LINE_W-1:0] s_kmer_line,
+    input [                  `KN_MTAG_W-1:0] s_kmer_tag,
+    input                                    s_sample_valid,
+    input                                    s_sample_ready,
+    input [                  `KN_LINE_W-1:0] s_sample_line,
+    input [                  `KN_MTAG_W-1:0] s_sample_tag,
+    input [                   `KN_PORTS-1:0] m_port_valid,
+    input [                   `KN_PORTS-1:0] m_port_ready,
+    input [       `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
+    input [       `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
+    input [                   `KN_PORTS-1:0] head_take,
+    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used
+);
+
+  localparam PORTS = `KN_PORTS;
+  localparam COUNT_W = $clog2(DEPTH + 1);
+
+  wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
+  wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
+  wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
+  wire [1:0] cache_port1 = `KN_PORT_FOLD(cache_line1);
+  wire [1:0] kmer_port = `KN_PORT_FOLD(s_kmer_line);
+  wire [1:0] sample_port = `KN_PORT_FOLD(s_sample_line);
+  wire [1:0] cache_take = s_cache_valid & s_cache_ready;
+  wire kmer_take = s_kmer_valid && s_kmer_ready;
+  wire sample_take = s_sample_valid && s_sample_ready;
+
+  // Input handshakes hold their offers
+  kn_hs_chk #(
+      .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+  ) kmer_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_kmer_valid),
+      .ready(s_kmer_ready),
+      .data ({s_kmer_line, s_kmer_tag})
+  );
+
+  kn_hs_chk #(
+      .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+  ) sample_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_sample_valid),
+      .ready(s_sample_ready),
+      .data ({s_sample_line, s_sample_tag})
+  );
+
+  // A bank reserves only where rsv_room said there was room
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid[0] |-> rsv_room[rsv_port[1:0]])
+  else $error("kn_cluster_req_chk: bank 0 reserved on port %0d without room", rsv_port[1:0]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid[1] |-> rsv_room[rsv_port[3:2]])
+  else $error("kn_cluster_req_chk: bank 1 reserved on port %0d without room", rsv_port[3:2]);
+
+  // A cache read waits for a side read at most one cycle in two
+  assert property (@(posedge clk) disable iff (!rst_n) s_cache_valid[0] && !s_cache_ready[0] |=>
+                   !(s_cache_valid[0] && !s_cache_ready[0]))
+  else $error("kn_cluster_req_chk: bank 0 read held back two cycles running");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_cache_valid[1] && !s_cache_ready[1] |=>
+                   !(s_cache_valid[1] && !s_cache_ready[1]))
+  else $error("kn_cluster_req_chk: bank 1 read held back two cycles running");
+
+  // At most two reads enter a cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $countones({cache_take, kmer_take, sample_take}) <= 2)
+  else $error("kn_cluster_req_chk: more than two reads in one cycle");
+
+  // Places of every port, counted here from the handshakes alone
+  reg [COUNT_W+1:0] reserved_reg[0:PORTS-1];
+  reg [COUNT_W+1:0] entries_reg[0:PORTS-1];
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      wire [1:0] reserve = {1'b0, rsv_valid[0] && rsv_port[1:0] == p} +
+          {1'b0, rsv_valid[1] && rsv_port[3:2] == p};
+      wire [1:0] release_count = {1'b0, rel_valid[0] && rel_port[1:0] == p} +
+          {1'b0, rel_valid[1] && rel_port[3:2] == p};
+      wire [1:0] cache_in = {1'b0, cache_take[0] && cache_port0 == p} +
+          {1'b0, cache_take[1] && cache_port1 == p};
+      wire [1:0] side_in = {1'b0, kmer_take && kmer_port == p} +
+          {1'b0, sample_take && sample_port == p};
+      wire [COUNT_W-1:0] used_port = used[p*COUNT_W+:COUNT_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reserved_reg[p] <= '0;
+          entries_reg[p]  <= '0;
+        end else begin
+          reserved_reg[p] <= reserved_reg[p] + reserve - cache_in - release_count;
+          entries_reg[p]  <= entries_reg[p] + cache_in + side_in - head_take[p];
+        end
+      end
+
+      // No place lost or counted twice
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       used_port == reserved_reg[p] + entries_reg[p])
+      else
+        $error(
+            "kn_cluster_req_chk: port %0d counts %0d places, %0d reserved and %0d queued",
+            p,
+            used_port,
+            reserved_reg[p],
+            entries_reg[p]
+        );
+
+      assert property (@(posedge clk) disable iff (!rst_n) used_port <= DEPTH)
+      else $error("kn_cluster_req_chk: port %0d holds more than %0d places", p, DEPTH);
+
+      // A reserved read always finds its place, and a release gives back a held one
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       cache_in + release_count <= reserved_reg[p])
+      else $error("kn_cluster_req_chk: port %0d read or release without a reservation", p);
+
+      // A side read enters only into a place nobody reserved
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       side_in == 0 || entries_reg[p] + reserved_reg[p] + reserve + side_in <= DEPTH)
+      else $error("kn_cluster_req_chk: port %0d took a side read into a reserved place", p);
+
+      // Every read leaves on the port its line folds to
+      wire [`KN_LINE_W-1:0] out_line = m_port_line[p*`KN_LINE_W+:`KN_LINE_W];
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       m_port_valid[p] |-> `KN_PORT_FOLD(out_line) == p)
+      else $error("kn_cluster_req_chk: port %0d offers a line of another port", p);
+
+      kn_hs_chk #(
+          .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+      ) port_handshake (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(m_port_valid[p]),
+          .ready(m_port_ready[p]),
+          .data ({out_line, m_port_tag[p*`KN_MTAG_W+:`KN_MTAG_W]})
+      );
+    end
+  endgenerate
+
+endmodule
+
+bind kn_cluster_req kn_cluster_req_chk #(
+    .DEPTH(DEPTH)
+) chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rsv_room      (rsv_room),
+    .rsv_valid     (rsv_valid),
+    .rsv_port      (rsv_port),
+    .rel_valid     (rel_valid),
+    .rel_port      (rel_port),
+    .s_cache_valid (s_cache_valid),
+    .s_cache_ready (s_cache_ready),
+    .s_cache_line  (s_cache_line),
+    .s_kmer_valid  (s_kmer_valid),
+    .s_kmer_ready  (s_kmer_ready),
+    .s_kmer_line   (s_kmer_line),
+    .s_kmer_tag    (s_kmer_tag),
+    .s_sample_valid(s_sample_valid),
+    .s_sample_ready(s_sample_ready),
+    .s_sample_line (s_sample_line),
+    .s_sample_tag  (s_sample_tag),
+    .m_port_valid  (m_port_valid),
+    .m_port_ready  (m_port_ready),
+    .m_port_line   (m_port_line),
+    .m_port_tag    (m_port_tag),
+    .head_take     (head_take),
+    .used          (used_flat)
+);

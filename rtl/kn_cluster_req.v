@@ -1,0 +1,224 @@
+// Line-read request path of a cluster: one queue per DRAM port, two reads a cycle
+`include "kn_defs.vh"
+
+// Path 0 and path 1 each put one read a cycle into the queue of its port: the
+// read of cache bank 0 or 1, or a 12-mer or sample read. A cache read always
+// lands in a place that its lookup reserved, so it never waits for a queue.
+// A 12-mer or sample read takes a path only while its port has a place that
+// nobody reserved, and a cache bank gives its path to it at most one cycle in
+// two. Each port counts its entries plus its reservations, and rsv_room tells
+// from a register that two more reservations fit. Every port leaves through a
+// skid buffer, so its valid, data and ready are registers on both sides.
+module kn_cluster_req #(
+    parameter DEPTH = 8
+) (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    // reservations of the cache banks
+    output wire [              `KN_PORTS-1:0] rsv_room,
+    input  wire [                        1:0] rsv_valid,
+    input  wire [                      2*2-1:0] rsv_port,
+    input  wire [                        1:0] rel_valid,
+    input  wire [                      2*2-1:0] rel_port,
+    // cache bank reads, path b for bank b
+    input  wire [                        1:0] s_cache_valid,
+    output wire [                        1:0] s_cache_ready,
+    input  wire [           2*`KN_LINE_W-1:0] s_cache_line,
+    input  wire [           2*`KN_MTAG_W-1:0] s_cache_tag,
+    // 12-mer reads
+    input  wire                               s_kmer_valid,
+    output wire                               s_kmer_ready,
+    input  wire [             `KN_LINE_W-1:0] s_kmer_line,
+    input  wire [             `KN_MTAG_W-1:0] s_kmer_tag,
+    // sample reads
+    input  wire                               s_sample_valid,
+    output wire                               s_sample_ready,
+    input  wire [             `KN_LINE_W-1:0] s_sample_line,
+    input  wire [             `KN_MTAG_W-1:0] s_sample_tag,
+    // one stream per port
+    output wire [              `KN_PORTS-1:0] m_port_valid,
+    input  wire [              `KN_PORTS-1:0] m_port_ready,
+    output wire [  `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
+    output wire [  `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
+    output wire                               busy
+);
+
+  localparam PORTS = `KN_PORTS;
+  localparam REQ_W = `KN_LINE_W + `KN_MTAG_W;
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam POINTER_W = $clog2(DEPTH);
+  localparam SUM_W = COUNT_W + 2;
+  localparam integer LAST_ENTRY = DEPTH - 1;
+  localparam [POINTER_W-1:0] LAST = LAST_ENTRY[POINTER_W-1:0];
+
+  function [POINTER_W-1:0] step_pointer;
+    input [POINTER_W-1:0] pointer;
+    begin
+      step_pointer = (pointer == LAST) ? {POINTER_W{1'b0}} : pointer + 1'b1;
+    end
+  endfunction
+
+  // Ports of the four sources
+  wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
+  wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
+  wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
+  wire [1:0] cache_port1 = `KN_PORT_FOLD(cache_line1);
+  wire [1:0] kmer_port = `KN_PORT_FOLD(s_kmer_line);
+  wire [1:0] sample_port = `KN_PORT_FOLD(s_sample_line);
+
+  // Room for reads without a reservation, one or two a port
+  reg  [PORTS-1:0] room_one_reg;
+  reg  [PORTS-1:0] room_two_reg;
+  reg  [PORTS-1:0] rsv_room_reg;
+
+  // Side reads: 12-mer and sample, in turn when both wait
+  reg side_turn_reg;
+  reg [1:0] path_turn_reg;
+
+  wire first_is_sample = side_turn_reg;
+  wire first_valid = first_is_sample ? s_sample_valid : s_kmer_valid;
+  wire second_valid = first_is_sample ? s_kmer_valid : s_sample_valid;
+  wire [1:0] first_port = first_is_sample ? sample_port : kmer_port;
+  wire [1:0] second_port = first_is_sample ? kmer_port : sample_port;
+
+  wire first_ok = first_valid && room_one_reg[first_port];
+  wire second_ok = second_valid && room_one_reg[second_port] &&
+      (!first_ok || (first_port != second_port) || room_two_reg[second_port]);
+
+  // A path is open to a side read while its bank has no read or it is the side's turn
+  wire [1:0] open = ~s_cache_valid | path_turn_reg;
+  wire first_path0 = first_ok && open[0];
+  wire first_path1 = first_ok && !open[0] && open[1];
+  wire second_path0 = second_ok && !first_path0 && open[0];
+  wire second_path1 = second_ok && !first_path1 && !second_path0 && open[1];
+  wire first_go = first_path0 || first_path1;
+  wire second_go = second_path0 || second_path1;
+  wire [1:0] side_path = {first_path1 | second_path1, first_path0 | second_path0};
+
+  assign s_cache_ready = ~side_path;
+  assign s_kmer_ready = first_is_sample ? second_go : first_go;
+  assign s_sample_ready = first_is_sample ? first_go : second_go;
+
+  wire side_waiting = (first_ok && !first_go) || (second_ok && !second_go);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_turn_reg <= 1'b0;
+      path_turn_reg <= 2'b00;
+    end else begin
+      if (first_go && second_valid) side_turn_reg <= !side_turn_reg;
+      if (s_cache_valid[0]) path_turn_reg[0] <= side_path[0] ? 1'b0 : side_waiting;
+      if (s_cache_valid[1]) path_turn_reg[1] <= side_path[1] ? 1'b0 : side_waiting;
+    end
+  end
+
+  // The read on each path and its port
+  wire [REQ_W-1:0] first_data = first_is_sample ? {s_sample_line, s_sample_tag} :
+      {s_kmer_line, s_kmer_tag};
+  wire [REQ_W-1:0] second_data = first_is_sample ? {s_kmer_line, s_kmer_tag} :
+      {s_sample_line, s_sample_tag};
+
+  wire [1:0] path_push;
+  wire [REQ_W-1:0] path_data[0:1];
+  wire [1:0] path_port[0:1];
+
+  assign path_push[0] = (s_cache_valid[0] && !side_path[0]) || side_path[0];
+  assign path_push[1] = (s_cache_valid[1] && !side_path[1]) || side_path[1];
+  assign path_data[0] = first_path0 ? first_data : second_path0 ? second_data :
+      {cache_line0, s_cache_tag[0+:`KN_MTAG_W]};
+  assign path_data[1] = first_path1 ? first_data : second_path1 ? second_data :
+      {cache_line1, s_cache_tag[`KN_MTAG_W+:`KN_MTAG_W]};
+  assign path_port[0] = first_path0 ? first_port : second_path0 ? second_port : cache_port0;
+  assign path_port[1] = first_path1 ? first_port : second_path1 ? second_port : cache_port1;
+
+  // Port queues
+  wire [PORTS-1:0] head_valid;
+  wire [PORTS-1:0] head_take;
+  wire [PORTS*REQ_W-1:0] head_data;
+  wire [PORTS-1:0] out_valid;
+  wire [PORTS*COUNT_W-1:0] used_flat;
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      reg [REQ_W-1:0] entry_reg[0:DEPTH-1];
+      reg [POINTER_W-1:0] write_reg;
+      reg [POINTER_W-1:0] read_reg;
+      reg [COUNT_W-1:0] entries_reg;
+      reg [COUNT_W-1:0] used_reg;
+
+      wire push0 = path_push[0] && (path_port[0] == p);
+      wire push1 = path_push[1] && (path_port[1] == p);
+      wire side0 = side_path[0] && (path_port[0] == p);
+      wire side1 = side_path[1] && (path_port[1] == p);
+      wire reserve0 = rsv_valid[0] && (rsv_port[1:0] == p);
+      wire reserve1 = rsv_valid[1] && (rsv_port[3:2] == p);
+      wire release0 = rel_valid[0] && (rel_port[1:0] == p);
+      wire release1 = rel_valid[1] && (rel_port[3:2] == p);
+      wire pop = head_take[p];
+      wire [POINTER_W-1:0] second_write = push0 ? step_pointer(write_reg) : write_reg;
+
+      // Places: entries plus reservations
+      wire [SUM_W-1:0] used_next = {2'b00, used_reg} + {{(SUM_W - 1) {1'b0}}, reserve0} +
+          {{(SUM_W - 1) {1'b0}}, reserve1} + {{(SUM_W - 1) {1'b0}}, side0} +
+          {{(SUM_W - 1) {1'b0}}, side1} - {{(SUM_W - 1) {1'b0}}, release0} -
+          {{(SUM_W - 1) {1'b0}}, release1} - {{(SUM_W - 1) {1'b0}}, pop};
+      wire [COUNT_W-1:0] entries_next = entries_reg + {{(COUNT_W - 1) {1'b0}}, push0} +
+          {{(COUNT_W - 1) {1'b0}}, push1} - {{(COUNT_W - 1) {1'b0}}, pop};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_reg    <= {POINTER_W{1'b0}};
+          read_reg     <= {POINTER_W{1'b0}};
+          entries_reg  <= {COUNT_W{1'b0}};
+          used_reg     <= {COUNT_W{1'b0}};
+          rsv_room_reg[p] <= 1'b0;
+          room_one_reg[p] <= 1'b0;
+          room_two_reg[p] <= 1'b0;
+        end else begin
+          if (push0 || push1) write_reg <= (push0 && push1) ? step_pointer(second_write) :
+              step_pointer(write_reg);
+          if (pop) read_reg <= step_pointer(read_reg);
+          entries_reg <= entries_next;
+          used_reg <= used_next[COUNT_W-1:0];
+          rsv_room_reg[p] <= used_next + 2 <= DEPTH;
+          room_one_reg[p] <= (used_next + 2 <= DEPTH) ? (used_next + 3 <= DEPTH) :
+              (used_next + 1 <= DEPTH);
+          room_two_reg[p] <= (used_next + 2 <= DEPTH) ? (used_next + 4 <= DEPTH) :
+              (used_next + 2 <= DEPTH);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push0) entry_reg[write_reg] <= path_data[0];
+        if (push1) entry_reg[second_write] <= path_data[1];
+      end
+
+      assign head_valid[p] = entries_reg != {COUNT_W{1'b0}};
+      assign head_data[p*REQ_W+:REQ_W] = entry_reg[read_reg];
+      assign used_flat[p*COUNT_W+:COUNT_W] = used_reg;
+
+      wire out_ready;
+
+      kn_skid #(
+          .WIDTH(REQ_W)
+      ) u_out (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(head_valid[p]),
+          .s_ready(out_ready),
+          .s_data (head_data[p*REQ_W+:REQ_W]),
+          .m_valid(out_valid[p]),
+          .m_ready(m_port_ready[p]),
+          .m_data ({m_port_line[p*`KN_LINE_W+:`KN_LINE_W], m_port_tag[p*`KN_MTAG_W+:`KN_MTAG_W]})
+      );
+
+      assign head_take[p] = head_valid[p] && out_ready;
+    end
+  endgenerate
+
+  assign rsv_room = rsv_room_reg;
+  assign m_port_valid = out_valid;
+  assign busy = (|head_valid) || (|out_valid) || (|used_flat);
+
+endmodule
