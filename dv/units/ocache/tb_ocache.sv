@@ -50,10 +50,15 @@ module tb;
   wire  [2*SLOT_W-1:0] m_rsp_slot;
   wire  [2*DATA_W-1:0] m_rsp_data;
   wire  [ 2*ERR_W-1:0] m_rsp_err;
-  wire                 m_mem_valid;
-  logic                m_mem_ready = 1'b0;
-  wire  [  LINE_W-1:0] m_mem_line;
-  wire  [  MTAG_W-1:0] m_mem_tag;
+  logic [         3:0] rsv_room = '0;
+  wire  [         1:0] rsv_valid;
+  wire  [         3:0] rsv_port;
+  wire  [         1:0] rel_valid;
+  wire  [         3:0] rel_port;
+  wire  [         1:0] m_mem_valid;
+  logic [         1:0] m_mem_ready = '0;
+  wire  [2*LINE_W-1:0] m_mem_line;
+  wire  [2*MTAG_W-1:0] m_mem_tag;
   logic                s_fill_valid = 1'b0;
   wire                 s_fill_ready;
   logic [  MTAG_W-1:0] s_fill_tag = '0;
@@ -79,6 +84,11 @@ module tb;
       .m_rsp_slot  (m_rsp_slot),
       .m_rsp_data  (m_rsp_data),
       .m_rsp_err   (m_rsp_err),
+      .rsv_room    (rsv_room),
+      .rsv_valid   (rsv_valid),
+      .rsv_port    (rsv_port),
+      .rel_valid   (rel_valid),
+      .rel_port    (rel_port),
       .m_mem_valid (m_mem_valid),
       .m_mem_ready (m_mem_ready),
       .m_mem_line  (m_mem_line),
@@ -169,9 +179,13 @@ module tb;
   int reads_of_line[logic [LINE_W-1:0]];
 
   logic [1:0] lk_fire;
-  logic mem_fire;
-  logic [LINE_W-1:0] mem_fire_line;
-  logic [MTAG_W-1:0] mem_fire_tag;
+  logic [1:0] mem_fire;
+  logic [LINE_W-1:0] mem_fire_line[2];
+  logic [MTAG_W-1:0] mem_fire_tag[2];
+  logic [1:0] rsv_fire;
+  logic [1:0] rsv_fire_port[2];
+  logic [1:0] rel_fire;
+  logic [1:0] rel_fire_port[2];
   logic fill_fire;
   longint fill_stalls = 0;
 
@@ -189,6 +203,10 @@ module tb;
   longint hits_possible = 0;
   longint hits_certain = 0;
   bit certain_hit[SLOTS];
+  // A walk that waited is looked up again later, and may then hit a line
+  // filled after its first lookup
+  bit possible_hit[SLOTS];
+  bit waited[SLOTS];
   longint filled_cycle[logic [LINE_W-1:0]];
   int filled_order[logic [LINE_W-1:0]];
   longint set_fills[int][$];
@@ -226,7 +244,16 @@ module tb;
           (set_fills[key].size() - 1 - order <= ((order < 3) ? 3 - order : (order == 3) ? 0 : 3));
     end
     if (possible) hits_possible++;
+    possible_hit[slot] = possible;
+    waited[slot] = 1'b0;
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.g_bank[0].bank.p2_wait) waited[dut.g_bank[0].bank.p2_slot_reg] = 1'b1;
+      if (dut.g_bank[1].bank.p2_wait) waited[dut.g_bank[1].bank.p2_slot_reg] = 1'b1;
+    end
+  end
 
   task automatic record_fill(input logic [LINE_W-1:0] line, input logic [MTAG_W-1:0] tag,
                              input logic [ERR_W-1:0] err);
@@ -271,22 +298,32 @@ module tb;
 
   always @(posedge clk) begin
     lk_fire <= s_lk_valid & s_lk_ready;
-    mem_fire <= m_mem_valid && m_mem_ready;
-    mem_fire_line <= m_mem_line;
-    mem_fire_tag <= m_mem_tag;
+    mem_fire <= m_mem_valid & m_mem_ready;
+    rsv_fire <= rsv_valid;
+    rel_fire <= rel_valid;
+    for (int bank = 0; bank < 2; bank++) begin
+      mem_fire_line[bank] <= m_mem_line[bank*LINE_W+:LINE_W];
+      mem_fire_tag[bank]  <= m_mem_tag[bank*MTAG_W+:MTAG_W];
+      rsv_fire_port[bank] <= rsv_port[bank*2+:2];
+      rel_fire_port[bank] <= rel_port[bank*2+:2];
+    end
     fill_fire <= s_fill_valid && s_fill_ready;
     if (rst_n && s_fill_valid && !s_fill_ready) fill_stalls <= fill_stalls + 1;
   end
 
+  // Random lookups from search slots only, when set
+  bit search_only = 1'b0;
+
   function automatic int pick_free_slot();
     int slot;
+    int range = search_only ? WALK : SLOTS;
     for (int attempt = 0; attempt < 8; attempt++) begin
-      slot = $urandom_range(SLOTS - 1);
+      slot = $urandom_range(range - 1);
       if (!pending[slot] && !offered[slot]) return slot;
     end
-    slot = $urandom_range(SLOTS - 1);
-    for (int step = 0; step < SLOTS; step++) begin
-      if (!pending[(slot+step)%SLOTS] && !offered[(slot+step)%SLOTS]) return (slot + step) % SLOTS;
+    slot = $urandom_range(range - 1);
+    for (int step = 0; step < range; step++) begin
+      if (!pending[(slot+step)%range] && !offered[(slot+step)%range]) return (slot + step) % range;
     end
     return -1;
   endfunction
@@ -371,6 +408,7 @@ module tb;
           default: fail($sformatf("slot %0d: error code %0d", slot, err));
         endcase
         if (certain_hit[slot]) hits_certain++;
+        if (waited[slot] && !possible_hit[slot] && filled_cycle.exists(line)) hits_possible++;
         pending[slot] = 1'b0;
         pending_count--;
       end
@@ -380,16 +418,32 @@ module tb;
   // ---------------------------------------------------------------------
   // Memory: random latency, any order, SLVERR, returns held on request
   // ---------------------------------------------------------------------
+  // The cluster side: one request queue per port, whose places are taken by
+  // queued reads plus reservations, and which tells a bank that it may
+  // reserve only while two places are left (one for each bank)
   typedef struct {
     logic [LINE_W-1:0] line;
     logic [MTAG_W-1:0] tag;
     longint due;
     bit held;
+    bit queued;
+    int port;
+    longint id;
   } read_t;
+
+  localparam PORTS = `KN_PORTS;
+  localparam PORT_DEPTH = 8;
+  localparam longint NOT_DUE = 64'h7fff_ffff_ffff_ffff;
 
   read_t reads[$];
   read_t offer;
+  longint read_id = 0;
+  longint port_queue[PORTS][$];
+  int reserved[PORTS];
+  bit port_blocked[PORTS];
+  int port_rate = 100;
   int mem_ready_rate = 80;
+  bit [1:0] mem_ready_hold = 2'b00;
   int fill_rate = 100;
   int latency_min = 1;
   int latency_max = 40;
@@ -397,6 +451,16 @@ module tb;
   bit hold_returns = 1'b0;
   logic [LINE_W-1:0] slverr_line;
   bit slverr_line_set = 1'b0;
+  longint reads_on_port[PORTS];
+  longint reservation_count = 0;
+  longint release_count = 0;
+  longint reads_taken = 0;
+
+  function automatic int port_of(input logic [LINE_W-1:0] line);
+    int port = 0;
+    for (int k = 0; k < LINE_W; k += 2) port ^= int'(line[k+:2]);
+    return port;
+  endfunction
 
   function automatic bit mshr_read_open(input logic [MTAG_W-1:0] tag, input logic [LINE_W-1:0] line,
                                         output string why);
@@ -425,40 +489,87 @@ module tb;
     return s_fill_valid && s_fill_tag == tag;
   endfunction
 
-  task automatic drive_memory();
+  task automatic take_read(input int bank);
     read_t read;
     string why;
+    int slot;
+    read.line = mem_fire_line[bank];
+    read.tag = mem_fire_tag[bank];
+    read.due = NOT_DUE;
+    read.held = hold_returns;
+    read.queued = 1'b1;
+    read.port = port_of(read.line);
+    read.id = read_id++;
+    reads_taken++;
+    reads_of_line[read.line] = reads_of_line.exists(read.line) ? reads_of_line[read.line] + 1 : 1;
+    if (read.line[0] != bank) fail($sformatf("bank %0d read line %h of the other bank", bank, read.line));
+    if (reserved[read.port] == 0)
+      fail($sformatf("bank %0d read on port %0d with no place reserved", bank, read.port));
+    else reserved[read.port]--;
+    if (port_queue[read.port].size() >= PORT_DEPTH)
+      fail($sformatf("port %0d queue overflows", read.port));
+    case (read.tag[`KN_MTAG_KIND])
+      `KN_MTAG_MSHR: begin
+        mshr_reads++;
+        if (read.tag[`KN_MTAG_INDEX] >= MSHRS) fail($sformatf("MSHR number %0d", read.tag[10:0]));
+        if (mshr_read_open(read.tag, read.line, why))
+          fail($sformatf("MSHR read of line %h: %s", read.line, why));
+      end
+      `KN_MTAG_DIRECT: begin
+        direct_reads++;
+        slot = read.tag[`KN_MTAG_INDEX];
+        if (slot >= SLOTS || !pending[slot] || pending_line[slot] != read.line)
+          fail($sformatf(
+               "direct read of line %h for slot %0d, which does not wait for it", read.line, slot
+               ));
+        if (direct_read_open(read.tag)) fail($sformatf("second direct read for slot %0d", slot));
+      end
+      default: fail($sformatf("line read with tag kind %0d", read.tag[`KN_MTAG_KIND]));
+    endcase
+    port_queue[read.port].push_back(read.id);
+    reads.push_back(read);
+  endtask
+
+  task automatic drive_ports();
+    longint id;
+    for (int bank = 0; bank < 2; bank++) begin
+      if (rsv_fire[bank]) begin
+        reserved[rsv_fire_port[bank]]++;
+        reservation_count++;
+      end
+      if (rel_fire[bank]) begin
+        if (reserved[rel_fire_port[bank]] == 0)
+          fail($sformatf("bank %0d gave back a place on port %0d it did not hold", bank,
+                         rel_fire_port[bank]));
+        else reserved[rel_fire_port[bank]]--;
+        release_count++;
+      end
+    end
+    for (int bank = 0; bank < 2; bank++) if (mem_fire[bank]) take_read(bank);
+    // Each port sends one read a cycle on to the memory
+    for (int port = 0; port < PORTS; port++) begin
+      if (port_blocked[port] || port_queue[port].size() == 0) continue;
+      if ($urandom_range(99) >= port_rate) continue;
+      id = port_queue[port].pop_front();
+      reads_on_port[port]++;
+      foreach (reads[k]) begin
+        if (reads[k].id == id) begin
+          reads[k].queued = 1'b0;
+          reads[k].due = cycle + $urandom_range(latency_max, latency_min);
+        end
+      end
+    end
+    for (int port = 0; port < PORTS; port++)
+      rsv_room[port] = !port_blocked[port] &&
+          (port_queue[port].size() + reserved[port] + 2 <= PORT_DEPTH);
+    for (int bank = 0; bank < 2; bank++)
+      m_mem_ready[bank] = !mem_ready_hold[bank] && ($urandom_range(99) < mem_ready_rate);
+  endtask
+
+  task automatic drive_memory();
     int ready[$];
     int index;
-    int slot;
-    if (mem_fire) begin
-      read.line = mem_fire_line;
-      read.tag = mem_fire_tag;
-      read.due = cycle + $urandom_range(latency_max, latency_min);
-      read.held = hold_returns;
-      reads_of_line[read.line] = reads_of_line.exists(read.line) ? reads_of_line[read.line] + 1 : 1;
-      case (read.tag[`KN_MTAG_KIND])
-        `KN_MTAG_MSHR: begin
-          mshr_reads++;
-          if (read.tag[`KN_MTAG_INDEX] >= MSHRS) fail($sformatf("MSHR number %0d", read.tag[10:0]));
-          if (mshr_read_open(read.tag, read.line, why))
-            fail($sformatf("MSHR read of line %h: %s", read.line, why));
-        end
-        `KN_MTAG_DIRECT: begin
-          direct_reads++;
-          slot = read.tag[`KN_MTAG_INDEX];
-          if (slot >= SLOTS || !pending[slot] || pending_line[slot] != read.line)
-            fail($sformatf(
-                 "direct read of line %h for slot %0d, which does not wait for it", read.line, slot
-                 ));
-          if (direct_read_open(read.tag)) fail($sformatf("second direct read for slot %0d", slot));
-        end
-        default: fail($sformatf("line read with tag kind %0d", read.tag[`KN_MTAG_KIND]));
-      endcase
-      reads.push_back(read);
-    end
-    m_mem_ready = ($urandom_range(99) < mem_ready_rate);
-
+    drive_ports();
     if (fill_fire && s_fill_err == `KN_MERR_SLVERR) slverr_cycle[offer.line] = cycle;
     if (fill_fire) record_fill(offer.line, offer.tag, s_fill_err);
     if (!s_fill_valid || fill_fire) begin
@@ -489,7 +600,7 @@ module tb;
     foreach (reads[k]) begin
       if (reads[k].line == line) begin
         reads[k].held = 1'b0;
-        reads[k].due  = cycle;
+        if (!reads[k].queued) reads[k].due = cycle;
       end
     end
   endtask
@@ -517,6 +628,17 @@ module tb;
     end
     pending_count = 0;
     reads.delete();
+    for (int port = 0; port < PORTS; port++) begin
+      port_queue[port].delete();
+      reserved[port] = 0;
+      port_blocked[port] = 1'b0;
+    end
+    rsv_room = '0;
+    m_mem_ready = '0;
+    reservation_count = 0;
+    release_count = 0;
+    reads_taken = 0;
+    mem_ready_hold = 2'b00;
     for (int bank = 0; bank < 2; bank++) begin
       directed_line[bank].delete();
       directed_slot[bank].delete();
@@ -535,11 +657,13 @@ module tb;
       clear_traffic();
     end else if (in_reset) begin
       reset_cycles++;
-      if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid || s_fill_ready)
+      if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid != 2'b00 || s_fill_ready ||
+          rsv_valid != 2'b00 || rel_valid != 2'b00)
         fail("a valid or ready output is high in reset");
       if (reset_cycles == 4) begin
         rst_n = 1'b1;
         in_reset = 1'b0;
+        drive_ports();
         drive_lookups();
         first_offer = s_lk_valid;
       end
@@ -563,6 +687,8 @@ module tb;
     int waited = 0;
     issue_rate   = '{0, 0};
     hold_returns = 1'b0;
+    mem_ready_hold = 2'b00;
+    for (int port = 0; port < PORTS; port++) port_blocked[port] = 1'b0;
     release_all();
     while (pending_count != 0 || reads.size() != 0 || s_fill_valid || s_lk_valid != 2'b00 ||
            directed_line[0].size() != 0 || directed_line[1].size() != 0) begin
@@ -583,6 +709,13 @@ module tb;
       end
     end
     check_hits("drained");
+    wait_cycles(2);
+    if (reservation_count != release_count + reads_taken)
+      fail($sformatf("drained: %0d places reserved, %0d given back and %0d used by reads",
+                     reservation_count, release_count, reads_taken));
+    for (int port = 0; port < PORTS; port++)
+      if (reserved[port] != 0)
+        fail($sformatf("drained: %0d places still reserved on port %0d", reserved[port], port));
   endtask
 
   task automatic new_index(input int bad);
@@ -614,7 +747,7 @@ module tb;
     while (directed_line[0].size() != 0 || directed_line[1].size() != 0 || s_lk_valid != 2'b00)
       @(negedge clk);
     wait_cycles(8);
-    while (m_mem_valid) @(negedge clk);
+    while (m_mem_valid != 2'b00) @(negedge clk);
     wait_cycles(8);
   endtask
 
@@ -666,43 +799,88 @@ module tb;
     $display("storm mode %0d: %0d targets on one line, passed", mode, count);
   endtask
 
-  // More lines than MSHRs: the rest go direct, merges still merge, and
-  // direct reads leave nothing in the cache. Walk slots may take every MSHR.
+  // More walk lines than MSHRs: the rest wait without a read, a second
+  // lookup of a waiting line waits too, and once MSHRs free up every waiting
+  // line is read once through an MSHR and cached. Search lines go direct.
+  function automatic longint wait_count();
+    return dut.g_bank[0].bank.chk.stat_wait + dut.g_bank[1].bank.chk.stat_wait;
+  endfunction
+
   task automatic test_exhaust();
     logic [LINE_W-1:0] line;
     int count = BANK_MSHRS + 6;
     int slot = WALK;
+    longint waits_before;
     new_index(0);
     reset_counts();
     hold_returns = 1'b1;
+    waits_before = wait_count();
     for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), slot++);
     wait_accepted();
-    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS)
+    if (mshr_reads != BANK_MSHRS || direct_reads != 0)
       fail(
           $sformatf(
-          "exhaustion: %0d MSHR and %0d direct reads for %0d lines", mshr_reads, direct_reads, count
+          "exhaustion: %0d MSHR and %0d direct reads for %0d walk lines", mshr_reads, direct_reads, count
           ));
-    // A second lookup of an MSHR line merges; one of a direct line goes direct again
+    if (wait_count() == waits_before) fail("exhaustion: no walk miss waited");
+    // A second lookup of an MSHR line merges, one of a waiting line waits, a
+    // search miss goes direct
     directed(make_line(0, 0, 50), slot++);
     directed(make_line(0, (count - 1) % SETS, 50 + count - 1), slot++);
+    directed(make_line(0, (count + 1) % SETS, 50 + count + 1), 0);
     wait_accepted();
-    if (mshr_reads != BANK_MSHRS || direct_reads != count - BANK_MSHRS + 1)
+    if (mshr_reads != BANK_MSHRS || direct_reads != 1)
       fail($sformatf("exhaustion merge: %0d MSHR and %0d direct reads", mshr_reads, direct_reads));
     drain();
-    // Lines that went direct were not filled
+    if (mshr_reads != count)
+      fail($sformatf("exhaustion: %0d MSHR reads for %0d walk lines", mshr_reads, count));
+    // Every walk line was filled, the search line was not
     reset_counts();
     hit_mark = hit_events;
     for (int k = 0; k < count; k++) directed(make_line(0, k % SETS, 50 + k), WALK + k);
     drain();
-    expect_hits("exhaustion", BANK_MSHRS);
+    expect_hits("exhaustion", count);
     for (int k = 0; k < count; k++) begin
       line = make_line(0, k % SETS, 50 + k);
-      if (k < BANK_MSHRS && reads_of_line.exists(line))
-        fail($sformatf("exhaustion: filled line %h read again", line));
-      if (k >= BANK_MSHRS && !reads_of_line.exists(line))
-        fail($sformatf("exhaustion: direct line %h was cached", line));
+      if (reads_of_line.exists(line)) fail($sformatf("exhaustion: filled line %h read again", line));
     end
-    $display("exhaustion: %0d MSHRs per bank, passed", BANK_MSHRS);
+    $display("exhaustion: %0d MSHRs per bank, %0d walk misses waited, passed", BANK_MSHRS,
+             wait_count() - waits_before);
+  endtask
+
+  // A group of walks on one line with every MSHR busy: all wait, and when an
+  // MSHR frees the group costs one read
+  function automatic longint again_merge_count();
+    return dut.g_bank[0].bank.chk.again_merged + dut.g_bank[1].bank.chk.again_merged;
+  endfunction
+
+  task automatic test_wait_group();
+    int bank = $urandom_range(1);
+    int group = (SLOTS / 2 < 40) ? SLOTS / 2 - BANK_MSHRS : 32;
+    logic [LINE_W-1:0] line = make_line(bank, 1 % SETS, 900);
+    longint merged_before = again_merge_count();
+    for (int offset = 0; offset < 3; offset++) begin
+      new_index(0);
+      reset_counts();
+      hold_returns = 1'b1;
+      for (int k = 0; k < BANK_MSHRS; k++) directed(make_line(bank, k % SETS, 800 + k), WALK + k);
+      wait_accepted();
+      for (int k = 0; k < group; k++) directed(line, WALK + BANK_MSHRS + k);
+      wait_accepted();
+      if (reads_of_line.exists(line))
+        fail($sformatf("wait group: line read with every MSHR busy"));
+      // Free one MSHR, or all of them
+      if (offset == 2) release_all();
+      else release_line(make_line(bank, offset % SETS, 800 + offset));
+      wait_cycles(offset * 3);
+      drain();
+      if (reads_of_line[line] != 1)
+        fail($sformatf("wait group: %0d reads for a group of %0d", reads_of_line[line], group));
+      if (mshr_reads != BANK_MSHRS + 1 || direct_reads != 0)
+        fail($sformatf("wait group: %0d MSHR and %0d direct reads", mshr_reads, direct_reads));
+    end
+    if (again_merge_count() == merged_before) fail("wait group: no waiting walk merged");
+    $display("wait group: %0d walks on one line, one read each time, passed", group);
   endtask
 
   function automatic int refused_count();
@@ -747,12 +925,12 @@ module tb;
       wait_accepted();
     end
 
-    // Walk misses take the reserved MSHRs, then find none
+    // Walk misses take the reserved MSHRs, then find none and wait
     for (int k = 0; k < RESERVE + 1; k++)
       directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
     wait_accepted();
     expect_mshr   = BANK_MSHRS;
-    expect_direct = RESERVE + 1;
+    expect_direct = RESERVE;
     if (mshr_reads != expect_mshr || direct_reads != expect_direct)
       fail($sformatf(
            "reserve, walk misses: %0d MSHR and %0d direct reads, expected %0d and %0d",
@@ -786,12 +964,14 @@ module tb;
            ));
     drain();
 
-    // Exactly the MSHR lines were cached
+    // Exactly the MSHR lines were cached, the waiting walk's line among them
     reset_counts();
+    hit_mark = hit_events;
     for (int k = 0; k < search_lines; k++) directed(make_line(bank, k % SETS, 300 + k), k);
-    for (int k = 0; k < RESERVE; k++) directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
+    for (int k = 0; k < RESERVE + 1; k++)
+      directed(make_line(bank, k % SETS, 400 + k), WALK + 1 + k);
     drain();
-    expect_hits("reserve", BANK_MSHRS);
+    expect_hits("reserve", BANK_MSHRS + 1);
     if (mshr_reads + direct_reads != 0)
       fail($sformatf("reserve: %0d reads for lines that were filled", mshr_reads + direct_reads));
 
@@ -1067,31 +1247,152 @@ module tb;
     if (rate < 1.5) fail($sformatf("hit lookups %0.2f per cycle, below 1.5", rate));
   endtask
 
-  // Miss rate: lookups of lines that are never cached yet, with short memory
-  // latency, so that the cache alone limits the line reads issued per cycle
-  task automatic test_miss_rate();
+  // Miss rate: lookups of lines that are never cached yet, so that the
+  // cache alone limits the line reads issued per cycle. Line returns come
+  // one a cycle at most, which bounds the rate over a long run, so at full
+  // size the issue rate of the two banks is measured first with the returns
+  // held, over a window short enough for the free search slots, and must be
+  // at least 1.4. The run with returns flowing must reach 0.75.
+  task automatic miss_window(input int cycles, output real rate);
     longint start_reads;
     longint start_cycle;
+    longint port_start[PORTS];
+    start_reads = mshr_reads + direct_reads;
+    start_cycle = cycle;
+    port_start  = reads_on_port;
+    wait_cycles(cycles);
+    rate = real'(mshr_reads + direct_reads - start_reads) / real'(cycle - start_cycle);
+    $display("miss rate: per port %0d %0d %0d %0d reads in %0d cycles",
+             reads_on_port[0] - port_start[0], reads_on_port[1] - port_start[1],
+             reads_on_port[2] - port_start[2], reads_on_port[3] - port_start[3],
+             cycle - start_cycle);
+  endtask
+
+  task automatic test_miss_rate();
     real rate;
     new_index(0);
     tag_range = 1 << 20;
     set_base = 0;
     set_range = SETS;
-    issue_rate = '{100, 100};
-    latency_min = 10;
-    latency_max = 30;
     mem_ready_rate = 100;
-    wait_cycles(200);
-    start_reads = mshr_reads + direct_reads;
-    start_cycle = cycle;
-    wait_cycles(3000);
-    rate = real'(mshr_reads + direct_reads - start_reads) / real'(cycle - start_cycle);
+    search_only = 1'b1;
+    if (WALK >= 1024) begin
+      hold_returns = 1'b1;
+      issue_rate = '{100, 100};
+      wait_cycles(50);
+      miss_window(400, rate);
+      issue_rate = '{0, 0};
+      drain();
+      $display("miss rate, returns held: %0.2f line reads per cycle", rate);
+      if (rate < 1.4) fail($sformatf("line reads %0.2f per cycle with returns held, below 1.4", rate));
+    end
+    // Search slots only, as walk misses wait for MSHRs; at the small sizes
+    // they are few, so the latency is cut to keep enough reads in flight
+    latency_min = (WALK < 256) ? 2 : 10;
+    latency_max = (WALK < 256) ? 8 : 30;
+    issue_rate = '{100, 100};
+    wait_cycles(400);
+    miss_window(3000, rate);
     drain();
+    search_only = 1'b0;
     mem_ready_rate = 80;
     latency_min = 1;
     latency_max = 40;
     $display("miss rate: %0.2f line reads per cycle", rate);
     if (rate < 0.75) fail($sformatf("line reads %0.2f per cycle, below 0.75", rate));
+  endtask
+
+  // One port's queue held full: lookups for the other ports, hits and fills
+  // go on, and the lookup for the full port waits at the bank's input
+  function automatic logic [LINE_W-1:0] line_on_port(input int bank, input int port,
+                                                     input int set, input int tag);
+    logic [LINE_W-1:0] line;
+    for (int t = tag; ; t++) begin
+      line = make_line(bank, set, t);
+      if (port_of(line) == port) return line;
+    end
+  endfunction
+
+  task automatic test_port_full();
+    int full = $urandom_range(PORTS - 1);
+    int slot = 0;
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] held_lines[$];
+    logic [LINE_W-1:0] blocked;
+    new_index(0);
+    // Lines to hit later, and MSHR lines on other ports whose fills return
+    // while the port is full
+    for (int bank = 0; bank < 2; bank++) begin
+      line = line_on_port(bank, (full + 1) % PORTS, 0, 700);
+      directed(line, slot++);
+    end
+    drain();
+    reset_counts();
+    hit_mark = hit_events;
+    hold_returns = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      line = line_on_port(k % 2, (full + 1 + k % 3) % PORTS, (k + 1) % SETS, 720 + 40 * k);
+      held_lines.push_back(line);
+      directed(line, slot++);
+    end
+    wait_accepted();
+    port_blocked[full] = 1'b1;
+    wait_cycles(4);
+    // The lookup for the full port stalls its bank's input
+    blocked = line_on_port(0, full, 2 % SETS, 760);
+    directed(blocked, slot++);
+    wait_cycles(20);
+    if (!pending[slot-1] && !offered[slot-1]) fail("port full: lookup for the full port was lost");
+    if (pending[slot-1]) fail("port full: lookup entered with no place in its port queue");
+    // Bank 1 goes on: misses on the other ports, hits, and the held fills
+    for (int k = 0; k < 12; k++) begin
+      line = line_on_port(1, (full + 1 + k % 3) % PORTS, (k + 3) % SETS, 800 + 40 * k);
+      directed(line, slot++);
+    end
+    directed(line_on_port(1, (full + 1) % PORTS, 0, 700), slot++);
+    foreach (held_lines[k]) release_line(held_lines[k]);
+    wait_cycles(150);
+    if (directed_line[1].size() != 0) fail("port full: the other bank stalled");
+    if (mshr_reads + direct_reads < 12)
+      fail($sformatf("port full: only %0d reads for the other ports", mshr_reads + direct_reads));
+    if (hit_events - hit_mark != 1) fail("port full: the hit did not go on");
+    foreach (held_lines[k])
+      if (!filled_cycle.exists(held_lines[k]))
+        fail($sformatf("port full: fill of line %h waited", held_lines[k]));
+    if (!offered[slot-14]) fail("port full: lookup for the full port entered");
+    port_blocked[full] = 1'b0;
+    drain();
+    $display("port %0d held full: other ports, hits and fills went on, passed", full);
+  endtask
+
+  // m_mem_ready low for long stretches on one bank: the other bank's reads
+  // go on, the held bank's hits too, and nothing is lost
+  task automatic test_mem_ready();
+    int slot = 0;
+    longint reads_before;
+    new_index(0);
+    for (int bank = 0; bank < 2; bank++) begin
+      directed(make_line(bank, 0, 950), slot++);
+      drain();
+    end
+    reset_counts();
+    hit_mark = hit_events;
+    for (int held = 0; held < 2; held++) begin
+      mem_ready_hold[held] = 1'b1;
+      for (int k = 0; k < 10; k++) directed(make_line(held, (k + 1) % SETS, 960 + k), slot++);
+      for (int k = 0; k < 10; k++) directed(make_line(1 - held, (k + 1) % SETS, 980 + k), slot++);
+      directed(make_line(held, 0, 950), slot++);
+      wait_cycles(200);
+      if (reads_of_line.exists(make_line(held, 1, 960)))
+        fail($sformatf("m_mem_ready: bank %0d read while held", held));
+      for (int k = 0; k < 10; k++)
+        if (!reads_of_line.exists(make_line(1 - held, (k + 1) % SETS, 980 + k)))
+          fail($sformatf("m_mem_ready: bank %0d stalled behind bank %0d", 1 - held, held));
+      mem_ready_hold[held] = 1'b0;
+      drain();
+    end
+    expect_hits("m_mem_ready", 2);
+    $display("m_mem_ready held low per bank: passed");
   endtask
 
   // Reset in mid-traffic, and a lookup in the first cycle after it
@@ -1139,6 +1440,7 @@ module tb;
     end
     if (test_name == "all" || test_name == "exhaust") test_exhaust();
     if (test_name == "all" || test_name == "reserve") test_reserve();
+    if (test_name == "all" || test_name == "wait_group") test_wait_group();
     if (test_name == "all" || test_name == "same_set") test_same_set();
     if (test_name == "all" || test_name == "one_lane") test_one_lane();
     if (test_name == "all" || test_name == "fill_then_hit") test_fill_then_hit();
@@ -1147,6 +1449,8 @@ module tb;
     if (test_name == "all" || test_name == "invalidate") test_invalidate();
     if (test_name == "all" || test_name == "hit_rate") test_hit_rate();
     if (test_name == "all" || test_name == "miss_rate") test_miss_rate();
+    if (test_name == "all" || test_name == "port_full") test_port_full();
+    if (test_name == "all" || test_name == "mem_ready") test_mem_ready();
     if (test_name == "all" || test_name == "random") begin
       for (int round = 0; round < rounds; round++) begin
         new_index(round % 2 ? 30 : 0);
