@@ -1,10 +1,10 @@
-// One search cluster: contexts, 12-mer unit, occ, bucket cache, walk engine and response routing
+// One search cluster: contexts, 12-mer unit, occ, bucket cache, walk engine and the memory paths
 //
-// Line returns from the four ports land in one fill queue per port and are
-// steered by tag kind to the cache, the 12-mer unit or the walk engine, each
-// served round-robin across the queues. Cache misses, 12-mer reads and sample
-// reads share the cluster's single request stream to the ports through a
-// round-robin arbiter and a skid buffer.
+// Line reads leave through kn_cluster_req, one queue per DRAM port, up to two
+// a cycle: the cache banks' reads, which hold a place reserved as their
+// lookups entered, and the 12-mer and sample reads, which take free places.
+// Line returns come back through kn_cluster_fill, one fill queue per port,
+// steered by tag kind to the cache, the 12-mer unit or the walk engine.
 `include "kn_defs.vh"
 
 module kn_cluster #(
@@ -13,6 +13,7 @@ module kn_cluster #(
     parameter LINES      = 1024,
     parameter MSHRS      = 64,
     parameter FILL_DEPTH = 4,
+    parameter PORT_QUEUE_DEPTH = 8,
     parameter WALKS      = CONTEXTS,
     parameter CTX_W      = $clog2(CONTEXTS)
 ) (
@@ -77,11 +78,11 @@ module kn_cluster #(
     output wire [               `KN_LEN_W-1:0] m_walk_len,
     output wire [               `KN_ROW_W-1:0] m_walk_sa,
     output wire [            `KN_STATUS_W-1:0] m_walk_status,
-    // DRAM line reads, port chosen at the top
-    output wire                                m_mem_valid,
-    input  wire                                m_mem_ready,
-    output wire [              `KN_LINE_W-1:0] m_mem_line,
-    output wire [              `KN_MTAG_W-1:0] m_mem_tag,
+    // DRAM line reads, one stream per port
+    output wire [               `KN_PORTS-1:0] m_port_valid,
+    input  wire [               `KN_PORTS-1:0] m_port_ready,
+    output wire [    `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
+    output wire [    `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
     // line returns, one input per port
     input  wire [               `KN_PORTS-1:0] s_mrsp_valid,
     output wire [               `KN_PORTS-1:0] s_mrsp_ready,
@@ -97,12 +98,6 @@ module kn_cluster #(
 );
 
   localparam SLOT_W = CTX_W + 2;
-  localparam FILL_W = `KN_MTAG_W + `KN_MERR_W + `KN_MEM_DATA_W;
-  localparam REQ_W = `KN_LINE_W + `KN_MTAG_W;
-  localparam SOURCES = 3;
-  localparam SRC_CACHE = 0;
-  localparam SRC_KMER = 1;
-  localparam SRC_SAMPLE = 2;
 
   // contexts to 12-mer unit
   wire kmer_req_valid;
@@ -147,12 +142,26 @@ module kn_cluster #(
   wire [2*`KN_ROW_W-1:0] lfret_row;
   wire [2*`KN_STATUS_W-1:0] lfret_status;
 
-  // line reads from the cache and the 12-mer unit
-  wire [SOURCES-1:0] src_valid;
-  wire [SOURCES-1:0] src_ready;
-  wire [SOURCES*REQ_W-1:0] src_data;
+  // line reads and the cache's reservations
+  wire [`KN_PORTS-1:0] rsv_room;
+  wire [1:0] rsv_valid;
+  wire [3:0] rsv_port;
+  wire [1:0] rel_valid;
+  wire [3:0] rel_port;
+  wire [1:0] cmem_valid;
+  wire [1:0] cmem_ready;
+  wire [2*`KN_LINE_W-1:0] cmem_line;
+  wire [2*`KN_MTAG_W-1:0] cmem_tag;
+  wire kmem_valid;
+  wire kmem_ready;
+  wire [`KN_LINE_W-1:0] kmem_line;
+  wire [`KN_MTAG_W-1:0] kmem_tag;
+  wire smem_valid;
+  wire smem_ready;
+  wire [`KN_LINE_W-1:0] smem_line;
+  wire [`KN_MTAG_W-1:0] smem_tag;
 
-  // line returns to the cache and the 12-mer unit
+  // line returns
   wire cfill_valid;
   wire cfill_ready;
   wire [`KN_MTAG_W-1:0] cfill_tag;
@@ -163,9 +172,6 @@ module kn_cluster #(
   wire [`KN_MTAG_W-1:0] kfill_tag;
   wire [`KN_MEM_DATA_W-1:0] kfill_data;
   wire [`KN_MERR_W-1:0] kfill_err;
-  wire kmer_fill_valid;
-  wire kmer_fill_ready;
-  wire [FILL_W-1:0] kmer_fill_data;
   wire wfill_valid;
   wire [`KN_MTAG_W-1:0] wfill_tag;
   wire [`KN_MEM_DATA_W-1:0] wfill_data;
@@ -176,6 +182,8 @@ module kn_cluster #(
   wire occ_busy;
   wire cache_busy;
   wire walk_busy;
+  wire request_busy;
+  wire fill_busy;
   wire [1:0] cache_hit;
 
   kn_ctx #(
@@ -246,15 +254,15 @@ module kn_cluster #(
       .s_req_ready  (kmer_req_ready),
       .s_req_ctx    (kmer_req_ctx),
       .s_req_value  (kmer_req_value),
-      .m_mem_valid  (src_valid[SRC_KMER]),
-      .m_mem_ready  (src_ready[SRC_KMER]),
-      .m_mem_line   (src_data[SRC_KMER*REQ_W+`KN_MTAG_W+:`KN_LINE_W]),
-      .m_mem_tag    (src_data[SRC_KMER*REQ_W+:`KN_MTAG_W]),
-      .s_fill_valid (kmer_fill_valid),
-      .s_fill_ready (kmer_fill_ready),
-      .s_fill_tag   (kmer_fill_data[0+:`KN_MTAG_W]),
-      .s_fill_data  (kmer_fill_data[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W]),
-      .s_fill_err   (kmer_fill_data[`KN_MTAG_W+:`KN_MERR_W]),
+      .m_mem_valid  (kmem_valid),
+      .m_mem_ready  (kmem_ready),
+      .m_mem_line   (kmem_line),
+      .m_mem_tag    (kmem_tag),
+      .s_fill_valid (kfill_valid),
+      .s_fill_ready (kfill_ready),
+      .s_fill_tag   (kfill_tag),
+      .s_fill_data  (kfill_data),
+      .s_fill_err   (kfill_err),
       .m_ret_valid  (kret_valid),
       .m_ret_ready  (kret_ready),
       .m_ret_ctx    (kret_ctx),
@@ -317,10 +325,15 @@ module kn_cluster #(
       .m_rsp_slot  (crsp_slot),
       .m_rsp_data  (crsp_data),
       .m_rsp_err   (crsp_err),
-      .m_mem_valid (src_valid[SRC_CACHE]),
-      .m_mem_ready (src_ready[SRC_CACHE]),
-      .m_mem_line  (src_data[SRC_CACHE*REQ_W+`KN_MTAG_W+:`KN_LINE_W]),
-      .m_mem_tag   (src_data[SRC_CACHE*REQ_W+:`KN_MTAG_W]),
+      .rsv_room    (rsv_room),
+      .rsv_valid   (rsv_valid),
+      .rsv_port    (rsv_port),
+      .rel_valid   (rel_valid),
+      .rel_port    (rel_port),
+      .m_mem_valid (cmem_valid),
+      .m_mem_ready (cmem_ready),
+      .m_mem_line  (cmem_line),
+      .m_mem_tag   (cmem_tag),
       .s_fill_valid(cfill_valid),
       .s_fill_ready(cfill_ready),
       .s_fill_tag  (cfill_tag),
@@ -360,10 +373,10 @@ module kn_cluster #(
       .s_lfret_walk    (lfret_walk),
       .s_lfret_row     (lfret_row),
       .s_lfret_status  (lfret_status),
-      .m_mem_valid     (src_valid[SRC_SAMPLE]),
-      .m_mem_ready     (src_ready[SRC_SAMPLE]),
-      .m_mem_line      (src_data[SRC_SAMPLE*REQ_W+`KN_MTAG_W+:`KN_LINE_W]),
-      .m_mem_tag       (src_data[SRC_SAMPLE*REQ_W+:`KN_MTAG_W]),
+      .m_mem_valid     (smem_valid),
+      .m_mem_ready     (smem_ready),
+      .m_mem_line      (smem_line),
+      .m_mem_tag       (smem_tag),
       .s_fill_valid    (wfill_valid),
       .s_fill_tag      (wfill_tag),
       .s_fill_data     (wfill_data),
@@ -380,240 +393,94 @@ module kn_cluster #(
       .busy            (walk_busy)
   );
 
-  // Request stream to the ports
-  localparam SRC_INDEX_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
-
-  wire [SOURCES-1:0] src_grant;
-  wire [SRC_INDEX_W-1:0] src_grant_index;
-  wire [SRC_INDEX_W-1:0] pick_index;
-  wire req_valid;
-  wire req_ready;
-  wire [REQ_W-1:0] req_data;
-  wire [REQ_W-1:0] out_data;
-  wire out_valid;
-
-  kn_rr_arb #(
-      .N(SOURCES)
-  ) u_req_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (src_valid),
-      .grant      (src_grant),
-      .grant_index(src_grant_index),
-      .advance    (req_valid & req_ready & (pick_index == src_grant_index))
+  kn_cluster_req #(
+      .DEPTH(PORT_QUEUE_DEPTH)
+  ) u_req (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rsv_room      (rsv_room),
+      .rsv_valid     (rsv_valid),
+      .rsv_port      (rsv_port),
+      .rel_valid     (rel_valid),
+      .rel_port      (rel_port),
+      .s_cache_valid (cmem_valid),
+      .s_cache_ready (cmem_ready),
+      .s_cache_line  (cmem_line),
+      .s_cache_tag   (cmem_tag),
+      .s_kmer_valid  (kmem_valid),
+      .s_kmer_ready  (kmem_ready),
+      .s_kmer_line   (kmem_line),
+      .s_kmer_tag    (kmem_tag),
+      .s_sample_valid(smem_valid),
+      .s_sample_ready(smem_ready),
+      .s_sample_line (smem_line),
+      .s_sample_tag  (smem_tag),
+      .m_port_valid  (m_port_valid),
+      .m_port_ready  (m_port_ready),
+      .m_port_line   (m_port_line),
+      .m_port_tag    (m_port_tag),
+      .busy          (request_busy)
   );
 
-  // A request offered to the skid buffer stays offered until it is taken, so
-  // the choice is held while the buffer is not ready.
-  reg hold_reg;
-  reg [SRC_INDEX_W-1:0] held_index_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) hold_reg <= 1'b0;
-    else hold_reg <= req_valid & ~req_ready;
-  end
-
-  always @(posedge clk) begin
-    held_index_reg <= pick_index;
-  end
-
-  assign pick_index = hold_reg ? held_index_reg : src_grant_index;
-  assign req_valid  = |src_valid;
-  // Padded to a power of two, so no index passes the end
-  wire [(1<<SRC_INDEX_W)*REQ_W-1:0] src_table = {
-    {((1 << SRC_INDEX_W) - SOURCES) * REQ_W{1'b0}}, src_data
-  };
-
-  assign req_data = src_table[pick_index*REQ_W+:REQ_W];
-
-  genvar s;
-  generate
-    for (s = 0; s < SOURCES; s = s + 1) begin : g_src_ready
-      assign src_ready[s] = req_ready & (pick_index == s);
-    end
-  endgenerate
-
-  kn_skid #(
-      .WIDTH(REQ_W)
-  ) u_req_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(req_valid),
-      .s_ready(req_ready),
-      .s_data (req_data),
-      .m_valid(out_valid),
-      .m_ready(m_mem_ready),
-      .m_data (out_data)
+  kn_cluster_fill #(
+      .DEPTH(FILL_DEPTH)
+  ) u_fill (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_mrsp_valid (s_mrsp_valid),
+      .s_mrsp_ready (s_mrsp_ready),
+      .s_mrsp_tag   (s_mrsp_tag),
+      .s_mrsp_data  (s_mrsp_data),
+      .s_mrsp_err   (s_mrsp_err),
+      .m_cache_valid(cfill_valid),
+      .m_cache_ready(cfill_ready),
+      .m_cache_tag  (cfill_tag),
+      .m_cache_data (cfill_data),
+      .m_cache_err  (cfill_err),
+      .m_kmer_valid (kfill_valid),
+      .m_kmer_ready (kfill_ready),
+      .m_kmer_tag   (kfill_tag),
+      .m_kmer_data  (kfill_data),
+      .m_kmer_err   (kfill_err),
+      .m_walk_valid (wfill_valid),
+      .m_walk_tag   (wfill_tag),
+      .m_walk_data  (wfill_data),
+      .m_walk_err   (wfill_err),
+      .busy         (fill_busy)
   );
 
-  assign m_mem_valid = out_valid;
-  assign m_mem_line  = out_data[`KN_MTAG_W+:`KN_LINE_W];
-  assign m_mem_tag   = out_data[0+:`KN_MTAG_W];
+  // Counter events, registered. Two direct reads can leave in one cycle,
+  // and the counter takes one event a cycle from a cluster, so a second one
+  // waits in a backlog count that drains a pulse a cycle.
+  localparam BACKLOG_W = SLOT_W + 1;
 
-  // Fill queues, one per port
-  wire [`KN_PORTS-1:0] fq_valid;
-  wire [`KN_PORTS-1:0] fq_ready;
-  wire [`KN_PORTS*FILL_W-1:0] fq_data;
-  wire [`KN_PORTS-1:0] fq_to_cache;
-  wire [`KN_PORTS-1:0] fq_to_kmer;
-  wire [`KN_PORTS-1:0] fq_to_walk;
-
-  genvar p;
-  generate
-    for (p = 0; p < `KN_PORTS; p = p + 1) begin : g_fill
-      wire [1:0] head_kind = fq_data[p*FILL_W+`KN_MTAG_KIND_LO+:2];
-      wire [$clog2(FILL_DEPTH+1)-1:0] fq_count;
-
-      kn_fifo #(
-          .WIDTH(FILL_W),
-          .DEPTH(FILL_DEPTH)
-      ) u_fill_queue (
-          .clk(clk),
-          .rst_n(rst_n),
-          .s_valid(s_mrsp_valid[p]),
-          .s_ready(s_mrsp_ready[p]),
-          .s_data({
-            s_mrsp_data[p*`KN_MEM_DATA_W+:`KN_MEM_DATA_W],
-            s_mrsp_err[p*`KN_MERR_W+:`KN_MERR_W],
-            s_mrsp_tag[p*`KN_MTAG_W+:`KN_MTAG_W]
-          }),
-          .m_valid(fq_valid[p]),
-          .m_ready(fq_ready[p]),
-          .m_data(fq_data[p*FILL_W+:FILL_W]),
-          .count(fq_count)
-      );
-
-      assign fq_to_cache[p] = fq_valid[p] &
-          ((head_kind == `KN_MTAG_MSHR) | (head_kind == `KN_MTAG_DIRECT));
-      assign fq_to_kmer[p] = fq_valid[p] & (head_kind == `KN_MTAG_KMER);
-      assign fq_to_walk[p] = fq_valid[p] & (head_kind == `KN_MTAG_SAMPLE);
-    end
-  endgenerate
-
-  // Steer queue heads to the cache, the 12-mer unit and the walk engine
-  wire [`KN_PORTS-1:0] cache_grant;
-  wire [1:0] cache_grant_index;
-  wire [`KN_PORTS-1:0] kmer_grant;
-  wire [1:0] kmer_grant_index;
-  wire [1:0] cache_pick;
-  wire [1:0] kmer_pick;
-  wire [FILL_W-1:0] cache_entry = fq_data[cache_pick*FILL_W+:FILL_W];
-  wire [FILL_W-1:0] kmer_entry = fq_data[kmer_pick*FILL_W+:FILL_W];
-
-  // An offered return stays offered until taken, so each choice is held
-  // while its receiver is not ready
-  reg cache_hold_reg;
-  reg kmer_hold_reg;
-  reg [1:0] cache_held_reg;
-  reg [1:0] kmer_held_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cache_hold_reg <= 1'b0;
-      kmer_hold_reg  <= 1'b0;
-    end else begin
-      cache_hold_reg <= cfill_valid & ~cfill_ready;
-      kmer_hold_reg  <= kfill_valid & ~kfill_ready;
-    end
-  end
-
-  always @(posedge clk) begin
-    cache_held_reg <= cache_pick;
-    kmer_held_reg  <= kmer_pick;
-  end
-
-  assign cache_pick = cache_hold_reg ? cache_held_reg : cache_grant_index;
-  assign kmer_pick  = kmer_hold_reg ? kmer_held_reg : kmer_grant_index;
-
-  kn_rr_arb #(
-      .N(`KN_PORTS)
-  ) u_cache_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (fq_to_cache),
-      .grant      (cache_grant),
-      .grant_index(cache_grant_index),
-      .advance    (cfill_valid & cfill_ready & (cache_pick == cache_grant_index))
-  );
-
-  kn_rr_arb #(
-      .N(`KN_PORTS)
-  ) u_kmer_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (fq_to_kmer),
-      .grant      (kmer_grant),
-      .grant_index(kmer_grant_index),
-      .advance    (kfill_valid & kfill_ready & (kmer_pick == kmer_grant_index))
-  );
-
-  assign cfill_valid = |fq_to_cache;
-  assign cfill_tag   = cache_entry[0+:`KN_MTAG_W];
-  assign cfill_err   = cache_entry[`KN_MTAG_W+:`KN_MERR_W];
-  assign cfill_data  = cache_entry[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W];
-  assign kfill_valid = |fq_to_kmer;
-  assign kfill_tag   = kmer_entry[0+:`KN_MTAG_W];
-  assign kfill_err   = kmer_entry[`KN_MTAG_W+:`KN_MERR_W];
-  assign kfill_data  = kmer_entry[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W];
-
-  // 12-mer returns pass a register slice on their way to the 12-mer unit, to
-  // cut the path from the fill queues through the steering into its entry
-  // select
-  kn_skid #(
-      .WIDTH(FILL_W)
-  ) u_kmer_fill (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(kfill_valid),
-      .s_ready(kfill_ready),
-      .s_data ({kfill_data, kfill_err, kfill_tag}),
-      .m_valid(kmer_fill_valid),
-      .m_ready(kmer_fill_ready),
-      .m_data (kmer_fill_data)
-  );
-
-  // The walk engine never stalls a sample return, so its choice needs no hold
-  wire [`KN_PORTS-1:0] walk_grant;
-  wire [1:0] walk_pick;
-  wire [FILL_W-1:0] walk_entry = fq_data[walk_pick*FILL_W+:FILL_W];
-
-  kn_rr_arb #(
-      .N(`KN_PORTS)
-  ) u_walk_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (fq_to_walk),
-      .grant      (walk_grant),
-      .grant_index(walk_pick),
-      .advance    (wfill_valid)
-  );
-
-  assign wfill_valid = |fq_to_walk;
-  assign wfill_tag   = walk_entry[0+:`KN_MTAG_W];
-  assign wfill_err   = walk_entry[`KN_MTAG_W+:`KN_MERR_W];
-  assign wfill_data  = walk_entry[`KN_MTAG_W+`KN_MERR_W+:`KN_MEM_DATA_W];
-
-  generate
-    for (p = 0; p < `KN_PORTS; p = p + 1) begin : g_fill_ready
-      assign fq_ready[p] = (cfill_valid & cfill_ready & (cache_pick == p)) |
-          (kfill_valid & kfill_ready & (kmer_pick == p)) | (wfill_valid & (walk_pick == p));
-    end
-  endgenerate
-
-  // Counter events, registered
   reg [1:0] event_step_reg;
   reg [1:0] event_lookup_reg;
   reg event_direct_reg;
+  reg [BACKLOG_W-1:0] direct_backlog_reg;
+
+  wire [1:0] direct_sent;
+  assign direct_sent[0] = cmem_valid[0] && cmem_ready[0] &&
+      (cmem_tag[`KN_MTAG_KIND_LO+:2] == `KN_MTAG_DIRECT);
+  assign direct_sent[1] = cmem_valid[1] && cmem_ready[1] &&
+      (cmem_tag[`KN_MTAG_W+`KN_MTAG_KIND_LO+:2] == `KN_MTAG_DIRECT);
+
+  wire direct_waiting = direct_backlog_reg != {BACKLOG_W{1'b0}};
+  wire [BACKLOG_W-1:0] direct_backlog_next = direct_backlog_reg +
+      {{(BACKLOG_W - 1) {1'b0}}, direct_sent[0]} + {{(BACKLOG_W - 1) {1'b0}}, direct_sent[1]} -
+      {{(BACKLOG_W - 1) {1'b0}}, direct_waiting};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      event_step_reg   <= 2'b00;
-      event_lookup_reg <= 2'b00;
-      event_direct_reg <= 1'b0;
+      event_step_reg     <= 2'b00;
+      event_lookup_reg   <= 2'b00;
+      event_direct_reg   <= 1'b0;
+      direct_backlog_reg <= {BACKLOG_W{1'b0}};
     end else begin
-      event_step_reg <= res_valid;
-      event_lookup_reg <= lk_valid & lk_ready;
-      event_direct_reg <= m_mem_valid & m_mem_ready & (m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT);
+      event_step_reg     <= res_valid;
+      event_lookup_reg   <= lk_valid & lk_ready;
+      event_direct_reg   <= direct_waiting;
+      direct_backlog_reg <= direct_backlog_next;
     end
   end
 
@@ -624,11 +491,7 @@ module kn_cluster #(
   // The cache registers its hit events itself
   assign event_hit    = cache_hit;
 
-  // Grants go by index, and the fill queues' occupancy is not needed
-  wire unused = &{1'b0, src_grant, cache_grant, kmer_grant, walk_grant, g_fill[0].fq_count,
-                  g_fill[1].fq_count, g_fill[2].fq_count, g_fill[3].fq_count};
-
-  assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | (|fq_valid) | out_valid |
-      kmer_fill_valid;
+  assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | request_busy |
+      fill_busy | direct_waiting | event_direct_reg;
 
 endmodule

@@ -33,6 +33,7 @@ kn_loc_walk_bank.v
 kn_loc_walk_sample.v
 kn_loc_walk.v
 kn_cluster_req.v
+kn_cluster_fill.v
 kn_cluster.v
 kn_loc_contig_level.v
 kn_loc_contig.v

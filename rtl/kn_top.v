@@ -124,7 +124,6 @@ module kn_top #(
   localparam CTX_W = $clog2(CONTEXTS);
   localparam SOURCES = CLUSTERS + 1;
   localparam ERR_SOURCES = 4;
-  localparam PORT_QUEUE_DEPTH = 4;
 
   // index registers
   wire [`KN_MEM_ADDR_W-1:0] cfg_bucket_base;
@@ -317,15 +316,14 @@ module kn_top #(
   wire [ERR_SOURCES*`KN_STATUS_W-1:0] err_code;
 
   // cluster line reads and returns
-  wire [CLUSTERS-1:0] cl_mem_valid;
-  wire [CLUSTERS-1:0] cl_mem_ready;
-  wire [CLUSTERS*`KN_LINE_W-1:0] cl_mem_line;
-  wire [CLUSTERS*`KN_MTAG_W-1:0] cl_mem_tag;
+  wire [CLUSTERS*`KN_PORTS-1:0] cl_mem_valid;
+  wire [CLUSTERS*`KN_PORTS-1:0] cl_mem_ready;
+  wire [CLUSTERS*`KN_PORTS*`KN_LINE_W-1:0] cl_mem_line;
+  wire [CLUSTERS*`KN_PORTS*`KN_MTAG_W-1:0] cl_mem_tag;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_valid;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_req_ready;
   wire [`KN_PORTS*CLUSTERS*`KN_LINE_W-1:0] mp_req_line;
   wire [`KN_PORTS*CLUSTERS*`KN_MTAG_W-1:0] mp_req_tag;
-  wire [CLUSTERS*`KN_PORTS-1:0] voq_ready;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_rsp_valid;
   wire [`KN_PORTS*CLUSTERS-1:0] mp_rsp_ready;
   wire [`KN_PORTS*CLUSTERS*`KN_MTAG_W-1:0] mp_rsp_tag;
@@ -896,18 +894,6 @@ module kn_top #(
   genvar p;
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : g_cluster
-      wire [`KN_LINE_W-1:0] line = cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W];
-
-      // Port of a line: XOR fold of its line address in 2-bit groups
-      reg [1:0] fold;
-      integer i;
-      always @(*) begin
-        fold = 2'd0;
-        for (i = 0; i < `KN_LINE_W / 2; i = i + 1) begin
-          fold = fold ^ line[2*i+:2];
-        end
-      end
-
       kn_cluster #(
           .CONTEXTS  (CONTEXTS),
           .LIST_DEPTH(LIST_DEPTH),
@@ -973,10 +959,10 @@ module kn_top #(
           .m_walk_len      (src_walk_len[c*`KN_LEN_W+:`KN_LEN_W]),
           .m_walk_sa       (src_walk_sa[c*`KN_ROW_W+:`KN_ROW_W]),
           .m_walk_status   (src_walk_status[c*`KN_STATUS_W+:`KN_STATUS_W]),
-          .m_mem_valid     (cl_mem_valid[c]),
-          .m_mem_ready     (cl_mem_ready[c]),
-          .m_mem_line      (cl_mem_line[c*`KN_LINE_W+:`KN_LINE_W]),
-          .m_mem_tag       (cl_mem_tag[c*`KN_MTAG_W+:`KN_MTAG_W]),
+          .m_port_valid    (cl_mem_valid[c*`KN_PORTS+:`KN_PORTS]),
+          .m_port_ready    (cl_mem_ready[c*`KN_PORTS+:`KN_PORTS]),
+          .m_port_line     (cl_mem_line[c*`KN_PORTS*`KN_LINE_W+:`KN_PORTS*`KN_LINE_W]),
+          .m_port_tag      (cl_mem_tag[c*`KN_PORTS*`KN_MTAG_W+:`KN_PORTS*`KN_MTAG_W]),
           .s_mrsp_valid    (cl_rsp_valid[c*`KN_PORTS+:`KN_PORTS]),
           .s_mrsp_ready    (cl_rsp_ready[c*`KN_PORTS+:`KN_PORTS]),
           .s_mrsp_tag      (cl_rsp_tag[c*`KN_PORTS*`KN_MTAG_W+:`KN_PORTS*`KN_MTAG_W]),
@@ -988,10 +974,6 @@ module kn_top #(
           .event_direct    (event_direct[c]),
           .busy            (cluster_busy[c])
       );
-
-      // One request queue per port, so a read for a busy port does not
-      // hold up the cluster's reads for the other ports
-      assign cl_mem_ready[c] = voq_ready[c*`KN_PORTS+fold];
 
       // Finished walks cross to the shared contig stage through a register
       // slice, so the stage's round-robin choice starts from registers.
@@ -1025,30 +1007,14 @@ module kn_top #(
           })
       );
 
+      // The cluster queues its reads by port, so each stream goes straight to its port
       for (p = 0; p < `KN_PORTS; p = p + 1) begin : g_route
-        wire [$clog2(PORT_QUEUE_DEPTH+1)-1:0] port_queue_count;
-
-        // The ports' busy covers nothing queued here, but the cluster stays
-        // busy until each of these reads answers
-        wire unused_port_queue = &{1'b0, port_queue_count};
-
-        kn_fifo #(
-            .WIDTH(`KN_LINE_W + `KN_MTAG_W),
-            .DEPTH(PORT_QUEUE_DEPTH)
-        ) u_port_queue (
-            .clk(clk),
-            .rst_n(rst_n),
-            .s_valid(cl_mem_valid[c] && (fold == p)),
-            .s_ready(voq_ready[c*`KN_PORTS+p]),
-            .s_data({line, cl_mem_tag[c*`KN_MTAG_W+:`KN_MTAG_W]}),
-            .m_valid(mp_req_valid[p*CLUSTERS+c]),
-            .m_ready(mp_req_ready[p*CLUSTERS+c]),
-            .m_data({
-              mp_req_line[(p*CLUSTERS+c)*`KN_LINE_W+:`KN_LINE_W],
-              mp_req_tag[(p*CLUSTERS+c)*`KN_MTAG_W+:`KN_MTAG_W]
-            }),
-            .count(port_queue_count)
-        );
+        assign mp_req_valid[p*CLUSTERS+c] = cl_mem_valid[c*`KN_PORTS+p];
+        assign cl_mem_ready[c*`KN_PORTS+p] = mp_req_ready[p*CLUSTERS+c];
+        assign mp_req_line[(p*CLUSTERS+c)*`KN_LINE_W+:`KN_LINE_W] =
+            cl_mem_line[(c*`KN_PORTS+p)*`KN_LINE_W+:`KN_LINE_W];
+        assign mp_req_tag[(p*CLUSTERS+c)*`KN_MTAG_W+:`KN_MTAG_W] =
+            cl_mem_tag[(c*`KN_PORTS+p)*`KN_MTAG_W+:`KN_MTAG_W];
         assign cl_rsp_valid[c*`KN_PORTS+p] = mp_rsp_valid[p*CLUSTERS+c];
         assign mp_rsp_ready[p*CLUSTERS+c] = cl_rsp_ready[c*`KN_PORTS+p];
         assign cl_rsp_tag[(c*`KN_PORTS+p)*`KN_MTAG_W+:`KN_MTAG_W] =

@@ -90,14 +90,15 @@ module tb_probe;
           request_fifo_full[c] +=
               (tb.dut.g_cluster[c].u_cluster.u_ocache.g_bank[0].bank.req_count == 4) ||
               (tb.dut.g_cluster[c].u_cluster.u_ocache.g_bank[1].bank.req_count == 4);
-          cluster_stalled[c] += tb.dut.g_cluster[c].u_cluster.m_mem_valid &&
-              !tb.dut.g_cluster[c].u_cluster.m_mem_ready;
-          cluster_reads[c] += tb.dut.g_cluster[c].u_cluster.m_mem_valid &&
-              tb.dut.g_cluster[c].u_cluster.m_mem_ready;
+          cluster_stalled[c] += |(tb.dut.g_cluster[c].u_cluster.m_port_valid &
+              ~tb.dut.g_cluster[c].u_cluster.m_port_ready);
+          cluster_reads[c] += $countones(
+              tb.dut.g_cluster[c].u_cluster.m_port_valid & tb.dut.g_cluster[c].u_cluster.m_port_ready
+          );
           mshr_sum[c] += $countones(
-              tb.dut.g_cluster[c].u_cluster.u_ocache.g_bank[0].bank.mshr_valid_reg
+              tb.dut.g_cluster[c].u_cluster.u_ocache.g_bank[0].bank.mshr_valid
           ) + $countones(
-              tb.dut.g_cluster[c].u_cluster.u_ocache.g_bank[1].bank.mshr_valid_reg
+              tb.dut.g_cluster[c].u_cluster.u_ocache.g_bank[1].bank.mshr_valid
           );
           direct_sum[c] += tb.dut.g_cluster[c].u_cluster.u_ocache.direct_outstanding_reg;
           lane_queue_sum[c] += tb.dut.g_cluster[c].u_cluster.u_ctx.event_pick.g_queue[0].lane_queue_count +
@@ -265,18 +266,18 @@ module tb_probe_locate;
   localparam TAGS = 1 << `KN_MTAG_W;
   localparam SLOT_W = 11;
   localparam FILL_DEPTH = 4;
-  localparam PORT_QUEUE_DEPTH = 4;
+  localparam PORT_QUEUE_DEPTH = 8;
   localparam REQ_DEPTH = 4;
 
   // Stages of an LF step
   localparam S_LF_QUEUE = 0;
   localparam S_OCC = 1;
   localparam S_LOOKUP = 2;
-  localparam S_HIT = 3;
-  localparam S_MSHR = 4;
-  localparam S_CACHE_REQ = 5;
-  localparam S_CLUSTER_REQ = 6;
-  localparam S_PORT_QUEUE = 7;
+  localparam S_WAIT_LIST = 3;
+  localparam S_HIT = 4;
+  localparam S_MSHR = 5;
+  localparam S_CACHE_REQ = 6;
+  localparam S_CLUSTER_REQ = 7;
   localparam S_PORT_AR = 8;
   localparam S_DRAM = 9;
   localparam S_FILL_QUEUE = 10;
@@ -286,20 +287,19 @@ module tb_probe_locate;
 
   string stage_name[STAGES] = '{
       "LF queue and skid", "kn_occ accept to offer", "cache lookup refused",
-      "hit to answer", "MSHR wait (merge)", "cache request queue",
-      "cluster request path", "port queue", "port token and AR", "DRAM and R",
-      "fill queue", "fill return", "event slot"
+      "walk miss wait list", "hit to answer", "MSHR wait (merge)", "cache request queue",
+      "cluster port queue", "port token and AR", "DRAM and R", "fill queue", "fill return",
+      "event slot"
   };
 
   // Miss-path stamps of a read tag
   localparam T_PUSH = 0;
   localparam T_CACHE_OUT = 1;
   localparam T_CLUSTER_OUT = 2;
-  localparam T_PORT_TAKE = 3;
-  localparam T_AR = 4;
-  localparam T_BEAT = 5;
-  localparam T_FILL = 6;
-  localparam STAMPS = 7;
+  localparam T_AR = 3;
+  localparam T_BEAT = 4;
+  localparam T_FILL = 5;
+  localparam STAMPS = 6;
 
   longint from_cycle = 40000;
   longint to_cycle = 70000;
@@ -312,6 +312,8 @@ module tb_probe_locate;
   longint t_offer[CLUSTERS][WALKS];
   longint t_lookup[CLUSTERS][WALKS];
   longint t_answer[CLUSTERS][WALKS];
+  longint t_wait[CLUSTERS][WALKS];
+  longint waited[CLUSTERS][WALKS];
   int outcome[CLUSTERS][WALKS];
   bit miss_stamped[CLUSTERS][WALKS];
   longint miss_stamp[CLUSTERS][WALKS][STAMPS];
@@ -334,9 +336,10 @@ module tb_probe_locate;
   longint occ_queued_sum[CLUSTERS];
   longint lookup_refused[CLUSTERS][2];
   longint request_queue_full[CLUSTERS][2];
-  longint read_register_stalled[CLUSTERS];
-  longint cluster_skid_full[CLUSTERS];
-  longint cluster_stalled[CLUSTERS];
+  longint cache_read_held[CLUSTERS][2];
+  longint walk_waits[CLUSTERS];
+  longint no_room[CLUSTERS][PORTS];
+  longint cluster_stalled[CLUSTERS][PORTS];
   longint cluster_reads[CLUSTERS][4];
   longint port_queue_full[CLUSTERS][PORTS];
   longint port_queue_sum[CLUSTERS][PORTS];
@@ -397,6 +400,8 @@ module tb_probe_locate;
             t_occ[c][w] = -1;
             t_offer[c][w] = -1;
             t_lookup[c][w] = -1;
+            t_wait[c][w] = -1;
+            waited[c][w] = 0;
             outcome[c][w] = -1;
             miss_stamped[c][w] = 0;
           end
@@ -426,18 +431,29 @@ module tb_probe_locate;
                 !`KN_PROBE_CLUSTER(c).lk_ready[b];
             request_queue_full[c][b] +=
                 (`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.req_count == REQ_DEPTH);
+            cache_read_held[c][b] += `KN_PROBE_CLUSTER(c).cmem_valid[b] &&
+                !`KN_PROBE_CLUSTER(c).cmem_ready[b];
             fill_buffer_full[c][b] += &`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.fill_used_reg;
-            mshrs_full[c][b] += &`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.mshr_valid_reg;
+            mshrs_full[c][b] += &`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.mshr_valid;
             mshr_busy_sum[c] += $countones(
-                `KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.mshr_valid_reg
+                `KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.mshr_valid
             );
           end
 
           slot = `KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.p2_slot_reg;
           tag = `KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.request_tag;
+          if (`KN_PROBE_CLUSTER(c).cmem_valid[b] && `KN_PROBE_CLUSTER(c).cmem_ready[b])
+            tag_stamp[c][`KN_PROBE_CLUSTER(c).cmem_tag[b*`KN_MTAG_W+:`KN_MTAG_W]][T_CACHE_OUT] = now;
           if (`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.p2_lookup) begin
             w = slot[SLOT_W-2:1];
-            if (slot[SLOT_W-1]) begin
+            if (slot[SLOT_W-1] && t_wait[c][w] >= 0) begin
+              waited[c][w] += now - t_wait[c][w];
+              t_wait[c][w] = -1;
+            end
+            if (slot[SLOT_W-1] && `KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.p2_wait) begin
+              t_wait[c][w] = now;
+              if (in_window) walk_waits[c]++;
+            end else if (slot[SLOT_W-1]) begin
               if (`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.p2_merge) outcome[c][w] = 1;
               else if (`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.p2_allocate) outcome[c][w] = 2;
               else if (`KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.p2_direct) outcome[c][w] = 3;
@@ -471,14 +487,6 @@ module tb_probe_locate;
           if (in_window) lf_taken[c]++;
         end
 
-        if (`KN_PROBE_CLUSTER(c).u_ocache.m_mem_valid && `KN_PROBE_CLUSTER(c).u_ocache.m_mem_ready)
-          tag_stamp[c][`KN_PROBE_CLUSTER(c).u_ocache.m_mem_tag][T_CACHE_OUT] = now;
-        if (`KN_PROBE_CLUSTER(c).m_mem_valid && `KN_PROBE_CLUSTER(c).m_mem_ready) begin
-          tag = `KN_PROBE_CLUSTER(c).m_mem_tag;
-          tag_stamp[c][tag][T_CLUSTER_OUT] = now;
-          if (in_window) cluster_reads[c][tag[`KN_MTAG_KIND]]++;
-        end
-
         if (`KN_PROBE_CLUSTER(c).cfill_valid && `KN_PROBE_CLUSTER(c).cfill_ready) begin
           tag = `KN_PROBE_CLUSTER(c).cfill_tag;
           tag_stamp[c][tag][T_FILL] = now;
@@ -504,16 +512,16 @@ module tb_probe_locate;
                 stage_sum[c][S_LF_QUEUE] += t_occ[c][w] - t_push[c][w];
                 stage_sum[c][S_OCC] += t_offer[c][w] - t_occ[c][w];
                 stage_sum[c][S_LOOKUP] += t_lookup[c][w] - t_offer[c][w];
+                stage_sum[c][S_WAIT_LIST] += waited[c][w];
                 case (outcome[c][w])
-                  0: stage_sum[c][S_HIT] += now - t_lookup[c][w];
-                  1: stage_sum[c][S_MSHR] += now - t_lookup[c][w];
+                  0: stage_sum[c][S_HIT] += now - t_lookup[c][w] - waited[c][w];
+                  1: stage_sum[c][S_MSHR] += now - t_lookup[c][w] - waited[c][w];
                   default: begin
-                    stage_sum[c][S_CACHE_REQ] += miss_stamp[c][w][T_CACHE_OUT] - t_lookup[c][w];
+                    stage_sum[c][S_CACHE_REQ] +=
+                        miss_stamp[c][w][T_CACHE_OUT] - t_lookup[c][w] - waited[c][w];
                     stage_sum[c][S_CLUSTER_REQ] +=
                         miss_stamp[c][w][T_CLUSTER_OUT] - miss_stamp[c][w][T_CACHE_OUT];
-                    stage_sum[c][S_PORT_QUEUE] +=
-                        miss_stamp[c][w][T_PORT_TAKE] - miss_stamp[c][w][T_CLUSTER_OUT];
-                    stage_sum[c][S_PORT_AR] += miss_stamp[c][w][T_AR] - miss_stamp[c][w][T_PORT_TAKE];
+                    stage_sum[c][S_PORT_AR] += miss_stamp[c][w][T_AR] - miss_stamp[c][w][T_CLUSTER_OUT];
                     stage_sum[c][S_DRAM] += miss_stamp[c][w][T_BEAT] - miss_stamp[c][w][T_AR];
                     stage_sum[c][S_FILL_QUEUE] += miss_stamp[c][w][T_FILL] - miss_stamp[c][w][T_BEAT];
                     stage_sum[c][S_FILL_RETURN] += now - miss_stamp[c][w][T_FILL];
@@ -530,10 +538,6 @@ module tb_probe_locate;
           lf_skid_full[c] += !`KN_PROBE_CLUSTER(c).u_walk.lf_skid_ready;
           occ_refused[c] += `KN_PROBE_CLUSTER(c).lf_valid && !`KN_PROBE_CLUSTER(c).lf_ready;
           occ_queued_sum[c] += `KN_PROBE_CLUSTER(c).u_occ.lf_queued_reg;
-          read_register_stalled[c] += `KN_PROBE_CLUSTER(c).u_ocache.m_mem_valid &&
-              !`KN_PROBE_CLUSTER(c).u_ocache.m_mem_ready;
-          cluster_skid_full[c] += !`KN_PROBE_CLUSTER(c).req_ready;
-          cluster_stalled[c] += `KN_PROBE_CLUSTER(c).m_mem_valid && !`KN_PROBE_CLUSTER(c).m_mem_ready;
           direct_sum[c] += `KN_PROBE_CLUSTER(c).u_ocache.direct_outstanding_reg;
           fills_taken[c] += `KN_PROBE_CLUSTER(c).cfill_valid && `KN_PROBE_CLUSTER(c).cfill_ready;
           fill_refused[c] += `KN_PROBE_CLUSTER(c).cfill_valid && !`KN_PROBE_CLUSTER(c).cfill_ready;
@@ -545,17 +549,23 @@ module tb_probe_locate;
       // Port queues, AR and returned beats of this cluster
       for (p = 0; p < PORTS; p = p + 1) begin : g_port
         always @(posedge tb.clk) begin
-          if (tb.dut.mp_req_valid[p*CLUSTERS+c] && tb.dut.mp_req_ready[p*CLUSTERS+c])
-            tag_stamp[c][tb.dut.mp_req_tag[(p*CLUSTERS+c)*`KN_MTAG_W+:`KN_MTAG_W]][T_PORT_TAKE] = now;
+          logic [`KN_MTAG_W-1:0] tag;
+          tag = `KN_PROBE_CLUSTER(c).m_port_tag[p*`KN_MTAG_W+:`KN_MTAG_W];
+          if (`KN_PROBE_CLUSTER(c).m_port_valid[p] && `KN_PROBE_CLUSTER(c).m_port_ready[p]) begin
+            tag_stamp[c][tag][T_CLUSTER_OUT] = now;
+            if (in_window) cluster_reads[c][tag[`KN_MTAG_KIND]]++;
+          end
           if (tb.dut.g_port[p].u_mport.issue_advance && tb.dut.g_port[p].u_mport.issue_cluster_reg == c)
             tag_stamp[c][tb.dut.g_port[p].u_mport.issue_tag_reg][T_AR] = now;
           if (`KN_PROBE_CLUSTER(c).s_mrsp_valid[p] && `KN_PROBE_CLUSTER(c).s_mrsp_ready[p])
             tag_stamp[c][`KN_PROBE_CLUSTER(c).s_mrsp_tag[p*`KN_MTAG_W+:`KN_MTAG_W]][T_BEAT] = now;
           if (in_window) begin
-            port_queue_full[c][p] +=
-                (tb.dut.g_cluster[c].g_route[p].port_queue_count == PORT_QUEUE_DEPTH);
-            port_queue_sum[c][p] += tb.dut.g_cluster[c].g_route[p].port_queue_count;
-            fill_queue_full[c][p] += (`KN_PROBE_CLUSTER(c).g_fill[p].fq_count == FILL_DEPTH);
+            port_queue_full[c][p] += (`KN_PROBE_CLUSTER(c).u_req.g_port[p].used_reg == PORT_QUEUE_DEPTH);
+            port_queue_sum[c][p] += `KN_PROBE_CLUSTER(c).u_req.g_port[p].used_reg;
+            no_room[c][p] += !`KN_PROBE_CLUSTER(c).u_req.rsv_room[p];
+            cluster_stalled[c][p] += `KN_PROBE_CLUSTER(c).m_port_valid[p] &&
+                !`KN_PROBE_CLUSTER(c).m_port_ready[p];
+            fill_queue_full[c][p] += (`KN_PROBE_CLUSTER(c).u_fill.g_queue[p].count == FILL_DEPTH);
           end
         end
       end
@@ -620,12 +630,12 @@ module tb_probe_locate;
       $display("probe-locate:   cluster %0d %s", c, row4(
                ratio(outcomes[c][0], steps[c]), ratio(outcomes[c][1], steps[c]),
                ratio(outcomes[c][2], steps[c]), ratio(outcomes[c][3], steps[c]), "%6.3f"));
-      $display("probe-locate: per cycle: walk merges, walk allocations, walk direct, search direct, search lookups");
+      $display("probe-locate: per cycle: walk merges, walk allocations, walk direct, walk waits, search direct, search lookups");
       for (int c = 0; c < CLUSTERS; c++)
-      $display("probe-locate:   cluster %0d %7.3f %7.3f %7.3f %7.3f %7.3f", c,
+      $display("probe-locate:   cluster %0d %7.3f %7.3f %7.3f %7.3f %7.3f %7.3f", c,
                ratio(walk_merges[c], cycles), ratio(walk_allocates[c], cycles),
-               ratio(walk_directs[c], cycles), ratio(search_directs[c], cycles),
-               ratio(search_lookups[c], cycles));
+               ratio(walk_directs[c], cycles), ratio(walk_waits[c], cycles),
+               ratio(search_directs[c], cycles), ratio(search_lookups[c], cycles));
       $display("probe-locate: cluster reads per cycle by kind: MSHR, direct, 12-mer, sample");
       for (int c = 0; c < CLUSTERS; c++)
       $display("probe-locate:   cluster %0d %s", c, row4(
@@ -643,11 +653,16 @@ module tb_probe_locate;
                  ratio(lookup_refused[c][0], cycles), ratio(lookup_refused[c][1], cycles),
                  ratio(request_queue_full[c][0], cycles), ratio(request_queue_full[c][1], cycles),
                  ratio(mshrs_full[c][0], cycles), ratio(mshrs_full[c][1], cycles));
-        $display("probe-locate:   cluster %0d read register stalled %.3f, cluster skid full %.3f, cluster stream stalled %.3f, fill buffer full %.3f %.3f",
-                 c, ratio(read_register_stalled[c], cycles), ratio(cluster_skid_full[c], cycles),
-                 ratio(cluster_stalled[c], cycles), ratio(fill_buffer_full[c][0], cycles),
-                 ratio(fill_buffer_full[c][1], cycles));
-        $display("probe-locate:   cluster %0d port queues full %s, mean %s", c, row4(
+        $display("probe-locate:   cluster %0d bank read held for a side read %.3f %.3f, fill buffer full %.3f %.3f",
+                 c, ratio(cache_read_held[c][0], cycles), ratio(cache_read_held[c][1], cycles),
+                 ratio(fill_buffer_full[c][0], cycles), ratio(fill_buffer_full[c][1], cycles));
+        $display("probe-locate:   cluster %0d port streams stalled %s, no room to reserve %s", c, row4(
+                 ratio(cluster_stalled[c][0], cycles), ratio(cluster_stalled[c][1], cycles),
+                 ratio(cluster_stalled[c][2], cycles), ratio(cluster_stalled[c][3], cycles),
+                 "%.3f"), row4(
+                 ratio(no_room[c][0], cycles), ratio(no_room[c][1], cycles),
+                 ratio(no_room[c][2], cycles), ratio(no_room[c][3], cycles), "%.3f"));
+        $display("probe-locate:   cluster %0d port queue places all taken %s, mean taken %s", c, row4(
                  ratio(port_queue_full[c][0], cycles), ratio(port_queue_full[c][1], cycles),
                  ratio(port_queue_full[c][2], cycles), ratio(port_queue_full[c][3], cycles),
                  "%.3f"), row4(

@@ -65,7 +65,7 @@ module kn_top_chk #(
     else $error("kn_top_chk: counter %0d increment is not the events of four cycles before", c);
   end
 
-  // Every line read waits in the queue of its own port, the fold of its line
+  // Every line read reaches the port its line folds to
   for (genvar q = 0; q < `KN_PORTS * CLUSTERS; q++) begin : g_queue
     logic [1:0] fold;
     always_comb begin
@@ -76,7 +76,7 @@ module kn_top_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) port_request[q] |-> fold == q / CLUSTERS)
     else
       $error(
-          "kn_top_chk: cluster %0d line read queued for port %0d, not its fold %0d",
+          "kn_top_chk: cluster %0d line read offered to port %0d, not its fold %0d",
           q % CLUSTERS,
           q / CLUSTERS,
           fold
