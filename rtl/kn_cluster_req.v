@@ -158,13 +158,49 @@ module kn_cluster_req #(
       wire pop = head_take[p];
       wire [POINTER_W-1:0] second_write = push0 ? step_pointer(write_reg) : write_reg;
 
-      // Places: entries plus reservations
-      wire [SUM_W-1:0] used_next = {2'b00, used_reg} + {{(SUM_W - 1) {1'b0}}, reserve0} +
-          {{(SUM_W - 1) {1'b0}}, reserve1} + {{(SUM_W - 1) {1'b0}}, side0} +
+      // Places: entries plus reservations. The reservations of this cycle
+      // come late, through the cache's lookup accept, so every threshold is
+      // worked out for zero, one and two of them and they only pick one.
+      wire [SUM_W-1:0] early = {2'b00, used_reg} + {{(SUM_W - 1) {1'b0}}, side0} +
           {{(SUM_W - 1) {1'b0}}, side1} - {{(SUM_W - 1) {1'b0}}, release0} -
           {{(SUM_W - 1) {1'b0}}, release1} - {{(SUM_W - 1) {1'b0}}, pop};
+      wire [1:0] reserve_count = {1'b0, reserve0} + {1'b0, reserve1};
       wire [COUNT_W-1:0] entries_next = entries_reg + {{(COUNT_W - 1) {1'b0}}, push0} +
           {{(COUNT_W - 1) {1'b0}}, push1} - {{(COUNT_W - 1) {1'b0}}, pop};
+
+      // fits[n]: early + n places still fit
+      wire [6:1] fits;
+      genvar n;
+      for (n = 1; n <= 6; n = n + 1) begin : g_fits
+        assign fits[n] = {{(32 - SUM_W) {1'b0}}, early} + n <= DEPTH;
+      end
+
+      reg [COUNT_W-1:0] used_next;
+      reg rsv_next;
+      reg one_next;
+      reg two_next;
+      always @(*) begin
+        case (reserve_count)
+          2'd0: begin
+            used_next = early[COUNT_W-1:0];
+            rsv_next  = fits[2];
+            one_next  = fits[2] ? fits[3] : fits[1];
+            two_next  = fits[2] ? fits[4] : fits[2];
+          end
+          2'd1: begin
+            used_next = early[COUNT_W-1:0] + 1'b1;
+            rsv_next  = fits[3];
+            one_next  = fits[3] ? fits[4] : fits[2];
+            two_next  = fits[3] ? fits[5] : fits[3];
+          end
+          default: begin
+            used_next = early[COUNT_W-1:0] + {{(COUNT_W - 2) {1'b0}}, 2'd2};
+            rsv_next  = fits[4];
+            one_next  = fits[4] ? fits[5] : fits[3];
+            two_next  = fits[4] ? fits[6] : fits[4];
+          end
+        endcase
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -180,12 +216,10 @@ module kn_cluster_req #(
               step_pointer(write_reg);
           if (pop) read_reg <= step_pointer(read_reg);
           entries_reg <= entries_next;
-          used_reg <= used_next[COUNT_W-1:0];
-          rsv_room_reg[p] <= used_next + 2 <= DEPTH;
-          room_one_reg[p] <= (used_next + 2 <= DEPTH) ? (used_next + 3 <= DEPTH) :
-              (used_next + 1 <= DEPTH);
-          room_two_reg[p] <= (used_next + 2 <= DEPTH) ? (used_next + 4 <= DEPTH) :
-              (used_next + 2 <= DEPTH);
+          used_reg <= used_next;
+          rsv_room_reg[p] <= rsv_next;
+          room_one_reg[p] <= one_next;
+          room_two_reg[p] <= two_next;
         end
       end
 
