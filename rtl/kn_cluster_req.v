@@ -7,8 +7,9 @@
 // A 12-mer or sample read takes a path only while its port has a place that
 // nobody reserved, and a cache bank gives its path to it at most one cycle in
 // two. Each port counts its entries plus its reservations, and rsv_room tells
-// from a register that two more reservations fit. Every port leaves through a
-// skid buffer, so its valid, data and ready are registers on both sides.
+// from a register that two more reservations fit. The 12-mer and sample reads
+// enter through register slices, and every port leaves through one, so the
+// unit's valids, readies and data are registers on both sides.
 module kn_cluster_req #(
     parameter DEPTH = 8
 ) (
@@ -63,8 +64,44 @@ module kn_cluster_req #(
   wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
   wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
   wire [1:0] cache_port1 = `KN_PORT_FOLD(cache_line1);
-  wire [1:0] kmer_port = `KN_PORT_FOLD(s_kmer_line);
-  wire [1:0] sample_port = `KN_PORT_FOLD(s_sample_line);
+
+  // 12-mer and sample reads wait in register slices with their ports worked out
+  wire kmer_valid;
+  wire kmer_go;
+  wire [1:0] kmer_port;
+  wire [`KN_LINE_W-1:0] kmer_line;
+  wire [`KN_MTAG_W-1:0] kmer_tag;
+  wire sample_valid;
+  wire sample_go;
+  wire [1:0] sample_port;
+  wire [`KN_LINE_W-1:0] sample_line;
+  wire [`KN_MTAG_W-1:0] sample_tag;
+
+  kn_skid #(
+      .WIDTH(2 + REQ_W)
+  ) u_kmer_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_kmer_valid),
+      .s_ready(s_kmer_ready),
+      .s_data ({`KN_PORT_FOLD(s_kmer_line), s_kmer_line, s_kmer_tag}),
+      .m_valid(kmer_valid),
+      .m_ready(kmer_go),
+      .m_data ({kmer_port, kmer_line, kmer_tag})
+  );
+
+  kn_skid #(
+      .WIDTH(2 + REQ_W)
+  ) u_sample_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_sample_valid),
+      .s_ready(s_sample_ready),
+      .s_data ({`KN_PORT_FOLD(s_sample_line), s_sample_line, s_sample_tag}),
+      .m_valid(sample_valid),
+      .m_ready(sample_go),
+      .m_data ({sample_port, sample_line, sample_tag})
+  );
 
   // Room for reads without a reservation, one or two a port
   reg  [PORTS-1:0] room_one_reg;
@@ -76,8 +113,8 @@ module kn_cluster_req #(
   reg [1:0] path_turn_reg;
 
   wire first_is_sample = side_turn_reg;
-  wire first_valid = first_is_sample ? s_sample_valid : s_kmer_valid;
-  wire second_valid = first_is_sample ? s_kmer_valid : s_sample_valid;
+  wire first_valid = first_is_sample ? sample_valid : kmer_valid;
+  wire second_valid = first_is_sample ? kmer_valid : sample_valid;
   wire [1:0] first_port = first_is_sample ? sample_port : kmer_port;
   wire [1:0] second_port = first_is_sample ? kmer_port : sample_port;
 
@@ -96,8 +133,8 @@ module kn_cluster_req #(
   wire [1:0] side_path = {first_path1 | second_path1, first_path0 | second_path0};
 
   assign s_cache_ready = ~side_path;
-  assign s_kmer_ready = first_is_sample ? second_go : first_go;
-  assign s_sample_ready = first_is_sample ? first_go : second_go;
+  assign kmer_go = first_is_sample ? second_go : first_go;
+  assign sample_go = first_is_sample ? first_go : second_go;
 
   wire side_waiting = (first_ok && !first_go) || (second_ok && !second_go);
 
@@ -113,10 +150,10 @@ module kn_cluster_req #(
   end
 
   // The read on each path and its port
-  wire [REQ_W-1:0] first_data = first_is_sample ? {s_sample_line, s_sample_tag} :
-      {s_kmer_line, s_kmer_tag};
-  wire [REQ_W-1:0] second_data = first_is_sample ? {s_kmer_line, s_kmer_tag} :
-      {s_sample_line, s_sample_tag};
+  wire [REQ_W-1:0] first_data = first_is_sample ? {sample_line, sample_tag} :
+      {kmer_line, kmer_tag};
+  wire [REQ_W-1:0] second_data = first_is_sample ? {kmer_line, kmer_tag} :
+      {sample_line, sample_tag};
 
   wire [1:0] path_push;
   wire [REQ_W-1:0] path_data[0:1];
@@ -130,6 +167,29 @@ module kn_cluster_req #(
       {cache_line1, s_cache_tag[`KN_MTAG_W+:`KN_MTAG_W]};
   assign path_port[0] = first_path0 ? first_port : second_path0 ? second_port : cache_port0;
   assign path_port[1] = first_path1 ? first_port : second_path1 ? second_port : cache_port1;
+
+  // Each path's read is written into its queue a cycle later, from a
+  // register, so the port compare never reaches the entry enables in the
+  // cycle of the handshake. Its place is counted from the handshake on.
+  reg [1:0] write_valid_reg;
+  reg [1:0] write_port_reg[0:1];
+  reg [REQ_W-1:0] write_data_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) write_valid_reg <= 2'b00;
+    else write_valid_reg <= path_push;
+  end
+
+  always @(posedge clk) begin
+    if (path_push[0]) begin
+      write_port_reg[0] <= path_port[0];
+      write_data_reg[0] <= path_data[0];
+    end
+    if (path_push[1]) begin
+      write_port_reg[1] <= path_port[1];
+      write_data_reg[1] <= path_data[1];
+    end
+  end
 
   // Port queues
   wire [PORTS-1:0] head_valid;
@@ -147,8 +207,8 @@ module kn_cluster_req #(
       reg [COUNT_W-1:0] entries_reg;
       reg [COUNT_W-1:0] used_reg;
 
-      wire push0 = path_push[0] && (path_port[0] == p);
-      wire push1 = path_push[1] && (path_port[1] == p);
+      wire push0 = write_valid_reg[0] && (write_port_reg[0] == p);
+      wire push1 = write_valid_reg[1] && (write_port_reg[1] == p);
       wire side0 = side_path[0] && (path_port[0] == p);
       wire side1 = side_path[1] && (path_port[1] == p);
       wire reserve0 = rsv_valid[0] && (rsv_port[1:0] == p);
@@ -224,8 +284,8 @@ module kn_cluster_req #(
       end
 
       always @(posedge clk) begin
-        if (push0) entry_reg[write_reg] <= path_data[0];
-        if (push1) entry_reg[second_write] <= path_data[1];
+        if (push0) entry_reg[write_reg] <= write_data_reg[0];
+        if (push1) entry_reg[second_write] <= write_data_reg[1];
       end
 
       assign head_valid[p] = entries_reg != {COUNT_W{1'b0}};
@@ -253,6 +313,7 @@ module kn_cluster_req #(
 
   assign rsv_room = rsv_room_reg;
   assign m_port_valid = out_valid;
-  assign busy = (|head_valid) || (|out_valid) || (|used_flat);
+  assign busy = (|head_valid) || (|out_valid) || (|used_flat) || (|write_valid_reg) ||
+      kmer_valid || sample_valid;
 
 endmodule

@@ -26,6 +26,8 @@ module kn_cluster_req_chk #(
     input [                   `KN_PORTS-1:0] m_port_ready,
     input [       `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
     input [       `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
+    input [                             1:0] side_take,
+    input [                             3:0] side_port,
     input [                   `KN_PORTS-1:0] head_take,
     input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used
 );
@@ -37,11 +39,7 @@ module kn_cluster_req_chk #(
   wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
   wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
   wire [1:0] cache_port1 = `KN_PORT_FOLD(cache_line1);
-  wire [1:0] kmer_port = `KN_PORT_FOLD(s_kmer_line);
-  wire [1:0] sample_port = `KN_PORT_FOLD(s_sample_line);
   wire [1:0] cache_take = s_cache_valid & s_cache_ready;
-  wire kmer_take = s_kmer_valid && s_kmer_ready;
-  wire sample_take = s_sample_valid && s_sample_ready;
 
   // Input handshakes hold their offers
   kn_hs_chk #(
@@ -80,12 +78,12 @@ module kn_cluster_req_chk #(
                    !(s_cache_valid[1] && !s_cache_ready[1]))
   else $error("kn_cluster_req_chk: bank 1 read held back two cycles running");
 
-  // At most two reads enter a cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $countones({cache_take, kmer_take, sample_take}) <= 2)
+  // At most two reads enter the queues a cycle
+  assert property (@(posedge clk) disable iff (!rst_n) $countones({cache_take, side_take}) <= 2)
   else $error("kn_cluster_req_chk: more than two reads in one cycle");
 
-  // Places of every port, counted here from the handshakes alone
+  // Places of every port, counted here from the handshakes alone. A side
+  // read counts as it leaves its input slice.
   reg [COUNT_W+1:0] reserved_reg[0:PORTS-1];
   reg [COUNT_W+1:0] entries_reg[0:PORTS-1];
 
@@ -98,8 +96,8 @@ module kn_cluster_req_chk #(
           {1'b0, rel_valid[1] && rel_port[3:2] == p};
       wire [1:0] cache_in = {1'b0, cache_take[0] && cache_port0 == p} +
           {1'b0, cache_take[1] && cache_port1 == p};
-      wire [1:0] side_in = {1'b0, kmer_take && kmer_port == p} +
-          {1'b0, sample_take && sample_port == p};
+      wire [1:0] side_in = {1'b0, side_take[0] && side_port[1:0] == p} +
+          {1'b0, side_take[1] && side_port[3:2] == p};
       wire [COUNT_W-1:0] used_port = used[p*COUNT_W+:COUNT_W];
 
       always @(posedge clk) begin
@@ -183,6 +181,8 @@ bind kn_cluster_req kn_cluster_req_chk #(
     .m_port_ready  (m_port_ready),
     .m_port_line   (m_port_line),
     .m_port_tag    (m_port_tag),
+    .side_take     ({sample_valid && sample_go, kmer_valid && kmer_go}),
+    .side_port     ({sample_port, kmer_port}),
     .head_take     (head_take),
     .used          (used_flat)
 );
