@@ -108,65 +108,64 @@ module kn_cluster_req #(
   reg  [PORTS-1:0] room_two_reg;
   reg  [PORTS-1:0] rsv_room_reg;
 
-  // Side reads: 12-mer and sample, in turn when both wait
+  // Side reads: 12-mer and sample, in turn when both wait. Whether a side
+  // read takes a path does not depend on the turn, which only says which of
+  // the two goes, so the banks' readies stay short.
   reg side_turn_reg;
   reg [1:0] path_turn_reg;
 
-  wire first_is_sample = side_turn_reg;
-  wire first_valid = first_is_sample ? sample_valid : kmer_valid;
-  wire second_valid = first_is_sample ? kmer_valid : sample_valid;
-  wire [1:0] first_port = first_is_sample ? sample_port : kmer_port;
-  wire [1:0] second_port = first_is_sample ? kmer_port : sample_port;
-
-  wire first_ok = first_valid && room_one_reg[first_port];
-  wire second_ok = second_valid && room_one_reg[second_port] &&
-      (!first_ok || (first_port != second_port) || room_two_reg[second_port]);
+  wire kmer_ok = kmer_valid && room_one_reg[kmer_port];
+  wire sample_ok = sample_valid && room_one_reg[sample_port];
+  wire pair_ok = kmer_ok && sample_ok &&
+      ((kmer_port != sample_port) || room_two_reg[kmer_port]);
+  wire any_ok = kmer_ok || sample_ok;
 
   // A path is open to a side read while its bank has no read or it is the side's turn
   wire [1:0] open = ~s_cache_valid | path_turn_reg;
-  wire first_path0 = first_ok && open[0];
-  wire first_path1 = first_ok && !open[0] && open[1];
-  wire second_path0 = second_ok && !first_path0 && open[0];
-  wire second_path1 = second_ok && !first_path1 && !second_path0 && open[1];
-  wire first_go = first_path0 || first_path1;
-  wire second_go = second_path0 || second_path1;
-  wire [1:0] side_path = {first_path1 | second_path1, first_path0 | second_path0};
+  wire [1:0] side_path;
+  assign side_path[0] = open[0] && any_ok;
+  assign side_path[1] = open[1] && (open[0] ? pair_ok : any_ok);
 
+  wire two_go = side_path[0] && side_path[1];
+  wire one_go = side_path[0] ^ side_path[1];
+  wire kmer_first = !side_turn_reg;
+  wire one_is_kmer = kmer_ok && (!sample_ok || kmer_first);
+
+  assign kmer_go = two_go || (one_go && one_is_kmer);
+  assign sample_go = two_go || (one_go && !one_is_kmer);
   assign s_cache_ready = ~side_path;
-  assign kmer_go = first_is_sample ? second_go : first_go;
-  assign sample_go = first_is_sample ? first_go : second_go;
 
-  wire side_waiting = (first_ok && !first_go) || (second_ok && !second_go);
+  wire side_waiting = (kmer_ok && !kmer_go) || (sample_ok && !sample_go);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       side_turn_reg <= 1'b0;
       path_turn_reg <= 2'b00;
     end else begin
-      if (first_go && second_valid) side_turn_reg <= !side_turn_reg;
+      if (kmer_first ? (kmer_go && sample_valid) : (sample_go && kmer_valid))
+        side_turn_reg <= !side_turn_reg;
       if (s_cache_valid[0]) path_turn_reg[0] <= side_path[0] ? 1'b0 : side_waiting;
       if (s_cache_valid[1]) path_turn_reg[1] <= side_path[1] ? 1'b0 : side_waiting;
     end
   end
 
-  // The read on each path and its port
-  wire [REQ_W-1:0] first_data = first_is_sample ? {sample_line, sample_tag} :
-      {kmer_line, kmer_tag};
-  wire [REQ_W-1:0] second_data = first_is_sample ? {kmer_line, kmer_tag} :
-      {sample_line, sample_tag};
+  // The read on each path and its port: with two side reads the one whose
+  // turn it is takes path 0
+  wire path0_kmer = two_go ? kmer_first : one_is_kmer;
+  wire path1_kmer = two_go ? !kmer_first : one_is_kmer;
 
   wire [1:0] path_push;
   wire [REQ_W-1:0] path_data[0:1];
   wire [1:0] path_port[0:1];
 
-  assign path_push[0] = (s_cache_valid[0] && !side_path[0]) || side_path[0];
-  assign path_push[1] = (s_cache_valid[1] && !side_path[1]) || side_path[1];
-  assign path_data[0] = first_path0 ? first_data : second_path0 ? second_data :
-      {cache_line0, s_cache_tag[0+:`KN_MTAG_W]};
-  assign path_data[1] = first_path1 ? first_data : second_path1 ? second_data :
-      {cache_line1, s_cache_tag[`KN_MTAG_W+:`KN_MTAG_W]};
-  assign path_port[0] = first_path0 ? first_port : second_path0 ? second_port : cache_port0;
-  assign path_port[1] = first_path1 ? first_port : second_path1 ? second_port : cache_port1;
+  assign path_push[0] = s_cache_valid[0] || side_path[0];
+  assign path_push[1] = s_cache_valid[1] || side_path[1];
+  assign path_data[0] = !side_path[0] ? {cache_line0, s_cache_tag[0+:`KN_MTAG_W]} :
+      path0_kmer ? {kmer_line, kmer_tag} : {sample_line, sample_tag};
+  assign path_data[1] = !side_path[1] ? {cache_line1, s_cache_tag[`KN_MTAG_W+:`KN_MTAG_W]} :
+      path1_kmer ? {kmer_line, kmer_tag} : {sample_line, sample_tag};
+  assign path_port[0] = !side_path[0] ? cache_port0 : path0_kmer ? kmer_port : sample_port;
+  assign path_port[1] = !side_path[1] ? cache_port1 : path1_kmer ? kmer_port : sample_port;
 
   // Each path's read is written into its queue a cycle later, from a
   // register, so the port compare never reaches the entry enables in the
