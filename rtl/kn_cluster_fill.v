@@ -8,7 +8,7 @@
 // into a register, so the select of the 512-bit line is a flop. A queue
 // whose head leaves in a cycle is not picked for the next one, because its
 // new head is not known yet. The walk engine never stalls a sample line, so
-// its pick goes straight through.
+// its pick goes straight through into an output register.
 module kn_cluster_fill #(
     parameter DEPTH = 4
 ) (
@@ -201,12 +201,24 @@ module kn_cluster_fill #(
 
   assign {m_cache_data, m_cache_err, m_cache_tag} = cache_out;
   assign {m_kmer_data, m_kmer_err, m_kmer_tag} = kmer_out;
-  assign m_walk_valid = walk_take;
-  assign {m_walk_data, m_walk_err, m_walk_tag} = walk_entry;
+  reg walk_valid_reg;
+  reg [FILL_W-1:0] walk_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) walk_valid_reg <= 1'b0;
+    else walk_valid_reg <= walk_take;
+  end
+
+  always @(posedge clk) begin
+    if (walk_take) walk_data_reg <= walk_entry;
+  end
+
+  assign m_walk_valid = walk_valid_reg;
+  assign {m_walk_data, m_walk_err, m_walk_tag} = walk_data_reg;
 
   // Grants go by index
   wire unused = &{1'b0, cache_grant, kmer_grant};
 
-  assign busy = (|queue_valid) | m_cache_valid | m_kmer_valid;
+  assign busy = (|queue_valid) | m_cache_valid | m_kmer_valid | walk_valid_reg;
 
 endmodule

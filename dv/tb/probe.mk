@@ -4,6 +4,9 @@ PROBE := $(call SIM_DEFINE,KN_PROBE)
 
 .PHONY: probe-locate probe-smem
 
+# Each run takes as long as its performance test
+probe-locate probe-smem: TEST_TIMEOUT = 2400
+
 # The locate window of test-top-perf-locate opens about 120,000 cycles after reset
 probe-locate:
 	@-$(call TOP_TEST,probe-locate,54,perf_locate,$(PERF_GENOME) +warmup=100000 +window=50000 \
