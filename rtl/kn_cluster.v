@@ -137,11 +137,11 @@ module kn_cluster #(
   wire [2*`KN_MEM_DATA_W-1:0] crsp_data;
   wire [2*`KN_MERR_W-1:0] crsp_err;
 
-  // walk engine to occ
-  wire lf_valid;
-  wire lf_ready;
-  wire [CTX_W-1:0] lf_walk;
-  wire [`KN_ROW_W-1:0] lf_row;
+  // walk engine to occ, one lane per walk bank
+  wire [1:0] lf_valid;
+  wire [1:0] lf_ready;
+  wire [2*CTX_W-1:0] lf_walk;
+  wire [2*`KN_ROW_W-1:0] lf_row;
   wire [1:0] lfret_valid;
   wire [2*CTX_W-1:0] lfret_walk;
   wire [2*`KN_ROW_W-1:0] lfret_row;

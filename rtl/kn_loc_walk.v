@@ -2,10 +2,11 @@
 `include "kn_defs.vh"
 
 // Work items are expanded into rows, and each row becomes a walk in a free
-// slot. Slots are split into two banks by walk number bit 0, the lane on which
-// the occurrence unit answers, so each bank takes one LF answer a cycle. A walk
-// takes LF steps until its row is sampled, then reads its sample, or ends at
-// PRIMARY. Finished walks leave in a round-robin over the banks' done queues.
+// slot. Slots are split into two banks by walk number bit 0, and bank b owns
+// LF lane b both ways: it issues its own LF step a cycle and takes the answers
+// of its lane. A walk takes LF steps until its row is sampled, then reads its
+// sample, or ends at PRIMARY. Finished walks leave in a round-robin over the
+// banks' done queues.
 module kn_loc_walk #(
     parameter CONTEXTS = 512,
     parameter WALKS    = CONTEXTS,
@@ -30,11 +31,11 @@ module kn_loc_walk #(
     input  wire                       s_loc_capped,
     input  wire [      `KN_LEN_W-1:0] s_loc_len,
     input  wire [  `KN_REC_IDX_W-1:0] s_loc_slot,
-    // LF steps to the occurrence unit
-    output wire                       m_lf_valid,
-    input  wire                       m_lf_ready,
-    output wire [           ID_W-1:0] m_lf_walk,
-    output wire [      `KN_ROW_W-1:0] m_lf_row,
+    // LF steps to the occurrence unit, one lane per walk parity
+    output wire [                1:0] m_lf_valid,
+    input  wire [                1:0] m_lf_ready,
+    output wire [         2*ID_W-1:0] m_lf_walk,
+    output wire [    2*`KN_ROW_W-1:0] m_lf_row,
     // LF answers, one lane per walk parity, never stalled
     input  wire [                1:0] s_lfret_valid,
     input  wire [         2*ID_W-1:0] s_lfret_walk,
@@ -68,6 +69,16 @@ module kn_loc_walk #(
   localparam WALK_W = $clog2(WALKS);
   localparam BANK_W = WALK_W - 1;
   localparam SLOTS = WALKS / 2;
+
+  // WALKS must be a power of two from 4 to 1,024 and at most CONTEXTS, because
+  // walk numbers share the requester-slot field of the cache. Verilog-2005
+  // has no elaboration error, so a bad value instantiates a module that does
+  // not exist.
+  generate
+    if (WALKS < 4 || WALKS > 1024 || WALKS > CONTEXTS || (WALKS & (WALKS - 1)) != 0) begin : g_bad_walks
+      kn_loc_walk_walks_must_be_a_power_of_two_from_4_to_1024 u_stop ();
+    end
+  endgenerate
 
   // Rows to start
   wire                       row_valid;
@@ -212,62 +223,20 @@ module kn_loc_walk #(
     end
   endgenerate
 
-  // LF steps: one a cycle from either bank, through a skid buffer
-  localparam LF_W = WALK_W + ROW_W;
+  // LF steps: bank b drives lane b straight from its queue
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lf_lane
+      localparam [0:0] PARITY = lane;
+      assign m_lf_walk[lane*ID_W+:ID_W] = {
+        {(ID_W - WALK_W) {1'b0}}, lf_walk[lane*BANK_W+:BANK_W], PARITY
+      };
+    end
+  endgenerate
 
-  wire [1:0] lf_grant;
-  wire lf_grant_index;
-  wire lf_skid_ready;
-  wire lf_offer = |lf_valid;
-  wire [LF_W-1:0] lf_out;
-
-  // An offer to a skid buffer must hold until it is taken, so the bank picked
-  // is kept while the buffer is not ready
-  reg lf_hold_reg;
-  reg lf_held_reg;
-  wire lf_pick = lf_hold_reg ? lf_held_reg : lf_grant_index;
-
-  always @(posedge clk) begin
-    if (!rst_n) lf_hold_reg <= 1'b0;
-    else lf_hold_reg <= lf_offer && !lf_skid_ready;
-  end
-
-  always @(posedge clk) begin
-    lf_held_reg <= lf_pick;
-  end
-
-  kn_rr_arb #(
-      .N(2)
-  ) u_lf_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (lf_valid),
-      .grant      (lf_grant),
-      .grant_index(lf_grant_index),
-      .advance    (lf_offer && lf_skid_ready && (lf_pick == lf_grant_index))
-  );
-
-  assign lf_ready = {lf_pick, !lf_pick} & {2{lf_skid_ready}};
-
-  kn_skid #(
-      .WIDTH(LF_W)
-  ) u_lf_skid (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(lf_offer),
-      .s_ready(lf_skid_ready),
-      .s_data({
-        lf_pick ? lf_walk[BANK_W+:BANK_W] : lf_walk[0+:BANK_W],
-        lf_pick,
-        lf_pick ? lf_row[ROW_W+:ROW_W] : lf_row[0+:ROW_W]
-      }),
-      .m_valid(m_lf_valid),
-      .m_ready(m_lf_ready),
-      .m_data(lf_out)
-  );
-
-  assign m_lf_walk = {{(ID_W - WALK_W) {1'b0}}, lf_out[ROW_W+:WALK_W]};
-  assign m_lf_row  = lf_out[0+:ROW_W];
+  assign m_lf_valid = lf_valid;
+  assign lf_ready   = m_lf_ready;
+  assign m_lf_row   = lf_row;
 
   // Sample reads
   wire sample_busy;
@@ -368,8 +337,8 @@ module kn_loc_walk #(
   assign {m_walk_epoch, m_walk_read, m_walk_slot, m_walk_occ, m_walk_len, m_walk_sa, m_walk_status} =
       out_data;
 
-  wire unused_lf_walk = &{1'b0, unused_walk_high, lf_grant, done_grant};
+  wire unused_lf_walk = &{1'b0, unused_walk_high, done_grant};
 
-  assign busy = expand_busy || (|bank_busy) || sample_busy || m_lf_valid || m_walk_valid;
+  assign busy = expand_busy || (|bank_busy) || sample_busy || (|m_lf_valid) || m_walk_valid;
 
 endmodule

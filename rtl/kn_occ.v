@@ -1,18 +1,18 @@
 // Occurrence counting: bucket requests, popcount, bidirectional update, LF step
 `include "kn_defs.vh"
 
-// A step and an LF request can each be accepted every cycle. A step goes
-// through three stages that find the rows x-1 and x+s-1, their bucket lines
-// and the sentinel term, and an LF request through three lighter stages that
-// find its one line. Each then writes its lane's table and waits in an issue
-// queue of its kind, and the two queue heads share the two cache banks, so up
-// to two lookups leave a cycle. The stages never stall: a request is taken
-// only while its queue has room for everything of its kind in flight. Each of
-// the two response lanes (kn_occ_lane) counts one returned line a cycle and
-// never stalls.
+// A step and one LF step on each of the two LF lanes can be accepted every
+// cycle. Steps (kn_occ_step) and LF steps (kn_occ_lf) find their bucket lines
+// in stages that never stall and wait in issue queues, and each cache bank
+// takes one lookup a cycle from the head step or the LF queue heads of that
+// bank, in round-robin order. Each of the two response lanes (kn_occ_lane)
+// counts one returned line a cycle and never stalls. The answer for the
+// partner walk of a paired LF lookup crosses to its own lane through a small
+// queue, and leaves whenever that lane has no answer of its own.
 module kn_occ #(
-    parameter CONTEXTS = 512,
-    parameter SLOT_W   = $clog2(CONTEXTS) + 2
+    parameter CONTEXTS    = 512,
+    parameter SLOT_W      = $clog2(CONTEXTS) + 2,
+    parameter CROSS_DEPTH = 16
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -27,11 +27,11 @@ module kn_occ #(
     input  wire                          s_step_dir,
     input  wire [         `KN_SYM_W-1:0] s_step_sym,
     input  wire [         `KN_IVL_W-1:0] s_step_ivl,
-    // LF steps from the walk engine
-    input  wire                          s_lf_valid,
-    output wire                          s_lf_ready,
-    input  wire [  $clog2(CONTEXTS)-1:0] s_lf_walk,
-    input  wire [         `KN_ROW_W-1:0] s_lf_row,
+    // LF steps from the walk engine, lane b for walks with bit 0 = b
+    input  wire [                   1:0] s_lf_valid,
+    output wire [                   1:0] s_lf_ready,
+    input  wire [2*$clog2(CONTEXTS)-1:0] s_lf_walk,
+    input  wire [       2*`KN_ROW_W-1:0] s_lf_row,
     // bucket lookups, one port per cache bank (bank = line bit 0)
     output wire [                   1:0] m_lk_valid,
     input  wire [                   1:0] m_lk_ready,
@@ -47,7 +47,7 @@ module kn_occ #(
     output wire [2*$clog2(CONTEXTS)-1:0] m_res_ctx,
     output wire [       2*`KN_IVL_W-1:0] m_res_ivl,
     output wire [    2*`KN_STATUS_W-1:0] m_res_status,
-    // LF results to the walk engine, one lane each, never stalled
+    // LF results to the walk engine, lane walk[0], never stalled
     output wire [                   1:0] m_lf_valid,
     output wire [2*$clog2(CONTEXTS)-1:0] m_lf_walk,
     output wire [       2*`KN_ROW_W-1:0] m_lf_row,
@@ -59,16 +59,16 @@ module kn_occ #(
   localparam ROW_W = `KN_ROW_W;
   localparam LINE_W = `KN_LINE_W;
   localparam OFS_W = `KN_BUCKET_OFS_W;
-  localparam BUCKET_W = ROW_W - OFS_W;
+  localparam STATUS_W = `KN_STATUS_W;
   localparam INFLIGHT_W = ID_W + 2;
 
   // Positions never pass n, and bucket lines are 64-byte aligned
   wire unused_inputs = &{1'b0, cfg_text_len, cfg_bucket_base[5:0]};
 
   // Local copies of the index registers, which change only while the engine is idle
-  reg  [`KN_ROW_W-1:0] primary_reg;
-  reg  [   LINE_W-1:0] base_line_reg;
-  reg  [4*ROW_W-1:0]   c_count_reg;
+  reg  [ROW_W-1:0] primary_reg;
+  reg  [LINE_W-1:0] base_line_reg;
+  reg  [4*ROW_W-1:0] c_count_reg;
 
   always @(posedge clk) begin
     primary_reg   <= cfg_primary;
@@ -76,435 +76,176 @@ module kn_occ #(
     c_count_reg   <= cfg_c_count;
   end
 
-  // Accept: a step and an LF request can both be taken in one cycle
-  //
-  // The stages behind accept never stall, so each ready comes from a
-  // register: a request is taken only while its issue queue can hold every
-  // request of its kind in flight. That keeps the cache's ready and the stage
-  // enables off s_*_ready.
-  localparam ISSUE_DEPTH = 8;
-  localparam ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
-  localparam [ISSUE_COUNT_W-1:0] ISSUE_LIMIT = ISSUE_DEPTH;
+  genvar bank;
+  genvar lane;
 
-  reg step_enable_reg;
-  reg lf_enable_reg;
-  reg accept_valid_reg;
-  reg [ID_W-1:0] accept_id_reg;
-  reg accept_dir_reg;
-  reg [1:0] accept_sym_reg;
-  reg [ROW_W-1:0] accept_x_reg;
-  reg [ROW_W-1:0] accept_other_reg;
-  reg [ROW_W-1:0] accept_size_reg;
-  reg accept_empty_reg;
-  reg [ISSUE_COUNT_W-1:0] step_queued_reg;
-  reg [ISSUE_COUNT_W-1:0] lf_queued_reg;
+  // Steps
+  wire              step_table_wen;
+  wire [  ID_W-1:0] step_table_id;
+  wire              step_table_two;
+  wire              step_table_dir;
+  wire [       1:0] step_table_sym;
+  wire              step_table_has0;
+  wire              step_table_primary0;
+  wire [ OFS_W-1:0] step_table_offset0;
+  wire              step_table_has1;
+  wire              step_table_primary1;
+  wire [ OFS_W-1:0] step_table_offset1;
+  wire              step_table_sent;
+  wire [ ROW_W-1:0] step_table_other;
+  wire              step_head_valid;
+  wire [  ID_W-1:0] step_head_id;
+  wire              step_head_two;
+  wire [LINE_W-1:0] step_head_low_line;
+  wire [LINE_W-1:0] step_head_high_line;
+  wire              step_pop;
 
-  wire step_pop;
-  wire lf_pop;
-
-  wire take_step = s_step_valid && s_step_ready;
-  wire take_lf = s_lf_valid && s_lf_ready;
-  wire [ISSUE_COUNT_W-1:0] step_queued_next = step_queued_reg +
-      {{(ISSUE_COUNT_W - 1) {1'b0}}, take_step} - {{(ISSUE_COUNT_W - 1) {1'b0}}, step_pop};
-  wire [ISSUE_COUNT_W-1:0] lf_queued_next = lf_queued_reg +
-      {{(ISSUE_COUNT_W - 1) {1'b0}}, take_lf} - {{(ISSUE_COUNT_W - 1) {1'b0}}, lf_pop};
-
-  assign s_step_ready = step_enable_reg;
-  assign s_lf_ready   = lf_enable_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      step_enable_reg  <= 1'b0;
-      lf_enable_reg    <= 1'b0;
-      accept_valid_reg <= 1'b0;
-      step_queued_reg  <= {ISSUE_COUNT_W{1'b0}};
-      lf_queued_reg    <= {ISSUE_COUNT_W{1'b0}};
-    end else begin
-      step_enable_reg  <= (step_queued_next != ISSUE_LIMIT);
-      lf_enable_reg    <= (lf_queued_next != ISSUE_LIMIT);
-      accept_valid_reg <= take_step;
-      step_queued_reg  <= step_queued_next;
-      lf_queued_reg    <= lf_queued_next;
-    end
-  end
-
-  // A forward step is the backward step of (l, k, s) by the complement symbol
-  always @(posedge clk) begin
-    if (take_step) begin
-      accept_id_reg <= s_step_ctx;
-      accept_dir_reg <= s_step_dir;
-      accept_sym_reg <= s_step_dir ? ~s_step_sym : s_step_sym;
-      accept_x_reg <= s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K];
-      accept_other_reg <= s_step_dir ? s_step_ivl[`KN_IVL_K] : s_step_ivl[`KN_IVL_L];
-      accept_size_reg <= s_step_ivl[`KN_IVL_S];
-      accept_empty_reg <= (s_step_ivl[`KN_IVL_S] == {ROW_W{1'b0}}) &&
-          ((s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K]) == {ROW_W{1'b0}});
-    end
-  end
-
-  // Position: low halves of x-1, x+s-1, both lines and PRIMARY - x, with their carries
-  //
-  // Each 40-bit sum is split at bit 20, and the high half is finished one
-  // stage later from the registered carry, because a whole 40-bit carry chain
-  // does not fit in one cycle. A line is formed as (base << 7) + row in the
-  // same split adders instead of adding base to the bucket afterwards. The
-  // -1 of x+s-1 is added as all ones, so every operand stays unsigned.
-  localparam LO_W = ROW_W / 2;
-  localparam HI_W = ROW_W - LO_W;
-  localparam BASE_LO_W = LO_W - OFS_W;
-  localparam BASE_HI_W = LINE_W - BASE_LO_W;
-
-  wire [LO_W-1:0] x_low = accept_x_reg[LO_W-1:0];
-  wire [LO_W-1:0] size_low = accept_size_reg[LO_W-1:0];
-  wire [LO_W-1:0] primary_low = primary_reg[LO_W-1:0];
-  wire [LO_W-1:0] base_low = {base_line_reg[BASE_LO_W-1:0], {OFS_W{1'b0}}};
-  wire [LO_W-1:0] step_back_low = {LO_W{!accept_empty_reg}};
-  wire [LO_W-1:0] ones_low = {LO_W{1'b1}};
-
-  wire [LO_W:0] low_row_low = {1'b0, x_low} + {1'b0, ones_low};
-  wire [LO_W+1:0] high_row_low = {2'b00, x_low} + {2'b00, size_low} + {2'b00, step_back_low};
-  wire [LO_W+1:0] low_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, ones_low};
-  wire [ LO_W+1:0] high_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, size_low} +
-      {2'b00, step_back_low};
-  wire [LO_W:0] order_low = {1'b0, primary_low} - {1'b0, x_low};
-  wire [LO_W+1:0] distance_low = {2'b00, primary_low} - {2'b00, x_low} - {2'b00, size_low};
-
-  // The offset bits of a line sum repeat the row's, and the low bits of
-  // PRIMARY - x - s never decide its sign, so only the rest goes on.
-  wire unused_low_bits = &{1'b0, low_line_low[OFS_W-1:0], high_line_low[OFS_W-1:0], distance_low[LO_W-1:0]};
-
-  // The high halves of x + s and of their sums with the base line and
-  // PRIMARY do not wait for any carry, so they are formed beside the low
-  // halves and leave only the carries for the next stage.
-  wire [HI_W-1:0] primary_high = primary_reg[ROW_W-1:LO_W];
-  wire [BASE_HI_W-1:0] base_high = base_line_reg[LINE_W-1:BASE_LO_W];
-  wire [HI_W-1:0] accept_x_high = accept_x_reg[ROW_W-1:LO_W];
-  wire [HI_W:0] accept_x_size_high = {1'b0, accept_x_high} + {1'b0, accept_size_reg[ROW_W-1:LO_W]};
-
-  reg position_valid_reg;
-  reg [ID_W-1:0] position_id_reg;
-  reg position_dir_reg;
-  reg [1:0] position_sym_reg;
-  reg [ROW_W-1:0] position_other_reg;
-  reg [HI_W-1:0] position_x_reg;
-  reg [HI_W:0] position_x_size_reg;
-  reg [BASE_HI_W-1:0] position_base_x_reg;
-  reg [BASE_HI_W-1:0] position_base_x_size_reg;
-  reg [HI_W:0] position_primary_x_reg;
-  reg [HI_W+1:0] position_primary_x_size_reg;
-  reg position_empty_reg;
-  reg [LO_W:0] position_low_row_reg;
-  reg [LO_W+1:0] position_high_row_reg;
-  reg [LO_W+1:OFS_W] position_low_line_reg;
-  reg [LO_W+1:OFS_W] position_high_line_reg;
-  reg position_order_reg;
-  reg [1:0] position_distance_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) position_valid_reg <= 1'b0;
-    else position_valid_reg <= accept_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (accept_valid_reg) begin
-      position_id_reg             <= accept_id_reg;
-      position_dir_reg            <= accept_dir_reg;
-      position_sym_reg            <= accept_sym_reg;
-      position_other_reg          <= accept_other_reg;
-      position_x_reg              <= accept_x_high;
-      position_x_size_reg         <= accept_x_size_high;
-      position_base_x_reg         <= base_high + {1'b0, accept_x_high};
-      position_base_x_size_reg    <= base_high + accept_x_size_high;
-      position_primary_x_reg      <= {1'b0, primary_high} - {1'b0, accept_x_high};
-      position_primary_x_size_reg <= {2'b00, primary_high} - {1'b0, accept_x_size_high};
-      position_empty_reg          <= accept_empty_reg;
-      position_low_row_reg        <= low_row_low;
-      position_high_row_reg       <= high_row_low;
-      position_low_line_reg       <= low_line_low[LO_W+1:OFS_W];
-      position_high_line_reg      <= high_line_low[LO_W+1:OFS_W];
-      position_order_reg          <= order_low[LO_W];
-      position_distance_reg       <= distance_low[LO_W+1:LO_W];
-    end
-  end
-
-  // Bucket: high halves, and the sentinel term
-  wire [HI_W-1:0] x_high = position_x_reg;
-  wire step_back = !position_empty_reg;
-  wire [HI_W+1:0] distance_carry = {{HI_W{position_distance_reg[1]}}, position_distance_reg};
-
-  // The top bit is the carry of x + (2^40 - 1), so it is clear only for x = 0
-  wire [       HI_W:0] low_row_high = {1'b0, x_high} + {1'b0, {HI_W{1'b1}}} +
-      {{HI_W{1'b0}}, position_low_row_reg[LO_W]};
-  wire [     HI_W+1:0] high_row_high = {1'b0, position_x_size_reg} + {2'b00, {HI_W{step_back}}} +
-      {{HI_W{1'b0}}, position_high_row_reg[LO_W+1:LO_W]};
-  wire [BASE_HI_W-1:0] low_line_high = position_base_x_reg + {BASE_HI_W{1'b1}} +
-      {{(BASE_HI_W - 2) {1'b0}}, position_low_line_reg[LO_W+1:LO_W]};
-  wire [BASE_HI_W-1:0] high_line_high = position_base_x_size_reg + {BASE_HI_W{step_back}} +
-      {{(BASE_HI_W - 2) {1'b0}}, position_high_line_reg[LO_W+1:LO_W]};
-  wire [HI_W:0] order_high = position_primary_x_reg - {{HI_W{1'b0}}, position_order_reg};
-  wire [HI_W+1:0] distance_high = position_primary_x_size_reg + distance_carry;
-
-  // x+s-1 wraps past 2^40 only for rows outside any index. The line then
-  // takes bit 33 back, so it still equals base plus the wrapped bucket.
-  wire high_wrap = high_row_high[HI_W+1] || (high_row_high[HI_W] && !step_back);
-
-  reg bucket_valid_reg;
-  reg [ID_W-1:0] bucket_id_reg;
-  reg bucket_dir_reg;
-  reg [1:0] bucket_sym_reg;
-  reg [ROW_W-1:0] bucket_other_reg;
-  reg bucket_has_low_reg;
-  reg bucket_has_high_reg;
-  reg [ROW_W-1:0] bucket_low_reg;
-  reg [ROW_W-1:0] bucket_high_reg;
-  reg [LINE_W-1:0] bucket_low_line_reg;
-  reg [LINE_W-1:0] bucket_high_line_reg;
-  reg bucket_sent_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) bucket_valid_reg <= 1'b0;
-    else bucket_valid_reg <= position_valid_reg;
-  end
-
-  // x-1 = -1 reads nothing. x+s-1 = -1 only for s = 0 at x = 0, which reads
-  // bucket 0 and counts nothing there.
-  always @(posedge clk) begin
-    if (position_valid_reg) begin
-      bucket_id_reg <= position_id_reg;
-      bucket_dir_reg <= position_dir_reg;
-      bucket_sym_reg <= position_sym_reg;
-      bucket_other_reg <= position_other_reg;
-      bucket_has_low_reg <= low_row_high[HI_W];
-      bucket_has_high_reg <= !position_empty_reg;
-      bucket_low_reg <= {low_row_high[HI_W-1:0], position_low_row_reg[LO_W-1:0]};
-      bucket_high_reg <= {high_row_high[HI_W-1:0], position_high_row_reg[LO_W-1:0]};
-      bucket_low_line_reg <= {low_line_high, position_low_line_reg[LO_W-1:OFS_W]};
-      bucket_high_line_reg <= {
-        high_line_high[BASE_HI_W-1] ^ high_wrap,
-        high_line_high[BASE_HI_W-2:0],
-        position_high_line_reg[LO_W-1:OFS_W]
-      };
-      bucket_sent_reg <= !order_high[HI_W] && distance_high[HI_W+1];
-    end
-  end
-
-  // Buckets, and the table entry
-  wire [BUCKET_W-1:0] primary_bucket = primary_reg[ROW_W-1:OFS_W];
-  wire [BUCKET_W-1:0] low_bucket = bucket_low_reg[ROW_W-1:OFS_W];
-  wire [BUCKET_W-1:0] high_bucket = bucket_high_reg[ROW_W-1:OFS_W];
-  wire                has_low = bucket_has_low_reg;
-  wire                has_high = bucket_has_high_reg;
-  wire                two_buckets = has_low && (low_bucket != high_bucket);
-  wire                low_primary = has_low && (low_bucket == primary_bucket);
-  wire                high_primary = has_high && (high_bucket == primary_bucket);
-
-  // LF path: one row, one line, and whether the bucket holds PRIMARY
-  //
-  // The line is base + (r >> 7), split at the same bit as the step path's
-  // line sums, so it takes the same three stages and the same credit rule.
-  reg                 lf_accept_valid_reg;
-  reg  [    ID_W-1:0] lf_accept_walk_reg;
-  reg  [   ROW_W-1:0] lf_accept_row_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) lf_accept_valid_reg <= 1'b0;
-    else lf_accept_valid_reg <= take_lf;
-  end
-
-  always @(posedge clk) begin
-    if (take_lf) begin
-      lf_accept_walk_reg <= s_lf_walk;
-      lf_accept_row_reg  <= s_lf_row;
-    end
-  end
-
-  wire [BASE_LO_W:0] lf_line_low = {1'b0, base_line_reg[BASE_LO_W-1:0]} +
-      {1'b0, lf_accept_row_reg[LO_W-1:OFS_W]};
-  wire [BASE_HI_W-1:0] lf_line_high = base_high + {{(BASE_HI_W - HI_W) {1'b0}}, lf_accept_row_reg[ROW_W-1:LO_W]};
-
-  reg lf_position_valid_reg;
-  reg [ID_W-1:0] lf_position_walk_reg;
-  reg [OFS_W-1:0] lf_position_offset_reg;
-  reg lf_position_primary_reg;
-  reg [BASE_LO_W:0] lf_position_line_low_reg;
-  reg [BASE_HI_W-1:0] lf_position_line_high_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) lf_position_valid_reg <= 1'b0;
-    else lf_position_valid_reg <= lf_accept_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (lf_accept_valid_reg) begin
-      lf_position_walk_reg      <= lf_accept_walk_reg;
-      lf_position_offset_reg    <= lf_accept_row_reg[OFS_W-1:0];
-      lf_position_primary_reg   <= lf_accept_row_reg[ROW_W-1:OFS_W] == primary_bucket;
-      lf_position_line_low_reg  <= lf_line_low;
-      lf_position_line_high_reg <= lf_line_high;
-    end
-  end
-
-  reg              lf_bucket_valid_reg;
-  reg [  ID_W-1:0] lf_bucket_walk_reg;
-  reg [ OFS_W-1:0] lf_bucket_offset_reg;
-  reg              lf_bucket_primary_reg;
-  reg [LINE_W-1:0] lf_bucket_line_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) lf_bucket_valid_reg <= 1'b0;
-    else lf_bucket_valid_reg <= lf_position_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (lf_position_valid_reg) begin
-      lf_bucket_walk_reg <= lf_position_walk_reg;
-      lf_bucket_offset_reg <= lf_position_offset_reg;
-      lf_bucket_primary_reg <= lf_position_primary_reg;
-      lf_bucket_line_reg <= {
-        lf_position_line_high_reg + {{(BASE_HI_W - 1) {1'b0}}, lf_position_line_low_reg[BASE_LO_W]},
-        lf_position_line_low_reg[BASE_LO_W-1:0]
-      };
-    end
-  end
-
-  // The tables are written as a request enters its issue queue, so the entry
-  // is in place before any of its lookups can return.
-  wire            table_write = bucket_valid_reg;
-  wire [ID_W-2:0] table_address = bucket_id_reg[ID_W-1:1];
-  wire            lf_table_write = lf_bucket_valid_reg;
-  wire [ID_W-2:0] lf_table_address = lf_bucket_walk_reg[ID_W-1:1];
-
-  // Issue queues, one per kind
-  localparam STEP_ISSUE_W = ID_W + 1 + 2 * LINE_W;
-  localparam LF_ISSUE_W = ID_W + LINE_W;
-
-  wire                             step_queue_valid;
-  wire                             step_queue_pop;
-  wire [         STEP_ISSUE_W-1:0] step_queue_data;
-  wire                             step_queue_ready;
-  wire [$clog2(ISSUE_DEPTH+1)-1:0] step_queue_count;
-  wire                             lf_queue_valid;
-  wire                             lf_queue_pop;
-  wire [           LF_ISSUE_W-1:0] lf_queue_data;
-  wire                             lf_queue_ready;
-  wire [$clog2(ISSUE_DEPTH+1)-1:0] lf_queue_count;
-
-  kn_fifo #(
-      .WIDTH(STEP_ISSUE_W),
-      .DEPTH(ISSUE_DEPTH)
-  ) u_issue_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(bucket_valid_reg),
-      .s_ready(step_queue_ready),
-      .s_data({bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg}),
-      .m_valid(step_queue_valid),
-      .m_ready(step_queue_pop),
-      .m_data(step_queue_data),
-      .count(step_queue_count)
+  kn_occ_step #(
+      .CONTEXTS(CONTEXTS)
+  ) u_step (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .primary       (primary_reg),
+      .base_line     (base_line_reg),
+      .s_step_valid  (s_step_valid),
+      .s_step_ready  (s_step_ready),
+      .s_step_ctx    (s_step_ctx),
+      .s_step_dir    (s_step_dir),
+      .s_step_sym    (s_step_sym),
+      .s_step_ivl    (s_step_ivl),
+      .table_wen     (step_table_wen),
+      .table_id      (step_table_id),
+      .table_two     (step_table_two),
+      .table_dir     (step_table_dir),
+      .table_sym     (step_table_sym),
+      .table_has0    (step_table_has0),
+      .table_primary0(step_table_primary0),
+      .table_offset0 (step_table_offset0),
+      .table_has1    (step_table_has1),
+      .table_primary1(step_table_primary1),
+      .table_offset1 (step_table_offset1),
+      .table_sent    (step_table_sent),
+      .table_other   (step_table_other),
+      .head_valid    (step_head_valid),
+      .head_id       (step_head_id),
+      .head_two      (step_head_two),
+      .head_low_line (step_head_low_line),
+      .head_high_line(step_head_high_line),
+      .head_pop      (step_pop)
   );
 
-  kn_fifo #(
-      .WIDTH(LF_ISSUE_W),
-      .DEPTH(ISSUE_DEPTH)
-  ) u_lf_issue_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(lf_bucket_valid_reg),
-      .s_ready(lf_queue_ready),
-      .s_data({lf_bucket_walk_reg, lf_bucket_line_reg}),
-      .m_valid(lf_queue_valid),
-      .m_ready(lf_queue_pop),
-      .m_data(lf_queue_data),
-      .count(lf_queue_count)
+  // LF steps
+  wire [          1:0] lf_table_wen;
+  wire [2*(ID_W-1)-1:0] lf_table_waddr;
+  wire [          1:0] lf_table_primary;
+  wire [  2*OFS_W-1:0] lf_table_offset;
+  wire [          1:0] lf_table_pair;
+  wire [2*(ID_W-1)-1:0] lf_table_partner;
+  wire [  2*OFS_W-1:0] lf_table_partner_offset;
+  wire [          3:0] lf_head_valid;
+  wire [   4*ID_W-1:0] lf_head_walk;
+  wire [ 4*LINE_W-1:0] lf_head_line;
+  wire [          3:0] lf_head_taken;
+  wire [          1:0] cross_done;
+
+  kn_occ_lf #(
+      .CONTEXTS   (CONTEXTS),
+      .CROSS_DEPTH(CROSS_DEPTH)
+  ) u_lf (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .primary_bucket      (primary_reg[ROW_W-1:OFS_W]),
+      .base_line           (base_line_reg),
+      .s_lf_valid          (s_lf_valid),
+      .s_lf_ready          (s_lf_ready),
+      .s_lf_walk           (s_lf_walk),
+      .s_lf_row            (s_lf_row),
+      .table_wen           (lf_table_wen),
+      .table_waddr         (lf_table_waddr),
+      .table_primary       (lf_table_primary),
+      .table_offset        (lf_table_offset),
+      .table_pair          (lf_table_pair),
+      .table_partner       (lf_table_partner),
+      .table_partner_offset(lf_table_partner_offset),
+      .head_valid          (lf_head_valid),
+      .head_walk           (lf_head_walk),
+      .head_line           (lf_head_line),
+      .head_taken          (lf_head_taken),
+      .cross_done          (cross_done)
   );
-
-  // The accept credits keep the queues from filling, so their ready and count are not needed
-  wire unused_issue_queue = &{1'b0, step_queue_ready, step_queue_count, lf_queue_ready, lf_queue_count};
-
-  // Queue heads, in registers to keep the queue's read select off the lookup ports
-  reg step_head_valid_reg;
-  reg [ID_W-1:0] step_head_id_reg;
-  reg step_head_two_reg;
-  reg [LINE_W-1:0] step_head_low_line_reg;
-  reg [LINE_W-1:0] step_head_high_line_reg;
-  reg lf_head_valid_reg;
-  reg [ID_W-1:0] lf_head_walk_reg;
-  reg [LINE_W-1:0] lf_head_line_reg;
-
-  assign step_queue_pop = step_queue_valid && (!step_head_valid_reg || step_pop);
-  assign lf_queue_pop   = lf_queue_valid && (!lf_head_valid_reg || lf_pop);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      step_head_valid_reg <= 1'b0;
-      lf_head_valid_reg   <= 1'b0;
-    end else begin
-      step_head_valid_reg <= step_queue_pop || (step_head_valid_reg && !step_pop);
-      lf_head_valid_reg   <= lf_queue_pop || (lf_head_valid_reg && !lf_pop);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (step_queue_pop)
-      {step_head_id_reg, step_head_two_reg, step_head_low_line_reg, step_head_high_line_reg} <= step_queue_data;
-    if (lf_queue_pop) {lf_head_walk_reg, lf_head_line_reg} <= lf_queue_data;
-  end
 
   // Issue: one lookup per bank a cycle
   //
-  // The head step offers its one or two lookups, two of one bank in turn, and
-  // the head LF request offers its one. When both want a bank, the turn bit of
-  // that bank picks one and flips after the lookup is taken. A bank that was
+  // A bank has three requesters: the head step, which offers its one or two
+  // lookups (two of one bank in turn), and the LF queue head of each lane for
+  // this bank. A round-robin pointer per bank picks one. A bank that was
   // offered and not taken keeps its choice, so the offer stays stable.
   reg step_low_done_reg;
   reg step_high_done_reg;
-  reg [1:0] lf_turn_reg;
   reg [1:0] hold_reg;
-  reg [1:0] hold_lf_reg;
+  reg [5:0] held_grant_reg;
 
-  wire need_low = step_head_two_reg && !step_low_done_reg;
+  wire need_low = step_head_two && !step_low_done_reg;
   wire need_high = !step_high_done_reg;
   wire [1:0] offer_low;
   wire [1:0] offer_high;
   wire [1:0] step_want;
-  wire [1:0] lf_want;
-  wire [1:0] lf_grant;
   wire [1:0] step_grant;
+  wire [5:0] grant;
+  wire [5:0] arb_grant;
+  wire [1:0] contended;
+  wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
 
-  genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      assign offer_low[bank] = need_low && (step_head_low_line_reg[0] == bank);
-      assign offer_high[bank] = need_high && (step_head_high_line_reg[0] == bank) && !offer_low[bank];
-      assign step_want[bank] = step_head_valid_reg && (offer_low[bank] || offer_high[bank]);
-      assign lf_want[bank] = lf_head_valid_reg && (lf_head_line_reg[0] == bank);
-      assign lf_grant[bank] = lf_want[bank] &&
-          (hold_reg[bank] ? hold_lf_reg[bank] : (!step_want[bank] || lf_turn_reg[bank]));
-      assign step_grant[bank] = step_want[bank] && !lf_grant[bank];
-      assign m_lk_valid[bank] = step_grant[bank] || lf_grant[bank];
-      assign m_lk_line[bank*LINE_W+:LINE_W] = lf_grant[bank] ? lf_head_line_reg :
-          (offer_low[bank] ? step_head_low_line_reg : step_head_high_line_reg);
-      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = lf_grant[bank] ? {1'b1, lf_head_walk_reg, 1'b1} :
-          {1'b0, step_head_id_reg, !offer_low[bank]};
+      wire [2:0] want = {lf_head_valid[2+bank], lf_head_valid[bank], step_want[bank]};
+      wire [1:0] arb_index;
+      wire [2:0] pick = grant[bank*3+:3];
+
+      assign offer_low[bank] = need_low && (step_head_low_line[0] == bank);
+      assign offer_high[bank] = need_high && (step_head_high_line[0] == bank) && !offer_low[bank];
+      assign step_want[bank] = step_head_valid && (offer_low[bank] || offer_high[bank]);
+      assign contended[bank] = (want != 3'b000) && ((want & (want - 3'd1)) != 3'b000);
+
+      kn_rr_arb #(
+          .N(3)
+      ) u_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (want),
+          .grant      (arb_grant[bank*3+:3]),
+          .grant_index(arb_index),
+          .advance    (lookup_taken[bank] && (pick == arb_grant[bank*3+:3]))
+      );
+
+      assign grant[bank*3+:3] = hold_reg[bank] ? held_grant_reg[bank*3+:3] : arb_grant[bank*3+:3];
+      assign step_grant[bank] = pick[0];
+      assign lf_head_taken[bank] = lookup_taken[bank] && pick[1];
+      assign lf_head_taken[2+bank] = lookup_taken[bank] && pick[2];
+      assign m_lk_valid[bank] = pick != 3'b000;
+      assign m_lk_line[bank*LINE_W+:LINE_W] =
+          pick[1] ? lf_head_line[bank*LINE_W+:LINE_W] :
+          pick[2] ? lf_head_line[(2+bank)*LINE_W+:LINE_W] :
+          (offer_low[bank] ? step_head_low_line : step_head_high_line);
+      assign m_lk_slot[bank*SLOT_W+:SLOT_W] =
+          pick[1] ? {1'b1, lf_head_walk[bank*ID_W+:ID_W], 1'b1} :
+          pick[2] ? {1'b1, lf_head_walk[(2+bank)*ID_W+:ID_W], 1'b1} :
+          {1'b0, step_head_id, !offer_low[bank]};
+
+      wire unused_arb_index = &{1'b0, arb_index};
     end
   endgenerate
 
-  wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
-  wire       low_sent = |(lookup_taken & step_grant & offer_low);
-  wire       high_sent = |(lookup_taken & step_grant & offer_high);
-  wire [1:0] contended = step_want & lf_want;
+  wire low_sent = |(lookup_taken & step_grant & offer_low);
+  wire high_sent = |(lookup_taken & step_grant & offer_high);
 
-  assign step_pop = step_head_valid_reg && (!need_low || low_sent) && (!need_high || high_sent);
-  assign lf_pop   = |(lookup_taken & lf_grant);
+  assign step_pop = step_head_valid && (!need_low || low_sent) && (!need_high || high_sent);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       step_low_done_reg  <= 1'b0;
       step_high_done_reg <= 1'b0;
-      lf_turn_reg        <= 2'b00;
       hold_reg           <= 2'b00;
-      hold_lf_reg        <= 2'b00;
     end else begin
       if (step_pop) begin
         step_low_done_reg  <= 1'b0;
@@ -513,84 +254,146 @@ module kn_occ #(
         step_low_done_reg  <= step_low_done_reg || low_sent;
         step_high_done_reg <= step_high_done_reg || high_sent;
       end
-      lf_turn_reg <= lf_turn_reg ^ (contended & lookup_taken);
-      hold_reg    <= m_lk_valid & ~m_lk_ready;
-      hold_lf_reg <= lf_grant;
+      hold_reg <= m_lk_valid & ~m_lk_ready;
     end
   end
 
-  // Response lanes, one per context parity
-  wire [1:0] lane_res_valid;
-  wire [1:0] lane_lf_valid;
+  always @(posedge clk) begin
+    held_grant_reg <= grant;
+  end
 
-  genvar lane;
+  // Response lanes, one per context parity
+  wire [            1:0] lane_res_valid;
+  wire [            1:0] own_valid;
+  wire [     2*ID_W-1:0] own_walk;
+  wire [    2*ROW_W-1:0] own_row;
+  wire [ 2*STATUS_W-1:0] own_status;
+  wire [            1:0] cross_valid;
+  wire [     2*ID_W-1:0] cross_walk;
+  wire [    2*ROW_W-1:0] cross_row;
+  wire [ 2*STATUS_W-1:0] cross_status;
+
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       kn_occ_lane #(
           .CONTEXTS(CONTEXTS),
           .SLOT_W  (SLOT_W)
       ) u_lane (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .cfg_primary_offset(primary_reg[OFS_W-1:0]),
-          .cfg_c_count       (c_count_reg),
-          .table_wen         (table_write && (bucket_id_reg[0] == lane)),
-          .table_waddr       (table_address),
-          .table_two         (two_buckets),
-          .table_dir         (bucket_dir_reg),
-          .table_sym         (bucket_sym_reg),
-          .table_has0        (has_low),
-          .table_primary0    (low_primary),
-          .table_offset0     (bucket_low_reg[OFS_W-1:0]),
-          .table_has1        (has_high),
-          .table_primary1    (high_primary),
-          .table_offset1     (bucket_high_reg[OFS_W-1:0]),
-          .table_sent        (bucket_sent_reg),
-          .table_other       (bucket_other_reg),
-          .lf_table_wen      (lf_table_write && (lf_bucket_walk_reg[0] == lane)),
-          .lf_table_waddr    (lf_table_address),
-          .lf_table_primary  (lf_bucket_primary_reg),
-          .lf_table_offset   (lf_bucket_offset_reg),
-          .s_rsp_valid       (s_rsp_valid[lane]),
-          .s_rsp_slot        (s_rsp_slot[lane*SLOT_W+:SLOT_W]),
-          .s_rsp_data        (s_rsp_data[lane*`KN_MEM_DATA_W+:`KN_MEM_DATA_W]),
-          .s_rsp_err         (s_rsp_err[lane*`KN_MERR_W+:`KN_MERR_W]),
-          .m_res_valid       (lane_res_valid[lane]),
-          .m_res_ctx         (m_res_ctx[lane*ID_W+:ID_W]),
-          .m_res_ivl         (m_res_ivl[lane*`KN_IVL_W+:`KN_IVL_W]),
-          .m_res_status      (m_res_status[lane*`KN_STATUS_W+:`KN_STATUS_W]),
-          .m_lf_valid        (lane_lf_valid[lane]),
-          .m_lf_walk         (m_lf_walk[lane*ID_W+:ID_W]),
-          .m_lf_row          (m_lf_row[lane*ROW_W+:ROW_W]),
-          .m_lf_status       (m_lf_status[lane*`KN_STATUS_W+:`KN_STATUS_W])
+          .clk                    (clk),
+          .rst_n                  (rst_n),
+          .cfg_primary_offset     (primary_reg[OFS_W-1:0]),
+          .cfg_c_count            (c_count_reg),
+          .table_wen              (step_table_wen && (step_table_id[0] == lane)),
+          .table_waddr            (step_table_id[ID_W-1:1]),
+          .table_two              (step_table_two),
+          .table_dir              (step_table_dir),
+          .table_sym              (step_table_sym),
+          .table_has0             (step_table_has0),
+          .table_primary0         (step_table_primary0),
+          .table_offset0          (step_table_offset0),
+          .table_has1             (step_table_has1),
+          .table_primary1         (step_table_primary1),
+          .table_offset1          (step_table_offset1),
+          .table_sent             (step_table_sent),
+          .table_other            (step_table_other),
+          .lf_table_wen           (lf_table_wen[lane]),
+          .lf_table_waddr         (lf_table_waddr[lane*(ID_W-1)+:ID_W-1]),
+          .lf_table_primary       (lf_table_primary[lane]),
+          .lf_table_offset        (lf_table_offset[lane*OFS_W+:OFS_W]),
+          .lf_table_pair          (lf_table_pair[lane]),
+          .lf_table_partner       (lf_table_partner[lane*(ID_W-1)+:ID_W-1]),
+          .lf_table_partner_offset(lf_table_partner_offset[lane*OFS_W+:OFS_W]),
+          .s_rsp_valid            (s_rsp_valid[lane]),
+          .s_rsp_slot             (s_rsp_slot[lane*SLOT_W+:SLOT_W]),
+          .s_rsp_data             (s_rsp_data[lane*`KN_MEM_DATA_W+:`KN_MEM_DATA_W]),
+          .s_rsp_err              (s_rsp_err[lane*`KN_MERR_W+:`KN_MERR_W]),
+          .m_res_valid            (lane_res_valid[lane]),
+          .m_res_ctx              (m_res_ctx[lane*ID_W+:ID_W]),
+          .m_res_ivl              (m_res_ivl[lane*`KN_IVL_W+:`KN_IVL_W]),
+          .m_res_status           (m_res_status[lane*STATUS_W+:STATUS_W]),
+          .m_lf_valid             (own_valid[lane]),
+          .m_lf_walk              (own_walk[lane*ID_W+:ID_W]),
+          .m_lf_row               (own_row[lane*ROW_W+:ROW_W]),
+          .m_lf_status            (own_status[lane*STATUS_W+:STATUS_W]),
+          .m_cross_valid          (cross_valid[lane]),
+          .m_cross_walk           (cross_walk[lane*ID_W+:ID_W]),
+          .m_cross_row            (cross_row[lane*ROW_W+:ROW_W]),
+          .m_cross_status         (cross_status[lane*STATUS_W+:STATUS_W])
       );
     end
   endgenerate
 
   assign m_res_valid = lane_res_valid;
-  assign m_lf_valid  = lane_lf_valid;
+
+  // Crossing queues: the partner answers that lane 1 - d made for lane d.
+  // A pair is formed only with a place reserved here, so the queue never
+  // refuses one, and its answers leave in cycles without an answer of the
+  // lane's own.
+  localparam CROSS_W = ID_W + ROW_W + STATUS_W;
+
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_cross
+      localparam OTHER = 1 - lane;
+      wire               queue_valid;
+      wire               queue_ready;
+      wire [CROSS_W-1:0] queue_data;
+      wire [$clog2(CROSS_DEPTH+1)-1:0] queue_count;
+
+      kn_fifo #(
+          .WIDTH(CROSS_W),
+          .DEPTH(CROSS_DEPTH)
+      ) u_cross_queue (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(cross_valid[OTHER]),
+          .s_ready(queue_ready),
+          .s_data ({
+            cross_walk[OTHER*ID_W+:ID_W],
+            cross_row[OTHER*ROW_W+:ROW_W],
+            cross_status[OTHER*STATUS_W+:STATUS_W]
+          }),
+          .m_valid(queue_valid),
+          .m_ready(!own_valid[lane]),
+          .m_data (queue_data),
+          .count  (queue_count)
+      );
+
+      wire unused_queue = &{1'b0, queue_ready, queue_count};
+
+      assign cross_done[lane] = queue_valid && !own_valid[lane];
+      assign m_lf_valid[lane] = own_valid[lane] || queue_valid;
+      assign m_lf_walk[lane*ID_W+:ID_W] = own_valid[lane] ? own_walk[lane*ID_W+:ID_W] :
+          queue_data[CROSS_W-1-:ID_W];
+      assign m_lf_row[lane*ROW_W+:ROW_W] = own_valid[lane] ? own_row[lane*ROW_W+:ROW_W] :
+          queue_data[STATUS_W+:ROW_W];
+      assign m_lf_status[lane*STATUS_W+:STATUS_W] = own_valid[lane] ?
+          own_status[lane*STATUS_W+:STATUS_W] : queue_data[0+:STATUS_W];
+    end
+  endgenerate
 
   // Busy: requests accepted and not yet answered. A request is counted one
   // cycle after it is taken, to keep the count off the ready path, and busy
   // covers that cycle on its own.
-  reg [1:0] take_reg;
-  reg [INFLIGHT_W-1:0] inflight_reg;
+  reg  [           2:0] take_reg;
+  reg  [INFLIGHT_W-1:0] inflight_reg;
   wire [INFLIGHT_W-1:0] started = {{(INFLIGHT_W - 1) {1'b0}}, take_reg[0]} +
-      {{(INFLIGHT_W - 1) {1'b0}}, take_reg[1]};
+      {{(INFLIGHT_W - 1) {1'b0}}, take_reg[1]} + {{(INFLIGHT_W - 1) {1'b0}}, take_reg[2]};
   wire [INFLIGHT_W-1:0] finished = {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[0]} +
-      {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[1]} + {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[0]} +
-      {{(INFLIGHT_W - 1) {1'b0}}, lane_lf_valid[1]};
+      {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[1]} + {{(INFLIGHT_W - 1) {1'b0}}, m_lf_valid[0]} +
+      {{(INFLIGHT_W - 1) {1'b0}}, m_lf_valid[1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      take_reg     <= 2'b00;
+      take_reg     <= 3'b000;
       inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
-      take_reg     <= {take_lf, take_step};
+      take_reg     <= {s_lf_valid & s_lf_ready, s_step_valid && s_step_ready};
       inflight_reg <= inflight_reg + started - finished;
     end
   end
 
   assign busy = (|take_reg) || (inflight_reg != {INFLIGHT_W{1'b0}});
+
+  wire unused_contended = &{1'b0, contended};
 
 endmodule

@@ -2,11 +2,11 @@
 `include "kn_defs.vh"
 
 // The lane takes one bucket line a cycle and never stalls. It reads the
-// requester's step table entry, counts all four symbols at the one or two
-// positions that fall in this bucket, and joins the two halves of a two-bucket
-// step through its partial buffer. The finished step then runs the update in
-// three stages of split 40-bit sums, and an LF step leaves as soon as its count
-// is known.
+// requester's table entry, counts all four symbols at the one or two positions
+// that fall in this bucket, and joins the two halves of a two-bucket step
+// through its partial buffer before the update. An LF step leaves as soon as
+// its count is known, and the partner of a paired LF lookup, a walk of the
+// other lane, leaves beside it on the crossing output.
 module kn_occ_lane #(
     parameter CONTEXTS = 512,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2
@@ -34,6 +34,9 @@ module kn_occ_lane #(
     input  wire [$clog2(CONTEXTS)-2:0] lf_table_waddr,
     input  wire                        lf_table_primary,
     input  wire [`KN_BUCKET_OFS_W-1:0] lf_table_offset,
+    input  wire                        lf_table_pair,
+    input  wire [$clog2(CONTEXTS)-2:0] lf_table_partner,
+    input  wire [`KN_BUCKET_OFS_W-1:0] lf_table_partner_offset,
     // bucket line from the cache
     input  wire                        s_rsp_valid,
     input  wire [          SLOT_W-1:0] s_rsp_slot,
@@ -48,7 +51,12 @@ module kn_occ_lane #(
     output wire                        m_lf_valid,
     output wire [$clog2(CONTEXTS)-1:0] m_lf_walk,
     output wire [       `KN_ROW_W-1:0] m_lf_row,
-    output wire [    `KN_STATUS_W-1:0] m_lf_status
+    output wire [    `KN_STATUS_W-1:0] m_lf_status,
+    // LF result of the partner walk, for the other lane
+    output wire                        m_cross_valid,
+    output wire [$clog2(CONTEXTS)-1:0] m_cross_walk,
+    output wire [       `KN_ROW_W-1:0] m_cross_row,
+    output wire [    `KN_STATUS_W-1:0] m_cross_status
 );
 
   localparam ID_W = $clog2(CONTEXTS);
@@ -82,6 +90,9 @@ module kn_occ_lane #(
   localparam E_DIR = E_SYM + 2;
   localparam E_TWO = E_DIR + 1;
   localparam ENTRY_W = E_TWO + 1;
+
+  // LF table entry: {pair, partner walk, partner offset, PRIMARY in bucket, offset}
+  localparam LF_ENTRY_W = 2 * OFS_W + ID_W + 1;
 
   // Error flags: bit 0 SLVERR, bit 1 format
   localparam ERR_W = 2;
@@ -203,7 +214,7 @@ module kn_occ_lane #(
   };
 
   wire [ENTRY_W-1:0] step_entry;
-  wire [OFS_W:0] lf_entry;
+  wire [LF_ENTRY_W-1:0] lf_entry;
   wire rsp_walk = s_rsp_slot[SLOT_W-1];
   wire [ID_W-2:0] table_raddr = s_rsp_slot[SLOT_W-2:2];
 
@@ -220,34 +231,42 @@ module kn_occ_lane #(
       .rdata(step_entry)
   );
 
-  // LF table: an LF step reads one row of one bucket, so it keeps only the offset
+  // LF table: an LF step reads one row of one bucket, so it keeps only the
+  // offset, and for a pair the partner walk and its offset
   kn_ram_1r1w #(
-      .WIDTH(OFS_W + 1),
+      .WIDTH(LF_ENTRY_W),
       .DEPTH(CONTEXTS / 2)
   ) u_lf_table (
       .clk  (clk),
       .wen  (lf_table_wen),
       .waddr(lf_table_waddr),
-      .wdata({lf_table_primary, lf_table_offset}),
+      .wdata({lf_table_pair, lf_table_partner, lf_table_partner_offset, lf_table_primary, lf_table_offset}),
       .ren  (s_rsp_valid && rsp_walk),
       .raddr(table_raddr),
       .rdata(lf_entry)
   );
 
+  // The LF entry in step table form: the walk's own row is position 1, and
+  // the partner's row position 0 in the same bucket. The partner walk rides
+  // in the field of the opposite start.
+  wire               lf_pair = lf_entry[LF_ENTRY_W-1];
+  wire [ID_W-2:0]    lf_partner = lf_entry[2*OFS_W+1+:ID_W-1];
+  wire [OFS_W-1:0]   lf_partner_offset = lf_entry[OFS_W+1+:OFS_W];
+  wire               lf_primary = lf_entry[OFS_W];
   wire [ENTRY_W-1:0] lf_entry_wide;
 
   assign lf_entry_wide = {
     1'b0,
     1'b0,
     2'd0,
-    1'b0,
-    1'b0,
-    {OFS_W{1'b0}},
+    lf_pair,
+    lf_primary,
+    lf_partner_offset,
     1'b1,
-    lf_entry[OFS_W],
+    lf_primary,
     lf_entry[OFS_W-1:0],
     1'b0,
-    {ROW_W{1'b0}}
+    {{(ROW_W - ID_W + 1) {1'b0}}, lf_partner}
   };
 
   // Take: register the line while the table is read
@@ -322,7 +341,7 @@ module kn_occ_lane #(
   wire look_half = look_slot_reg[0];
   wire look_walk = look_slot_reg[SLOT_W-1];
   wire entry_two = look_entry_reg[E_TWO] && !look_walk;
-  wire here0 = look_entry_reg[E_HAS0] && !look_walk && (!entry_two || !look_half);
+  wire here0 = look_entry_reg[E_HAS0] && (!entry_two || !look_half);
   wire here1 = look_entry_reg[E_HAS1] && (!entry_two || look_half);
   wire here_primary = look_half ? look_entry_reg[E_PRIMARY1] : look_entry_reg[E_PRIMARY0];
   wire [OFS_W-1:0] offset0 = look_entry_reg[E_OFFSET0+:OFS_W];
@@ -385,6 +404,8 @@ module kn_occ_lane #(
 
   wire [         1:0] row_symbol = look_syms_reg[2*offset1+:2];
   wire [         1:0] symbol_next = look_walk ? row_symbol : look_entry_reg[E_SYM+:2];
+  wire [         1:0] partner_symbol = look_syms_reg[2*offset0+:2];
+  wire                look_pair = here0 && look_walk;
 
   reg                 count_valid_reg;
   reg  [  SLOT_W-1:0] count_slot_reg;
@@ -402,6 +423,10 @@ module kn_occ_lane #(
   reg  [   ROW_W-1:0] count_base_reg;
   reg                 count_lf_here_reg;
   reg  [   ROW_W-1:0] count_lf_count_reg;
+  reg                 count_pair_reg;
+  reg  [         1:0] count_partner_sym_reg;
+  reg  [   ROW_W-1:0] count_partner_base_reg;
+  reg  [   ROW_W-1:0] count_partner_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) count_valid_reg <= 1'b0;
@@ -426,6 +451,12 @@ module kn_occ_lane #(
     ) : {ROW_W{1'b0}};
     count_sent_reg <= look_entry_reg[E_SENT];
     count_other_reg <= look_entry_reg[E_OTHER+:ROW_W];
+    count_pair_reg <= look_pair;
+    count_partner_sym_reg <= partner_symbol;
+    count_partner_base_reg <= count_field(cfg_c_count, partner_symbol);
+    count_partner_count_reg <= look_pair ? count_field(
+        look_counts_reg, partner_symbol
+    ) : {ROW_W{1'b0}};
   end
 
   // Occ: bucket count plus popcount, zero for a position not in this bucket
@@ -457,6 +488,17 @@ module kn_occ_lane #(
       {{(LO_W + 2 - INNER_COUNT_W) {1'b0}}, lf_pop[INNER_COUNT_W-1:0]};
   wire [HI_W-1:0] lf_high = count_base_reg[ROW_W-1:LO_W] + count_lf_count_reg[ROW_W-1:LO_W];
 
+  // The same sum for the partner of a pair, from the position 0 popcount
+  wire [PAIR_W-1:0] partner_pop = count_pair_reg ? pop_field(
+      count_pop0_reg, count_partner_sym_reg
+  ) : {PAIR_W{1'b0}};
+  wire [LO_W+1:0] partner_low = {2'b00, count_partner_base_reg[LO_W-1:0]} +
+      {2'b00, count_partner_count_reg[LO_W-1:0]} +
+      {{(LO_W + 2 - PREFIX_W) {1'b0}}, partner_pop[PAIR_W-1:INNER_COUNT_W]} +
+      {{(LO_W + 2 - INNER_COUNT_W) {1'b0}}, partner_pop[INNER_COUNT_W-1:0]};
+  wire [HI_W-1:0] partner_high = count_partner_base_reg[ROW_W-1:LO_W] +
+      count_partner_count_reg[ROW_W-1:LO_W];
+
   reg occ_valid_reg;
   reg [SLOT_W-1:0] occ_slot_reg;
   reg [ERR_W-1:0] occ_err_reg;
@@ -470,6 +512,9 @@ module kn_occ_lane #(
   reg [ROW_W-1:0] occ_base_reg;
   reg [LO_W+1:0] occ_lf_low_reg;
   reg [HI_W-1:0] occ_lf_high_reg;
+  reg occ_pair_reg;
+  reg [LO_W+1:0] occ_partner_low_reg;
+  reg [HI_W-1:0] occ_partner_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) occ_valid_reg <= 1'b0;
@@ -489,6 +534,9 @@ module kn_occ_lane #(
     occ_base_reg <= count_base_reg;
     occ_lf_low_reg <= lf_low;
     occ_lf_high_reg <= lf_high;
+    occ_pair_reg <= count_pair_reg;
+    occ_partner_low_reg <= partner_low;
+    occ_partner_high_reg <= partner_high;
   end
 
   // Partial buffer, read one stage ahead of the join
@@ -596,144 +644,50 @@ module kn_occ_lane #(
     lf_err_reg  <= occ_err_reg;
   end
 
-  // Size: count differences, new start and opposite start plus sentinel
-  //
-  // From here every 40-bit sum is split at bit 20. A stage adds the low
-  // halves and keeps their carry or borrow, and the high halves are added
-  // without it, so no stage has a carry chain longer than about 22 bits.
-  // The next stage folds the kept carries into the high half. The sizes of
-  // the symbols above c in complement order are picked here, to keep the
-  // symbol decode off the four-way sum that follows.
-  wire [4*(LO_W+1)-1:0] difference_low;
-  wire [    4*HI_W-1:0] difference_high;
+  // Partner result: same line, same error, and the other walk parity
+  wire [ROW_W-1:0] partner_value = {
+    occ_partner_high_reg + {{(HI_W - 2) {1'b0}}, occ_partner_low_reg[LO_W+1:LO_W]},
+    occ_partner_low_reg[LO_W-1:0]
+  };
 
-  genvar count_symbol;
-  generate
-    for (count_symbol = 0; count_symbol < 4; count_symbol = count_symbol + 1) begin : g_difference
-      assign difference_low[count_symbol*(LO_W+1)+:LO_W+1] =
-          {1'b0, join_high_reg[count_symbol*ROW_W+:LO_W]} - {1'b0, join_low_reg[count_symbol*ROW_W+:LO_W]};
-      assign difference_high[count_symbol*HI_W+:HI_W] =
-          join_high_reg[count_symbol*ROW_W+LO_W+:HI_W] - join_low_reg[count_symbol*ROW_W+LO_W+:HI_W];
-    end
-  endgenerate
-
-  wire             above_t = join_sym_reg < 2'd3;
-  wire             above_g = join_sym_reg < 2'd2;
-  wire             above_c = join_sym_reg < 2'd1;
-
-  reg              size_valid_reg;
-  reg  [ ID_W-1:0] size_ctx_reg;
-  reg  [ERR_W-1:0] size_err_reg;
-  reg  [   LO_W:0] size_t_low_reg;
-  reg  [   LO_W:0] size_g_low_reg;
-  reg  [   LO_W:0] size_c_low_reg;
-  reg  [ HI_W-1:0] size_t_high_reg;
-  reg  [ HI_W-1:0] size_g_high_reg;
-  reg  [ HI_W-1:0] size_c_high_reg;
-  reg  [   LO_W:0] size_new_low_reg;
-  reg  [ HI_W-1:0] size_new_high_reg;
-  reg  [   LO_W:0] size_start_low_reg;
-  reg  [ HI_W-1:0] size_start_high_reg;
-  reg  [   LO_W:0] size_opposite_low_reg;
-  reg  [ HI_W-1:0] size_opposite_high_reg;
-  reg              size_dir_reg;
+  reg cross_valid_reg;
+  reg [ID_W-1:0] cross_walk_reg;
+  reg [ROW_W-1:0] cross_row_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) size_valid_reg <= 1'b0;
-    else size_valid_reg <= join_valid_reg;
+    if (!rst_n) cross_valid_reg <= 1'b0;
+    else cross_valid_reg <= lf_done && occ_pair_reg;
   end
 
   always @(posedge clk) begin
-    size_ctx_reg <= join_ctx_reg;
-    size_err_reg <= join_err_reg;
-    size_t_low_reg <= above_t ? difference_low[3*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
-    size_g_low_reg <= above_g ? difference_low[2*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
-    size_c_low_reg <= above_c ? difference_low[1*(LO_W+1)+:LO_W+1] : {(LO_W + 1) {1'b0}};
-    size_t_high_reg <= above_t ? difference_high[3*HI_W+:HI_W] : {HI_W{1'b0}};
-    size_g_high_reg <= above_g ? difference_high[2*HI_W+:HI_W] : {HI_W{1'b0}};
-    size_c_high_reg <= above_c ? difference_high[1*HI_W+:HI_W] : {HI_W{1'b0}};
-    size_new_low_reg <= difference_low[join_sym_reg*(LO_W+1)+:LO_W+1];
-    size_new_high_reg <= difference_high[join_sym_reg*HI_W+:HI_W];
-    size_start_low_reg     <= {1'b0, join_base_reg[LO_W-1:0]} + {1'b0, join_below_reg[LO_W-1:0]} +
-        {{LO_W{1'b0}}, 1'b1};
-    size_start_high_reg <= join_base_reg[ROW_W-1:LO_W] + join_below_reg[ROW_W-1:LO_W];
-    size_opposite_low_reg <= {1'b0, join_other_reg[LO_W-1:0]} + {{LO_W{1'b0}}, join_sent_reg};
-    size_opposite_high_reg <= join_other_reg[ROW_W-1:LO_W];
-    size_dir_reg <= join_dir_reg;
+    cross_walk_reg <= {occ_other_reg[ID_W-2:0], !occ_slot_reg[1]};
+    cross_row_reg  <= (occ_err_reg != {ERR_W{1'b0}}) ? {ROW_W{1'b0}} : partner_value;
   end
 
-  // Sum: the opposite start plus the picked sizes, low halves in full and
-  // high halves with the borrows and the sentinel carry set aside
-  wire [LO_W+1:0] opposite_low = {2'b00, size_opposite_low_reg[LO_W-1:0]} +
-      {2'b00, size_t_low_reg[LO_W-1:0]} + {2'b00, size_g_low_reg[LO_W-1:0]} +
-      {2'b00, size_c_low_reg[LO_W-1:0]};
-  wire [HI_W-1:0] opposite_high = size_opposite_high_reg + size_t_high_reg + size_g_high_reg +
-      size_c_high_reg;
-  wire [     2:0] opposite_adjust = {2'b00, size_opposite_low_reg[LO_W]} - {2'b00, size_t_low_reg[LO_W]} -
-      {2'b00, size_g_low_reg[LO_W]} - {2'b00, size_c_low_reg[LO_W]};
+  // Update
+  wire [ERR_W-1:0] res_err;
 
-  wire [HI_W-1:0] new_size_high = size_new_high_reg - {{(HI_W - 1) {1'b0}}, size_new_low_reg[LO_W]};
-  wire [HI_W-1:0] start_high = size_start_high_reg + {{(HI_W - 1) {1'b0}}, size_start_low_reg[LO_W]};
-
-  reg sum_valid_reg;
-  reg [ID_W-1:0] sum_ctx_reg;
-  reg [ERR_W-1:0] sum_err_reg;
-  reg [ROW_W-1:0] sum_start_reg;
-  reg [ROW_W-1:0] sum_size_reg;
-  reg [LO_W+1:0] sum_opposite_low_reg;
-  reg [HI_W-1:0] sum_opposite_high_reg;
-  reg [2:0] sum_adjust_reg;
-  reg sum_dir_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) sum_valid_reg <= 1'b0;
-    else sum_valid_reg <= size_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    sum_ctx_reg           <= size_ctx_reg;
-    sum_err_reg           <= size_err_reg;
-    sum_start_reg         <= {start_high, size_start_low_reg[LO_W-1:0]};
-    sum_size_reg          <= {new_size_high, size_new_low_reg[LO_W-1:0]};
-    sum_opposite_low_reg  <= opposite_low;
-    sum_opposite_high_reg <= opposite_high;
-    sum_adjust_reg        <= opposite_adjust;
-    sum_dir_reg           <= size_dir_reg;
-  end
-
-  // Result: a forward step swaps back, a failed step returns zero. The
-  // adjustment is the sentinel carry less the borrows, from -3 to +1.
-  wire [HI_W-1:0] new_opposite_high = sum_opposite_high_reg +
-      {{(HI_W - 2) {1'b0}}, sum_opposite_low_reg[LO_W+1:LO_W]} +
-      {{(HI_W - 3) {sum_adjust_reg[2]}}, sum_adjust_reg};
-  wire [ROW_W-1:0] new_opposite = {new_opposite_high, sum_opposite_low_reg[LO_W-1:0]};
-  wire sum_failed = sum_err_reg != {ERR_W{1'b0}};
-
-  reg res_valid_reg;
-  reg [ID_W-1:0] res_ctx_reg;
-  reg [ERR_W-1:0] res_err_reg;
-  reg [ROW_W-1:0] res_k_reg;
-  reg [ROW_W-1:0] res_l_reg;
-  reg [ROW_W-1:0] res_s_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) res_valid_reg <= 1'b0;
-    else res_valid_reg <= sum_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    res_ctx_reg <= sum_ctx_reg;
-    res_err_reg <= sum_err_reg;
-    if (sum_failed) begin
-      res_k_reg <= {ROW_W{1'b0}};
-      res_l_reg <= {ROW_W{1'b0}};
-      res_s_reg <= {ROW_W{1'b0}};
-    end else begin
-      res_k_reg <= sum_dir_reg ? new_opposite : sum_start_reg;
-      res_l_reg <= sum_dir_reg ? sum_start_reg : new_opposite;
-      res_s_reg <= sum_size_reg;
-    end
-  end
+  kn_occ_update #(
+      .CONTEXTS(CONTEXTS)
+  ) u_update (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .join_valid (join_valid_reg),
+      .join_ctx   (join_ctx_reg),
+      .join_err   (join_err_reg),
+      .join_low   (join_low_reg),
+      .join_high  (join_high_reg),
+      .join_dir   (join_dir_reg),
+      .join_sym   (join_sym_reg),
+      .join_base  (join_base_reg),
+      .join_below (join_below_reg),
+      .join_sent  (join_sent_reg),
+      .join_other (join_other_reg),
+      .m_res_valid(m_res_valid),
+      .m_res_ctx  (m_res_ctx),
+      .m_res_ivl  (m_res_ivl),
+      .m_res_err  (res_err)
+  );
 
   // Status: SLVERR in either half wins over a format error
   function [`KN_STATUS_W-1:0] status_code;
@@ -745,14 +699,16 @@ module kn_occ_lane #(
     end
   endfunction
 
-  assign m_res_valid  = res_valid_reg;
-  assign m_res_ctx    = res_ctx_reg;
-  assign m_res_ivl    = {res_s_reg, res_l_reg, res_k_reg};
-  assign m_res_status = status_code(res_err_reg);
+  assign m_res_status = status_code(res_err);
 
   assign m_lf_valid   = lf_valid_reg;
   assign m_lf_walk    = lf_walk_reg;
   assign m_lf_row     = lf_row_reg;
   assign m_lf_status  = status_code(lf_err_reg);
+
+  assign m_cross_valid  = cross_valid_reg;
+  assign m_cross_walk   = cross_walk_reg;
+  assign m_cross_row    = cross_row_reg;
+  assign m_cross_status = status_code(lf_err_reg);
 
 endmodule

@@ -22,7 +22,10 @@ kn_ctx_prep.v
 kn_ctx_decide.v
 kn_ctx_issue.v
 kn_ctx.v
+kn_occ_update.v
 kn_occ_lane.v
+kn_occ_step.v
+kn_occ_lf.v
 kn_occ.v
 kn_ocache_bank.v
 kn_ocache.v

@@ -9,10 +9,10 @@ module kn_loc_walk_chk #(
     input                    clk,
     input                    rst_n,
     input                    s_loc_ready,
-    input                    m_lf_valid,
-    input                    m_lf_ready,
-    input [        ID_W-1:0] m_lf_walk,
-    input [   `KN_ROW_W-1:0] m_lf_row,
+    input [             1:0] m_lf_valid,
+    input [             1:0] m_lf_ready,
+    input [      2*ID_W-1:0] m_lf_walk,
+    input [ 2*`KN_ROW_W-1:0] m_lf_row,
     input [   `KN_ROW_W-1:0] cfg_primary,
     input [             1:0] s_lfret_valid,
     input [      2*ID_W-1:0] s_lfret_walk,
@@ -31,15 +31,28 @@ module kn_loc_walk_chk #(
 
   localparam WALK_W = $clog2(WALKS);
 
-  kn_hs_chk #(
-      .WIDTH(ID_W + `KN_ROW_W)
-  ) lf_handshake (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(m_lf_valid),
-      .ready(m_lf_ready),
-      .data ({m_lf_walk, m_lf_row})
-  );
+  // LF lanes: lane b carries only walks of bank b, never PRIMARY
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lf_lane
+    wire [ID_W-1:0] walk = m_lf_walk[lane*ID_W+:ID_W];
+    wire [`KN_ROW_W-1:0] row = m_lf_row[lane*`KN_ROW_W+:`KN_ROW_W];
+
+    kn_hs_chk #(
+        .WIDTH(ID_W + `KN_ROW_W)
+    ) lf_handshake (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(m_lf_valid[lane]),
+        .ready(m_lf_ready[lane]),
+        .data ({walk, row})
+    );
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid[lane] |->
+        walk[0] == lane && int'(walk) < WALKS)
+    else $error("kn_loc_walk_chk: LF step for walk %0d on lane %0d", walk, lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid[lane] |-> row != cfg_primary)
+    else $error("kn_loc_walk_chk: LF step of PRIMARY on lane %0d", lane);
+  end
 
   kn_hs_chk #(
       .WIDTH(`KN_LINE_W + `KN_MTAG_W)
@@ -69,9 +82,6 @@ module kn_loc_walk_chk #(
   ) && reset_seen |-> !s_loc_ready && !m_lf_valid && !m_mem_valid && !m_walk_valid)
   else $error("kn_loc_walk_chk: valid or ready high in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid |-> m_lf_row != cfg_primary)
-  else $error("kn_loc_walk_chk: LF step of PRIMARY");
-
   assert property (@(posedge clk) disable iff (!rst_n) m_mem_valid |->
       m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_SAMPLE)
   else $error("kn_loc_walk_chk: line read with a tag kind other than SAMPLE");
@@ -95,12 +105,14 @@ module kn_loc_walk_chk #(
     end else begin
       automatic int opened = 0;
       automatic int closed = 0;
-      if (m_lf_valid && m_lf_ready) begin
-        automatic int walk = int'(m_lf_walk);
-        assert (walk < WALKS && !lf_open[walk] && sample_open[walk] == 0)
-        else $error("kn_loc_walk_chk: LF step for walk %0d with a read outstanding", walk);
-        lf_open[walk] <= 1'b1;
-        opened++;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (m_lf_valid[lane] && m_lf_ready[lane]) begin
+          automatic int walk = int'(m_lf_walk[lane*ID_W+:ID_W]);
+          assert (walk < WALKS && !lf_open[walk] && sample_open[walk] == 0)
+          else $error("kn_loc_walk_chk: LF step for walk %0d with a read outstanding", walk);
+          lf_open[walk] <= 1'b1;
+          opened++;
+        end
       end
       if (m_mem_valid && m_mem_ready) begin
         automatic int walk = int'(m_mem_tag[1+:WALK_W]);

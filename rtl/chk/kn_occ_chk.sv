@@ -1,4 +1,4 @@
-// Checker bound to every kn_occ: lookups, responses and completions per requester
+// Checker bound to every kn_occ: lookups, responses and completions per requester, and LF pairs
 `include "kn_defs.vh"
 
 module kn_occ_chk #(
@@ -15,10 +15,14 @@ module kn_occ_chk #(
     input                          s_step_dir,
     input [         `KN_SYM_W-1:0] s_step_sym,
     input [         `KN_IVL_W-1:0] s_step_ivl,
-    input                          s_lf_valid,
-    input                          s_lf_ready,
-    input [  $clog2(CONTEXTS)-1:0] s_lf_walk,
-    input [         `KN_ROW_W-1:0] s_lf_row,
+    input [                   1:0] s_lf_valid,
+    input [                   1:0] s_lf_ready,
+    input [2*$clog2(CONTEXTS)-1:0] s_lf_walk,
+    input [       2*`KN_ROW_W-1:0] s_lf_row,
+    // pairs as they are formed: the carrying lane, and the walks of both lanes
+    input                          pair,
+    input                          pair_carrier,
+    input [2*$clog2(CONTEXTS)-1:0] pair_walk,
     input [                   1:0] m_lk_valid,
     input [                   1:0] m_lk_ready,
     input [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -47,11 +51,17 @@ module kn_occ_chk #(
   int open_count;
   longint cycle;
 
-  // Completion order per lane: queue 0 for steps, 1 for LF steps
-  bit [KEY_W-1:0] done_key[2][2][KEYS];
-  longint done_stamp[2][2][KEYS];
-  int done_head[2][2];
-  int done_count[2][2];
+  // LF pairs: the walk a lookup carries besides its own, and the walks carried
+  bit carries[KEYS];
+  bit [KEY_W-1:0] carried_key[KEYS];
+  bit carried[KEYS];
+
+  // Completion order per lane: queue 0 for steps, 1 for LF steps of the
+  // lane's own lookups, 2 for carried LF steps that cross from the other lane
+  bit [KEY_W-1:0] done_key[2][3][KEYS];
+  longint done_stamp[2][3][KEYS];
+  int done_head[2][3];
+  int done_count[2][3];
 
   function automatic bit needs_two(input bit dir, input [`KN_IVL_W-1:0] ivl);
     logic [ROW_W-1:0] x;
@@ -68,15 +78,18 @@ module kn_occ_chk #(
   endfunction
 
   wire step_take = s_step_valid && s_step_ready;
-  wire lf_take = s_lf_valid && s_lf_ready;
+  wire [1:0] lf_take = s_lf_valid & s_lf_ready;
   wire [KEY_W-1:0] step_key = {1'b0, s_step_ctx};
-  wire [KEY_W-1:0] lf_key = {1'b1, s_lf_walk};
+  wire [KEY_W-1:0] carrier_key = {1'b1, pair_walk[pair_carrier*ID_W+:ID_W]};
+  wire [KEY_W-1:0] partner_key = {1'b1, pair_walk[(!pair_carrier)*ID_W+:ID_W]};
 
   // Bookkeeping
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (open[key]) begin
         open[key] <= 1'b0;
+        carries[key] <= 1'b0;
+        carried[key] <= 1'b0;
         issued[key][0] <= 1'b0;
         issued[key][1] <= 1'b0;
         returned[key][0] <= 1'b0;
@@ -91,8 +104,8 @@ module kn_occ_chk #(
     end else begin
       automatic int opened = 0;
       automatic int closed = 0;
-      automatic int pushed[2][2] = '{default: 0};
-      automatic int popped[2][2] = '{default: 0};
+      automatic int pushed[2][3] = '{default: 0};
+      automatic int popped[2][3] = '{default: 0};
       cycle <= cycle + 1;
 
       if (step_take) begin
@@ -100,10 +113,19 @@ module kn_occ_chk #(
         two[step_key]  <= needs_two(s_step_dir, s_step_ivl);
         opened++;
       end
-      if (lf_take) begin
-        open[lf_key] <= 1'b1;
-        two[lf_key]  <= 1'b0;
-        opened++;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lf_take[lane]) begin
+          automatic logic [KEY_W-1:0] key = {1'b1, s_lf_walk[lane*ID_W+:ID_W]};
+          open[key] <= 1'b1;
+          two[key]  <= 1'b0;
+          opened++;
+        end
+      end
+
+      if (pair) begin
+        carries[carrier_key] <= 1'b1;
+        carried_key[carrier_key] <= partner_key;
+        carried[partner_key] <= 1'b1;
       end
 
       for (int bank = 0; bank < 2; bank++) begin
@@ -127,6 +149,15 @@ module kn_occ_chk #(
             done_stamp[lane][kind][tail] <= cycle;
             pushed[lane][kind]++;
           end
+          if (kind && carries[key]) begin
+            automatic int other = 1 - lane;
+            automatic
+            int
+            tail = (done_head[other][2] + done_count[other][2] + pushed[other][2]) % KEYS;
+            done_key[other][2][tail]   <= carried_key[key];
+            done_stamp[other][2][tail] <= cycle;
+            pushed[other][2]++;
+          end
         end
       end
 
@@ -140,7 +171,13 @@ module kn_occ_chk #(
             issued[key][1] <= 1'b0;
             returned[key][0] <= 1'b0;
             returned[key][1] <= 1'b0;
-            popped[lane][kind]++;
+            carries[key] <= 1'b0;
+            carried[key] <= 1'b0;
+            // An LF answer is either the lane's own or a crossing one
+            if (kind != 0 && done_count[lane][1] != 0 && done_key[lane][1][done_head[lane][1]] == key)
+              popped[lane][1]++;
+            else if (kind != 0) popped[lane][2]++;
+            else popped[lane][0]++;
             closed++;
           end
         end
@@ -158,11 +195,36 @@ module kn_occ_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) step_take |-> !open[step_key])
   else $error("kn_occ_chk: step for context %0d while one is open", s_step_ctx);
 
-  assert property (@(posedge clk) disable iff (!rst_n) lf_take |-> !open[lf_key])
-  else $error("kn_occ_chk: LF step for walk %0d while one is open", s_lf_walk);
+  // LF lanes: lane b carries walks with bit 0 = b, one step open per walk
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lf_lane
+    wire [ID_W-1:0] walk = s_lf_walk[lane*ID_W+:ID_W];
+    wire [ROW_W-1:0] row = s_lf_row[lane*ROW_W+:ROW_W];
 
-  assert property (@(posedge clk) disable iff (!rst_n) s_lf_valid |-> s_lf_row != cfg_primary)
-  else $error("kn_occ_chk: LF step at PRIMARY");
+    kn_hs_chk #(
+        .WIDTH(ID_W + ROW_W)
+    ) lf_handshake (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(s_lf_valid[lane]),
+        .ready(s_lf_ready[lane]),
+        .data ({walk, row})
+    );
+
+    assert property (@(posedge clk) disable iff (!rst_n) lf_take[lane] |-> !open[{1'b1, walk}])
+    else $error("kn_occ_chk: LF step for walk %0d while one is open", walk);
+
+    assert property (@(posedge clk) disable iff (!rst_n) s_lf_valid[lane] |-> walk[0] == lane)
+    else $error("kn_occ_chk: LF step for walk %0d on lane %0d", walk, lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) s_lf_valid[lane] |-> row != cfg_primary)
+    else $error("kn_occ_chk: LF step at PRIMARY on lane %0d", lane);
+  end
+
+  // A pair joins two open LF steps of both lanes, neither looked up yet
+  assert property (@(posedge clk) disable iff (!rst_n) pair |-> open[carrier_key] &&
+      open[partner_key] && !issued[carrier_key][1] && !issued[partner_key][1] &&
+      carrier_key[0] == pair_carrier && partner_key[0] != pair_carrier)
+  else $error("kn_occ_chk: pair of walks %0h and %0h", carrier_key, partner_key);
 
   kn_hs_chk #(
       .WIDTH(ID_W + 1 + `KN_SYM_W + `KN_IVL_W)
@@ -172,16 +234,6 @@ module kn_occ_chk #(
       .valid(s_step_valid),
       .ready(s_step_ready),
       .data ({s_step_ctx, s_step_dir, s_step_sym, s_step_ivl})
-  );
-
-  kn_hs_chk #(
-      .WIDTH(ID_W + ROW_W)
-  ) lf_handshake (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(s_lf_valid),
-      .ready(s_lf_ready),
-      .data ({s_lf_walk, s_lf_row})
   );
 
   // Lookups: right bank, only for an open requester, each half once
@@ -208,6 +260,9 @@ module kn_occ_chk #(
 
     assert property (@(posedge clk) disable iff (!rst_n) taken |-> !issued[slot_key(slot)][slot[0]])
     else $error("kn_occ_chk: second lookup for slot %0h", slot);
+
+    assert property (@(posedge clk) disable iff (!rst_n) taken |-> !carried[slot_key(slot)])
+    else $error("kn_occ_chk: lookup for slot %0h, which a pair carries", slot);
 
     assert property (@(posedge clk) disable iff (!rst_n) taken |-> slot[0] || two[slot_key(slot)])
     else $error("kn_occ_chk: half 0 lookup for a one-bucket step, slot %0h", slot);
@@ -238,13 +293,22 @@ module kn_occ_chk #(
         done_count[lane][0] != 0 && done_key[lane][0][done_head[lane][0]] == {1'b0, res_ctx})
     else $error("kn_occ_chk: result for context %0d that is not due on lane %0d", res_ctx, lane);
 
+    // Every LF step is answered exactly once: its own lookup's answers in
+    // response order, and the carried ones in the order of their carriers'
+    // responses
     assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid[lane] |->
-        done_count[lane][1] != 0 && done_key[lane][1][done_head[lane][1]] == {1'b1, lf_walk})
+        (done_count[lane][1] != 0 && done_key[lane][1][done_head[lane][1]] == {1'b1, lf_walk}) ||
+        (done_count[lane][2] != 0 && done_key[lane][2][done_head[lane][2]] == {1'b1, lf_walk}))
     else $error("kn_occ_chk: LF result for walk %0d that is not due on lane %0d", lf_walk, lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid[lane] |-> lf_walk[0] == lane)
+    else $error("kn_occ_chk: LF result for walk %0d on lane %0d", lf_walk, lane);
 
     assert property (@(posedge clk) disable iff (!rst_n) m_res_valid[lane] |-> res_ctx[0] == lane)
     else $error("kn_occ_chk: result for context %0d on lane %0d", res_ctx, lane);
 
+    // A crossing answer waits for a cycle without an answer of the lane's
+    // own, so only the other two kinds have a latency bound
     for (genvar kind = 0; kind < 2; kind++) begin : g_kind
       assert property (@(posedge clk) disable iff (!rst_n) done_count[lane][kind] != 0 |->
           cycle - done_stamp[lane][kind][done_head[lane][kind]] <= LATENCY)
@@ -272,7 +336,7 @@ module kn_occ_chk #(
   else $error("kn_occ_chk: busy %0d with %0d steps open", busy, open_count);
 
   // Nothing is offered or taken in reset
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> m_lk_valid == 2'b00 && !s_step_ready && !s_lf_ready && m_res_valid == 2'b00 &&
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> m_lk_valid == 2'b00 && !s_step_ready && s_lf_ready == 2'b00 && m_res_valid == 2'b00 &&
       m_lf_valid == 2'b00)
   else $error("kn_occ_chk: handshake active in reset");
 
@@ -295,6 +359,9 @@ bind kn_occ kn_occ_chk #(
     .s_lf_ready  (s_lf_ready),
     .s_lf_walk   (s_lf_walk),
     .s_lf_row    (s_lf_row),
+    .pair        (u_lf.pair),
+    .pair_carrier(u_lf.carrier),
+    .pair_walk   (u_lf.accept_walk_reg),
     .m_lk_valid  (m_lk_valid),
     .m_lk_ready  (m_lk_ready),
     .m_lk_line   (m_lk_line),

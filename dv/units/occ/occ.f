@@ -2,7 +2,10 @@
 -F ../../../rtl/lib/lib.f
 -F ../../../rtl/chk/lib_chk.f
 +incdir+../../../rtl
+../../../rtl/kn_occ_update.v
 ../../../rtl/kn_occ_lane.v
+../../../rtl/kn_occ_step.v
+../../../rtl/kn_occ_lf.v
 ../../../rtl/kn_occ.v
 ../../../rtl/chk/kn_occ_chk.sv
 tb_occ.sv

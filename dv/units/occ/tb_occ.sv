@@ -9,6 +9,10 @@
 `define OCC_RANDOM_JOBS 12000
 `endif
 
+`ifndef OCC_LF_RATE
+`define OCC_LF_RATE 0
+`endif
+
 module tb_occ;
 
   localparam CONTEXTS = `OCC_CONTEXTS;
@@ -37,10 +41,10 @@ module tb_occ;
   logic                        s_step_dir;
   logic [       `KN_SYM_W-1:0] s_step_sym;
   logic [       `KN_IVL_W-1:0] s_step_ivl;
-  logic                        s_lf_valid = 1'b0;
-  wire                         s_lf_ready;
-  logic [            ID_W-1:0] s_lf_walk;
-  logic [       `KN_ROW_W-1:0] s_lf_row;
+  logic [                 1:0] s_lf_valid = 2'b00;
+  wire  [                 1:0] s_lf_ready;
+  logic [          2*ID_W-1:0] s_lf_walk;
+  logic [     2*`KN_ROW_W-1:0] s_lf_row;
   wire  [                 1:0] m_lk_valid;
   logic [                 1:0] m_lk_ready = 2'b00;
   wire  [        2*LINE_W-1:0] m_lk_line;
@@ -114,6 +118,14 @@ module tb_occ;
   int count_both_banks = 0;
   int count_mixed_banks = 0;
   int count_contended = 0;
+  int count_lf_both_taken = 0;
+  int count_lf_same_bucket = 0;
+  int count_lf_paired = 0;
+  int count_lf_pair_refused = 0;
+  int count_lf_pair_errors = 0;
+  int count_lf_full[2] = '{0, 0};
+  int count_lf_both_banks = 0;
+  longint lf_taken_total = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -251,13 +263,22 @@ module tb_occ;
     longint exp_s;
     longint exp_row;
     longint first_cycle;
+    // LF only: lane, take cycle, same-cycle partner in one bucket, and the
+    // flags of the partner lookup that may have carried this step
+    int lane;
+    longint take_cycle;
+    int partner;
+    bit carried;
+    int carried_flags;
+    int credit;
   } record_t;
 
   job_t step_jobs[$];
   job_t lf_jobs[$];
+  job_t lf_pair_jobs[$];
   record_t records[KEYS];
   int free_steps[$];
-  int free_walks[$];
+  int free_walks[2][$];
   int open_count = 0;
   int completed = 0;
   longint last_progress = 0;
@@ -268,10 +289,20 @@ module tb_occ;
   int gap_percent = 10;
   int chase_percent = 30;
   int lf_percent = 15;
+  int pair_percent = 20;
   bit quick_responses = 1'b0;
 
-  // Credit model: requests taken whose lookups are not all sent, by kind
+  // Credit model: requests taken whose lookups are not all sent, by kind.
+  // An LF step paired with the other lane's step in one bucket gives its
+  // credit back when the other step's lookup is sent, and the testbench
+  // learns that it was paired only from its answer, so each LF lane keeps a
+  // lower and an upper bound.
+  localparam int CREDIT_NONE = 0;
+  localparam int CREDIT_HELD = 1;
+  localparam int CREDIT_MAYBE = 2;
   int pending[2] = '{0, 0};
+  int lf_low[2] = '{0, 0};
+  int lf_high[2] = '{0, 0};
   bit credit_known = 1'b0;
 
   function automatic void open_record(input int key, input job_t job);
@@ -284,6 +315,12 @@ module tb_occ;
     record.err_flags = 0;
     record.waiting = '{0, 0};
     record.first_cycle = -1;
+    record.lane = key % 2;
+    record.take_cycle = -1;
+    record.partner = -1;
+    record.carried = 1'b0;
+    record.carried_flags = 0;
+    record.credit = CREDIT_NONE;
     if (job.lf) begin
       record.two = 1'b0;
       record.line[1] = line_of(job.row);
@@ -306,6 +343,36 @@ module tb_occ;
     end
     records[key] = record;
     open_count++;
+  endfunction
+
+  // LF credits: held from the take until the lookup is sent
+  function automatic void lf_credit_release(input int key, input bit low_only);
+    int lane = records[key].lane;
+    if (records[key].credit == CREDIT_HELD) begin
+      lf_low[lane]--;
+      if (!low_only) lf_high[lane]--;
+      records[key].credit = low_only ? CREDIT_MAYBE : CREDIT_NONE;
+    end else if (records[key].credit == CREDIT_MAYBE && !low_only) begin
+      lf_high[lane]--;
+      records[key].credit = CREDIT_NONE;
+    end
+  endfunction
+
+  // A step that its partner's lookup may have carried, looked up itself, was
+  // not paired: the crossing queue had no place for it.
+  function automatic void lf_lookup_sent(input int key);
+    if (records[key].credit == CREDIT_MAYBE) count_lf_pair_refused++;
+    lf_credit_release(key, 1'b0);
+  endfunction
+
+  // The lookup of key may carry its same-cycle partner
+  function automatic void mark_carried(input int key);
+    int partner = records[key].partner;
+    if (partner < 0 || !records[partner].open || records[partner].partner != key) return;
+    if (!records[partner].need[1]) return;
+    records[partner].carried_flags = records[key].err_flags;
+    records[partner].line[1] = records[key].line[1];
+    lf_credit_release(partner, 1'b1);
   endfunction
 
   // Behavioural cache: random ready, random delay, reordering per lane
@@ -342,7 +409,8 @@ module tb_occ;
     if (line[0] != bank) fail($sformatf("line %0h on bank %0d", line, bank));
     records[key].need[half] = 1'b0;
     records[key].waiting[half] = 1'b1;
-    if (!records[key].need[0] && !records[key].need[1]) pending[records[key].job.lf]--;
+    if (records[key].job.lf) lf_lookup_sent(key);
+    else if (!records[key].need[0] && !records[key].need[1]) pending[0]--;
 
     err = records[key].job.force_err[half];
     if (err < 0) begin
@@ -391,6 +459,7 @@ module tb_occ;
       default: ;
     endcase
     if (err != 0) count_errors++;
+    if (records[key].job.lf) mark_carried(key);
 
     roll = $urandom_range(99);
     if (quick_responses || roll < 55) response.due = cycle + $urandom_range(0, 3);
@@ -453,11 +522,25 @@ module tb_occ;
   endfunction
 
   function automatic void check_done(input int key, input int lane, input bit lf);
-    record_t record = records[key];
-    if (!record.open || record.job.lf != lf) begin
+    record_t record;
+    if (!records[key].open || records[key].job.lf != lf) begin
       fail($sformatf("%s result for key %0d that is not open", lf ? "LF" : "step", key));
       return;
     end
+    // An LF step with no lookup of its own was carried by its partner's
+    if (lf && records[key].need[1]) begin
+      if (records[key].credit != CREDIT_MAYBE) begin
+        fail($sformatf("LF walk %0d answered with no lookup for it or its partner", key % CONTEXTS));
+      end else begin
+        lf_credit_release(key, 1'b0);
+        records[key].need[1] = 1'b0;
+        records[key].err_flags = records[key].carried_flags;
+        records[key].carried = 1'b1;
+        count_lf_paired++;
+        if (records[key].carried_flags != 0) count_lf_pair_errors++;
+      end
+    end
+    record = records[key];
     if (record.need[0] || record.need[1] || record.waiting[0] || record.waiting[1]) begin
       fail($sformatf("key %0d finished with lookups missing or in flight", key));
     end
@@ -515,7 +598,7 @@ module tb_occ;
     open_count--;
     completed++;
     last_progress = cycle;
-    if (lf) free_walks.push_back(key % CONTEXTS);
+    if (lf) free_walks[(key%CONTEXTS)%2].push_back(key % CONTEXTS);
     else free_steps.push_back(key);
   endfunction
 
@@ -538,11 +621,14 @@ module tb_occ;
     responses[0].delete();
     responses[1].delete();
     free_steps.delete();
-    free_walks.delete();
+    free_walks[0].delete();
+    free_walks[1].delete();
     pending = '{0, 0};
+    lf_low = '{0, 0};
+    lf_high = '{0, 0};
     for (int id = 0; id < CONTEXTS; id++) begin
       free_steps.push_back(id);
-      free_walks.push_back(id);
+      free_walks[id%2].push_back(id);
     end
   endfunction
 
@@ -557,13 +643,28 @@ module tb_occ;
     s_step_ivl   <= {job.s[39:0], job.l[39:0], job.k[39:0]};
   endfunction
 
-  function automatic void start_lf();
-    job_t job = lf_jobs.pop_front();
-    int   id = take_free(free_walks);
+  function automatic void offer_lf(input int lane, input job_t job);
+    int id = take_free(free_walks[lane]);
     open_record(CONTEXTS + id, job);
-    s_lf_valid <= 1'b1;
-    s_lf_walk  <= id[ID_W-1:0];
-    s_lf_row   <= job.row[39:0];
+    s_lf_valid[lane] <= 1'b1;
+    s_lf_walk[lane*ID_W+:ID_W] <= id[ID_W-1:0];
+    s_lf_row[lane*40+:40] <= job.row[39:0];
+  endfunction
+
+  function automatic void start_lf(input int lane);
+    offer_lf(lane, lf_jobs.pop_front());
+  endfunction
+
+  // Two rows of one bucket, one on each lane in the same cycle
+  function automatic void start_lf_pair();
+    job_t first = lf_pair_jobs.pop_front();
+    job_t second = lf_pair_jobs.pop_front();
+    offer_lf(0, first);
+    offer_lf(1, second);
+  endfunction
+
+  function automatic bit lf_lane_free(input int lane);
+    return !(s_lf_valid[lane] && !s_lf_ready[lane]) && free_walks[lane].size() > 0;
   endfunction
 
   // Cycle loop: sample before the edge, drive with nonblocking assignments
@@ -573,7 +674,7 @@ module tb_occ;
     if (!rst_n) begin
       // The first reset edge has not cleared the registers yet
       if (reset_edges > 0 && (m_lk_valid != 0 || m_res_valid != 0 || m_lf_valid != 0 ||
-                              s_step_ready || s_lf_ready || busy)) begin
+                              s_step_ready || s_lf_ready != 2'b00 || busy)) begin
         fail("a handshake signal or busy is high in reset");
       end
       reset_edges++;
@@ -585,7 +686,8 @@ module tb_occ;
       if (first_cycle_jobs) begin
         first_cycle_jobs = 1'b0;
         if (step_jobs.size() > 0) start_step();
-        if (lf_jobs.size() > 0) start_lf();
+        if (lf_pair_jobs.size() > 0) start_lf_pair();
+        else if (lf_jobs.size() > 0) start_lf(0);
       end
       if (reset_left > 0) reset_left--;
       if (reset_left == 0 && reset_request == 0) begin
@@ -599,7 +701,7 @@ module tb_occ;
       rst_n <= 1'b0;
       credit_known = 1'b0;
       s_step_valid <= 1'b0;
-      s_lf_valid   <= 1'b0;
+      s_lf_valid   <= 2'b00;
       s_rsp_valid  <= 2'b00;
       m_lk_ready   <= 2'b00;
       drop_all();
@@ -613,9 +715,13 @@ module tb_occ;
           fail($sformatf("step ready %0b with %0d steps waiting to issue", s_step_ready, pending[0]
                ));
         end
-        if (s_lf_ready !== (pending[1] < CREDITS)) begin
-          fail($sformatf(
-               "LF ready %0b with %0d LF requests waiting to issue", s_lf_ready, pending[1]));
+        for (int lane = 0; lane < 2; lane++) begin
+          if ((lf_high[lane] < CREDITS && s_lf_ready[lane] !== 1'b1) ||
+              (lf_low[lane] >= CREDITS && s_lf_ready[lane] !== 1'b0)) begin
+            fail($sformatf("LF ready %0b on lane %0d with %0d to %0d LF steps waiting to issue",
+                           s_lf_ready[lane], lane, lf_low[lane], lf_high[lane]));
+          end
+          if (!s_lf_ready[lane]) count_lf_full[lane]++;
         end
       end
 
@@ -624,14 +730,32 @@ module tb_occ;
         s_step_valid <= 1'b0;
         pending[0]++;
       end
-      if (s_lf_valid && s_lf_ready) begin
-        s_lf_valid <= 1'b0;
-        pending[1]++;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (s_lf_valid[lane] && s_lf_ready[lane]) begin
+          automatic int key = CONTEXTS + s_lf_walk[lane*ID_W+:ID_W];
+          s_lf_valid[lane] <= 1'b0;
+          lf_low[lane]++;
+          lf_high[lane]++;
+          records[key].credit = CREDIT_HELD;
+          records[key].take_cycle = cycle;
+          lf_taken_total++;
+        end
       end
-      if (s_step_valid && s_step_ready && s_lf_valid && s_lf_ready) count_both_taken++;
+      if ((s_lf_valid & s_lf_ready) == 2'b11) begin
+        automatic int key0 = CONTEXTS + s_lf_walk[0+:ID_W];
+        automatic int key1 = CONTEXTS + s_lf_walk[ID_W+:ID_W];
+        count_lf_both_taken++;
+        if ((s_lf_row[0+:40] >> 7) == (s_lf_row[40+:40] >> 7)) begin
+          records[key0].partner = key1;
+          records[key1].partner = key0;
+          count_lf_same_bucket++;
+        end
+      end
+      if (s_step_valid && s_step_ready && (s_lf_valid & s_lf_ready) != 2'b00) count_both_taken++;
       if ((m_lk_valid & m_lk_ready) == 2'b11) begin
         count_both_banks++;
         if (m_lk_slot[SLOT_W-1] != m_lk_slot[2*SLOT_W-1]) count_mixed_banks++;
+        if (m_lk_slot[SLOT_W-1] && m_lk_slot[2*SLOT_W-1]) count_lf_both_banks++;
       end
       if (dut.contended != 2'b00) count_contended++;
       for (int bank = 0; bank < 2; bank++)
@@ -661,11 +785,16 @@ module tb_occ;
           ) >= gap_percent) begin
         start_step();
       end
-      if (!(s_lf_valid && !s_lf_ready) && lf_jobs.size() > 0 && free_walks.size() > 0 &&
-          $urandom_range(
+      if (lf_pair_jobs.size() > 0 && lf_lane_free(0) && lf_lane_free(1) && $urandom_range(
               99
           ) >= gap_percent) begin
-        start_lf();
+        start_lf_pair();
+      end else begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (lf_lane_free(lane) && lf_jobs.size() > 0 && $urandom_range(99) >= gap_percent) begin
+            start_lf(lane);
+          end
+        end
       end
 
       if (open_count > 0 && cycle - last_progress > WATCHDOG_CYCLES) begin
@@ -750,6 +879,21 @@ module tb_occ;
     lf_jobs.push_back(job);
   endfunction
 
+  // Two LF steps offered on both lanes in one cycle, usually in one bucket
+  function automatic void add_lf_pair(input longint row0, input longint row1, input int err0,
+                                      input int err1);
+    job_t job0;
+    job_t job1;
+    if (!inside_index(row0, row0) || row0 == primary) return;
+    if (!inside_index(row1, row1) || row1 == primary) return;
+    job0 = lf_job(row0);
+    job1 = lf_job(row1);
+    job0.force_err = '{0, err0};
+    job1.force_err = '{0, err1};
+    lf_pair_jobs.push_back(job0);
+    lf_pair_jobs.push_back(job1);
+  endfunction
+
   // Directed cases around bucket edges, x = 0, PRIMARY and the count crossings
   function automatic void add_directed();
     longint p = primary;
@@ -776,6 +920,11 @@ module tb_occ;
         add_lf(base + 127, 0);
         add_lf(base + 128, 0);
         add_lf(base + 64, 0);
+        add_lf_pair(base, base + 127, 0, 0);
+        add_lf_pair(base + 127, base, 0, 0);
+        add_lf_pair(base + 64, base + 64, 0, 0);
+        add_lf_pair(base + 3, base + 90, 0, 0);
+        add_lf_pair(base + 127, base + 128, 0, 0);
       end
     end
 
@@ -811,6 +960,10 @@ module tb_occ;
     add_lf(p + 1, 0);
     add_lf(pb, 0);
     add_lf(pb + 127, 0);
+    add_lf_pair(p - 1, p + 1, 0, 0);
+    add_lf_pair(pb, pb + 127, 0, 0);
+    add_lf_pair(pb + 127, p + 1, 0, 0);
+    add_lf_pair(p - 1, pb, 0, 0);
 
     // Errors on either half, both halves, one-bucket steps and LF steps
     for (int pattern = 0; pattern < 3; pattern++) begin
@@ -830,6 +983,11 @@ module tb_occ;
     add_lf(pb + 10, 1);
     add_lf(pb + 11, 2);
     add_lf(pb + 12, 3);
+    for (int err = 1; err < 4; err++) begin
+      add_lf_pair(pb + 20, pb + 21, err, 0);
+      add_lf_pair(pb + 30, pb + 31, 0, err);
+      add_lf_pair(pb + 40, pb + 41, err, err);
+    end
   endfunction
 
   function automatic void add_random(input int count);
@@ -839,7 +997,14 @@ module tb_occ;
       longint last = region_rows_end(index);
       if ($urandom_range(99) < lf_percent) begin
         longint row = start + {$urandom(), $urandom()} % (last - start + 1);
-        if (row != primary) lf_jobs.push_back(lf_job(row));
+        if ($urandom_range(99) < pair_percent) begin
+          // A second row in the same bucket, as when walks wake together
+          longint other = (row & ~longint'(127)) + $urandom_range(127);
+          if (other > last) other = row;
+          add_lf_pair(row, other, 0, 0);
+        end else if (row != primary) begin
+          lf_jobs.push_back(lf_job(row));
+        end
       end else begin
         longint s;
         longint x;
@@ -866,8 +1031,8 @@ module tb_occ;
   endtask
 
   task automatic drain(input string name);
-    while (step_jobs.size() > 0 || lf_jobs.size() > 0 || open_count > 0 || s_step_valid ||
-           s_lf_valid)
+    while (step_jobs.size() > 0 || lf_jobs.size() > 0 || lf_pair_jobs.size() > 0 || open_count > 0 ||
+           s_step_valid || s_lf_valid != 2'b00)
       @(negedge clk);
     repeat (20) @(negedge clk);
     if (busy) fail($sformatf("%s: busy after the last result", name));
@@ -918,6 +1083,11 @@ module tb_occ;
     wait (rst_n);
     @(negedge clk);
 
+    if (`OCC_LF_RATE != 0) begin
+      lf_rate();
+      finish_test();
+    end
+
     // Directed, PRIMARY inside a bucket
     add_directed();
     drain("directed, PRIMARY mid-bucket");
@@ -955,6 +1125,7 @@ module tb_occ;
     repeat (300 + $urandom_range(200)) @(negedge clk);
     step_jobs.delete();
     lf_jobs.delete();
+    lf_pair_jobs.delete();
     add_directed();
     first_cycle_jobs = 1'b1;
     reset_request = 4;
@@ -989,6 +1160,19 @@ module tb_occ;
       quick_responses = 1'b0;
     end
 
+    $display("LF: both lanes taken in one cycle %0d, in one bucket %0d, paired %0d (%0d with errors), not paired %0d",
+             count_lf_both_taken, count_lf_same_bucket, count_lf_paired, count_lf_pair_errors,
+             count_lf_pair_refused);
+    $display("LF lane credit exhausted in %0d and %0d cycles, LF lookups on both banks %0d",
+             count_lf_full[0], count_lf_full[1], count_lf_both_banks);
+    if (count_lf_both_taken == 0 || count_lf_same_bucket == 0 || count_lf_paired == 0 ||
+        count_lf_pair_errors == 0 || count_lf_both_banks == 0) begin
+      fail("a required LF case was never reached");
+    end
+    // With few walks a lane never holds all its credits or fills a crossing queue
+    if (CONTEXTS >= 64 && count_lf_pair_refused == 0) fail("no pair found the crossing queue full");
+    if (CONTEXTS >= 64 && (count_lf_full[0] == 0 || count_lf_full[1] == 0))
+      fail("an LF lane never used all its credits");
     $display("two-bucket %0d, same bank %0d, x-1 = -1 %0d, halves back-to-back %0d, far apart %0d",
              count_two, count_same_bank, count_low_none, count_back_to_back, count_far_apart);
     $display("both lanes in one cycle %0d, error responses %0d, LF %0d, counts across 2^32 %0d",
@@ -1003,12 +1187,43 @@ module tb_occ;
         count_same_cycle_lanes == 0 || count_errors == 0 || count_lf == 0 || count_low_none == 0) begin
       fail("a required case was never reached");
     end
+    finish_test();
+  end
+
+  task automatic finish_test();
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);
       $error("occ test failed");
     end
     $finish;
-  end
+  endtask
+
+  // LF steps offered on both lanes every cycle, both banks always ready and
+  // quick responses: the accept rate is measured while steps are offered
+  task automatic lf_rate();
+    longint first_cycle;
+    longint taken_before;
+    longint two_before;
+    real rate;
+    gap_percent = 0;
+    ready_percent = 100;
+    err_percent = 0;
+    lf_percent = 100;
+    pair_percent = 0;
+    quick_responses = 1'b1;
+    add_random(`OCC_RANDOM_JOBS);
+    first_cycle = cycle;
+    taken_before = lf_taken_total;
+    two_before = count_lf_both_taken;
+    while (lf_jobs.size() > 0) @(negedge clk);
+    rate = real'(lf_taken_total - taken_before) / real'(cycle - first_cycle);
+    $display("LF steps offered on both lanes: %0d taken in %0d cycles, %0.3f a cycle, two in %0d cycles",
+             lf_taken_total - taken_before, cycle - first_cycle, rate,
+             count_lf_both_taken - two_before);
+    drain("LF rate");
+    if (rate < 1.4) fail($sformatf("LF accept rate %0.3f a cycle, under 1.4", rate));
+    if (count_lf_both_taken == two_before) fail("never two LF steps taken in one cycle");
+  endtask
 
 endmodule

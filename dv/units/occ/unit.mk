@@ -1,5 +1,6 @@
 # Occurrence unit tests
-UNIT_TESTS += test-occ-512 test-occ-4 test-occ-512-macros test-occ-4-seed test-occ-512-long
+UNIT_TESTS += test-occ-512 test-occ-4 test-occ-512-macros test-occ-4-seed test-occ-512-long \
+	test-occ-lf-rate
 
 test-occ-512:
 	@$(call SIM_TEST,test-occ-512,dv/units/occ/occ.f,tb_occ,kn_occ,51)
@@ -15,3 +16,7 @@ test-occ-4-seed:
 
 test-occ-512-long:
 	@$(call SIM_TEST,test-occ-512-long,dv/units/occ/occ.f,tb_occ,kn_occ,55,$(call SIM_DEFINE,OCC_RANDOM_JOBS=60000))
+
+# LF steps on both lanes every cycle: at least 1.4 taken a cycle
+test-occ-lf-rate:
+	@$(call SIM_TEST,test-occ-lf-rate,dv/units/occ/occ.f,tb_occ,kn_occ,56,$(call SIM_DEFINE,OCC_LF_RATE=1) $(call SIM_DEFINE,OCC_RANDOM_JOBS=30000))

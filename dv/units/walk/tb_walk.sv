@@ -62,10 +62,10 @@ module tb_walk;
   logic                       s_loc_capped;
   logic [      `KN_LEN_W-1:0] s_loc_len;
   logic [  `KN_REC_IDX_W-1:0] s_loc_slot;
-  wire                        m_lf_valid;
-  logic                       m_lf_ready = 1'b0;
-  wire  [           ID_W-1:0] m_lf_walk;
-  wire  [      `KN_ROW_W-1:0] m_lf_row;
+  wire  [                1:0] m_lf_valid;
+  logic [                1:0] m_lf_ready = 2'b00;
+  wire  [         2*ID_W-1:0] m_lf_walk;
+  wire  [    2*`KN_ROW_W-1:0] m_lf_row;
   logic [                1:0] s_lfret_valid = 2'b00;
   logic [         2*ID_W-1:0] s_lfret_walk;
   logic [    2*`KN_ROW_W-1:0] s_lfret_row;
@@ -283,18 +283,25 @@ module tb_walk;
   int count_cap1 = 0;
   int count_cap1023 = 0;
   int count_lf = 0;
+  int count_lf_two = 0;
   int count_runaway = 0;
   int count_at_limit = 0;
   int most_walks = 0;
   longint busy_cycles = 0;
   longint full_cycles = 0;
   longint full_lf = 0;
+  longint both_cycles = 0;
+  longint both_lf = 0;
   int queued_run = 0;
+  int both_run = 0;
   int min_lf_rate = 0;
+  int min_both_rate = 0;
+  int min_busy_rate = 0;
   bit random_samples = 1'b0;
   int reset_at = 0;
   bit reset_done = 1'b0;
   int count_resets = 0;
+  int drop_ring_open = 0;
   int count_lost = 0;
 
   // Expected end of a walk, from the model's LF and the specification's rule
@@ -356,7 +363,8 @@ module tb_walk;
     item_t item;
     if (s < 1 || k < 0 || k + s > text_len + 1) return;
     item.epoch = $urandom_range(127);
-    item.ring = $urandom_range(15);
+    // In the phase of a drop, a quarter of the items belong to the dropped ring
+    item.ring = (shift == drop_shift && $urandom_range(3) == 0) ? DROP_RING : $urandom_range(15);
     item.read = $urandom_range(4095);
     item.k = k;
     item.s = s;
@@ -387,6 +395,7 @@ module tb_walk;
       walk_chain(position.row, position.status, position.sa);
       if (expected.exists(item.slot + j)) fail($sformatf("slot %0d used twice", item.slot + j));
       expected[item.slot+j] = position;
+      if (item.ring == DROP_RING) drop_ring_open++;
       positions_left++;
     end
   endfunction
@@ -502,7 +511,7 @@ module tb_walk;
     return $urandom_range(1, 5 * max_delay);
   endfunction
 
-  function automatic void take_lf(input int walk, input longint row);
+  function automatic void take_lf(input int lane, input int walk, input longint row);
     answer_t answer;
     if (walk >= WALKS) begin
       fail($sformatf("LF step for walk %0d", walk));
@@ -512,6 +521,7 @@ module tb_walk;
       fail($sformatf("LF step for walk %0d, which has a read outstanding", walk));
     end
     if (row == primary || row > text_len) fail($sformatf("LF step of row %0d", row));
+    if (walk % 2 != lane) fail($sformatf("LF step for walk %0d on lane %0d", walk, lane));
     lf_open[walk] = 1'b1;
     half_allowed[walk] = 1'b0;
     open_walks++;
@@ -572,6 +582,7 @@ module tb_walk;
     end
     position = expected[slot];
     expected.delete(slot);
+    if (position.ring == DROP_RING) drop_ring_open--;
     positions_left--;
     count_positions++;
     if (m_walk_epoch != position.epoch || m_walk_read != position.read ||
@@ -686,6 +697,8 @@ module tb_walk;
     void'($value$plusargs("item_gap=%d", item_gap_percent));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("min_lf_rate=%d", min_lf_rate));
+    void'($value$plusargs("min_both_rate=%d", min_both_rate));
+    void'($value$plusargs("min_busy_rate=%d", min_busy_rate));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("corrupt_lf=%d", corrupt_lf));
     void'($value$plusargs("step_limit=%d", step_limit_cut));
@@ -697,7 +710,7 @@ module tb_walk;
 
     if (!rst_n) begin
       // The first reset edge has not cleared the registers yet
-      if (reset_edges > 0 && (s_loc_ready || m_lf_valid || m_mem_valid || m_walk_valid || busy)) begin
+      if (reset_edges > 0 && (s_loc_ready || m_lf_valid != 2'b00 || m_mem_valid || m_walk_valid || busy)) begin
         fail("a handshake signal or busy is high in reset");
       end
       reset_edges++;
@@ -731,17 +744,33 @@ module tb_walk;
         s_loc_valid <= 1'b0;
         last_progress = cycle;
       end
-      if (m_lf_valid && m_lf_ready) take_lf(m_lf_walk, m_lf_row);
-      if (busy) busy_cycles++;
+      begin
+        automatic int issued = 0;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (m_lf_valid[lane] && m_lf_ready[lane]) begin
+            take_lf(lane, m_lf_walk[lane*ID_W+:ID_W], m_lf_row[lane*40+:40]);
+            issued++;
+          end
+        end
+        if (issued == 2) count_lf_two++;
 
-      // LF issue rate while the engine holds LF steps in its queues. Only this
-      // figure looks inside the engine, and no expected value does.
-      if (dut.lf_valid != 2'b00) queued_run++;
-      else queued_run = 0;
-      if (queued_run > 3) begin
-        full_cycles++;
-        if (m_lf_valid && m_lf_ready) full_lf++;
+        // LF issue rate while the engine holds LF steps in its queues, in
+        // either bank and in both. Only these figures look inside the engine,
+        // and no expected value does.
+        if (dut.lf_valid != 2'b00) queued_run++;
+        else queued_run = 0;
+        if (queued_run > 3) begin
+          full_cycles++;
+          full_lf += issued;
+        end
+        if (dut.lf_valid == 2'b11) both_run++;
+        else both_run = 0;
+        if (both_run > 3) begin
+          both_cycles++;
+          both_lf += issued;
+        end
       end
+      if (busy) busy_cycles++;
       if (m_mem_valid && m_mem_ready) take_read(m_mem_line, m_mem_tag);
       if (m_walk_valid && m_walk_ready) begin
         check_walk();
@@ -793,7 +822,7 @@ module tb_walk;
         end
       end
 
-      m_lf_ready   <= $urandom_range(99) < lf_ready_percent;
+      for (int lane = 0; lane < 2; lane++) m_lf_ready[lane] <= $urandom_range(99) < lf_ready_percent;
       m_mem_ready  <= $urandom_range(99) < mem_ready_percent;
       m_walk_ready <= $urandom_range(99) < walk_ready_percent;
 
@@ -815,6 +844,9 @@ module tb_walk;
                    real'(count_lf) / real'(busy_cycles));
           $display("cycles with LF steps queued %0d, LF steps per such cycle %0.3f", full_cycles,
                    (full_cycles > 0) ? real'(full_lf) / real'(full_cycles) : 0.0);
+          $display("cycles with LF steps queued in both banks %0d, LF steps per such cycle %0.3f",
+                   both_cycles, (both_cycles > 0) ? real'(both_lf) / real'(both_cycles) : 0.0);
+          $display("cycles with two LF steps issued %0d", count_lf_two);
           $display("reads outstanding at the end %0d", dut.walk_chk.open_count);
           $display("walks ended at the step limit %0d, ended OK with exactly that many steps %0d",
                    count_runaway, count_at_limit);
@@ -826,6 +858,14 @@ module tb_walk;
             fail($sformatf("LF issue rate below %0d per 1000 cycles with steps queued", min_lf_rate
                  ));
           end
+          if (min_both_rate > 0 && (both_cycles == 0 || both_lf * 1000 < min_both_rate * both_cycles)) begin
+            fail($sformatf("LF issue rate below %0d per 1000 cycles with steps queued in both banks",
+                           min_both_rate));
+          end
+          if (min_busy_rate > 0 && count_lf * 1000 < min_busy_rate * busy_cycles) begin
+            fail($sformatf("LF issue rate below %0d per 1000 busy cycles", min_busy_rate));
+          end
+          if (count_lf_two == 0) fail("the two LF lanes never issued in one cycle");
           if (count_both_lanes == 0) fail("the two LF lanes never answered in one cycle");
           if (count_straddle == 0) fail("no sample straddled a line");
           if (lf_error > 0 && count_lf_error == 0) fail("no LF error was injected");
@@ -856,9 +896,14 @@ module tb_walk;
         end
 
         // Ring drop in mid-walk
-        if (shift == drop_shift && !drop_done && cycle - phase_start >= drop_after) begin
+        // The drop waits for a walk of the ring to be in the engine, so that
+        // it lands in mid-walk however fast the engine drains the ring
+        if (shift == drop_shift && !drop_done && cycle - phase_start >= drop_after &&
+            drop_ring_open > 0) begin
           ring_drop[DROP_RING] <= 1'b1;
           drop_done = 1'b1;
+          $display("ring %0d dropped at cycle %0d of the phase with %0d of its positions open",
+                   DROP_RING, cycle - phase_start, drop_ring_open);
         end
 
         // Reset in mid-walk: everything handed over so far is lost
@@ -867,6 +912,7 @@ module tb_walk;
           count_resets++;
           count_lost = expected.size();
           expected.delete();
+          drop_ring_open = 0;
           positions_left = 0;
           answers[0].delete();
           answers[1].delete();

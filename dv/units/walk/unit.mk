@@ -4,7 +4,7 @@ WALK_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_
 WALK_SMALL := $(call SIM_DEFINE,WALK_WALKS=4)
 
 UNIT_TESTS += test-walk-basic test-walk-errors test-walk-small test-walk-full test-walk-drop \
-	test-walk-reset test-walk-samples test-walk-corrupt test-walk-limit
+	test-walk-reset test-walk-samples test-walk-corrupt test-walk-limit test-walk-lf-rate
 
 # Every sample shift, quotient edges, rows around PRIMARY and straddling samples
 test-walk-basic:
@@ -56,3 +56,11 @@ test-walk-corrupt:
 test-walk-limit:
 	@$(call SIM_TEST,test-walk-limit,$(WALK_FILES),tb_walk,kn_loc_walk,9,$(WALK_MODEL) +seed=9 \
 	  +shifts=38 +step_limit=12 +positions=8000 +lf_error=5)
+
+# Both LF lanes always ready and short answer delays, at s = 5: the two banks
+# issue two LF steps a cycle while both hold steps, and at least 1.4 a cycle
+# over every busy cycle
+test-walk-lf-rate:
+	@$(call SIM_TEST,test-walk-lf-rate,$(WALK_FILES),tb_walk,kn_loc_walk,10,$(WALK_MODEL) +seed=10 \
+	  +shifts=20 +positions=80000 +max_delay=24 +lf_ready=100 +mem_ready=100 +walk_ready=100 \
+	  +item_gap=0 +min_both_rate=1990 +min_busy_rate=1400)

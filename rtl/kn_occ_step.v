@@ -1,0 +1,322 @@
+// Step request side of the occurrence unit: positions, bucket lines and the issue queue
+`include "kn_defs.vh"
+
+// A step goes through three stages that find the rows x-1 and x+s-1, their
+// bucket lines and the sentinel term, then writes its lane's step table and
+// waits in an eight-entry issue queue whose head sits in registers. The stages
+// never stall: a step is taken only while the queue can hold every step in
+// flight, so the ready comes from a register.
+module kn_occ_step #(
+    parameter CONTEXTS = 512,
+    parameter ID_W     = $clog2(CONTEXTS)
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [       `KN_ROW_W-1:0] primary,
+    input  wire [      `KN_LINE_W-1:0] base_line,
+    // extension steps from the contexts
+    input  wire                        s_step_valid,
+    output wire                        s_step_ready,
+    input  wire [            ID_W-1:0] s_step_ctx,
+    input  wire                        s_step_dir,
+    input  wire [       `KN_SYM_W-1:0] s_step_sym,
+    input  wire [       `KN_IVL_W-1:0] s_step_ivl,
+    // step table write, to the lane of the context
+    output wire                        table_wen,
+    output wire [            ID_W-1:0] table_id,
+    output wire                        table_two,
+    output wire                        table_dir,
+    output wire [       `KN_SYM_W-1:0] table_sym,
+    output wire                        table_has0,
+    output wire                        table_primary0,
+    output wire [`KN_BUCKET_OFS_W-1:0] table_offset0,
+    output wire                        table_has1,
+    output wire                        table_primary1,
+    output wire [`KN_BUCKET_OFS_W-1:0] table_offset1,
+    output wire                        table_sent,
+    output wire [       `KN_ROW_W-1:0] table_other,
+    // queue head
+    output wire                        head_valid,
+    output wire [            ID_W-1:0] head_id,
+    output wire                        head_two,
+    output wire [      `KN_LINE_W-1:0] head_low_line,
+    output wire [      `KN_LINE_W-1:0] head_high_line,
+    input  wire                        head_pop
+);
+
+  localparam ROW_W = `KN_ROW_W;
+  localparam LINE_W = `KN_LINE_W;
+  localparam OFS_W = `KN_BUCKET_OFS_W;
+  localparam BUCKET_W = ROW_W - OFS_W;
+  localparam ISSUE_DEPTH = 8;
+  localparam ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
+  localparam [ISSUE_COUNT_W-1:0] ISSUE_LIMIT = ISSUE_DEPTH;
+
+  // Accept, with a credit for every step in flight ahead of the lookups
+  reg step_enable_reg;
+  reg accept_valid_reg;
+  reg [ID_W-1:0] accept_id_reg;
+  reg accept_dir_reg;
+  reg [1:0] accept_sym_reg;
+  reg [ROW_W-1:0] accept_x_reg;
+  reg [ROW_W-1:0] accept_other_reg;
+  reg [ROW_W-1:0] accept_size_reg;
+  reg accept_empty_reg;
+  reg [ISSUE_COUNT_W-1:0] step_queued_reg;
+
+  wire take_step = s_step_valid && s_step_ready;
+  wire [ISSUE_COUNT_W-1:0] step_queued_next = step_queued_reg +
+      {{(ISSUE_COUNT_W - 1) {1'b0}}, take_step} - {{(ISSUE_COUNT_W - 1) {1'b0}}, head_pop};
+
+  assign s_step_ready = step_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_enable_reg  <= 1'b0;
+      accept_valid_reg <= 1'b0;
+      step_queued_reg  <= {ISSUE_COUNT_W{1'b0}};
+    end else begin
+      step_enable_reg  <= (step_queued_next != ISSUE_LIMIT);
+      accept_valid_reg <= take_step;
+      step_queued_reg  <= step_queued_next;
+    end
+  end
+
+  // A forward step is the backward step of (l, k, s) by the complement symbol
+  always @(posedge clk) begin
+    if (take_step) begin
+      accept_id_reg <= s_step_ctx;
+      accept_dir_reg <= s_step_dir;
+      accept_sym_reg <= s_step_dir ? ~s_step_sym : s_step_sym;
+      accept_x_reg <= s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K];
+      accept_other_reg <= s_step_dir ? s_step_ivl[`KN_IVL_K] : s_step_ivl[`KN_IVL_L];
+      accept_size_reg <= s_step_ivl[`KN_IVL_S];
+      accept_empty_reg <= (s_step_ivl[`KN_IVL_S] == {ROW_W{1'b0}}) &&
+          ((s_step_dir ? s_step_ivl[`KN_IVL_L] : s_step_ivl[`KN_IVL_K]) == {ROW_W{1'b0}});
+    end
+  end
+
+  // Position: low halves of x-1, x+s-1, both lines and PRIMARY - x, with their carries
+  //
+  // Each 40-bit sum is split at bit 20, and the high half is finished one
+  // stage later from the registered carry, because a whole 40-bit carry chain
+  // does not fit in one cycle. A line is formed as (base << 7) + row in the
+  // same split adders instead of adding base to the bucket afterwards. The
+  // -1 of x+s-1 is added as all ones, so every operand stays unsigned.
+  localparam LO_W = ROW_W / 2;
+  localparam HI_W = ROW_W - LO_W;
+  localparam BASE_LO_W = LO_W - OFS_W;
+  localparam BASE_HI_W = LINE_W - BASE_LO_W;
+
+  wire [LO_W-1:0] x_low = accept_x_reg[LO_W-1:0];
+  wire [LO_W-1:0] size_low = accept_size_reg[LO_W-1:0];
+  wire [LO_W-1:0] primary_low = primary[LO_W-1:0];
+  wire [LO_W-1:0] base_low = {base_line[BASE_LO_W-1:0], {OFS_W{1'b0}}};
+  wire [LO_W-1:0] step_back_low = {LO_W{!accept_empty_reg}};
+  wire [LO_W-1:0] ones_low = {LO_W{1'b1}};
+
+  wire [LO_W:0] low_row_low = {1'b0, x_low} + {1'b0, ones_low};
+  wire [LO_W+1:0] high_row_low = {2'b00, x_low} + {2'b00, size_low} + {2'b00, step_back_low};
+  wire [LO_W+1:0] low_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, ones_low};
+  wire [ LO_W+1:0] high_line_low = {2'b00, base_low} + {2'b00, x_low} + {2'b00, size_low} +
+      {2'b00, step_back_low};
+  wire [LO_W:0] order_low = {1'b0, primary_low} - {1'b0, x_low};
+  wire [LO_W+1:0] distance_low = {2'b00, primary_low} - {2'b00, x_low} - {2'b00, size_low};
+
+  // The offset bits of a line sum repeat the row's, and the low bits of
+  // PRIMARY - x - s never decide its sign, so only the rest goes on.
+  wire unused_low_bits = &{1'b0, low_line_low[OFS_W-1:0], high_line_low[OFS_W-1:0], distance_low[LO_W-1:0]};
+
+  // The high halves of x + s and of their sums with the base line and
+  // PRIMARY do not wait for any carry, so they are formed beside the low
+  // halves and leave only the carries for the next stage.
+  wire [HI_W-1:0] primary_high = primary[ROW_W-1:LO_W];
+  wire [BASE_HI_W-1:0] base_high = base_line[LINE_W-1:BASE_LO_W];
+  wire [HI_W-1:0] accept_x_high = accept_x_reg[ROW_W-1:LO_W];
+  wire [HI_W:0] accept_x_size_high = {1'b0, accept_x_high} + {1'b0, accept_size_reg[ROW_W-1:LO_W]};
+
+  reg position_valid_reg;
+  reg [ID_W-1:0] position_id_reg;
+  reg position_dir_reg;
+  reg [1:0] position_sym_reg;
+  reg [ROW_W-1:0] position_other_reg;
+  reg [HI_W-1:0] position_x_reg;
+  reg [HI_W:0] position_x_size_reg;
+  reg [BASE_HI_W-1:0] position_base_x_reg;
+  reg [BASE_HI_W-1:0] position_base_x_size_reg;
+  reg [HI_W:0] position_primary_x_reg;
+  reg [HI_W+1:0] position_primary_x_size_reg;
+  reg position_empty_reg;
+  reg [LO_W:0] position_low_row_reg;
+  reg [LO_W+1:0] position_high_row_reg;
+  reg [LO_W+1:OFS_W] position_low_line_reg;
+  reg [LO_W+1:OFS_W] position_high_line_reg;
+  reg position_order_reg;
+  reg [1:0] position_distance_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) position_valid_reg <= 1'b0;
+    else position_valid_reg <= accept_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (accept_valid_reg) begin
+      position_id_reg             <= accept_id_reg;
+      position_dir_reg            <= accept_dir_reg;
+      position_sym_reg            <= accept_sym_reg;
+      position_other_reg          <= accept_other_reg;
+      position_x_reg              <= accept_x_high;
+      position_x_size_reg         <= accept_x_size_high;
+      position_base_x_reg         <= base_high + {1'b0, accept_x_high};
+      position_base_x_size_reg    <= base_high + accept_x_size_high;
+      position_primary_x_reg      <= {1'b0, primary_high} - {1'b0, accept_x_high};
+      position_primary_x_size_reg <= {2'b00, primary_high} - {1'b0, accept_x_size_high};
+      position_empty_reg          <= accept_empty_reg;
+      position_low_row_reg        <= low_row_low;
+      position_high_row_reg       <= high_row_low;
+      position_low_line_reg       <= low_line_low[LO_W+1:OFS_W];
+      position_high_line_reg      <= high_line_low[LO_W+1:OFS_W];
+      position_order_reg          <= order_low[LO_W];
+      position_distance_reg       <= distance_low[LO_W+1:LO_W];
+    end
+  end
+
+  // Bucket: high halves, and the sentinel term
+  wire [HI_W-1:0] x_high = position_x_reg;
+  wire step_back = !position_empty_reg;
+  wire [HI_W+1:0] distance_carry = {{HI_W{position_distance_reg[1]}}, position_distance_reg};
+
+  // The top bit is the carry of x + (2^40 - 1), so it is clear only for x = 0
+  wire [       HI_W:0] low_row_high = {1'b0, x_high} + {1'b0, {HI_W{1'b1}}} +
+      {{HI_W{1'b0}}, position_low_row_reg[LO_W]};
+  wire [     HI_W+1:0] high_row_high = {1'b0, position_x_size_reg} + {2'b00, {HI_W{step_back}}} +
+      {{HI_W{1'b0}}, position_high_row_reg[LO_W+1:LO_W]};
+  wire [BASE_HI_W-1:0] low_line_high = position_base_x_reg + {BASE_HI_W{1'b1}} +
+      {{(BASE_HI_W - 2) {1'b0}}, position_low_line_reg[LO_W+1:LO_W]};
+  wire [BASE_HI_W-1:0] high_line_high = position_base_x_size_reg + {BASE_HI_W{step_back}} +
+      {{(BASE_HI_W - 2) {1'b0}}, position_high_line_reg[LO_W+1:LO_W]};
+  wire [HI_W:0] order_high = position_primary_x_reg - {{HI_W{1'b0}}, position_order_reg};
+  wire [HI_W+1:0] distance_high = position_primary_x_size_reg + distance_carry;
+
+  // x+s-1 wraps past 2^40 only for rows outside any index. The line then
+  // takes bit 33 back, so it still equals base plus the wrapped bucket.
+  wire high_wrap = high_row_high[HI_W+1] || (high_row_high[HI_W] && !step_back);
+
+  reg bucket_valid_reg;
+  reg [ID_W-1:0] bucket_id_reg;
+  reg bucket_dir_reg;
+  reg [1:0] bucket_sym_reg;
+  reg [ROW_W-1:0] bucket_other_reg;
+  reg bucket_has_low_reg;
+  reg bucket_has_high_reg;
+  reg [ROW_W-1:0] bucket_low_reg;
+  reg [ROW_W-1:0] bucket_high_reg;
+  reg [LINE_W-1:0] bucket_low_line_reg;
+  reg [LINE_W-1:0] bucket_high_line_reg;
+  reg bucket_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) bucket_valid_reg <= 1'b0;
+    else bucket_valid_reg <= position_valid_reg;
+  end
+
+  // x-1 = -1 reads nothing. x+s-1 = -1 only for s = 0 at x = 0, which reads
+  // bucket 0 and counts nothing there.
+  always @(posedge clk) begin
+    if (position_valid_reg) begin
+      bucket_id_reg <= position_id_reg;
+      bucket_dir_reg <= position_dir_reg;
+      bucket_sym_reg <= position_sym_reg;
+      bucket_other_reg <= position_other_reg;
+      bucket_has_low_reg <= low_row_high[HI_W];
+      bucket_has_high_reg <= !position_empty_reg;
+      bucket_low_reg <= {low_row_high[HI_W-1:0], position_low_row_reg[LO_W-1:0]};
+      bucket_high_reg <= {high_row_high[HI_W-1:0], position_high_row_reg[LO_W-1:0]};
+      bucket_low_line_reg <= {low_line_high, position_low_line_reg[LO_W-1:OFS_W]};
+      bucket_high_line_reg <= {
+        high_line_high[BASE_HI_W-1] ^ high_wrap,
+        high_line_high[BASE_HI_W-2:0],
+        position_high_line_reg[LO_W-1:OFS_W]
+      };
+      bucket_sent_reg <= !order_high[HI_W] && distance_high[HI_W+1];
+    end
+  end
+
+  // Buckets, and the table entry
+  wire [BUCKET_W-1:0] primary_bucket = primary[ROW_W-1:OFS_W];
+  wire [BUCKET_W-1:0] low_bucket = bucket_low_reg[ROW_W-1:OFS_W];
+  wire [BUCKET_W-1:0] high_bucket = bucket_high_reg[ROW_W-1:OFS_W];
+  wire                has_low = bucket_has_low_reg;
+  wire                has_high = bucket_has_high_reg;
+  wire                two_buckets = has_low && (low_bucket != high_bucket);
+  wire                low_primary = has_low && (low_bucket == primary_bucket);
+  wire                high_primary = has_high && (high_bucket == primary_bucket);
+
+
+  assign table_wen = bucket_valid_reg;
+  assign table_id = bucket_id_reg;
+  assign table_two = two_buckets;
+  assign table_dir = bucket_dir_reg;
+  assign table_sym = bucket_sym_reg;
+  assign table_has0 = has_low;
+  assign table_primary0 = low_primary;
+  assign table_offset0 = bucket_low_reg[OFS_W-1:0];
+  assign table_has1 = has_high;
+  assign table_primary1 = high_primary;
+  assign table_offset1 = bucket_high_reg[OFS_W-1:0];
+  assign table_sent = bucket_sent_reg;
+  assign table_other = bucket_other_reg;
+
+  // Issue queue. The table is written as a step enters it, so the entry is
+  // in place before any of its lookups can return.
+  localparam ISSUE_W = ID_W + 1 + 2 * LINE_W;
+
+  wire               queue_valid;
+  wire               queue_pop;
+  wire [ISSUE_W-1:0] queue_data;
+  wire               queue_ready;
+  wire [ISSUE_COUNT_W-1:0] queue_count;
+
+  kn_fifo #(
+      .WIDTH(ISSUE_W),
+      .DEPTH(ISSUE_DEPTH)
+  ) u_issue_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(bucket_valid_reg),
+      .s_ready(queue_ready),
+      .s_data({bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg}),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data(queue_data),
+      .count(queue_count)
+  );
+
+  // The accept credit keeps the queue from filling, so its ready and count are not needed
+  wire unused_queue = &{1'b0, queue_ready, queue_count};
+
+  // Queue head, in registers to keep the queue's read select off the lookup ports
+  reg head_valid_reg;
+  reg [ID_W-1:0] head_id_reg;
+  reg head_two_reg;
+  reg [LINE_W-1:0] head_low_line_reg;
+  reg [LINE_W-1:0] head_high_line_reg;
+
+  assign queue_pop = queue_valid && (!head_valid_reg || head_pop);
+
+  always @(posedge clk) begin
+    if (!rst_n) head_valid_reg <= 1'b0;
+    else head_valid_reg <= queue_pop || (head_valid_reg && !head_pop);
+  end
+
+  always @(posedge clk) begin
+    if (queue_pop) {head_id_reg, head_two_reg, head_low_line_reg, head_high_line_reg} <= queue_data;
+  end
+
+  assign head_valid = head_valid_reg;
+  assign head_id = head_id_reg;
+  assign head_two = head_two_reg;
+  assign head_low_line = head_low_line_reg;
+  assign head_high_line = head_high_line_reg;
+
+endmodule
