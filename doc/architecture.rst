@@ -217,16 +217,57 @@ status (OK, MEM_ERROR on SLVERR in either half, FORMAT_ERROR on a line whose
 reserved bits are not zero). The arithmetic is in the specification's
 "Index arithmetic" section.
 
-Steps and LF requests each have their own three request stages, credit and
-eight-entry issue queue, so the unit can take one of each every cycle, and
-the two queue heads share the two cache banks: when both want one bank, a
-turn bit of that bank picks one, and a bank that was offered but not taken
-keeps its choice. The readies come from registers.
-
-An LF request names a walk and a row ``r`` (never PRIMARY; the walk engine
-ends the walk there). The unit reads the bucket of ``r`` and returns
+An LF request names a walk and a row ``r`` (never PRIMARY, because the walk
+engine ends the walk there). The unit reads the bucket of ``r`` and returns
 ``LF(r) = C(c) + occ(c, r)`` with ``c`` the symbol at ``r``, on lane
 ``walk[0]``.
+
+Steps and LF requests enter through separate request paths, and every stage
+behind them runs without stalls, so each ready comes from a register. A step
+(``kn_occ_step``) takes three stages to find both rows, their lines and the
+sentinel term, writes the step table of its lane and waits in an eight-entry
+issue queue. LF requests arrive on two lanes, lane ``b`` from walk bank
+``b``, and each lane (``kn_occ_lf``) can take one a cycle. An LF request takes
+three lighter stages to find its line, writes the LF table of response lane
+``b`` and waits in one of four eight-entry issue queues, picked by its lane
+and the cache bank of its line. A request for a busy bank therefore never
+holds up one for the other bank. Each request path has eight credits, held
+from the accept until the lookup leaves for the cache port.
+
+Each cache bank takes one lookup a cycle from three requesters: the head
+step, which offers its one or two lookups (two of one bank in turn), and the
+LF queue head of each lane for that bank. A round-robin pointer per bank
+picks one, and keeps its choice until the lookup is taken. The lookup then
+waits in a two-entry output buffer (a skid buffer) of its bank, which keeps
+the pick and the line select off the cache's port logic.
+
+Paired LF requests
+^^^^^^^^^^^^^^^^^^
+
+Walks woken by one fill often ask for rows of one bucket in the same cycle.
+When both lanes take an LF request in one cycle and both rows lie in one
+bucket, the two become one lookup, as the two positions of a search step do.
+The carrying lane's request takes both offsets, and the other request makes
+no lookup, so the cache sees one lookup with the carrier's slot. The
+carrier's response lane counts both positions and answers the carrier on its
+own lane. The partner's answer crosses to the other lane through a crossing
+queue of ``CROSS_DEPTH`` places (16), and leaves in the first cycle in which
+that lane has no answer of its own, because answers are never stalled. A
+pair is formed only while the crossing queue has a place for it, and the
+two requests otherwise go as separate lookups. A turn bit names the carrier
+and flips after each pair, so both response lanes carry about as many.
+The partner's credit comes back when the carrier's lookup is sent.
+
+For example, walks 6 and 9 offer rows 1,000 and 1,010 in one cycle. Both lie
+in bucket 7, at offsets 104 and 114. If the turn bit names lane 0, the
+lookup carries slot ``{1, 6, 1}`` and both offsets. Lane 0 answers walk 6
+with ``LF(1000)``, and ``LF(1010)`` for walk 9 crosses to lane 1.
+
+=================================================== ======== ====== =====================
+Figure                                              Measured Target Make target
+=================================================== ======== ====== =====================
+LF requests taken a cycle, two offered, banks ready 1.83     1.4    ``test-occ-lf-rate``
+=================================================== ======== ====== =====================
 
 Bucket cache (kn_ocache)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -445,8 +486,10 @@ slot.
 
 The ``WALKS`` slots (a power of two from 4 to 1,024, at most ``CONTEXTS``,
 because the walk number shares the requester-slot field of the cache) are
-split into two banks by walk bit 0, the lane on which ``kn_occ`` answers its
-LF steps. Each bank (``kn_loc_walk_bank``) takes one event a cycle: the LF
+split into two banks by walk bit 0. Elaboration fails on any other value. Bank
+``b`` owns LF lane ``b`` both ways: it issues its LF steps on lane ``b``
+straight from its LF queue, one a cycle, and takes the answers that
+``kn_occ`` returns on lane ``b``. Each bank (``kn_loc_walk_bank``) takes one event a cycle: the LF
 answer of its lane, which never waits, else a finished sample read, else a
 new walk. The event reads the slot, decides whether the walk reads its
 sample, takes another LF step or ends, and writes the slot back three
@@ -463,8 +506,18 @@ an LF step. A walk that has taken ``TEXT_LEN`` steps without ending can only
 be on a corrupt index and ends with FORMAT_ERROR. A walk of a dropped ring
 ends ABORTED at its next event, after the read it had outstanding has
 answered. Finished walks leave round-robin over the two banks' done queues.
-The engine issues one LF step a cycle whenever steps are queued
-(``make test-walk-full``).
+
+Because each bank issues one LF step a cycle whenever it holds one, the
+engine issues two a cycle while both banks hold steps. Its rate is limited
+by the bank's one event a cycle, which LF answers share with sample returns
+and new walks.
+
+======================================================== ======== ====== =====================
+Figure                                                   Measured Target Make target
+======================================================== ======== ====== =====================
+LF steps a cycle while both banks hold steps             2.000    1.4    ``test-walk-lf-rate``
+LF steps a busy cycle, answers within 24 cycles, s = 5   1.77     1.4    ``test-walk-lf-rate``
+======================================================== ======== ====== =====================
 
 Finished walks (cluster to contig stage)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

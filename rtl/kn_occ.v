@@ -179,7 +179,9 @@ module kn_occ #(
   // A bank has three requesters: the head step, which offers its one or two
   // lookups (two of one bank in turn), and the LF queue head of each lane for
   // this bank. A round-robin pointer per bank picks one. A bank that was
-  // offered and not taken keeps its choice, so the offer stays stable.
+  // offered and not taken keeps its choice, so the offer stays stable. The
+  // lookup then passes a skid buffer, because the pick and the line select
+  // behind it left too little of the cycle for the cache's port logic.
   reg step_low_done_reg;
   reg step_high_done_reg;
   reg [1:0] hold_reg;
@@ -194,7 +196,11 @@ module kn_occ #(
   wire [5:0] grant;
   wire [5:0] arb_grant;
   wire [1:0] contended;
-  wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
+  wire [1:0] lookup_valid;
+  wire [1:0] lookup_ready;
+  wire [1:0] lookup_taken = lookup_valid & lookup_ready;
+  wire [2*LINE_W-1:0] lookup_line;
+  wire [2*SLOT_W-1:0] lookup_slot;
 
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
@@ -222,17 +228,30 @@ module kn_occ #(
       assign step_grant[bank] = pick[0];
       assign lf_head_taken[bank] = lookup_taken[bank] && pick[1];
       assign lf_head_taken[2+bank] = lookup_taken[bank] && pick[2];
-      assign m_lk_valid[bank] = pick != 3'b000;
-      assign m_lk_line[bank*LINE_W+:LINE_W] =
+      assign lookup_valid[bank] = pick != 3'b000;
+      assign lookup_line[bank*LINE_W+:LINE_W] =
           pick[1] ? lf_head_line[bank*LINE_W+:LINE_W] :
           pick[2] ? lf_head_line[(2+bank)*LINE_W+:LINE_W] :
           (offer_low[bank] ? step_head_low_line : step_head_high_line);
-      assign m_lk_slot[bank*SLOT_W+:SLOT_W] =
+      assign lookup_slot[bank*SLOT_W+:SLOT_W] =
           pick[1] ? {1'b1, lf_head_walk[bank*ID_W+:ID_W], 1'b1} :
           pick[2] ? {1'b1, lf_head_walk[(2+bank)*ID_W+:ID_W], 1'b1} :
           {1'b0, step_head_id, !offer_low[bank]};
 
       wire unused_arb_index = &{1'b0, arb_index};
+
+      kn_skid #(
+          .WIDTH(LINE_W + SLOT_W)
+      ) u_lookup_skid (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(lookup_valid[bank]),
+          .s_ready(lookup_ready[bank]),
+          .s_data ({lookup_line[bank*LINE_W+:LINE_W], lookup_slot[bank*SLOT_W+:SLOT_W]}),
+          .m_valid(m_lk_valid[bank]),
+          .m_ready(m_lk_ready[bank]),
+          .m_data ({m_lk_line[bank*LINE_W+:LINE_W], m_lk_slot[bank*SLOT_W+:SLOT_W]})
+      );
     end
   endgenerate
 
@@ -254,7 +273,7 @@ module kn_occ #(
         step_low_done_reg  <= step_low_done_reg || low_sent;
         step_high_done_reg <= step_high_done_reg || high_sent;
       end
-      hold_reg <= m_lk_valid & ~m_lk_ready;
+      hold_reg <= lookup_valid & ~lookup_ready;
     end
   end
 

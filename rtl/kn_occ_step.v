@@ -142,7 +142,9 @@ module kn_occ_step #(
   reg [ROW_W-1:0] position_other_reg;
   reg [HI_W-1:0] position_x_reg;
   reg [HI_W:0] position_x_size_reg;
+  reg [BASE_HI_W-1:0] position_base_x_less_reg;
   reg [BASE_HI_W-1:0] position_base_x_reg;
+  reg [BASE_HI_W-1:0] position_base_x_more_reg;
   reg [BASE_HI_W-1:0] position_base_x_size_reg;
   reg [HI_W:0] position_primary_x_reg;
   reg [HI_W+1:0] position_primary_x_size_reg;
@@ -167,7 +169,9 @@ module kn_occ_step #(
       position_other_reg          <= accept_other_reg;
       position_x_reg              <= accept_x_high;
       position_x_size_reg         <= accept_x_size_high;
+      position_base_x_less_reg    <= base_high + {1'b0, accept_x_high} + {BASE_HI_W{1'b1}};
       position_base_x_reg         <= base_high + {1'b0, accept_x_high};
+      position_base_x_more_reg    <= base_high + {1'b0, accept_x_high} + {{(BASE_HI_W - 1) {1'b0}}, 1'b1};
       position_base_x_size_reg    <= base_high + accept_x_size_high;
       position_primary_x_reg      <= {1'b0, primary_high} - {1'b0, accept_x_high};
       position_primary_x_size_reg <= {2'b00, primary_high} - {1'b0, accept_x_size_high};
@@ -191,8 +195,11 @@ module kn_occ_step #(
       {{HI_W{1'b0}}, position_low_row_reg[LO_W]};
   wire [     HI_W+1:0] high_row_high = {1'b0, position_x_size_reg} + {2'b00, {HI_W{step_back}}} +
       {{HI_W{1'b0}}, position_high_row_reg[LO_W+1:LO_W]};
-  wire [BASE_HI_W-1:0] low_line_high = position_base_x_reg + {BASE_HI_W{1'b1}} +
-      {{(BASE_HI_W - 2) {1'b0}}, position_low_line_reg[LO_W+1:LO_W]};
+  // The low line sum carries 0 to 2 into base + x - 1, so its high half is
+  // picked from three sums made a stage early. A carry chain here missed the
+  // clock in the layout estimate.
+  wire [BASE_HI_W-1:0] low_line_high = position_low_line_reg[LO_W+1] ? position_base_x_more_reg :
+      (position_low_line_reg[LO_W] ? position_base_x_reg : position_base_x_less_reg);
   wire [BASE_HI_W-1:0] high_line_high = position_base_x_size_reg + {BASE_HI_W{step_back}} +
       {{(BASE_HI_W - 2) {1'b0}}, position_high_line_reg[LO_W+1:LO_W]};
   wire [HI_W:0] order_high = position_primary_x_reg - {{HI_W{1'b0}}, position_order_reg};

@@ -23,6 +23,12 @@ module kn_occ_chk #(
     input                          pair,
     input                          pair_carrier,
     input [2*$clog2(CONTEXTS)-1:0] pair_walk,
+    // queues that the credits keep from filling: crossing queues by
+    // destination lane, LF issue queues by 2 * lane + bank
+    input [                   1:0] cross_push,
+    input [                   1:0] cross_ready,
+    input [                   3:0] lf_queue_push,
+    input [                   3:0] lf_queue_ready,
     input [                   1:0] m_lk_valid,
     input [                   1:0] m_lk_ready,
     input [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -331,6 +337,17 @@ module kn_occ_chk #(
     else $error("kn_occ_chk: LF fields unknown on lane %0d", lane);
   end
 
+  // Credits keep every crossing and LF issue queue from refusing an entry
+  for (genvar lane = 0; lane < 2; lane++) begin : g_cross
+    assert property (@(posedge clk) disable iff (!rst_n) cross_push[lane] |-> cross_ready[lane])
+    else $error("kn_occ_chk: crossing queue of lane %0d full", lane);
+  end
+
+  for (genvar queue = 0; queue < 4; queue++) begin : g_lf_queue
+    assert property (@(posedge clk) disable iff (!rst_n) lf_queue_push[queue] |-> lf_queue_ready[queue])
+    else $error("kn_occ_chk: LF issue queue %0d full", queue);
+  end
+
   // Busy while anything is open
   assert property (@(posedge clk) disable iff (!rst_n) busy == (open_count != 0))
   else $error("kn_occ_chk: busy %0d with %0d steps open", busy, open_count);
@@ -362,6 +379,17 @@ bind kn_occ kn_occ_chk #(
     .pair        (u_lf.pair),
     .pair_carrier(u_lf.carrier),
     .pair_walk   (u_lf.accept_walk_reg),
+    .cross_push  ({cross_valid[0], cross_valid[1]}),
+    .cross_ready ({g_cross[1].queue_ready, g_cross[0].queue_ready}),
+    .lf_queue_push({
+      u_lf.g_queue[3].push, u_lf.g_queue[2].push, u_lf.g_queue[1].push, u_lf.g_queue[0].push
+    }),
+    .lf_queue_ready({
+      u_lf.g_queue[3].queue_ready,
+      u_lf.g_queue[2].queue_ready,
+      u_lf.g_queue[1].queue_ready,
+      u_lf.g_queue[0].queue_ready
+    }),
     .m_lk_valid  (m_lk_valid),
     .m_lk_ready  (m_lk_ready),
     .m_lk_line   (m_lk_line),

@@ -25,6 +25,10 @@ module tb_occ;
   localparam longint WATCHDOG_CYCLES = 20000;
   // Requests of one kind that the unit holds until their lookups are sent
   localparam int CREDITS = 8;
+  // A credit comes back as the lookup enters the two-entry output buffer of
+  // its bank, before the cache takes it, so up to four lookups of a kind can
+  // wait there with their credits back
+  localparam int BUFFERED = 4;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -292,7 +296,8 @@ module tb_occ;
   int pair_percent = 20;
   bit quick_responses = 1'b0;
 
-  // Credit model: requests taken whose lookups are not all sent, by kind.
+  // Credit model: requests taken whose lookups are not all taken by the
+  // cache, by kind.
   // An LF step paired with the other lane's step in one bucket gives its
   // credit back when the other step's lookup is sent, and the testbench
   // learns that it was paired only from its answer, so each LF lane keeps a
@@ -711,13 +716,14 @@ module tb_occ;
 
       // Each ready must be high exactly while its kind has a free credit
       if (credit_known) begin
-        if (s_step_ready !== (pending[0] < CREDITS)) begin
+        if ((pending[0] < CREDITS && s_step_ready !== 1'b1) ||
+            (pending[0] >= CREDITS + BUFFERED && s_step_ready !== 1'b0)) begin
           fail($sformatf("step ready %0b with %0d steps waiting to issue", s_step_ready, pending[0]
                ));
         end
         for (int lane = 0; lane < 2; lane++) begin
           if ((lf_high[lane] < CREDITS && s_lf_ready[lane] !== 1'b1) ||
-              (lf_low[lane] >= CREDITS && s_lf_ready[lane] !== 1'b0)) begin
+              (lf_low[lane] >= CREDITS + BUFFERED && s_lf_ready[lane] !== 1'b0)) begin
             fail($sformatf("LF ready %0b on lane %0d with %0d to %0d LF steps waiting to issue",
                            s_lf_ready[lane], lane, lf_low[lane], lf_high[lane]));
           end
