@@ -271,36 +271,22 @@ module kn_loc_walk #(
   localparam OUT_W = `KN_EPOCH_W + `KN_READ_IDX_W + `KN_REC_IDX_W + `KN_LOC_COUNT_W + `KN_LEN_W +
       ROW_W + STATUS_W;
 
-  wire [1:0] done_grant;
-  wire done_grant_index;
   wire out_ready;
-  wire done_offer = |done_valid;
   wire [OUT_W-1:0] done_pick;
   wire [OUT_W-1:0] out_data;
 
-  reg done_hold_reg;
-  reg done_held_reg;
-  wire done_bank = done_hold_reg ? done_held_reg : done_grant_index;
+  // The banks take turns at the output buffer. The turn is a register, so
+  // the queue pops do not wait on a pick, and a bank with nothing to send
+  // passes its turn on the next cycle. An offer that is not taken keeps the
+  // turn, so it stays stable.
+  reg done_bank_reg;
+  wire done_bank = done_bank_reg;
+  wire done_offer = done_valid[done_bank_reg];
 
   always @(posedge clk) begin
-    if (!rst_n) done_hold_reg <= 1'b0;
-    else done_hold_reg <= done_offer && !out_ready;
+    if (!rst_n) done_bank_reg <= 1'b0;
+    else if (!done_offer || out_ready) done_bank_reg <= !done_bank_reg;
   end
-
-  always @(posedge clk) begin
-    done_held_reg <= done_bank;
-  end
-
-  kn_rr_arb #(
-      .N(2)
-  ) u_done_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (done_valid),
-      .grant      (done_grant),
-      .grant_index(done_grant_index),
-      .advance    (done_offer && out_ready && (done_bank == done_grant_index))
-  );
 
   assign done_ready = {done_bank, !done_bank} & {2{out_ready}};
   assign done_pick = done_bank ? {
@@ -337,7 +323,7 @@ module kn_loc_walk #(
   assign {m_walk_epoch, m_walk_read, m_walk_slot, m_walk_occ, m_walk_len, m_walk_sa, m_walk_status} =
       out_data;
 
-  wire unused_lf_walk = &{1'b0, unused_walk_high, done_grant};
+  wire unused_lf_walk = &{1'b0, unused_walk_high};
 
   assign busy = expand_busy || (|bank_busy) || sample_busy || (|m_lf_valid) || m_walk_valid;
 

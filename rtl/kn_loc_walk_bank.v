@@ -287,6 +287,10 @@ module kn_loc_walk_bank #(
   wire [LOW_W:0] sum_low = {1'b0, steps[LOW_W-1:0]} + {1'b0, addend[LOW_W-1:0]} +
       {{LOW_W{1'b0}}, e2_answer_reg};
 
+  // The high half is summed both ways here and picked by the low carry in
+  // E3, because a carry chain there ran straight into the done queue.
+  wire [HIGH_W-1:0] sum_high_plain = steps[ROW_W-1:LOW_W] + addend[ROW_W-1:LOW_W];
+
   reg e3_valid_reg;
   reg e3_write_reg;
   reg e3_finish_reg;
@@ -297,8 +301,8 @@ module kn_loc_walk_bank #(
   reg [INFO_W-1:0] e3_info_reg;
   reg [STATUS_W-1:0] e3_status_reg;
   reg [LOW_W:0] e3_sum_low_reg;
-  reg [HIGH_W-1:0] e3_steps_high_reg;
-  reg [HIGH_W-1:0] e3_addend_high_reg;
+  reg [HIGH_W-1:0] e3_sum_high_reg;
+  reg [HIGH_W-1:0] e3_sum_high_carry_reg;
 
   always @(posedge clk) begin
     if (!rst_n) e3_valid_reg <= 1'b0;
@@ -315,13 +319,12 @@ module kn_loc_walk_bank #(
     e3_info_reg        <= info;
     e3_status_reg      <= status;
     e3_sum_low_reg     <= sum_low;
-    e3_steps_high_reg  <= steps[ROW_W-1:LOW_W];
-    e3_addend_high_reg <= addend[ROW_W-1:LOW_W];
+    e3_sum_high_reg    <= sum_high_plain;
+    e3_sum_high_carry_reg <= sum_high_plain + {{(HIGH_W - 1) {1'b0}}, 1'b1};
   end
 
   // E3: finish the sum, write the slot back and queue what comes next
-  wire [HIGH_W-1:0] sum_high = e3_steps_high_reg + e3_addend_high_reg +
-      {{(HIGH_W - 1) {1'b0}}, e3_sum_low_reg[LOW_W]};
+  wire [HIGH_W-1:0] sum_high = e3_sum_low_reg[LOW_W] ? e3_sum_high_carry_reg : e3_sum_high_reg;
   wire [ROW_W-1:0] sum = {sum_high, e3_sum_low_reg[LOW_W-1:0]};
   wire [ROW_W-1:0] sa = (e3_status_reg == `KN_ST_OK) ? sum : {ROW_W{1'b0}};
 
