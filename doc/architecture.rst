@@ -486,12 +486,12 @@ slot.
 
 The ``WALKS`` slots (a power of two from 4 to 1,024, at most ``CONTEXTS``,
 because the walk number shares the requester-slot field of the cache) are
-split into two banks by walk bit 0. Elaboration fails on any other value. Bank
-``b`` owns LF lane ``b`` both ways: it issues its LF steps on lane ``b``
+split into two banks by walk bit 0. Elaboration fails on any other value.
+Bank ``b`` owns LF lane ``b`` both ways: it issues its LF steps on lane ``b``
 straight from its LF queue, one a cycle, and takes the answers that
-``kn_occ`` returns on lane ``b``. Each bank (``kn_loc_walk_bank``) takes one event a cycle: the LF
-answer of its lane, which never waits, else a finished sample read, else a
-new walk. The event reads the slot, decides whether the walk reads its
+``kn_occ`` returns on lane ``b``. Each bank (``kn_loc_walk_bank``) takes one
+event a cycle: the LF answer of its lane, which never waits, else a finished
+sample read, else a new walk. The event reads the slot, decides whether the walk reads its
 sample, takes another LF step or ends, and writes the slot back three
 cycles later. A walk has one event in flight, so no forwarding is needed,
 and every queue of a bank holds at most one entry per slot, so none can
@@ -505,7 +505,11 @@ ends with SA equal to its step count, and any other row asks ``kn_occ`` for
 an LF step. A walk that has taken ``TEXT_LEN`` steps without ending can only
 be on a corrupt index and ends with FORMAT_ERROR. A walk of a dropped ring
 ends ABORTED at its next event, after the read it had outstanding has
-answered. Finished walks leave round-robin over the two banks' done queues.
+answered. Finished walks leave through one output buffer, at which the two
+banks' done queues take turns by a register, so the queue pops never wait on
+a pick. A bank with nothing to send passes its turn on the next cycle, which
+leaves half a walk a cycle to each bank, far above the rate at which walks
+finish.
 
 Because each bank issues one LF step a cycle whenever it holds one, the
 engine issues two a cycle while both banks hold steps. Its rate is limited

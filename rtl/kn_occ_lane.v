@@ -240,7 +240,9 @@ module kn_occ_lane #(
       .clk  (clk),
       .wen  (lf_table_wen),
       .waddr(lf_table_waddr),
-      .wdata({lf_table_pair, lf_table_partner, lf_table_partner_offset, lf_table_primary, lf_table_offset}),
+      .wdata({
+        lf_table_pair, lf_table_partner, lf_table_partner_offset, lf_table_primary, lf_table_offset
+      }),
       .ren  (s_rsp_valid && rsp_walk),
       .raddr(table_raddr),
       .rdata(lf_entry)

@@ -23,6 +23,7 @@ module kn_occ_chk #(
     input                          pair,
     input                          pair_carrier,
     input [2*$clog2(CONTEXTS)-1:0] pair_walk,
+    input [       2*`KN_ROW_W-1:0] pair_row,
     // queues that the credits keep from filling: crossing queues by
     // destination lane, LF issue queues by 2 * lane + bank
     input [                   1:0] cross_push,
@@ -229,7 +230,8 @@ module kn_occ_chk #(
   // A pair joins two open LF steps of both lanes, neither looked up yet
   assert property (@(posedge clk) disable iff (!rst_n) pair |-> open[carrier_key] &&
       open[partner_key] && !issued[carrier_key][1] && !issued[partner_key][1] &&
-      carrier_key[0] == pair_carrier && partner_key[0] != pair_carrier)
+      carrier_key[0] == pair_carrier && partner_key[0] != pair_carrier &&
+      pair_row[ROW_W-1:`KN_BUCKET_OFS_W] == pair_row[2*ROW_W-1:ROW_W+`KN_BUCKET_OFS_W])
   else $error("kn_occ_chk: pair of walks %0h and %0h", carrier_key, partner_key);
 
   kn_hs_chk #(
@@ -379,6 +381,7 @@ bind kn_occ kn_occ_chk #(
     .pair        (u_lf.pair),
     .pair_carrier(u_lf.carrier),
     .pair_walk   (u_lf.accept_walk_reg),
+    .pair_row    (u_lf.accept_row_reg),
     .cross_push  ({cross_valid[0], cross_valid[1]}),
     .cross_ready ({g_cross[1].queue_ready, g_cross[0].queue_ready}),
     .lf_queue_push({
