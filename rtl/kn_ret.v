@@ -67,6 +67,7 @@ module kn_ret #(
     output wire [                 CLUSTERS-1:0] m_loc_capped,
     output wire [       CLUSTERS*`KN_LEN_W-1:0] m_loc_len,
     output wire [   CLUSTERS*`KN_REC_IDX_W-1:0] m_loc_slot,
+    input  wire [                 CLUSTERS-1:0] walk_done,
     // position records from the contig stage
     input  wire                                 s_pos_valid,
     output wire                                 s_pos_ready,
@@ -108,7 +109,12 @@ module kn_ret #(
   localparam REC_DEPTH = 8;
   localparam POS_DEPTH = 8;
   localparam CPL_DEPTH = 4;
-  localparam LOC_DEPTH = 5;
+  localparam LOC_DEPTH = 8;
+  localparam CLUSTER_LOC_DEPTH = 3;
+  localparam OUTSTANDING_W = 20;
+  localparam LOC_W = `KN_EPOCH_W + RW + `KN_READ_IDX_W + 2 * `KN_ROW_W + `KN_LOC_COUNT_W + 1 +
+      `KN_LEN_W + REC_W;
+  localparam LOC_COUNT_LO = `KN_LEN_W + 1 + REC_W;
   localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
   localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
 
@@ -318,6 +324,9 @@ module kn_ret #(
   wire [       `KN_STATUS_W-1:0] place_event_status;
   wire [       EPOCHS*REC_W-1:0] epoch_records;
   wire                           place_busy;
+  wire                           work_valid;
+  wire [                LOC_W-1:0] work;
+  wire [$clog2(LOC_DEPTH+1)-1:0] work_queued;
 
   kn_ret_place #(
       .CLUSTERS (CLUSTERS),
@@ -327,7 +336,8 @@ module kn_ret #(
       .SOURCES  (SOURCES),
       .SUM_DEPTH(SUM_DEPTH),
       .REC_DEPTH(REC_DEPTH),
-      .LOC_DEPTH(LOC_DEPTH)
+      .LOC_DEPTH(LOC_DEPTH),
+      .LOC_W    (LOC_W)
   ) place (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -358,17 +368,9 @@ module kn_ret #(
       .s_rec_epoch  (s_rec_epoch),
       .s_rec_data   (s_rec_data),
       .s_rec_ctx    (s_rec_ctx),
-      .m_loc_valid  (m_loc_valid),
-      .m_loc_ready  (m_loc_ready),
-      .m_loc_epoch  (m_loc_epoch),
-      .m_loc_ring   (m_loc_ring),
-      .m_loc_read   (m_loc_read),
-      .m_loc_k      (m_loc_k),
-      .m_loc_s      (m_loc_s),
-      .m_loc_count  (m_loc_count),
-      .m_loc_capped (m_loc_capped),
-      .m_loc_len    (m_loc_len),
-      .m_loc_slot   (m_loc_slot),
+      .m_loc_valid  (work_valid),
+      .m_loc_work   (work),
+      .loc_queued   (work_queued),
       .m_sum_valid  (sum_valid),
       .m_sum_addr   (sum_addr),
       .m_sum_upper  (sum_upper),
@@ -386,6 +388,49 @@ module kn_ret #(
       .event_status (place_event_status),
       .busy         (place_busy)
   );
+
+  // Locate work to the cluster with the fewest walks outstanding
+  wire [        CLUSTERS*LOC_W-1:0] cluster_work;
+  wire [CLUSTERS*OUTSTANDING_W-1:0] outstanding;
+  wire                              locate_busy;
+
+  kn_ret_loc #(
+      .CLUSTERS     (CLUSTERS),
+      .WORK_W       (LOC_W),
+      .COUNT_LO     (LOC_COUNT_LO),
+      .SHARED_DEPTH (LOC_DEPTH),
+      .CLUSTER_DEPTH(CLUSTER_LOC_DEPTH),
+      .OUTSTANDING_W(OUTSTANDING_W)
+  ) locate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (work_valid),
+      .s_work     (work),
+      .queued     (work_queued),
+      .walk_done  (walk_done),
+      .m_valid    (m_loc_valid),
+      .m_ready    (m_loc_ready),
+      .m_work     (cluster_work),
+      .outstanding(outstanding),
+      .busy       (locate_busy)
+  );
+
+  genvar c;
+  generate
+    for (c = 0; c < CLUSTERS; c = c + 1) begin : g_work_out
+      assign {
+        m_loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W],
+        m_loc_ring[c*RW+:RW],
+        m_loc_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W],
+        m_loc_k[c*`KN_ROW_W+:`KN_ROW_W],
+        m_loc_s[c*`KN_ROW_W+:`KN_ROW_W],
+        m_loc_count[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W],
+        m_loc_capped[c],
+        m_loc_len[c*`KN_LEN_W+:`KN_LEN_W],
+        m_loc_slot[c*REC_W+:REC_W]
+      } = cluster_work[c*LOC_W+:LOC_W];
+    end
+  endgenerate
 
   // Position records
   wire                           pos_valid;
@@ -685,7 +730,8 @@ module kn_ret #(
   always @(posedge clk) begin
     if (!rst_n) busy_reg <= 1'b0;
     else
-      busy_reg <= (|ring_open) || setup_busy || place_busy || pos_busy || cpl_busy || out_busy ||
+      busy_reg <= (|ring_open) || setup_busy || place_busy || locate_busy || pos_busy || cpl_busy ||
+          out_busy ||
           (|report_waiting_reg) || rerr_valid_reg || taken;
   end
 
@@ -693,6 +739,6 @@ module kn_ret #(
 
   // The setup ring repeats the allocation's; low result-size bits are zero
   wire unused_bits = |{s_ep_ring, ep1_res_size_reg[4:0], retire_ring, issued, cpl_fire,
-      issue_ring, s_ack_epoch};
+      issue_ring, s_ack_epoch, outstanding};
 
 endmodule

@@ -7,9 +7,9 @@
 // stream, and a table per context of every cluster counts what the read got
 // (SMEM records written, positions reserved, a failed reservation); the
 // read's summary takes those counts and clears the entry. Each written locate
-// record also becomes a locate work item. A record is selected only when its
-// cluster's locate work queue has room for it and for every record of that
-// cluster already in stages A to C, so the pipeline itself never stalls.
+// record also becomes a locate work item. A record is selected only when the
+// locate work queue has room for it and for every record already in stages A
+// to C, so the pipeline itself never stalls.
 `include "kn_defs.vh"
 
 module kn_ret_place #(
@@ -20,7 +20,8 @@ module kn_ret_place #(
     parameter SOURCES   = CLUSTERS + 1,
     parameter SUM_DEPTH = 8,
     parameter REC_DEPTH = 8,
-    parameter LOC_DEPTH = 4
+    parameter LOC_DEPTH = 8,
+    parameter LOC_W     = 150
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -54,18 +55,10 @@ module kn_ret_place #(
     input  wire [     CLUSTERS*`KN_EPOCH_W-1:0] s_rec_epoch,
     input  wire [    CLUSTERS*`KN_RECORD_W-1:0] s_rec_data,
     input  wire [CLUSTERS*$clog2(CONTEXTS)-1:0] s_rec_ctx,
-    // locate work, one stream per cluster
-    output wire [                 CLUSTERS-1:0] m_loc_valid,
-    input  wire [                 CLUSTERS-1:0] m_loc_ready,
-    output wire [     CLUSTERS*`KN_EPOCH_W-1:0] m_loc_epoch,
-    output wire [      CLUSTERS*`KN_RING_W-1:0] m_loc_ring,
-    output wire [  CLUSTERS*`KN_READ_IDX_W-1:0] m_loc_read,
-    output wire [       CLUSTERS*`KN_ROW_W-1:0] m_loc_k,
-    output wire [       CLUSTERS*`KN_ROW_W-1:0] m_loc_s,
-    output wire [ CLUSTERS*`KN_LOC_COUNT_W-1:0] m_loc_count,
-    output wire [                 CLUSTERS-1:0] m_loc_capped,
-    output wire [       CLUSTERS*`KN_LEN_W-1:0] m_loc_len,
-    output wire [   CLUSTERS*`KN_REC_IDX_W-1:0] m_loc_slot,
+    // locate work, in record order
+    output wire                                 m_loc_valid,
+    output wire [                    LOC_W-1:0] m_loc_work,
+    input  wire [      $clog2(LOC_DEPTH+1)-1:0] loc_queued,
     // writes
     output wire                                 m_sum_valid,
     output wire [          `KN_HOST_ADDR_W-1:0] m_sum_addr,
@@ -101,12 +94,9 @@ module kn_ret_place #(
   localparam ENTRY_W = 1 + COUNTS_W;
   localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
   localparam AREA_W = `KN_JOB_W + 2 * ADDR_W;
-  localparam LOC_W = `KN_EPOCH_W + RW + `KN_READ_IDX_W + 2 * `KN_ROW_W + `KN_LOC_COUNT_W + 1 +
-      `KN_LEN_W + REC_W;
   localparam SUM_QW = $clog2(SUM_DEPTH + 1);
   localparam REC_QW = $clog2(REC_DEPTH + 1);
   localparam LOC_QW = $clog2(LOC_DEPTH + 1);
-  localparam LOC_FIFO_QW = $clog2(LOC_DEPTH);
 
   // Summary fields as carried in the item data
   localparam SUM_FLAGS_LO = `KN_SUM_PAYLOAD_W;
@@ -131,11 +121,9 @@ module kn_ret_place #(
   // Stage valids, declared here for the space counts
   reg                 a_valid_reg;
   reg                 a_rec_reg;
-  reg  [    CL_W-1:0] a_cluster_reg;
   reg                 b_valid_reg;
   reg                 b_rec_reg;
   reg  [      EW-1:0] b_epoch_reg;
-  reg  [    CL_W-1:0] b_cluster_reg;
   reg                 c_valid_reg;
   reg  [      EW-1:0] c_room_epoch_reg;
   reg  [   REC_W-1:0] c_left_reg;
@@ -145,7 +133,6 @@ module kn_ret_place #(
   reg                 c_sum_valid_reg;
   reg                 c_rec_valid_reg;
   reg                 c_loc_valid_reg;
-  reg  [    CL_W-1:0] c_cluster_reg;
 
   wire                a_sum = a_valid_reg && !a_rec_reg;
   wire                a_rec = a_valid_reg && a_rec_reg;
@@ -157,7 +144,7 @@ module kn_ret_place #(
   // the cycle's pop, so a set bit is never optimistic for the next cycle.
   reg                 sum_open_reg;
   reg                 rec_open_reg;
-  reg  [CLUSTERS-1:0] loc_space_reg;
+  reg                 loc_space_reg;
 
   // Input slots, one item for each source. A slot takes a new item in the
   // cycle its item is selected, so a source can still send one a cycle, and
@@ -168,6 +155,7 @@ module kn_ret_place #(
   reg                   accept_reg;
   reg  [  CLUSTERS-1:0] rec_full_reg;
   reg  [  CLUSTERS-1:0] rec_first_reg;
+  reg  [  CLUSTERS-1:0] rec_work_reg;
   reg  [   SOURCES-1:0] sum_full_reg;
   reg  [REC_SLOT_W-1:0] rec_slot_reg  [0:CLUSTERS-1];
   reg  [SUM_SLOT_W-1:0] sum_slot_reg  [ 0:SOURCES-1];
@@ -198,6 +186,8 @@ module kn_ret_place #(
     for (slot = 0; slot < CLUSTERS; slot = slot + 1) begin : g_rec_slot
       always @(posedge clk) begin
         if (rec_load[slot]) begin
+          rec_work_reg[slot] <= locate_reg[s_rec_epoch[slot*`KN_EPOCH_W+:EW]] &&
+              (s_rec_data[slot*`KN_RECORD_W+176+:SMEMS_W] != {SMEMS_W{1'b0}});
           rec_slot_reg[slot] <= {
             s_rec_ctx[slot*CTX_W+:CTX_W],
             s_rec_epoch[slot*`KN_EPOCH_W+:`KN_EPOCH_W],
@@ -222,7 +212,9 @@ module kn_ret_place #(
     end
   endgenerate
 
-  // Selection: one item from the slots. Nothing is taken while an epoch is
+  // Selection: one item from the slots. A locate record with positions also
+  // needs room in the locate work queue; whether it is one was found as its
+  // slot was loaded, which is never in the two cycles after its epoch's setup. Nothing is taken while an epoch is
   // being set up, because its area row and room land two cycles after the
   // setup. An item of the epoch in the cycle of its setup itself is ruled
   // out by the read decoder, which dispatches a batch's reads only after
@@ -232,8 +224,8 @@ module kn_ret_place #(
   // must find the entry cleared.
   wire [CLUSTERS-1:0] rec_behind = sum_full_reg[CLUSTERS-1:0] & ~rec_first_reg;
   wire [CLUSTERS-1:0] sum_behind = rec_full_reg & rec_first_reg;
-  wire [CLUSTERS-1:0] rec_request = rec_full_reg & ~rec_behind & loc_space_reg &
-      {CLUSTERS{rec_open_reg}};
+  wire [CLUSTERS-1:0] rec_request = rec_full_reg & ~rec_behind & {CLUSTERS{rec_open_reg}} &
+      (~rec_work_reg | {CLUSTERS{loc_space_reg}});
   wire [SOURCES-1:0] sum_open = {
     {(SOURCES - CLUSTERS) {sum_open_reg}}, {CLUSTERS{sum_open_reg}} & ~sum_behind
   };
@@ -254,6 +246,7 @@ module kn_ret_place #(
 
   wire                       select_fire = |request;
   wire                       select_rec = |grant[CLUSTERS-1:0];
+  wire                       select_work = |(grant[CLUSTERS-1:0] & rec_work_reg);
   wire                       select_sum = |grant[REQUESTERS-1:CLUSTERS];
 
   // The item is chosen by the grant's index, so that the ready outputs do
@@ -317,9 +310,19 @@ module kn_ret_place #(
   reg [TABLE_AW-1:0] a_row_reg;
   reg [`KN_RECORD_W-1:0] a_data_reg;
 
+  reg a_work_reg;
+  reg b_work_reg;
+
   always @(posedge clk) begin
-    if (!rst_n) a_valid_reg <= 1'b0;
-    else a_valid_reg <= select_fire;
+    if (!rst_n) begin
+      a_valid_reg <= 1'b0;
+      a_work_reg  <= 1'b0;
+      b_work_reg  <= 1'b0;
+    end else begin
+      a_valid_reg <= select_fire;
+      a_work_reg  <= select_work;
+      b_work_reg  <= a_work_reg;
+    end
   end
 
   always @(posedge clk) begin
@@ -331,37 +334,26 @@ module kn_ret_place #(
       a_after_c_reg   <= b_rec && (b_epoch_reg == select_epoch[EW-1:0]);
       a_epoch_hot_reg <= EPOCH_ONE << select_epoch[EW-1:0];
       a_epoch_reg     <= select_epoch[EW-1:0];
-      a_cluster_reg   <= select_cluster;
       a_row_reg       <= {select_cluster, select_ctx};
       a_data_reg      <= select_data;
     end
   end
 
   // Space counts for the next cycle
-  reg [CLUSTERS-1:0] loc_space_next;
-  wire [CLUSTERS*LOC_QW-1:0] loc_queued;
   wire [SUM_QW:0] sum_ahead = {1'b0, sum_queued} + a_sum + b_sum + c_sum_valid_reg + select_sum;
   wire [REC_QW:0] rec_ahead = {1'b0, rec_queued} + a_rec + b_rec + c_rec_valid_reg + select_rec;
-  integer cluster;
-
-  always @* begin
-    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
-      loc_space_next[cluster] = ({1'b0, loc_queued[cluster*LOC_QW+:LOC_QW]} +
-          (a_rec && (a_cluster_reg == cluster[CL_W-1:0])) +
-          (b_rec && (b_cluster_reg == cluster[CL_W-1:0])) +
-          (c_loc_valid_reg && (c_cluster_reg == cluster[CL_W-1:0])) + grant[cluster]) < LOC_DEPTH;
-    end
-  end
+  wire [LOC_QW:0] loc_ahead = {1'b0, loc_queued} + a_work_reg + b_work_reg + c_loc_valid_reg +
+      select_work;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sum_open_reg  <= 1'b0;
       rec_open_reg  <= 1'b0;
-      loc_space_reg <= {CLUSTERS{1'b0}};
+      loc_space_reg <= 1'b0;
     end else begin
       sum_open_reg  <= open_next && (sum_ahead < SUM_DEPTH);
       rec_open_reg  <= open_next && (rec_ahead < REC_DEPTH);
-      loc_space_reg <= loc_space_next;
+      loc_space_reg <= loc_ahead < LOC_DEPTH;
     end
   end
 
@@ -483,7 +475,6 @@ module kn_ret_place #(
       b_used_reg          <= a_behind_reg ? (b_write ? b_taken : b_used_reg) : a_used;
       b_failed_read_reg   <= failed_reg[a_row_reg];
       b_epoch_reg         <= a_epoch_reg;
-      b_cluster_reg       <= a_cluster_reg;
       b_row_reg           <= a_row_reg;
       b_ahead_c_reg       <= b_valid_reg && b_table_reg && (b_row_reg == a_row_reg);
       b_ahead_last_reg    <= c_valid_reg && c_table_reg && (c_row_reg == a_row_reg);
@@ -620,7 +611,6 @@ module kn_ret_place #(
       c_failed_reg <= b_rec_reg && (b_failed || b_overflow);
       c_row_reg <= b_row_reg;
       c_epoch_reg <= b_epoch_reg;
-      c_cluster_reg <= b_cluster_reg;
       c_start_reg <= b_start[ADDR_W-1:16];
       c_offset_reg <= b_offset[31:16];
       c_low_reg <= b_low;
@@ -698,72 +688,8 @@ module kn_ret_place #(
     c_first
   };
 
-  // Locate work queues. Each ends in a register, so the outputs come from
-  // flops; the count the space check sees takes both.
-  genvar c;
-  generate
-    for (c = 0; c < CLUSTERS; c = c + 1) begin : g_loc_queue
-      wire                   push_ready;
-      wire                   queue_valid;
-      wire                   queue_ready;
-      wire [      LOC_W-1:0] queue_work;
-      wire [LOC_FIFO_QW-1:0] queue_count;
-      wire [     LOC_QW-1:0] queue_count_wide;
-      reg                    head_valid_reg;
-      reg  [      LOC_W-1:0] head_work_reg;
-
-      kn_fifo #(
-          .WIDTH(LOC_W),
-          .DEPTH(LOC_DEPTH - 1)
-      ) loc_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(c_loc_valid_reg && (c_cluster_reg == c)),
-          .s_ready(push_ready),
-          .s_data (c_work),
-          .m_valid(queue_valid),
-          .m_ready(queue_ready),
-          .m_data (queue_work),
-          .count  (queue_count)
-      );
-
-      assign queue_ready = !head_valid_reg || m_loc_ready[c];
-
-      always @(posedge clk) begin
-        if (!rst_n) head_valid_reg <= 1'b0;
-        else if (queue_ready) head_valid_reg <= queue_valid;
-      end
-
-      always @(posedge clk) begin
-        if (queue_ready && queue_valid) head_work_reg <= queue_work;
-      end
-
-      assign m_loc_valid[c] = head_valid_reg;
-      if (LOC_QW > LOC_FIFO_QW) begin : g_pad
-        assign queue_count_wide = {{(LOC_QW - LOC_FIFO_QW) {1'b0}}, queue_count};
-      end else begin : g_same
-        assign queue_count_wide = queue_count;
-      end
-
-      assign loc_queued[c*LOC_QW+:LOC_QW] = queue_count_wide +
-          {{(LOC_QW - 1) {1'b0}}, head_valid_reg};
-
-      assign {
-        m_loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W],
-        m_loc_ring[c*RW+:RW],
-        m_loc_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W],
-        m_loc_k[c*`KN_ROW_W+:`KN_ROW_W],
-        m_loc_s[c*`KN_ROW_W+:`KN_ROW_W],
-        m_loc_count[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W],
-        m_loc_capped[c],
-        m_loc_len[c*`KN_LEN_W+:`KN_LEN_W],
-        m_loc_slot[c*REC_W+:REC_W]
-      } = head_work_reg;
-
-      // Pushes are gated by the space count above
-      wire unused_ready = push_ready;
-    end
-  endgenerate
+  assign m_loc_valid = c_loc_valid_reg;
+  assign m_loc_work  = c_work;
 
   // Busy has its own register for the stages, so that the output does not
   // load their valids. Full slots count as busy.
@@ -774,7 +700,7 @@ module kn_ret_place #(
     else busy_reg <= select_fire || a_valid_reg || b_valid_reg;
   end
 
-  assign busy = busy_reg || (|rec_full_reg) || (|sum_full_reg) || (|m_loc_valid);
+  assign busy = busy_reg || (|rec_full_reg) || (|sum_full_reg);
 
   // Record bits the work item does not carry; the epoch port is wider than EW
   wire unused_bits = |{grant_index, select_epoch, c_length, c_data_reg[`KN_SREC_READ]};

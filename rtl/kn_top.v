@@ -717,6 +717,7 @@ module kn_top #(
       .m_loc_capped (loc_capped),
       .m_loc_len    (loc_len),
       .m_loc_slot   (loc_slot),
+      .walk_done    (src_walk_valid & src_walk_ready),
       .s_pos_valid  (pos_valid),
       .s_pos_ready  (pos_ready),
       .s_pos_epoch  (pos_epoch),

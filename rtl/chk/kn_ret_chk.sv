@@ -123,15 +123,14 @@ module kn_ret_chk #(
 
 endmodule
 
-// Context table against a shadow copy, queue space, setup order, locate work
+// Context table against a shadow copy, queue space and setup order
 module kn_ret_place_chk #(
-    parameter CLUSTERS  = 4,
     parameter TABLE_AW  = 11,
     parameter ENTRY_W   = 44,
     parameter EW        = 7,
     parameter SUM_DEPTH = 8,
     parameter REC_DEPTH = 8,
-    parameter LOC_DEPTH = 4
+    parameter LOC_DEPTH = 8
 ) (
     input                                    clk,
     input                                    rst_n,
@@ -157,24 +156,8 @@ module kn_ret_place_chk #(
     input                                    rec_push,
     input [         $clog2(REC_DEPTH+1)-1:0] rec_queued,
     input                                    loc_push,
-    input [                            31:0] loc_cluster,
-    input [CLUSTERS*$clog2(LOC_DEPTH+1)-1:0] loc_queued,
-    input [                    CLUSTERS-1:0] m_loc_valid,
-    input [                    CLUSTERS-1:0] m_loc_ready,
-    input [        CLUSTERS*`KN_EPOCH_W-1:0] m_loc_epoch,
-    input [         CLUSTERS*`KN_RING_W-1:0] m_loc_ring,
-    input [     CLUSTERS*`KN_READ_IDX_W-1:0] m_loc_read,
-    input [          CLUSTERS*`KN_ROW_W-1:0] m_loc_k,
-    input [          CLUSTERS*`KN_ROW_W-1:0] m_loc_s,
-    input [    CLUSTERS*`KN_LOC_COUNT_W-1:0] m_loc_count,
-    input [                    CLUSTERS-1:0] m_loc_capped,
-    input [          CLUSTERS*`KN_LEN_W-1:0] m_loc_len,
-    input [      CLUSTERS*`KN_REC_IDX_W-1:0] m_loc_slot
+    input [         $clog2(LOC_DEPTH+1)-1:0] loc_queued
 );
-
-  localparam QW = $clog2(LOC_DEPTH + 1);
-  localparam LOC_W = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + 2 * `KN_ROW_W +
-      `KN_LOC_COUNT_W + 1 + `KN_LEN_W + `KN_REC_IDX_W;
 
   // The failed bit seen in stage B equals the last one written before it; a
   // write in the same cycle comes first, because stage B forwards it. The
@@ -237,35 +220,54 @@ module kn_ret_place_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_queued < REC_DEPTH)
   else $error("kn_ret_place_chk: record pushed into a full queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   loc_push |-> loc_queued[loc_cluster*QW+:QW] < LOC_DEPTH)
-  else
-    $error("kn_ret_place_chk: locate work pushed into the full queue of cluster %0d", loc_cluster);
-
-  for (genvar c = 0; c < CLUSTERS; c++) begin : g_loc
-    kn_hs_chk #(
-        .WIDTH(LOC_W)
-    ) locate_work (
-        .clk(clk),
-        .rst_n(rst_n),
-        .valid(m_loc_valid[c]),
-        .ready(m_loc_ready[c]),
-        .data({
-          m_loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W],
-          m_loc_ring[c*`KN_RING_W+:`KN_RING_W],
-          m_loc_read[c*`KN_READ_IDX_W+:`KN_READ_IDX_W],
-          m_loc_k[c*`KN_ROW_W+:`KN_ROW_W],
-          m_loc_s[c*`KN_ROW_W+:`KN_ROW_W],
-          m_loc_count[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W],
-          m_loc_capped[c],
-          m_loc_len[c*`KN_LEN_W+:`KN_LEN_W],
-          m_loc_slot[c*`KN_REC_IDX_W+:`KN_REC_IDX_W]
-        })
-    );
-  end
-
+  assert property (@(posedge clk) disable iff (!rst_n) loc_push |-> loc_queued < LOC_DEPTH)
+  else $error("kn_ret_place_chk: locate work pushed into a full queue");
 endmodule
 
+// Locate work balance: outstanding counts stay in range, pushes find room,
+// and every cluster's stream keeps its offer
+module kn_ret_loc_chk #(
+    parameter CLUSTERS      = 4,
+    parameter WORK_W        = 150,
+    parameter OUTSTANDING_W = 20
+) (
+    input                              clk,
+    input                              rst_n,
+    input [              CLUSTERS-1:0] hand,
+    input [              CLUSTERS-1:0] room,
+    input [              CLUSTERS-1:0] done,
+    input [       `KN_LOC_COUNT_W-1:0] head_count,
+    input [CLUSTERS*OUTSTANDING_W-1:0] outstanding,
+    input [              CLUSTERS-1:0] m_valid,
+    input [              CLUSTERS-1:0] m_ready,
+    input [       CLUSTERS*WORK_W-1:0] m_work
+);
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
+    wire [OUTSTANDING_W-1:0] count = outstanding[c*OUTSTANDING_W+:OUTSTANDING_W];
+    // A finished walk never takes a count below zero
+    assert property (@(posedge clk) disable iff (!rst_n) done[c] |-> count != '0)
+    else $error("kn_ret_loc_chk: cluster %0d finished a walk with none outstanding", c);
+    // A handoff never wraps the count
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     hand[c] |-> ({1'b0, count} + head_count) < (1 << OUTSTANDING_W))
+    else $error("kn_ret_loc_chk: cluster %0d outstanding count overflows", c);
+    // Work goes only to a queue with room, and has at least one walk
+    assert property (@(posedge clk) disable iff (!rst_n) hand[c] |-> room[c] && head_count != 0)
+    else $error("kn_ret_loc_chk: cluster %0d handed work without room or walks", c);
+    kn_hs_chk #(
+        .WIDTH(WORK_W)
+    ) locate_work (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(m_valid[c]),
+        .ready(m_ready[c]),
+        .data (m_work[c*WORK_W+:WORK_W])
+    );
+  end
+  // One cluster at most takes the head
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hand))
+  else $error("kn_ret_loc_chk: locate work handed to two clusters");
+endmodule
 // Position channel: the sender holds its offer, the write queue has room
 module kn_ret_pos_chk #(
     parameter POS_DEPTH = 8
@@ -295,7 +297,6 @@ module kn_ret_pos_chk #(
 endmodule
 
 bind kn_ret_place kn_ret_place_chk #(
-    .CLUSTERS (CLUSTERS),
     .TABLE_AW (TABLE_AW),
     .ENTRY_W  (ENTRY_W),
     .EW       (EW),
@@ -327,19 +328,7 @@ bind kn_ret_place kn_ret_place_chk #(
     .rec_push       (m_rec_valid),
     .rec_queued     (rec_queued),
     .loc_push       (c_loc_valid_reg),
-    .loc_cluster    ({{(32 - CL_W) {1'b0}}, c_cluster_reg}),
-    .loc_queued     (loc_queued),
-    .m_loc_valid    (m_loc_valid),
-    .m_loc_ready    (m_loc_ready),
-    .m_loc_epoch    (m_loc_epoch),
-    .m_loc_ring     (m_loc_ring),
-    .m_loc_read     (m_loc_read),
-    .m_loc_k        (m_loc_k),
-    .m_loc_s        (m_loc_s),
-    .m_loc_count    (m_loc_count),
-    .m_loc_capped   (m_loc_capped),
-    .m_loc_len      (m_loc_len),
-    .m_loc_slot     (m_loc_slot)
+    .loc_queued     (loc_queued)
 );
 
 bind kn_ret_pos kn_ret_pos_chk #(
@@ -352,4 +341,20 @@ bind kn_ret_pos kn_ret_pos_chk #(
     .s_pos_payload({s_pos_epoch, s_pos_slot, s_pos_data}),
     .pos_push     (m_pos_valid),
     .pos_queued   (pos_queued)
+);
+bind kn_ret_loc kn_ret_loc_chk #(
+    .CLUSTERS     (CLUSTERS),
+    .WORK_W       (WORK_W),
+    .OUTSTANDING_W(OUTSTANDING_W)
+) loc_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .hand       (hand),
+    .room       (room),
+    .done       (done_reg),
+    .head_count (head_count),
+    .outstanding(outstanding),
+    .m_valid    (m_valid),
+    .m_ready    (m_ready),
+    .m_work     (m_work)
 );

@@ -9,12 +9,16 @@
 `define TB_CONTEXTS 4
 `endif
 
+`ifndef TB_CLUSTERS
+`define TB_CLUSTERS 2
+`endif
+
 module tb_ret;
 
   localparam EPOCHS = `TB_EPOCHS;
   localparam CONTEXTS = `TB_CONTEXTS;
   localparam CTX_W = $clog2(CONTEXTS);
-  localparam CLUSTERS = 2;
+  localparam CLUSTERS = `TB_CLUSTERS;
   localparam SOURCES = CLUSTERS + 1;
   localparam BATCHES = (EPOCHS < 12) ? EPOCHS : 12;
 
@@ -90,6 +94,7 @@ module tb_ret;
   wire [CLUSTERS-1:0] loc_capped;
   wire [CLUSTERS*9-1:0] loc_len;
   wire [CLUSTERS*27-1:0] loc_slot;
+  logic [CLUSTERS-1:0] walk_done = '0;
   logic pos_valid = 0;
   wire pos_ready;
   logic [6:0] pos_epoch;
@@ -170,6 +175,7 @@ module tb_ret;
       .m_loc_capped (loc_capped),
       .m_loc_len    (loc_len),
       .m_loc_slot   (loc_slot),
+      .walk_done    (walk_done),
       .s_pos_valid  (pos_valid),
       .s_pos_ready  (pos_ready),
       .s_pos_epoch  (pos_epoch),
@@ -573,10 +579,12 @@ module tb_ret;
     logic [8:0] len;
     logic [26:0] slot;
   } work_t;
+  work_t work_pending[$];
   work_t work_expected[CLUSTERS][$];
 
   typedef struct {
     int batch;
+    int cluster;
     logic [6:0] epoch;
     logic [26:0] slot;
     logic [255:0] data;
@@ -597,6 +605,72 @@ module tb_ret;
   int clear_then_record = 0;
   longint last_record_cycle[CLUSTERS][CONTEXTS];
   longint last_summary_cycle[CLUSTERS][CONTEXTS];
+
+  // Locate work balance against a model of the walks outstanding per
+  // cluster. Each item handed out must go to a cluster with the fewest, the
+  // first such at or after the cluster past the last one chosen, and the
+  // counts must match in every cycle. A finished walk reaches the count a
+  // cycle after its pulse.
+  localparam WORK_COUNT_LO = 37;
+  int model_outstanding[CLUSTERS];
+  logic [CLUSTERS-1:0] model_done_last = '0;
+  int model_next = 0;
+  int handed_fewest = 0;
+  int handed_tied = 0;
+  int handed_while_full = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (model_outstanding[c]) model_outstanding[c] = 0;
+      model_done_last = '0;
+      model_next = 0;
+    end else begin
+      automatic int least = model_outstanding[0];
+      automatic int tied = 0;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (dut.locate.outstanding[c*20+:20] != 20'(model_outstanding[c]))
+          check($sformatf("cluster %0d walks outstanding", c), dut.locate.outstanding[c*20+:20],
+                model_outstanding[c]);
+        if (model_outstanding[c] < least) least = model_outstanding[c];
+      end
+      foreach (model_outstanding[c]) if (model_outstanding[c] == least) tied++;
+      if (dut.locate.head_take) begin
+        automatic int chosen = -1;
+        automatic int expected = -1;
+        automatic int found = -1;
+        automatic logic [149:0] head = dut.locate.head_work;
+        for (int c = 0; c < CLUSTERS; c++) if (dut.locate.hand[c]) chosen = c;
+        for (int k = 0; k < CLUSTERS; k++)
+          if (expected < 0 && model_outstanding[(model_next + k) % CLUSTERS] == least)
+            expected = (model_next + k) % CLUSTERS;
+        check("locate work handed to the cluster with the fewest walks", chosen, expected);
+        if (tied > 1) handed_tied++;
+        else handed_fewest++;
+        for (int c = 0; c < CLUSTERS; c++)
+          if (c != chosen && !dut.locate.room[c]) begin
+            handed_while_full++;
+            break;
+          end
+        foreach (work_pending[i])
+          if (found < 0 && work_pending[i].epoch == head[149:143] && work_pending[i].slot == head[26:0])
+            found = i;
+        if (found < 0) begin
+          errors++;
+          $display("ERROR locate work for epoch %0d slot %0d not expected (cycle %0d)",
+                   head[149:143], head[26:0], cycle);
+        end else if (chosen >= 0) begin
+          work_expected[chosen].push_back(work_pending[found]);
+          work_pending.delete(found);
+        end
+        if (chosen >= 0) begin
+          model_next = (chosen + 1) % CLUSTERS;
+          model_outstanding[chosen] += int'(head[WORK_COUNT_LO+:10]);
+        end
+      end
+      foreach (model_outstanding[c]) model_outstanding[c] -= int'(model_done_last[c]);
+      model_done_last = walk_done;
+    end
+  end
 
   // Reference placement of one record as it is taken
   task automatic place_record(input int cluster, input record_t item);
@@ -629,9 +703,27 @@ module tb_ret;
       work.capped = item.data[194];
       work.len = 9'(item.data[175:160] - item.data[159:144]);
       work.slot = 27'(entry.slot + 1);
-      work_expected[cluster].push_back(work);
+      work_pending.push_back(work);
     end
   endtask
+
+  // Records are placed in the order the pipeline selects them, which among
+  // clusters need not be the order they were taken in
+  record_t in_slot[CLUSTERS][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (in_slot[c]) in_slot[c].delete();
+    end else if (dut.place.select_fire) begin
+      for (int c = 0; c < CLUSTERS; c++)
+        if (dut.place.grant[c]) begin
+          if (in_slot[c].size() == 0) begin
+            errors++;
+            $display("ERROR cluster %0d record selected from an empty slot (cycle %0d)", c, cycle);
+          end else place_record(c, in_slot[c].pop_front());
+        end
+    end
+  end
 
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
     initial begin
@@ -645,7 +737,7 @@ module tb_ret;
           if (last_record_cycle[c][item.ctx] == cycle - 1) back_to_back_records++;
           if (last_summary_cycle[c][item.ctx] == cycle - 1) clear_then_record++;
           last_record_cycle[c][item.ctx] = cycle;
-          place_record(c, item);
+          in_slot[c].push_back(item);
           rec_valid[c] <= 1'b0;
         end
         if (sum_valid[c] && sum_ready[c]) begin
@@ -707,6 +799,7 @@ module tb_ret;
             for (int j = 0; j < int'(w.count); j++) begin
               automatic walk_t walk;
               walk.batch = w.batch;
+              walk.cluster = c;
               walk.epoch = w.epoch;
               walk.slot = 27'(w.slot + j);
               walk.data = {
@@ -767,8 +860,10 @@ module tb_ret;
   initial begin
     forever begin
       @(posedge clk);
+      walk_done <= '0;
       if (rst_n && pos_valid && pos_ready) begin
         automatic position_t p;
+        walk_done[walks[0].cluster] <= 1'b1;
         p.batch = walks[0].batch;
         p.slot = walks[0].slot;
         p.data = walks[0].data;
@@ -893,7 +988,12 @@ module tb_ret;
 
   // Records are taken before the summary of their read, as a cluster sends them
   task automatic wait_records;
-    while (rec_queue[0].size() != 0 || rec_queue[1].size() != 0 || rec_valid != 0) @(posedge clk);
+    bit queued = 1;
+    while (queued) begin
+      queued = (rec_valid != 0);
+      foreach (rec_queue[c]) if (rec_queue[c].size() != 0) queued = 1;
+      if (queued) @(posedge clk);
+    end
   endtask
 
   task automatic wait_summaries;
@@ -1263,6 +1363,7 @@ module tb_ret;
     foreach (sum_queue[s]) sum_queue[s].delete();
     foreach (rec_queue[c]) rec_queue[c].delete();
     foreach (work_expected[c]) work_expected[c].delete();
+    work_pending.delete();
     walks.delete();
     forget_contexts();
     sum_valid = '0;
@@ -1409,9 +1510,15 @@ module tb_ret;
 
   task automatic wait_work;
     int waited = 0;
-    while ((work_expected[0].size() != 0 || work_expected[1].size() != 0) && waited < 5000) begin
-      @(posedge clk);
-      waited++;
+    bit open = 1;
+    while (open && waited < 5000) begin
+      open = (work_pending.size() != 0);
+      foreach (work_expected[c]) if (work_expected[c].size() != 0) open = 1;
+      foreach (in_slot[c]) if (in_slot[c].size() != 0) open = 1;
+      if (open) begin
+        @(posedge clk);
+        waited++;
+      end
     end
     check("locate work taken", waited < 5000, 1'b1);
   endtask
@@ -1678,27 +1785,85 @@ module tb_ret;
     pulse_clear(15);
   endtask
 
-  // Cluster 0's walk engine takes no work for 10,000 cycles. Its records wait
-  // in its own input slot, and cluster 1 and the read decoder must still get
-  // one item placed every cycle.
+  // Walks of a finished phase are all back, so every count is zero again
+  task automatic wait_counts_zero;
+    int waited = 0;
+    bit open = 1;
+    while (open && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+      open = (walk_done != 0) || pos_valid || (walks.size() != 0);
+      for (int c = 0; c < CLUSTERS; c++) if (dut.locate.outstanding[c*20+:20] != 0) open = 1;
+    end
+    check("walks outstanding back to zero", open, 1'b0);
+  endtask
+
+  // Bursts of locate records of 1 to 6 positions from every cluster, with
+  // walks finishing at random. The model above checks every handoff. Each
+  // burst starts with every count at zero, so its first handoffs are ties.
+  task automatic phase_balance;
+    int batch;
+    int fewest_before = handed_fewest;
+    int tied_before = handed_tied;
+    int completions_before = completions[14];
+    $display("phase: locate work to the cluster with the fewest walks");
+    cfg_cpl_size[14] = 3;
+    auto_consume[14] = 1;
+    allocate(14, batch, 4, `KN_JOB_LOCATE, 1000);
+    setup(batch);
+    walk_delay = 200;
+    for (int burst = 0; burst < 10; burst++) begin
+      wait_counts_zero();
+      for (int k = 0; k < 12; k++) begin
+        automatic int read = $urandom_range(0, 3);
+        post_record(batch, read % CLUSTERS, 0, read, $urandom_range(1, 6));
+      end
+      wait_records();
+      wait_work();
+      wait_walks();
+    end
+    for (int r = 0; r < 4; r++) post_summary(batch, r, `KN_ST_OK);
+    wait_until_quiet();
+    walk_delay = 60;
+    check("ring 14 completions", completions[14], completions_before + 1);
+    check_area(batch);
+    $display("handoffs in this phase: %0d by the fewest walks, %0d among ties",
+             handed_fewest - fewest_before, handed_tied - tied_before);
+    check("handoffs by the fewest walks", (handed_fewest - fewest_before) >= 20, 1'b1);
+    check("handoffs among ties", (handed_tied - tied_before) >= 10, 1'b1);
+    wait_counts_zero();
+  endtask
+
+  // Cluster 0's walk engine takes no work and no walk finishes. Work goes to
+  // the clusters in turn until cluster 0's queue is full and it is still
+  // chosen, so the shared queue fills and the next locate records wait. The
+  // turn starts where the last phase left it, hence CLUSTERS spare records. For 10,000 cycles the other sources must still get one
+  // item placed every cycle. Then the other clusters' walks finish, their
+  // counts fall below cluster 0's, and the waiting work goes to them while
+  // cluster 0's queue stays full.
+  localparam WORK_CAPACITY = 8 + 3 * CLUSTERS;
+
   task automatic phase_locate_hold;
     int held_batch, smem_batch, count_batch[3];
     int window = 10000;
+    int records = WORK_CAPACITY + CLUSTERS + 2;
     int ring0_before = completions[0];
     int ring1_before = completions[1];
     int ring12_before = completions[12];
     int placed_items = 0;
     int held_grants = 0;
     int waited = 0;
+    int full_before;
+    int positions_before;
     bit fed = 0;
-    $display("phase: one cluster's locate work held off");
+    $display("phase: one cluster's locate work queue full");
     for (int q = 0; q < 2; q++) begin
       cfg_cpl_size[q] = 3;
       auto_consume[q] = 1;
     end
     cfg_cpl_size[12] = 3;
     auto_consume[12] = 1;
-    allocate(12, held_batch, 1, `KN_JOB_LOCATE, 32);
+    allocate(12, held_batch, 1, `KN_JOB_LOCATE, 3 * records);
     setup(held_batch);
     allocate(1, smem_batch, 4000, `KN_JOB_SMEM, 4000);
     next_area += 64'h10_0000;
@@ -1707,19 +1872,23 @@ module tb_ret;
       allocate(0, count_batch[i], 4000, `KN_JOB_COUNT);
       setup(count_batch[i]);
     end
+    wait_counts_zero();
     gap_percent = 0;
     write_ready_percent = 100;
     loc_ready_percent = 100;
     walk_delay = 10;
     loc_hold[0] = 1'b1;
+    hold_walks = 1;
 
-    // Cluster 0: five records fill its locate work queue, the sixth waits
-    for (int k = 0; k < 8; k++) post_record(held_batch, 0, 0, 0, 2);
-    while (!(dut.place.rec_full_reg[0] && !dut.place.loc_space_reg[0]) && waited < 1000) begin
+    for (int k = 0; k < records; k++) post_record(held_batch, 0, 0, 0, 2);
+    while (!(dut.place.rec_full_reg[0] && !dut.place.loc_space_reg) && waited < 1000) begin
       @(posedge clk);
       waited++;
     end
-    check("cluster 0 record held in its slot", waited < 1000, 1'b1);
+    check("locate record held in its slot", waited < 1000, 1'b1);
+    check("cluster 0 queue full", dut.locate.room[0], 1'b0);
+    check("cluster 0 chosen while full", dut.locate.head_valid && dut.locate.choice[0] &&
+          !dut.locate.head_take, 1'b1);
 
     // Cluster 1 and the read decoder send without gaps
     for (int i = 0; i < 3; i++)
@@ -1738,14 +1907,33 @@ module tb_ret;
     for (int t = 0; t < window; t++) begin
       @(posedge clk);
       if (dut.place.select_fire) placed_items++;
-      if (dut.place.grant[0] || dut.place.grant[CLUSTERS]) held_grants++;
+      if (dut.place.grant[0]) held_grants++;
     end
-    $display("placed %0d items in %0d cycles with cluster 0's locate work held", placed_items,
-             window);
-    check("items placed while cluster 0 is held", placed_items, window);
-    check("cluster 0 items placed while held", held_grants, 0);
+    $display("placed %0d items in %0d cycles with cluster 0's locate work queue full",
+             placed_items, window);
+    check("items placed while cluster 0 is full", placed_items, window);
+    check("locate records placed while the shared queue is full", held_grants, 0);
     check("cluster 0 locate work still offered", loc_valid[0], 1'b1);
+
+    // The other clusters' walks finish and their counts fall
+    full_before = handed_while_full;
+    positions_before = positions_taken;
+    foreach (walks[i]) if (walks[i].cluster != 0) walks[i].held = 0;
+    foreach (walks[i]) walks[i].due = cycle;
+    waited = 0;
+    while (handed_while_full == full_before && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check("work handed out while cluster 0's queue is full", handed_while_full > full_before,
+          1'b1);
+    check("positions taken while cluster 0's queue is full", positions_taken > positions_before,
+          1'b1);
+    check("cluster 0 queue still full", dut.locate.room[0], 1'b0);
+
     loc_hold[0] = 1'b0;
+    hold_walks = 0;
+    release_walks();
     post_summary(held_batch, 0, `KN_ST_OK);
     wait (fed);
     wait_until_quiet(60000);
@@ -1756,17 +1944,21 @@ module tb_ret;
     check("ring 12 completions", completions[12], ring12_before + 1);
     check("ring 1 completions", completions[1], ring1_before + 1);
     check("ring 0 completions", completions[0], ring0_before + 3);
-    check_counts(held_batch, 0, 8, 16, 0);
+    check_counts(held_batch, 0, records, 2 * records, 0);
     check_area(held_batch);
     check_area(smem_batch);
     for (int i = 0; i < 3; i++) check_area(count_batch[i]);
+    wait_counts_zero();
   endtask
 
-  // Hold cluster 0's records: five fill its locate work queue and the sixth
-  // waits in its input slot
-  task automatic hold_cluster0(input int batch, input int read);
-    loc_hold[0] = 1'b1;
-    for (int k = 0; k < 5; k++) post_record(batch, 0, 0, read, 1);
+  // Hold every cluster's locate work: one-position records of the filler
+  // read fill the cluster queues and the shared queue, and the next locate
+  // record waits in its input slot
+  task automatic hold_locate_work(input int batch, input int read);
+    wait_work();
+    wait_counts_zero();
+    loc_hold = '1;
+    for (int k = 0; k < WORK_CAPACITY; k++) post_record(batch, 0, 0, read, 1);
     wait_records();
   endtask
 
@@ -1782,63 +1974,64 @@ module tb_ret;
           dut.place.rec_full_reg[0] && dut.place.sum_full_reg[0], 1'b1);
   endtask
 
-  task automatic release_cluster0;
-    loc_hold[0] = 1'b0;
+  task automatic release_locate_work;
+    loc_hold = '0;
     repeat (100) @(posedge clk);
     wait_work();
   endtask
 
   // A record and its summary, and two summaries of one context, wait until
-  // they pass the pipeline on consecutive cycles. The room is 40 slots; the
-  // counts below follow the locate rule.
+  // they pass the pipeline on consecutive cycles. Each hold takes
+  // 2 * WORK_CAPACITY slots, and the records that must not fit are sized from
+  // it; the counts below follow the locate rule.
   task automatic phase_stalled_pairs;
     int batch;
     int filler = 4;
+    int oversized = 2 * WORK_CAPACITY + 20;
     int before_record = summary_behind_record;
     int before_failed = summary_behind_failed;
     int before_summary = summary_behind_summary;
     $display("phase: summaries right behind a record or summary of their context");
     cfg_cpl_size[13] = 3;
     auto_consume[13] = 1;
-    allocate(13, batch, 5, `KN_JOB_LOCATE, 40);
+    allocate(13, batch, 5, `KN_JOB_LOCATE, 6 * WORK_CAPACITY + 18);
     setup(batch);
     gap_percent = 0;
     loc_ready_percent = 100;
 
-    // Read 0: a record that fits, then its summary (13 slots used)
-    hold_cluster0(batch, filler);
+    // Read 0: a record that fits, then its summary
+    hold_locate_work(batch, filler);
     post_record(batch, 0, 0, 0, 2);
     wait_records();
     post_summary(batch, 0, `KN_ST_OK);
     wait_both_held("record and summary of read 0");
-    release_cluster0();
+    release_locate_work();
 
-    // Read 1: one record written, then one that does not fit (25 used)
+    // Read 1: one record written, then one that does not fit
     post_record(batch, 0, 0, 1, 1);
     wait_records();
     wait_work();
-    hold_cluster0(batch, filler);
-    post_record(batch, 0, 0, 1, 20);
+    hold_locate_work(batch, filler);
+    post_record(batch, 0, 0, 1, oversized);
     wait_records();
     post_summary(batch, 1, `KN_ST_OK);
     wait_both_held("failed record and summary of read 1");
-    release_cluster0();
+    release_locate_work();
 
-    // Read 2 writes one record and fails one (27 used); read 3 takes its
-    // context and has no records. Both summaries wait behind a sixth record
-    // of the filler read (39 used).
+    // Read 2 writes one record and fails one; read 3 takes its context and
+    // has no records. Both summaries wait behind one more filler record.
     post_record(batch, 0, 0, 2, 1);
-    post_record(batch, 0, 0, 2, 20);
+    post_record(batch, 0, 0, 2, oversized);
     wait_records();
     wait_work();
-    hold_cluster0(batch, filler);
+    hold_locate_work(batch, filler);
     post_record(batch, 0, 0, filler, 1);
     wait_records();
     post_summary(batch, 2, `KN_ST_OK);
     bind_read(batch, 3, 0, read_ctx[read_key(batch, 2)], 1);
     post_summary(batch, 3, `KN_ST_OK);
     wait_both_held("summaries of reads 2 and 3", 1);
-    release_cluster0();
+    release_locate_work();
 
     post_summary(batch, filler, `KN_ST_OK);
     gap_percent = 40;
@@ -1849,7 +2042,7 @@ module tb_ret;
     check_counts(batch, 1, 1, 1, 1);
     check_counts(batch, 2, 1, 1, 1);
     check_counts(batch, 3, 0, 0, 0);
-    check_counts(batch, filler, 16, 16, 0);
+    check_counts(batch, filler, 3 * WORK_CAPACITY + 1, 3 * WORK_CAPACITY + 1, 0);
     check("summaries right behind their record", (summary_behind_record - before_record) >= 2,
           1'b1);
     check("summaries right behind a failed record", (summary_behind_failed - before_failed) >= 1,
@@ -2003,6 +2196,7 @@ module tb_ret;
     phase_stalled_pairs();
     phase_held_writes();
     phase_record_with_position();
+    phase_balance();
     phase_locate_hold();
 
     check("busy at the end", busy, 1'b0);
@@ -2010,6 +2204,12 @@ module tb_ret;
     check("walks left at the end", walks.size(), 0);
     foreach (work_expected[c])
     check($sformatf("cluster %0d locate work missing at the end", c), work_expected[c].size(), 0);
+    check("locate work never handed out", work_pending.size(), 0);
+    for (int c = 0; c < CLUSTERS; c++)
+      check($sformatf("cluster %0d walks outstanding at the end", c),
+            dut.locate.outstanding[c*20+:20], 0);
+    $display("locate work handed out: %0d by the fewest walks, %0d by round-robin among ties",
+             handed_fewest, handed_tied);
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);

@@ -1,6 +1,6 @@
 # Register file, error unit and result writer tests
 UNIT_TESTS += test-hostret-regs test-hostret-regs-s2 test-hostret-ret test-hostret-ret-s2 \
-	test-hostret-ret-full test-hostret-ret-ctx2
+	test-hostret-ret-full test-hostret-ret-ctx2 test-hostret-ret-cl4
 
 test-hostret-regs:
 	$(call SIM_TEST,test-hostret-regs,dv/units/hostret/hostret.f,tb_host,kn_host,1)
@@ -19,3 +19,6 @@ test-hostret-ret-full:
 
 test-hostret-ret-ctx2:
 	$(call SIM_TEST,test-hostret-ret-ctx2,dv/units/hostret/hostret.f,tb_ret,kn_ret,4,$(call SIM_DEFINE,TB_CONTEXTS=2))
+
+test-hostret-ret-cl4:
+	$(call SIM_TEST,test-hostret-ret-cl4,dv/units/hostret/hostret.f,tb_ret,kn_ret,5,$(call SIM_DEFINE,TB_CLUSTERS=4))
