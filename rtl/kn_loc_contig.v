@@ -41,6 +41,16 @@ module kn_loc_contig #(
 );
 
   localparam LEVELS = $clog2(CONTIGS);
+
+  // CONTIGS must be a power of two from 2 to 2^KN_CONTIG_IDX_W. Verilog-2005
+  // has no elaboration-time error, so a bad value instantiates a module that
+  // does not exist, and lint and elaboration stop on it.
+  generate
+    if ((CONTIGS < 2) || (CONTIGS > (1 << `KN_CONTIG_IDX_W)) ||
+        ((CONTIGS & (CONTIGS - 1)) != 0)) begin : g_bad_contigs
+      kn_loc_contig_needs_contigs_a_power_of_two_from_2_to_16384 bad_contigs ();
+    end
+  endgenerate
   localparam COUNT_W = $clog2(CONTIGS + 1);
   localparam CLUSTER_W = (CLUSTERS > 1) ? $clog2(CLUSTERS) : 1;
   localparam CREDIT_W = $clog2(DEPTH + 1);
