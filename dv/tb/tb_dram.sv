@@ -81,12 +81,21 @@ module tb_dram #(
           dram_watch_reads++;
         note_progress();
       end
-      arready <= dram_fixed_latency || ($urandom_range(99) < dram_arready_pct);
+      if (PORT == dram_ar_hold_port && $urandom_range(99) < dram_ar_hold_pct) begin
+        arready <= 0;
+        dram_ar_held[PORT]++;
+      end else begin
+        arready <= dram_fixed_latency || ($urandom_range(99) < dram_arready_pct);
+      end
 
+      if (rvalid && !rready) dram_rready_low[PORT]++;
       if (rvalid && rready) note_progress();
       if (!rvalid || rready) begin
         int id_pick;
-        id_pick = (dram_fixed_latency || $urandom_range(99) < dram_rvalid_pct) ? pick() : -1;
+        bit gate_open;
+        gate_open = dram_r_gate_period == 0 || (cycle % dram_r_gate_period) < dram_r_gate_open;
+        id_pick = (gate_open && (dram_fixed_latency || $urandom_range(99) < dram_rvalid_pct)) ?
+            pick() : -1;
         if (id_pick >= 0) begin
           bit [511:0] line;
           longint address;

@@ -104,6 +104,15 @@ package tb_pkg;
   longint dram_reads[4];
   longint dram_error_reads;
 
+  // One port's ARREADY dropped on a share of cycles, and R returns only in the open part
+  // of each gate period (all ports in step), so that returns reach a cluster in bursts
+  int dram_ar_hold_port = -1;
+  int dram_ar_hold_pct;
+  int dram_r_gate_period;
+  int dram_r_gate_open;
+  longint dram_rready_low[4];
+  longint dram_ar_held[4];
+
   // DRAM reads inside [dram_watch_low, dram_watch_high), such as the sample area
   longint dram_watch_low;
   longint dram_watch_high;

@@ -837,6 +837,398 @@
     wait_idle();
   endtask
 
+  // Locate-path stress: walks that share lines and ports, full walk engines, bursty returns
+
+  // Port of the bucket line of a row: the XOR fold of the line address in 2-bit groups
+  function automatic int row_port(longint row);
+    longint line = (idx_bucket_base >> 6) + (row >> 7);
+    int port = 0;
+    for (int g = 0; g < 17; g++) port ^= int'((line >> (2 * g)) & 3);
+    return port;
+  endfunction
+
+  // Interval of a whole pattern, found as a count job finds it
+  function automatic void pattern_interval(string bases, output longint k, output longint l,
+                                           output longint s);
+    int length = bases.len();
+    int codes[320];
+    int start;
+    bit [119:0] interval;
+    k = 0;
+    l = 0;
+    s = 0;
+    if (length < 1 || length > 320) return;
+    for (int i = 0; i < length; i++) begin
+      codes[i] = base_code(bases[i]);
+      if (codes[i] < 0) return;
+    end
+    if (length >= 12) begin
+      longint value = 0;
+      bit [511:0] line;
+      for (int i = length - 12; i < length; i++) value = (value << 2) | codes[i];
+      kn_model_dram_line(index, (idx_kmer_base + 16 * value) & ~longint'(63), line);
+      k = line[128*(value%4)+:40];
+      l = line[128*(value%4)+40+:40];
+      s = line[128*(value%4)+80+:40];
+      start = length - 13;
+    end else begin
+      int c = codes[length-1];
+      k = idx_c[c] + 1;
+      l = idx_c[3-c] + 1;
+      s = idx_c[c+1] - idx_c[c];
+      start = length - 2;
+    end
+    for (int i = start; i >= 0 && s != 0; i--) begin
+      kn_model_extend(index, k, l, s, codes[i], 1, interval);
+      k = interval[39:0];
+      l = interval[79:40];
+      s = interval[119:80];
+    end
+  endfunction
+
+  // Distinct forward-strand seeds of a given length that occur at least min_size times. The
+  // 12-mer at the seed's start is a cheap first filter, since it occurs at least as often.
+  function automatic void repeat_seeds(int length, longint min_size, int limit,
+                                       ref string seeds[$], ref longint sizes[$]);
+    bit seen[longint];
+    longint total = kn_model_genome_length(index);
+    seeds.delete();
+    sizes.delete();
+    for (longint p = 0; p + length <= total && seeds.size() < limit; p++) begin
+      string bases = genome_read(p, length);
+      longint value = 0;
+      longint k;
+      longint l;
+      longint s;
+      bit [511:0] line;
+      if (bases.len() != length) continue;
+      for (int i = 0; i < 12; i++) value = (value << 2) | base_code(bases[i]);
+      kn_model_dram_line(index, (idx_kmer_base + 16 * value) & ~longint'(63), line);
+      if (line[128*(value%4)+80+:40] < min_size) continue;
+      pattern_interval(bases, k, l, s);
+      if (s < min_size || seen.exists(k)) continue;
+      seen[k] = 1;
+      seeds.push_back(bases);
+      sizes.push_back(s);
+    end
+  endfunction
+
+  // Rows an SMEM of interval (k, s) is located at under a cap
+  function automatic void capped_rows(longint k, longint s, int cap, ref longint rows[$]);
+    longint stride = (s > cap) ? s / cap : 1;
+    rows.delete();
+    for (longint j = 0; j < ((s < cap) ? s : cap); j++) rows.push_back(k + j * stride);
+  endfunction
+
+  // The walks of a set of rows taken in step, one LF lookup each a step: lookups per port,
+  // steps at which every live walk reads a line of one port (and their lookups by that port),
+  // and steps at which two or more walks read one line (the most on one line is kept)
+  typedef struct {
+    longint lookups;
+    longint port_lookups[4];
+    longint one_port_lookups[4];
+    int one_port_steps;
+    int shared_steps;
+    int most_on_line;
+    int steps;
+  } walk_spread_t;
+
+  function automatic walk_spread_t walk_spread(ref longint rows[$]);
+    walk_spread_t spread;
+    longint mask = (longint'(1) << sample_shift) - 1;
+    longint live[$];
+    spread = '{default: 0};
+    live = rows;
+    while (live.size() > 0 && spread.steps < 100000) begin
+      longint next[$];
+      int on_line[longint];
+      bit ports[int];
+      int lookups = 0;
+      foreach (live[i]) begin
+        longint row = live[i];
+        if ((row & mask) == 0 || row == idx_primary) continue;
+        lookups++;
+        spread.port_lookups[row_port(row)]++;
+        ports[row_port(row)] = 1;
+        on_line[row>>7] = on_line.exists(row >> 7) ? on_line[row>>7] + 1 : 1;
+        next.push_back(kn_model_lf(index, row));
+      end
+      spread.lookups += lookups;
+      if (lookups >= 2 && ports.num() == 1) begin
+        int only;
+        void'(ports.first(only));
+        spread.one_port_steps++;
+        spread.one_port_lookups[only] += lookups;
+      end
+      foreach (on_line[line]) begin
+        if (on_line[line] > spread.most_on_line) spread.most_on_line = on_line[line];
+        if (on_line[line] >= 2) begin
+          spread.shared_steps++;
+          break;
+        end
+      end
+      if (lookups > 0) spread.steps++;
+      live = next;
+    end
+    return spread;
+  endfunction
+
+  function automatic real lean(walk_spread_t spread, int port);
+    return (spread.lookups > 0) ? real'(spread.port_lookups[port]) / real'(spread.lookups) : 0.0;
+  endfunction
+
+  function automatic int busiest_port(walk_spread_t spread);
+    int best = 0;
+    for (int p = 1; p < 4; p++) if (spread.port_lookups[p] > spread.port_lookups[best]) best = p;
+    return best;
+  endfunction
+
+  // Record slots of a batch written so far
+  function automatic longint records_written_now(int id);
+    longint stream = b_res_addr[id] + align32(16 * b_count[id]);
+    longint total = kn_model_expect_total_records(b_handle[id]);
+    longint written = 0;
+    for (longint i = 0; i < total; i++)
+      if (host.peek_written(stream + 32 * i) == 32'hffff_ffff) written++;
+    return written;
+  endfunction
+
+  // Service completions until the given batches are done, noting the cycle each completed
+  task automatic wait_timed(ref int ids[$], ref longint done_cycle[int], input longint limit);
+    longint deadline = cycle + limit;
+    waiting = 1;
+    progress_cycle = cycle;
+    forever begin
+      bit open_left = 0;
+      service_completions();
+      foreach (ids[i]) begin
+        if (b_done[ids[i]] && !done_cycle.exists(ids[i])) done_cycle[ids[i]] = cycle;
+        if (!b_done[ids[i]]) open_left = 1;
+      end
+      if (!open_left) break;
+      if (cycle > deadline) begin
+        fail($sformatf("batches still open after %0d cycles", limit));
+        finish_test();
+      end
+      repeat (poll_gap) @(posedge clk);
+    end
+    waiting = 0;
+  endtask
+
+  // L1 case of the design review: many walks of repeat seeds whose lines fold to one port,
+  // with 8 IDs a port and two MSHRs a cluster, so that direct walk reads fill that port's
+  // queues while fills for other lookups come back on the same port
+  task automatic test_locate_one_port();
+    string seeds[$];
+    longint sizes[$];
+    int cap = 64;
+    walk_spread_t spreads[$];
+    int picked[$];
+    int port;
+    int id;
+    longint reads_before[4];
+    longint counters[8];
+    start_engine(4);
+    repeat_seeds(20, 16, 400, seeds, sizes);
+    if (seeds.size() == 0) begin
+      fail("no 20-base seed occurs 16 times or more");
+      return;
+    end
+    foreach (seeds[i]) begin
+      longint k;
+      longint l;
+      longint s;
+      longint rows[$];
+      walk_spread_t spread;
+      pattern_interval(seeds[i], k, l, s);
+      capped_rows(k, s, cap, rows);
+      spread = walk_spread(rows);
+      spreads.push_back(spread);
+      if (verbose)
+        $display("seed %0d s %0d: lookups %0d %0d %0d %0d, at one-port steps %0d %0d %0d %0d",
+                 i, s, spread.port_lookups[0], spread.port_lookups[1], spread.port_lookups[2],
+                 spread.port_lookups[3], spread.one_port_lookups[0], spread.one_port_lookups[1],
+                 spread.one_port_lookups[2], spread.one_port_lookups[3]);
+    end
+
+    // The port that one seed leans on most, then the eight seeds that lean most on that port.
+    // Seeds of different families walk different lines, so that a bank's MSHRs run out and
+    // walks go direct.
+    begin
+      int best = 0;
+      foreach (spreads[i])
+        if (lean(spreads[i], busiest_port(spreads[i])) > lean(spreads[best], busiest_port(spreads[best])))
+          best = i;
+      port = busiest_port(spreads[best]);
+    end
+    while (picked.size() < 8) begin
+      int next = -1;
+      foreach (seeds[i])
+        if (!(i inside {picked}) && (next < 0 || lean(spreads[i], port) > lean(spreads[next], port)))
+          next = i;
+      if (next < 0) break;
+      picked.push_back(next);
+    end
+    foreach (picked[i]) begin
+      walk_spread_t spread = spreads[picked[i]];
+      $display("cover: seed %0d s = %0d, %0d of %0d LF lookups on port %0d, %0d of them at %0d steps where every live walk is on it, at most %0d walks on one line",
+               i, sizes[picked[i]], spread.port_lookups[port], spread.lookups, port,
+               spread.one_port_lookups[port], spread.one_port_steps, spread.most_on_line);
+    end
+    $display("cover: %0d seeds of 16 or more occurrences, the picked ones lean on port %0d",
+             seeds.size(), port);
+    if (lean(spreads[picked[0]], port) < 0.75 || spreads[picked[0]].one_port_lookups[port] == 0)
+      fail("no repeat seed has three quarters of its walks' lookups on one port");
+
+    // Every picked seed once in each batch, a batch a ring
+    axil.write(`KN_REG_CONTROL, 1);
+    foreach (reads_before[p]) reads_before[p] = dram_reads[p];
+    for (int q = 0; q < 4; q++) begin
+      string reads[$];
+      foreach (picked[i]) reads.push_back(seeds[picked[i]]);
+      post(id, q, directed_batch(JOB_LOCATE, reads), 19, cap);
+    end
+    wait_batches();
+    wait_idle();
+    read_counters(counters);
+    $display("cover: DRAM reads per port %0d %0d %0d %0d, %0d direct reads, %0d lookups, %0d hits",
+             dram_reads[0] - reads_before[0], dram_reads[1] - reads_before[1],
+             dram_reads[2] - reads_before[2], dram_reads[3] - reads_before[3], counters[6],
+             counters[3], counters[4]);
+    $display("cover: RREADY low per port %0d %0d %0d %0d", dram_rready_low[0],
+             dram_rready_low[1], dram_rready_low[2], dram_rready_low[3]);
+    if (counters[6] == 0) fail("no direct read: the MSHRs never ran out");
+
+  endtask
+
+  // L3 case: seeds of s >= 128 located at every row, so walks of adjacent rows read one
+  // bucket line in the same step on both walk lanes
+  task automatic test_locate_meet();
+    string seeds[$];
+    longint sizes[$];
+    string reads[$];
+    int shared = 0;
+    int most = 0;
+    int id;
+    start_engine(2);
+    repeat_seeds(20, 128, 4, seeds, sizes);
+    if (seeds.size() == 0) begin
+      fail("no 20-base seed occurs 128 times or more");
+      return;
+    end
+    foreach (seeds[i]) begin
+      longint k;
+      longint l;
+      longint s;
+      longint rows[$];
+      walk_spread_t spread;
+      pattern_interval(seeds[i], k, l, s);
+      capped_rows(k, s, 1023, rows);
+      spread = walk_spread(rows);
+      shared += spread.shared_steps;
+      if (spread.most_on_line > most) most = spread.most_on_line;
+      reads.push_back(seeds[i]);
+    end
+    $display("cover: %0d seeds of s %0d to %0d, %0d walk steps with two or more walks on one line, at most %0d on one line",
+             seeds.size(), sizes.min()[0], sizes.max()[0], shared, most);
+    if (shared == 0 || most < 2) fail("no step with two walks on one bucket line");
+
+    // The seeds once on each ring, so that two SMEMs also walk the same rows
+    post(id, 0, directed_batch(JOB_LOCATE, reads), 19, 1023);
+    post(id, 1, directed_batch(JOB_LOCATE, reads), 19, 1023);
+    wait_batches();
+    wait_idle();
+  endtask
+
+  // L4 case: a burst of large SMEMs fills the walk slots of the clusters that take it, then
+  // more locate work is handed out while those walks run
+  task automatic test_locate_walks_full();
+    string seeds[$];
+    longint sizes[$];
+    string burst[$];
+    int ids[$];
+    longint done_cycle[int];
+    longint post_cycle[int];
+    int burst_id;
+    longint burst_total;
+    longint burst_open;
+    int id;
+    start_engine(3);
+    repeat_seeds(20, 128, 2, seeds, sizes);
+    if (seeds.size() == 0) begin
+      fail("no 20-base seed occurs 128 times or more");
+      return;
+    end
+    foreach (seeds[i]) burst.push_back(seeds[i]);
+    post(burst_id, 0, directed_batch(JOB_LOCATE, burst), 19, 64);
+    post_cycle[burst_id] = cycle;
+    ids.push_back(burst_id);
+    wait_summaries(burst_id, burst.size());
+    burst_total = kn_model_expect_total_records(b_handle[burst_id]);
+    burst_open = burst_total - records_written_now(burst_id);
+
+    // More work on two rings while the burst's walks hold their slots
+    for (int q = 1; q < 3; q++) begin
+      chandle batch = kn_model_batch_make(index, JOB_LOCATE, 12, $urandom, READS_NO_N);
+      lengthen_short_reads(batch, 19);
+      post(id, q, batch, 19, 6);
+      post_cycle[id] = cycle;
+      ids.push_back(id);
+    end
+    $display("cover: burst of %0d SMEMs (s %0d to %0d, cap 64), %0d of its %0d record slots unwritten when the later work was posted",
+             burst.size(), sizes.min()[0], sizes.max()[0], burst_open, burst_total);
+    if (burst_open < 32) fail("the burst's walks ended before the later work was handed out");
+    wait_timed(ids, done_cycle, max_cycles);
+    foreach (ids[i])
+      $display("cover: batch %0d on ring %0d completed %0d cycles after its doorbell%s", ids[i],
+               b_ring[ids[i]], done_cycle[ids[i]] - post_cycle[ids[i]],
+               (i > 0 && done_cycle[ids[i]] < done_cycle[burst_id]) ? ", before the burst" : "");
+    wait_idle();
+  endtask
+
+  // Returns converging on one cluster: the DRAM models hold R and then release every port at
+  // once, while one read's walks spread over many lines. The engine must drop RREADY at
+  // some point (its fill queues full), and every position must still be right.
+  task automatic test_locate_rready();
+    string reads[$];
+    longint low_total;
+    longint k;
+    longint l;
+    longint s;
+    int id;
+    start_engine(1);
+    dram_r_gate_period = 1000;
+    dram_r_gate_open = 200;
+    dram_rvalid_pct = 100;
+    dram_arready_pct = 100;
+    foreach (dram_rready_low[p]) dram_rready_low[p] = 0;
+
+    // One short read, so one context finds the SMEM and one cluster walks all its rows
+    for (int attempt = 0; attempt < 50 && s < 2 * WALKS; attempt++) begin
+      reads.delete();
+      reads.push_back(random_genome_read(4));
+      pattern_interval(reads[0], k, l, s);
+    end
+    $display("cover: single read %s, s = %0d, cap %0d", reads[0], s, WALKS);
+    if (s < WALKS) fail("no 4-base read occurs often enough to fill the walk slots");
+    post(id, 0, directed_batch(JOB_LOCATE, reads), 4, WALKS);
+    wait_batches();
+
+    // Four of them, one cluster each at most
+    for (int i = 0; i < 3; i++) reads.push_back(random_genome_read(4));
+    post(id, 0, directed_batch(JOB_LOCATE, reads), 4, WALKS);
+    wait_batches();
+
+    low_total = 0;
+    foreach (dram_rready_low[p]) low_total += dram_rready_low[p];
+    $display("cover: DRAM RREADY low with RVALID per port %0d %0d %0d %0d, %0d cycles in all",
+             dram_rready_low[0], dram_rready_low[1], dram_rready_low[2], dram_rready_low[3],
+             low_total);
+    if (low_total == 0) fail("the engine never held DRAM RREADY low");
+    dram_r_gate_period = 0;
+    wait_idle();
+  endtask
+
   // Locate test names; handled is 0 for a name that is not one of them
   task automatic run_locate_test(string name, output bit handled);
     handled = 1;
@@ -857,6 +1249,10 @@
       "locate_dram_error": test_locate_dram_error();
       "locate_reset": test_locate_reset();
       "locate_random": test_locate_random();
+      "locate_one_port": test_locate_one_port();
+      "locate_meet": test_locate_meet();
+      "locate_walks_full": test_locate_walks_full();
+      "locate_rready": test_locate_rready();
       default: handled = 0;
     endcase
   endtask

@@ -803,6 +803,8 @@
     host.rvalid_pct = 100;
     host.bvalid_pct = 100;
     host.response_delay_max = 4;
+    void'($value$plusargs("ar_hold_port=%d", dram_ar_hold_port));
+    void'($value$plusargs("ar_hold_pct=%d", dram_ar_hold_pct));
     reset_engine(20);
     repeat (5) @(posedge clk);
     axil.read_check(`KN_REG_ID, `KN_ID_VALUE);
@@ -864,6 +866,8 @@
     longint start_fetched;
     longint finish_fetched;
     longint start_seen_bucket;
+    longint start_seen_sample;
+    longint start_held;
     longint post_cycle;
     longint window_cycles;
     longint delta[8];
@@ -929,6 +933,8 @@
       start_cut = start_last;
     end
     start_seen_bucket = seen_ar_bucket;
+    start_seen_sample = seen_ar_sample;
+    start_held = (dram_ar_hold_port >= 0) ? dram_ar_held[dram_ar_hold_port] : 0;
     start_fetched = seen_reads_fetched;
     foreach (start_port[p]) begin
       start_port[p] = seen_ar_port[p];
@@ -989,6 +995,17 @@
              delta[6]);
     $display("perf: positions    counter 7: %0d, %.4f a cycle (target >= 0.12 at s = 5), %.1f DRAM reads a position",
              delta[7], positions_rate, (delta[7] > 0) ? real'(delta[5]) / real'(delta[7]) : 0.0);
+    if (job == JOB_LOCATE)
+      $display("perf: locate       per position: %.1f lookups (counter 3), %.1f DRAM reads (counter 5), %.1f direct reads (counter 6), %.2f sample reads (ports); %.3f of DRAM reads direct",
+               (delta[7] > 0) ? real'(delta[3]) / real'(delta[7]) : 0.0,
+               (delta[7] > 0) ? real'(delta[5]) / real'(delta[7]) : 0.0,
+               (delta[7] > 0) ? real'(delta[6]) / real'(delta[7]) : 0.0,
+               (delta[7] > 0) ? real'(seen_ar_sample - start_seen_sample) / real'(delta[7]) : 0.0,
+               (delta[5] > 0) ? real'(delta[6]) / real'(delta[5]) : 0.0);
+    if (dram_ar_hold_pct > 0)
+      $display("perf: AR held      port %0d ARREADY low on %0d of %0d window cycles (%.3f)",
+               dram_ar_hold_port, dram_ar_held[dram_ar_hold_port] - start_held, window_cycles,
+               real'(dram_ar_held[dram_ar_hold_port] - start_held) / real'(window_cycles));
     $display("perf: ports        %0d AR handshakes in the window, %0d of them bucket reads; counter 5 matched the ports %0d and %0d cycles before its reads",
              seen_delta, seen_bucket_delta, start_last - start_cut, finish_last - finish_cut);
     $display("perf: contexts     reads fetched less counter 1: %0d at the window start, %0d at its end, of %0d contexts",
@@ -1007,13 +1024,18 @@
       fail("counter 7 reads zero over the window, positions not measured");
     if (job == JOB_LOCATE && delta[3] == 0)
       fail("counter 3 reads zero over the window, hit rate not measured");
+    if (dram_ar_hold_pct > 0 && (dram_ar_hold_port < 0 || dram_ar_hold_port > 3 ||
+                                 dram_ar_held[dram_ar_hold_port] == start_held))
+      fail($sformatf("ARREADY of port %0d was never held low in the window", dram_ar_hold_port));
 
-    // Targets
-    if (job == JOB_SMEM && worst_bucket < 0.75)
+    // Targets hold for the requirement's DRAM model only, which never holds ARREADY low
+    if (dram_ar_hold_pct > 0)
+      $display("perf: targets      not checked, because port %0d holds ARREADY low", dram_ar_hold_port);
+    else if (job == JOB_SMEM && worst_bucket < 0.75)
       fail($sformatf("bucket reads per cycle per port %.3f, below 0.75", worst_bucket));
-    if (job == JOB_SMEM && steps_rate < 1.5)
+    if (dram_ar_hold_pct == 0 && job == JOB_SMEM && steps_rate < 1.5)
       fail($sformatf("extension steps per cycle %.3f, below 1.5", steps_rate));
-    if (job == JOB_LOCATE && positions_rate < 0.12)
+    if (dram_ar_hold_pct == 0 && job == JOB_LOCATE && positions_rate < 0.12)
       fail($sformatf("positions per cycle %.4f, below 0.12", positions_rate));
 
     // Whole run: every batch checked, then the totals

@@ -7,7 +7,9 @@ TOP_TESTS += test-top-locate test-top-locate-cap test-top-locate-overflow \
 	test-top-locate-contig-reload \
 	test-top-locate-caps test-top-locate-abort test-top-locate-abort-full \
 	test-top-locate-dram-error test-top-locate-dram-error-full test-top-locate-reset \
-	test-top-locate-random-s1 test-top-locate-random-s2 test-top-locate-random-full
+	test-top-locate-random-s1 test-top-locate-random-s2 test-top-locate-random-full \
+	test-top-locate-one-port test-top-locate-meet test-top-locate-meet-full \
+	test-top-locate-walks-full test-top-locate-rready
 
 test-top-locate:
 	@$(call TOP_TEST,test-top-locate,45,locate,$(TOP_SMALL))
@@ -80,3 +82,24 @@ test-top-locate-random-s2:
 
 test-top-locate-random-full:
 	@$(call TOP_TEST,test-top-locate-random-full,86,locate_random,+rounds=2 +errors)
+
+# Locate path under load: walks on one port, walks meeting on a line, full walk slots and
+# DRAM returns in bursts. Walk slots are at most the contexts, so both grow together.
+LOCATE_WIDE := $(TOP_SMALL) $(call SIM_DEFINE,TB_CONTEXTS=64) $(call SIM_DEFINE,TB_WALKS=64)
+
+# The cache shrinks to 64 lines, so that walks miss on lines they read before
+test-top-locate-one-port:
+	@$(call TOP_TEST,test-top-locate-one-port,91,locate_one_port,$(LOCATE_WIDE) \
+	  $(call SIM_DEFINE,TB_LINES=64))
+
+test-top-locate-meet:
+	@$(call TOP_TEST,test-top-locate-meet,92,locate_meet,$(TOP_SMALL))
+
+test-top-locate-meet-full:
+	@$(call TOP_TEST,test-top-locate-meet-full,93,locate_meet)
+
+test-top-locate-walks-full:
+	@$(call TOP_TEST,test-top-locate-walks-full,94,locate_walks_full,$(TOP_SMALL))
+
+test-top-locate-rready:
+	@$(call TOP_TEST,test-top-locate-rready,95,locate_rready,$(LOCATE_WIDE))

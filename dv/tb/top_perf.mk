@@ -10,7 +10,7 @@ test-top-counters-full:
 
 # Long runs join make test with TOP_LONG=1, or run alone with make test-top-long
 TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-smem-200k \
-	test-top-perf-locate
+	test-top-perf-locate test-top-perf-smem-ar10 test-top-perf-locate-ar10
 
 ifeq ($(TOP_LONG),1)
 TOP_TESTS += $(TOP_TESTS_LONG)
@@ -40,3 +40,13 @@ test-top-perf-smem-200k:
 
 test-top-perf-locate:
 	@$(call TOP_TEST,test-top-perf-locate,54,perf_locate,$(PERF_GENOME) +warmup=100000 +window=50000)
+
+# The same mixes with port 0's ARREADY low on 10% of cycles. The requirement's DRAM model has
+# no AR backpressure, so these are measurements and check no target.
+test-top-perf-smem-ar10:
+	@$(call TOP_TEST,test-top-perf-smem-ar10,53,perf_smem,$(PERF_GENOME) +ar_hold_port=0 \
+	  +ar_hold_pct=10)
+
+test-top-perf-locate-ar10:
+	@$(call TOP_TEST,test-top-perf-locate-ar10,54,perf_locate,$(PERF_GENOME) +warmup=100000 \
+	  +window=50000 +ar_hold_port=0 +ar_hold_pct=10)
