@@ -31,7 +31,10 @@ Part                What it does
                     line per read, with 200 to 400 cycles of random latency, returns
                     reordered across IDs and in order within an ID, and SLVERR on
                     chosen lines. ``dram_fixed_latency`` gives exactly 300 cycles for
-                    the performance runs
+                    the performance runs. Two options shape the traffic: one
+                    port's ARREADY can be held low on a share of cycles, and R
+                    can be gated so that every port returns only in the open
+                    part of a common period
 ``tb_axi_chk.sv``   Protocol checkers on all five interfaces (below)
 ``tb_env.svh``      Setup, batch posting, the scoreboard and the cycle watchdog
 =================== ==============================================================
@@ -211,6 +214,20 @@ test-top-locate-reset        Reset after 40 sample reads, a register access in
                              the first cycle after it, then locate again
 test-top-locate-random-s1/s2 Random locate batches with host backpressure, DRAM
                              reordering and SLVERR (s1); ``-full`` at full size
+test-top-locate-one-port     Repeat seeds whose walks lean on one DRAM port, at
+                             8 IDs a port, 2 MSHRs, 64 walk slots a cluster and
+                             64 cache lines (design review L1). Fails without
+                             a direct read
+test-top-locate-meet         Seeds of s 128 or more located at every row, so
+                             walks of adjacent rows read one line in one step
+                             on both walk lanes (design review L3); ``-full``
+                             at full size
+test-top-locate-walks-full   A burst of large SMEMs fills the walk slots of
+                             the clusters that take it, then more locate work
+                             is handed out (design review L4)
+test-top-locate-rready       DRAM returns gated into bursts while one read's
+                             walks spread over many lines in one cluster.
+                             Fails if the engine never holds RREADY low
 test-top-counters            Every counter against what the testbench saw over
                              count, SMEM and locate phases, COUNTER_CLEAR idle
                              and under traffic, LO then HI while running;
@@ -266,6 +283,58 @@ The tests cannot tell when the contexts of an aborted ring stop, so they do
 not check that contexts stop at their next event rather than run their reads
 to the end. Only the observable rules above are checked.
 
+Locate path under load
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests build traffic that the random locate runs rarely reach: many walks
+on one bucket line, one port or one cluster. Every record is still checked by
+the scoreboard against the model and the text, and a hang is caught by the
+watchdog. The seeds are picked by the testbench before posting, from the
+model's index. It searches the forward strand for 20-base seeds that occur
+often (the 12-mer table filters first), and walks each seed's located rows
+with the model's LF, all walks stepping together, to see which lines and
+ports they read. The port of a line is the XOR of its line address's 2-bit
+groups, as the engine picks it (document "Kennet-FMI architecture", section
+"Cluster").
+
+``test-top-locate-one-port`` takes every seed occurring 16 times or more,
+finds the port that one seed's walk lookups lean on most, and posts the eight
+seeds that lean most on that port, each once in a batch on each of four rings
+at cap 64. On seed 91 the first seed puts 764 of its 802 LF lookups on port 1,
+with up to 62 walks on one line. Walks of one seed share their lines, so most
+lookups hit the cache (33,646 of 38,976 with 64 lines), and the DRAM reads do
+not gather on that port (865, 657, 466 and 208 on ports 0 to 3). The test
+therefore covers many walks on one line of one port with few MSHRs and few
+IDs (511 direct reads), but on this RTL it did not bring a port queue to the
+point where RREADY falls.
+
+``test-top-locate-meet`` locates up to four seeds of s 128 or more at every
+row, once on each of two rings, so that two SMEMs also walk the same rows.
+The cover line gives the walk steps at which two or more walks read one line
+(291 on seed 92, up to 85 walks on one line).
+
+``test-top-locate-walks-full`` runs at the small sizes, where a cluster has
+four walk slots. A batch of two seeds of s 128 or more at cap 64 is posted
+first, and once its summaries are written (so its locate work has been handed
+out), two batches of twelve ordinary reads at cap 6 are posted on two other
+rings. The test fails when fewer than 32 of the burst's record slots are
+still unwritten at that point, because the later work would then not meet
+full walk slots. It prints how long each batch took from its doorbell. The
+order in which batches of different rings complete is free, so the times are
+not checked. On the RTL of this release (seed 94) the burst completed 92,685
+cycles after its doorbell and the two later batches 124,083 and 101,939
+cycles after theirs, so the later work finished after the burst.
+
+``test-top-locate-rready`` sets 64 contexts and 64 walk slots a cluster and
+gates the DRAM returns to 200 cycles in every 1,000, with ARREADY and RVALID
+always high otherwise. A single read of four bases (s in the hundreds) at cap
+64 puts 64 walks in one cluster, and they spread over many lines after a few
+steps. The returns held during the closed part come back on all four ports at
+once, to that one cluster. A batch of four such reads follows. The test prints
+the cycles with RVALID high and RREADY low on each port and fails if there are
+none. On seed 95 there were 607 such cycles (221, 118, 146 and 122 on ports
+0 to 3).
+
 Long runs
 ~~~~~~~~~
 
@@ -301,8 +370,19 @@ test-top-perf-locate         Locate jobs on reads drawn from planted repeats
                              batches of 32 reads, cap 100, minimum length 19,
                              s = 5: positions per cycle (target 0.12), with the
                              cache hit rate, DRAM reads per position and direct
-                             reads beside it
+                             reads beside it, and per position the lookups,
+                             direct reads and sample reads
+test-top-perf-smem-ar10      The SMEM run with port 0's ARREADY low on a random
+                             10% of cycles (design review T7)
+test-top-perf-locate-ar10    The locate run with port 0's ARREADY low on a random
+                             10% of cycles (design review T7)
 ============================ =======================================================
+
+The two ``-ar10`` runs use the same seeds, and so the same genome and
+batches, as the runs without the hold. The requirement's DRAM model has no AR
+backpressure, so their figures are measurements and no target is checked.
+They fail only when a figure cannot be measured or when the hold never
+happened in the window.
 
 Cover points
 ------------
@@ -340,6 +420,28 @@ test-top-perf-count      0.871 to 0.883 bucket reads per cycle per port, (none)
 test-top-perf-smem-200k  0.551 to 0.565 bucket reads per cycle per port  0.75
 test-top-perf-locate     0.092 located positions per cycle               0.12
 ======================== =============================================== ========
+
+The runs with port 0's ARREADY held low on 10% of cycles (design review T7)
+were taken on the same RTL. Port 0's ARREADY was low on 10.1% of the window's
+cycles in both.
+
+========================== ============================================= ========
+Run                        Measured                                      Target
+========================== ============================================= ========
+test-top-perf-smem-ar10    0.835 to 0.860 bucket reads per cycle per     (none)
+                           port (port 0 0.860), 3.12 extension steps
+                           per cycle
+test-top-perf-locate-ar10  0.0902 located positions per cycle, 0.669 to  (none)
+                           0.685 DRAM reads per cycle per port, 30.1
+                           DRAM reads a position, hit rate 0.072,
+                           0.80 of DRAM reads direct
+========================== ============================================= ========
+
+Against the runs without the hold in the table above, the SMEM ports lose
+about 0.02 reads a cycle, and port 0 is not the slowest, because its backlog
+issues on the 90% of cycles that it is ready. The queue model of the review
+predicted a drop from 0.749 to 0.681 on every port; here every port stays
+above 0.83.
 
 The model counts no steps for a fragment shorter than the minimum length,
 which the specification lets the engine search, and none for a read that
