@@ -215,9 +215,9 @@ test-top-locate-reset        Reset after 40 sample reads, a register access in
 test-top-locate-random-s1/s2 Random locate batches with host backpressure, DRAM
                              reordering and SLVERR (s1); ``-full`` at full size
 test-top-locate-one-port     Repeat seeds whose walks lean on one DRAM port, at
-                             8 IDs a port, 2 MSHRs, 64 walk slots a cluster and
-                             64 cache lines (design review L1). Fails without
-                             a direct read
+                             8 IDs a port, 2 MSHRs, 128 walk slots a cluster
+                             and 64 cache lines (design review L1). Fails
+                             without a direct read
 test-top-locate-meet         Seeds of s 128 or more located at every row, so
                              walks of adjacent rows read one line in one step
                              on both walk lanes (design review L3); ``-full``
@@ -292,38 +292,41 @@ the scoreboard against the model and the text, and a hang is caught by the
 watchdog. The seeds are picked by the testbench before posting, from the
 model's index. It searches the forward strand for 20-base seeds that occur
 often (the 12-mer table filters first), and walks each seed's located rows
-with the model's LF, all walks stepping together, to see which lines and
-ports they read. The port of a line is the XOR of its line address's 2-bit
-groups, as the engine picks it (document "Kennet-FMI architecture", section
+with the model's LF, all walks stepping together, to see which lines and ports
+they read. The port of a line is the XOR of its line address's 2-bit groups,
+as the engine picks it (document "Kennet-FMI architecture", section
 "Cluster").
 
 ``test-top-locate-one-port`` takes every seed occurring 16 times or more,
 finds the port that one seed's walk lookups lean on most, and posts the eight
 seeds that lean most on that port, each once in a batch on each of four rings
-at cap 64. On seed 91 the first seed puts 764 of its 802 LF lookups on port 1,
-with up to 62 walks on one line. Walks of one seed share their lines, so most
-lookups hit the cache (33,646 of 38,976 with 64 lines), and the DRAM reads do
-not gather on that port (865, 657, 466 and 208 on ports 0 to 3). The test
-therefore covers many walks on one line of one port with few MSHRs and few
-IDs (511 direct reads), but on this RTL it did not bring a port queue to the
-point where RREADY falls.
+at cap 32. The cap lets four SMEMs walk at once in a cluster of 128 walk
+slots, so that walks of different seeds compete for the one MSHR of a bank. In
+``make test-top-locate-one-port`` (seed 91) the first seed puts 390 of its 426
+LF lookups on port 1, with up to 27 walks on one line. Walks of one seed share
+their lines, so most lookups hit the cache (17,627 of 24,224 with 64 lines),
+and the DRAM reads gather on that port only a little (689, 705, 615 and 320 on
+ports 0 to 3). The test therefore covers many walks on one line of one port
+with few MSHRs and few IDs (966 direct reads), but on this RTL it did not
+bring a port queue to the point where RREADY falls.
 
 ``test-top-locate-meet`` locates up to four seeds of s 128 or more at every
-row, once on each of two rings, so that two SMEMs also walk the same rows.
-The cover line gives the walk steps at which two or more walks read one line
-(291 on seed 92, up to 85 walks on one line).
+row, once on each of two rings, so that two SMEMs also walk the same rows. The
+cover line gives the walk steps at which two or more walks read one line (291
+in ``make test-top-locate-meet``, seed 92, with up to 85 walks on one line).
 
 ``test-top-locate-walks-full`` runs at the small sizes, where a cluster has
 four walk slots. A batch of two seeds of s 128 or more at cap 64 is posted
 first, and once its summaries are written (so its locate work has been handed
 out), two batches of twelve ordinary reads at cap 6 are posted on two other
-rings. The test fails when fewer than 32 of the burst's record slots are
-still unwritten at that point, because the later work would then not meet
-full walk slots. It prints how long each batch took from its doorbell. The
-order in which batches of different rings complete is free, so the times are
-not checked. On the RTL of this release (seed 94) the burst completed 92,685
-cycles after its doorbell and the two later batches 124,083 and 101,939
-cycles after theirs, so the later work finished after the burst.
+rings. The test fails when fewer than 32 of the burst's record slots are still
+unwritten at that point, because the later work would then not meet full walk
+slots. It prints how long each batch took from its doorbell. The order in
+which batches of different rings complete is free, so the times are not
+checked. In ``make test-top-locate-walks-full`` (seed 94) on the RTL of this
+release the burst completed 92,685 cycles after its doorbell and the two later
+batches 124,083 and 101,939 cycles after theirs, so the later work finished
+after the burst.
 
 ``test-top-locate-rready`` sets 64 contexts and 64 walk slots a cluster and
 gates the DRAM returns to 200 cycles in every 1,000, with ARREADY and RVALID
@@ -332,8 +335,8 @@ always high otherwise. A single read of four bases (s in the hundreds) at cap
 steps. The returns held during the closed part come back on all four ports at
 once, to that one cluster. A batch of four such reads follows. The test prints
 the cycles with RVALID high and RREADY low on each port and fails if there are
-none. On seed 95 there were 607 such cycles (221, 118, 146 and 122 on ports
-0 to 3).
+none. ``make test-top-locate-rready`` (seed 95) gave 607 such cycles (221,
+118, 146 and 122 on ports 0 to 3).
 
 Long runs
 ~~~~~~~~~

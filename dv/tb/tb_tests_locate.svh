@@ -1017,11 +1017,12 @@
 
   // L1 case of the design review: many walks of repeat seeds whose lines fold to one port,
   // with 8 IDs a port and two MSHRs a cluster, so that direct walk reads fill that port's
-  // queues while fills for other lookups come back on the same port
+  // queues while fills for other lookups come back on the same port. A cap of 32 lets four
+  // SMEMs walk at once in a cluster of 128 walk slots, which gave the most direct reads.
   task automatic test_locate_one_port();
     string seeds[$];
     longint sizes[$];
-    int cap = 64;
+    int cap = 32;
     walk_spread_t spreads[$];
     int picked[$];
     int port;

@@ -87,9 +87,10 @@ test-top-locate-random-full:
 # DRAM returns in bursts. Walk slots are at most the contexts, so both grow together.
 LOCATE_WIDE := $(TOP_SMALL) $(call SIM_DEFINE,TB_CONTEXTS=64) $(call SIM_DEFINE,TB_WALKS=64)
 
-# The cache shrinks to 64 lines, so that walks miss on lines they read before
+# 128 walk slots and a cache of 64 lines, so that walks miss on lines they read before
 test-top-locate-one-port:
-	@$(call TOP_TEST,test-top-locate-one-port,91,locate_one_port,$(LOCATE_WIDE) \
+	@$(call TOP_TEST,test-top-locate-one-port,91,locate_one_port,$(TOP_SMALL) \
+	  $(call SIM_DEFINE,TB_CONTEXTS=128) $(call SIM_DEFINE,TB_WALKS=128) \
 	  $(call SIM_DEFINE,TB_LINES=64))
 
 test-top-locate-meet:
