@@ -440,8 +440,9 @@ test-top-perf-locate-ar10  0.0902 located positions per cycle, 0.669 to  (none)
                            0.80 of DRAM reads direct
 ========================== ============================================= ========
 
-Against the runs without the hold in the table above, the SMEM ports lose
-about 0.02 reads a cycle, and port 0 is not the slowest, because its backlog
+Against the runs without the hold in the table above (a rerun of
+``make test-top-perf-smem`` on the same RTL gave the same figures), the SMEM
+ports lose about 0.02 reads a cycle, and port 0 is not the slowest, because its backlog
 issues on the 90% of cycles that it is ready. The queue model of the review
 predicted a drop from 0.749 to 0.681 on every port; here every port stays
 above 0.83.
