@@ -445,7 +445,10 @@ Against the runs without the hold in the table above (a rerun of
 ports lose about 0.02 reads a cycle, and port 0 is not the slowest, because its backlog
 issues on the 90% of cycles that it is ready. The queue model of the review
 predicted a drop from 0.749 to 0.681 on every port; here every port stays
-above 0.83.
+above 0.83. The locate run falls from 0.0919 to 0.0902 positions a cycle.
+Without the hold, ``make test-top-perf-locate`` gives per position 53.5
+lookups, 29.7 DRAM reads, 23.9 direct reads and 1.05 sample reads, and 0.807
+of its DRAM reads are direct.
 
 The model counts no steps for a fragment shorter than the minimum length,
 which the specification lets the engine search, and none for a read that
