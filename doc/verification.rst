@@ -216,8 +216,9 @@ test-top-locate-random-s1/s2 Random locate batches with host backpressure, DRAM
                              reordering and SLVERR (s1); ``-full`` at full size
 test-top-locate-one-port     Repeat seeds whose walks lean on one DRAM port, at
                              8 IDs a port, 2 MSHRs, 128 walk slots a cluster
-                             and 64 cache lines (design review L1). Fails
-                             without a direct read
+                             and 64 cache lines (design review L1), then again
+                             with DRAM returns in bursts. Fails without a
+                             direct read
 test-top-locate-meet         Seeds of s 128 or more located at every row, so
                              walks of adjacent rows read one line in one step
                              on both walk lanes (design review L3); ``-full``
@@ -301,14 +302,17 @@ as the engine picks it (document "Kennet-FMI architecture", section
 finds the port that one seed's walk lookups lean on most, and posts the eight
 seeds that lean most on that port, each once in a batch on each of four rings
 at cap 32. The cap lets four SMEMs walk at once in a cluster of 128 walk
-slots, so that walks of different seeds compete for the one MSHR of a bank. In
-``make test-top-locate-one-port`` (seed 91) the first seed puts 390 of its 426
-LF lookups on port 1, with up to 27 walks on one line. Walks of one seed share
-their lines, so most lookups hit the cache (17,627 of 24,224 with 64 lines),
-and the DRAM reads gather on that port only a little (689, 705, 615 and 320 on
-ports 0 to 3). The test therefore covers many walks on one line of one port
-with few MSHRs and few IDs (966 direct reads), but on this RTL it did not
-bring a port queue to the point where RREADY falls.
+slots, so that walks of different seeds compete for the one MSHR of a bank.
+The same batches then run a second time with the DRAM returns gated to 200
+cycles in every 1,000, so that RREADY can fall while the port queues hold
+direct reads. In ``make test-top-locate-one-port`` (seed 91) the first seed
+puts 390 of its 426 LF lookups on port 1, with up to 27 walks on one line.
+Walks of one seed share their lines, so most lookups hit the cache (17,627 of
+24,224 with 64 lines), and the DRAM reads gather on that port only a little
+(689, 705, 615 and 320 on ports 0 to 3, with 966 direct reads). In the gated
+round port 1 takes 828 of 2,510 DRAM reads, 1,152 reads go direct, and RREADY
+is low on 37 cycles (21 of them on port 1). Every position is right and
+nothing hangs on this RTL.
 
 ``test-top-locate-meet`` locates up to four seeds of s 128 or more at every
 row, once on each of two rings, so that two SMEMs also walk the same rows. The

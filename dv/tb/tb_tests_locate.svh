@@ -1081,25 +1081,33 @@
     if (lean(spreads[picked[0]], port) < 0.75 || spreads[picked[0]].one_port_lookups[port] == 0)
       fail("no repeat seed has three quarters of its walks' lookups on one port");
 
-    // Every picked seed once in each batch, a batch a ring
-    axil.write(`KN_REG_CONTROL, 1);
-    foreach (reads_before[p]) reads_before[p] = dram_reads[p];
-    for (int q = 0; q < 4; q++) begin
-      string reads[$];
-      foreach (picked[i]) reads.push_back(seeds[picked[i]]);
-      post(id, q, directed_batch(JOB_LOCATE, reads), 19, cap);
+    // Every picked seed once in each batch, a batch a ring. The second round gates the DRAM
+    // returns into bursts, so that RREADY can fall while the port queues hold direct reads.
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        dram_r_gate_period = 1000;
+        dram_r_gate_open = 200;
+      end
+      axil.write(`KN_REG_CONTROL, 1);
+      foreach (reads_before[p]) reads_before[p] = dram_reads[p];
+      foreach (dram_rready_low[p]) dram_rready_low[p] = 0;
+      for (int q = 0; q < 4; q++) begin
+        string reads[$];
+        foreach (picked[i]) reads.push_back(seeds[picked[i]]);
+        post(id, q, directed_batch(JOB_LOCATE, reads), 19, cap);
+      end
+      wait_batches();
+      wait_idle();
+      read_counters(counters);
+      $display("cover: round %0d, DRAM reads per port %0d %0d %0d %0d, %0d direct reads, %0d lookups, %0d hits",
+               round, dram_reads[0] - reads_before[0], dram_reads[1] - reads_before[1],
+               dram_reads[2] - reads_before[2], dram_reads[3] - reads_before[3], counters[6],
+               counters[3], counters[4]);
+      $display("cover: round %0d, RREADY low per port %0d %0d %0d %0d", round,
+               dram_rready_low[0], dram_rready_low[1], dram_rready_low[2], dram_rready_low[3]);
+      if (counters[6] == 0) fail("no direct read: the MSHRs never ran out");
     end
-    wait_batches();
-    wait_idle();
-    read_counters(counters);
-    $display("cover: DRAM reads per port %0d %0d %0d %0d, %0d direct reads, %0d lookups, %0d hits",
-             dram_reads[0] - reads_before[0], dram_reads[1] - reads_before[1],
-             dram_reads[2] - reads_before[2], dram_reads[3] - reads_before[3], counters[6],
-             counters[3], counters[4]);
-    $display("cover: RREADY low per port %0d %0d %0d %0d", dram_rready_low[0],
-             dram_rready_low[1], dram_rready_low[2], dram_rready_low[3]);
-    if (counters[6] == 0) fail("no direct read: the MSHRs never ran out");
-
+    dram_r_gate_period = 0;
   endtask
 
   // L3 case: seeds of s >= 128 located at every row, so walks of adjacent rows read one
