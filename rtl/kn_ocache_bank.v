@@ -69,12 +69,10 @@ module kn_ocache_bank #(
   localparam KEY_W = `KN_LINE_W - 1;
   localparam DATA_W = `KN_MEM_DATA_W;
   localparam ERR_W = `KN_MERR_W;
-  localparam SLOTS = 1 << SLOT_W;
 
   localparam BANK_MSHRS = (MSHRS / 2 > 0) ? MSHRS / 2 : 1;
   localparam MSHR_W = (BANK_MSHRS > 1) ? $clog2(BANK_MSHRS) : 1;
   localparam FREE_W = $clog2(BANK_MSHRS + 1);
-  localparam integer FREE_KEEP = (RESERVE < BANK_MSHRS) ? RESERVE : BANK_MSHRS;
 
   // Fill buffer entries, hit queue and request queue depths
   localparam FILLS = 4;
@@ -93,7 +91,6 @@ module kn_ocache_bank #(
   localparam [0:0] BANK_BIT = BANK;
 
   integer i;
-  genvar w;
 
   // Fill buffer
   reg [ FILLS-1:0] fill_used_reg;
@@ -545,10 +542,10 @@ module kn_ocache_bank #(
     end
   end
 
-  // Queue readies are covered by the credits; the line's bank bit is this
-  // bank; the MSHR view serves the checker
+  // Queue readies are covered by the credits, and the MSHR view serves the
+  // checker
   wire unused = &{1'b0, inject_ready, inject_count, req_ready, chain_ready, chain_count, hit_ready,
-      s_fill_mshr, mshr_keys, mshr_match};
+      s_fill_mshr, mshr_keys, mshr_match, free_count};
 
   assign event_hit = p3_hit_reg;
 

@@ -262,7 +262,7 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .TAG_W     (TAG_W),
     .KEY_W     (KEY_W),
     .BANK_MSHRS(BANK_MSHRS),
-    .RESERVE   (FREE_KEEP)
+    .RESERVE   ((RESERVE < BANK_MSHRS) ? RESERVE : BANK_MSHRS)
 ) chk (
     .clk          (clk),
     .rst_n        (rst_n),
