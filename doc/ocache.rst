@@ -364,9 +364,9 @@ everything drains from every state with no place held.
 
 ``make model-kn_ocache_bank`` ran it with rumur (``-O2 -mcx16``, two threads),
 with ``m_mem_ready`` free to fall in any cycle: 88,289 states in 100 s, no
-error. With ``MEM_STALLS`` set to 0, so that ``m_mem_ready`` stays high (the
-same make target with ``MODEL_SET_kn_ocache_bank="MEM_STALLS 0"``), it gave
-74,557 states in 170 s on a busier machine, no error. Two copies of the model run by hand, one that also
+error. A copy with ``MEM_STALLS`` set to 0, so that ``m_mem_ready`` stays
+high, was run by hand with the same options and gave 74,557 states in 170 s on
+a busier machine, no error. Two copies of the model run by hand, one that also
 gives back the place of an allocating miss and one that never takes a release
 back, each ended in a counterexample within a second (the held places no
 longer match). It leaves out the free-MSHR counter, which
@@ -394,7 +394,8 @@ may stay reserved.
 The bound checkers (``kn_ocache_chk`` and ``kn_ocache_bank_chk``) check the
 handshakes, reset outputs, one answer per lookup, no tag twice in a set, one
 MSHR per line, the free-MSHR count, direct reads only when the miss may take
-no free MSHR, no search allocation inside the reserve, and queue room. For the
+no free MSHR, no search allocation inside the reserve, queue room, and that
+every MSHR target is answered exactly once by the walker. For the
 reservations they check that a bank reserves only on a port with room, that
 every read and every release finds a place held by its bank on its port, and
 that no place is held while the cache is idle.
@@ -405,7 +406,7 @@ counts cover the whole run and are printed at its end, unless
 ``+ocache_stats_from=N`` and ``+ocache_stats_to=M`` limit them to clock cycles
 N to M-1 from the start of the simulation, when they are printed at cycle M.
 For the locate performance test the window of its own counters is cycles
-120254 to 170347. ``make test`` runs seven configurations, all but two from a
+120254 to 170347. ``make test`` runs seven configurations, all but one from a
 random start state:
 
 ============================ ========= ======== ======= ======= =====================

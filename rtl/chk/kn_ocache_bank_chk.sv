@@ -48,7 +48,10 @@ module kn_ocache_bank_chk #(
     input                        req_push,
     input                        req_ready,
     input                        chain_push,
-    input                        chain_ready
+    input                        chain_ready,
+    // targets of the MSHRs
+    input                        target_done,
+    input                        busy
 );
 
   integer             i;
@@ -170,6 +173,24 @@ module kn_ocache_bank_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) p2_direct && !p2_walk && !(&mshr_valid));
   cover property (@(posedge clk) disable iff (!rst_n) p2_allocate && p2_walk && !search_room);
 
+
+  // Every MSHR target is answered exactly once by the walker: the targets
+  // taken by allocations and merges, less those answered, never go below
+  // zero and are all answered once the bank is idle
+  longint targets_open = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) targets_open <= 0;
+    else
+      targets_open <= targets_open + longint'(p2_allocate) + longint'(p2_merge) -
+          longint'(target_done);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) target_done |-> targets_open > 0)
+  else $error("kn_ocache_bank_chk: MSHR target answered with none open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> targets_open == 0)
+  else $error("kn_ocache_bank_chk: bank idle with %0d MSHR targets unanswered", targets_open);
 
   // A line returns only to an MSHR that waits for it
   assert property (@(posedge clk) disable iff (!rst_n) fill_accept |-> mshr_valid[fill_mshr])

@@ -299,5 +299,7 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .req_push     (req_push),
     .req_ready    (request_fifo.s_ready),
     .chain_push   (p2_close),
-    .chain_ready  (chain_fifo.s_ready)
+    .chain_ready  (chain_fifo.s_ready),
+    .target_done  (m_target_valid && m_target_ready),
+    .busy         (busy)
 );
