@@ -260,8 +260,9 @@ cache issues up to two a cycle, one per bank. A lookup enters its bank only
 when ``rsv_room`` shows a place in the cluster's request queue for the port of
 its line, and reserves that place as it enters. The place is used by the
 lookup's line read, or given back (``rel_valid``) after a hit or a merge, so
-a bank never waits on a full port queue once a lookup is inside, and the
-hits, fills and misses for other ports go on while one port is busy.
+a bank never waits on a full port queue once a lookup is inside. A lookup for
+a full port waits at its bank's input, while the hits, fills and misses
+already inside and the other bank go on.
 
 Responses pass a 2x2 switch that steers them by ``id[0]`` of the slot onto the
 two lanes to ``kn_occ``; the lanes are never stalled.

@@ -108,9 +108,10 @@ is known before the tag stage, and a lookup enters its bank only when
 place in the cycle it enters. The place is later used by the line read of the
 lookup, or given back when the lookup leaves without a read (a hit or a
 merge). A fill needs no place. So once a lookup has entered, its read never
-waits for room in a port queue, and a busy port holds up only the lookups for
-that port at the input of the bank, never the hits, the misses for other
-ports or the fills behind it.
+waits for room in a port queue. A lookup for a full port waits at the input of
+its bank, and the lookups offered behind it on that bank's port wait with it,
+but the hits, misses and fills already inside the bank, the other bank and the
+line returns go on.
 
 =============== ====== ======== ==================================================
 Port            Width  Dir      Meaning
@@ -137,9 +138,9 @@ so the bank's four-entry request queue drains on its own.
 
 For example, a lookup of line 0x1234 enters bank 0 while ``rsv_room[1]`` is
 set (the fold of 0x1234 is 1) and reserves a place on port 1. If it hits, bank
-0 pulses ``rel_valid[0]`` with ``rel_port[1:0] = 1`` three cycles later. If it
-misses with no MSHR of its line, its MSHR read leaves on ``m_mem[0]`` and
-uses the place.
+0 pulses ``rel_valid[0]`` with ``rel_port[1:0] = 1`` three cycles after the
+lookup entered. If it misses and allocates an MSHR, its MSHR read leaves on
+``m_mem[0]`` and uses the place.
 
 MSHR reserve for walks
 ~~~~~~~~~~~~~~~~~~~~~~
