@@ -240,7 +240,10 @@ Walk misses that waited         0            28,511
 
 On a second genome (the same target with ``+model_seed=500``) the figures were
 0.0929 and 0.0908 positions a cycle, and 28.4 and 29.1 DRAM reads a position.
-Waiting lost positions on both genomes, so it was removed. The statistics show
+With the two read streams and the cluster's request path of one queue per
+port, the first genome gave 0.0964 and 0.0926 positions a cycle, and 27.8 and
+28.2 DRAM reads a position. Waiting lost positions in every run, so it was
+removed. The statistics show
 why it could not gain much. Walk misses that went direct were only 9,458 of
 the 136,702 DRAM reads of the window, while search misses read directly
 100,838 lines, because the walks keep the MSHRs busy. A waiting walk also
