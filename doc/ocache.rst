@@ -108,9 +108,10 @@ is known before the tag stage, and a lookup enters its bank only when
 place in the cycle it enters. The place is later used by the line read of the
 lookup, or given back when the lookup leaves without a read (a hit or a
 merge). A fill needs no place. So once a lookup has entered, its read never
-waits for room in a port queue, and a busy port holds up only the lookups for
-that port at the input of the bank, never the hits, the misses for other
-ports or the fills behind it.
+waits for room in a port queue. A lookup for a full port waits at the input of
+its bank, and the lookups offered behind it on that bank's port wait with it,
+but the hits, misses and fills already inside the bank, the other bank and the
+line returns go on.
 
 =============== ====== ======== ==================================================
 Port            Width  Dir      Meaning
@@ -137,9 +138,9 @@ so the bank's four-entry request queue drains on its own.
 
 For example, a lookup of line 0x1234 enters bank 0 while ``rsv_room[1]`` is
 set (the fold of 0x1234 is 1) and reserves a place on port 1. If it hits, bank
-0 pulses ``rel_valid[0]`` with ``rel_port[1:0] = 1`` three cycles later. If it
-misses with no MSHR of its line, its MSHR read leaves on ``m_mem[0]`` and
-uses the place.
+0 pulses ``rel_valid[0]`` with ``rel_port[1:0] = 1`` three cycles after the
+lookup entered. If it misses and allocates an MSHR, its MSHR read leaves on
+``m_mem[0]`` and uses the place.
 
 MSHR reserve for walks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -239,7 +240,10 @@ Walk misses that waited         0            28,511
 
 On a second genome (the same target with ``+model_seed=500``) the figures were
 0.0929 and 0.0908 positions a cycle, and 28.4 and 29.1 DRAM reads a position.
-Waiting lost positions on both genomes, so it was removed. The statistics show
+With the two read streams and the cluster's request path of one queue per
+port, the first genome gave 0.0964 and 0.0926 positions a cycle, and 27.8 and
+28.2 DRAM reads a position. Waiting lost positions in every run, so it was
+removed. The statistics show
 why it could not gain much. Walk misses that went direct were only 9,458 of
 the 136,702 DRAM reads of the window, while search misses read directly
 100,838 lines, because the walks keep the MSHRs busy. A waiting walk also
@@ -364,9 +368,9 @@ everything drains from every state with no place held.
 
 ``make model-kn_ocache_bank`` ran it with rumur (``-O2 -mcx16``, two threads),
 with ``m_mem_ready`` free to fall in any cycle: 88,289 states in 100 s, no
-error. With ``MEM_STALLS`` set to 0, so that ``m_mem_ready`` stays high (the
-same make target with ``MODEL_SET_kn_ocache_bank="MEM_STALLS 0"``), it gave
-74,557 states in 170 s on a busier machine, no error. Two copies of the model run by hand, one that also
+error. A copy with ``MEM_STALLS`` set to 0, so that ``m_mem_ready`` stays
+high, was run by hand with the same options and gave 74,557 states in 170 s on
+a busier machine, no error. Two copies of the model run by hand, one that also
 gives back the place of an allocating miss and one that never takes a release
 back, each ended in a counterexample within a second (the held places no
 longer match). It leaves out the free-MSHR counter, which
@@ -394,7 +398,8 @@ may stay reserved.
 The bound checkers (``kn_ocache_chk`` and ``kn_ocache_bank_chk``) check the
 handshakes, reset outputs, one answer per lookup, no tag twice in a set, one
 MSHR per line, the free-MSHR count, direct reads only when the miss may take
-no free MSHR, no search allocation inside the reserve, and queue room. For the
+no free MSHR, no search allocation inside the reserve, queue room, and that
+every MSHR target is answered exactly once by the walker. For the
 reservations they check that a bank reserves only on a port with room, that
 every read and every release finds a place held by its bank on its port, and
 that no place is held while the cache is idle.
@@ -405,7 +410,7 @@ counts cover the whole run and are printed at its end, unless
 ``+ocache_stats_from=N`` and ``+ocache_stats_to=M`` limit them to clock cycles
 N to M-1 from the start of the simulation, when they are printed at cycle M.
 For the locate performance test the window of its own counters is cycles
-120254 to 170347. ``make test`` runs seven configurations, all but two from a
+120254 to 170347. ``make test`` runs seven configurations, all but one from a
 random start state:
 
 ============================ ========= ======== ======= ======= =====================

@@ -262,7 +262,7 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .TAG_W     (TAG_W),
     .KEY_W     (KEY_W),
     .BANK_MSHRS(BANK_MSHRS),
-    .RESERVE   (FREE_KEEP)
+    .RESERVE   ((RESERVE < BANK_MSHRS) ? RESERVE : BANK_MSHRS)
 ) chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -299,5 +299,7 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .req_push     (req_push),
     .req_ready    (request_fifo.s_ready),
     .chain_push   (p2_close),
-    .chain_ready  (chain_fifo.s_ready)
+    .chain_ready  (chain_fifo.s_ready),
+    .target_done  (m_target_valid && m_target_ready),
+    .busy         (busy)
 );
