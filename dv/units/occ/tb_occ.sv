@@ -295,6 +295,7 @@ module tb_occ;
   int lf_percent = 15;
   int pair_percent = 20;
   bit quick_responses = 1'b0;
+  bit slow_responses = 1'b0;
 
   // Credit model: requests taken whose lookups are not all taken by the
   // cache, by kind.
@@ -467,7 +468,8 @@ module tb_occ;
     if (records[key].job.lf) mark_carried(key);
 
     roll = $urandom_range(99);
-    if (quick_responses || roll < 55) response.due = cycle + $urandom_range(0, 3);
+    if (slow_responses) response.due = cycle + $urandom_range(100, 300);
+    else if (quick_responses || roll < 55) response.due = cycle + $urandom_range(0, 3);
     else if (roll < 90) response.due = cycle + $urandom_range(4, 40);
     else response.due = cycle + $urandom_range(41, 300);
     response.chase = 1'b0;
@@ -1140,6 +1142,17 @@ module tb_occ;
     drain("reset in traffic");
     add_random(random_jobs / 4);
     drain("random after reset");
+
+    // LF pairs only, with slow responses, so that pairs in flight outnumber
+    // the places of the crossing queues
+    lf_percent = 100;
+    pair_percent = 100;
+    slow_responses = 1'b1;
+    add_random(random_jobs / 12);
+    drain("LF pairs, slow responses");
+    lf_percent = 15;
+    pair_percent = 20;
+    slow_responses = 1'b0;
 
     // Steps and LF requests offered every cycle, both banks always ready
     begin : saturated
