@@ -102,18 +102,82 @@ Cluster
 -------
 
 A cluster takes a read start stream from ``kn_rdec``, sends summaries and
-records to ``kn_ret``, and sends one line-read stream to the ports. The top
-picks the port of a line as the XOR of the line address's 2-bit groups, so
-buckets spread evenly, and queues the read in one of four four-entry queues
-per cluster, one per port. Each port takes round-robin from its four queues.
-With one stream per cluster and no queues, a read for a busy port held up
-the cluster's reads for the other ports, and the ports saturated near 0.65
-reads a cycle, the limit of a 4x4 switch with head-of-line blocking.
-Summaries, records and finished walks pass register slices at the top, and
-a summary is held while a record of its context is still in the record
-slice, so the result writer never sees a summary ahead of its records. Returns come back on one input per port; each input
-has its own fill queue, and a router steers an entry by tag kind to the cache
-(MSHR and DIRECT), the 12-mer unit (KMER) or the walk engine (SAMPLE).
+records to ``kn_ret``, and sends its line reads to the four ports on one
+stream per port. The port of a line is the XOR of the line address's 2-bit
+groups (``KN_PORT_FOLD``), so buckets spread evenly over the ports. The
+cluster queues its reads by port itself, and each port takes round-robin
+from the four clusters' streams for it, so a read for a busy port never
+holds up the cluster's reads for the other ports. Summaries, records and
+finished walks pass register slices at the top, and a summary is held while
+a record of its context is still in the record slice, so the result writer
+never sees a summary ahead of its records. Returns come back on one input
+per port into a fill queue of its own.
+
+Request path (kn_cluster_req)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The request path keeps one queue per port (``PORT_QUEUE_DEPTH``, default 8)
+and takes up to two reads a cycle on two paths. Path 0 carries the reads of
+cache bank 0 and path 1 those of bank 1. The 12-mer and sample reads share
+both paths: a side read takes a path that has no bank read, or one whose
+bank read lost the last turn, so a bank read waits at most one cycle in
+two. Both reads of a cycle can go to one port queue.
+
+Each port counts its places as queue entries plus reservations. A cache
+lookup enters its bank only while ``rsv_room`` of its line's port is 1, and
+reserves a place as it enters. The read it may make later (MSHR or DIRECT)
+then always lands in a place of its own, and a lookup that ends without a
+read (hit, merge, or a walk miss that waits for an MSHR) gives its place
+back. A 12-mer or sample read enters only into a place that nobody holds.
+Every threshold is computed from the next count into a register:
+
+================ ============================================================
+Register         Set when the next place count ``n`` of the port satisfies
+================ ============================================================
+``rsv_room``     ``n + 2 <= DEPTH``: one reservation from each bank fits
+one side read    ``n + 3 <= DEPTH``, or ``n + 1 <= DEPTH`` while
+                 ``rsv_room`` is 0 (no reservation can arrive)
+two side reads   ``n + 4 <= DEPTH``, or ``n + 2 <= DEPTH`` while
+                 ``rsv_room`` is 0
+================ ============================================================
+
+The 12-mer and sample reads enter through register slices that also work
+out their ports, and whether a side read takes a path does not depend on
+which of the two has the turn, so a bank's ready comes from registers and
+the bank's own valid. A read is written into its port queue a cycle after
+its handshake, from a register, while its place counts from the handshake
+on. Every port queue leaves through a skid buffer, so ``m_port_valid``,
+``m_port_line``, ``m_port_tag`` and the ready seen inside the cluster are
+registers, and ``kn_mport``'s arbiter never reaches the queue pointers. Two
+direct reads can leave in one cycle while the direct-read counter takes one
+event a cycle from a cluster, so a second event waits in a backlog count
+that drains one a cycle.
+
+============== ===== ========================================================
+Port           Dir   Meaning
+============== ===== ========================================================
+rsv_room       out   per port: each bank may reserve one place this cycle
+rsv_valid/port in    per bank: a lookup entered and holds a place on a port
+rel_valid/port in    per bank: a held place is given back without a read
+s_cache_*      in    per bank: a line read, always into a held place
+s_kmer_*       in    12-mer reads, into free places only
+s_sample_*     in    sample reads, into free places only
+m_port_*       out   per port: the line-read stream to ``kn_mport``
+============== ===== ========================================================
+
+Fill path (kn_cluster_fill)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port's returns land in a four-entry fill queue, and the queue heads
+are steered by tag kind to the cache (MSHR and DIRECT), the 12-mer unit
+(KMER) or the walk engine (SAMPLE). The cache and the 12-mer unit take
+their lines from register slices, and the queue that feeds each slice is
+picked a cycle ahead into a register, so the 512-bit select comes from a
+flop. A queue whose head leaves in a cycle is not picked for the next one,
+because its new head is not known yet, so one queue alone gives a line
+every other cycle, and two or more give one a cycle. The walk engine never
+stalls a sample line, so its round-robin choice goes straight into an
+output register.
 
 Read start stream
 ~~~~~~~~~~~~~~~~~
@@ -630,62 +694,65 @@ The locate probe (``make probe-locate``, the run of
 of every walk as it enters each stage: by walk number up to the cache
 lookup, and by read tag along the miss path. It averages over the steps
 answered in cycles 120,000 to 170,000, which is the test's own window. The
-figures below were taken with one line-read stream per cluster and one
-four-entry queue per port at the top. Each cell gives the range over the
-four clusters.
+table gives two runs: with one line-read stream per cluster and a
+four-entry queue per port at the top (before), and with the two-wide
+request path of ``kn_cluster_req``, the cache's reservations and its walk
+miss wait list (after). Each cell gives the range over the four clusters.
 
-All 512 walk slots of every cluster stay busy, and a cluster answers 0.67 to
-0.73 LF steps a cycle, so by Little's law a step takes 700 to 770 cycles,
-which the probe's stage sums match. Against 300 cycles of DRAM latency, the
-time goes as follows:
+All 512 walk slots of every cluster stay busy in both runs, and a cluster
+answers 0.67 to 0.73 LF steps a cycle, so by Little's law a step takes 700
+to 770 cycles, which the probe's stage sums match. Against 300 cycles of
+DRAM latency, the time goes as follows (cycles per LF step, averaged over
+all steps, so the hit, merge and miss rows are weighted by how often each
+happens):
 
-========================================== ============ ========================
-Stage of an LF step                        Cycles       Full or stalled
-========================================== ============ ========================
-Walk bank LF queue and LF skid             211 to 256   skid full 0.28 to 0.34
-``kn_occ`` accept to lookup offer          10 to 11     LF queue 7.3 of 8
-Lookup offered, refused by the cache       0.1          0.05 to 0.08 a bank
-Hit, lookup to answer                      0.8 to 1.4
-Merge, waiting on another step's MSHR      318 to 354   MSHRs full 0.07 to 0.27
-Cache request queue and read register      0.7 to 1.3   full 0.003 to 0.011
-Cluster request path (arbiter, skid)       0.2 to 0.3   stalled 0.02 to 0.04
-Port queue at the top                      0.4 to 0.7   full 0.001 to 0.037
-Port token and AR                          0.1 to 0.2   no token 0 to 0.04
-AR to R beat in the fill queue             75 to 128    R stalled 0.30
-Fill queue                                 1.1 to 2.2   full 0.12 to 0.19
-Fill return (cache fill, lanes, kn_occ)    4.2 to 4.5   refused 0.17 to 0.20
-Walk bank event, answer to next LF push    22 to 23
-========================================== ============ ========================
+======================================== ============ ============ ====================
+Stage of an LF step                      Before       After        Full or stalled
+                                                                   (after)
+======================================== ============ ============ ====================
+Walk bank LF queue and LF skid           211 to 256   145 to 207   skid full 0.29-0.30
+``kn_occ`` accept to lookup offer        10 to 11     10           LF queue 7.1-7.3 of 8
+Lookup offered, refused by the cache     0.1          0.1          0.06-0.08 a bank
+Walk miss waiting for an MSHR            none         47 to 202    MSHRs full 0.24-0.60
+Hit, lookup to answer                    0.8 to 1.4   1.0 to 1.9
+Merge, waiting on another step's MSHR    318 to 354   287 to 367
+Cache request queue                      0.7 to 1.3   0.4 to 0.5   full 0
+Cluster request path and port queue      0.6 to 1.0   0.6 to 0.8   all places taken 0.002
+Port token and AR                        0.1 to 0.2   0.1 to 0.2   stream stalled 0.09-0.13
+AR to R beat in the fill queue           75 to 128    75 to 90     R stalled 0.31-0.33
+Fill queue                               1.1 to 2.2   1.6 to 1.8   full 0.12-0.18
+Fill return (cache, lanes, kn_occ)       4.2 to 4.5   4.2 to 4.3   refused 0.17-0.20
+Walk bank event, answer to next LF push  22 to 23     22 to 23
+======================================== ============ ============ ====================
 
-Stage times are means over all LF steps, so the hit, merge and miss rows
-are weighted by how often each happens. A walk lookup merges into an MSHR in
-62% to 74% of steps, hits in 8% to 13%, allocates in 12% to 15% and goes
-direct in 2% to 10%. A cluster sends 0.63 to 0.69 line reads a cycle, 0.51
-to 0.59 of them direct (mostly search misses, which find no MSHR above the
-reserve) and about 0.024 sample reads. The MSHRs hold 55 to 58 of 64 lines
-on average, and about 300 direct reads are in flight per cluster.
+After the change a walk lookup merges into an MSHR in 63% to 75% of steps,
+hits in 10% to 19% and allocates in 15% to 18%, and no walk miss goes
+direct. A cluster sends 0.63 to 0.67 line reads a cycle, 0.49 to 0.53 of
+them direct (search misses, which find no MSHR above the reserve) and about
+0.025 sample reads, and holds about 270 direct reads in flight. The locate
+run gives 0.0926 positions a cycle, against 0.0919 before.
 
-Three things follow. First, the cluster's request path and the port queues
-cost about one cycle of a step: a cluster issues well under one read a
-cycle, and its reads for a busy port rarely wait. Second, ``kn_occ`` takes
-LF steps only 0.7 times a cycle, because its one LF issue queue is nearly
-always full behind a head that shares the two banks with the search steps,
-so each step waits about 240 cycles before its lookup. Third, a missed line
-takes about 520 cycles from its AR to its beat in the fill queue, not 300.
-Every port's R channel is stalled 30% of cycles: a port's responses leave in
-order, and the head waits whenever its cluster's fill queue for that port is
-full. That happens 12% to 19% of cycles, because the cluster's single fill
-stream into the cache is refused 17% to 20% of cycles, mostly while the
-cache's two-entry direct-read buffer is full. A merged step waits on that
-same long read, about 500 cycles. The walk step therefore needs the
-two-wide LF path and a wider fill return into the cache. The two-wide
-request path with a queue per port in the cluster keeps the request side
-from becoming the next limit once the LF rate doubles.
-
-Each batch holds an epoch, so with 128 epochs batches of 16 reads still keep
-2,048 reads in flight. Per cluster the SRAM is about 4.5 Mbit of interval
-list, 0.33 Mbit of bases and 0.16 Mbit of N masks, 0.15 Mbit of state and
-0.5 Mbit of cache data.
+Three things follow. First, the cluster's request path and port queues were
+never the limit: they cost about one cycle of a step before the change and
+after it, a cluster issues well under one read a cycle, and a port queue
+has all its places taken in 0.2% of cycles. The two-wide path is still
+needed once the LF rate doubles. Second, ``kn_occ`` takes LF steps only 0.7
+times a cycle, because its one LF issue queue is nearly always full behind
+a head that shares the two banks with the search steps. With every walk
+slot busy, that admission rate sets the step time by itself (512 / 0.7 is
+about 730 cycles), so shorter memory waits would only move time into the
+LF queue. Third, a missed line takes about 520 cycles from its AR to its
+beat in the fill queue, not 300. Every port's R channel is stalled about
+31% of cycles: a port's responses leave in order, and the head waits while
+its cluster's fill queue for that port is full, 12% to 18% of cycles. The
+fill queues back up because the cluster's single fill stream into the cache
+is refused 17% to 20% of cycles, mostly while the cache's two-entry
+direct-read buffer is full. A merged step waits on that same long read,
+about 500 cycles. So the walk step needs the two-wide LF path first, and
+then a wider fill return into the cache (two fills a cycle, or a deeper
+direct-read buffer); widening the request path alone moves nothing. The
+fill return was not widened in this change, because its limit is the
+cache's fill input rather than the cluster's fill queues.
 
 Library
 -------

@@ -304,6 +304,12 @@ test-top-perf-locate         Locate jobs on reads drawn from planted repeats
                              reads beside it
 ============================ =======================================================
 
+``make probe-locate`` and ``make probe-smem`` repeat the locate and SMEM runs
+with the path probes of ``dv/tb/tb_probe.sv`` bound in (``+define+KN_PROBE``)
+and print the probe's figures after the run's own. They are outside CI and
+judge nothing: the run's result stays that of the performance test. The
+architecture document's "Budgets" section explains the figures.
+
 Cover points
 ------------
 
