@@ -1,5 +1,5 @@
 Top-level verification
-======================
+===============
 
 The top-level testbench in ``dv/tb/`` drives ``kn_top`` through its five
 interfaces only and takes every expected value from the C reference model
@@ -390,6 +390,12 @@ batches, as the runs without the hold. The requirement's DRAM model has no AR
 backpressure, so their figures are measurements and no target is checked.
 They fail only when a figure cannot be measured or when the hold never
 happened in the window.
+=======
+``make probe-locate`` and ``make probe-smem`` repeat the locate and SMEM runs
+with the path probes of ``dv/tb/tb_probe.sv`` bound in (``+define+KN_PROBE``)
+and print the probe's figures after the run's own. They are outside CI and
+judge nothing: the run's result stays that of the performance test. The
+architecture document's "Budgets" section explains the figures.
 
 Cover points
 ------------
