@@ -2,11 +2,11 @@
 //
 // Every batch holds one epoch from before its descriptor fetch until its
 // completion record is acknowledged. Summaries, SMEM records and position
-// records are placed in the batch's result area. Each epoch counts its
-// unfinished reads, its writes not yet acknowledged, and its filled record
-// slots (records written plus positions returned). An epoch has settled when
-// the first two are zero and the filled slots reach the slots reserved; the
-// completion unit then writes its record in ring order.
+// records are placed in the batch's result area, and locate work goes to
+// the clusters. Each epoch counts what is still pending (unfinished reads,
+// writes not yet acknowledged, reserved slots not yet filled); once that is
+// zero the epoch has settled and the completion unit writes its record in
+// ring order.
 `include "kn_defs.vh"
 
 module kn_ret #(
@@ -102,7 +102,6 @@ module kn_ret #(
   localparam RW = `KN_RING_W;
   localparam EW = (EPOCHS > 1) ? $clog2(EPOCHS) : 1;
   localparam REMAIN_W = `KN_READ_CNT_W;
-  localparam WRITES_W = 28;
   localparam REC_W = `KN_REC_IDX_W;
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam SUM_DEPTH = 8;
@@ -116,7 +115,6 @@ module kn_ret #(
       `KN_LEN_W + REC_W;
   localparam LOC_COUNT_LO = `KN_LEN_W + 1 + REC_W;
   localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
-  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
 
   // Ports enabled from the first cycle after reset
   reg live_reg;
@@ -126,28 +124,12 @@ module kn_ret #(
     else live_reg <= 1'b1;
   end
 
-  // Epoch table in flops
-  reg  [      EPOCHS-1:0] allocated_reg;
-  reg  [      EPOCHS-1:0] setup_reg;
-  reg  [      EPOCHS-1:0] write_error_reg;
-  reg  [      EPOCHS-1:0] settled_reg;
-  reg  [          RW-1:0] ring_of_reg     [0:EPOCHS-1];
-  reg  [`KN_STATUS_W-1:0] status_reg      [0:EPOCHS-1];
-  reg  [    REMAIN_W-1:0] remaining_reg   [0:EPOCHS-1];
-  reg  [    REMAIN_W-1:0] ok_reg          [0:EPOCHS-1];
-  reg  [    WRITES_W-1:0] writes_reg      [0:EPOCHS-1];
-  reg  [       REC_W-1:0] filled_reg      [0:EPOCHS-1];
-
-  wire [   EPOCHS*RW-1:0] epoch_ring;
-  wire [      EPOCHS-1:0] epoch_drop;
-
-  genvar e;
-  generate
-    for (e = 0; e < EPOCHS; e = e + 1) begin : g_epoch_out
-      assign epoch_ring[e*RW+:RW] = ring_of_reg[e];
-      assign epoch_drop[e] = write_error_reg[e] || ring_drop[ring_of_reg[e]];
-    end
-  endgenerate
+  // Epoch table
+  wire [         EPOCHS-1:0] allocated;
+  wire [         EPOCHS-1:0] settled;
+  wire [      EPOCHS*RW-1:0] epoch_ring;
+  wire [         EPOCHS-1:0] epoch_drop;
+  wire [EPOCHS*(REC_W+1)-1:0] pending;
 
   // Setup: table fields now, record base and room two cycles later
   wire [       EW-1:0] ep_epoch = s_ep_epoch[EW-1:0];
@@ -229,7 +211,7 @@ module kn_ret #(
     ack1_error_reg <= s_ack_error;
   end
 
-  wire [RW-1:0] ack1_ring = ring_of_reg[ack1_epoch_reg];
+  wire [RW-1:0] ack1_ring;
 
   // Allocation, ring lists and completion records
   wire alloc_fire;
@@ -241,6 +223,8 @@ module kn_ret #(
   wire [EW-1:0] retire_epoch;
   wire [EPOCHS-1:0] issued;
   wire [EW-1:0] query_epoch;
+  wire [`KN_STATUS_W-1:0] query_status;
+  wire [REMAIN_W-1:0] query_ok;
   wire [REC_W-1:0] query_records;
   wire ack1_completion;
   wire ack1_data;
@@ -280,11 +264,11 @@ module kn_ret #(
       .retire_fire   (retire_fire),
       .retire_ring   (retire_ring),
       .retire_epoch  (retire_epoch),
-      .settled       (settled_reg),
+      .settled       (settled),
       .issued        (issued),
       .query_epoch   (query_epoch),
-      .query_status  (status_reg[query_epoch]),
-      .query_ok      (ok_reg[query_epoch]),
+      .query_status  (query_status),
+      .query_ok      (query_ok),
       .query_records (query_records),
       .ack_valid     (ack1_valid_reg),
       .ack_epoch     (ack1_epoch_reg),
@@ -473,125 +457,52 @@ module kn_ret #(
       .busy         (pos_busy)
   );
 
-  // One-hot decodes of every table access
-  wire [EPOCHS-1:0] alloc_hot = alloc_fire ? (EPOCH_ONE << alloc_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] retire_hot = retire_fire ? (EPOCH_ONE << retire_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] setup_hot = ep_fire ? (EPOCH_ONE << ep_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] data_ack_hot = ack1_data ? (EPOCH_ONE << ack1_epoch_reg) : {EPOCHS{1'b0}};
+  wire ack1_first_write_error;
+  wire [RW-1:0] place_event_ring;
+  wire [RW-1:0] pos_event_ring;
 
-  // Count updates one cycle after their events, decoded into registers so
-  // that only the counters remain in the update path. Every count moves by
-  // one cycle alike, so a write is never seen acknowledged before it is
-  // counted.
-  reg [EPOCHS-1:0] place_hot_reg;
-  reg [EPOCHS-1:0] sum_hot_reg;
-  reg [EPOCHS-1:0] pos_hot_reg;
-  reg [EPOCHS-1:0] pos_drop_hot_reg;
-  reg [EPOCHS-1:0] data_ack_hot_reg;
-  reg [EPOCHS-1:0] alloc_hot_reg;
-  reg [RW-1:0] alloc_ring_reg;
-  reg sum_ok_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      place_hot_reg    <= {EPOCHS{1'b0}};
-      sum_hot_reg      <= {EPOCHS{1'b0}};
-      pos_hot_reg      <= {EPOCHS{1'b0}};
-      pos_drop_hot_reg <= {EPOCHS{1'b0}};
-      data_ack_hot_reg <= {EPOCHS{1'b0}};
-      alloc_hot_reg    <= {EPOCHS{1'b0}};
-    end else begin
-      place_hot_reg <= place_event_valid ? (EPOCH_ONE << place_event_epoch) : {EPOCHS{1'b0}};
-      sum_hot_reg <= place_event_summary ? (EPOCH_ONE << place_event_epoch) : {EPOCHS{1'b0}};
-      pos_hot_reg <= pos_event_valid ? (EPOCH_ONE << pos_event_epoch) : {EPOCHS{1'b0}};
-      pos_drop_hot_reg <= (pos_event_valid && pos_event_dropped) ?
-          (EPOCH_ONE << pos_event_epoch) : {EPOCHS{1'b0}};
-      data_ack_hot_reg <= data_ack_hot;
-      alloc_hot_reg <= alloc_hot;
-    end
-  end
-
-  always @(posedge clk) begin
-    sum_ok_reg     <= (place_event_status == `KN_ST_OK);
-    alloc_ring_reg <= s_alloc_ring;
-  end
-
-  // Epoch table updates. A placed summary, a written record and a written
-  // position each add a write, and each data response takes one off. A
-  // written record and a returned position, written or dropped, each fill
-  // one slot. A write is counted in the same cycle as the slot it fills, and
-  // a record and a position in one cycle both count, so an epoch never looks
-  // drained while a write of its slots is still queued. All steps are of one
-  // or two, so no wide adder is needed.
-  wire [EPOCHS-1:0] record_hot = place_hot_reg & ~sum_hot_reg;
-  wire [EPOCHS-1:0] pos_write_hot = pos_hot_reg & ~pos_drop_hot_reg;
-
-  integer epoch;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      allocated_reg   <= {EPOCHS{1'b0}};
-      setup_reg       <= {EPOCHS{1'b0}};
-      write_error_reg <= {EPOCHS{1'b0}};
-      settled_reg     <= {EPOCHS{1'b0}};
-      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
-        remaining_reg[epoch] <= {REMAIN_W{1'b0}};
-        writes_reg[epoch]    <= {WRITES_W{1'b0}};
-        filled_reg[epoch]    <= {REC_W{1'b0}};
-        ok_reg[epoch]        <= {REMAIN_W{1'b0}};
-        status_reg[epoch]    <= `KN_ST_OK;
-        ring_of_reg[epoch]   <= {RW{1'b0}};
-      end
-    end else begin
-      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
-        settled_reg[epoch] <= allocated_reg[epoch] && setup_reg[epoch] &&
-            (remaining_reg[epoch] == {REMAIN_W{1'b0}}) &&
-            (writes_reg[epoch] == {WRITES_W{1'b0}}) &&
-            (filled_reg[epoch] == epoch_records[epoch*REC_W+:REC_W]);
-
-        if (alloc_hot[epoch]) begin
-          allocated_reg[epoch]   <= 1'b1;
-          setup_reg[epoch]       <= 1'b0;
-          write_error_reg[epoch] <= 1'b0;
-        end
-
-        // The ring and the wide counts are set a cycle after the allocation,
-        // before any event of the new batch can reach them
-        if (alloc_hot_reg[epoch]) begin
-          ring_of_reg[epoch] <= alloc_ring_reg;
-          writes_reg[epoch]  <= {WRITES_W{1'b0}};
-          filled_reg[epoch]  <= {REC_W{1'b0}};
-        end else begin
-          writes_reg[epoch] <= writes_reg[epoch] +
-              {{(WRITES_W - 1) {1'b0}}, place_hot_reg[epoch]} +
-              {{(WRITES_W - 1) {1'b0}}, pos_write_hot[epoch]} -
-              {{(WRITES_W - 1) {1'b0}}, data_ack_hot_reg[epoch]};
-          filled_reg[epoch] <= filled_reg[epoch] +
-              {{(REC_W - 1) {1'b0}}, record_hot[epoch]} +
-              {{(REC_W - 1) {1'b0}}, pos_hot_reg[epoch]};
-        end
-        if (retire_hot[epoch]) allocated_reg[epoch] <= 1'b0;
-
-        if (setup_hot[epoch]) begin
-          setup_reg[epoch]     <= 1'b1;
-          status_reg[epoch]    <= s_ep_status;
-          remaining_reg[epoch] <= ep_reads;
-          ok_reg[epoch]        <= {REMAIN_W{1'b0}};
-        end else if (sum_hot_reg[epoch]) begin
-          remaining_reg[epoch] <= remaining_reg[epoch] - 1'b1;
-          if (sum_ok_reg) ok_reg[epoch] <= ok_reg[epoch] + 1'b1;
-        end
-
-        if (data_ack_hot[epoch] && ack1_error_reg) begin
-          write_error_reg[epoch] <= 1'b1;
-          if (status_reg[epoch] == `KN_ST_OK) status_reg[epoch] <= `KN_ST_WRITE_ERROR;
-        end
-      end
-    end
-  end
+  kn_ret_epoch #(
+      .EPOCHS(EPOCHS),
+      .EW    (EW)
+  ) epochs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_fire     (alloc_fire),
+      .alloc_epoch    (alloc_epoch),
+      .alloc_ring     (s_alloc_ring),
+      .retire_fire    (retire_fire),
+      .retire_epoch   (retire_epoch),
+      .setup_valid    (ep_fire),
+      .setup_epoch    (ep_epoch),
+      .setup_status   (s_ep_status),
+      .setup_reads    (ep_reads),
+      .place_summary  (place_event_summary),
+      .place_epoch    (place_event_epoch),
+      .place_status   (place_event_status),
+      .epoch_records  (epoch_records),
+      .pos_valid      (pos_event_valid),
+      .pos_epoch      (pos_event_epoch),
+      .pos_dropped    (pos_event_dropped),
+      .ack_data       (ack1_data),
+      .ack_epoch      (ack1_epoch_reg),
+      .ack_error      (ack1_error_reg),
+      .ring_drop      (ring_drop),
+      .epoch_ring     (epoch_ring),
+      .epoch_drop     (epoch_drop),
+      .allocated      (allocated),
+      .settled        (settled),
+      .ack_ring       (ack1_ring),
+      .ack_first_error(ack1_first_write_error),
+      .place_ring     (place_event_ring),
+      .pos_ring       (pos_event_ring),
+      .query_epoch    (query_epoch),
+      .query_status   (query_status),
+      .query_ok       (query_ok),
+      .pending        (pending)
+  );
 
   // Write failures: a completion record faults its ring, a result write
   // reports WRITE_ERROR once per batch
-  wire ack1_first_write_error = ack1_data && ack1_error_reg && !write_error_reg[ack1_epoch_reg];
   reg err_valid_reg;
   reg [RW-1:0] err_ring_reg;
   reg [`KN_STATUS_W-1:0] err_code_reg;
@@ -617,10 +528,9 @@ module kn_ret #(
       ((place_event_status == `KN_ST_MEM_ERROR) || (place_event_status == `KN_ST_FORMAT_ERROR));
   wire position_error = pos_event_valid &&
       ((pos_event_status == `KN_ST_MEM_ERROR) || (pos_event_status == `KN_ST_FORMAT_ERROR));
-  wire [RINGS-1:0] read_error_hot = read_error ? (RING_ONE << ring_of_reg[place_event_epoch]) :
+  wire [RINGS-1:0] read_error_hot = read_error ? (RING_ONE << place_event_ring) : {RINGS{1'b0}};
+  wire [RINGS-1:0] position_error_hot = position_error ? (RING_ONE << pos_event_ring) :
       {RINGS{1'b0}};
-  wire [RINGS-1:0] position_error_hot = position_error ?
-      (RING_ONE << ring_of_reg[pos_event_epoch]) : {RINGS{1'b0}};
 
   reg [RINGS-1:0] report_waiting_reg;
   reg [`KN_STATUS_W-1:0] report_code_reg[0:RINGS-1];
@@ -739,6 +649,6 @@ module kn_ret #(
 
   // The setup ring repeats the allocation's; low result-size bits are zero
   wire unused_bits = |{s_ep_ring, ep1_res_size_reg[4:0], retire_ring, issued, cpl_fire,
-      issue_ring, s_ack_epoch, outstanding};
+      issue_ring, s_ack_epoch, outstanding, allocated, pending};
 
 endmodule

@@ -425,16 +425,11 @@ module kn_ret_cpl #(
     link_next_reg  <= alloc_epoch;
   end
 
-  reg [EW-1:0] head_next[0:RINGS-1];
+  // Only the ring that retires moves its head, so one link read serves all
   wire [EW-1:0] cpl1_next = (link_valid_reg && (link_epoch_reg == cpl1_epoch_reg)) ?
       link_next_reg : next_reg[cpl1_epoch_reg];
-
-  always @* begin
-    for (ring = 0; ring < RINGS; ring = ring + 1) begin
-      head_next[ring] = (link_valid_reg && (link_epoch_reg == head_reg[ring])) ? link_next_reg :
-          next_reg[head_reg[ring]];
-    end
-  end
+  wire [EW-1:0] retire_next = (link_valid_reg && (link_epoch_reg == retire_epoch)) ?
+      link_next_reg : next_reg[retire_epoch];
 
   // One-hot decodes of every table access
   wire [ RINGS-1:0] cpl1_ring_hot = cpl1_valid_reg ? (RING_ONE << cpl1_ring_reg) : {RINGS{1'b0}};
@@ -490,7 +485,7 @@ module kn_ret_cpl #(
         if (retire_grant[ring]) begin
           if ((open_count_reg[ring] == OPEN_ONE) && alloc_ring_hot[ring])
             head_reg[ring] <= alloc_epoch;
-          else head_reg[ring] <= head_next[ring];
+          else head_reg[ring] <= retire_next;
         end
 
         // Record in flight and issue pointer

@@ -5,9 +5,9 @@
 // walks outstanding, as counted here: the item's count is added when it is
 // handed to the cluster's queue, and each finished walk the cluster sends
 // takes one off. Ties go round-robin. When the chosen cluster's queue is
-// full the head waits and is chosen again in the next cycle, so the
-// placement pipeline, which only checks the shared queue's space, and the
-// position channel never wait for a cluster.
+// full the head waits and is chosen again later, so the placement pipeline,
+// which only checks the shared queue's space, and the position channel never
+// wait for a cluster.
 `include "kn_defs.vh"
 
 module kn_ret_loc #(
@@ -72,8 +72,18 @@ module kn_ret_loc #(
     else done_reg <= walk_done;
   end
 
-  // Fewest outstanding; every cluster tied at the least is a candidate
+  // Fewest outstanding, every cluster tied at the least being a candidate,
+  // found from the counts and registered. A handoff's count is registered
+  // before it is added, so the compare, the choice and the add each have a
+  // cycle of their own. To keep every earlier handoff in the choice, two
+  // cycles without a handoff follow each one; work items are rare enough
+  // that one every third cycle is plenty. Finished walks reach the choice
+  // three cycles after their pulse.
   reg     [CLUSTERS-1:0] fewest;
+  reg     [CLUSTERS-1:0] fewest_reg;
+  reg                    pause_reg;
+  reg                    pause_more_reg;
+  reg     [ COUNT_W-1:0] add_reg      [0:CLUSTERS-1];
   integer                cluster;
   integer                other;
 
@@ -83,6 +93,18 @@ module kn_ret_loc #(
       for (other = 0; other < CLUSTERS; other = other + 1) begin
         if (count_reg[other] < count_reg[cluster]) fewest[cluster] = 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fewest_reg     <= {CLUSTERS{1'b0}};
+      pause_reg      <= 1'b0;
+      pause_more_reg <= 1'b0;
+    end else begin
+      fewest_reg     <= fewest;
+      pause_reg      <= head_take;
+      pause_more_reg <= pause_reg;
     end
   end
 
@@ -96,24 +118,27 @@ module kn_ret_loc #(
   ) tie_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (fewest),
+      .req        (fewest_reg),
       .grant      (choice),
       .grant_index(choice_index),
       .advance    (head_take)
   );
 
-  assign head_take = head_valid && ((choice & room) != {CLUSTERS{1'b0}});
+  assign head_take = head_valid && !pause_reg && !pause_more_reg &&
+      ((choice & room) != {CLUSTERS{1'b0}});
   wire [CLUSTERS-1:0] hand = head_take ? choice : {CLUSTERS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1)
+      for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
+        add_reg[cluster]   <= {COUNT_W{1'b0}};
         count_reg[cluster] <= {OUTSTANDING_W{1'b0}};
+      end
     end else begin
       for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
+        add_reg[cluster] <= head_count & {COUNT_W{hand[cluster]}};
         count_reg[cluster] <= count_reg[cluster] +
-            ({{(OUTSTANDING_W - COUNT_W) {1'b0}}, head_count} &
-             {OUTSTANDING_W{hand[cluster]}}) -
+            {{(OUTSTANDING_W - COUNT_W) {1'b0}}, add_reg[cluster]} -
             {{(OUTSTANDING_W - 1) {1'b0}}, done_reg[cluster]};
       end
     end
@@ -121,6 +146,7 @@ module kn_ret_loc #(
 
   // Cluster queues, each ending in a register so the outputs come from flops
   wire [CLUSTERS-1:0] waiting;
+  wire [CLUSTERS*COUNT_W-1:0] adding;
   genvar c;
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : g_cluster
@@ -161,6 +187,7 @@ module kn_ret_loc #(
       assign m_valid[c] = out_valid_reg;
       assign m_work[c*WORK_W+:WORK_W] = out_work_reg;
       assign outstanding[c*OUTSTANDING_W+:OUTSTANDING_W] = count_reg[c];
+      assign adding[c*COUNT_W+:COUNT_W] = add_reg[c];
 
       wire unused_count = |queue_count;
     end
@@ -169,6 +196,6 @@ module kn_ret_loc #(
   assign busy = head_valid || (|waiting) || (|m_valid);
 
   // Pushes are gated by the placement pipeline's space count
-  wire unused_bits = |{shared_ready, choice_index};
+  wire unused_bits = |{shared_ready, choice_index, adding};
 
 endmodule

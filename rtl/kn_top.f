@@ -9,6 +9,7 @@ kn_ret_cpl.v
 kn_ret_place.v
 kn_ret_pos.v
 kn_ret_loc.v
+kn_ret_epoch.v
 kn_ret.v
 kn_dma.v
 kn_rdec_check.v

@@ -43,7 +43,7 @@ bind kn_ret kn_ret_chk #(
     .retire_fire     (retire_fire),
     .retire_ring     (retire_ring),
     .retire_epoch    (retire_epoch),
-    .allocated       (allocated_reg),
+    .allocated       (allocated),
     .ring_credit     (ring_credit),
     .s_alloc_valid   (s_alloc_valid),
     .s_alloc_ready   (s_alloc_ready),
@@ -57,11 +57,9 @@ bind kn_ret kn_ret_chk #(
     .m_wr_payload    ({m_wr_addr, m_wr_data, m_wr_strb}),
     .ack_data        (ack1_data),
     .ack_epoch       (ack1_epoch_reg),
-    .ack_pending_zero(writes_reg[ack1_epoch_reg] == 0),
+    .ack_pending_zero(pending[ack1_epoch_reg*(REC_W+1)+:REC_W+1] == 0),
     .cpl_issue       (cpl_fire),
     .cpl_issue_ring  (issue_ring),
     .cpl_ack         (ack1_completion),
-    .cpl_ack_ring    (ack1_ring),
-    .epoch_records   (epoch_records),
-    .filled          (filled_reg)
+    .cpl_ack_ring    (ack1_ring)
 );

@@ -32,9 +32,7 @@ module kn_ret_chk #(
     input                            cpl_issue,
     input [                     3:0] cpl_issue_ring,
     input                            cpl_ack,
-    input [                     3:0] cpl_ack_ring,
-    input [EPOCHS*`KN_REC_IDX_W-1:0] epoch_records,
-    input [       `KN_REC_IDX_W-1:0] filled          [EPOCHS]
+    input [                     3:0] cpl_ack_ring
 );
 
   // Allocation takes a free epoch and only with credit
@@ -53,12 +51,6 @@ module kn_ret_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ack_data |-> !ack_pending_zero)
   else $error("kn_ret_chk: write acknowledged for epoch %0d with none pending", ack_epoch);
 
-  // An epoch never fills more record slots than it reserved
-  for (genvar e = 0; e < EPOCHS; e++) begin : g_filled
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     filled[e] <= epoch_records[e*`KN_REC_IDX_W+:`KN_REC_IDX_W])
-    else $error("kn_ret_chk: epoch %0d filled more record slots than it reserved", e);
-  end
 
   // Release order per ring equals allocation order
   logic [EW-1:0] order[16][$];
@@ -237,6 +229,7 @@ module kn_ret_loc_chk #(
     input [              CLUSTERS-1:0] room,
     input [              CLUSTERS-1:0] done,
     input [       `KN_LOC_COUNT_W-1:0] head_count,
+    input [CLUSTERS*`KN_LOC_COUNT_W-1:0] adding,
     input [CLUSTERS*OUTSTANDING_W-1:0] outstanding,
     input [              CLUSTERS-1:0] m_valid,
     input [              CLUSTERS-1:0] m_ready,
@@ -244,12 +237,13 @@ module kn_ret_loc_chk #(
 );
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
     wire [OUTSTANDING_W-1:0] count = outstanding[c*OUTSTANDING_W+:OUTSTANDING_W];
+    wire [`KN_LOC_COUNT_W-1:0] add = adding[c*`KN_LOC_COUNT_W+:`KN_LOC_COUNT_W];
     // A finished walk never takes a count below zero
-    assert property (@(posedge clk) disable iff (!rst_n) done[c] |-> count != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) done[c] |-> {1'b0, count} + add != 0)
     else $error("kn_ret_loc_chk: cluster %0d finished a walk with none outstanding", c);
     // A handoff never wraps the count
     assert property (@(posedge clk) disable iff (!rst_n)
-                     hand[c] |-> ({1'b0, count} + head_count) < (1 << OUTSTANDING_W))
+                     ({1'b0, count} + add) < (1 << OUTSTANDING_W))
     else $error("kn_ret_loc_chk: cluster %0d outstanding count overflows", c);
     // Work goes only to a queue with room, and has at least one walk
     assert property (@(posedge clk) disable iff (!rst_n) hand[c] |-> room[c] && head_count != 0)
@@ -267,6 +261,29 @@ module kn_ret_loc_chk #(
   // One cluster at most takes the head
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hand))
   else $error("kn_ret_loc_chk: locate work handed to two clusters");
+endmodule
+// Epoch pending sums never go below zero, and a response or a dropped
+// position always finds something pending
+module kn_ret_epoch_chk #(
+    parameter EPOCHS    = 128,
+    parameter PENDING_W = 28
+) (
+    input                        clk,
+    input                        rst_n,
+    input [          EPOCHS-1:0] open,
+    input [          EPOCHS-1:0] hold,
+    input [          EPOCHS-1:0] drop,
+    input [          EPOCHS-1:0] ack,
+    input [EPOCHS*PENDING_W-1:0] pending
+);
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
+    wire [PENDING_W-1:0] count = pending[e*PENDING_W+:PENDING_W];
+    assert property (@(posedge clk) disable iff (!rst_n) open[e] |-> !count[PENDING_W-1])
+    else $error("kn_ret_epoch_chk: epoch %0d pending sum below zero", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     open[e] && !hold[e] |-> count >= drop[e] + ack[e])
+    else $error("kn_ret_epoch_chk: epoch %0d response or drop with nothing pending", e);
+  end
 endmodule
 // Position channel: the sender holds its offer, the write queue has room
 module kn_ret_pos_chk #(
@@ -353,8 +370,21 @@ bind kn_ret_loc kn_ret_loc_chk #(
     .room       (room),
     .done       (done_reg),
     .head_count (head_count),
+    .adding     (adding),
     .outstanding(outstanding),
     .m_valid    (m_valid),
     .m_ready    (m_ready),
     .m_work     (m_work)
+);
+bind kn_ret_epoch kn_ret_epoch_chk #(
+    .EPOCHS   (EPOCHS),
+    .PENDING_W(PENDING_W)
+) epoch_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .open   (allocated_reg & setup_reg),
+    .hold   (setup_hot),
+    .drop   (drop_hot_reg),
+    .ack    (data_ack_hot_reg),
+    .pending(pending)
 );

@@ -9,6 +9,7 @@
 ../../../rtl/kn_ret_place.v
 ../../../rtl/kn_ret_pos.v
 ../../../rtl/kn_ret_loc.v
+../../../rtl/kn_ret_epoch.v
 ../../../rtl/kn_ret.v
 ../../../rtl/chk/kn_host_chk.sv
 ../../../rtl/chk/kn_err_chk.sv

@@ -607,12 +607,19 @@ module tb_ret;
   longint last_summary_cycle[CLUSTERS][CONTEXTS];
 
   // Locate work balance against a model of the walks outstanding per
-  // cluster. Each item handed out must go to a cluster with the fewest, the
-  // first such at or after the cluster past the last one chosen, and the
-  // counts must match in every cycle. A finished walk reaches the count a
-  // cycle after its pulse.
+  // cluster. Each item handed out must go to a cluster with the fewest in
+  // the cycle before, the first such at or after the cluster past the last
+  // one chosen, two cycles without a handoff must follow each one, and the
+  // counts must match in every cycle. A finished walk and a handoff each
+  // reach the count a cycle after their own.
   localparam WORK_COUNT_LO = 37;
   int model_outstanding[CLUSTERS];
+  int model_before[CLUSTERS];
+  int model_now[CLUSTERS];
+  bit model_handed_last = 0;
+  bit model_handed_before = 0;
+  int model_add[CLUSTERS];
+  int model_add_next[CLUSTERS];
   logic [CLUSTERS-1:0] model_done_last = '0;
   int model_next = 0;
   int handed_fewest = 0;
@@ -622,18 +629,30 @@ module tb_ret;
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (model_outstanding[c]) model_outstanding[c] = 0;
+      foreach (model_before[c]) model_before[c] = 0;
+      model_handed_last = 0;
+      model_handed_before = 0;
+      foreach (model_add[c]) model_add[c] = 0;
       model_done_last = '0;
       model_next = 0;
     end else begin
-      automatic int least = model_outstanding[0];
+      automatic int least = model_before[0];
       automatic int tied = 0;
       for (int c = 0; c < CLUSTERS; c++) begin
         if (dut.locate.outstanding[c*20+:20] != 20'(model_outstanding[c]))
           check($sformatf("cluster %0d walks outstanding", c), dut.locate.outstanding[c*20+:20],
                 model_outstanding[c]);
-        if (model_outstanding[c] < least) least = model_outstanding[c];
+        if (model_before[c] < least) least = model_before[c];
       end
-      foreach (model_outstanding[c]) if (model_outstanding[c] == least) tied++;
+      foreach (model_before[c]) if (model_before[c] == least) tied++;
+      if (dut.locate.head_take && (model_handed_last || model_handed_before)) begin
+        errors++;
+        $display("ERROR locate work handed out within two cycles of the last (cycle %0d)", cycle);
+      end
+      model_handed_before = model_handed_last;
+      model_handed_last = dut.locate.head_take;
+      model_now = model_outstanding;
+      foreach (model_add_next[c]) model_add_next[c] = 0;
       if (dut.locate.head_take) begin
         automatic int chosen = -1;
         automatic int expected = -1;
@@ -641,7 +660,7 @@ module tb_ret;
         automatic logic [149:0] head = dut.locate.head_work;
         for (int c = 0; c < CLUSTERS; c++) if (dut.locate.hand[c]) chosen = c;
         for (int k = 0; k < CLUSTERS; k++)
-          if (expected < 0 && model_outstanding[(model_next + k) % CLUSTERS] == least)
+          if (expected < 0 && model_before[(model_next + k) % CLUSTERS] == least)
             expected = (model_next + k) % CLUSTERS;
         check("locate work handed to the cluster with the fewest walks", chosen, expected);
         if (tied > 1) handed_tied++;
@@ -664,10 +683,13 @@ module tb_ret;
         end
         if (chosen >= 0) begin
           model_next = (chosen + 1) % CLUSTERS;
-          model_outstanding[chosen] += int'(head[WORK_COUNT_LO+:10]);
+          model_add_next[chosen] = int'(head[WORK_COUNT_LO+:10]);
         end
       end
-      foreach (model_outstanding[c]) model_outstanding[c] -= int'(model_done_last[c]);
+      model_before = model_now;
+      foreach (model_outstanding[c])
+        model_outstanding[c] += model_add[c] - int'(model_done_last[c]);
+      model_add = model_add_next;
       model_done_last = walk_done;
     end
   end
@@ -1881,7 +1903,10 @@ module tb_ret;
     hold_walks = 1;
 
     for (int k = 0; k < records; k++) post_record(held_batch, 0, 0, 0, 2);
-    while (!(dut.place.rec_full_reg[0] && !dut.place.loc_space_reg) && waited < 1000) begin
+    while (!(dut.place.rec_full_reg[0] && !dut.place.loc_space_reg && !dut.locate.room[0] &&
+             dut.locate.head_valid && dut.locate.choice[0] && !dut.locate.pause_reg &&
+             !dut.locate.pause_more_reg) &&
+           waited < 1000) begin
       @(posedge clk);
       waited++;
     end
@@ -2085,7 +2110,7 @@ module tb_ret;
       waited++;
     end
     repeat (5) @(posedge clk);
-    check("batch writes answered before the last position", dut.writes_reg[epoch], 0);
+    check("only the last position pending", dut.epochs.pending[epoch*28+:28], 1);
     check("one position left", walks.size(), 1);
 
     write_ready_percent = 0;
@@ -2096,13 +2121,12 @@ module tb_ret;
     waited = 0;
     while (waited < 300) begin
       @(posedge clk);
-      if (dut.settled_reg[epoch]) settled_early = 1;
+      if (dut.settled[epoch]) settled_early = 1;
       if (walks.size() == 0 && !pos_valid) waited++;
     end
     check("epoch settled with its last position unanswered", settled_early, 1'b0);
-    check("slots filled with writes held off", dut.filled_reg[epoch], 17'(batches[batch].records));
     check("slots reserved", dut.place.records_reg[epoch], 17'(batches[batch].records));
-    check("position write outstanding", dut.writes_reg[epoch], 1);
+    check("only the position write pending", dut.epochs.pending[epoch*28+:28], 1);
     check("ring 14 completions with writes held off", completions[14], 1);
 
     write_ready_percent = 20;
@@ -2141,9 +2165,13 @@ module tb_ret;
       @(posedge clk);
       waited++;
     end
-    write_ready_percent = 0;
-    repeat (20) @(posedge clk);
-    check("slots filled by records and positions", dut.filled_reg[epoch], 17'd160);
+    waited = 0;
+    while ((acks.size() != 0 || wr_valid || ack_valid) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (5) @(posedge clk);
+    check("only the two summaries pending", dut.epochs.pending[epoch*28+:28], 2);
     check("slots reserved by the records", dut.place.records_reg[epoch], 17'd160);
     check("records and positions in one cycle", (record_with_position - before_count) >= 1, 1'b1);
     $display("records and positions of one epoch counted in one cycle: %0d",
