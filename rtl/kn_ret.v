@@ -98,7 +98,6 @@ module kn_ret #(
     output wire                                 busy
 );
 
-  localparam RINGS = `KN_RINGS;
   localparam RW = `KN_RING_W;
   localparam EW = (EPOCHS > 1) ? $clog2(EPOCHS) : 1;
   localparam REMAIN_W = `KN_READ_CNT_W;
@@ -114,7 +113,6 @@ module kn_ret #(
   localparam LOC_W = `KN_EPOCH_W + RW + `KN_READ_IDX_W + 2 * `KN_ROW_W + `KN_LOC_COUNT_W + 1 +
       `KN_LEN_W + REC_W;
   localparam LOC_COUNT_LO = `KN_LEN_W + 1 + REC_W;
-  localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
 
   // Ports enabled from the first cycle after reset
   reg live_reg;
@@ -501,87 +499,32 @@ module kn_ret #(
       .pending        (pending)
   );
 
-  // Write failures: a completion record faults its ring, a result write
-  // reports WRITE_ERROR once per batch
-  reg err_valid_reg;
-  reg [RW-1:0] err_ring_reg;
-  reg [`KN_STATUS_W-1:0] err_code_reg;
+  // Write failures and error reports
+  wire report_busy;
 
-  always @(posedge clk) begin
-    if (!rst_n) err_valid_reg <= 1'b0;
-    else err_valid_reg <= (ack1_completion && ack1_error_reg) || ack1_first_write_error;
-  end
-
-  always @(posedge clk) begin
-    err_ring_reg <= ack1_ring;
-    err_code_reg <= ack1_completion ? `KN_ST_RING_FAULT : `KN_ST_WRITE_ERROR;
-  end
-
-  assign m_err_valid = err_valid_reg;
-  assign m_err_ring  = err_ring_reg;
-  assign m_err_code  = err_code_reg;
-
-  // Reads and positions that ended on a DRAM or format error. Both can come
-  // in one cycle, so each ring holds one waiting report. The error unit keeps
-  // only a ring's first error, so a report that finds one waiting is dropped.
-  wire read_error = place_event_valid && place_event_summary &&
-      ((place_event_status == `KN_ST_MEM_ERROR) || (place_event_status == `KN_ST_FORMAT_ERROR));
-  wire position_error = pos_event_valid &&
-      ((pos_event_status == `KN_ST_MEM_ERROR) || (pos_event_status == `KN_ST_FORMAT_ERROR));
-  wire [RINGS-1:0] read_error_hot = read_error ? (RING_ONE << place_event_ring) : {RINGS{1'b0}};
-  wire [RINGS-1:0] position_error_hot = position_error ? (RING_ONE << pos_event_ring) :
-      {RINGS{1'b0}};
-
-  reg [RINGS-1:0] report_waiting_reg;
-  reg [`KN_STATUS_W-1:0] report_code_reg[0:RINGS-1];
-  wire [RINGS-1:0] report_grant;
-  wire [RW-1:0] report_ring;
-
-  kn_rr_arb #(
-      .N(RINGS)
-  ) report_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (report_waiting_reg),
-      .grant      (report_grant),
-      .grant_index(report_ring),
-      .advance    (|report_waiting_reg)
+  kn_ret_report report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ack_completion (ack1_completion),
+      .ack_error      (ack1_error_reg),
+      .ack_first_error(ack1_first_write_error),
+      .ack_ring       (ack1_ring),
+      .place_valid    (place_event_valid),
+      .place_summary  (place_event_summary),
+      .place_status   (place_event_status),
+      .place_ring     (place_event_ring),
+      .pos_valid      (pos_event_valid),
+      .pos_status     (pos_event_status),
+      .pos_ring       (pos_event_ring),
+      .ring_clear     (ring_clear),
+      .m_rerr_valid   (m_rerr_valid),
+      .m_rerr_ring    (m_rerr_ring),
+      .m_rerr_code    (m_rerr_code),
+      .m_err_valid    (m_err_valid),
+      .m_err_ring     (m_err_ring),
+      .m_err_code     (m_err_code),
+      .busy           (report_busy)
   );
-
-  integer ring;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      report_waiting_reg <= {RINGS{1'b0}};
-      for (ring = 0; ring < RINGS; ring = ring + 1) report_code_reg[ring] <= `KN_ST_OK;
-    end else begin
-      for (ring = 0; ring < RINGS; ring = ring + 1) begin
-        if (ring_clear[ring]) begin
-          report_waiting_reg[ring] <= 1'b0;
-        end else if (!report_waiting_reg[ring] || report_grant[ring]) begin
-          report_waiting_reg[ring] <= read_error_hot[ring] || position_error_hot[ring];
-          report_code_reg[ring] <= read_error_hot[ring] ? place_event_status : pos_event_status;
-        end
-      end
-    end
-  end
-
-  reg rerr_valid_reg;
-  reg [RW-1:0] rerr_ring_reg;
-  reg [`KN_STATUS_W-1:0] rerr_code_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) rerr_valid_reg <= 1'b0;
-    else rerr_valid_reg <= |report_waiting_reg;
-  end
-
-  always @(posedge clk) begin
-    rerr_ring_reg <= report_ring;
-    rerr_code_reg <= report_code_reg[report_ring];
-  end
-
-  assign m_rerr_valid = rerr_valid_reg;
-  assign m_rerr_ring  = rerr_ring_reg;
-  assign m_rerr_code  = rerr_code_reg;
 
   // Write port
   wire out_busy;
@@ -642,7 +585,7 @@ module kn_ret #(
     else
       busy_reg <= (|ring_open) || setup_busy || place_busy || locate_busy || pos_busy || cpl_busy ||
           out_busy ||
-          (|report_waiting_reg) || rerr_valid_reg || taken;
+          report_busy || taken;
   end
 
   assign busy = busy_reg;

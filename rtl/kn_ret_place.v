@@ -104,19 +104,10 @@ module kn_ret_place #(
   localparam SUM_READ_LO = SUM_STATUS_LO + `KN_STATUS_W;
   localparam SUM_ITEM_W = SUM_READ_LO + `KN_READ_IDX_W;
 
-  // Per-epoch room, slots taken and job
-  reg [ REC_W-1:0] room_reg   [0:EPOCHS-1];
-  reg [ REC_W-1:0] records_reg[0:EPOCHS-1];
-  reg [EPOCHS-1:0] locate_reg;
-
-  assign query_records = records_reg[query_epoch];
-
-  genvar e;
-  generate
-    for (e = 0; e < EPOCHS; e = e + 1) begin : g_records_out
-      assign epoch_records[e*REC_W+:REC_W] = records_reg[e];
-    end
-  endgenerate
+  // Per-epoch room, slots taken and job, read and written further down
+  wire [EPOCHS-1:0] locate_reg;
+  wire [ REC_W-1:0] a_room_stored;
+  wire [ REC_W-1:0] a_used_stored;
 
   // Stage valids, declared here for the space counts
   reg                 a_valid_reg;
@@ -366,23 +357,9 @@ module kn_ret_place #(
   // bits, since any higher room bit set is enough.
   localparam FIT_W = SMEMS_W + 1;
 
-  // The epoch's room and slots taken, read through the epoch decoded at
+  // The epoch's room and slots taken are read through the epoch decoded at
   // selection. They are stored from stage C, so those of a record of the
   // epoch written there come from its registers.
-  reg [REC_W-1:0] a_room_stored;
-  reg [REC_W-1:0] a_used_stored;
-  integer row;
-
-  always @* begin
-    a_room_stored = {REC_W{1'b0}};
-    a_used_stored = {REC_W{1'b0}};
-    for (row = 0; row < EPOCHS; row = row + 1) begin
-      if (a_epoch_hot_reg[row]) begin
-        a_room_stored = a_room_stored | room_reg[row];
-        a_used_stored = a_used_stored | records_reg[row];
-      end
-    end
-  end
 
   wire a_after_write = a_after_c_reg && c_rec_valid_reg;
   wire [REC_W-1:0] a_room = a_after_write ? c_left_reg : a_room_stored;
@@ -512,44 +489,36 @@ module kn_ret_place #(
   assign b_write = b_valid_reg && b_may_write && !b_failed;
 
   // Per-epoch room and slots taken: setup sets the room, allocation clears
-  // the slots, and written records take room and slots from stage C. The
-  // clear waits a cycle, since no item of a new epoch comes that soon.
-  reg          clear_valid_reg;
-  reg [EW-1:0] clear_epoch_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) clear_valid_reg <= 1'b0;
-    else clear_valid_reg <= alloc_fire;
-  end
-
-  always @(posedge clk) clear_epoch_reg <= alloc_epoch;
-
-  integer epoch;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      locate_reg <= {EPOCHS{1'b0}};
-      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
-        room_reg[epoch]    <= {REC_W{1'b0}};
-        records_reg[epoch] <= {REC_W{1'b0}};
-      end
-    end else begin
-      if (clear_valid_reg) records_reg[clear_epoch_reg] <= {REC_W{1'b0}};
-      if (area_valid) begin
-        room_reg[area_epoch]   <= area_room;
-        locate_reg[area_epoch] <= (area_job == `KN_JOB_LOCATE);
-      end
-      if (c_rec_valid_reg) begin
-        room_reg[c_room_epoch_reg]    <= c_left_reg;
-        records_reg[c_room_epoch_reg] <= c_taken_reg;
-      end
-    end
-  end
+  // the slots, and written records take room and slots from stage C
+  kn_ret_room #(
+      .EPOCHS(EPOCHS),
+      .EW    (EW)
+  ) rooms (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_fire   (alloc_fire),
+      .alloc_epoch  (alloc_epoch),
+      .area_valid   (area_valid),
+      .area_epoch   (area_epoch),
+      .area_job     (area_job),
+      .area_room    (area_room),
+      .write_valid  (c_rec_valid_reg),
+      .write_epoch  (c_room_epoch_reg),
+      .write_left   (c_left_reg),
+      .write_taken  (c_taken_reg),
+      .read_hot     (a_epoch_hot_reg),
+      .read_room    (a_room_stored),
+      .read_taken   (a_used_stored),
+      .locate       (locate_reg),
+      .epoch_records(epoch_records),
+      .query_epoch  (query_epoch),
+      .query_records(query_records)
+  );
 
   always @(posedge clk) begin
     c_room_epoch_reg <= b_epoch_reg;
     c_left_reg       <= b_left;
     c_taken_reg      <= b_taken;
-
   end
 
   // Summary entry: SMEM and locate reads take the table's counts in stage C

@@ -6,10 +6,12 @@ kn_host.v
 kn_err.v
 kn_ret_out.v
 kn_ret_cpl.v
+kn_ret_room.v
 kn_ret_place.v
 kn_ret_pos.v
 kn_ret_loc.v
 kn_ret_epoch.v
+kn_ret_report.v
 kn_ret.v
 kn_dma.v
 kn_rdec_check.v

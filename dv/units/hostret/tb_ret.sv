@@ -2125,7 +2125,7 @@ module tb_ret;
       if (walks.size() == 0 && !pos_valid) waited++;
     end
     check("epoch settled with its last position unanswered", settled_early, 1'b0);
-    check("slots reserved", dut.place.records_reg[epoch], 17'(batches[batch].records));
+    check("slots reserved", dut.place.rooms.records_reg[epoch], 17'(batches[batch].records));
     check("only the position write pending", dut.epochs.pending[epoch*28+:28], 1);
     check("ring 14 completions with writes held off", completions[14], 1);
 
@@ -2172,7 +2172,7 @@ module tb_ret;
     end
     repeat (5) @(posedge clk);
     check("only the two summaries pending", dut.epochs.pending[epoch*28+:28], 2);
-    check("slots reserved by the records", dut.place.records_reg[epoch], 17'd160);
+    check("slots reserved by the records", dut.place.rooms.records_reg[epoch], 17'd160);
     check("records and positions in one cycle", (record_with_position - before_count) >= 1, 1'b1);
     $display("records and positions of one epoch counted in one cycle: %0d",
              record_with_position - before_count);
