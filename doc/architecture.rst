@@ -334,11 +334,25 @@ pass.
 Result writer (kn_ret)
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The result writer is split into five modules. ``kn_ret`` holds the epoch
-setup, the epoch table, the write responses and the error reports;
-``kn_ret_cpl`` allocates epochs, keeps each ring's list of epochs and writes
-completion records; ``kn_ret_place`` places summaries and records;
-``kn_ret_pos`` takes positions; ``kn_ret_out`` queues the host writes.
+The result writer is split into these modules:
+
+=============== ==========================================================
+Module          Contents
+=============== ==========================================================
+kn_ret          Epoch setup, write responses, and the wiring of the rest
+kn_ret_epoch    Epoch table: ownership, ring, batch status, OK reads and
+                the settled test
+kn_ret_cpl      Epoch allocation, each ring's list of epochs, completion
+                records
+kn_ret_place    Input slots and the placement pipeline for summaries and
+                records, and the context table
+kn_ret_room     Per-epoch room, slots taken and job
+kn_ret_loc      Locate work: the shared queue, the walk counts and the
+                cluster queues
+kn_ret_pos      Positions into their reserved slots
+kn_ret_report   Error reports for failed writes, reads and positions
+kn_ret_out      Host write queues
+=============== ==========================================================
 
 The epoch table has ``EPOCHS`` entries. An epoch is allocated before the
 descriptor fetch and counts toward its ring's completion credit from then on
@@ -353,18 +367,27 @@ and failed bits in flops, so it needs no clearing pass after reset. A
 cluster's record and summary slots are taken in the order they arrived, so
 a summary never passes its read's records.
 
-Each epoch counts writes not yet acknowledged and slots filled (records
-written plus positions returned). An epoch is drained when all its reads
-have finished, it has no write outstanding and its filled slots equal its
-reserved slots. A write counts as outstanding in the same cycle as the slot
-it fills, and a record and a position of one epoch in one cycle both count,
-so an epoch never drains ahead of its last write. It is released when it is
-drained and every older epoch of
-its ring has been released: the writer writes the completion record, waits
-for its response, advances the completion index and raises the interrupt.
-Each ring has at most one completion record in flight; other rings go on
-meanwhile. Each cluster's locate work waits in a queue of four entries and
-an output register.
+An epoch is drained when every read has a placed summary, every write has
+its response and every reserved record slot is filled. We do not count
+those three apart. Their sum is the batch's reads plus its reserved slots,
+less its data responses and dropped positions, because a placed summary
+and a written position each finish one thing and start a write. The
+placement unit already keeps the reserved slots, so ``kn_ret_epoch`` keeps
+one count per epoch, loaded with minus the reads at setup and raised by one
+for each data response and each dropped position, and the epoch has settled
+when that count equals its reserved slots. None of the three parts can be
+negative, so the test is exact. For example, a locate batch of two reads
+with one written record of three positions has a sum of 2 + 4 = 6: two
+summary responses, one record response and three position responses (or
+dropped positions) bring the count from -2 up to 4, the reserved slots. The
+count moves one cycle after each event, and a record's slots are reserved
+before its read's summary is placed, so the sum never reaches zero early.
+
+An epoch is released when it is drained and every older epoch of its ring
+has been released: the writer writes the completion record, waits for its
+response, advances the completion index and raises the interrupt. Each
+ring has at most one completion record in flight; other rings go on
+meanwhile. Locate work and its queues are described below.
 
 Errors and abort (kn_err)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -379,7 +402,7 @@ Locate path
 A locate job runs the SMEM search in the contexts exactly as an SMEM job
 does. Each SMEM record goes to the result writer, which reserves the record
 and the slots of its positions together, then hands the locate work to the
-walk engine of the cluster that sent the record. The walk engine resolves
+walk engine of the cluster with the fewest walks outstanding. The walk engine resolves
 each row to a suffix-array value, the shared contig stage turns the value
 into a contig, offset and strand, and the result writer writes the position
 record into its reserved slot.
@@ -425,12 +448,44 @@ slot         ``KN_REC_IDX_W``       Record stream index of position j = 0;
                                     position j goes to ``slot + j``
 ============ ====================== =============================================
 
-A record is selected only while its cluster's locate work queue has room for
-it and for every record of that cluster in the later placement stages. A
-record whose cluster has no room waits in that cluster's input slot and the
-other sources go on, so the stream never stalls the placement pipeline, nor
-the position channel below, because a walk engine whose queue is full
-drains only by finishing walks.
+Each item goes to the cluster with the fewest walks outstanding, as the
+result writer counts them itself: an item's ``count`` is added when the item
+enters the cluster's queue, and every finished walk accepted from that
+cluster at the top (``walk_done``, one pulse per ``m_walk`` handshake) takes
+one off. All walks of an SMEM therefore go to one cluster. Clusters tied at
+the fewest take turns, starting after the last cluster chosen. A cluster
+whose walk slots are all busy keeps its count high, so new work goes
+elsewhere as soon as another cluster has finished more walks.
+
+================ ========== =============================================
+Port             Width      Meaning
+================ ========== =============================================
+``walk_done``    CLUSTERS   Bit c pulses for each finished walk accepted
+                            from cluster c
+================ ========== =============================================
+
+Written locate records leave stage C in order into a shared queue of eight
+items. The item at its head is handed to the chosen cluster's queue (two
+entries and an output register) when that queue has room, and otherwise
+waits there and is chosen again. The choice is registered from the counts of
+the cycle before, and the handed count reaches the counts a cycle after the
+handoff, so two cycles without a handoff follow each one. A choice thus
+sees every earlier handoff, and finished walks reach it three cycles after
+their pulse. Locate records are rare (30.6 positions an SMEM on the mix of
+``make test-top-perf-locate``), so one handoff every third cycle is far more
+than needed.
+
+A locate record with positions is selected only while the shared queue has
+room for it and for every such record in the later placement stages;
+whether a record is one was found when its input slot was loaded. Such a
+record waits in its input slot while the others go on, so a full cluster
+queue never stalls the placement pipeline, nor the position channel below,
+because a walk engine whose queue is full drains only by finishing walks.
+Summaries, SMEM records and records of other jobs never wait for locate
+work. The unit test ``test-hostret-ret`` holds one cluster's queue full
+while it is still the chosen cluster, and checks that one item a cycle
+keeps being placed and that work goes to the other clusters once their
+walks finish and their counts fall below it.
 
 Walk engine (in each cluster)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -498,7 +553,9 @@ above ``CONTIG_COUNT`` compare greater than any position. Entry 0 is not
 stored, because the specification fixes the first start at zero. The seed
 crosses a contig start when the two lookups disagree. A walk that did not
 end OK gives a record with its status, read, occurrence number and record
-type, and zero elsewhere. ``CONTIGS`` must be a power of two. The stage takes
+type, and zero elsewhere. ``CONTIGS`` must be a power of two from 2 to
+16,384; any other value instantiates a module that does not exist, so
+``make lint`` and ``make elab`` stop on it. The stage takes
 0.5 walks a cycle (``make test-contig-rate``), four times the locate target.
 
 Positions (contig stage to result writer)

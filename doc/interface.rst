@@ -505,9 +505,11 @@ at ``min(s, cap)`` rows: ``k .. k+s-1`` when s is at most the cap, and otherwise
 ``k + j * floor(s / cap)`` for j = 0 to cap - 1. The SMEM record then flags
 CAPPED, and so does the summary; s equal to the cap is not capped. The engine
 reserves the SMEM record and its position records together, before the
-read's summary, and writes the positions into the reserved slots in
-occurrence order. An SMEM whose records do not all fit in the result area is
-not written or walked, nor is any later SMEM of the same read, and the
+read's summary, and writes occurrence j into the slot j + 1 places after
+the SMEM record. Only the slots are fixed: positions are written in any
+order, within an SMEM and between SMEMs, also of one read. An SMEM whose
+records do not all fit in the result area is not written or walked, nor is
+any later SMEM of the same read, and the
 summary carries RESULT_OVERFLOW. The summary's CAPPED flag is set when any
 SMEM the search found has s above the cap, written or not. A position with
 the BOUNDARY flag has zero offset and contig index and keeps its strand,
@@ -598,6 +600,8 @@ Two reads of a batch finish at once             Summaries are written in any
                                                 order; each at its own index
 Records of two reads in one result area         Appended in arrival order;
                                                 order between reads is free
+Positions of two SMEMs                          Written in any order, each
+                                                into its reserved slot
 Two batches of one ring                         Completions in descriptor order
 Batches of different rings                      Completion order is free
 Two steps on one bucket line                    Both served; merged in one MSHR
