@@ -35,7 +35,6 @@ kn_loc_walk.v
 kn_cluster_req.v
 kn_cluster_fill.v
 kn_cluster.v
-kn_cluster_slice.v
 kn_loc_contig_level.v
 kn_loc_contig.v
 kn_count_sum.v

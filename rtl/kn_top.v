@@ -976,10 +976,8 @@ module kn_top #(
       );
 
       // Finished walks cross to the shared contig stage through a register
-      // slice, so the stage's round-robin choice starts from registers. The
-      // slice's data registers do not wait for the valid, which keeps the
-      // cluster's m_walk_valid off their load enables.
-      kn_cluster_slice #(
+      // slice, so the stage's round-robin choice starts from registers.
+      kn_skid #(
           .WIDTH(`KN_EPOCH_W + `KN_READ_IDX_W + `KN_REC_IDX_W + `KN_LOC_COUNT_W + `KN_LEN_W +
                  `KN_ROW_W + `KN_STATUS_W)
       ) u_walk_slice (
