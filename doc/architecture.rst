@@ -668,9 +668,12 @@ behind it. The backlog filled the cache's request queues, the cache refused
 lookups, ``kn_occ`` refused steps, and 36% of event slots went to retrying
 parked requests. The read decoder was not the limit: every context held a
 read. With a queue per port the engine runs 3.13 steps a cycle (0.78 a
-cluster, above the plan's 0.73) at 1.07 reads a step. What limits it now is
-the miss path: the 64 MSHRs of a cluster are full, so about 80% of misses
-go as direct reads, and each cluster issues one line read a cycle.
+cluster, above the plan's 0.73) at 1.07 reads a step. What limited it then
+was the miss path: the 64 MSHRs of a cluster were full, so about 80% of
+misses went as direct reads, and each cluster issued one line read a cycle.
+With the two-wide request path the SMEM run gives 0.856 to 0.878 bucket
+reads per cycle per port and 3.13 steps a cycle
+(``make test-top-perf-smem``).
 
 A located position at s = 5 costs on average 31 LF reads and about 1.06
 sample reads, plus its share of the SMEM search that found its seed, about
