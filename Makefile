@@ -46,18 +46,19 @@ TOP_TESTS :=
 -include $(ROOT)/dv/tb/top.mk
 -include $(ROOT)/dv/murphi/model.mk
 -include $(ROOT)/dv/mutant_proofs/proofs.mk
+include $(ROOT)/dv/formal/formal.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
 .PHONY: all help lint elab test synth model mutants mutants-ci mutants-prune print-unit-tests \
-	pnr coverage ci clean \
+	pnr coverage formal ci clean \
 	$(ALL_TESTS)
 
 all: lint test elab
 
 help:
 	@echo "make lint | elab | test | ci | synth UNIT=kn_occ | mutants UNIT=kn_occ | mutants-ci"
-	@echo "make model | coverage | pnr | clean | <test name>"
+	@echo "make model | coverage | formal | pnr | clean | <test name>"
 	@echo "tests: $(ALL_TESTS)"
 
 # Lint of the shipped build and the library
@@ -116,6 +117,12 @@ pnr:
 
 coverage:
 	@echo "coverage: not run yet"; exit 1
+
+# Proofs at small sizes, FORMAL_JOBS at a time
+formal:
+	@rm -f $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS:formal-%=%)))
+	@-$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS)
+	@$(FORMAL_DIR)/summary.sh $(BUILD)/formal $(FORMAL_PROOFS)
 
 # What .ci/run calls after installing
 ci:

@@ -4,3 +4,5 @@ kn_skid_chk.sv
 kn_rr_arb_chk.sv
 kn_ram_chk.sv
 kn_lib_bind.sv
+kn_lib_props.sv
+kn_lib_props_bind.sv

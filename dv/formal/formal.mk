@@ -1,0 +1,24 @@
+# Proofs of the library and unit properties, one target per proof task.
+# Each proof writes build/formal/<name>.result, and the formal target in the
+# top Makefile runs them in parallel and sums them up.
+
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 900
+FORMAL_DIR := $(ROOT)/dv/formal
+FORMAL_PROOFS :=
+
+# Proof: name, sby file in dv/formal, task
+define FORMAL_PROOF
+FORMAL_PROOFS += formal-$(1)
+.PHONY: formal-$(1)
+formal-$(1):
+	@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) $(FORMAL_DIR)/run_proof.sh $(BUILD)/formal/$(1) $(1) \
+	  $(FORMAL_DIR)/$(2) $(3)
+endef
+
+$(eval $(call FORMAL_PROOF,fifo-flops-3,kn_lib.sby,fifo_flops_3))
+$(eval $(call FORMAL_PROOF,fifo-flops-4,kn_lib.sby,fifo_flops_4))
+$(eval $(call FORMAL_PROOF,fifo-ram,kn_lib.sby,fifo_ram))
+$(eval $(call FORMAL_PROOF,skid,kn_lib.sby,skid))
+$(eval $(call FORMAL_PROOF,rr-arb-3,kn_lib.sby,arb_3))
+$(eval $(call FORMAL_PROOF,rr-arb-4,kn_lib.sby,arb_4))

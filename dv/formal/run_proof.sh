@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Run one proof task and write its one-line result
+#
+# Usage: run_proof.sh OUT_DIR NAME SBY_FILE [TASK]
+# The result line is "NAME STATUS MODE DEPTH SECONDS". Only PASS passes; a
+# FAIL listed in known_failures.txt counts as KNOWN. A missing tool, an
+# elaboration error, an undecided proof or the time limit is a failure.
+set -u
+out=$1
+name=$2
+sby_file=$3
+task=${4:-}
+limit=${FORMAL_TIMEOUT:-900}
+here=$(cd "$(dirname "$sby_file")" && pwd)
+known=$here/known_failures.txt
+
+rm -rf "$out"
+mkdir -p "$(dirname "$out")"
+start=$(date +%s)
+# shellcheck disable=SC2086
+(cd "$here" && timeout "$limit" sby -f -d "$out" "$(basename "$sby_file")" $task) \
+  > "$out.log" 2>&1
+code=$?
+seconds=$(($(date +%s) - start))
+
+status=ERROR
+if [ $code -eq 124 ]; then
+  status=TIMEOUT
+elif [ -f "$out/status" ]; then
+  status=$(awk 'NR == 1 { print $1 }' "$out/status")
+fi
+
+mode=$(awk '$1 == "mode" { print $2; exit }' "$out/config.sby" 2>/dev/null)
+depth=$(awk '$1 == "depth" { print $2; exit }' "$out/config.sby" 2>/dev/null)
+case $mode in
+  prove) depth=unbounded ;;
+  "") mode=unknown; depth=unknown ;;
+esac
+
+verdict=$status
+if [ "$status" = FAIL ] && grep -qE "^$name( |$)" "$known" 2>/dev/null; then
+  verdict=KNOWN
+fi
+echo "$name $verdict $mode $depth $seconds" > "$out.result"
+echo "formal $name: $verdict ($mode, depth $depth, ${seconds} s)"
+if [ "$verdict" != PASS ] && [ "$verdict" != KNOWN ]; then
+  grep -E "failed assertion|ERROR|error:" "$out.log" | head -n 5
+  exit 1
+fi

@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Sum up the proof results; a proof with no result line has failed
+set -u
+folder=$1
+shift
+passed=0
+failed=0
+known=0
+printf '%-24s %-8s %-6s %-10s %s\n' proof result mode depth seconds
+for target in "$@"; do
+  name=${target#formal-}
+  line=$(cat "$folder/$name.result" 2>/dev/null)
+  [ -n "$line" ] || line="$name MISSING unknown unknown 0"
+  read -r _ verdict mode depth seconds <<< "$line"
+  printf '%-24s %-8s %-6s %-10s %s\n' "$name" "$verdict" "$mode" "$depth" "$seconds"
+  case $verdict in
+    PASS) passed=$((passed + 1)) ;;
+    KNOWN) known=$((known + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
+[ $known -gt 0 ] && echo "$known known failures"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
