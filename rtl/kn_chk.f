@@ -7,6 +7,7 @@ chk/kn_ret_chk.sv
 chk/kn_hostret_bind.sv
 chk/kn_occ_chk.sv
 chk/kn_mport_chk.sv
+chk/kn_mport_props.sv
 chk/kn_ctx_chk.sv
 chk/kn_kmer_chk.sv
 chk/kn_dma_chk.sv

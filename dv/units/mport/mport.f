@@ -3,4 +3,5 @@
 +incdir+../../../rtl
 ../../../rtl/kn_mport.v
 ../../../rtl/chk/kn_mport_chk.sv
+../../../rtl/chk/kn_mport_props.sv
 tb_mport.sv

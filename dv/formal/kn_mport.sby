@@ -1,0 +1,20 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . --top kn_mport_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1r1w.v kn_mport.v kn_mport_formal.sv
+prep
+memory_map
+opt -fast
+
+[files]
+../../rtl/kn_defs.vh
+../../rtl/lib/kn_fifo.v
+../../rtl/lib/kn_skid.v
+../../rtl/lib/kn_rr_arb.v
+../../rtl/lib/kn_ram_1r1w.v
+../../rtl/kn_mport.v
+kn_mport_formal.sv
