@@ -5,6 +5,7 @@ chk/kn_host_chk.sv
 chk/kn_err_chk.sv
 chk/kn_ret_chk.sv
 chk/kn_hostret_bind.sv
+chk/kn_ret_props.sv
 chk/kn_occ_chk.sv
 chk/kn_mport_chk.sv
 chk/kn_mport_props.sv

@@ -13,5 +13,6 @@
 ../../../rtl/chk/kn_err_chk.sv
 ../../../rtl/chk/kn_ret_chk.sv
 ../../../rtl/chk/kn_hostret_bind.sv
+../../../rtl/chk/kn_ret_props.sv
 tb_host.sv
 tb_ret.sv

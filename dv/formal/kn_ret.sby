@@ -1,0 +1,26 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . --top kn_ret_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_ret_out.v kn_ret_cpl.v kn_ret_place.v kn_ret_pos.v kn_ret.v kn_ret_formal.sv
+prep
+memory_map
+opt -fast
+
+[files]
+../../rtl/kn_defs.vh
+../../rtl/lib/kn_fifo.v
+../../rtl/lib/kn_skid.v
+../../rtl/lib/kn_rr_arb.v
+../../rtl/lib/kn_ram_1rw.v
+../../rtl/lib/kn_ram_1r1w.v
+../../rtl/kn_ret_out.v
+../../rtl/kn_ret_cpl.v
+../../rtl/kn_ret_place.v
+../../rtl/kn_ret_pos.v
+../../rtl/kn_ret.v
+kn_ret_formal.sv
