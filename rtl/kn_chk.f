@@ -7,6 +7,7 @@ chk/kn_ret_chk.sv
 chk/kn_hostret_bind.sv
 chk/kn_ret_props.sv
 chk/kn_occ_chk.sv
+chk/kn_occ_props.sv
 chk/kn_mport_chk.sv
 chk/kn_mport_props.sv
 chk/kn_ctx_chk.sv
@@ -16,5 +17,6 @@ chk/kn_rdec_chk.sv
 chk/kn_ocache_bank_chk.sv
 chk/kn_ocache_chk.sv
 chk/kn_loc_walk_chk.sv
+chk/kn_loc_walk_bank_props.sv
 chk/kn_loc_contig_chk.sv
 chk/kn_top_chk.sv

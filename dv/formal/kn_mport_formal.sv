@@ -22,7 +22,9 @@ module kn_mport_formal #(
     input  [       `KN_MEM_ID_W-1:0]   m_axi_rid,
     input  [                    1:0]   m_axi_rresp,
     input  [             CLUSTERS-1:0] m_rsp_ready,
-    input                              watch
+    input                              watch,
+    input  [((CLUSTERS > 1) ? $clog2(CLUSTERS) : 1)-1:0] watched_cluster_choice,
+    input  [         `KN_MTAG_W-1:0]   watched_tag_choice
 );
 
   localparam ID_WIDTH = (PORT_IDS > 1) ? $clog2(PORT_IDS) : 1;
@@ -163,8 +165,10 @@ module kn_mport_formal #(
   reg [   `KN_MTAG_W-1:0] watched_tag;
 
   always @(posedge clk) begin
-    watched_cluster <= watched_cluster;
-    watched_tag     <= watched_tag;
+    if (!started_reg) begin
+      watched_cluster <= watched_cluster_choice;
+      watched_tag     <= watched_tag_choice;
+    end
   end
   always @* assume (watched_cluster < CLUSTERS);
 

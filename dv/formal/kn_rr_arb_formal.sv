@@ -5,7 +5,8 @@ module kn_rr_arb_formal #(
     input         clk,
     input         rst_n,
     input [N-1:0] req,
-    input         advance
+    input         advance,
+    input [((N > 1) ? $clog2(N) : 1)-1:0] watched_choice
 );
 
   localparam INDEX_WIDTH = (N > 1) ? $clog2(N) : 1;
@@ -29,12 +30,11 @@ module kn_rr_arb_formal #(
   always @(posedge clk) started_reg <= 1'b1;
   always @* if (!started_reg) assume (!rst_n);
 
-  // One requester, chosen freely, counts the grants taken by others while it
-  // waits. A register that only holds itself starts anywhere, so it serves as
-  // a free constant.
+  // One requester, chosen freely in the first cycle, counts the grants taken
+  // by others while it waits
   reg [INDEX_WIDTH-1:0] watched;
 
-  always @(posedge clk) watched <= watched;
+  always @(posedge clk) if (!started_reg) watched <= watched_choice;
   always @* assume (watched < N);
 
   reg  [INDEX_WIDTH:0] passed_reg;

@@ -5,4 +5,5 @@
 ../../../rtl/kn_occ_lane.v
 ../../../rtl/kn_occ.v
 ../../../rtl/chk/kn_occ_chk.sv
+../../../rtl/chk/kn_occ_props.sv
 tb_occ.sv

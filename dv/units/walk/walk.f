@@ -7,4 +7,5 @@
 ../../../rtl/kn_loc_walk_sample.v
 ../../../rtl/kn_loc_walk.v
 ../../../rtl/chk/kn_loc_walk_chk.sv
+../../../rtl/chk/kn_loc_walk_bank_props.sv
 tb_walk.sv

@@ -1,0 +1,23 @@
+[options]
+mode bmc
+depth 15
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I . --top kn_occ_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_occ_lane.v kn_occ.v kn_occ_formal.sv
+prep
+memory_map
+opt -fast
+
+[files]
+../../rtl/kn_defs.vh
+../../rtl/lib/kn_fifo.v
+../../rtl/lib/kn_skid.v
+../../rtl/lib/kn_rr_arb.v
+../../rtl/lib/kn_ram_1rw.v
+../../rtl/lib/kn_ram_1r1w.v
+../../rtl/kn_occ_lane.v
+../../rtl/kn_occ.v
+kn_occ_formal.sv

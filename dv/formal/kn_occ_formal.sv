@@ -1,0 +1,251 @@
+`include "kn_defs.vh"
+
+// Proof harness of kn_occ: every step and LF request completes exactly once
+//
+// The harness is the bucket cache. It answers every lookup once, in any order
+// and after any delay, on the lane of the requester's parity, with free data.
+// Each context has one step in flight and each walk one LF request, as the
+// contexts and the walk engine guarantee.
+module kn_occ_formal #(
+    parameter CONTEXTS = 4
+) (
+    input                              clk,
+    input                              rst_n,
+    input                              s_step_valid,
+    input  [      $clog2(CONTEXTS)-1:0] s_step_ctx,
+    input                              s_step_dir,
+    input  [             `KN_SYM_W-1:0] s_step_sym,
+    input  [             `KN_IVL_W-1:0] s_step_ivl,
+    input                              s_lf_valid,
+    input  [      $clog2(CONTEXTS)-1:0] s_lf_walk,
+    input  [             `KN_ROW_W-1:0] s_lf_row,
+    input  [                       1:0] m_lk_ready,
+    input  [                       1:0] s_rsp_valid,
+    input  [ 2*($clog2(CONTEXTS)+2)-1:0] s_rsp_slot,
+    input  [      2*`KN_MEM_DATA_W-1:0] s_rsp_data,
+    input  [          2*`KN_MERR_W-1:0] s_rsp_err,
+    input  [        `KN_MEM_ADDR_W-1:0] cfg_bucket_base_choice,
+    input  [             `KN_ROW_W-1:0] cfg_primary_choice,
+    input  [           4*`KN_ROW_W-1:0] cfg_c_count_choice,
+    input  [             `KN_ROW_W-1:0] cfg_text_len_choice
+);
+
+  localparam ID_W = $clog2(CONTEXTS);
+  localparam SLOT_W = ID_W + 2;
+  localparam SLOTS = 1 << SLOT_W;
+
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) started_reg <= 1'b1;
+  always @* assume (rst_n == started_reg);
+
+  // Index registers, free in the first cycle and constant after it
+  reg [`KN_MEM_ADDR_W-1:0] cfg_bucket_base;
+  reg [     `KN_ROW_W-1:0] cfg_primary;
+  reg [   4*`KN_ROW_W-1:0] cfg_c_count;
+  reg [     `KN_ROW_W-1:0] cfg_text_len;
+
+  always @(posedge clk) begin
+    if (!started_reg) begin
+      cfg_bucket_base <= cfg_bucket_base_choice;
+      cfg_primary     <= cfg_primary_choice;
+      cfg_c_count     <= cfg_c_count_choice;
+      cfg_text_len    <= cfg_text_len_choice;
+    end
+  end
+
+  wire                     s_step_ready;
+  wire                     s_lf_ready;
+  wire [              1:0] m_lk_valid;
+  wire [ 2*`KN_LINE_W-1:0] m_lk_line;
+  wire [     2*SLOT_W-1:0] m_lk_slot;
+  wire [              1:0] m_res_valid;
+  wire [         2*ID_W-1:0] m_res_ctx;
+  wire [    2*`KN_IVL_W-1:0] m_res_ivl;
+  wire [ 2*`KN_STATUS_W-1:0] m_res_status;
+  wire [              1:0] m_lf_valid;
+  wire [         2*ID_W-1:0] m_lf_walk;
+  wire [    2*`KN_ROW_W-1:0] m_lf_row;
+  wire [ 2*`KN_STATUS_W-1:0] m_lf_status;
+  wire                     busy;
+
+  kn_occ #(
+      .CONTEXTS(CONTEXTS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_bucket_base(cfg_bucket_base),
+      .cfg_primary    (cfg_primary),
+      .cfg_c_count    (cfg_c_count),
+      .cfg_text_len   (cfg_text_len),
+      .s_step_valid   (s_step_valid),
+      .s_step_ready   (s_step_ready),
+      .s_step_ctx     (s_step_ctx),
+      .s_step_dir     (s_step_dir),
+      .s_step_sym     (s_step_sym),
+      .s_step_ivl     (s_step_ivl),
+      .s_lf_valid     (s_lf_valid),
+      .s_lf_ready     (s_lf_ready),
+      .s_lf_walk      (s_lf_walk),
+      .s_lf_row       (s_lf_row),
+      .m_lk_valid     (m_lk_valid),
+      .m_lk_ready     (m_lk_ready),
+      .m_lk_line      (m_lk_line),
+      .m_lk_slot      (m_lk_slot),
+      .s_rsp_valid    (s_rsp_valid),
+      .s_rsp_slot     (s_rsp_slot),
+      .s_rsp_data     (s_rsp_data),
+      .s_rsp_err      (s_rsp_err),
+      .m_res_valid    (m_res_valid),
+      .m_res_ctx      (m_res_ctx),
+      .m_res_ivl      (m_res_ivl),
+      .m_res_status   (m_res_status),
+      .m_lf_valid     (m_lf_valid),
+      .m_lf_walk      (m_lf_walk),
+      .m_lf_row       (m_lf_row),
+      .m_lf_status    (m_lf_status),
+      .busy           (busy)
+  );
+
+  // Requests in flight and lookups open, per requester
+  reg  [CONTEXTS-1:0] step_open_reg;
+  reg  [CONTEXTS-1:0] lf_open_reg;
+  reg  [   SLOTS-1:0] looked_reg;
+  reg  [   SLOTS-1:0] pending_reg;
+
+  wire take_step = s_step_valid && s_step_ready;
+  wire take_lf = s_lf_valid && s_lf_ready;
+
+  // Contract: requests hold until taken, one in flight per context and walk
+  reg step_held_reg;
+  reg lf_held_reg;
+  reg [ID_W-1:0] step_ctx_reg;
+  reg [ID_W-1:0] lf_walk_reg;
+  reg [`KN_IVL_W-1:0] step_ivl_reg;
+  reg [`KN_ROW_W-1:0] lf_row_reg;
+  reg step_dir_reg;
+  reg [`KN_SYM_W-1:0] step_sym_reg;
+
+  always @(posedge clk) begin
+    step_held_reg <= rst_n && s_step_valid && !s_step_ready;
+    lf_held_reg   <= rst_n && s_lf_valid && !s_lf_ready;
+    step_ctx_reg  <= s_step_ctx;
+    lf_walk_reg   <= s_lf_walk;
+    step_ivl_reg  <= s_step_ivl;
+    lf_row_reg    <= s_lf_row;
+    step_dir_reg  <= s_step_dir;
+    step_sym_reg  <= s_step_sym;
+  end
+
+  integer lane;
+  integer slot;
+
+  always @* begin
+    if (step_held_reg) begin
+      assume (s_step_valid && s_step_ctx == step_ctx_reg && s_step_ivl == step_ivl_reg);
+      assume (s_step_dir == step_dir_reg && s_step_sym == step_sym_reg);
+    end
+    if (lf_held_reg) assume (s_lf_valid && s_lf_walk == lf_walk_reg && s_lf_row == lf_row_reg);
+    if (s_step_valid) assume (!step_open_reg[s_step_ctx]);
+    if (s_lf_valid) assume (!lf_open_reg[s_lf_walk]);
+
+    // the cache answers only open lookups, on the lane of the requester's parity
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      if (s_rsp_valid[lane]) begin
+        assume (pending_reg[s_rsp_slot[lane*SLOT_W+:SLOT_W]]);
+        assume (s_rsp_slot[lane*SLOT_W+1] == lane);
+      end
+    end
+  end
+
+  wire [SLOT_W-1:0] lookup_slot0 = m_lk_slot[0+:SLOT_W];
+  wire [SLOT_W-1:0] lookup_slot1 = m_lk_slot[SLOT_W+:SLOT_W];
+  wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_open_reg <= {CONTEXTS{1'b0}};
+      lf_open_reg   <= {CONTEXTS{1'b0}};
+      looked_reg    <= {SLOTS{1'b0}};
+      pending_reg   <= {SLOTS{1'b0}};
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if ((lookup_taken[0] && lookup_slot0 == slot) || (lookup_taken[1] && lookup_slot1 == slot)) begin
+          looked_reg[slot]  <= 1'b1;
+          pending_reg[slot] <= 1'b1;
+        end
+        if ((s_rsp_valid[0] && s_rsp_slot[0+:SLOT_W] == slot) ||
+            (s_rsp_valid[1] && s_rsp_slot[SLOT_W+:SLOT_W] == slot))
+          pending_reg[slot] <= 1'b0;
+      end
+      for (slot = 0; slot < CONTEXTS; slot = slot + 1) begin
+        if (take_step && s_step_ctx == slot) step_open_reg[slot] <= 1'b1;
+        if (take_lf && s_lf_walk == slot) lf_open_reg[slot] <= 1'b1;
+        for (lane = 0; lane < 2; lane = lane + 1) begin
+          if (m_res_valid[lane] && m_res_ctx[lane*ID_W+:ID_W] == slot) begin
+            step_open_reg[slot] <= 1'b0;
+            looked_reg[{1'b0, slot[ID_W-1:0], 1'b0}] <= 1'b0;
+            looked_reg[{1'b0, slot[ID_W-1:0], 1'b1}] <= 1'b0;
+          end
+          if (m_lf_valid[lane] && m_lf_walk[lane*ID_W+:ID_W] == slot) begin
+            lf_open_reg[slot] <= 1'b0;
+            looked_reg[{1'b1, slot[ID_W-1:0], 1'b0}] <= 1'b0;
+            looked_reg[{1'b1, slot[ID_W-1:0], 1'b1}] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Lookup slots of one requester
+  function [1:0] halves;
+    input [SLOTS-1:0] bits;
+    input walk;
+    input [ID_W-1:0] id;
+    begin
+      halves = {bits[{walk, id, 1'b1}], bits[{walk, id, 1'b0}]};
+    end
+  endfunction
+
+  always @* begin
+    if (rst_n) begin
+      // a lookup belongs to an open request, and each half is looked up once
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        if (lookup_taken[lane]) begin
+          if (m_lk_slot[lane*SLOT_W+SLOT_W-1]) begin
+            assert (lf_open_reg[m_lk_slot[lane*SLOT_W+1+:ID_W]]);
+            assert (m_lk_slot[lane*SLOT_W]);
+          end else begin
+            assert (step_open_reg[m_lk_slot[lane*SLOT_W+1+:ID_W]]);
+          end
+          assert (!looked_reg[m_lk_slot[lane*SLOT_W+:SLOT_W]]);
+        end
+      end
+      if (lookup_taken == 2'b11) assert (lookup_slot0 != lookup_slot1);
+
+      // a result comes once per request, after every lookup it made is answered;
+      // a step with one bucket uses half 1
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        if (m_res_valid[lane]) begin
+          assert (step_open_reg[m_res_ctx[lane*ID_W+:ID_W]]);
+          assert (m_res_ctx[lane*ID_W] == lane);
+          assert ((halves(pending_reg, 1'b0, m_res_ctx[lane*ID_W+:ID_W])) == 2'b00);
+          assert (halves(looked_reg, 1'b0, m_res_ctx[lane*ID_W+:ID_W]) != 2'b01);
+        end
+        if (m_lf_valid[lane]) begin
+          assert (lf_open_reg[m_lf_walk[lane*ID_W+:ID_W]]);
+          assert (m_lf_walk[lane*ID_W] == lane);
+          assert (halves(pending_reg, 1'b1, m_lf_walk[lane*ID_W+:ID_W]) == 2'b00);
+          assert (halves(looked_reg, 1'b1, m_lf_walk[lane*ID_W+:ID_W]) == 2'b10);
+        end
+      end
+
+      // nothing is in flight while busy is low
+      if (!busy) begin
+        assert (step_open_reg == {CONTEXTS{1'b0}} && lf_open_reg == {CONTEXTS{1'b0}});
+        assert (pending_reg == {SLOTS{1'b0}});
+      end
+    end
+  end
+
+endmodule
