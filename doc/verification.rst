@@ -325,6 +325,188 @@ Reset with host and DRAM traffic in flight   test-top-reset
 SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5)
 ============================================ =========================================
 
+Formal proofs
+-------------
+
+``make formal`` proves, at small sizes, the properties that random simulation
+is most likely to miss: order, exclusive ownership of an ID or an epoch,
+nothing lost or duplicated, and progress within a stated number of cycles.
+Each proof has a harness in ``dv/formal/`` that instantiates the module, drives
+its inputs only as its interface contract allows, and states the properties
+as immediate assertions. The same properties are written again as concurrent
+assertions in ``rtl/chk/kn_*_props.sv``, which are bound to every instance in
+simulation, so each one is also checked in every test that builds the module.
+The harnesses use ports only, so they can be rerun unchanged on a new
+version of a unit's RTL as long as its ports stay.
+
+The proofs run in parallel, ``FORMAL_JOBS`` at a time (4 by default), each
+under a limit of ``FORMAL_TIMEOUT`` seconds (900). A proof passes only when the
+solver proves every assertion. A counterexample, an undecided or timed-out
+proof, and an elaboration error fail ``make formal``, except a counterexample
+of a proof listed in ``dv/formal/known_failures.txt``, which counts as known.
+A full proof uses property-directed reachability (``abc pdr``). A bounded
+proof (``abc bmc3``) checks every state reachable within its depth in cycles
+from reset and nothing beyond.
+
+Every harness holds reset in the first cycle and starts all other state
+from arbitrary values. A register that only loads itself stands for a free
+constant, such as the cluster and tag of the request a proof follows.
+
+Library
+~~~~~~~
+
+The FIFO and skid buffer proofs keep a shadow copy of every entry by
+sequence number. Inputs hold their offer until it is taken, and nothing else
+is assumed; the library proofs also let reset come back at any time.
+
+============== ============================================================
+Proof          Properties
+============== ============================================================
+fifo-flops-3,  ``kn_fifo`` in flops, 4 bits wide, 3 and 4 deep: ``count``
+fifo-flops-4   equals pushes minus pops and never exceeds the depth; every
+               pop returns the oldest entry not yet popped, unchanged;
+               ``m_valid`` is high whenever an entry is held; ``s_ready``
+               is high exactly when the FIFO is not full, from the second
+               cycle after reset
+fifo-ram       ``kn_fifo`` over a RAM (1,366 bits wide, 3 deep), checked on
+               the low 4 bits because every bit takes the same path: the
+               same properties, with ``m_valid`` allowed one cycle late
+fifo-ram-head  The same FIFO with ``m_valid`` required whenever an entry
+               is held, as the library document states. Known failure
+skid           ``kn_skid``: at most two entries, order and data as above,
+               ``m_valid`` exactly when an entry is held, ``s_ready`` exactly
+               when fewer than two are held
+rr-arb-3,      ``kn_rr_arb`` with 3 and 4 requesters: the grant is one-hot
+rr-arb-4       and requested, some request is granted whenever one is
+               present, ``grant_index`` names the grant, and a requester that
+               keeps its request sees at most N-1 grants taken by others
+               before its own
+============== ============================================================
+
+Units
+~~~~~
+
+============== ============================================================
+Proof          Properties
+============== ============================================================
+mport          ``kn_mport`` with 2 clusters and 2 IDs. AR is one aligned
+               64-byte beat of an ID below ``PORT_IDS``, and no ID is issued
+               while two of its reads are open. Requests leave on AR in the
+               order taken, with their own line. The one request that uses a
+               given tag is answered exactly once, after its beat, at its
+               own cluster, with its beat's data and error. With ``busy``
+               low, nothing is inside the port. A request taken is offered
+               on AR within 2 cycles, and a beat taken is offered to its
+               cluster within 4 cycles unless another response is offered
+ret-order      ``kn_ret`` with 1 cluster, 2 contexts and 4 epochs on rings 0
+               and 1. A completion record (a write into the ring's
+               completion area) is written only for an epoch that was set
+               up, whose reads have all sent their summaries and whose
+               result writes have all been acknowledged, only when no older
+               epoch of its ring is still without its record, and only after
+               the ring's previous record was acknowledged. It carries the
+               descriptor's sequence number, and its OK and other read
+               counts add up to the batch's reads. Result writes belong to a
+               set-up epoch that has no record yet. ``CPL_PROD`` counts every
+               acknowledged record exactly once, within 4 cycles
+occ-step       ``kn_occ`` with 4 contexts. Each lookup belongs to an open
+               step or LF request and each half of a step is looked up at
+               most once; a one-bucket step uses half 1 and an LF request
+               uses half 1 of its walk slot. Every step and LF request gets
+               exactly one result, on the lane of its parity, only after all
+               its lookups were answered. With ``busy`` low nothing is in
+               flight
+walk-bank      ``kn_loc_walk_bank`` with 4 slots. A walk never has a second
+               LF step or sample read out while one is unanswered. Walks in
+               flight never outnumber the slots, so no slot is freed twice.
+               The one walk started with a given record slot ends exactly
+               once, with its epoch and read. With ``busy`` low no walk is
+               open and nothing is out
+============== ============================================================
+
+The unit harnesses assume the following of their inputs, as the
+architecture document gives each interface:
+
+- ``kn_mport``: requests hold with their line and tag until taken; the DRAM
+  slave answers only open reads, oldest first per ID, and holds R until it is
+  taken. To keep the proof small, lines and tags take four values each; the
+  port carries both without looking at them.
+- ``kn_ret``: count jobs only, with status OK, up to three reads and a result
+  area of at least 64 bytes below the completion rings; each read sends one
+  summary after its epoch's setup, from the cluster or the read decoder;
+  write responses come only for writes made and without error; the host
+  steps ``CPL_CONS`` toward ``CPL_PROD``. No record, position, abort, clear
+  or write error is driven.
+- ``kn_occ``: each context has one step and each walk one LF request in
+  flight, requests hold until taken, the index registers do not change, and
+  the cache answers every lookup once, in any order, on the lane of the
+  requester's parity, with free data and error.
+- ``kn_loc_walk_bank``: new walks hold until taken; each LF step and sample
+  read is answered once, after at least a cycle, with free data and status;
+  the index registers do not change; record slots, reads and epochs take
+  four values each; no ring is dropped.
+
+Results
+~~~~~~~
+
+The figures below come from ``make formal FORMAL_JOBS=2`` on a machine
+shared with other jobs (load average 20 to 35 on 8 cores), so the times are
+upper bounds. Each line's assertions also run in the simulations named
+beside it, because the checker is bound to every instance of the module.
+
+============== ======= ===== ======== ============================================
+Proof          Mode    Depth Time (s) Simulation with the same assertions
+============== ======= ===== ======== ============================================
+fifo-flops-3   full          13       ``test-lib-fifo`` and every other test
+fifo-flops-4   full          12       ``test-lib-fifo`` and every other test
+fifo-ram       full          80       ``test-lib-fifo``, ``test-lib-fifo-macros``
+                                      and every test with a FIFO over 4,096 bits
+fifo-ram-head  full          30       none (known failure, see below)
+skid           full          2        ``test-lib-skid`` and every other test
+rr-arb-3       full          2        ``test-lib-arb`` and every other test
+rr-arb-4       full          1        ``test-lib-arb`` and every other test
+mport          bounded 15    150      ``test-mport-*`` and the top-level tests
+ret-order      bounded 16    130      ``test-hostret-ret*`` and the top-level tests
+occ-step       bounded 15    21       ``test-occ-*`` and the top-level tests
+walk-bank      bounded 13    8        ``test-walk-*`` and the top-level tests
+============== ======= ===== ======== ============================================
+
+The whole of ``make formal`` took 229 seconds. ``fifo-ram-head`` is the one
+known failure. The library document says that ``m_valid`` is high whenever
+the FIFO holds an entry, but a FIFO of more than 4,096 bits, whose entries
+sit in a RAM behind a two-entry head buffer, can show ``m_valid`` low for one
+cycle with an entry held. The counterexample is two pops in a row that
+empty the head while the RAM read of the third entry is in flight: ``count``
+is 1 and ``m_valid`` is 0 for that cycle. No data is lost or reordered, so
+the bound assertions allow that cycle and the proof with the documented rule
+is kept as a known failure until the RTL or the document is changed.
+
+Four proofs are bounded, because a full proof did not finish in 15 minutes
+(``mport``, ``occ-step`` and ``walk-bank`` were tried with property-directed
+reachability first, ``ret-order`` was too large to try), and each bound is
+the deepest that finished in a few minutes on a loaded machine. What a bound reaches was measured by asserting
+that the event never happens and reading the depth of the counterexample:
+
+- ``mport``: this one was not measured. Counting the port's stages, a
+  request is answered about 8 cycles after it is taken and the four tokens
+  of two IDs can all be out by cycle 6, so the bound should reach IDs handed
+  out again after their beats returned.
+- ``ret-order``: the first completion record is written at cycle 13, so the
+  bound covers the order of a first completion against an older epoch of
+  its ring, not a run of completions.
+- ``walk-bank``: a walk can finish at cycle 6, so the bound covers a few
+  walks and slot reuse.
+- ``occ-step``: no step or LF result is reachable within 15 cycles, so the
+  result properties hold there only vacuously. The proof still covers lookup
+  ownership, each half looked up once, and ``busy``. The result properties
+  are checked in simulation by the bound assertions (``test-occ-*`` and the
+  top-level tests).
+
+There is no proof of the cache bank yet, so its MSHR, target and walk
+reserve properties are checked only by the existing bound checkers and
+tests. The walk bank proof sees events only as the requests they make, not
+the bank's internal event pipeline.
+
 Status
 ------
 

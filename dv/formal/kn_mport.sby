@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 15
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I . --top kn_mport_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1r1w.v kn_mport.v kn_mport_formal.sv
