@@ -8,4 +8,5 @@
 ../../../rtl/kn_occ_lf.v
 ../../../rtl/kn_occ.v
 ../../../rtl/chk/kn_occ_chk.sv
+../../../rtl/chk/kn_occ_props.sv
 tb_occ.sv
