@@ -146,7 +146,9 @@ module kn_ret_place #(
   reg                   accept_reg;
   reg  [  CLUSTERS-1:0] rec_full_reg;
   reg  [  CLUSTERS-1:0] rec_first_reg;
-  reg  [  CLUSTERS-1:0] rec_work_reg;
+  reg  [  CLUSTERS-1:0] rec_locate_reg;
+  reg  [  CLUSTERS-1:0] rec_positions_reg;
+  wire [  CLUSTERS-1:0] rec_work = rec_locate_reg & rec_positions_reg;
   reg  [   SOURCES-1:0] sum_full_reg;
   reg  [REC_SLOT_W-1:0] rec_slot_reg  [0:CLUSTERS-1];
   reg  [SUM_SLOT_W-1:0] sum_slot_reg  [ 0:SOURCES-1];
@@ -175,15 +177,23 @@ module kn_ret_place #(
   genvar slot;
   generate
     for (slot = 0; slot < CLUSTERS; slot = slot + 1) begin : g_rec_slot
+      wire [EW-1:0] load_epoch = s_rec_epoch[slot*`KN_EPOCH_W+:EW];
+      wire [EW-1:0] slot_epoch = rec_slot_reg[slot][`KN_RECORD_W+:EW];
+      wire load_positions = s_rec_data[slot*`KN_RECORD_W+176+:SMEMS_W] != {SMEMS_W{1'b0}};
+
+      // A setup of the slot's epoch while the record waits changes its flag
       always @(posedge clk) begin
         if (rec_load[slot]) begin
-          rec_work_reg[slot] <= locate_reg[s_rec_epoch[slot*`KN_EPOCH_W+:EW]] &&
-              (s_rec_data[slot*`KN_RECORD_W+176+:SMEMS_W] != {SMEMS_W{1'b0}});
+          rec_positions_reg[slot] <= load_positions;
+          rec_locate_reg[slot] <= (area_valid && (area_epoch == load_epoch)) ?
+              (area_job == `KN_JOB_LOCATE) : locate_reg[load_epoch];
           rec_slot_reg[slot] <= {
             s_rec_ctx[slot*CTX_W+:CTX_W],
             s_rec_epoch[slot*`KN_EPOCH_W+:`KN_EPOCH_W],
             s_rec_data[slot*`KN_RECORD_W+:`KN_RECORD_W]
           };
+        end else if (area_valid && (area_epoch == slot_epoch)) begin
+          rec_locate_reg[slot] <= (area_job == `KN_JOB_LOCATE);
         end
         if (sum_load[slot]) sum_ctx_reg[slot] <= s_sum_ctx[slot*CTX_W+:CTX_W];
       end
@@ -204,8 +214,10 @@ module kn_ret_place #(
   endgenerate
 
   // Selection: one item from the slots. A locate record with positions also
-  // needs room in the locate work queue; whether it is one was found as its
-  // slot was loaded, which is never in the two cycles after its epoch's setup. Nothing is taken while an epoch is
+  // needs room in the locate work queue. Whether a record is of a locate job
+  // is found as its slot is loaded and again if its epoch is set up while it
+  // waits, so the selection path has no epoch lookup. A summary never needs
+  // the locate bit. Nothing is taken while an epoch is
   // being set up, because its area row and room land two cycles after the
   // setup. An item of the epoch in the cycle of its setup itself is ruled
   // out by the read decoder, which dispatches a batch's reads only after
@@ -216,7 +228,7 @@ module kn_ret_place #(
   wire [CLUSTERS-1:0] rec_behind = sum_full_reg[CLUSTERS-1:0] & ~rec_first_reg;
   wire [CLUSTERS-1:0] sum_behind = rec_full_reg & rec_first_reg;
   wire [CLUSTERS-1:0] rec_request = rec_full_reg & ~rec_behind & {CLUSTERS{rec_open_reg}} &
-      (~rec_work_reg | {CLUSTERS{loc_space_reg}});
+      (~rec_work | {CLUSTERS{loc_space_reg}});
   wire [SOURCES-1:0] sum_open = {
     {(SOURCES - CLUSTERS) {sum_open_reg}}, {CLUSTERS{sum_open_reg}} & ~sum_behind
   };
@@ -237,7 +249,7 @@ module kn_ret_place #(
 
   wire                       select_fire = |request;
   wire                       select_rec = |grant[CLUSTERS-1:0];
-  wire                       select_work = |(grant[CLUSTERS-1:0] & rec_work_reg);
+  wire                       select_work = |(grant[CLUSTERS-1:0] & rec_work);
   wire                       select_sum = |grant[REQUESTERS-1:CLUSTERS];
 
   // The item is chosen by the grant's index, so that the ready outputs do
@@ -321,7 +333,7 @@ module kn_ret_place #(
       a_rec_reg       <= select_rec;
       a_table_reg     <= select_table;
       a_behind_reg    <= a_rec && (a_epoch_reg == select_epoch[EW-1:0]);
-      a_locate_reg    <= locate_reg[select_epoch[EW-1:0]];
+      a_locate_reg    <= |(grant[CLUSTERS-1:0] & rec_locate_reg);
       a_after_c_reg   <= b_rec && (b_epoch_reg == select_epoch[EW-1:0]);
       a_epoch_hot_reg <= EPOCH_ONE << select_epoch[EW-1:0];
       a_epoch_reg     <= select_epoch[EW-1:0];

@@ -148,7 +148,11 @@ module kn_ret_place_chk #(
     input                                    rec_push,
     input [         $clog2(REC_DEPTH+1)-1:0] rec_queued,
     input                                    loc_push,
-    input [         $clog2(LOC_DEPTH+1)-1:0] loc_queued
+    input [         $clog2(LOC_DEPTH+1)-1:0] loc_queued,
+    input                                    select_rec,
+    input                                    select_work,
+    input                                    select_locate,
+    input [                            15:0] select_positions
 );
 
   // The failed bit seen in stage B equals the last one written before it; a
@@ -214,6 +218,11 @@ module kn_ret_place_chk #(
 
   assert property (@(posedge clk) disable iff (!rst_n) loc_push |-> loc_queued < LOC_DEPTH)
   else $error("kn_ret_place_chk: locate work pushed into a full queue");
+  // A record's locate work flag, found as its slot was loaded, still holds
+  // when it is selected
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   select_rec |-> select_work == (select_locate && select_positions != 0))
+  else $error("kn_ret_place_chk: record selected with a stale locate work flag");
 endmodule
 
 // Locate work balance: outstanding counts stay in range, pushes find room,
@@ -345,7 +354,11 @@ bind kn_ret_place kn_ret_place_chk #(
     .rec_push       (m_rec_valid),
     .rec_queued     (rec_queued),
     .loc_push       (c_loc_valid_reg),
-    .loc_queued     (loc_queued)
+    .loc_queued     (loc_queued),
+    .select_rec     (select_rec),
+    .select_work    (select_work),
+    .select_locate  (locate_reg[select_epoch[EW-1:0]]),
+    .select_positions(select_data[`KN_SREC_POSITIONS])
 );
 
 bind kn_ret_pos kn_ret_pos_chk #(
