@@ -16,9 +16,9 @@ module kn_occ_formal #(
     input                              s_step_dir,
     input  [             `KN_SYM_W-1:0] s_step_sym,
     input  [             `KN_IVL_W-1:0] s_step_ivl,
-    input                              s_lf_valid,
-    input  [      $clog2(CONTEXTS)-1:0] s_lf_walk,
-    input  [             `KN_ROW_W-1:0] s_lf_row,
+    input  [                       1:0] s_lf_valid,
+    input  [    2*$clog2(CONTEXTS)-1:0] s_lf_walk,
+    input  [           2*`KN_ROW_W-1:0] s_lf_row,
     input  [                       1:0] m_lk_ready,
     input  [                       1:0] s_rsp_valid,
     input  [ 2*($clog2(CONTEXTS)+2)-1:0] s_rsp_slot,
@@ -55,7 +55,7 @@ module kn_occ_formal #(
   end
 
   wire                     s_step_ready;
-  wire                     s_lf_ready;
+  wire [              1:0] s_lf_ready;
   wire [              1:0] m_lk_valid;
   wire [ 2*`KN_LINE_W-1:0] m_lk_line;
   wire [     2*SLOT_W-1:0] m_lk_slot;
@@ -114,21 +114,21 @@ module kn_occ_formal #(
   reg  [   SLOTS-1:0] pending_reg;
 
   wire take_step = s_step_valid && s_step_ready;
-  wire take_lf = s_lf_valid && s_lf_ready;
+  wire [1:0] take_lf = s_lf_valid & s_lf_ready;
 
   // Contract: requests hold until taken, one in flight per context and walk
   reg step_held_reg;
-  reg lf_held_reg;
+  reg [1:0] lf_held_reg;
   reg [ID_W-1:0] step_ctx_reg;
-  reg [ID_W-1:0] lf_walk_reg;
+  reg [2*ID_W-1:0] lf_walk_reg;
   reg [`KN_IVL_W-1:0] step_ivl_reg;
-  reg [`KN_ROW_W-1:0] lf_row_reg;
+  reg [2*`KN_ROW_W-1:0] lf_row_reg;
   reg step_dir_reg;
   reg [`KN_SYM_W-1:0] step_sym_reg;
 
   always @(posedge clk) begin
     step_held_reg <= rst_n && s_step_valid && !s_step_ready;
-    lf_held_reg   <= rst_n && s_lf_valid && !s_lf_ready;
+    lf_held_reg   <= {2{rst_n}} & s_lf_valid & ~s_lf_ready;
     step_ctx_reg  <= s_step_ctx;
     lf_walk_reg   <= s_lf_walk;
     step_ivl_reg  <= s_step_ivl;
@@ -145,9 +145,19 @@ module kn_occ_formal #(
       assume (s_step_valid && s_step_ctx == step_ctx_reg && s_step_ivl == step_ivl_reg);
       assume (s_step_dir == step_dir_reg && s_step_sym == step_sym_reg);
     end
-    if (lf_held_reg) assume (s_lf_valid && s_lf_walk == lf_walk_reg && s_lf_row == lf_row_reg);
     if (s_step_valid) assume (!step_open_reg[s_step_ctx]);
-    if (s_lf_valid) assume (!lf_open_reg[s_lf_walk]);
+
+    // LF lane b carries walks of parity b, each held until taken
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      if (lf_held_reg[lane]) begin
+        assume (s_lf_valid[lane] && s_lf_walk[lane*ID_W+:ID_W] == lf_walk_reg[lane*ID_W+:ID_W]);
+        assume (s_lf_row[lane*`KN_ROW_W+:`KN_ROW_W] == lf_row_reg[lane*`KN_ROW_W+:`KN_ROW_W]);
+      end
+      if (s_lf_valid[lane]) begin
+        assume (!lf_open_reg[s_lf_walk[lane*ID_W+:ID_W]]);
+        assume (s_lf_walk[lane*ID_W] == lane);
+      end
+    end
 
     // the cache answers only open lookups, on the lane of the requester's parity
     for (lane = 0; lane < 2; lane = lane + 1) begin
@@ -180,7 +190,8 @@ module kn_occ_formal #(
       end
       for (slot = 0; slot < CONTEXTS; slot = slot + 1) begin
         if (take_step && s_step_ctx == slot) step_open_reg[slot] <= 1'b1;
-        if (take_lf && s_lf_walk == slot) lf_open_reg[slot] <= 1'b1;
+        if ((take_lf[0] && s_lf_walk[0+:ID_W] == slot) || (take_lf[1] && s_lf_walk[ID_W+:ID_W] == slot))
+          lf_open_reg[slot] <= 1'b1;
         for (lane = 0; lane < 2; lane = lane + 1) begin
           if (m_res_valid[lane] && m_res_ctx[lane*ID_W+:ID_W] == slot) begin
             step_open_reg[slot] <= 1'b0;
@@ -236,7 +247,9 @@ module kn_occ_formal #(
           assert (lf_open_reg[m_lf_walk[lane*ID_W+:ID_W]]);
           assert (m_lf_walk[lane*ID_W] == lane);
           assert (halves(pending_reg, 1'b1, m_lf_walk[lane*ID_W+:ID_W]) == 2'b00);
-          assert (halves(looked_reg, 1'b1, m_lf_walk[lane*ID_W+:ID_W]) == 2'b10);
+          // a walk paired into another walk's lookup makes none of its own
+          assert (halves(looked_reg, 1'b1, m_lf_walk[lane*ID_W+:ID_W]) != 2'b01);
+          assert (halves(looked_reg, 1'b1, m_lf_walk[lane*ID_W+:ID_W]) != 2'b11);
         end
       end
 

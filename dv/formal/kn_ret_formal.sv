@@ -101,6 +101,7 @@ module kn_ret_formal #(
       .s_rec_epoch  ({`KN_EPOCH_W{1'b0}}),
       .s_rec_data   ({`KN_RECORD_W{1'b0}}),
       .s_rec_ctx    (1'b0),
+      .walk_done    (1'b0),
       .m_loc_valid  (),
       .m_loc_ready  (m_loc_ready),
       .m_loc_epoch  (),

@@ -11,9 +11,9 @@ module kn_occ_props #(
     input                          s_step_valid,
     input                          s_step_ready,
     input [  $clog2(CONTEXTS)-1:0] s_step_ctx,
-    input                          s_lf_valid,
-    input                          s_lf_ready,
-    input [  $clog2(CONTEXTS)-1:0] s_lf_walk,
+    input [                   1:0] s_lf_valid,
+    input [                   1:0] s_lf_ready,
+    input [2*$clog2(CONTEXTS)-1:0] s_lf_walk,
     input [                   1:0] m_lk_valid,
     input [                   1:0] m_lk_ready,
     input [          2*SLOT_W-1:0] m_lk_slot,
@@ -35,7 +35,7 @@ module kn_occ_props #(
   logic [   SLOTS-1:0] pending;
 
   wire       take_step = s_step_valid && s_step_ready;
-  wire       take_lf = s_lf_valid && s_lf_ready;
+  wire [1:0] take_lf = s_lf_valid & s_lf_ready;
   wire [1:0] lookup_taken = m_lk_valid & m_lk_ready;
 
   function automatic logic [SLOT_W-1:0] slot_of(input logic walk, input logic [ID_W-1:0] id,
@@ -71,7 +71,9 @@ module kn_occ_props #(
         end
       end
       if (take_step) step_next[s_step_ctx] = 1'b1;
-      if (take_lf) lf_next[s_lf_walk] = 1'b1;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (take_lf[lane]) lf_next[s_lf_walk[lane*ID_W+:ID_W]] = 1'b1;
+      end
       step_open <= step_next;
       lf_open   <= lf_next;
       looked    <= looked_next;
@@ -106,9 +108,9 @@ module kn_occ_props #(
                        !looked[slot_of(1'b0, result_ctx, 1'b1)]))
     else $error("kn_occ_props: step result for context %0d not owed or early", result_ctx);
 
+    // A walk paired into another walk's lookup makes none of its own
     assert property (@(posedge clk) disable iff (!rst_n) m_lf_valid[lane] |->
                      lf_open[result_walk] && result_walk[0] == lane &&
-                     looked[slot_of(1'b1, result_walk, 1'b1)] &&
                      !pending[slot_of(1'b1, result_walk, 1'b1)])
     else $error("kn_occ_props: LF result for walk %0d not owed or early", result_walk);
   end
@@ -121,8 +123,17 @@ module kn_occ_props #(
   assert property (@(posedge clk) disable iff (!rst_n) take_step |-> !step_open[s_step_ctx])
   else $error("kn_occ_props: second step of context %0d in flight", s_step_ctx);
 
-  assert property (@(posedge clk) disable iff (!rst_n) take_lf |-> !lf_open[s_lf_walk])
-  else $error("kn_occ_props: second LF request of walk %0d in flight", s_lf_walk);
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lf_lane
+    wire [ID_W-1:0] walk = s_lf_walk[lane*ID_W+:ID_W];
+
+    assert property (@(posedge clk) disable iff (!rst_n) take_lf[lane] |->
+                     !lf_open[walk] && walk[0] == lane)
+    else $error("kn_occ_props: second LF request of walk %0d in flight", walk);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) take_lf == 2'b11 |->
+                   s_lf_walk[0+:ID_W] != s_lf_walk[ID_W+:ID_W])
+  else $error("kn_occ_props: one walk on both LF lanes");
 
   assert property (@(posedge clk) disable iff (!rst_n) !busy |->
                    step_open == '0 && lf_open == '0 && pending == '0)
