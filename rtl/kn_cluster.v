@@ -162,11 +162,11 @@ module kn_cluster #(
   wire [`KN_MTAG_W-1:0] smem_tag;
 
   // line returns
-  wire cfill_valid;
-  wire cfill_ready;
-  wire [`KN_MTAG_W-1:0] cfill_tag;
-  wire [`KN_MEM_DATA_W-1:0] cfill_data;
-  wire [`KN_MERR_W-1:0] cfill_err;
+  wire [1:0] cfill_valid;
+  wire [1:0] cfill_ready;
+  wire [2*`KN_MTAG_W-1:0] cfill_tag;
+  wire [2*`KN_MEM_DATA_W-1:0] cfill_data;
+  wire [2*`KN_MERR_W-1:0] cfill_err;
   wire kfill_valid;
   wire kfill_ready;
   wire [`KN_MTAG_W-1:0] kfill_tag;

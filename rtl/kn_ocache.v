@@ -3,11 +3,12 @@
 // Each bank takes the lookups of its half of the lines (line bit 0), owns
 // half of the MSHRs and sends its own line reads, so the cache issues up to
 // two reads a cycle. A lookup enters its bank only with a place reserved in
-// the cluster's queue for its line's port. Line returns are steered by tag:
-// MSHR reads go to the fill buffer of the bank named by bit 0 of the MSHR
-// number, direct reads straight to a response buffer. Each lane of the
+// the cluster's queue for its line's port. Line returns come in on two
+// inputs, so two can land in one cycle: input b carries the MSHR returns of
+// bank b (bit 0 of the MSHR number) and the direct returns of lane b (bit 1
+// of the slot), which wait in lane b's own direct buffer. Each lane of the
 // switch takes the bank hit queues of its own lane, the two target walkers
-// and the direct buffer, with round-robin priority.
+// and its direct buffer, with round-robin priority.
 `include "kn_defs.vh"
 
 module kn_ocache #(
@@ -16,7 +17,9 @@ module kn_ocache #(
     parameter MSHRS    = 64,
     // MSHRs of each bank that a search miss leaves free for walk misses
     parameter RESERVE  = MSHRS / 8,
-    parameter SLOT_W   = $clog2(CONTEXTS) + 2
+    parameter SLOT_W   = $clog2(CONTEXTS) + 2,
+    // entries of each lane's direct buffer
+    parameter DIRECT_DEPTH = 4
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -42,12 +45,12 @@ module kn_ocache #(
     input  wire [                 1:0] m_mem_ready,
     output wire [    2*`KN_LINE_W-1:0] m_mem_line,
     output wire [    2*`KN_MTAG_W-1:0] m_mem_tag,
-    // line returns (tag kinds MSHR and DIRECT)
-    input  wire                        s_fill_valid,
-    output wire                        s_fill_ready,
-    input  wire [      `KN_MTAG_W-1:0] s_fill_tag,
-    input  wire [  `KN_MEM_DATA_W-1:0] s_fill_data,
-    input  wire [      `KN_MERR_W-1:0] s_fill_err,
+    // line returns, input b: MSHR reads of bank b, direct reads of lane b
+    input  wire [                 1:0] s_fill_valid,
+    output wire [                 1:0] s_fill_ready,
+    input  wire [    2*`KN_MTAG_W-1:0] s_fill_tag,
+    input  wire [2*`KN_MEM_DATA_W-1:0] s_fill_data,
+    input  wire [    2*`KN_MERR_W-1:0] s_fill_err,
     // one pulse per lookup that hit, per bank
     output wire [                 1:0] event_hit,
     output wire                        busy
@@ -65,23 +68,36 @@ module kn_ocache #(
   genvar b;
   genvar l;
 
-  // Line returns: error class, then kind and bank
-  wire [`KN_MTAG_W-3:0] fill_index = s_fill_tag[`KN_MTAG_INDEX];
-  wire [1:0] fill_kind = s_fill_tag[`KN_MTAG_KIND];
-  wire fill_to_mshr = fill_kind == `KN_MTAG_MSHR;
-  wire fill_to_direct = fill_kind == `KN_MTAG_DIRECT;
-  wire fill_bank = fill_index[0];
-  wire reserved_set = |s_fill_data[`KN_BKT_RSVD];
-  wire [     ERR_W-1:0] fill_err = (s_fill_err != `KN_MERR_OK) ? s_fill_err :
-      reserved_set ? `KN_MERR_FORMAT : `KN_MERR_OK;
+  localparam DIRECT_COUNT_W = $clog2(DIRECT_DEPTH + 1);
 
+  // Line returns: error class and kind, per input
+  wire [INDEX_W-1:0] fill_index[0:1];
+  wire [1:0] fill_to_mshr;
+  wire [1:0] fill_to_direct;
+  wire [ERR_W-1:0] fill_err[0:1];
   wire [1:0] bank_fill_ready;
-  wire direct_ready;
+  wire [1:0] direct_ready;
 
-  // Any other kind is not ours; it is taken and dropped so that the stream
-  // never blocks on it.
-  assign s_fill_ready = rst_n && (fill_to_mshr ? bank_fill_ready[fill_bank] :
-      fill_to_direct ? direct_ready : 1'b1);
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_fill
+      wire [`KN_MTAG_W-1:0] tag = s_fill_tag[b*`KN_MTAG_W+:`KN_MTAG_W];
+      wire [DATA_W-1:0] data = s_fill_data[b*DATA_W+:DATA_W];
+      wire [ERR_W-1:0] err = s_fill_err[b*ERR_W+:ERR_W];
+      wire reserved_set = |data[`KN_BKT_RSVD];
+      wire unused_data = &{1'b0, data};
+
+      assign fill_index[b] = tag[`KN_MTAG_INDEX];
+      assign fill_to_mshr[b] = tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR;
+      assign fill_to_direct[b] = tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT;
+      assign fill_err[b] = (err != `KN_MERR_OK) ? err :
+          reserved_set ? `KN_MERR_FORMAT : `KN_MERR_OK;
+
+      // Any other kind is not ours. It is taken and dropped so that the
+      // input never blocks on it.
+      assign s_fill_ready[b] = rst_n && (fill_to_mshr[b] ? bank_fill_ready[b] :
+          fill_to_direct[b] ? direct_ready[b] : 1'b1);
+    end
+  endgenerate
 
   // Banks
   wire [           1:0] bank_lk_ready;
@@ -115,11 +131,11 @@ module kn_ocache #(
           .s_lk_ready    (bank_lk_ready[b]),
           .s_lk_line     (s_lk_line[b*`KN_LINE_W+:`KN_LINE_W]),
           .s_lk_slot     (s_lk_slot[b*SLOT_W+:SLOT_W]),
-          .s_fill_valid  (s_fill_valid && fill_to_mshr && (fill_bank == b)),
+          .s_fill_valid  (s_fill_valid[b] && fill_to_mshr[b]),
           .s_fill_ready  (bank_fill_ready[b]),
-          .s_fill_mshr   ({1'b0, fill_index[INDEX_W-1:1]}),
-          .s_fill_data   (s_fill_data),
-          .s_fill_err    (fill_err),
+          .s_fill_mshr   ({1'b0, fill_index[b][INDEX_W-1:1]}),
+          .s_fill_data   (s_fill_data[b*DATA_W+:DATA_W]),
+          .s_fill_err    (fill_err[b]),
           .rsv_room      (rsv_room),
           .rsv_valid     (bank_rsv_valid[b]),
           .rsv_port      (rsv_port[b*2+:2]),
@@ -149,38 +165,46 @@ module kn_ocache #(
   assign rel_valid   = rst_n ? bank_rel_valid : 2'b00;
   assign m_mem_valid = rst_n ? request_valid : 2'b00;
 
-  // Direct responses
-  wire              direct_valid;
-  wire              direct_ready_out;
-  wire [SLOT_W-1:0] direct_slot;
-  wire [DATA_W-1:0] direct_data;
-  wire [ ERR_W-1:0] direct_err;
+  // Direct buffers, one per lane. Each is a FIFO rather than a skid
+  // buffer, so that the lane grant moves only its pointers and never reaches
+  // the enables of the 512-bit entries.
+  wire [       1:0] direct_valid;
+  wire [       1:0] direct_ready_out;
+  wire [SLOT_W-1:0] direct_slot[0:1];
+  wire [DATA_W-1:0] direct_data[0:1];
+  wire [ ERR_W-1:0] direct_err [0:1];
 
-  wire [       1:0] direct_count;
+  generate
+    for (l = 0; l < 2; l = l + 1) begin : g_direct
+      wire [DIRECT_COUNT_W-1:0] count;
 
-  // A FIFO rather than a skid buffer, so that the lane grant moves only its
-  // pointers and never reaches the enables of the 512-bit entries
-  kn_fifo #(
-      .WIDTH(DIRECT_W),
-      .DEPTH(2)
-  ) direct_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_fill_valid && fill_to_direct),
-      .s_ready(direct_ready),
-      .s_data ({fill_index[SLOT_W-1:0], s_fill_data, fill_err}),
-      .m_valid(direct_valid),
-      .m_ready(direct_ready_out),
-      .m_data ({direct_slot, direct_data, direct_err}),
-      .count  (direct_count)
-  );
+      kn_fifo #(
+          .WIDTH(DIRECT_W),
+          .DEPTH(DIRECT_DEPTH)
+      ) direct_buffer (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_fill_valid[l] && fill_to_direct[l]),
+          .s_ready(direct_ready[l]),
+          .s_data ({fill_index[l][SLOT_W-1:0], s_fill_data[l*DATA_W+:DATA_W], fill_err[l]}),
+          .m_valid(direct_valid[l]),
+          .m_ready(direct_ready_out[l]),
+          .m_data ({direct_slot[l], direct_data[l], direct_err[l]}),
+          .count  (count)
+      );
 
-  wire                  unused_direct_count = |direct_count;
+      wire unused_count = |count;
+    end
+  endgenerate
 
-  // Direct reads in flight
+  // Direct reads in flight. Sends and returns are counted a cycle late, so
+  // that the request queue's tag select and the fill readies stay off the
+  // counter's adder.
   reg [OUTSTANDING_W-1:0] direct_outstanding_reg;
+  reg [1:0] direct_sent_reg;
+  reg [1:0] direct_back_reg;
   wire [1:0] direct_sent;
-  wire direct_back = s_fill_valid && s_fill_ready && fill_to_direct;
+  wire [1:0] direct_back = s_fill_valid & s_fill_ready & fill_to_direct;
 
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_direct_sent
@@ -191,15 +215,20 @@ module kn_ocache #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      direct_sent_reg <= 2'b00;
+      direct_back_reg <= 2'b00;
       direct_outstanding_reg <= {OUTSTANDING_W{1'b0}};
     end else begin
-      direct_outstanding_reg <= direct_outstanding_reg + (direct_sent[0] ? ONE : 0) +
-          (direct_sent[1] ? ONE : 0) - (direct_back ? ONE : 0);
+      direct_sent_reg <= direct_sent;
+      direct_back_reg <= direct_back;
+      direct_outstanding_reg <= direct_outstanding_reg + (direct_sent_reg[0] ? ONE : 0) +
+          (direct_sent_reg[1] ? ONE : 0) - (direct_back_reg[0] ? ONE : 0) -
+          (direct_back_reg[1] ? ONE : 0);
     end
   end
 
   // Lane switch. Sources of lane l: the lane-l hit queue and the walker of
-  // bank 0, the same of bank 1, then the direct buffer.
+  // bank 0, the same of bank 1, then the lane-l direct buffer.
   wire [SOURCES-1:0] lane_grant   [0:1];
   reg                rsp_valid_reg[0:1];
   reg  [ SLOT_W-1:0] rsp_slot_reg [0:1];
@@ -209,7 +238,7 @@ module kn_ocache #(
   generate
     for (l = 0; l < 2; l = l + 1) begin : g_lane
       wire [SOURCES-1:0] lane_request = {
-        direct_valid && (direct_slot[1] == l),
+        direct_valid[l],
         target_valid[1] && (target_slot[1][1] == l),
         hit_valid[1][l],
         target_valid[0] && (target_slot[0][1] == l),
@@ -228,17 +257,17 @@ module kn_ocache #(
       assign source_slot[1] = target_slot[0];
       assign source_slot[2] = hit_slot[1][l*SLOT_W+:SLOT_W];
       assign source_slot[3] = target_slot[1];
-      assign source_slot[4] = direct_slot;
+      assign source_slot[4] = direct_slot[l];
       assign source_data[0] = hit_data[0][l*DATA_W+:DATA_W];
       assign source_data[1] = target_data[0];
       assign source_data[2] = hit_data[1][l*DATA_W+:DATA_W];
       assign source_data[3] = target_data[1];
-      assign source_data[4] = direct_data;
+      assign source_data[4] = direct_data[l];
       assign source_err[0]  = `KN_MERR_OK;
       assign source_err[1]  = target_err[0];
       assign source_err[2]  = `KN_MERR_OK;
       assign source_err[3]  = target_err[1];
-      assign source_err[4]  = direct_err;
+      assign source_err[4]  = direct_err[l];
 
       kn_rr_arb #(
           .N(SOURCES)
@@ -285,14 +314,15 @@ module kn_ocache #(
 
       assign hit_ready[0][l]              = lane_grant[l][0];
       assign hit_ready[1][l]              = lane_grant[l][2];
+      assign direct_ready_out[l]          = lane_grant[l][4];
     end
   endgenerate
 
   assign target_ready[0] = lane_grant[0][1] || lane_grant[1][1];
   assign target_ready[1] = lane_grant[0][3] || lane_grant[1][3];
-  assign direct_ready_out = lane_grant[0][4] || lane_grant[1][4];
 
-  assign busy = (|bank_busy) || direct_valid ||
-      (direct_outstanding_reg != {OUTSTANDING_W{1'b0}}) || rsp_valid_reg[0] || rsp_valid_reg[1];
+  assign busy = (|bank_busy) || (|direct_valid) ||
+      (direct_outstanding_reg != {OUTSTANDING_W{1'b0}}) || (|direct_sent_reg) ||
+      rsp_valid_reg[0] || rsp_valid_reg[1];
 
 endmodule

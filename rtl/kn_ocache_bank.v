@@ -10,7 +10,8 @@
 // the fill buffer beside the pipeline, so targets never take a lookup slot.
 // A search miss leaves the last RESERVE free MSHRs to walk misses, because
 // the walks of one seed ask for the same lines and only an MSHR merges them.
-// Every lookup enters with a place reserved in the queue of its line's port.
+// Every lookup enters with a place reserved in the queue of its line's port,
+// from an input register that holds it while it waits.
 `include "kn_defs.vh"
 
 module kn_ocache_bank #(
@@ -198,19 +199,43 @@ module kn_ocache_bank #(
   wire [3:0] req_reserved = {1'b0, req_count} + {3'd0, p1_lookup} + {3'd0, p2_lookup};
   wire       credit_ok = (&hit_room) && (req_reserved < REQ_LIMIT);
 
+  // Input register. A lookup waits here with its port already folded, so
+  // that no path runs from s_lk_line through the fold and the room select
+  // back out to s_lk_ready.
+  reg                  in_valid_reg;
+  reg [     KEY_W-1:0] in_key_reg;
+  reg [    SLOT_W-1:0] in_slot_reg;
+  reg [           1:0] in_port_reg;
+
   // Tag stage: a waiting fill takes the slot. A lookup enters only with a
   // place reserved in the queue of its line's port, taken in this cycle, so
   // that a miss never waits on a full port queue after the tag stage.
-  wire [1:0] lookup_port = `KN_PORT_FOLD(s_lk_line);
   wire p0_fill = inject_valid;
-  assign s_lk_ready = !p0_fill && credit_ok && rsv_room[lookup_port];
-  wire p0_lookup = s_lk_valid && s_lk_ready;
+  wire p0_lookup = in_valid_reg && !p0_fill && credit_ok && rsv_room[in_port_reg];
   wire p0_valid = p0_fill || p0_lookup;
 
-  assign rsv_valid = p0_lookup;
-  assign rsv_port  = lookup_port;
+  assign s_lk_ready = !in_valid_reg || p0_lookup;
 
-  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : s_lk_line[`KN_LINE_W-1:1];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else if (s_lk_ready) begin
+      in_valid_reg <= s_lk_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_lk_valid && s_lk_ready) begin
+      in_key_reg  <= s_lk_line[`KN_LINE_W-1:1];
+      in_slot_reg <= s_lk_slot;
+      in_port_reg <= `KN_PORT_FOLD(s_lk_line);
+    end
+  end
+
+  assign rsv_valid = p0_lookup;
+  assign rsv_port  = in_port_reg;
+
+  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : in_key_reg;
   wire [SET_W-1:0] p0_set = p0_key[SET_W-1:0];
   wire [TAG_W-1:0] p0_tag = p0_key[KEY_W-1:SET_W];
   wire             p0_fill_good = p0_fill && inject_good;
@@ -294,7 +319,7 @@ module kn_ocache_bank #(
     p1_fill_good_reg  <= p0_fill_good;
     p1_set_reg        <= p0_set;
     p1_tag_reg        <= p0_tag;
-    p1_slot_reg       <= s_lk_slot;
+    p1_slot_reg       <= in_slot_reg;
     p1_port_reg       <= rsv_port;
     p1_fill_index_reg <= inject_index;
     p1_way_reg        <= p0_victim;
@@ -549,7 +574,7 @@ module kn_ocache_bank #(
 
   assign event_hit = p3_hit_reg;
 
-  assign busy = p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) ||
+  assign busy = in_valid_reg || p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) ||
       (|fill_used_reg) || (|m_hit_valid) ||
       rel_valid_reg || (req_count != {REQ_COUNT_W{1'b0}});
 

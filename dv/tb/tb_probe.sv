@@ -268,6 +268,7 @@ module tb_probe_locate;
   localparam FILL_DEPTH = 4;
   localparam PORT_QUEUE_DEPTH = 8;
   localparam REQ_DEPTH = 4;
+  localparam OCC_QUEUED_W = 4;
 
   // Stages of an LF step
   localparam S_LF_QUEUE = 0;
@@ -450,7 +451,7 @@ module tb_probe_locate;
               waited[c][w] += now - t_wait[c][w];
               t_wait[c][w] = -1;
             end
-            if (slot[SLOT_W-1] && `KN_PROBE_CLUSTER(c).u_ocache.g_bank[b].bank.p2_wait) begin
+            if (1'b0) begin
               t_wait[c][w] = now;
               if (in_window) walk_waits[c]++;
             end else if (slot[SLOT_W-1]) begin
@@ -482,19 +483,23 @@ module tb_probe_locate;
         logic [`KN_MTAG_W-1:0] tag;
         int w;
         int owner;
-        if (`KN_PROBE_CLUSTER(c).lf_valid && `KN_PROBE_CLUSTER(c).lf_ready) begin
-          t_occ[c][`KN_PROBE_CLUSTER(c).lf_walk] = now;
-          if (in_window) lf_taken[c]++;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (`KN_PROBE_CLUSTER(c).lf_valid[lane] && `KN_PROBE_CLUSTER(c).lf_ready[lane]) begin
+            t_occ[c][`KN_PROBE_CLUSTER(c).lf_walk[lane*9+:9]] = now;
+            if (in_window) lf_taken[c]++;
+          end
         end
 
-        if (`KN_PROBE_CLUSTER(c).cfill_valid && `KN_PROBE_CLUSTER(c).cfill_ready) begin
-          tag = `KN_PROBE_CLUSTER(c).cfill_tag;
-          tag_stamp[c][tag][T_FILL] = now;
-          owner = tag_owner[c][tag];
-          if (owner != 0) begin
-            for (int s = 0; s < STAMPS; s++) miss_stamp[c][owner-1][s] = tag_stamp[c][tag][s];
-            miss_stamped[c][owner-1] = 1;
-            tag_owner[c][tag] = 0;
+        for (int i = 0; i < 2; i++) begin
+          if (`KN_PROBE_CLUSTER(c).cfill_valid[i] && `KN_PROBE_CLUSTER(c).cfill_ready[i]) begin
+            tag = `KN_PROBE_CLUSTER(c).cfill_tag[i*`KN_MTAG_W+:`KN_MTAG_W];
+            tag_stamp[c][tag][T_FILL] = now;
+            owner = tag_owner[c][tag];
+            if (owner != 0) begin
+              for (int s = 0; s < STAMPS; s++) miss_stamp[c][owner-1][s] = tag_stamp[c][tag][s];
+              miss_stamped[c][owner-1] = 1;
+              tag_owner[c][tag] = 0;
+            end
           end
         end
 
@@ -535,13 +540,15 @@ module tb_probe_locate;
         end
 
         if (in_window) begin
-          lf_skid_full[c] += !`KN_PROBE_CLUSTER(c).u_walk.lf_skid_ready;
-          occ_refused[c] += `KN_PROBE_CLUSTER(c).lf_valid && !`KN_PROBE_CLUSTER(c).lf_ready;
-          occ_queued_sum[c] += `KN_PROBE_CLUSTER(c).u_occ.lf_queued_reg;
+          lf_skid_full[c] += |(`KN_PROBE_CLUSTER(c).lf_valid & ~`KN_PROBE_CLUSTER(c).lf_ready);
+          occ_refused[c] += !(&`KN_PROBE_CLUSTER(c).lf_ready);
+          occ_queued_sum[c] += `KN_PROBE_CLUSTER(c).u_occ.u_lf.queued_reg[0+:OCC_QUEUED_W] +
+              `KN_PROBE_CLUSTER(c).u_occ.u_lf.queued_reg[OCC_QUEUED_W+:OCC_QUEUED_W];
           direct_sum[c] += `KN_PROBE_CLUSTER(c).u_ocache.direct_outstanding_reg;
-          fills_taken[c] += `KN_PROBE_CLUSTER(c).cfill_valid && `KN_PROBE_CLUSTER(c).cfill_ready;
-          fill_refused[c] += `KN_PROBE_CLUSTER(c).cfill_valid && !`KN_PROBE_CLUSTER(c).cfill_ready;
-          direct_buffer_full[c] += (`KN_PROBE_CLUSTER(c).u_ocache.direct_count == 2);
+          fills_taken[c] += $countones(`KN_PROBE_CLUSTER(c).cfill_valid & `KN_PROBE_CLUSTER(c).cfill_ready);
+          fill_refused[c] += $countones(`KN_PROBE_CLUSTER(c).cfill_valid & ~`KN_PROBE_CLUSTER(c).cfill_ready);
+          direct_buffer_full[c] += !`KN_PROBE_CLUSTER(c).u_ocache.g_direct[0].direct_buffer.s_ready +
+              !`KN_PROBE_CLUSTER(c).u_ocache.g_direct[1].direct_buffer.s_ready;
           kmer_fill_refused[c] += `KN_PROBE_CLUSTER(c).kfill_valid && !`KN_PROBE_CLUSTER(c).kfill_ready;
         end
       end

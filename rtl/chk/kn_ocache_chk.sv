@@ -22,13 +22,13 @@ module kn_ocache_chk #(
     input [               1:0] m_mem_ready,
     input [  2*`KN_LINE_W-1:0] m_mem_line,
     input [  2*`KN_MTAG_W-1:0] m_mem_tag,
-    input                      s_fill_valid,
-    input                      s_fill_ready,
-    input [    `KN_MTAG_W-1:0] s_fill_tag,
-    input [`KN_MEM_DATA_W-1:0] s_fill_data,
-    input [    `KN_MERR_W-1:0] s_fill_err,
+    input [               1:0] s_fill_valid,
+    input [               1:0] s_fill_ready,
+    input [  2*`KN_MTAG_W-1:0] s_fill_tag,
+    input [2*`KN_MEM_DATA_W-1:0] s_fill_data,
+    input [  2*`KN_MERR_W-1:0] s_fill_err,
     input                      busy,
-    input                      direct_back,
+    input [               1:0] direct_back,
     input [          SLOT_W:0] direct_outstanding
 );
 
@@ -152,26 +152,50 @@ module kn_ocache_chk #(
     end
   end
 
-  kn_hs_chk #(
-      .WIDTH(`KN_MTAG_W + `KN_MEM_DATA_W + `KN_MERR_W)
-  ) fill_handshake (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(s_fill_valid),
-      .ready(s_fill_ready),
-      .data ({s_fill_tag, s_fill_data, s_fill_err})
-  );
+  // Fill inputs: handshake, kind and steering. Input b takes the MSHR
+  // returns of bank b and the direct returns of lane b.
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_fill
+      wire [`KN_MTAG_W-1:0] tag = s_fill_tag[b*`KN_MTAG_W+:`KN_MTAG_W];
+
+      kn_hs_chk #(
+          .WIDTH(`KN_MTAG_W + `KN_MEM_DATA_W + `KN_MERR_W)
+      ) fill_handshake (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(s_fill_valid[b]),
+          .ready(s_fill_ready[b]),
+          .data ({tag, s_fill_data[b*`KN_MEM_DATA_W+:`KN_MEM_DATA_W],
+                  s_fill_err[b*`KN_MERR_W+:`KN_MERR_W]})
+      );
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_fill_valid[b] |-> tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR ||
+          tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT)
+      else $error("kn_ocache_chk: line return of kind %0d on input %0d", tag[`KN_MTAG_KIND], b);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_fill_valid[b] && tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR |-> tag[0] == b)
+      else $error("kn_ocache_chk: MSHR %0d returns on input %0d", tag[`KN_MTAG_INDEX], b);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_fill_valid[b] && tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT |-> tag[1] == b)
+      else $error("kn_ocache_chk: direct return for slot %0d on input %0d", tag[`KN_MTAG_INDEX], b);
+
+      cover property (@(posedge clk) disable iff (!rst_n)
+          s_fill_valid[b] && !s_fill_ready[b]);
+    end
+  endgenerate
+
+  // Two returns in one cycle, and two direct returns in one cycle
+  cover property (@(posedge clk) disable iff (!rst_n) (s_fill_valid & s_fill_ready) == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) direct_back == 2'b11);
 
   // Reset: no valid or ready output while rst_n is low
   assert property (@(posedge clk) !rst_n |->
-      s_lk_ready == 2'b00 && m_rsp_valid == 2'b00 && m_mem_valid == 2'b00 && !s_fill_ready &&
+      s_lk_ready == 2'b00 && m_rsp_valid == 2'b00 && m_mem_valid == 2'b00 && s_fill_ready == 2'b00 &&
       rsv_valid == 2'b00 && rel_valid == 2'b00)
   else $error("kn_ocache_chk: valid or ready output high in reset");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_fill_valid |-> s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR ||
-      s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT)
-  else $error("kn_ocache_chk: line return of kind %0d", s_fill_tag[`KN_MTAG_KIND]);
 
   // Every lookup is answered exactly once, and nothing else is answered
   reg [SLOTS-1:0] waiting_reg;
@@ -214,9 +238,11 @@ module kn_ocache_chk #(
       lookup_fire == 2'b11 |-> lookup_slot[0] != lookup_slot[1])
   else $error("kn_ocache_chk: one slot looks up on both ports");
 
-  // A direct return needs a direct read in flight
-  assert property (@(posedge clk) disable iff (!rst_n) direct_back |-> direct_outstanding != '0)
-  else $error("kn_ocache_chk: direct return with no direct read in flight");
+  // A direct return needs a direct read in flight, two need two
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct_back != 2'b00 |-> direct_outstanding >= ($bits(direct_outstanding))'($countones(direct_back)))
+  else $error("kn_ocache_chk: %0d direct returns with %0d direct reads in flight",
+              $countones(direct_back), direct_outstanding);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rsp_valid == 2'b11 |-> answer_slot[0] != answer_slot[1])
@@ -253,7 +279,8 @@ bind kn_ocache kn_ocache_chk #(
     .s_fill_err        (s_fill_err),
     .busy              (busy),
     .direct_back       (direct_back),
-    .direct_outstanding(direct_outstanding_reg)
+    .direct_outstanding(direct_outstanding_reg + (SLOT_W + 1)'($countones(direct_sent_reg)) -
+                        (SLOT_W + 1)'($countones(direct_back_reg)))
 );
 
 bind kn_ocache_bank kn_ocache_bank_chk #(

@@ -59,11 +59,11 @@ module tb;
   logic [         1:0] m_mem_ready = '0;
   wire  [2*LINE_W-1:0] m_mem_line;
   wire  [2*MTAG_W-1:0] m_mem_tag;
-  logic                s_fill_valid = 1'b0;
-  wire                 s_fill_ready;
-  logic [  MTAG_W-1:0] s_fill_tag = '0;
-  logic [  DATA_W-1:0] s_fill_data = '0;
-  logic [   ERR_W-1:0] s_fill_err = '0;
+  logic [         1:0] s_fill_valid = '0;
+  wire  [         1:0] s_fill_ready;
+  logic [2*MTAG_W-1:0] s_fill_tag = '0;
+  logic [2*DATA_W-1:0] s_fill_data = '0;
+  logic [ 2*ERR_W-1:0] s_fill_err = '0;
   wire  [         1:0] event_hit;
   wire                 busy;
 
@@ -156,6 +156,10 @@ module tb;
   bit offered[SLOTS];
   logic [LINE_W-1:0] pending_line[SLOTS];
   longint accept_cycle[SLOTS];
+  // A bank holds an accepted lookup in its input register until it enters
+  // the tag stage, which rsv_valid marks. Hits are judged from that entry.
+  bit entered[SLOTS];
+  int entry_queue[2][$];
   int pending_count = 0;
 
   // Random traffic knobs
@@ -186,8 +190,13 @@ module tb;
   logic [1:0] rsv_fire_port[2];
   logic [1:0] rel_fire;
   logic [1:0] rel_fire_port[2];
-  logic fill_fire;
+  logic [1:0] fill_fire;
   longint fill_stalls = 0;
+  longint fill_stalls_input[2] = '{0, 0};
+  longint fills_taken = 0;
+  // Cycles with two returns taken: both MSHR, MSHR and direct, both direct,
+  // and with an error on either
+  longint fill_pairs[4] = '{0, 0, 0, 0};
 
   // Hit events against our own bounds, from the fills seen at the port. The
   // victim is the lowest invalid way, else the set's round-robin pointer,
@@ -283,6 +292,11 @@ module tb;
       fail($sformatf("%s: %0d hit events, expected %0d", where, hit_events - hit_mark, count));
   endtask
 
+  function automatic bit return_failed(input int in);
+    logic [DATA_W-1:0] data = s_fill_data[in*DATA_W+:DATA_W];
+    return s_fill_err[in*ERR_W+:ERR_W] != `KN_MERR_OK || (|data[`KN_BKT_RSVD]);
+  endfunction
+
   always @(posedge clk) begin
     lk_fire <= s_lk_valid & s_lk_ready;
     mem_fire <= m_mem_valid & m_mem_ready;
@@ -294,8 +308,20 @@ module tb;
       rsv_fire_port[bank] <= rsv_port[bank*2+:2];
       rel_fire_port[bank] <= rel_port[bank*2+:2];
     end
-    fill_fire <= s_fill_valid && s_fill_ready;
-    if (rst_n && s_fill_valid && !s_fill_ready) fill_stalls <= fill_stalls + 1;
+    fill_fire <= s_fill_valid & s_fill_ready;
+    for (int in = 0; in < 2; in++) begin
+      if (rst_n && s_fill_valid[in] && !s_fill_ready[in])
+        fill_stalls_input[in] <= fill_stalls_input[in] + 1;
+    end
+    if (rst_n && (s_fill_valid & ~s_fill_ready) != 2'b00) fill_stalls <= fill_stalls + 1;
+    if (rst_n) fills_taken <= fills_taken + $countones(s_fill_valid & s_fill_ready);
+    if (rst_n && (s_fill_valid & s_fill_ready) == 2'b11) begin
+      fill_pairs[$countones({s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT,
+                             s_fill_tag[MTAG_W+`KN_MTAG_KIND_LO+:2] == `KN_MTAG_DIRECT})] <=
+          fill_pairs[$countones({s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT,
+                                 s_fill_tag[MTAG_W+`KN_MTAG_KIND_LO+:2] == `KN_MTAG_DIRECT})] + 1;
+      if (return_failed(0) || return_failed(1)) fill_pairs[3] <= fill_pairs[3] + 1;
+    end
   end
 
   function automatic int pick_free_slot();
@@ -316,13 +342,25 @@ module tb;
     int slot;
     logic [LINE_W-1:0] line;
     for (int bank = 0; bank < 2; bank++) begin
+      if (rsv_fire[bank]) begin
+        if (entry_queue[bank].size() == 0) begin
+          fail($sformatf("bank %0d reserved a place with no lookup waiting", bank));
+        end else begin
+          slot = entry_queue[bank].pop_front();
+          entered[slot] = 1'b1;
+          accept_cycle[slot] = cycle;
+          classify_lookup(slot, pending_line[slot]);
+        end
+      end
       if (lk_fire[bank]) begin
         slot = s_lk_slot[bank*SLOT_W+:SLOT_W];
         offered[slot] = 1'b0;
         pending[slot] = 1'b1;
+        entered[slot] = 1'b0;
         pending_line[slot] = s_lk_line[bank*LINE_W+:LINE_W];
-        accept_cycle[slot] = cycle;
-        classify_lookup(slot, pending_line[slot]);
+        entry_queue[bank].push_back(slot);
+        if (entry_queue[bank].size() > 1)
+          fail($sformatf("bank %0d took a lookup with its input register full", bank));
         pending_count++;
         lookups++;
       end
@@ -419,7 +457,7 @@ module tb;
   localparam longint NOT_DUE = 64'h7fff_ffff_ffff_ffff;
 
   read_t reads[$];
-  read_t offer;
+  read_t offer[2];
   longint read_id = 0;
   longint port_queue[PORTS][$];
   int reserved[PORTS];
@@ -445,6 +483,12 @@ module tb;
     return port;
   endfunction
 
+  // Input b of the cache takes the MSHR returns of bank b and the direct
+  // returns of lane b
+  function automatic int input_of(input logic [MTAG_W-1:0] tag);
+    return (tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR) ? int'(tag[0]) : int'(tag[1]);
+  endfunction
+
   function automatic bit mshr_read_open(input logic [MTAG_W-1:0] tag, input logic [LINE_W-1:0] line,
                                         output string why);
     foreach (reads[k]) begin
@@ -458,10 +502,12 @@ module tb;
         return 1'b1;
       end
     end
-    if (s_fill_valid && s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR) begin
-      if (s_fill_tag == tag || offer.line == line) begin
-        why = "the same MSHR or line is returning now";
-        return 1'b1;
+    for (int in = 0; in < 2; in++) begin
+      if (s_fill_valid[in] && offer[in].tag[`KN_MTAG_KIND] == `KN_MTAG_MSHR) begin
+        if (offer[in].tag == tag || offer[in].line == line) begin
+          why = "the same MSHR or line is returning now";
+          return 1'b1;
+        end
       end
     end
     return 1'b0;
@@ -469,7 +515,7 @@ module tb;
 
   function automatic bit direct_read_open(input logic [MTAG_W-1:0] tag);
     foreach (reads[k]) if (reads[k].tag == tag) return 1'b1;
-    return s_fill_valid && s_fill_tag == tag;
+    return (s_fill_valid[0] && offer[0].tag == tag) || (s_fill_valid[1] && offer[1].tag == tag);
   endfunction
 
   task automatic take_read(input int bank);
@@ -553,26 +599,31 @@ module tb;
     int ready[$];
     int index;
     drive_ports();
-    if (fill_fire && s_fill_err == `KN_MERR_SLVERR) slverr_cycle[offer.line] = cycle;
-    if (fill_fire) record_fill(offer.line, offer.tag, s_fill_err);
-    if (!s_fill_valid || fill_fire) begin
-      s_fill_valid = 1'b0;
-      if ($urandom_range(99) < fill_rate) begin
-        foreach (reads[k]) if (!reads[k].held && reads[k].due <= cycle) ready.push_back(k);
-        if (ready.size() != 0) begin
-          index = ready[$urandom_range(ready.size()-1)];
-          offer = reads[index];
-          reads.delete(index);
-          s_fill_valid = 1'b1;
-          s_fill_tag   = offer.tag;
-          if (($urandom_range(
-                  1023
-              ) < slverr_rate) || (slverr_line_set && offer.line == slverr_line)) begin
-            s_fill_err  = `KN_MERR_SLVERR;
-            s_fill_data = {16{$urandom()}};
-          end else begin
-            s_fill_err  = `KN_MERR_OK;
-            s_fill_data = line_data(offer.line);
+    for (int in = 0; in < 2; in++) begin
+      if (fill_fire[in] && s_fill_err[in*ERR_W+:ERR_W] == `KN_MERR_SLVERR)
+        slverr_cycle[offer[in].line] = cycle;
+      if (fill_fire[in]) record_fill(offer[in].line, offer[in].tag, s_fill_err[in*ERR_W+:ERR_W]);
+      if (!s_fill_valid[in] || fill_fire[in]) begin
+        s_fill_valid[in] = 1'b0;
+        ready.delete();
+        if ($urandom_range(99) < fill_rate) begin
+          foreach (reads[k])
+            if (!reads[k].held && reads[k].due <= cycle && input_of(reads[k].tag) == in)
+              ready.push_back(k);
+          if (ready.size() != 0) begin
+            index = ready[$urandom_range(ready.size()-1)];
+            offer[in] = reads[index];
+            reads.delete(index);
+            s_fill_valid[in] = 1'b1;
+            s_fill_tag[in*MTAG_W+:MTAG_W] = offer[in].tag;
+            if (($urandom_range(1023) < slverr_rate) ||
+                (slverr_line_set && offer[in].line == slverr_line)) begin
+              s_fill_err[in*ERR_W+:ERR_W]    = `KN_MERR_SLVERR;
+              s_fill_data[in*DATA_W+:DATA_W] = {16{$urandom()}};
+            end else begin
+              s_fill_err[in*ERR_W+:ERR_W]    = `KN_MERR_OK;
+              s_fill_data[in*DATA_W+:DATA_W] = line_data(offer[in].line);
+            end
           end
         end
       end
@@ -604,7 +655,7 @@ module tb;
   task automatic clear_traffic();
     lookups -= pending_count;
     s_lk_valid   = 2'b00;
-    s_fill_valid = 1'b0;
+    s_fill_valid = 2'b00;
     foreach (pending[k]) begin
       pending[k] = 1'b0;
       offered[k] = 1'b0;
@@ -625,6 +676,7 @@ module tb;
     for (int bank = 0; bank < 2; bank++) begin
       directed_line[bank].delete();
       directed_slot[bank].delete();
+      entry_queue[bank].delete();
     end
   endtask
 
@@ -640,7 +692,7 @@ module tb;
       clear_traffic();
     end else if (in_reset) begin
       reset_cycles++;
-      if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid != 2'b00 || s_fill_ready ||
+      if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid != 2'b00 || s_fill_ready != 2'b00 ||
           rsv_valid != 2'b00 || rel_valid != 2'b00)
         fail("a valid or ready output is high in reset");
       if (reset_cycles == 4) begin
@@ -651,7 +703,7 @@ module tb;
         first_offer = s_lk_valid;
       end
     end else begin
-      if (pending_count != 0 || reads.size() != 0 || s_fill_valid) begin
+      if (pending_count != 0 || reads.size() != 0 || s_fill_valid != 2'b00) begin
         if (!busy) fail("busy is low with lookups or reads in flight");
       end
       drive_lookups();
@@ -673,7 +725,7 @@ module tb;
     mem_ready_hold = 2'b00;
     for (int port = 0; port < PORTS; port++) port_blocked[port] = 1'b0;
     release_all();
-    while (pending_count != 0 || reads.size() != 0 || s_fill_valid || s_lk_valid != 2'b00 ||
+    while (pending_count != 0 || reads.size() != 0 || s_fill_valid != 2'b00 || s_lk_valid != 2'b00 ||
            directed_line[0].size() != 0 || directed_line[1].size() != 0) begin
       @(negedge clk);
       if (++waited > limit) begin
@@ -1094,6 +1146,85 @@ module tb;
     $display("misses during a chain: passed");
   endtask
 
+  // Returns on both inputs at once: a burst of misses held at the memory,
+  // the first to MSHRs and the rest direct, then released together. Slots
+  // are taken from one lane only when lane0 is set.
+  task automatic fill_burst(input int count, input bit lane0, output real rate);
+    int slot = 0;
+    longint fills_before;
+    longint start;
+    new_index(bad_rate);
+    reset_counts();
+    hold_returns = 1'b1;
+    for (int k = 0; k < count; k++) begin
+      if (lane0 && slot[1]) slot += 2;
+      directed(make_line(k % 2, (k / 2) % SETS, 300 + k / (2 * SETS)), slot++);
+    end
+    wait_accepted();
+    fills_before = fills_taken;
+    start = cycle;
+    release_all();
+    while (reads.size() != 0 || s_fill_valid != 2'b00) @(negedge clk);
+    rate = real'(fills_taken - fills_before) / real'(cycle - start);
+    drain();
+  endtask
+
+  // Two returns a cycle in every pairing of kinds, with SLVERR and FORMAT
+  task automatic test_fill_pairs();
+    int count = (WALK < 320) ? WALK : 320;
+    real rate;
+    longint pairs_before[4];
+    pairs_before = fill_pairs;
+    bad_rate = 60;
+    slverr_rate = 120;
+    fill_burst(MSHRS - 2 * RESERVE, 1'b0, rate);
+    fill_burst(count, 1'b0, rate);
+    bad_rate = 0;
+    slverr_rate = 0;
+    new_index(0);
+    $display("fill pairs: %0d MSHR and MSHR, %0d MSHR and direct, %0d direct and direct, %0d with an error",
+             fill_pairs[0] - pairs_before[0], fill_pairs[1] - pairs_before[1],
+             fill_pairs[2] - pairs_before[2], fill_pairs[3] - pairs_before[3]);
+    // A small cache sends too few reads to be sure of every pairing
+    if (WALK >= 64)
+      for (int k = 0; k < 4; k++)
+        if (fill_pairs[k] == pairs_before[k])
+          fail($sformatf("fill pairs: no cycle with two returns of pairing %0d", k));
+    $display("fill pairs: passed");
+  endtask
+
+  // Direct returns all of lane 0: lane 0 of the switch is the bottleneck, so
+  // at full size input 0 must meet a full direct buffer
+  task automatic test_direct_backpressure();
+    int count = (WALK < 320) ? WALK / 2 : 320;
+    real rate;
+    longint stalls_before[2];
+    stalls_before = fill_stalls_input;
+    fill_burst(count, 1'b1, rate);
+    $display("direct backpressure: %0d and %0d cycles refused on inputs 0 and 1, %.2f returns a cycle",
+             fill_stalls_input[0] - stalls_before[0], fill_stalls_input[1] - stalls_before[1], rate);
+`ifdef OCACHE_FULL
+    if (fill_stalls_input[0] == stalls_before[0])
+      fail("direct backpressure: input 0 never met a full direct buffer");
+`endif
+    $display("direct backpressure: passed");
+  endtask
+
+  // Return rate: MSHR returns alone, then a burst that is mostly direct, as
+  // in the locate mix
+  task automatic test_fill_rate();
+    real mshr_rate;
+    real mixed_rate;
+    fill_burst(MSHRS - 2 * RESERVE, 1'b0, mshr_rate);
+    fill_burst((WALK < 512) ? WALK : 512, 1'b0, mixed_rate);
+    $display("fill rate: %.2f returns a cycle with MSHR returns only, %.2f with %0d MSHR and %0d direct reads",
+             mshr_rate, mixed_rate, mshr_reads, direct_reads);
+`ifdef OCACHE_FULL
+    if (mixed_rate < 1.4) fail($sformatf("fill rate: %.2f returns a cycle, below 1.4", mixed_rate));
+`endif
+    $display("fill rate: passed");
+  endtask
+
   // Invalidate: nothing of the old index survives
   task automatic test_invalidate();
     longint reads_before;
@@ -1300,7 +1431,7 @@ module tb;
     directed(blocked, slot++);
     wait_cycles(20);
     if (!pending[slot-1] && !offered[slot-1]) fail("port full: lookup for the full port was lost");
-    if (pending[slot-1]) fail("port full: lookup entered with no place in its port queue");
+    if (entered[slot-1]) fail("port full: lookup entered with no place in its port queue");
     // Bank 1 goes on: misses on the other ports, hits, and the held fills
     for (int k = 0; k < 12; k++) begin
       line = line_on_port(1, (full + 1 + k % 3) % PORTS, (k + 3) % SETS, 800 + 40 * k);
@@ -1316,7 +1447,7 @@ module tb;
     foreach (held_lines[k])
       if (!filled_cycle.exists(held_lines[k]))
         fail($sformatf("port full: fill of line %h waited", held_lines[k]));
-    if (!offered[slot-14]) fail("port full: lookup for the full port entered");
+    if (entered[slot-14]) fail("port full: lookup for the full port entered");
     port_blocked[full] = 1'b0;
     drain();
     $display("port %0d held full: other ports, hits and fills went on, passed", full);
@@ -1403,6 +1534,13 @@ module tb;
     if (test_name == "all" || test_name == "fill_then_hit") test_fill_then_hit();
     if (test_name == "all" || test_name == "queued_fills") test_queued_fills();
     if (test_name == "all" || test_name == "chain_merge") test_chain_merge();
+    if (test_name == "all" || test_name == "fill_pairs") test_fill_pairs();
+    if (test_name == "all" || test_name == "direct_backpressure") test_direct_backpressure();
+    if (test_name == "fill_rate") begin
+      test_fill_rate();
+      test_fill_pairs();
+      test_direct_backpressure();
+    end
     if (test_name == "all" || test_name == "invalidate") test_invalidate();
     if (test_name == "all" || test_name == "hit_rate") test_hit_rate();
     if (test_name == "all" || test_name == "miss_rate") test_miss_rate();

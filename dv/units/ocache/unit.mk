@@ -4,7 +4,7 @@ OCACHE_MID := $(call SIM_DEFINE,OCACHE_MID)
 OCACHE_FULL := $(call SIM_DEFINE,OCACHE_FULL)
 
 UNIT_TESTS += test-ocache-small test-ocache-small-top test-ocache-mid test-ocache-full \
-	test-ocache-full-random test-ocache-xstart test-ocache-miss-rate
+	test-ocache-full-random test-ocache-xstart test-ocache-miss-rate test-ocache-fill-rate
 
 # Two MSHRs and eight contexts: exhaustion, direct reads, evictions, every directed case
 test-ocache-small:
@@ -32,3 +32,7 @@ test-ocache-xstart:
 # Line reads a cycle with every lookup a miss, at full size (at least 1.4)
 test-ocache-miss-rate:
 	@$(call SIM_TEST,test-ocache-miss-rate,$(OCACHE_FILES),tb,kn_ocache,7,$(OCACHE_FULL) +test=miss_rate)
+
+# Line returns a cycle on the two fill inputs, mostly direct (at least 1.4), and the paired cases
+test-ocache-fill-rate:
+	@$(call SIM_TEST,test-ocache-fill-rate,$(OCACHE_FILES),tb,kn_ocache,8,$(OCACHE_FULL) +test=fill_rate)
