@@ -10,7 +10,7 @@
 // register, so the select of the 512-bit line is a flop. A queue whose head
 // leaves in a cycle is not picked for the next one, because its new head is
 // not known yet. The walk engine never stalls a sample line, so its pick
-// register feeds an output register with no slice between them.
+// goes straight through into an output register.
 module kn_cluster_fill #(
     parameter DEPTH = 4
 ) (
@@ -99,14 +99,25 @@ module kn_cluster_fill #(
 
   wire kmer_take = kmer_pick_valid_reg && kmer_slice_ready;
 
-  // Walk engine: registered pick, always taken
-  reg walk_pick_valid_reg;
-  reg [1:0] walk_pick_reg;
-  wire walk_take = walk_pick_valid_reg;
+  // Walk engine: straight round-robin
+  wire [PORTS-1:0] walk_grant;
+  wire [1:0] walk_pick;
+  wire walk_take = |head_walk;
+
+  kn_rr_arb #(
+      .N(PORTS)
+  ) u_walk_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (head_walk),
+      .grant      (walk_grant),
+      .grant_index(walk_pick),
+      .advance    (walk_take)
+  );
 
   wire [2*PORTS-1:0] cache_pop;
   wire [PORTS-1:0] kmer_pop = {PORTS{kmer_take}} & (ONE << kmer_pick_reg);
-  wire [PORTS-1:0] walk_pop = {PORTS{walk_take}} & (ONE << walk_pick_reg);
+  wire [PORTS-1:0] walk_pop = walk_take ? walk_grant : {PORTS{1'b0}};
 
   assign queue_pop = cache_pop[0+:PORTS] | cache_pop[PORTS+:PORTS] | kmer_pop | walk_pop;
 
@@ -134,31 +145,6 @@ module kn_cluster_fill #(
     else kmer_pick_valid_reg <= kmer_keep || kmer_load;
   end
 
-  wire [PORTS-1:0] walk_candidates = head_walk & ~queue_pop;
-  wire [PORTS-1:0] walk_grant;
-  wire [1:0] walk_next;
-  wire walk_load = |walk_candidates;
-
-  kn_rr_arb #(
-      .N(PORTS)
-  ) u_walk_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (walk_candidates),
-      .grant      (walk_grant),
-      .grant_index(walk_next),
-      .advance    (walk_load)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) walk_pick_valid_reg <= 1'b0;
-    else walk_pick_valid_reg <= walk_load;
-  end
-
-  always @(posedge clk) begin
-    if (walk_load) walk_pick_reg <= walk_next;
-  end
-
   always @(posedge clk) begin
     if (kmer_load) kmer_pick_reg <= kmer_next;
   end
@@ -166,7 +152,7 @@ module kn_cluster_fill #(
   // Register slices in front of the cache inputs and the 12-mer unit
   wire [2*FILL_W-1:0] cache_out;
   wire [FILL_W-1:0] kmer_out;
-  wire [FILL_W-1:0] walk_entry = queue_data[walk_pick_reg*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] walk_entry = queue_data[walk_pick*FILL_W+:FILL_W];
   wire [2*PORTS-1:0] cache_grant;
 
   genvar i;
@@ -252,9 +238,8 @@ module kn_cluster_fill #(
   assign {m_walk_data, m_walk_err, m_walk_tag} = walk_data_reg;
 
   // Grants go by index
-  wire unused = &{1'b0, cache_grant, kmer_grant, walk_grant};
+  wire unused = &{1'b0, cache_grant, kmer_grant};
 
-  assign busy = (|queue_valid) | (|m_cache_valid) | m_kmer_valid | walk_pick_valid_reg |
-      walk_valid_reg;
+  assign busy = (|queue_valid) | (|m_cache_valid) | m_kmer_valid | walk_valid_reg;
 
 endmodule
