@@ -169,15 +169,20 @@ Fill path (kn_cluster_fill)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each port's returns land in a four-entry fill queue, and the queue heads
-are steered by tag kind to the cache (MSHR and DIRECT), the 12-mer unit
-(KMER) or the walk engine (SAMPLE). The cache and the 12-mer unit take
-their lines from register slices, and the queue that feeds each slice is
-picked a cycle ahead into a register, so the 512-bit select comes from a
-flop. A queue whose head leaves in a cycle is not picked for the next one,
-because its new head is not known yet, so one queue alone gives a line
-every other cycle, and two or more give one a cycle. The walk engine never
-stalls a sample line, so its round-robin choice goes straight into an
-output register.
+are steered by tag to one of the cache's two fill inputs, to the 12-mer
+unit (KMER) or to the walk engine (SAMPLE). Cache input ``b`` takes the
+MSHR returns of bank ``b`` (bit 0 of the MSHR number) and the direct
+returns of lane ``b`` (bit 1 of the slot). A direct return never enters a
+bank, so it is steered by the lane that will answer it rather than by the
+bank that read it, and each lane's direct buffer then has one writer. Each
+cache input and the 12-mer unit take their lines from a register slice,
+and the queue that feeds each slice is picked a cycle ahead into a
+register, so the 512-bit select comes from a flop. Two lines from two
+different queues can enter the cache in one cycle. A queue whose head
+leaves in a cycle is not picked for the next one, because its new head is
+not known yet, so one queue alone gives a line every other cycle. The walk
+engine never stalls a sample line, so its round-robin choice goes straight
+into an output register.
 
 Read start stream
 ~~~~~~~~~~~~~~~~~
@@ -361,10 +366,10 @@ zero, or whose read ended in SLVERR, is never filled, and every target gets an
 error response.
 
 Each bank sends its own line reads (``m_mem[0]`` and ``m_mem[1]``), so the
-cache issues up to two a cycle, one per bank. A lookup enters its bank only
-when ``rsv_room`` shows a place in the cluster's request queue for the port of
-its line, and reserves that place as it enters. The place is used by the
-lookup's line read, or given back (``rel_valid``) after a hit or a merge, so
+cache issues up to two a cycle, one per bank. A lookup waits in its bank's
+input register until ``rsv_room`` shows a place in the cluster's request
+queue for the port of its line, and reserves that place as it enters the
+tag stage. The place is used by the lookup's line read, or given back (``rel_valid``) after a hit or a merge, so
 a bank never waits on a full port queue once a lookup is inside. A lookup for
 a full port waits at its bank's input, while the hits, fills and misses
 already inside and the other bank go on.
@@ -381,9 +386,11 @@ returned line are answered by a walker beside the pipeline, one a cycle, from
 a small fill buffer, so they never take lookup slots, and hits wait in a hit
 queue per lane that a lookup reserves before it enters. The lane switch
 therefore never has to stall a bank: it chooses round-robin among the hit
-queues, the walkers and the direct-read buffer. The cache takes one line
-return a cycle. A lookup in the same cycle as ``invalidate`` misses. The
-bucket cache document gives the details, and the miss-path models document
+queues, the walkers and the lane's own direct buffer. The cache takes up to
+two line returns a cycle, one on each fill input: input ``b`` carries the
+MSHR returns of bank ``b`` and the direct returns of lane ``b``, and each
+lane's direct buffer holds four returns. A lookup in the same cycle as
+``invalidate`` misses. The bucket cache document gives the details, and the miss-path models document
 records the models this design was checked with.
 
 DRAM port (kn_mport)
@@ -880,8 +887,51 @@ direct-read buffer is full. A merged step waits on that same long read,
 about 500 cycles. So the walk step needs the two-wide LF path first, and
 then a wider fill return into the cache (two fills a cycle, or a deeper
 direct-read buffer); widening the request path alone moves nothing. The
-fill return was not widened in this change, because its limit is the
-cache's fill input rather than the cluster's fill queues.
+limit is the cache's fill input rather than the cluster's fill queues.
+
+Two fill inputs
+^^^^^^^^^^^^^^^
+
+With the two-wide LF path in place, the same probe gave the figures below,
+with one fill input into the cache (before) and with the two fill inputs
+and the per-lane direct buffers described in "Fill path" (after). Each cell
+gives the range over the four clusters.
+
+======================================== ============== ==============
+Figure                                   Before         After
+======================================== ============== ==============
+Positions a cycle (engine)               0.1022         0.1212
+DRAM reads a position                    27.0           25.5
+Cache hit rate (counters 4 and 3)        0.064          0.069
+Direct reads in the window (counter 6)   114,946        126,713
+DRAM reads a cycle, per port             0.68 to 0.70   0.77 to 0.78
+R channel stalled, per port              0.30 to 0.32   0.21 to 0.23
+Fill queues full                         0.11 to 0.19   0.07 to 0.10
+Cache returns refused (sum of inputs)    0.14 to 0.17   0.17 to 0.23
+Direct buffers full (sum of buffers)     0.14 to 0.17   0.06 to 0.11
+Bank fill buffer full, per bank          0.03 to 0.05   0.11 to 0.16
+Cycles of an LF step                     about 630      about 530
+======================================== ============== ==============
+
+Positions, reads, hits and ports come from ``make test-top-perf-locate``,
+and the rest from ``make probe-locate`` (the same run with the probe
+bound in, which gives the same counters). The cycles of an LF step follow
+from the positions, because every walk slot stays busy: 2,048 / (32 x
+0.1022) is about 630 and 2,048 / (32 x 0.1212) about 530. After the change
+the probe's own stage sums, over the steps it could stamp, give 544 to 579
+cycles, of which the wait of a merged step on another step's MSHR read is
+274 to 376 and the miss path from AR to beat 119 to 176 (both averaged over
+all steps), and the walk bank and ``kn_occ`` queues about 30 to 55.
+
+The two inputs and the per-lane direct buffers cut the cycles in which a
+port's R channel is stalled by about a third, so lines come back sooner and
+every port reads about 0.77 lines a cycle. What now refuses returns most is
+the bank's fill buffer, full in 11% to 16% of cycles. It has four entries,
+each held from its return until the last target of its chain has left, and
+53% to 70% of walk lookups merge, so chains are long. A deeper fill buffer,
+or a walker that answers two targets a cycle, would be the next step on
+this path. Beside it, ``kn_occ`` refuses LF steps in 45% to 60% of cycles,
+so its admission rate is the other limit.
 
 Library
 -------

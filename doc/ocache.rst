@@ -12,7 +12,7 @@ switch after the banks sends every answer to ``kn_occ`` on lane ``slot[1]``
 (the context or walk number's bit 0). The bank pipeline is in
 ``kn_ocache_bank``, its MSHRs in ``kn_ocache_mshr`` and its walker and
 next-pointer RAM in ``kn_ocache_chain``. ``kn_ocache`` holds the two banks, the
-line-return router, the direct-read buffer and the lane switch.
+two line-return inputs, a direct-read buffer per lane and the lane switch.
 
 .. code-block:: text
 
@@ -22,8 +22,10 @@ line-return router, the direct-read buffer and the lane switch.
    s_lk[1] --> bank 1 --+-- hit queue, lane 0 --+     +--> lane 1 (m_rsp[1])
                         +-- hit queue, lane 1 --+
                         +-- target walker ------+
-   s_fill --> router --+-- fill buffer, bank 0 or 1
-                       +-- direct buffer -----------> both lanes
+   s_fill[0] --+-- MSHR: fill buffer, bank 0
+               +-- DIRECT: direct buffer, lane 0 ----> lane 0
+   s_fill[1] --+-- MSHR: fill buffer, bank 1
+               +-- DIRECT: direct buffer, lane 1 ----> lane 1
    bank 0 request queue --> m_mem[0]     bank 1 request queue --> m_mem[1]
    rsv_room --> both banks               rsv/rel[b] <-- bank b
 
@@ -103,15 +105,19 @@ Line reads and port queue reservations
 Each bank has its own line-read stream, ``m_mem[b]``, which the cluster's
 request path takes into one queue per DRAM port (the port of a line is
 ``KN_PORT_FOLD(line)``). Because the port is a fixed fold of the address, it
-is known before the tag stage, and a lookup enters its bank only when
-``rsv_room`` says that its port queue has a place for it. It reserves that
-place in the cycle it enters. The place is later used by the line read of the
+is known before the tag stage. Each bank takes a lookup into an input
+register, folds its port on the way in, and lets it enter the tag stage only
+when ``rsv_room`` says that its port queue has a place for it. It reserves
+that place in the cycle it enters. The input register costs a cycle of
+latency, and it keeps the fold and the ``rsv_room`` select off any path from
+``s_lk_line`` back to ``s_lk_ready``, which is taken while the register is
+empty or its lookup enters. The place is later used by the line read of the
 lookup, or given back when the lookup leaves without a read (a hit or a
 merge). A fill needs no place. So once a lookup has entered, its read never
-waits for room in a port queue. A lookup for a full port waits at the input of
-its bank, and the lookups offered behind it on that bank's port wait with it,
-but the hits, misses and fills already inside the bank, the other bank and the
-line returns go on.
+waits for room in a port queue. A lookup for a full port waits in the input
+register of its bank, and the lookups offered behind it on that bank's port
+wait with it, but the hits, misses and fills already inside the bank, the
+other bank and the line returns go on.
 
 =============== ====== ======== ==================================================
 Port            Width  Dir      Meaning
@@ -252,16 +258,22 @@ holds its walk slot, so fewer walks are in flight.
 Line returns
 ------------
 
-A return with tag kind MSHR goes into one of four fill-buffer entries of the
-bank named by bit 0 of its MSHR number, and ``s_fill_ready`` stays low while
-that bank's buffer is full. A return with tag kind DIRECT goes into the
-two-entry direct buffer and is answered from there. The error class of a
-return is fixed on arrival:
+The cache takes up to two returns a cycle, one on each input. Input ``b``
+carries the returns of tag kind MSHR whose MSHR number has bit 0 equal to
+``b`` (the bank's own MSHRs) and the returns of tag kind DIRECT whose slot
+has bit 1 equal to ``b`` (the lane the answer leaves on). The cluster's fill
+path steers them so, and the checker asserts it. An MSHR return goes into
+one of four fill-buffer entries of its bank, and ``s_fill_ready[b]`` stays
+low while that buffer is full. A direct return goes into the four-entry
+direct buffer of its lane and is answered from there, and
+``s_fill_ready[b]`` stays low while that buffer is full. A return of any
+other kind is taken and dropped. The error class of a return is fixed on
+arrival:
 
 =============================== ============== ==================================
 Return                          Answer error   Cached
 =============================== ============== ==================================
-``s_fill_err`` not OK           that error     no (tag row and data not written)
+``s_fill_err[b]`` not OK        that error     no (tag row and data not written)
 reserved bits 511:416 not zero  FORMAT         no
 otherwise                       OK             yes (MSHR returns only)
 =============================== ============== ==================================
@@ -279,11 +291,12 @@ Lane switch and flow control
 ----------------------------
 
 Each lane takes one answer a cycle from five sources: the lane's hit queue of
-each bank, the two walkers (when their current target is on that lane) and
-the direct buffer. The choice is round-robin, so a waiting source is served
-within five cycles, and the answer leaves through a register. Hit queues are
-split by lane so that a hit waiting for a busy lane does not hold back one for
-the other lane.
+each bank, the two walkers (when their current target is on that lane) and the
+lane's direct buffer. The choice is round-robin, so a waiting source is served
+within five cycles, and the answer leaves through a register. Because each
+lane has its own direct buffer, a direct answer waiting for a busy lane never
+holds back one for the other lane. Hit queues are split by lane so that a hit
+waiting for a busy lane does not hold back one for the other lane.
 
 A lookup enters the tag stage only when both hit queues of its bank and its
 bank's request queue have room for every lookup already in the pipeline
@@ -292,10 +305,13 @@ bank's request queue have room for every lookup already in the pipeline
 =============================== ===============================================
 Path                            Waits on
 =============================== ===============================================
-Lookup (``s_lk_ready``)         a waiting fill, hit-queue and request-queue
+Lookup (``s_lk_ready``)         the input register: empty, or its lookup
+                                entering the tag stage
+Tag stage entry                 a waiting fill, hit-queue and request-queue
                                 room, ``rsv_room`` of its line's port
 Line read (``m_mem[b]``)        ``m_mem_ready[b]`` only
-Line return (``s_fill_ready``)  a free fill-buffer entry, or direct-buffer room
+Line return (``s_fill_ready``)  a free entry in its bank's fill buffer, or
+                                room in its lane's direct buffer
 Fill into the pipeline          nothing
 Walker and direct answers       the lane switch only
 Answers (``m_rsp``)             never stalled
@@ -313,7 +329,7 @@ Hit queue                 4 per lane, bank 523 bits an entry, flops
 Request queue             4 per bank       line and tag, one stream per bank
 Fill buffer               4 per bank       512-bit line, error, line address
 Chain queue               4 per bank       head, tail, fill-buffer entry, error
-Direct buffer             2                slot, line, error
+Direct buffer             4 per lane       slot, line, error, flops
 ========================= ================ ======================================
 
 ``invalidate`` is meant for an idle cache, as the index registers only take
@@ -321,7 +337,8 @@ writes while the engine is idle. A fill already past the tag stage when it
 arrives still writes its line.
 
 ``busy`` is high while any operation is in a pipeline, any MSHR is valid, any
-direct read is outstanding (counted from ``m_mem`` to ``s_fill``), a release
+direct read is outstanding (counted from ``m_mem`` to ``s_fill``, up to two
+returns a cycle), a release
 is on its way, or any queue, buffer or output register holds an entry. Every
 reservation has been used or given back once ``busy`` is low. All valid and ready outputs are low
 while ``rst_n`` is low, and a lookup in the first cycle after reset is
@@ -410,7 +427,7 @@ counts cover the whole run and are printed at its end, unless
 ``+ocache_stats_from=N`` and ``+ocache_stats_to=M`` limit them to clock cycles
 N to M-1 from the start of the simulation, when they are printed at cycle M.
 For the locate performance test the window of its own counters is cycles
-120254 to 170347. ``make test`` runs seven configurations, all but one from a
+120254 to 170347. ``make test`` runs eight configurations, all but one from a
 random start state:
 
 ============================ ========= ======== ======= ======= =====================
@@ -423,6 +440,7 @@ Test                         Contexts  Lines    MSHRs   Reserve Traffic
 ``test-ocache-full-random``  512       1024     64      8       random only, 12 rounds
 ``test-ocache-xstart``       8         64       2       0       all, from unknown state
 ``test-ocache-miss-rate``    512       1024     64      8       miss rate only
+``test-ocache-fill-rate``    512       1024     64      8       return rate, paired returns
 ============================ ========= ======== ======= ======= =====================
 
 The directed cases, with the counterexample of the miss-path models that each
@@ -471,6 +489,12 @@ one answers (Miss-path models, "Counterexamples"):
    * - ``m_mem_ready`` held low on one bank for 200 cycles, then on the other
      - the other bank's reads and the held bank's hits go on, and nothing is lost
      -
+   * - Bursts of 48 MSHR and then 320 mostly direct reads held and released at once, with 6% bad lines and 12% SLVERR
+     - returns arrive on both inputs in one cycle in every pairing (two MSHR, MSHR and direct, two direct) and with an error, and every answer is right
+     -
+   * - A burst of 320 reads whose direct returns are all of lane 0
+     - lane 0's direct buffer fills and input 0 is refused (at full size), and nothing is lost
+     -
    * - Reset in mid-traffic, and lookups in the first cycle after it
      - outputs low in reset, the new lookups answered
      -
@@ -483,13 +507,23 @@ when both lanes' queues of a bank fill while the other lane is idle.
 The miss-only case looks up lines that are never cached. At full size it first
 offers a lookup to each bank every cycle with the line returns held, over 400
 cycles, which the free slots last for, and the two banks must issue at least
-1.4 line reads a cycle. ``make test-ocache-miss-rate`` gave 2.00. The cache
-takes at most one line return a cycle (``s_fill``), so over a long run the
-reads a cycle cannot stay above one. The case then runs 3,000 cycles with 10
-to 30 cycles of memory latency and must reach 0.75 reads a cycle, the port
-rate of the requirements. The same test gave 1.58 at full size, while the
-slots in flight were still filling up, and ``make test-ocache-small`` gave
-0.97.
+1.4 line reads a cycle. ``make test-ocache-miss-rate`` gave 2.00. The
+case then runs 3,000 cycles with 10 to 30 cycles of memory latency and must
+reach 0.75 reads a cycle, the port rate of the requirements. The same test
+gave 1.00 at full size and ``make test-ocache-small`` gave 1.10. At this
+latency MSHRs free up quickly, so about 80% of the misses allocate one, and
+each MSHR return takes its bank's tag stage for a cycle, so a bank whose
+every lookup misses looks up one line every two cycles. With one return
+input the same case gave 1.58, but only because returns were held to one a
+cycle while the reads in flight were still building up.
+
+The return-rate case (``make test-ocache-fill-rate``) holds a burst of reads
+at the memory and releases it at once. With only MSHR returns (48 lines) the
+two inputs take 1.12 returns a cycle, because a fill-buffer entry stays busy
+for about six cycles, from its arrival until its last target has left, and a
+bank has four. With 48 MSHR and 464 direct returns, close to the locate mix,
+they take 1.95, and the case must reach 1.4. The same run gives the paired
+and backpressure cases above.
 
 Synthesis
 ---------
@@ -500,18 +534,21 @@ slow corner, with the arrays over 4,096 bits in macros.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack (netlist)     +316 ps at 2,083 ps
-Slack with estimated layout     +128 ps
-Area                            44,683 um2, of which 31,922 um2 macros
+Worst setup slack (netlist)     +195 ps at 2,083 ps
+Slack with estimated layout     +318 ps
+Area                            46,344 um2, of which 31,922 um2 macros
 Macros                          8 fakeram7_256x256 (data), 36 fakeregfile_128x64
                                 (4 tag files, 32 for the next pointers)
-Cells                           86,639, of which 22,696 registers
+Cells                           97,342, of which 25,956 registers
 =============================== ==============================================
 
-The path nearest the limit now runs from ``s_lk_line`` through the port fold
-and the ``rsv_room`` select to ``rsv_valid``, a path from input to output
-whose budget the port delays of the constraints set. The next one runs from
-the direct buffer's read pointer through the lane switch's data select to the
-answer register (+174 ps). Small changes move these figures by about 80 ps.
-The direct buffer is a FIFO because, as a skid buffer, its entry enables hung
-on the lane grant and the estimate fell to +76 ps.
+The path nearest the limit runs from the read pointer of a bank's fill
+injection queue to the victim pointers. The direct-read counter counts sends and returns a cycle
+late, because with two returns a cycle its adder behind the request queue's
+tag select came within 35 ps. The path from ``s_lk_line`` through the port
+fold and the ``rsv_room`` select out to ``s_lk_ready`` and ``rsv_valid``
+came within 1 to 57 ps, because synthesis mapped the fold as a row of full
+adders, so each bank now
+folds the port into its input register. Small changes move these figures by
+about 80 ps. The direct buffers are FIFOs because, as skid buffers, their
+entry enables hung on the lane grant.
