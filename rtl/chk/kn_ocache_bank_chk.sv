@@ -51,8 +51,24 @@ module kn_ocache_bank_chk #(
     input                        chain_ready,
     // targets of the MSHRs
     input                        target_done,
-    input                        busy
+    input                        busy,
+    input                        lookup_held,
+    input                        lookup_ready,
+    input                        lookup_enters
 );
+
+  // Input register: a lookup is taken only while the register is empty or
+  // its lookup enters the tag stage, and only a held lookup enters
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_ready == (!lookup_held || lookup_enters))
+  else $error("kn_ocache_bank_chk: lookup ready %b with the input register %b and entry %b",
+              lookup_ready, lookup_held, lookup_enters);
+
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_enters |-> lookup_held)
+  else $error("kn_ocache_bank_chk: a lookup entered with the input register empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_held |-> busy)
+  else $error("kn_ocache_bank_chk: busy low with a lookup in the input register");
 
   integer             i;
 

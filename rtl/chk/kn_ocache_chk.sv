@@ -328,5 +328,8 @@ bind kn_ocache_bank kn_ocache_bank_chk #(
     .chain_push   (p2_close),
     .chain_ready  (chain_fifo.s_ready),
     .target_done  (m_target_valid && m_target_ready),
-    .busy         (busy)
+    .busy         (busy),
+    .lookup_held  (in_valid_reg),
+    .lookup_ready (s_lk_ready),
+    .lookup_enters(p0_lookup)
 );
