@@ -372,7 +372,10 @@ memory returns any outstanding read in any cycle, good or failed. Its
 merge into the walk's, and a direct read and an MSHR read of one line are
 often in flight together. A lookup that finds no room in its port queue does
 not enter, which the bank cannot tell from no lookup at all, so room is not a
-separate choice in the model.
+separate choice in the model. The model has no input register and one shared
+direct buffer. The bank's fill protocol is unchanged by the two return
+inputs, but the per-lane direct buffers and the input register are not in
+the model, and it was not run again after they were added.
 
 It checks that every answer reaches a waiting slot on its lane with the line
 it asked for, that a hit never reads a way that a later fill overwrote, that
@@ -419,7 +422,12 @@ no free MSHR, no search allocation inside the reserve, queue room, and that
 every MSHR target is answered exactly once by the walker. For the
 reservations they check that a bank reserves only on a port with room, that
 every read and every release finds a place held by its bank on its port, and
-that no place is held while the cache is idle.
+that no place is held while the cache is idle. For the line returns they
+check that each input carries only MSHR returns of its own bank and direct
+returns of its own lane, and that no more direct returns arrive than direct
+reads are in flight. For the bank's input register they check that
+``s_lk_ready`` is high exactly when the register is empty or its lookup
+enters the tag stage.
 
 With ``+ocache_stats`` the bank checker prints its hits, merges, allocations
 and direct reads by requester kind and the mean number of free MSHRs. The
