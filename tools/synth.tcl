@@ -55,6 +55,10 @@ foreach pattern {
 read_liberty [lsort [glob $library_folder/fakeram7_*.lib $library_folder/fakeregfile_*.lib]]
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# A register never holds its complement, so the equivalence check can pair
+# registers
+set_design_rules -same_polarity
+
 set options [list -top $top]
 foreach include $includes { lappend options -include $include }
 foreach define $defines { lappend options -define $define }
@@ -64,7 +68,13 @@ read_rtl {*}$options {*}$sources
 set_reset_inputs rst_n
 read_sdc $root/syn/kn.sdc
 set_thread_count [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 2}]
-synthesize
+
+# SYNTH_STAGES keeps the inner stages as hints for the equivalence check
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 file mkdir $output
 write_netlist $output/netlist.v

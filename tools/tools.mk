@@ -24,3 +24,9 @@ ELAB_FINDING_REGEX := ^(ERROR|Error|Warning)
 
 # Synthesis
 SYNTH_RUN := $(ROOT)/tools/synth.sh
+
+# Place and route: the flow runs the router in place of openroad
+PNR_EXE := $(shell command -v laypnr)
+
+# Equivalence of a routed netlist with its RTL
+EQUIV_RUN := $(ROOT)/tools/equiv.sh
