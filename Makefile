@@ -111,8 +111,7 @@ mutants-prune:
 print-unit-tests:
 	@echo $(UNIT_TESTS)
 
-pnr:
-	@echo "pnr: not run (place and route is not set up yet)"; exit 1
+include $(ROOT)/flow/pnr.mk
 
 coverage:
 	@echo "coverage: not run yet"; exit 1

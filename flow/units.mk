@@ -1,0 +1,16 @@
+# Units laid out by make pnr, with the parameters and core utilization of each
+#
+# PNR_UNITS lists them in the order make pnr runs them. A unit past 40,000
+# cells at full size is laid out at a reduced size from the same RTL, so it
+# has parameters here.
+
+PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host
+
+PNR_PARAMETERS_kn_err :=
+PNR_PARAMETERS_kn_count_sum :=
+PNR_PARAMETERS_kn_kmer :=
+PNR_PARAMETERS_kn_mport :=
+PNR_PARAMETERS_kn_dma :=
+PNR_PARAMETERS_kn_host :=
+
+PNR_UTILIZATION_DEFAULT := 45
