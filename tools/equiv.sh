@@ -37,7 +37,9 @@ gatesyn ref --top "$top" "${parameters[@]}" "${library_options[@]}" -D KN_MACROS
   { tail -20 "$folder/ref.log"; echo "equiv $top: FAILED (reference not written)"; exit 1; }
 
 # Job: synthesis merges and renames registers, so they are not paired by
-# name. Mode settled compares the two after a few clock ticks from power-up.
+# name. Mode replace asks that every power-up of the netlist acts as some
+# power-up of the RTL, because synthesis may fix the start value of a data
+# register that no reset sets.
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -49,7 +51,7 @@ gatesyn ref --top "$top" "${parameters[@]}" "${library_options[@]}" -D KN_MACROS
   for file in "${libraries[@]}"; do printf "%s'%s'" "$separator" "$file"; separator=", "; done
   echo "]"
   echo "registers: free"
-  echo "mode: settled"
+  echo "mode: replace"
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk']"

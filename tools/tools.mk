@@ -30,3 +30,10 @@ PNR_EXE := $(shell command -v laypnr)
 
 # Equivalence of a routed netlist with its RTL
 EQUIV_RUN := $(ROOT)/tools/equiv.sh
+
+# Gate-level simulation from X: the simulator with timing checks and paths
+# off, and Icarus Verilog, which prints "sorry" on the cells' edge paths and
+# goes on
+NETLIST_SIM := poppy sim -nospecify
+NETLIST_ICARUS_BUILD := iverilog -g2012 -gno-specify
+NETLIST_ICARUS_RUN := vvp -n
