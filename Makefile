@@ -111,7 +111,7 @@ mutants-prune:
 print-unit-tests:
 	@echo $(UNIT_TESTS)
 
-include $(ROOT)/flow/pnr.mk
+include $(ROOT)/flow/pnr.mk $(ROOT)/dv/netlist/netlist.mk
 
 coverage:
 	@echo "coverage: not run yet"; exit 1

@@ -1,0 +1,39 @@
+# Netlist tests: a count job on the synthesized top at a reduced size
+#
+# make netlist synthesizes kn_top at the sizes below, then runs the count job
+# of dv/tests/cases/netlist_count.vh in the simulator and in Icarus Verilog.
+# make netlist-case rewrites that file from the reference model.
+
+NETLIST_PARAMETERS := CONTEXTS=4 PORT_IDS=8 MSHRS=2 EPOCHS=8 WALKS=4
+NETLIST_BUILD := $(BUILD)/netlist
+NETLIST := $(NETLIST_BUILD)/synth/netlist.v
+NETLIST_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_SOURCES := $(NETLIST_CELLS) $(addprefix $(ROOT)/rtl/lib/macros/,$(shell grep -v '^//' \
+	$(ROOT)/rtl/lib/macros/macros.f)) $(NETLIST) $(ROOT)/dv/netlist/tb_netlist.v
+NETLIST_INCLUDES := $(ROOT)/rtl $(ROOT)/dv/tests/cases
+
+.PHONY: netlist netlist-synth netlist-case test-netlist-count test-netlist-count-icarus
+
+netlist: netlist-synth
+	@$(MAKE) --no-print-directory test-netlist-count test-netlist-count-icarus
+	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test test-netlist-count test-netlist-count-icarus
+
+netlist-synth:
+	@SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_RUN) kn_top $(NETLIST_BUILD)/synth $(NETLIST_PARAMETERS) || \
+	  test -s $(NETLIST)
+
+test-netlist-count:
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(NETLIST_SIM) \
+	  $(addprefix +incdir+,$(NETLIST_INCLUDES)) $(NETLIST_SOURCES) $(call SIM_TOP,tb_netlist)
+
+test-netlist-count-icarus:
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- sh -c '$(NETLIST_ICARUS_BUILD) \
+	  $(addprefix -I,$(NETLIST_INCLUDES)) -s tb_netlist -o tb_netlist.vvp $(NETLIST_SOURCES) && \
+	  $(NETLIST_ICARUS_RUN) tb_netlist.vvp'
+
+netlist-case:
+	@mkdir -p $(NETLIST_BUILD)
+	$(REFMODEL_CC) $(REFMODEL_CFLAGS) -I$(REFMODEL_DIR) -o $(NETLIST_BUILD)/gen_count_job \
+	  $(ROOT)/dv/netlist/gen_count_job.c $(REFMODEL_SOURCES)
+	$(NETLIST_BUILD)/gen_count_job $(ROOT)/dv/tests/cases/netlist_count.vh
