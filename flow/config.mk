@@ -32,6 +32,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
+# Pins on two layers each way, because several units have thousands of port bits
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
 # Hold is repaired with a small margin at the fast corner
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100

@@ -14,3 +14,9 @@ PNR_PARAMETERS_kn_dma :=
 PNR_PARAMETERS_kn_host :=
 
 PNR_UTILIZATION_DEFAULT := 45
+
+# Units with thousands of port bits get a larger die, so that their pins lie
+# about three to a micron of its edge
+PNR_UTILIZATION_kn_mport := 30
+PNR_UTILIZATION_kn_dma := 3
+PNR_UTILIZATION_kn_host := 1.4
