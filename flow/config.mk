@@ -18,13 +18,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros behind the wrappers, one Liberty view for both corners
+# RAM macros behind the wrappers, one Liberty view for both corners. A halo
+# of 2 um left router DRC faults between the pins of neighbouring macros.
 MACROS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
   fakeram7_256x34 fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 
 # Floorplan and placement
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),$(PNR_UTILIZATION_DEFAULT))

@@ -4,7 +4,8 @@
 # cells at full size is laid out at a reduced size from the same RTL, so it
 # has parameters here.
 
-PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host
+PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host \
+  kn_rdec_check kn_rdec_send kn_rdec_fetch kn_loc_contig kn_ctx
 
 PNR_PARAMETERS_kn_err :=
 PNR_PARAMETERS_kn_count_sum :=
@@ -13,6 +14,15 @@ PNR_PARAMETERS_kn_mport :=
 PNR_PARAMETERS_kn_dma :=
 PNR_PARAMETERS_kn_host :=
 
+# kn_rdec (46k cells) goes as its three sub-units
+PNR_PARAMETERS_kn_rdec_check :=
+PNR_PARAMETERS_kn_rdec_send :=
+PNR_PARAMETERS_kn_rdec_fetch :=
+
+# Reduced sizes under 40k cells
+PNR_PARAMETERS_kn_loc_contig := CONTIGS=1024 DEPTH=8
+PNR_PARAMETERS_kn_ctx := CONTEXTS=128 LIST_DEPTH=32
+
 PNR_UTILIZATION_DEFAULT := 45
 
 # Units with thousands of port bits get a larger die, so that their pins lie
@@ -20,3 +30,4 @@ PNR_UTILIZATION_DEFAULT := 45
 PNR_UTILIZATION_kn_mport := 30
 PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
+PNR_UTILIZATION_kn_rdec_check := 1.4
