@@ -26,15 +26,16 @@ module kn_ram_1r1w #(
   localparam USE_MACROS = 0;
 `endif
 
-  // Tile shapes of the 1R1W macros
-  localparam SHAPES = 3;
+  // Tile shapes of the 1R1W macros. The PDK's 128x64 tile is left out: the
+  // router cannot reach its signal pins without spacing faults against its
+  // own M4 power pins, so every layout that held one failed DRC.
+  localparam SHAPES = 2;
 
   function integer shape_depth;
     input integer shape;
     begin
       case (shape)
-        0: shape_depth = 128;
-        1: shape_depth = 64;
+        0: shape_depth = 64;
         default: shape_depth = 32;
       endcase
     end
@@ -45,7 +46,6 @@ module kn_ram_1r1w #(
     begin
       case (shape)
         0: shape_width = 64;
-        1: shape_width = 64;
         default: shape_width = 46;
       endcase
     end
@@ -56,8 +56,7 @@ module kn_ram_1r1w #(
     input integer shape;
     begin
       case (shape)
-        0: shape_area = 275;
-        1: shape_area = 229;
+        0: shape_area = 229;
         default: shape_area = 82;
       endcase
     end
