@@ -19,9 +19,9 @@ PNR_PARAMETERS_kn_rdec_check :=
 PNR_PARAMETERS_kn_rdec_send :=
 PNR_PARAMETERS_kn_rdec_fetch :=
 
-# Reduced sizes under 40k cells
+# Reduced sizes of about 40k cells or fewer
 PNR_PARAMETERS_kn_loc_contig := CONTIGS=1024 DEPTH=8
-PNR_PARAMETERS_kn_ctx := CONTEXTS=128 LIST_DEPTH=32
+PNR_PARAMETERS_kn_ctx := CONTEXTS=128 LIST_DEPTH=16
 
 PNR_UTILIZATION_DEFAULT := 45
 
