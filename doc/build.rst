@@ -34,8 +34,17 @@ Command                                What it does
                                        CI, about 40 minutes).
 ``make ci``                            What CI runs: lint, test, elab and
                                        mutants-ci, with one final summary.
-``make pnr``, ``make coverage``        Not set up yet. Both fail with a
-                                       message that they were not run.
+``make pnr``                           Synthesis, layout at two corners,
+                                       report check and equivalence check of
+                                       each unit, or of one with ``UNIT=``
+                                       (not in CI). The layout document
+                                       gives the units, sizes and results.
+``make netlist``                       Synthesis of ``kn_top`` at a reduced
+                                       size and the count job on its
+                                       netlist from X, in the simulator and
+                                       in Icarus Verilog (not in CI).
+``make coverage``                      Not set up yet. It fails with a
+                                       message that it was not run.
 =====================================  =====================================
 
 CI runs ``.ci/run``, which installs the distribution packages it needs and

@@ -12,6 +12,7 @@ NETLIST_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/
 NETLIST_SOURCES := $(NETLIST_CELLS) $(addprefix $(ROOT)/rtl/lib/macros/,$(shell grep -v '^//' \
 	$(ROOT)/rtl/lib/macros/macros.f)) $(NETLIST) $(ROOT)/dv/netlist/tb_netlist.v
 NETLIST_INCLUDES := $(ROOT)/rtl $(ROOT)/dv/tests/cases
+NETLIST_ICARUS_TIMEOUT ?= 3000
 
 .PHONY: netlist netlist-synth netlist-case test-netlist-count test-netlist-count-icarus
 
@@ -28,7 +29,7 @@ test-netlist-count:
 	  $(addprefix +incdir+,$(NETLIST_INCLUDES)) $(NETLIST_SOURCES) $(call SIM_TOP,tb_netlist)
 
 test-netlist-count-icarus:
-	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- sh -c '$(NETLIST_ICARUS_BUILD) \
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(NETLIST_ICARUS_TIMEOUT) -- sh -c '$(NETLIST_ICARUS_BUILD) \
 	  $(addprefix -I,$(NETLIST_INCLUDES)) -s tb_netlist -o tb_netlist.vvp $(NETLIST_SOURCES) && \
 	  $(NETLIST_ICARUS_RUN) tb_netlist.vvp'
 
