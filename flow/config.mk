@@ -18,8 +18,7 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros behind the wrappers, one Liberty view for both corners. A halo
-# of 2 um left router DRC faults between the pins of neighbouring macros.
+# RAM macros behind the wrappers, one Liberty view for both corners
 MACROS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
   fakeram7_256x34 fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
