@@ -187,8 +187,10 @@ Test                             Result
                                  came at cycle 2,648, as in the RTL.
 ``test-netlist-count-icarus``    Did not finish within its limit of 50
                                  minutes, of which compiling the netlist took
-                                 7. This run was on the netlist from before
-                                 the RAM wrapper change.
+                                 7. A run of the same build without the
+                                 limit passed after 58 minutes (completion
+                                 at cycle 2,610). Both were on the netlist
+                                 from before the RAM wrapper change.
 ===============================  ==============================================
 
 Neither test is part of ``make test``, because the synthesis of the netlist
