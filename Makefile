@@ -114,8 +114,8 @@ print-unit-tests:
 pnr:
 	@echo "pnr: not run (place and route is not set up yet)"; exit 1
 
-coverage:
-	@echo "coverage: not run yet"; exit 1
+# Line, branch and cover-point coverage under Verilator
+include $(ROOT)/dv/coverage/coverage.mk
 
 # What .ci/run calls after installing
 ci:

@@ -1,0 +1,107 @@
+#!/usr/bin/env bash
+# Build one testbench under Verilator with coverage (shared by every test of the same build) and run it
+# usage: cov_test.sh COVERAGE_FOLDER FILE_LIST TOP RANDOM_MODULE SEED [WORDS...]
+set -u
+
+folder=$1
+file_list=$2
+top=$3
+random_module=$4
+seed=$5
+shift 5
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+verilator=${COV_VERILATOR:-verilator}
+compile_jobs=${COV_COMPILE_JOBS:-2}
+top_groups=${COV_TOP_GROUPS:-8}
+
+# Split the extra words into defines, C sources and plusargs
+defines=()
+c_sources=()
+plusargs=()
+for word in "$@"; do
+  case $word in
+    +define+*) defines+=("$word") ;;
+    *.c) c_sources+=("$word") ;;
+    +*) plusargs+=("$word") ;;
+    *) echo "coverage build failed: unknown word '$word'"; exit 2 ;;
+  esac
+done
+
+# Top-level runs without the small sizes take the reduced coverage sizes
+size_file=()
+if [ "$file_list" = "$root/dv/tb/tb.f" ] && ! printf '%s\n' "${defines[@]}" | grep -q '^+define+TB_SMALL$'; then
+  size_file=(-f "$here/top_size.f")
+fi
+
+# The top-level testbench is built per group of tests (trim_tb.py)
+test_name=
+group=
+if [ "$file_list" = "$root/dv/tb/tb.f" ]; then
+  for word in "${plusargs[@]}"; do
+    case $word in +test=*) test_name=${word#+test=} ;; esac
+  done
+  group=$(python3 -c 'import sys, zlib; print(zlib.crc32(sys.argv[1].encode()) % int(sys.argv[2]))' \
+    "$test_name" "$top_groups")
+fi
+
+# One build per file list, top, defines, C sources and test group
+key=$(printf '%s\n' "$file_list" "$top" "${defines[@]}" "${c_sources[@]}" "${size_file[@]}" "$group" |
+  md5sum | cut -c1-12)
+build=$folder/build/$top-$key
+mkdir -p "$folder/build"
+
+(
+  flock 9
+  [ -f "$build/ok" ] && exit 0
+  [ -f "$build/failed" ] && exit 1
+  rm -rf "$build"
+  mkdir -p "$build/c"
+  objects=()
+  for source in "${c_sources[@]}"; do
+    object=$build/c/$(basename "$source" .c).o
+    if ! cc -std=gnu99 -O2 -fPIC -I"$($verilator --getenv VERILATOR_ROOT)/include" \
+      -c -o "$object" "$source" >> "$build/build.log" 2>&1; then
+      touch "$build/failed"
+      exit 1
+    fi
+    objects+=("$object")
+  done
+  list=$file_list
+  if [ -n "$group" ]; then
+    if ! python3 "$here/trim_tb.py" --list "$file_list" --out "$build/tb" --test "$test_name" \
+      --groups "$top_groups" > "$build/tests" 2>> "$build/build.log"; then
+      touch "$build/failed"
+      exit 1
+    fi
+    list=$build/tb/tb.f
+  fi
+  covers=()
+  while read -r cover; do covers+=("$cover"); done < <(python3 "$here/cover_files.py" "$list")
+  echo "$verilator ${size_file[*]} ${defines[*]} $list ${covers[*]} $top" > "$build/command"
+  if "$verilator" -f "$here/verilator.f" --top-module "$top" -Mdir "$build/obj" \
+    -j "$compile_jobs" "${size_file[@]}" "${defines[@]}" -F "$list" "${covers[@]}" "${objects[@]}" \
+    >> "$build/build.log" 2>&1; then
+    touch "$build/ok"
+  else
+    touch "$build/failed"
+    exit 1
+  fi
+) 9> "$build.lock"
+if [ $? -ne 0 ]; then
+  grep -E '^%Error|error:' "$build/build.log" | head -20
+  echo "coverage build failed: $build/build.log"
+  exit 2
+fi
+
+# Random start state for every variable, drawn from the seed
+rm -f coverage.dat
+echo "build $build"
+"$build/obj/V$top" +verilator+seed+$((seed + 1)) +verilator+rand+reset+2 "${plusargs[@]}"
+code=$?
+if [ $code -eq 0 ] && [ ! -s coverage.dat ]; then
+  echo "ERROR no coverage.dat written"
+  exit 1
+fi
+exit $code

@@ -1,0 +1,12 @@
+// Verilator options of every coverage build
+--binary
+--timing
+--assert
+--coverage-line
+--coverage-user
+--x-assign unique
+--x-initial unique
+-Wno-fatal
+-Wno-lint
+-Wno-style
+-Wno-MULTIDRIVEN
