@@ -600,6 +600,7 @@ module tb;
   );
 
   `include "tb_env.svh"
+  `include "tb_cover.svh"
   `include "tb_tests.svh"
   `include "tb_tests_locate.svh"
   `include "tb_tests_perf.svh"

@@ -932,6 +932,7 @@
                            hex_bytes(record, 32), hex_bytes(expect_record, 32)));
           seen_index++;
           smems_written++;
+          cover_smem(id, read, smem_seen);
           positions_reserved += positions;
           step = (positions > 0 && s > b_cap[id]) ? s / b_cap[id] : 1;
           for (int p = 1; p <= positions; p++) begin
