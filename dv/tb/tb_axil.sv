@@ -90,8 +90,11 @@ module tb_axil (
       if (w_done) wvalid <= 0;
       bready <= ($urandom_range(3) != 0);
     end
-    awvalid <= 0;
-    wvalid <= 0;
+    // Clear only what is still set. Verilator commits the nonblocking writes of one
+    // process in statement order, so a redundant clear here would cancel the set
+    // of a write that starts in the same time step.
+    if (awvalid) awvalid <= 0;
+    if (wvalid) wvalid <= 0;
     bready <= 0;
     write_busy = 0;
   endtask
@@ -136,7 +139,7 @@ module tb_axil (
       end
       rready <= ($urandom_range(3) != 0);
     end
-    arvalid <= 0;
+    if (arvalid) arvalid <= 0;
     rready <= 0;
     read_busy = 0;
   endtask
