@@ -14,7 +14,11 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 verilator=${COV_VERILATOR:-verilator}
 compile_jobs=${COV_COMPILE_JOBS:-2}
-top_groups=${COV_TOP_GROUPS:-8}
+top_groups=${COV_TOP_GROUPS:-4}
+
+# The model code at -O1, run-once code unoptimized: -Os took about ten
+# minutes of compiler time for one top-level build
+optimize=${COV_OPTIMIZE:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
 
 # Split the extra words into defines, C sources and plusargs
 defines=()
@@ -81,7 +85,7 @@ mkdir -p "$folder/build"
   while read -r cover; do covers+=("$cover"); done < <(python3 "$here/cover_files.py" "$list")
   echo "$verilator ${size_file[*]} ${defines[*]} $list ${covers[*]} $top" > "$build/command"
   if "$verilator" -f "$here/verilator.f" --top-module "$top" -Mdir "$build/obj" \
-    -j "$compile_jobs" "${size_file[@]}" "${defines[@]}" -F "$list" "${covers[@]}" "${objects[@]}" \
+    -MAKEFLAGS "$optimize" -j "$compile_jobs" "${size_file[@]}" "${defines[@]}" -F "$list" "${covers[@]}" "${objects[@]}" \
     >> "$build/build.log" 2>&1; then
     touch "$build/ok"
   else
