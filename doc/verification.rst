@@ -325,6 +325,133 @@ Reset with host and DRAM traffic in flight   test-top-reset
 SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5)
 ============================================ =========================================
 
+Coverage
+--------
+
+``make coverage`` runs every unit and top-level test of ``make test`` again
+under Verilator, with line and user coverage (``--coverage-line
+--coverage-user``), assertions on and the same bound checkers, and merges the
+runs with ``verilator_coverage``. The rules of ``dv/coverage/coverage.mk`` are
+the test rules themselves: a second make redefines ``SIM_TEST`` so that each
+test builds its bench with ``dv/coverage/cov_test.sh`` and runs it in
+``build/coverage/test/<name>/``, judged as ``make test`` judges it.
+``cov_report.py`` then writes ``build/coverage/report/summary.txt``, the list
+of missed lines and branches (``missed.txt``) and annotated sources
+(``annotated/``). It fails on a failing test, a passing test without coverage
+data, a line of the data file it cannot parse, an exclusion that matches no
+line or no coverage point, a line or branch figure under 90% and a missed cover
+point. ``dv/coverage/check_tools.sh`` fails first when a program it calls is
+missing.
+
+The figures count the shipped RTL only, which is the files of
+``rtl/kn_top.f``, so the checkers in ``rtl/chk`` and the macro models are left
+out. A line counts as covered when every Verilator block over it ran at least
+once in some run, and a branch is one arm of an ``if``, ``else`` or ``case``
+item. Points are merged over parameter sets and instances, so a line of
+``kn_fifo`` counts once however many FIFOs there are.
+
+Builds
+~~~~~~
+
+One build serves every test with the same file list, top and defines. The
+unit tests keep their own sizes. The top-level tests with ``TB_SMALL`` keep
+the small sizes, and the full-size tests run at the coverage size of
+``dv/coverage/top_size.f``, because a full-size build runs too slowly here.
+The full size stays with the simulator in ``make test``.
+
+=================  ==========  ==============
+Parameter          Coverage    Full size
+=================  ==========  ==============
+CONTEXTS           16          512
+LINES              64          1,024
+MSHRS              8           64
+PORT_IDS           16          256
+WALKS              32          512
+CONTIGS            256         16,384
+EPOCHS             16          128
+=================  ==========  ==============
+
+Verilator inlines every task at each of its calls. With all top-level tests in
+one build, the testbench's initial block became one C++ function of about 1.6
+million lines (150 MB), which the compiler had not finished after eight
+minutes at -O0. The earlier attempt that compiled it at -O0 ran the whole
+model unoptimized, which gave 30 to 50 cycles a second at full size.
+``trim_tb.py`` therefore copies the top-level testbench into the build folder
+with the dispatch arms of ``+test=`` cut down to one of four groups of tests
+(a hash of the test name), so each top-level build holds about a quarter of
+the test code. The model is compiled at -O1 and the run-once code at -O0. A
+single-test build of the small top level took about 11 minutes of compiler
+time at the default -Os.
+
+Each run starts every variable, testbench included, from a random value drawn
+from the test's seed (``+verilator+rand+reset+2``), where the simulator
+randomizes only the module under test.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` is the only place where a line of the RTL is
+taken out of the figures. Each row gives the file, the text of the line (which
+must stand exactly once in that file, so the row follows the line when code
+above it moves) and the reason no test can reach it, for example the default
+arm of a case whose items cover every value, or a branch built only at sizes
+that no shipped build uses. Every point on that line leaves both figures. The
+file has no rows yet.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are written as cover properties and
+covergroups. Those on RTL signals sit in ``rtl/chk/<module>_cover.sv``, each
+with its bind statement, and ``cover_files.py`` adds the file of every module
+that a build compiles, so the unit benches reach them too. The SMEM points are
+sampled by the top-level scoreboard (``dv/tb/tb_cover.svh``) from the records
+it has accepted. Counts are summed over all runs. A point ending in ``_each``
+must be hit in every instance.
+
+================================ ============================ ==========================================
+Cover point                      Where                        Hit when
+================================ ============================ ==========================================
+sentinel_row                     kn_occ_lane                  A search step counts a bucket that holds
+                                                              PRIMARY
+bucket_offset_0, _127            kn_occ_lane                  A search step counts at bucket offset 0
+                                                              or 127
+occ_count_carry_32               kn_occ_lane                  A bucket count plus popcount carries
+                                                              into bit 32
+all_mshrs_taken                  kn_ocache_bank               Every MSHR of a bank is valid
+all_ids_taken                    kn_mport                     A request waits with both reads of every
+                                                              ID of the port open
+fifo_full_each                   kn_fifo                      Each FIFO instance is full once
+result_area_overflow             kn_ret_place                 A record does not fit its result area
+abort_many_epochs                kn_ret                       A ring is aborted while more than half of
+                                                              the epochs are open
+dram_error_many_epochs           kn_ret                       A MEM_ERROR summary while more than half
+                                                              of the epochs are open
+status_cg.code (10 bins)         kn_ret                       Each status code in a summary, an epoch
+                                                              setup or an error report
+sample_straddles_line            kn_loc_walk_sample           A sample read takes two lines
+sample_straddles_page            kn_loc_walk_sample           The same, with the first line ending a
+                                                              4 KB page
+seed_crosses_contig_start        kn_loc_contig                A located seed crosses a contig start
+seed_crosses_strand_end          kn_loc_contig                A located seed crosses the end of the
+                                                              forward strand
+reset_traffic_then_access        kn_top                       Reset comes with bus traffic in flight and
+                                                              a register access is offered in the first
+                                                              cycle after it
+walk_two_lf_steps                kn_loc_walk                  Both LF lanes hand over a step in one
+                                                              cycle
+smem_cg.kind.palindrome          scoreboard                   An SMEM equal to its reverse complement
+                                                              (k = l)
+smem_cg.kind.end_at_n            scoreboard                   An SMEM that ends at an N
+smem_cg.kind.end_at_read_end     scoreboard                   An SMEM that ends at the last base
+smem_cg.kind.cap_exact           scoreboard                   A located SMEM with s equal to the cap
+================================ ============================ ==========================================
+
+``walk_two_lf_steps`` is written against the two LF lanes
+(``m_lf_valid[1:0]``, ``m_lf_ready[1:0]``) of the two-wide walk path. Until
+that path is in the RTL, ``m_lf_valid`` is one bit wide, the point is built
+with the upper lane tied low and it is missed.
+
 Status
 ------
 
@@ -352,6 +479,4 @@ carry.
 
 The known failures are listed in ``dv/known_failures.txt``, and each design
 failure is written up with its stimulus in ``dv/tb/FAILURES.md``. The
-testbench also builds under Verilator with ``--timing`` and ``--coverage`` for
-line and branch coverage, with the model linked as
-``build/model/libkn_model.so``; no coverage figure has been taken yet.
+coverage figures are in the section above.
