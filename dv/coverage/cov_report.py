@@ -9,7 +9,7 @@ import sys
 from collections import defaultdict
 
 GOAL = 90.0
-COVER_SOURCES = ("rtl/chk/*_cover.sv", "dv/tb/tb_cover.sv")
+COVER_SOURCES = ("rtl/chk/*_cover.sv", "dv/tb/tb_cover.svh")
 
 
 def expand_file_list(path, seen=None):
@@ -44,7 +44,7 @@ def unit_names(files):
         owners = [other for other in stems if other != stem and stem.startswith(other + "_")]
         unit = min(owners, key=len) if owners else stem
         if os.sep + "lib" + os.sep in name:
-            unit = "library (" + unit + ")"
+            unit = unit + " (library)"
         units[name] = unit
     return units
 
@@ -123,6 +123,20 @@ def cover_labels(root):
                 text = handle.read()
             for match in re.finditer(r"^\s*(\w+)\s*:\s*cover\s+property", text, re.M):
                 labels.append(("property", match.group(1), os.path.relpath(source, root)))
+            group = point = None
+            for line in text.split("\n"):
+                found = re.match(r"\s*covergroup\s+(\w+)", line)
+                if found:
+                    group = found.group(1)
+                found = re.match(r"\s*(\w+)\s*:\s*coverpoint\b", line)
+                if found:
+                    point = found.group(1)
+                found = re.match(r"\s*bins\s+(\w+)", line)
+                if found and group and point:
+                    labels.append(("bin", f"{group}.{point}.{found.group(1)}",
+                                   os.path.relpath(source, root)))
+                if re.match(r"\s*endgroup", line):
+                    group = point = None
     return labels
 
 
@@ -265,6 +279,11 @@ def main():
     report += ["", "Cover points (hits over all runs)"]
     missed_points = 0
     for kind, label, source in cover_labels(root):
+        if kind == "bin":
+            if label not in bins:
+                report.append(f"  MISSED {label:40} not built in any run ({source})")
+                missed_points += 1
+            continue
         instances = {key: count for key, count in users.items() if key[0] == label}
         if not instances:
             report.append(f"  MISSED {label:40} not built in any run ({source})")
