@@ -15,6 +15,7 @@ root=$(cd "$here/../.." && pwd)
 verilator=${COV_VERILATOR:-verilator}
 compile_jobs=${COV_COMPILE_JOBS:-2}
 top_groups=${COV_TOP_GROUPS:-4}
+run_timeout=${COV_RUN_TIMEOUT:-1200}
 
 # The model code at -O1, run-once code unoptimized: -Os took about ten
 # minutes of compiler time for one top-level build
@@ -102,8 +103,13 @@ fi
 # Random start state for every variable, drawn from the seed
 rm -f coverage.dat
 echo "build $build"
-"$build/obj/V$top" +verilator+seed+$((seed + 1)) +verilator+rand+reset+2 "${plusargs[@]}"
+timeout --kill-after=10 "$run_timeout" "$build/obj/V$top" +verilator+seed+$((seed + 1)) \
+  +verilator+rand+reset+2 "${plusargs[@]}"
 code=$?
+if [ $code -eq 124 ] || [ $code -eq 137 ]; then
+  echo "ERROR run stopped after $run_timeout s"
+  exit 1
+fi
 if [ $code -eq 0 ] && [ ! -s coverage.dat ]; then
   echo "ERROR no coverage.dat written"
   exit 1

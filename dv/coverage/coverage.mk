@@ -9,7 +9,9 @@ COV_DIR := $(ROOT)/dv/coverage
 COV_BUILD := $(BUILD)/coverage
 COV_JOBS ?= 8
 COV_COMPILE_JOBS ?= 2
-COV_TIMEOUT ?= 1200
+COV_RUN_TIMEOUT ?= 1200
+# A test may wait for the build it shares before its run starts
+COV_TIMEOUT ?= 3600
 COV_EXCLUSIONS := $(COV_DIR)/exclusions.tsv
 
 # The reference model's self-tests run no RTL
@@ -17,7 +19,7 @@ COV_TESTS ?= $(filter-out test-model-%,$(ALL_TESTS))
 
 ifdef KN_COVERAGE
 # Inside the coverage make: the same rules, built by Verilator
-export COV_COMPILE_JOBS
+export COV_COMPILE_JOBS COV_RUN_TIMEOUT
 SIM_DEFINE = +define+$(1)
 TEST_TIMEOUT := $(COV_TIMEOUT)
 export KN_BUILD_ERROR_REGEX := ^coverage build failed
