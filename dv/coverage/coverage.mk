@@ -23,6 +23,7 @@ export COV_COMPILE_JOBS COV_RUN_TIMEOUT
 SIM_DEFINE = +define+$(1)
 TEST_TIMEOUT := $(COV_TIMEOUT)
 export KN_BUILD_ERROR_REGEX := ^coverage build failed
+export KN_KNOWN_FAILURES := $(COV_DIR)/known_failures.txt
 SIM_TEST = $(RUN_TEST) $(BUILD)/test/$(strip $(1)) $(strip $(1)) $(TEST_TIMEOUT) -- \
 	$(COV_DIR)/cov_test.sh $(BUILD) $(ROOT)/$(strip $(2)) $(strip $(3)) \
 	"$(strip $(4))" $(strip $(5)) $(6)
