@@ -108,7 +108,13 @@ def load_exclusions(path, root, errors):
             if len(found) != 1:
                 errors.append(f"{path}:{number}: '{text.strip()}' stands {len(found)} times in {name}")
                 continue
-            excluded[(source, found[0])] = number
+            # A function header takes the whole function, down to its endfunction
+            last = found[0]
+            if wanted.startswith("function "):
+                while last < len(source_lines) and not source_lines[last - 1].strip().startswith("endfunction"):
+                    last += 1
+            for line_number in range(found[0], last + 1):
+                excluded[(source, line_number)] = number
             rows.append((name, found[0], reason.strip(), number))
     return excluded, rows
 
