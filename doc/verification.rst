@@ -452,6 +452,54 @@ smem_cg.kind.cap_exact           scoreboard                   A located SMEM wit
 that path is in the RTL, ``m_lf_valid`` is one bit wide, the point is built
 with the upper lane tied low and it is missed.
 
+Figures
+~~~~~~~
+
+``make coverage`` has not yet run to the end. On the shared machine, with
+other builds running, one top-level build took over 20 minutes and the unit
+benches a few minutes each, so the run was split: the unit tests in one make,
+and a first group of top-level tests in another. The figures below merge the
+runs that had finished (measured with ``make coverage``'s rules and
+``cov_report.py``), the 20 passing unit tests of the contig, context, DMA and
+read-decoder benches. The other units were not yet measured, so the 90% goal
+is neither met nor missed for them, and no cover point on their RTL has a
+count yet.
+
+======================== ================ ================
+Unit                     Lines            Branches
+======================== ================ ================
+kn_ctx                   201/205 (98.0%)  159/160 (99.4%)
+kn_dma                   63/63 (100%)     81/82 (98.8%)
+kn_kmer                  21/21 (100%)     6/6 (100%)
+kn_loc_contig            83/83 (100%)     46/46 (100%)
+kn_rdec                  105/105 (100%)   142/142 (100%)
+Library (kn_fifo, kn_skid, 27/27 (100%)  56/56 (100%)
+kn_rr_arb, RAM wrappers)
+======================== ================ ================
+
+The lines still missed in these units are four lines of the N-split and
+list handling in ``kn_ctx_decide.v`` (341 to 343 and 506) and an ``else`` arm
+at line 470, and an ``else`` arm in ``kn_dma.v`` at line 368. The cover points
+``seed_crosses_contig_start`` (20,937 hits) and ``seed_crosses_strand_end``
+(12,816) are hit in the contig bench. ``fifo_full_each`` misses three FIFOs of
+``kn_ctx`` in the unit bench (the event queues and the free queue), which the
+top level may still fill.
+
+Two unit tests fail in the coverage run only, ``test-hostret-regs`` and
+``test-hostret-regs-s2``: their 64-bit counter reads come back wrong under
+Verilator (for example ``0x00000004fffffe00`` for 996 to 1,002 cycles) while
+they pass in the simulator. The cause is not traced, and they are listed in
+``dv/coverage/known_failures.txt``, which the coverage run uses in place of
+the test list's own known failures.
+
+The top-level testbench first hung under Verilator on the third register
+write of the index: Verilator commits the nonblocking writes of one process in
+statement order, so the clear at the end of one register write, called again
+from a loop, cancelled the set of the next write when both fell in one time
+step. The register master now clears only what is still set, which changes
+nothing in the simulator. With that change ``test-top-single`` passes under
+Verilator.
+
 Status
 ------
 
