@@ -465,17 +465,16 @@ read-decoder benches. The other units were not yet measured, so the 90% goal
 is neither met nor missed for them, and no cover point on their RTL has a
 count yet.
 
-======================== ================ ================
-Unit                     Lines            Branches
-======================== ================ ================
-kn_ctx                   201/205 (98.0%)  159/160 (99.4%)
-kn_dma                   63/63 (100%)     81/82 (98.8%)
-kn_kmer                  21/21 (100%)     6/6 (100%)
-kn_loc_contig            83/83 (100%)     46/46 (100%)
-kn_rdec                  105/105 (100%)   142/142 (100%)
-Library (kn_fifo, kn_skid, 27/27 (100%)  56/56 (100%)
-kn_rr_arb, RAM wrappers)
-======================== ================ ================
+=============================== ================ ================
+Unit                            Lines            Branches
+=============================== ================ ================
+kn_ctx                          201/205 (98.0%)  159/160 (99.4%)
+kn_dma                          63/63 (100%)     81/82 (98.8%)
+kn_kmer                         21/21 (100%)     6/6 (100%)
+kn_loc_contig                   83/83 (100%)     46/46 (100%)
+kn_rdec                         105/105 (100%)   142/142 (100%)
+Library (rtl/lib)               27/27 (100%)     60/60 (100%)
+=============================== ================ ================
 
 The lines still missed in these units are four lines of the N-split and
 list handling in ``kn_ctx_decide.v`` (341 to 343 and 506) and an ``else`` arm
