@@ -484,12 +484,16 @@ at line 470, and an ``else`` arm in ``kn_dma.v`` at line 368. The cover points
 ``kn_ctx`` in the unit bench (the event queues and the free queue), which the
 top level may still fill.
 
-Two unit tests fail in the coverage run only, ``test-hostret-regs`` and
-``test-hostret-regs-s2``: their 64-bit counter reads come back wrong under
-Verilator (for example ``0x00000004fffffe00`` for 996 to 1,002 cycles) while
-they pass in the simulator. The cause is not traced, and they are listed in
+Five unit tests of the register and result-writer benches fail in the
+coverage run only. In ``test-hostret-regs`` and ``test-hostret-regs-s2`` the
+64-bit counter reads come back wrong under Verilator (for example
+``0x00000004fffffe00`` for 996 to 1,002 cycles), and in ``test-hostret-ret``,
+``-s2`` and ``-full`` ring 4's fault, first error and error interrupt read
+back 0. All five pass in the simulator. The cause is not traced (the
+register-bus hang below is one candidate pattern), and they are listed in
 ``dv/coverage/known_failures.txt``, which the coverage run uses in place of
-the test list's own known failures.
+the test list's own known failures. Their units (kn_host, kn_err, kn_ret)
+therefore have no figure yet.
 
 The top-level testbench first hung under Verilator on the third register
 write of the index: Verilator commits the nonblocking writes of one process in
@@ -497,7 +501,14 @@ statement order, so the clear at the end of one register write, called again
 from a loop, cancelled the set of the next write when both fell in one time
 step. The register master now clears only what is still set, which changes
 nothing in the simulator. With that change ``test-top-single`` passes under
-Verilator.
+Verilator (in a build at -O0 outside ``make coverage``).
+
+The first top-level group build of ``make coverage`` did not finish in the
+time we had: the testbench's own class file (``Vtb_tb__0.cpp``, a quarter of
+the tests) took over 15 minutes of compiler time at -O1. Compiling that file
+at -O0, as the run-once code already is, is the next step, so no top-level
+figure and none of kn_top, kn_cluster, kn_count_sum, kn_occ, kn_ocache,
+kn_loc_walk or kn_mport has been taken.
 
 Status
 ------
