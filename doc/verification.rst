@@ -484,12 +484,12 @@ at line 470, and an ``else`` arm in ``kn_dma.v`` at line 368. The cover points
 ``kn_ctx`` in the unit bench (the event queues and the free queue), which the
 top level may still fill.
 
-Five unit tests of the register and result-writer benches fail in the
+Six unit tests of the register and result-writer benches fail in the
 coverage run only. In ``test-hostret-regs`` and ``test-hostret-regs-s2`` the
 64-bit counter reads come back wrong under Verilator (for example
 ``0x00000004fffffe00`` for 996 to 1,002 cycles), and in ``test-hostret-ret``,
-``-s2`` and ``-full`` ring 4's fault, first error and error interrupt read
-back 0. All five pass in the simulator. The cause is not traced (the
+``-s2``, ``-full`` and ``-ctx2`` ring 4's fault, first error and error interrupt read
+back 0. All six pass in the simulator. The cause is not traced (the
 register-bus hang below is one candidate pattern), and they are listed in
 ``dv/coverage/known_failures.txt``, which the coverage run uses in place of
 the test list's own known failures. Their units (kn_host, kn_err, kn_ret)
