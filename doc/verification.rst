@@ -460,8 +460,8 @@ other builds running, one top-level build took over 20 minutes and the unit
 benches a few minutes each, so the run was split: the unit tests in one make,
 and a first group of top-level tests in another. The figures below merge the
 runs that had finished (measured with ``make coverage``'s rules and
-``cov_report.py``), the 20 passing unit tests of the contig, context, DMA and
-read-decoder benches. The other units were not yet measured, so the 90% goal
+``cov_report.py``), the 27 passing unit tests of the contig, context, DMA,
+read-decoder, library and DRAM-port benches. The other units were not yet measured, so the 90% goal
 is neither met nor missed for them, and no cover point on their RTL has a
 count yet.
 
@@ -472,6 +472,7 @@ kn_ctx                          201/205 (98.0%)  159/160 (99.4%)
 kn_dma                          63/63 (100%)     81/82 (98.8%)
 kn_kmer                         21/21 (100%)     6/6 (100%)
 kn_loc_contig                   83/83 (100%)     46/46 (100%)
+kn_mport                        30/30 (100%)     28/28 (100%)
 kn_rdec                         105/105 (100%)   142/142 (100%)
 Library (rtl/lib)               27/27 (100%)     60/60 (100%)
 =============================== ================ ================
@@ -480,12 +481,15 @@ The lines still missed in these units are four lines of the N-split and
 list handling in ``kn_ctx_decide.v`` (341 to 343 and 506) and an ``else`` arm
 at line 470, and an ``else`` arm in ``kn_dma.v`` at line 368. The cover points
 ``seed_crosses_contig_start`` (20,937 hits) and ``seed_crosses_strand_end``
-(12,816) are hit in the contig bench. ``fifo_full_each`` misses three FIFOs of
-``kn_ctx`` in the unit bench (the event queues and the free queue), which the
-top level may still fill.
+(12,816) are hit in the contig bench and ``all_ids_taken`` (24,436) in the
+DRAM-port bench. ``fifo_full_each`` misses 4 of the 22 FIFO instances built so
+far, three of them in ``kn_ctx`` (the event queues and the free queue), which
+the top level may still fill. The macro variants of the library tests
+(``test-lib-ram-macros``, ``test-lib-fifo-macros``) also fail under Verilator
+only and are listed with the others below.
 
 Six unit tests of the register and result-writer benches fail in the
-coverage run only. In ``test-hostret-regs`` and ``test-hostret-regs-s2`` the
+coverage run only, besides the two macro library tests. In ``test-hostret-regs`` and ``test-hostret-regs-s2`` the
 64-bit counter reads come back wrong under Verilator (for example
 ``0x00000004fffffe00`` for 996 to 1,002 cycles), and in ``test-hostret-ret``,
 ``-s2``, ``-full`` and ``-ctx2`` ring 4's fault, first error and error interrupt read
@@ -493,7 +497,8 @@ back 0. All six pass in the simulator. The cause is not traced (the
 register-bus hang below is one candidate pattern), and they are listed in
 ``dv/coverage/known_failures.txt``, which the coverage run uses in place of
 the test list's own known failures. Their units (kn_host, kn_err, kn_ret)
-therefore have no figure yet.
+therefore have no figure yet. The ocache, occ and walk benches had not run
+when these figures were taken.
 
 The top-level testbench first hung under Verilator on the third register
 write of the index: Verilator commits the nonblocking writes of one process in
@@ -507,8 +512,8 @@ The first top-level group build of ``make coverage`` did not finish in the
 time we had: the testbench's own class file (``Vtb_tb__0.cpp``, a quarter of
 the tests) took over 15 minutes of compiler time at -O1. Compiling that file
 at -O0, as the run-once code already is, is the next step, so no top-level
-figure and none of kn_top, kn_cluster, kn_count_sum, kn_occ, kn_ocache,
-kn_loc_walk or kn_mport has been taken.
+figure and none of kn_top, kn_cluster, kn_count_sum, kn_occ, kn_ocache or
+kn_loc_walk has been taken.
 
 Status
 ------
