@@ -29,7 +29,7 @@ SIM_TEST = $(RUN_TEST) $(BUILD)/test/$(strip $(1)) $(strip $(1)) $(TEST_TIMEOUT)
 	"$(strip $(4))" $(strip $(5)) $(6)
 endif
 
-.PHONY: coverage coverage-tests coverage-report
+.PHONY: coverage coverage-report
 
 coverage:
 	@$(COV_DIR)/check_tools.sh
