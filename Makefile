@@ -115,8 +115,8 @@ print-unit-tests:
 
 include $(ROOT)/flow/pnr.mk $(ROOT)/dv/netlist/netlist.mk
 
-coverage:
-	@echo "coverage: not run yet"; exit 1
+# Line, branch and cover-point coverage under Verilator
+include $(ROOT)/dv/coverage/coverage.mk
 
 # Proofs at small sizes, FORMAL_JOBS at a time
 formal:

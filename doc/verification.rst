@@ -1,5 +1,5 @@
 Top-level verification
-===============
+======================
 
 The top-level testbench in ``dv/tb/`` drives ``kn_top`` through its five
 interfaces only and takes every expected value from the C reference model
@@ -114,141 +114,141 @@ and MSHR exhaustion. The ``-full`` tests use the default sizes. Each takes 3
 to about 200 s in the simulator, and with the unit tests the whole ``make
 test`` runs in about six minutes on eight cores.
 
-============================ =======================================================
-Test                         What it covers
-============================ =======================================================
-test-top-single              One read; ID, VERSION, PARAM0/1, STATUS, an unlisted
-                             address; completion with the interrupt masked, then
-                             unmasked and cleared
-test-top-single-full         The same at full size
-test-top-batch-sizes         Batches of 1, 16 and 256 reads, in both orders
-test-top-full-batch          One 4,096-read count batch on a 20 kb genome
-test-top-full-batch-full     One 4,096-read count batch at full size
-test-top-rings               All 16 rings, two batches each with one doorbell for
-                             both, random order; then one more batch per ring
-test-top-lengths             Lengths 1, 11, 12, 13 and 320 from both strands and
-                             random bases, and short fixed patterns
-test-top-length-error        Lengths 0, 321, 400 and 65535 among valid ones
-                             (design review R7); LENGTH_ERROR as first error code
-test-top-n-lower             N, 'R', '.' and 0x00 at the start, middle and end of
-                             patterns; lowercase reads; the model's mixed batch
-test-top-sentinel            Prefixes of the indexed text and their reverse
-                             complements, whose intervals hold PRIMARY
-test-top-bucket-edge         Reads whose steps count at bucket offsets 0 and 127
-test-top-backpressure        Host channels ready 20 to 30% of cycles, responses
-                             delayed up to 200 cycles, DRAM ARREADY 25% and RVALID
-                             30%
-test-top-random-s1/-s2       Random count batches on four rings
-test-top-random-full         The same at full size
-test-top-err-bucket          SLVERR on a bucket line: MEM_ERROR for exactly the
-                             reads that reach it, error code and interrupt, then a
-                             rerun (the line is never cached)
-test-top-err-kmer            SLVERR on a 12-mer line
-test-top-err-length          SLVERR on a length-table beat: HOST_ERROR
-test-top-err-read-data       SLVERR on read data of three reads: HOST_ERROR
-test-top-err-result-write    SLVERR on a summary write: WRITE_ERROR, error code and
-                             interrupt, then a clean batch
-test-top-err-desc            SLVERR on a descriptor while a 256-read batch runs,
-                             and one more descriptor behind it with the same
-                             doorbell. The running batch completes ABORTED with
-                             some reads finished and the rest ABORTED, the
-                             failed one and the one behind it complete
-                             RING_FAULT with zero counts and nothing fetched or
-                             written (or the one behind gets no record when its
-                             fetch was never issued). FAULT, RING_FAULT as first
-                             error code, error interrupt; then disable, CLEAR,
-                             reprogram, run again
-test-top-desc-fault          Twenty faulty descriptors, one rule each: DESC_FAULT,
-                             nothing fetched, nothing written
-test-top-reset               Reset in mid-traffic with the bus models reset too
-                             (design review R9), a register read and write in the
-                             first cycle after reset, reset values, a 256-read batch
-                             after it, and a reset while idle
-test-top-reset-strict        The same with the first cycle of reset checked
-test-top-index-regs          Index, contig and ring registers refused with SLVERR
-                             while busy; index rewritten while idle; a second index,
-                             then the first again (design review R8)
-test-top-cpl-credit          Ring 0 with two completion slots whose host reads no
-                             completions, while ring 1 completes ten batches; then
-                             ring 0's host catches up
-test-top-cpl-write-error     SLVERR on a completion write: CPL_PROD holds, FAULT,
-                             RING_FAULT, error interrupt, no later record
-test-top-smem                SMEM batches at minimum lengths 1, 19 and 25, one from
-                             planted repeats
-test-top-smem-r4             Reads built for design review R4
-test-top-smem-list           A read of 200 A that overflows the interval list, a
-                             read ending in 100 A and an ordinary one; then a
-                             read of 320 A, the longest search there is (41,093
-                             steps, about 0.9 million cycles without a transfer)
-test-top-smem-full           SMEM batches at full size
-test-top-locate              Locate at caps 20 and 200
-test-top-locate-cap          s = cap - 1, cap, cap + 1 and 2 cap + 1 (design
-                             review R5)
-test-top-locate-caps         Cap 1, cap 1,023 with a row step above 1, and a cap
-                             equal to an SMEM's size
-test-top-locate-overflow     A result area that runs out in the middle of the
-                             SMEMs (design review R2)
-test-top-locate-err-sample   SLVERR on sample lines: MEM_ERROR in those positions
-                             and only there
-test-top-locate-sentinel     SMEM intervals that hold PRIMARY and a walk that
-                             reaches PRIMARY after steps
-test-top-locate-shift0/7     SAMPLE_SHIFT 0 and 7
-test-top-locate-palindrome   Planted reverse-complement palindromes, located on
-                             both strands at one coordinate
-test-top-locate-boundary     Seeds across contig starts and the end of the
-                             forward strand, flagged BOUNDARY
-test-top-locate-contigs      Contigs of every length from 1 to 140, seeds that
-                             fill a contig exactly, the first and last contig
-test-top-locate-sample-edge  Samples across a 64-byte line, ending a 4 KB page
-                             and across a page (design review R6); ``-high``
-                             with the index at high addresses
-test-top-locate-contig-      A full table of 16,384 contigs, then the genome's
-reload                       own table over the stale entries, then one contig
-                             (design review S5)
-test-top-locate-abort        A ring aborted with locate epochs open; ``-full`` at
-                             full size
-test-top-locate-dram-error   SLVERR on search and walk bucket lines, a sample
-                             line and a 12-mer line with many epochs open;
-                             ``-full`` at full size
-test-top-locate-reset        Reset after 40 sample reads, a register access in
-                             the first cycle after it, then locate again
-test-top-locate-random-s1/s2 Random locate batches with host backpressure, DRAM
-                             reordering and SLVERR (s1); ``-full`` at full size
-test-top-locate-one-port     Repeat seeds whose walks lean on one DRAM port, at
-                             8 IDs a port, 2 MSHRs, 128 walk slots a cluster
-                             and 64 cache lines (design review L1), then again
-                             with DRAM returns in bursts. Fails without a
-                             direct read
-test-top-locate-meet         Seeds of s 128 or more located at every row, so
-                             walks of adjacent rows read one line in one step
-                             on both walk lanes (design review L3); ``-full``
-                             at full size
-test-top-locate-walks-full   A burst of large SMEMs fills the walk slots of
-                             the clusters that take it, then more locate work
-                             is handed out (design review L4)
-test-top-locate-rready       DRAM returns gated into bursts while one read's
-                             walks spread over many lines in one cluster.
-                             Fails if the engine never holds RREADY low
-test-top-counters            Every counter against what the testbench saw over
-                             count, SMEM and locate phases, COUNTER_CLEAR idle
-                             and under traffic, LO then HI while running;
-                             ``-full`` at full size
-test-top-abort               Rings 0 to 2 run 14 batches each, small count and SMEM
-                             batches with one 256-read count and one 48-read SMEM
-                             batch. Ring 1 is aborted (ENABLE kept set) once its
-                             large count batch has written 24 summaries. Described
-                             below
-test-top-abort-full          The same at full size, with up to 128 epochs open
-test-top-dram-error-load     SLVERR on three bucket lines and a 12-mer line while
-                             four rings run eight batches each, count on rings 0
-                             and 1 and SMEM on rings 2 and 3. Every batch
-                             completes, the reads are judged as above, rings with
-                             a MEM_ERROR read show it as first error code with the
-                             error interrupt and the others stay clean, ENGINE_IDLE
-                             returns, and the large batches run again without
-                             errors
-test-top-dram-error-load-full The same at full size
-============================ =======================================================
+=============================== =======================================================
+Test                            What it covers
+=============================== =======================================================
+test-top-single                 One read; ID, VERSION, PARAM0/1, STATUS, an unlisted
+                                address; completion with the interrupt masked, then
+                                unmasked and cleared
+test-top-single-full            The same at full size
+test-top-batch-sizes            Batches of 1, 16 and 256 reads, in both orders
+test-top-full-batch             One 4,096-read count batch on a 20 kb genome
+test-top-full-batch-full        One 4,096-read count batch at full size
+test-top-rings                  All 16 rings, two batches each with one doorbell for
+                                both, random order; then one more batch per ring
+test-top-lengths                Lengths 1, 11, 12, 13 and 320 from both strands and
+                                random bases, and short fixed patterns
+test-top-length-error           Lengths 0, 321, 400 and 65535 among valid ones
+                                (design review R7); LENGTH_ERROR as first error code
+test-top-n-lower                N, 'R', '.' and 0x00 at the start, middle and end of
+                                patterns; lowercase reads; the model's mixed batch
+test-top-sentinel               Prefixes of the indexed text and their reverse
+                                complements, whose intervals hold PRIMARY
+test-top-bucket-edge            Reads whose steps count at bucket offsets 0 and 127
+test-top-backpressure           Host channels ready 20 to 30% of cycles, responses
+                                delayed up to 200 cycles, DRAM ARREADY 25% and RVALID
+                                30%
+test-top-random-s1/-s2          Random count batches on four rings
+test-top-random-full            The same at full size
+test-top-err-bucket             SLVERR on a bucket line: MEM_ERROR for exactly the
+                                reads that reach it, error code and interrupt, then a
+                                rerun (the line is never cached)
+test-top-err-kmer               SLVERR on a 12-mer line
+test-top-err-length             SLVERR on a length-table beat: HOST_ERROR
+test-top-err-read-data          SLVERR on read data of three reads: HOST_ERROR
+test-top-err-result-write       SLVERR on a summary write: WRITE_ERROR, error code and
+                                interrupt, then a clean batch
+test-top-err-desc               SLVERR on a descriptor while a 256-read batch runs,
+                                and one more descriptor behind it with the same
+                                doorbell. The running batch completes ABORTED with
+                                some reads finished and the rest ABORTED, the
+                                failed one and the one behind it complete
+                                RING_FAULT with zero counts and nothing fetched or
+                                written (or the one behind gets no record when its
+                                fetch was never issued). FAULT, RING_FAULT as first
+                                error code, error interrupt; then disable, CLEAR,
+                                reprogram, run again
+test-top-desc-fault             Twenty faulty descriptors, one rule each: DESC_FAULT,
+                                nothing fetched, nothing written
+test-top-reset                  Reset in mid-traffic with the bus models reset too
+                                (design review R9), a register read and write in the
+                                first cycle after reset, reset values, a 256-read batch
+                                after it, and a reset while idle
+test-top-reset-strict           The same with the first cycle of reset checked
+test-top-index-regs             Index, contig and ring registers refused with SLVERR
+                                while busy; index rewritten while idle; a second index,
+                                then the first again (design review R8)
+test-top-cpl-credit             Ring 0 with two completion slots whose host reads no
+                                completions, while ring 1 completes ten batches; then
+                                ring 0's host catches up
+test-top-cpl-write-error        SLVERR on a completion write: CPL_PROD holds, FAULT,
+                                RING_FAULT, error interrupt, no later record
+test-top-smem                   SMEM batches at minimum lengths 1, 19 and 25, one from
+                                planted repeats
+test-top-smem-r4                Reads built for design review R4
+test-top-smem-list              A read of 200 A that overflows the interval list, a
+                                read ending in 100 A and an ordinary one; then a
+                                read of 320 A, the longest search there is (41,093
+                                steps, about 0.9 million cycles without a transfer)
+test-top-smem-full              SMEM batches at full size
+test-top-locate                 Locate at caps 20 and 200
+test-top-locate-cap             s = cap - 1, cap, cap + 1 and 2 cap + 1 (design
+                                review R5)
+test-top-locate-caps            Cap 1, cap 1,023 with a row step above 1, and a cap
+                                equal to an SMEM's size
+test-top-locate-overflow        A result area that runs out in the middle of the
+                                SMEMs (design review R2)
+test-top-locate-err-sample      SLVERR on sample lines: MEM_ERROR in those positions
+                                and only there
+test-top-locate-sentinel        SMEM intervals that hold PRIMARY and a walk that
+                                reaches PRIMARY after steps
+test-top-locate-shift0/7        SAMPLE_SHIFT 0 and 7
+test-top-locate-palindrome      Planted reverse-complement palindromes, located on
+                                both strands at one coordinate
+test-top-locate-boundary        Seeds across contig starts and the end of the
+                                forward strand, flagged BOUNDARY
+test-top-locate-contigs         Contigs of every length from 1 to 140, seeds that
+                                fill a contig exactly, the first and last contig
+test-top-locate-sample-edge     Samples across a 64-byte line, ending a 4 KB page
+                                and across a page (design review R6); ``-high``
+                                with the index at high addresses
+test-top-locate-contig-         A full table of 16,384 contigs, then the genome's
+reload                          own table over the stale entries, then one contig
+                                (design review S5)
+test-top-locate-abort           A ring aborted with locate epochs open; ``-full`` at
+                                full size
+test-top-locate-dram-error      SLVERR on search and walk bucket lines, a sample
+                                line and a 12-mer line with many epochs open;
+                                ``-full`` at full size
+test-top-locate-reset           Reset after 40 sample reads, a register access in
+                                the first cycle after it, then locate again
+test-top-locate-random-s1/s2    Random locate batches with host backpressure, DRAM
+                                reordering and SLVERR (s1); ``-full`` at full size
+test-top-locate-one-port        Repeat seeds whose walks lean on one DRAM port, at
+                                8 IDs a port, 2 MSHRs, 128 walk slots a cluster
+                                and 64 cache lines (design review L1), then again
+                                with DRAM returns in bursts. Fails without a
+                                direct read
+test-top-locate-meet            Seeds of s 128 or more located at every row, so
+                                walks of adjacent rows read one line in one step
+                                on both walk lanes (design review L3); ``-full``
+                                at full size
+test-top-locate-walks-full      A burst of large SMEMs fills the walk slots of
+                                the clusters that take it, then more locate work
+                                is handed out (design review L4)
+test-top-locate-rready          DRAM returns gated into bursts while one read's
+                                walks spread over many lines in one cluster.
+                                Fails if the engine never holds RREADY low
+test-top-counters               Every counter against what the testbench saw over
+                                count, SMEM and locate phases, COUNTER_CLEAR idle
+                                and under traffic, LO then HI while running;
+                                ``-full`` at full size
+test-top-abort                  Rings 0 to 2 run 14 batches each, small count and SMEM
+                                batches with one 256-read count and one 48-read SMEM
+                                batch. Ring 1 is aborted (ENABLE kept set) once its
+                                large count batch has written 24 summaries. Described
+                                below
+test-top-abort-full             The same at full size, with up to 128 epochs open
+test-top-dram-error-load        SLVERR on three bucket lines and a 12-mer line while
+                                four rings run eight batches each, count on rings 0
+                                and 1 and SMEM on rings 2 and 3. Every batch
+                                completes, the reads are judged as above, rings with
+                                a MEM_ERROR read show it as first error code with the
+                                error interrupt and the others stay clean, ENGINE_IDLE
+                                returns, and the large batches run again without
+                                errors
+test-top-dram-error-load-full   The same at full size
+=============================== =======================================================
 
 Abort checks
 ~~~~~~~~~~~~
@@ -390,7 +390,7 @@ batches, as the runs without the hold. The requirement's DRAM model has no AR
 backpressure, so their figures are measurements and no target is checked.
 They fail only when a figure cannot be measured or when the hold never
 happened in the window.
-=======
+
 ``make probe-locate`` and ``make probe-smem`` repeat the locate and SMEM runs
 with the path probes of ``dv/tb/tb_probe.sv`` bound in (``+define+KN_PROBE``)
 and print the probe's figures after the run's own. They are outside CI and
@@ -600,6 +600,196 @@ reserve properties are checked only by the existing bound checkers and
 tests. The walk bank proof sees events only as the requests they make, not
 the bank's internal event pipeline.
 
+Coverage
+--------
+
+``make coverage`` runs every unit and top-level test of ``make test`` again
+under Verilator, with line and user coverage (``--coverage-line
+--coverage-user``), assertions on and the same bound checkers, and merges the
+runs with ``verilator_coverage``. The rules of ``dv/coverage/coverage.mk`` are
+the test rules themselves: a second make redefines ``SIM_TEST`` so that each
+test builds its bench with ``dv/coverage/cov_test.sh`` and runs it in
+``build/coverage/test/<name>/``, judged as ``make test`` judges it.
+``cov_report.py`` then writes ``build/coverage/report/summary.txt``, the list
+of missed lines and branches (``missed.txt``) and annotated sources
+(``annotated/``). It fails on a failing test, a passing test without coverage
+data, a line of the data file it cannot parse, an exclusion that matches no
+line or no coverage point, a line or branch figure under 90% and a missed cover
+point. ``dv/coverage/check_tools.sh`` fails first when a program it calls is
+missing.
+
+The figures count the shipped RTL only, which is the files of
+``rtl/kn_top.f``, so the checkers in ``rtl/chk`` and the macro models are left
+out. A line counts as covered when every Verilator block over it ran at least
+once in some run, and a branch is one arm of an ``if``, ``else`` or ``case``
+item. Points are merged over parameter sets and instances, so a line of
+``kn_fifo`` counts once however many FIFOs there are.
+
+Builds
+~~~~~~
+
+One build serves every test with the same file list, top and defines. The
+unit tests keep their own sizes. The top-level tests with ``TB_SMALL`` keep
+the small sizes, and the full-size tests run at the coverage size of
+``dv/coverage/top_size.f``, because a full-size build runs too slowly here.
+The full size stays with the simulator in ``make test``.
+
+=================  ==========  ==============
+Parameter          Coverage    Full size
+=================  ==========  ==============
+CONTEXTS           16          512
+LINES              64          1,024
+MSHRS              8           64
+PORT_IDS           16          256
+WALKS              32          512
+CONTIGS            256         16,384
+EPOCHS             16          128
+=================  ==========  ==============
+
+Verilator inlines every task at each of its calls. With all top-level tests in
+one build, the testbench's initial block became one C++ function of about 1.6
+million lines (150 MB), which the compiler had not finished after eight
+minutes at -O0. The earlier attempt that compiled it at -O0 ran the whole
+model unoptimized, which gave 30 to 50 cycles a second at full size.
+``trim_tb.py`` therefore copies the top-level testbench into the build folder
+with the dispatch arms of ``+test=`` cut down to one of four groups of tests
+(a hash of the test name), so each top-level build holds about a quarter of
+the test code. The model is compiled at -O1 and the run-once code at -O0. A
+single-test build of the small top level took about 11 minutes of compiler
+time at the default -Os.
+
+Each run starts every variable, testbench included, from a random value drawn
+from the test's seed (``+verilator+rand+reset+2``), where the simulator
+randomizes only the module under test.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` is the only place where a line of the RTL is
+taken out of the figures. Each row gives the file, the text of the line (which
+must stand exactly once in that file, so the row follows the line when code
+above it moves) and the reason no test can reach it, for example the default
+arm of a case whose items cover every value, or a branch built only at sizes
+that no shipped build uses. Every point on that line leaves both figures. The
+file has no rows yet.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are written as cover properties and
+covergroups. Those on RTL signals sit in ``rtl/chk/<module>_cover.sv``, each
+with its bind statement, and ``cover_files.py`` adds the file of every module
+that a build compiles, so the unit benches reach them too. The SMEM points are
+sampled by the top-level scoreboard (``dv/tb/tb_cover.svh``) from the records
+it has accepted. Counts are summed over all runs. A point ending in ``_each``
+must be hit in every instance.
+
+================================ ============================ ==========================================
+Cover point                      Where                        Hit when
+================================ ============================ ==========================================
+sentinel_row                     kn_occ_lane                  A search step counts a bucket that holds
+                                                              PRIMARY
+bucket_offset_0, _127            kn_occ_lane                  A search step counts at bucket offset 0
+                                                              or 127
+occ_count_carry_32               kn_occ_lane                  A bucket count plus popcount carries
+                                                              into bit 32
+all_mshrs_taken                  kn_ocache_bank               Every MSHR of a bank is valid
+all_ids_taken                    kn_mport                     A request waits with both reads of every
+                                                              ID of the port open
+fifo_full_each                   kn_fifo                      Each FIFO instance is full once
+result_area_overflow             kn_ret_place                 A record does not fit its result area
+abort_many_epochs                kn_ret                       A ring is aborted while more than half of
+                                                              the epochs are open
+dram_error_many_epochs           kn_ret                       A MEM_ERROR summary while more than half
+                                                              of the epochs are open
+status_cg.code (10 bins)         kn_ret                       Each status code in a summary, an epoch
+                                                              setup or an error report
+sample_straddles_line            kn_loc_walk_sample           A sample read takes two lines
+sample_straddles_page            kn_loc_walk_sample           The same, with the first line ending a
+                                                              4 KB page
+seed_crosses_contig_start        kn_loc_contig                A located seed crosses a contig start
+seed_crosses_strand_end          kn_loc_contig                A located seed crosses the end of the
+                                                              forward strand
+reset_traffic_then_access        kn_top                       Reset comes with bus traffic in flight and
+                                                              a register access is offered in the first
+                                                              cycle after it
+walk_two_lf_steps                kn_loc_walk                  Both LF lanes hand over a step in one
+                                                              cycle
+smem_cg.kind.palindrome          scoreboard                   An SMEM equal to its reverse complement
+                                                              (k = l)
+smem_cg.kind.end_at_n            scoreboard                   An SMEM that ends at an N
+smem_cg.kind.end_at_read_end     scoreboard                   An SMEM that ends at the last base
+smem_cg.kind.cap_exact           scoreboard                   A located SMEM with s equal to the cap
+================================ ============================ ==========================================
+
+``walk_two_lf_steps`` is written against the two LF lanes
+(``m_lf_valid[1:0]``, ``m_lf_ready[1:0]``) of the two-wide walk path. Until
+that path is in the RTL, ``m_lf_valid`` is one bit wide, the point is built
+with the upper lane tied low and it is missed.
+
+Figures
+~~~~~~~
+
+``make coverage`` has not yet run to the end. On the shared machine, with
+other builds running, one top-level build took over 20 minutes and the unit
+benches a few minutes each, so the run was split: the unit tests in one make,
+and a first group of top-level tests in another. The figures below merge the
+runs that had finished (measured with ``make coverage``'s rules and
+``cov_report.py``), the 27 passing unit tests of the contig, context, DMA,
+read-decoder, library and DRAM-port benches. The other units were not yet measured, so the 90% goal
+is neither met nor missed for them, and no cover point on their RTL has a
+count yet.
+
+=============================== ================ ================
+Unit                            Lines            Branches
+=============================== ================ ================
+kn_ctx                          201/205 (98.0%)  159/160 (99.4%)
+kn_dma                          63/63 (100%)     81/82 (98.8%)
+kn_kmer                         21/21 (100%)     6/6 (100%)
+kn_loc_contig                   83/83 (100%)     46/46 (100%)
+kn_mport                        30/30 (100%)     28/28 (100%)
+kn_rdec                         105/105 (100%)   142/142 (100%)
+Library (rtl/lib)               27/27 (100%)     60/60 (100%)
+=============================== ================ ================
+
+The lines still missed in these units are four lines of the N-split and
+list handling in ``kn_ctx_decide.v`` (341 to 343 and 506) and an ``else`` arm
+at line 470, and an ``else`` arm in ``kn_dma.v`` at line 368. The cover points
+``seed_crosses_contig_start`` (20,937 hits) and ``seed_crosses_strand_end``
+(12,816) are hit in the contig bench and ``all_ids_taken`` (24,436) in the
+DRAM-port bench. ``fifo_full_each`` misses 4 of the 22 FIFO instances built so
+far, three of them in ``kn_ctx`` (the event queues and the free queue), which
+the top level may still fill. The macro variants of the library tests
+(``test-lib-ram-macros``, ``test-lib-fifo-macros``) also fail under Verilator
+only and are listed with the others below.
+
+Six unit tests of the register and result-writer benches fail in the
+coverage run only, besides the two macro library tests. In ``test-hostret-regs`` and ``test-hostret-regs-s2`` the
+64-bit counter reads come back wrong under Verilator (for example
+``0x00000004fffffe00`` for 996 to 1,002 cycles), and in ``test-hostret-ret``,
+``-s2``, ``-full`` and ``-ctx2`` ring 4's fault, first error and error interrupt read
+back 0. All six pass in the simulator. The cause is not traced (the
+register-bus hang below is one candidate pattern), and they are listed in
+``dv/coverage/known_failures.txt``, which the coverage run uses in place of
+the test list's own known failures. Their units (kn_host, kn_err, kn_ret)
+therefore have no figure yet. The ocache, occ and walk benches had not run
+when these figures were taken.
+
+The top-level testbench first hung under Verilator on the third register
+write of the index: Verilator commits the nonblocking writes of one process in
+statement order, so the clear at the end of one register write, called again
+from a loop, cancelled the set of the next write when both fell in one time
+step. The register master now clears only what is still set, which changes
+nothing in the simulator. With that change ``test-top-single`` passes under
+Verilator (in a build at -O0 outside ``make coverage``).
+
+The first top-level group build of ``make coverage`` did not finish in the
+time we had: the testbench's own class file (``Vtb_tb__0.cpp``, a quarter of
+the tests) took over 15 minutes of compiler time at -O1. Compiling that file
+at -O0, as the run-once code already is, is the next step, so no top-level
+figure and none of kn_top, kn_cluster, kn_count_sum, kn_occ, kn_ocache or
+kn_loc_walk has been taken.
+
 Status
 ------
 
@@ -653,6 +843,4 @@ carry.
 
 The known failures are listed in ``dv/known_failures.txt``, and each design
 failure is written up with its stimulus in ``dv/tb/FAILURES.md``. The
-testbench also builds under Verilator with ``--timing`` and ``--coverage`` for
-line and branch coverage, with the model linked as
-``build/model/libkn_model.so``; no coverage figure has been taken yet.
+coverage figures are in the section above.
