@@ -279,8 +279,8 @@ bind kn_ocache kn_ocache_chk #(
     .s_fill_err        (s_fill_err),
     .busy              (busy),
     .direct_back       (direct_back),
-    .direct_outstanding(direct_outstanding_reg + (SLOT_W + 1)'($countones(direct_sent_reg)) -
-                        (SLOT_W + 1)'($countones(direct_back_reg)))
+    .direct_outstanding(direct_outstanding_reg + (SLOT_W + 1)'(unsigned'($countones(direct_sent_reg))) -
+                        (SLOT_W + 1)'(unsigned'($countones(direct_back_reg))))
 );
 
 bind kn_ocache_bank kn_ocache_bank_chk #(

@@ -75,7 +75,7 @@ module kn_ret_props #(
   // A write into the completion ring of its epoch's ring is a completion record
   wire [`KN_HOST_ADDR_W-1:0] ring_base = cpl_base[wr_ring*`KN_HOST_ADDR_W+:`KN_HOST_ADDR_W];
   wire [`KN_HOST_ADDR_W-1:0] ring_bytes =
-      `KN_HOST_ADDR_W'(32) << cpl_size_log2[wr_ring*`KN_SIZE_LOG2_W+:`KN_SIZE_LOG2_W];
+      `KN_HOST_ADDR_W'(32'd32) << cpl_size_log2[wr_ring*`KN_SIZE_LOG2_W+:`KN_SIZE_LOG2_W];
   wire wr_completion = (m_wr_addr - ring_base) < ring_bytes;
 
   wire [`KN_RIDX_W-1:0] record_seq = m_wr_data[79:64];
@@ -96,7 +96,7 @@ module kn_ret_props #(
           if (s_sum_valid[t] && s_sum_ready[t] && s_sum_epoch[t*`KN_EPOCH_W+:EW] == epoch)
             same++;
         end
-        if (!setup[epoch] || 32'(finished[epoch]) + same > 32'(reads[epoch])) summary_overrun = 1'b1;
+        if (!setup[epoch] || 32'(finished[epoch]) + unsigned'(same) > 32'(reads[epoch])) summary_overrun = 1'b1;
       end
     end
   end
@@ -137,7 +137,7 @@ module kn_ret_props #(
           // an epoch freed without a record and taken again is younger now
           if (alloc_fire) older[e][alloc_epoch] <= 1'b0;
           if (ring_clear[ring_of[e]]) open[e] <= 1'b0;
-          finished[e] <= finished[e] + COUNT_W'(summaries);
+          finished[e] <= finished[e] + COUNT_W'(unsigned'(summaries));
           writes[e] <= writes[e] + 28'(wr_fire && !wr_completion && wr_epoch == e) -
               28'(s_ack_valid && ack_epoch == e && !ack_completion);
         end
