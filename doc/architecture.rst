@@ -107,7 +107,10 @@ stream per port. The port of a line is the XOR of the line address's 2-bit
 groups (``KN_PORT_FOLD``), so buckets spread evenly over the ports. The
 cluster queues its reads by port itself, and each port takes round-robin
 from the four clusters' streams for it, so a read for a busy port never
-holds up the cluster's reads for the other ports. Summaries, records and
+holds up the cluster's reads for the other ports. The occurrence unit
+gets the request path's ``rsv_room``, so that it offers the cache only
+lookups whose port has room. Finished walks leave the cluster through a
+register slice of their own. Summaries, records and
 finished walks pass register slices at the top, and a summary is held while
 a record of its context is still in the record slice, so the result writer
 never sees a summary ahead of its records. Returns come back on one input
@@ -299,11 +302,43 @@ holds up one for the other bank. Each request path has eight credits, held
 from the accept until the lookup leaves for the cache port.
 
 Each cache bank takes one lookup a cycle from three requesters: the head
-step, which offers its one or two lookups (two of one bank in turn), and the
-LF queue head of each lane for that bank. A round-robin pointer per bank
-picks one, and keeps its choice until the lookup is taken. The lookup then
-waits in a two-entry output buffer (a skid buffer) of its bank, which keeps
-the pick and the line select off the cache's port logic.
+step, which offers its one or two lookups of that bank in either order, and
+the LF queue head of each lane for that bank. Every head carries the port of
+its line (``KN_PORT_FOLD``), worked out before the issue queue and kept in a
+register beside the line. A round-robin pointer per bank picks one of the
+requesters whose port has ``rsv_room``, so a port whose queue is full holds
+up only its own lookups. A pick goes in only while the bank's two-entry skid
+buffer can take it. The skid buffer keeps the pick and the line select off
+the cache's port logic, and feeds the bank's output register, which drives
+the cache's lookup port.
+
+The cache takes a lookup only while ``rsv_room`` of its port is 1, and that
+bit falls only after reservations, but another lookup for the same port can
+enter between the pick and the offer and take the last places. The output
+register therefore offers its lookup only while the port has room, and once
+offered the lookup stays offered until the cache takes it. A lookup that
+finds no room is not offered. It moves to the bank's parking place, the
+lookups behind it go on, and it comes back to the output register as soon as
+its port has room again. To keep an offered lookup's room, a bank never
+starts to offer a port that the other bank is offering. When both banks
+start on one port in the same cycle, the bank named by ``first_reg`` goes
+and ``first_reg`` turns. A bank has one parking place, so when the parked
+lookup and the one in the output register both lack room, for two ports,
+the bank waits until one of them has room.
+
+============================ ==================================================
+Register (per bank)          Contents
+============================ ==================================================
+``out_data_reg``             lookup at the cache port: line, slot and port
+``out_offered_reg``          the lookup was offered and not yet taken
+``park_data_reg``            lookup waiting for its port's room
+============================ ==================================================
+
+For example, port 2 has no room until cycle 200. Walk 0 asks for line 2
+(bank 0, port 2) at cycle 7 and walk 1 for line 4 (bank 0, port 1) at cycle
+11. The LF head of walk 0 waits in its queue, and line 4 is looked up seven
+cycles after its request, at about cycle 18 (the held-port phase of
+``test-occ-512``).
 
 Paired LF requests
 ^^^^^^^^^^^^^^^^^^
@@ -330,7 +365,7 @@ with ``LF(1000)``, and ``LF(1010)`` for walk 9 crosses to lane 1.
 =================================================== ======== ====== =====================
 Figure                                              Measured Target Make target
 =================================================== ======== ====== =====================
-LF requests taken a cycle, two offered, banks ready 1.83     1.4    ``test-occ-lf-rate``
+LF requests taken a cycle, two offered, banks ready 1.66     1.4    ``test-occ-lf-rate``
 =================================================== ======== ====== =====================
 
 Bucket cache (kn_ocache)

@@ -5,7 +5,8 @@
 // cycle. Steps (kn_occ_step) and LF steps (kn_occ_lf) find their bucket lines
 // in stages that never stall and wait in issue queues, and each cache bank
 // takes one lookup a cycle from the head step or the LF queue heads of that
-// bank, in round-robin order. Each of the two response lanes (kn_occ_lane)
+// bank, in round-robin order among those whose port has room. A lookup whose
+// room went before it reached the cache steps aside into a parking place. Each of the two response lanes (kn_occ_lane)
 // counts one returned line a cycle and never stalls. The answer for the
 // partner walk of a paired LF lookup crosses to its own lane through a small
 // queue, and leaves whenever that lane has no answer of its own.
@@ -32,7 +33,9 @@ module kn_occ #(
     output wire [                   1:0] s_lf_ready,
     input  wire [2*$clog2(CONTEXTS)-1:0] s_lf_walk,
     input  wire [       2*`KN_ROW_W-1:0] s_lf_row,
-    // bucket lookups, one port per cache bank (bank = line bit 0)
+    // bucket lookups, one port per cache bank (bank = line bit 0), and the
+    // ports that can take a reservation
+    input  wire [          `KN_PORTS-1:0] rsv_room,
     output wire [                   1:0] m_lk_valid,
     input  wire [                   1:0] m_lk_ready,
     output wire [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -98,6 +101,8 @@ module kn_occ #(
   wire              step_head_two;
   wire [LINE_W-1:0] step_head_low_line;
   wire [LINE_W-1:0] step_head_high_line;
+  wire [       1:0] step_head_low_port;
+  wire [       1:0] step_head_high_port;
   wire              step_pop;
 
   kn_occ_step #(
@@ -131,6 +136,8 @@ module kn_occ #(
       .head_two      (step_head_two),
       .head_low_line (step_head_low_line),
       .head_high_line(step_head_high_line),
+      .head_low_port (step_head_low_port),
+      .head_high_port(step_head_high_port),
       .head_pop      (step_pop)
   );
 
@@ -146,6 +153,7 @@ module kn_occ #(
   wire [   4*ID_W-1:0] lf_head_walk;
   wire [ 4*LINE_W-1:0] lf_head_line;
   wire [          3:0] lf_head_taken;
+  wire [          7:0] lf_head_port;
   wire [          1:0] cross_done;
 
   kn_occ_lf #(
@@ -170,6 +178,7 @@ module kn_occ #(
       .head_valid          (lf_head_valid),
       .head_walk           (lf_head_walk),
       .head_line           (lf_head_line),
+      .head_port           (lf_head_port),
       .head_taken          (lf_head_taken),
       .cross_done          (cross_done)
   );
@@ -177,40 +186,53 @@ module kn_occ #(
   // Issue: one lookup per bank a cycle
   //
   // A bank has three requesters: the head step, which offers its one or two
-  // lookups (two of one bank in turn), and the LF queue head of each lane for
-  // this bank. A round-robin pointer per bank picks one. A bank that was
-  // offered and not taken keeps its choice, so the offer stays stable. The
-  // lookup then passes a skid buffer, because the pick and the line select
-  // behind it left too little of the cycle for the cache's port logic.
+  // lookups of this bank in either order, and the LF queue head of each lane
+  // for this bank. Every head carries its line's port from a register. A
+  // round-robin pointer per bank picks one among those whose port has
+  // rsv_room, so a port with a full queue holds up only its own lookups. A
+  // pick goes in only while the skid buffer behind it has room, so it never
+  // stands waiting. The skid buffer keeps the pick and the line select off
+  // the cache's port logic.
   reg step_low_done_reg;
   reg step_high_done_reg;
-  reg [1:0] hold_reg;
-  reg [5:0] held_grant_reg;
 
   wire need_low = step_head_two && !step_low_done_reg;
   wire need_high = !step_high_done_reg;
   wire [1:0] offer_low;
   wire [1:0] offer_high;
-  wire [1:0] step_want;
   wire [1:0] step_grant;
   wire [5:0] grant;
-  wire [5:0] arb_grant;
   wire [1:0] contended;
   wire [1:0] lookup_valid;
   wire [1:0] lookup_ready;
   wire [1:0] lookup_taken = lookup_valid & lookup_ready;
   wire [2*LINE_W-1:0] lookup_line;
   wire [2*SLOT_W-1:0] lookup_slot;
+  wire [3:0] lookup_port;
+
+  localparam LOOKUP_W = LINE_W + SLOT_W + 2;
+  wire [1:0] buffer_valid;
+  wire [1:0] buffer_take;
+  wire [2*LOOKUP_W-1:0] buffer_data;
 
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire [2:0] want = {lf_head_valid[2+bank], lf_head_valid[bank], step_want[bank]};
+      wire [1:0] lane0_port = lf_head_port[bank*2+:2];
+      wire [1:0] lane1_port = lf_head_port[(2+bank)*2+:2];
+      wire low_ok = step_head_valid && need_low && (step_head_low_line[0] == bank) &&
+          rsv_room[step_head_low_port];
+      wire high_ok = step_head_valid && need_high && (step_head_high_line[0] == bank) &&
+          rsv_room[step_head_high_port];
+      wire [2:0] want = {
+        lf_head_valid[2+bank] && rsv_room[lane1_port],
+        lf_head_valid[bank] && rsv_room[lane0_port],
+        low_ok || high_ok
+      };
       wire [1:0] arb_index;
       wire [2:0] pick = grant[bank*3+:3];
 
-      assign offer_low[bank] = need_low && (step_head_low_line[0] == bank);
-      assign offer_high[bank] = need_high && (step_head_high_line[0] == bank) && !offer_low[bank];
-      assign step_want[bank] = step_head_valid && (offer_low[bank] || offer_high[bank]);
+      assign offer_low[bank] = low_ok;
+      assign offer_high[bank] = !low_ok;
       assign contended[bank] = (want != 3'b000) && ((want & (want - 3'd1)) != 3'b000);
 
       kn_rr_arb #(
@@ -219,38 +241,42 @@ module kn_occ #(
           .clk        (clk),
           .rst_n      (rst_n),
           .req        (want),
-          .grant      (arb_grant[bank*3+:3]),
+          .grant      (grant[bank*3+:3]),
           .grant_index(arb_index),
-          .advance    (lookup_taken[bank] && (pick == arb_grant[bank*3+:3]))
+          .advance    (lookup_taken[bank])
       );
 
-      assign grant[bank*3+:3] = hold_reg[bank] ? held_grant_reg[bank*3+:3] : arb_grant[bank*3+:3];
       assign step_grant[bank] = pick[0];
       assign lf_head_taken[bank] = lookup_taken[bank] && pick[1];
       assign lf_head_taken[2+bank] = lookup_taken[bank] && pick[2];
-      assign lookup_valid[bank] = pick != 3'b000;
+      assign lookup_valid[bank] = (pick != 3'b000) && lookup_ready[bank];
       assign lookup_line[bank*LINE_W+:LINE_W] =
           pick[1] ? lf_head_line[bank*LINE_W+:LINE_W] :
           pick[2] ? lf_head_line[(2+bank)*LINE_W+:LINE_W] :
-          (offer_low[bank] ? step_head_low_line : step_head_high_line);
+          (low_ok ? step_head_low_line : step_head_high_line);
       assign lookup_slot[bank*SLOT_W+:SLOT_W] =
           pick[1] ? {1'b1, lf_head_walk[bank*ID_W+:ID_W], 1'b1} :
           pick[2] ? {1'b1, lf_head_walk[(2+bank)*ID_W+:ID_W], 1'b1} :
-          {1'b0, step_head_id, !offer_low[bank]};
+          {1'b0, step_head_id, !low_ok};
+      assign lookup_port[bank*2+:2] = pick[1] ? lane0_port : pick[2] ? lane1_port :
+          (low_ok ? step_head_low_port : step_head_high_port);
 
       wire unused_arb_index = &{1'b0, arb_index};
 
       kn_skid #(
-          .WIDTH(LINE_W + SLOT_W)
+          .WIDTH(LOOKUP_W)
       ) u_lookup_skid (
           .clk    (clk),
           .rst_n  (rst_n),
           .s_valid(lookup_valid[bank]),
           .s_ready(lookup_ready[bank]),
-          .s_data ({lookup_line[bank*LINE_W+:LINE_W], lookup_slot[bank*SLOT_W+:SLOT_W]}),
-          .m_valid(m_lk_valid[bank]),
-          .m_ready(m_lk_ready[bank]),
-          .m_data ({m_lk_line[bank*LINE_W+:LINE_W], m_lk_slot[bank*SLOT_W+:SLOT_W]})
+          .s_data ({
+            lookup_line[bank*LINE_W+:LINE_W], lookup_slot[bank*SLOT_W+:SLOT_W],
+            lookup_port[bank*2+:2]
+          }),
+          .m_valid(buffer_valid[bank]),
+          .m_ready(buffer_take[bank]),
+          .m_data (buffer_data[bank*LOOKUP_W+:LOOKUP_W])
       );
     end
   endgenerate
@@ -264,21 +290,86 @@ module kn_occ #(
     if (!rst_n) begin
       step_low_done_reg  <= 1'b0;
       step_high_done_reg <= 1'b0;
-      hold_reg           <= 2'b00;
+    end else if (step_pop) begin
+      step_low_done_reg  <= 1'b0;
+      step_high_done_reg <= 1'b0;
     end else begin
-      if (step_pop) begin
-        step_low_done_reg  <= 1'b0;
-        step_high_done_reg <= 1'b0;
-      end else begin
-        step_low_done_reg  <= step_low_done_reg || low_sent;
-        step_high_done_reg <= step_high_done_reg || high_sent;
-      end
-      hold_reg <= lookup_valid & ~lookup_ready;
+      step_low_done_reg  <= step_low_done_reg || low_sent;
+      step_high_done_reg <= step_high_done_reg || high_sent;
     end
   end
 
+  // Offer: an output register and a parking place per bank
+  //
+  // A port's room can still go between the pick and the offer, when another
+  // lookup for it entered first. Such a lookup is not offered. It moves to
+  // the bank's parking place, so the lookups behind it go on, and comes back
+  // to the output register once its port has room again. A lookup is offered
+  // only while its port has room, and stays offered until the cache takes
+  // it. So that its room cannot go meanwhile, a bank never offers a port that
+  // the other bank is already offering. When both start on one port in the
+  // same cycle, the bank named by first_reg goes, and first_reg turns.
+  reg [1:0] out_valid_reg;
+  reg [1:0] out_offered_reg;
+  reg [2*LOOKUP_W-1:0] out_data_reg;
+  reg [1:0] park_valid_reg;
+  reg [2*LOOKUP_W-1:0] park_data_reg;
+  reg first_reg;
+
+  wire [1:0] out_port0 = out_data_reg[0+:2];
+  wire [1:0] out_port1 = out_data_reg[LOOKUP_W+:2];
+  wire [1:0] start = out_valid_reg & ~out_offered_reg &
+      {rsv_room[out_port1], rsv_room[out_port0]};
+  wire same_port = out_port0 == out_port1;
+  wire conflict = (start == 2'b11) && same_port;
+  wire [1:0] blocked = {
+    (conflict && first_reg == 1'b0) || (out_offered_reg[0] && same_port),
+    (conflict && first_reg == 1'b1) || (out_offered_reg[1] && same_port)
+  };
+
+  assign m_lk_valid = out_offered_reg | (start & ~blocked);
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_offer
+      wire [LOOKUP_W-1:0] out_data = out_data_reg[bank*LOOKUP_W+:LOOKUP_W];
+      wire [LOOKUP_W-1:0] park_data = park_data_reg[bank*LOOKUP_W+:LOOKUP_W];
+      wire taken = m_lk_valid[bank] && m_lk_ready[bank];
+      wire out_free = !out_valid_reg[bank] || taken;
+      wire stuck = out_valid_reg[bank] && !out_offered_reg[bank] && !rsv_room[out_data[1:0]];
+      wire park_room = park_valid_reg[bank] && rsv_room[park_data[1:0]];
+      wire from_park = park_room && (out_free || stuck);
+      wire to_park = stuck && (!park_valid_reg[bank] || park_room);
+
+      assign buffer_take[bank] = buffer_valid[bank] && !from_park && (out_free || to_park);
+      assign m_lk_line[bank*LINE_W+:LINE_W] = out_data[LOOKUP_W-1-:LINE_W];
+      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = out_data[2+:SLOT_W];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          out_valid_reg[bank]   <= 1'b0;
+          out_offered_reg[bank] <= 1'b0;
+          park_valid_reg[bank]  <= 1'b0;
+        end else begin
+          if (from_park || buffer_take[bank]) out_valid_reg[bank] <= 1'b1;
+          else if (out_free || to_park) out_valid_reg[bank] <= 1'b0;
+          out_offered_reg[bank] <= m_lk_valid[bank] && !m_lk_ready[bank];
+          if (to_park) park_valid_reg[bank] <= 1'b1;
+          else if (from_park) park_valid_reg[bank] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (from_park) out_data_reg[bank*LOOKUP_W+:LOOKUP_W] <= park_data;
+        else if (buffer_take[bank]) out_data_reg[bank*LOOKUP_W+:LOOKUP_W] <=
+            buffer_data[bank*LOOKUP_W+:LOOKUP_W];
+        if (to_park) park_data_reg[bank*LOOKUP_W+:LOOKUP_W] <= out_data;
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    held_grant_reg <= grant;
+    if (!rst_n) first_reg <= 1'b0;
+    else if (conflict) first_reg <= !first_reg;
   end
 
   // Response lanes, one per context parity

@@ -35,6 +35,7 @@ module kn_occ_lf #(
     output wire [                   3:0] head_valid,
     output wire [            4*ID_W-1:0] head_walk,
     output wire [      4*`KN_LINE_W-1:0] head_line,
+    output wire [                   7:0] head_port,
     input  wire [                   3:0] head_taken,
     // crossing answers delivered, by destination lane
     input  wire [                   1:0] cross_done
@@ -54,7 +55,7 @@ module kn_occ_lf #(
   localparam [ISSUE_COUNT_W-1:0] ISSUE_LIMIT = ISSUE_DEPTH;
   localparam CROSS_COUNT_W = $clog2(CROSS_DEPTH + 1);
   localparam [CROSS_COUNT_W-1:0] CROSS_LIMIT = CROSS_DEPTH;
-  localparam ISSUE_W = ID_W + 1 + LINE_W;
+  localparam ISSUE_W = ID_W + 1 + LINE_W + 2;
 
   wire [BASE_HI_W-1:0] base_high = base_line[LINE_W-1:BASE_LO_W];
 
@@ -258,7 +259,8 @@ module kn_occ_lf #(
   assign table_partner_offset = bucket_partner_offset_reg;
 
   // Issue queues, one per lane and bank, with their heads in registers to
-  // keep the queue's read select off the lookup ports
+  // keep the queue's read select off the lookup ports. The port of the line
+  // is folded on the way in.
   reg [            3:0] head_valid_reg;
   reg [ 4*ISSUE_W-1:0] head_data_reg;
   wire [            3:0] queue_valid;
@@ -282,7 +284,7 @@ module kn_occ_lf #(
           .rst_n  (rst_n),
           .s_valid(push),
           .s_ready(queue_ready),
-          .s_data ({bucket_walk_reg[LANE*ID_W+:ID_W], bucket_pair_reg[LANE], line}),
+          .s_data ({bucket_walk_reg[LANE*ID_W+:ID_W], bucket_pair_reg[LANE], line, `KN_PORT_FOLD(line)}),
           .m_valid(queue_valid[queue]),
           .m_ready(queue_pop[queue]),
           .m_data (queue_data[queue*ISSUE_W+:ISSUE_W]),
@@ -293,9 +295,10 @@ module kn_occ_lf #(
       wire unused_queue = &{1'b0, queue_ready, queue_count};
 
       assign queue_pop[queue] = queue_valid[queue] && (!head_valid_reg[queue] || head_taken[queue]);
-      assign head_walk[queue*ID_W+:ID_W] = head_data_reg[queue*ISSUE_W+LINE_W+1+:ID_W];
-      assign head_pair[queue] = head_data_reg[queue*ISSUE_W+LINE_W];
-      assign head_line[queue*LINE_W+:LINE_W] = head_data_reg[queue*ISSUE_W+:LINE_W];
+      assign head_walk[queue*ID_W+:ID_W] = head_data_reg[queue*ISSUE_W+LINE_W+3+:ID_W];
+      assign head_pair[queue] = head_data_reg[queue*ISSUE_W+LINE_W+2];
+      assign head_line[queue*LINE_W+:LINE_W] = head_data_reg[queue*ISSUE_W+2+:LINE_W];
+      assign head_port[queue*2+:2] = head_data_reg[queue*ISSUE_W+:2];
     end
   endgenerate
 

@@ -41,6 +41,8 @@ module kn_occ_step #(
     output wire                        head_two,
     output wire [      `KN_LINE_W-1:0] head_low_line,
     output wire [      `KN_LINE_W-1:0] head_high_line,
+    output wire [                 1:0] head_low_port,
+    output wire [                 1:0] head_high_port,
     input  wire                        head_pop
 );
 
@@ -275,8 +277,12 @@ module kn_occ_step #(
   assign table_other = bucket_other_reg;
 
   // Issue queue. The table is written as a step enters it, so the entry is
-  // in place before any of its lookups can return.
-  localparam ISSUE_W = ID_W + 1 + 2 * LINE_W;
+  // in place before any of its lookups can return. The port of each line is
+  // folded here and travels beside it, to keep the fold off the lookup pick.
+  localparam ISSUE_W = ID_W + 1 + 2 * LINE_W + 4;
+
+  wire [1:0] low_port = `KN_PORT_FOLD(bucket_low_line_reg);
+  wire [1:0] high_port = `KN_PORT_FOLD(bucket_high_line_reg);
 
   wire               queue_valid;
   wire               queue_pop;
@@ -292,7 +298,7 @@ module kn_occ_step #(
       .rst_n(rst_n),
       .s_valid(bucket_valid_reg),
       .s_ready(queue_ready),
-      .s_data({bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg}),
+      .s_data({bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg, low_port, high_port}),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data),
@@ -308,6 +314,8 @@ module kn_occ_step #(
   reg head_two_reg;
   reg [LINE_W-1:0] head_low_line_reg;
   reg [LINE_W-1:0] head_high_line_reg;
+  reg [1:0] head_low_port_reg;
+  reg [1:0] head_high_port_reg;
 
   assign queue_pop = queue_valid && (!head_valid_reg || head_pop);
 
@@ -317,7 +325,10 @@ module kn_occ_step #(
   end
 
   always @(posedge clk) begin
-    if (queue_pop) {head_id_reg, head_two_reg, head_low_line_reg, head_high_line_reg} <= queue_data;
+    if (queue_pop) begin
+      {head_id_reg, head_two_reg, head_low_line_reg, head_high_line_reg, head_low_port_reg,
+       head_high_port_reg} <= queue_data;
+    end
   end
 
   assign head_valid = head_valid_reg;
@@ -325,5 +336,7 @@ module kn_occ_step #(
   assign head_two = head_two_reg;
   assign head_low_line = head_low_line_reg;
   assign head_high_line = head_high_line_reg;
+  assign head_low_port = head_low_port_reg;
+  assign head_high_port = head_high_port_reg;
 
 endmodule

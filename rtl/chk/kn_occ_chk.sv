@@ -30,6 +30,7 @@ module kn_occ_chk #(
     input [                   1:0] cross_ready,
     input [                   3:0] lf_queue_push,
     input [                   3:0] lf_queue_ready,
+    input [         `KN_PORTS-1:0] rsv_room,
     input [                   1:0] m_lk_valid,
     input [                   1:0] m_lk_ready,
     input [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -263,6 +264,14 @@ module kn_occ_chk #(
         m_lk_line[bank*`KN_LINE_W] == bank)
     else $error("kn_occ_chk: lookup on bank %0d for a line of the other bank", bank);
 
+    // The unit picks a lookup only for a port with room, and that room stays
+    // until the lookup enters, so a bank never refuses it for its port
+    wire [`KN_LINE_W-1:0] line = m_lk_line[bank*`KN_LINE_W+:`KN_LINE_W];
+    wire [1:0] port = `KN_PORT_FOLD(line);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lk_valid[bank] |-> rsv_room[port])
+    else $error("kn_occ_chk: lookup on bank %0d offered for a port with no room", bank);
+
     assert property (@(posedge clk) disable iff (!rst_n) taken |-> open[slot_key(slot)])
     else $error("kn_occ_chk: lookup for slot %0h with no open step", slot);
 
@@ -393,6 +402,7 @@ bind kn_occ kn_occ_chk #(
       u_lf.g_queue[1].queue_ready,
       u_lf.g_queue[0].queue_ready
     }),
+    .rsv_room    (rsv_room),
     .m_lk_valid  (m_lk_valid),
     .m_lk_ready  (m_lk_ready),
     .m_lk_line   (m_lk_line),

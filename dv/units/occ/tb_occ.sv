@@ -25,10 +25,11 @@ module tb_occ;
   localparam longint WATCHDOG_CYCLES = 20000;
   // Requests of one kind that the unit holds until their lookups are sent
   localparam int CREDITS = 8;
-  // A credit comes back as the lookup enters the two-entry output buffer of
-  // its bank, before the cache takes it, so up to four lookups of a kind can
-  // wait there with their credits back
-  localparam int BUFFERED = 4;
+  // A credit comes back as the lookup enters the output stage of its bank
+  // (a two-entry buffer, the output register and the parking place), before
+  // the cache takes it, so up to eight lookups of a kind can wait there with
+  // their credits back
+  localparam int BUFFERED = 8;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -51,6 +52,8 @@ module tb_occ;
   logic [     2*`KN_ROW_W-1:0] s_lf_row;
   wire  [                 1:0] m_lk_valid;
   logic [                 1:0] m_lk_ready = 2'b00;
+  logic [                 3:0] rsv_room = 4'b1111;
+  wire  [                 1:0] lk_accept;
   wire  [        2*LINE_W-1:0] m_lk_line;
   wire  [        2*SLOT_W-1:0] m_lk_slot;
   logic [                 1:0] s_rsp_valid = 2'b00;
@@ -86,8 +89,9 @@ module tb_occ;
       .s_lf_ready     (s_lf_ready),
       .s_lf_walk      (s_lf_walk),
       .s_lf_row       (s_lf_row),
+      .rsv_room       (rsv_room),
       .m_lk_valid     (m_lk_valid),
-      .m_lk_ready     (m_lk_ready),
+      .m_lk_ready     (lk_accept),
       .m_lk_line      (m_lk_line),
       .m_lk_slot      (m_lk_slot),
       .s_rsp_valid    (s_rsp_valid),
@@ -275,6 +279,7 @@ module tb_occ;
     bit carried;
     int carried_flags;
     int credit;
+    longint lookup_cycle;
   } record_t;
 
   job_t step_jobs[$];
@@ -347,6 +352,7 @@ module tb_occ;
       if (record.two && record.line[0][0] == record.line[1][0]) count_same_bank++;
       if (low < 0) count_low_none++;
     end
+    last_opened = key;
     records[key] = record;
     open_count++;
   endfunction
@@ -380,6 +386,24 @@ module tb_occ;
     records[partner].line[1] = records[key].line[1];
     lf_credit_release(partner, 1'b1);
   endfunction
+
+  // Port of a line, as the cluster folds it
+  function automatic int port_of(input longint line);
+    int port = 0;
+    for (int i = 0; i < LINE_W; i += 2) port ^= int'((line >> i) & 3);
+    return port;
+  endfunction
+
+  // Like the cache, a bank takes a lookup only while its port has room. A
+  // port's room falls only after a lookup for it was taken, or while the
+  // unit holds none, as the cluster's reservations make it.
+  assign lk_accept[0] = m_lk_ready[0] && rsv_room[port_of(m_lk_line[0+:LINE_W])];
+  assign lk_accept[1] = m_lk_ready[1] && rsv_room[port_of(m_lk_line[LINE_W+:LINE_W])];
+
+  int room_percent = 0;
+  int count_parked = 0;
+  longint room_until[4] = '{0, 0, 0, 0};
+  int last_opened = 0;
 
   // Behavioural cache: random ready, random delay, reordering per lane
   typedef struct {
@@ -415,6 +439,11 @@ module tb_occ;
     if (line[0] != bank) fail($sformatf("line %0h on bank %0d", line, bank));
     records[key].need[half] = 1'b0;
     records[key].waiting[half] = 1'b1;
+    records[key].lookup_cycle = cycle;
+    if (!rsv_room[port_of(line)]) fail($sformatf("lookup of line %0h taken with no room", line));
+    if (room_percent > 0 && $urandom_range(99) < room_percent) begin
+      room_until[port_of(line)] = cycle + $urandom_range(20, 200);
+    end
     if (records[key].job.lf) lf_lookup_sent(key);
     else if (!records[key].need[0] && !records[key].need[1]) pending[0]--;
 
@@ -760,14 +789,18 @@ module tb_occ;
         end
       end
       if (s_step_valid && s_step_ready && (s_lf_valid & s_lf_ready) != 2'b00) count_both_taken++;
-      if ((m_lk_valid & m_lk_ready) == 2'b11) begin
+      if ((m_lk_valid & lk_accept) == 2'b11) begin
         count_both_banks++;
         if (m_lk_slot[SLOT_W-1] != m_lk_slot[2*SLOT_W-1]) count_mixed_banks++;
         if (m_lk_slot[SLOT_W-1] && m_lk_slot[2*SLOT_W-1]) count_lf_both_banks++;
       end
       if (dut.contended != 2'b00) count_contended++;
+      if (dut.g_offer[0].to_park || dut.g_offer[1].to_park) count_parked++;
       for (int bank = 0; bank < 2; bank++)
-      if (m_lk_valid[bank] && m_lk_ready[bank]) take_lookup(bank);
+      if (m_lk_valid[bank] && lk_accept[bank]) take_lookup(bank);
+      for (int port = 0; port < 4; port++) begin
+        if (room_percent > 0 || room_until[port] != 0) rsv_room[port] <= cycle + 1 >= room_until[port];
+      end
       credit_known = 1'b1;
       for (int lane = 0; lane < 2; lane++) begin
         if (m_res_valid[lane]) check_done(m_res_ctx[lane*ID_W+:ID_W], lane, 1'b0);
@@ -1154,6 +1187,17 @@ module tb_occ;
     pair_percent = 20;
     slow_responses = 1'b0;
 
+    // One port without room: the other ports' lookups of the same bank go on
+    port_held();
+    room_percent = 5;
+    add_random(random_jobs / 4);
+    drain("random, port rooms falling after lookups");
+    $display("lookups parked while their port had no room: %0d", count_parked);
+    if (CONTEXTS >= 64 && count_parked == 0) fail("no lookup was parked");
+    room_percent = 0;
+    room_until = '{0, 0, 0, 0};
+    rsv_room <= 4'b1111;
+
     // Steps and LF requests offered every cycle, both banks always ready
     begin : saturated
       longint first_cycle;
@@ -1208,6 +1252,83 @@ module tb_occ;
     end
     finish_test();
   end
+
+  // A row in the middle of a bucket whose line has this bank and port
+  function automatic longint row_for(input int bank, input int port, input longint avoid);
+    foreach (regions[index]) begin
+      for (longint bucket = regions[index].first + 1;
+           bucket < regions[index].first + regions[index].buckets - 1; bucket++) begin
+        longint row = bucket * 128 + 64;
+        longint line = line_of(row);
+        if (line[0] == bank && port_of(line) == port && bucket != (primary >> 7) &&
+            bucket != (avoid >> 7) && inside_index(row - 2, row + 2)) begin
+          return row;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // Requester kinds: 0 and 1 the LF lanes, 2 the step queue
+  function automatic int offer_kind(input int kind, input longint row);
+    if (kind == 2) begin
+      step_jobs.push_back(step_job(row, 2, random_other(), $urandom_range(3), $urandom_range(1)));
+      start_step();
+    end else begin
+      offer_lf(kind, lf_job(row));
+    end
+    return last_opened;
+  endfunction
+
+  // The reviewer's case: the port of the first lookup has no room for 200
+  // cycles, and a lookup of the same bank for another port, from another
+  // requester, must still go to the cache within a few cycles
+  task automatic port_held();
+    localparam int HOLD_CYCLES = 200;
+    localparam int LOOKUP_LIMIT = 12;
+    int kinds[6][2] = '{'{0, 1}, '{1, 0}, '{0, 2}, '{2, 0}, '{1, 2}, '{2, 1}};
+    ready_percent = 100;
+    err_percent = 0;
+    foreach (kinds[index]) begin
+      int bank = $urandom_range(1);
+      int held_port = $urandom_range(3);
+      int other_port = (held_port + 1 + $urandom_range(2)) % 4;
+      longint held_row = row_for(bank, held_port, -1);
+      longint other_row = row_for(bank, other_port, held_row);
+      longint start;
+      longint offered;
+      int held_key;
+      int other_key;
+      if (held_row < 0 || other_row < 0) begin
+        fail($sformatf("no rows for bank %0d ports %0d and %0d", bank, held_port, other_port));
+        continue;
+      end
+      rsv_room[held_port] <= 1'b0;
+      @(negedge clk);
+      start = cycle;
+      held_key = offer_kind(kinds[index][0], held_row);
+      repeat (4) @(negedge clk);
+      offered = cycle;
+      other_key = offer_kind(kinds[index][1], other_row);
+      while (records[other_key].open && records[other_key].need[1] && cycle - offered < 100)
+        @(negedge clk);
+      if (records[other_key].need[1]) begin
+        fail($sformatf("port %0d held: lookup for port %0d not taken", held_port, other_port));
+      end else if (records[other_key].lookup_cycle - offered > LOOKUP_LIMIT) begin
+        fail($sformatf("port %0d held: lookup for port %0d taken after %0d cycles", held_port,
+                       other_port, records[other_key].lookup_cycle - offered));
+      end
+      $display("port %0d held, bank %0d, requesters %0d then %0d: other port's lookup after %0d cycles",
+               held_port, bank, kinds[index][0], kinds[index][1],
+               records[other_key].lookup_cycle - offered);
+      while (cycle - start < HOLD_CYCLES) @(negedge clk);
+      if (!records[held_key].need[1]) fail($sformatf("lookup for port %0d taken without room", held_port));
+      rsv_room[held_port] <= 1'b1;
+      drain("port held");
+    end
+    ready_percent = 90;
+    err_percent = 2;
+  endtask
 
   task automatic finish_test();
     if (errors == 0) $display("TEST PASSED");
