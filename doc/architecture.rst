@@ -109,9 +109,8 @@ cluster queues its reads by port itself, and each port takes round-robin
 from the four clusters' streams for it, so a read for a busy port never
 holds up the cluster's reads for the other ports. The occurrence unit
 gets the request path's ``rsv_room``, so that it offers the cache only
-lookups whose port has room. Finished walks leave the cluster through a
-register slice of their own. Summaries, records and
-finished walks pass register slices at the top, and a summary is held while
+lookups whose port has room. Summaries, records and finished walks pass
+register slices at the top, and a summary is held while
 a record of its context is still in the record slice, so the result writer
 never sees a summary ahead of its records. Returns come back on one input
 per port into a fill queue of its own.

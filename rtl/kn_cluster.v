@@ -177,13 +177,6 @@ module kn_cluster #(
   wire [`KN_MEM_DATA_W-1:0] wfill_data;
   wire [`KN_MERR_W-1:0] wfill_err;
 
-  // finished walks
-  localparam WALK_OUT_W = `KN_EPOCH_W + `KN_READ_IDX_W + `KN_REC_IDX_W + `KN_LOC_COUNT_W +
-      `KN_LEN_W + `KN_ROW_W + `KN_STATUS_W;
-  wire walk_valid;
-  wire walk_ready;
-  wire [WALK_OUT_W-1:0] walk_data;
-
   wire ctx_busy;
   wire kmer_busy;
   wire occ_busy;
@@ -389,33 +382,16 @@ module kn_cluster #(
       .s_fill_tag      (wfill_tag),
       .s_fill_data     (wfill_data),
       .s_fill_err      (wfill_err),
-      .m_walk_valid    (walk_valid),
-      .m_walk_ready    (walk_ready),
-      .m_walk_epoch    (walk_data[WALK_OUT_W-1-:`KN_EPOCH_W]),
-      .m_walk_read     (walk_data[WALK_OUT_W-`KN_EPOCH_W-1-:`KN_READ_IDX_W]),
-      .m_walk_slot     (walk_data[WALK_OUT_W-`KN_EPOCH_W-`KN_READ_IDX_W-1-:`KN_REC_IDX_W]),
-      .m_walk_occ      (walk_data[`KN_STATUS_W+`KN_ROW_W+`KN_LEN_W+:`KN_LOC_COUNT_W]),
-      .m_walk_len      (walk_data[`KN_STATUS_W+`KN_ROW_W+:`KN_LEN_W]),
-      .m_walk_sa       (walk_data[`KN_STATUS_W+:`KN_ROW_W]),
-      .m_walk_status   (walk_data[0+:`KN_STATUS_W]),
+      .m_walk_valid    (m_walk_valid),
+      .m_walk_ready    (m_walk_ready),
+      .m_walk_epoch    (m_walk_epoch),
+      .m_walk_read     (m_walk_read),
+      .m_walk_slot     (m_walk_slot),
+      .m_walk_occ      (m_walk_occ),
+      .m_walk_len      (m_walk_len),
+      .m_walk_sa       (m_walk_sa),
+      .m_walk_status   (m_walk_status),
       .busy            (walk_busy)
-  );
-
-  // Finished walks leave through a register slice, so the cluster's walk
-  // output is driven by registers that nothing else inside loads
-  kn_skid #(
-      .WIDTH(WALK_OUT_W)
-  ) u_walk_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(walk_valid),
-      .s_ready(walk_ready),
-      .s_data (walk_data),
-      .m_valid(m_walk_valid),
-      .m_ready(m_walk_ready),
-      .m_data ({
-        m_walk_epoch, m_walk_read, m_walk_slot, m_walk_occ, m_walk_len, m_walk_sa, m_walk_status
-      })
   );
 
   kn_cluster_req #(
@@ -517,6 +493,6 @@ module kn_cluster #(
   assign event_hit    = cache_hit;
 
   assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | request_busy |
-      fill_busy | direct_waiting | event_direct_reg | m_walk_valid;
+      fill_busy | direct_waiting | event_direct_reg;
 
 endmodule
