@@ -322,8 +322,12 @@ its port has room again. To keep an offered lookup's room, a bank never
 starts to offer a port that the other bank is offering. When both banks
 start on one port in the same cycle, the bank named by ``first_reg`` goes
 and ``first_reg`` turns. A bank has one parking place, so when the parked
-lookup and the one in the output register both lack room, for two ports,
-the bank waits until one of them has room.
+lookup and the one in the output register both lack room, the bank waits
+until one of them has room. This happens when a bank picks several lookups
+for one port back to back and the port's room falls under them: the room is
+seen one cycle after a lookup enters, and up to three lookups of a bank can
+be between the pick and the cache. The lookups of that bank for other ports
+then wait for the full port (``test-occ-same-port``, a listed known failure).
 
 ============================ ==================================================
 Register (per bank)          Contents

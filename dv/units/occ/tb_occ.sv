@@ -9,6 +9,9 @@
 `define OCC_RANDOM_JOBS 12000
 `endif
 
+`ifndef OCC_SAME_PORT
+`define OCC_SAME_PORT 0
+`endif
 `ifndef OCC_LF_RATE
 `define OCC_LF_RATE 0
 `endif
@@ -1128,6 +1131,10 @@ module tb_occ;
       lf_rate();
       finish_test();
     end
+    if (`OCC_SAME_PORT != 0) begin
+      same_port_stream();
+      finish_test();
+    end
 
     // Directed, PRIMARY inside a bucket
     add_directed();
@@ -1328,6 +1335,45 @@ module tb_occ;
     end
     ready_percent = 90;
     err_percent = 2;
+  endtask
+
+  // Four LF lookups for one port from one lane, back to back, and the port's
+  // room falls after the first of them enters. A lookup of the same bank for
+  // another port, from the other lane, must still go within a few cycles.
+  task automatic same_port_stream();
+    localparam int LOOKUP_LIMIT = 12;
+    int bank = $urandom_range(1);
+    int held_port = $urandom_range(3);
+    int other_port = (held_port + 1 + $urandom_range(2)) % 4;
+    longint held_row = row_for(bank, held_port, -1);
+    longint other_row = row_for(bank, other_port, held_row);
+    longint offered;
+    int other_key;
+    int first_key;
+    ready_percent = 100;
+    err_percent = 0;
+    for (int n = 0; n < 4; n++) begin
+      int key;
+      while (s_lf_valid[0]) @(negedge clk);
+      key = offer_kind(0, held_row + n);
+      if (n == 0) first_key = key;
+      @(negedge clk);
+    end
+    while (records[first_key].need[1]) @(negedge clk);
+    rsv_room[held_port] <= 1'b0;
+    offered = cycle;
+    other_key = offer_kind(1, other_row);
+    while (records[other_key].need[1] && cycle - offered < 300) @(negedge clk);
+    if (records[other_key].need[1]) begin
+      fail($sformatf("lookup for port %0d still waits %0d cycles after port %0d lost its room",
+                     other_port, cycle - offered, held_port));
+    end else if (records[other_key].lookup_cycle - offered > LOOKUP_LIMIT) begin
+      fail($sformatf("lookup for port %0d waited %0d cycles behind port %0d", other_port,
+                     records[other_key].lookup_cycle - offered, held_port));
+    end
+    repeat (200) @(negedge clk);
+    rsv_room[held_port] <= 1'b1;
+    drain("same-port stream");
   endtask
 
   task automatic finish_test();

@@ -1,6 +1,6 @@
 # Occurrence unit tests
 UNIT_TESTS += test-occ-512 test-occ-4 test-occ-512-macros test-occ-4-seed test-occ-512-long \
-	test-occ-lf-rate
+	test-occ-lf-rate test-occ-same-port
 
 test-occ-512:
 	@$(call SIM_TEST,test-occ-512,dv/units/occ/occ.f,tb_occ,kn_occ,51)
@@ -20,3 +20,8 @@ test-occ-512-long:
 # LF steps on both lanes every cycle: at least 1.4 taken a cycle
 test-occ-lf-rate:
 	@$(call SIM_TEST,test-occ-lf-rate,dv/units/occ/occ.f,tb_occ,kn_occ,56,$(call SIM_DEFINE,OCC_LF_RATE=1) $(call SIM_DEFINE,OCC_RANDOM_JOBS=30000))
+
+# A stream of lookups for one port whose room falls under it: the lookups of
+# the same bank for other ports must still go within a few cycles
+test-occ-same-port:
+	@$(call SIM_TEST,test-occ-same-port,dv/units/occ/occ.f,tb_occ,kn_occ,57,$(call SIM_DEFINE,OCC_SAME_PORT=1))
