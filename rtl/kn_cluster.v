@@ -290,6 +290,7 @@ module kn_cluster #(
       .s_lf_ready     (lf_ready),
       .s_lf_walk      (lf_walk),
       .s_lf_row       (lf_row),
+      .rsv_room       (rsv_room),
       .m_lk_valid     (lk_valid),
       .m_lk_ready     (lk_ready),
       .m_lk_line      (lk_line),
