@@ -36,7 +36,12 @@ Up to 4,096 bits (``WIDTH * DEPTH``) the entries are flops. Above that they go
 to a ``kn_ram_1r1w`` and a two-entry head buffer of flops sits in front of the
 output, so ``m_data`` still comes from flops and the RAM's read latency is
 hidden. In that form ``count`` also includes an entry that is on its way from
-the RAM to the head buffer.
+the RAM to the head buffer. A push goes straight into the head buffer while
+the RAM holds nothing and the head has room after the entry in flight, even in
+the cycle that entry arrives, when both are written. Without that, a pop
+could empty the head while the RAM read of the next entry was still in flight,
+and ``m_valid`` would be low for a cycle with an entry held (for example
+``DEPTH`` 3 with the head holding one entry and the RAM one, and a pop).
 
 kn_skid
 -------

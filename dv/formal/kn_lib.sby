@@ -16,7 +16,7 @@ abc pdr
 [script]
 fifo_flops_3: read_slang -G WIDTH=4 -G DEPTH=3 --top kn_fifo_formal kn_fifo.v kn_ram_1r1w.v kn_fifo_formal.sv
 fifo_flops_4: read_slang -G WIDTH=4 -G DEPTH=4 --top kn_fifo_formal kn_fifo.v kn_ram_1r1w.v kn_fifo_formal.sv
-fifo_ram: read_slang -G WIDTH=1366 -G DEPTH=3 -G HEAD_LATENCY=1 -G CHECKED_BITS=4 --top kn_fifo_formal kn_fifo.v kn_ram_1r1w.v kn_fifo_formal.sv
+fifo_ram: read_slang -G WIDTH=1366 -G DEPTH=4 -G CHECKED_BITS=4 --top kn_fifo_formal kn_fifo.v kn_ram_1r1w.v kn_fifo_formal.sv
 fifo_ram_head: read_slang -G WIDTH=1366 -G DEPTH=3 -G CHECKED_BITS=4 --top kn_fifo_formal kn_fifo.v kn_ram_1r1w.v kn_fifo_formal.sv
 skid: read_slang --top kn_skid_formal kn_skid.v kn_skid_formal.sv
 arb_3: read_slang -G N=3 --top kn_rr_arb_formal kn_rr_arb.v kn_rr_arb_formal.sv

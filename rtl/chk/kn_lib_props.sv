@@ -18,9 +18,7 @@ module kn_fifo_props #(
 
   localparam COUNT_WIDTH = $clog2(DEPTH + 1);
   localparam SLOTS = 1 << COUNT_WIDTH;
-  // A RAM-backed FIFO can show an empty head for one cycle while its RAM read
-  // is in flight, after two pops in a row
-  localparam HEAD_LATENCY = (WIDTH * DEPTH > 4096) ? 1 : 0;
+  localparam HEAD_LATENCY = 0;
 
   wire                   push = s_valid && s_ready;
   wire                   pop = m_valid && m_ready;

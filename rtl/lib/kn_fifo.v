@@ -101,7 +101,10 @@ module kn_fifo #(
       reg                      head_write_slot_reg;
       reg  [              1:0] head_count_reg;
 
-      // A push goes straight to the head when nothing is stored or in flight
+      // A push goes straight to the head when nothing is stored and the head
+      // has room after the entry in flight. It may land in the same cycle as
+      // that entry, one slot behind it, so the head never runs dry while the
+      // RAM still holds an entry.
       wire                     head_after_pop_full;
       wire                     bypass;
       wire                     ram_write;
@@ -110,8 +113,7 @@ module kn_fifo #(
 
       assign head_after_pop = head_count_reg - {1'b0, pop};
       assign head_after_pop_full = (head_after_pop + {1'b0, fetch_pending_reg}) >= 2'd2;
-      assign bypass = push && (stored_reg == {COUNT_WIDTH{1'b0}}) && !fetch_pending_reg &&
-          !head_after_pop_full;
+      assign bypass = push && (stored_reg == {COUNT_WIDTH{1'b0}}) && !head_after_pop_full;
       assign ram_write = push && !bypass;
       assign fetch = (stored_reg != {COUNT_WIDTH{1'b0}}) && !head_after_pop_full;
 
@@ -128,11 +130,14 @@ module kn_fifo #(
           .rdata(ram_rdata)
       );
 
-      wire head_write = bypass || fetch_pending_reg;
-      wire [WIDTH-1:0] head_write_data = fetch_pending_reg ? ram_rdata : s_data;
+      // Head writes: the fetched entry takes the write slot, and a bypass takes
+      // the slot after it when both land together
+      wire [1:0] head_writes = {1'b0, fetch_pending_reg} + {1'b0, bypass};
+      wire bypass_slot = head_write_slot_reg ^ fetch_pending_reg;
 
       always @(posedge clk) begin
-        if (head_write) head_data_reg[head_write_slot_reg] <= head_write_data;
+        if (fetch_pending_reg) head_data_reg[head_write_slot_reg] <= ram_rdata;
+        if (bypass) head_data_reg[bypass_slot] <= s_data;
       end
 
       always @(posedge clk) begin
@@ -156,9 +161,9 @@ module kn_fifo #(
           stored_reg <= stored_reg + {{(COUNT_WIDTH - 1) {1'b0}}, ram_write} -
               {{(COUNT_WIDTH - 1) {1'b0}}, fetch};
           fetch_pending_reg <= fetch;
-          if (head_write) head_write_slot_reg <= !head_write_slot_reg;
+          head_write_slot_reg <= head_write_slot_reg ^ head_writes[0];
           if (pop) head_read_slot_reg <= !head_read_slot_reg;
-          head_count_reg <= head_after_pop + {1'b0, head_write};
+          head_count_reg <= head_after_pop + head_writes;
         end
       end
 
