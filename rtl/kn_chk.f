@@ -16,6 +16,7 @@ chk/kn_dma_chk.sv
 chk/kn_rdec_chk.sv
 chk/kn_ocache_bank_chk.sv
 chk/kn_ocache_chk.sv
+chk/kn_ocache_bank_props.sv
 chk/kn_loc_walk_chk.sv
 chk/kn_loc_walk_bank_props.sv
 chk/kn_loc_contig_chk.sv

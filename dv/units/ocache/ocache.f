@@ -7,4 +7,5 @@
 ../../../rtl/kn_ocache.v
 ../../../rtl/chk/kn_ocache_bank_chk.sv
 ../../../rtl/chk/kn_ocache_chk.sv
+../../../rtl/chk/kn_ocache_bank_props.sv
 tb_ocache.sv
