@@ -6,7 +6,7 @@ depth 16
 abc bmc3
 
 [script]
-read_slang -I . --top kn_ret_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_ret_out.v kn_ret_cpl.v kn_ret_place.v kn_ret_pos.v kn_ret.v kn_ret_formal.sv
+read_slang -I . --top kn_ret_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_ret_out.v kn_ret_cpl.v kn_ret_room.v kn_ret_place.v kn_ret_pos.v kn_ret_loc.v kn_ret_epoch.v kn_ret_report.v kn_ret.v kn_ret_formal.sv
 prep
 memory_map
 opt -fast
@@ -20,7 +20,11 @@ opt -fast
 ../../rtl/lib/kn_ram_1r1w.v
 ../../rtl/kn_ret_out.v
 ../../rtl/kn_ret_cpl.v
+../../rtl/kn_ret_room.v
 ../../rtl/kn_ret_place.v
 ../../rtl/kn_ret_pos.v
+../../rtl/kn_ret_loc.v
+../../rtl/kn_ret_epoch.v
+../../rtl/kn_ret_report.v
 ../../rtl/kn_ret.v
 kn_ret_formal.sv
