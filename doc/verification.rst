@@ -430,7 +430,10 @@ as immediate assertions. The same properties are written again as concurrent
 assertions in ``rtl/chk/kn_*_props.sv``, which are bound to every instance in
 simulation, so each one is also checked in every test that builds the module.
 The harnesses use ports only, so they can be rerun unchanged on a new
-version of a unit's RTL as long as its ports stay.
+version of a unit's RTL as long as its ports stay. The cache bank harness is
+the exception: it also reads the bank's MSHR view and data-stage decision
+(``mshr_valid``, ``mshr_keys``, ``p2_merge``, ``p2_allocate``, ``p2_direct``,
+``p2_walk`` and ``p2_slot_reg``), the names its bound checker already uses.
 
 The proofs run in parallel, ``FORMAL_JOBS`` at a time (4 by default), each
 under a limit of ``FORMAL_TIMEOUT`` seconds (900). A proof passes only when the
@@ -461,11 +464,11 @@ fifo-flops-4   equals pushes minus pops and never exceeds the depth; every
                ``m_valid`` is high whenever an entry is held; ``s_ready``
                is high exactly when the FIFO is not full, from the second
                cycle after reset
-fifo-ram       ``kn_fifo`` over a RAM (1,366 bits wide, 3 deep), checked on
+fifo-ram       ``kn_fifo`` over a RAM (1,366 bits wide, 4 deep), checked on
                the low 4 bits because every bit takes the same path: the
-               same properties, with ``m_valid`` allowed one cycle late
-fifo-ram-head  The same FIFO with ``m_valid`` required whenever an entry
-               is held, as the library document states. Known failure
+               same properties
+fifo-ram-head  The same FIFO 3 deep, the size at which the head buffer
+               once ran dry for a cycle (see below)
 skid           ``kn_skid``: at most two entries, order and data as above,
                ``m_valid`` exactly when an entry is held, ``s_ready`` exactly
                when fewer than two are held
@@ -515,6 +518,18 @@ walk-bank      ``kn_loc_walk_bank`` with 4 slots. A walk never has a second
                The one walk started with a given record slot ends exactly
                once, with its epoch and read. With ``busy`` low no walk is
                open and nothing is out
+ocache-bank    ``kn_ocache_bank`` 0 with 16 lines, 2 MSHRs, ``RESERVE`` 1
+               and 8 requester slots. No two valid MSHRs hold one line, and
+               each MSHR sends one line read, for its own line. A search
+               miss allocates only with more than ``RESERVE`` MSHRs free, and
+               a miss goes direct only when it may take none. Every merge
+               and allocation is for a slot with a lookup open, and every
+               hit, target and direct read answers a slot that waits for
+               exactly that answer, on its own lane; a target carries the
+               data of its own line. Every place is reserved on the lookup's
+               port with ``rsv_room`` set, and no release or line read
+               finds no place held on its port. With ``busy`` low no slot
+               waits, no place is held and no MSHR read is out
 ============== ============================================================
 
 The unit harnesses assume the following of their inputs, as the
@@ -538,47 +553,66 @@ architecture document gives each interface:
   read is answered once, after at least a cycle, with free data and status;
   the index registers do not change; record slots, reads and epochs take
   four values each; no ring is dropped.
+- ``kn_ocache_bank``: a lookup names a line of its bank, and a slot offers a
+  new lookup only when its last one has been answered (the next-pointer RAM
+  has one entry per slot); a line return names an MSHR of the bank whose read
+  is out, once, after the read, and carries the line address in its low
+  data bits; ``invalidate`` is low, because it is meant for an idle cache.
+  ``rsv_room``, ``m_req_ready``, ``m_hit_ready``, ``m_target_ready``, the
+  error and the other data bits are free. To keep the proof small, lines
+  take the 32 values of bank 0 below 64, which reach every port and both
+  sets with more tags than ways. A direct read counts as answered when it
+  leaves the bank.
 
 Results
 ~~~~~~~
 
 The figures below come from ``make formal FORMAL_JOBS=2`` on a machine
-shared with other jobs (load average 20 to 35 on 8 cores), so the times are
+shared with other jobs (load average about 20 on 8 cores), so the times are
 upper bounds. Each line's assertions also run in the simulations named
 beside it, because the checker is bound to every instance of the module.
 
 ============== ======= ===== ======== ============================================
 Proof          Mode    Depth Time (s) Simulation with the same assertions
 ============== ======= ===== ======== ============================================
-fifo-flops-3   full          13       ``test-lib-fifo`` and every other test
-fifo-flops-4   full          12       ``test-lib-fifo`` and every other test
-fifo-ram       full          80       ``test-lib-fifo``, ``test-lib-fifo-macros``
+fifo-flops-3   full          5        ``test-lib-fifo`` and every other test
+fifo-flops-4   full          4        ``test-lib-fifo`` and every other test
+fifo-ram       full          126      ``test-lib-fifo``, ``test-lib-fifo-macros``
                                       and every test with a FIFO over 4,096 bits
-fifo-ram-head  full          30       none (known failure, see below)
-skid           full          2        ``test-lib-skid`` and every other test
-rr-arb-3       full          2        ``test-lib-arb`` and every other test
+fifo-ram-head  full          27       as ``fifo-ram``
+skid           full          1        ``test-lib-skid`` and every other test
+rr-arb-3       full          1        ``test-lib-arb`` and every other test
 rr-arb-4       full          1        ``test-lib-arb`` and every other test
-mport          bounded 15    150      ``test-mport-*`` and the top-level tests
-ret-order      bounded 16    130      ``test-hostret-ret*`` and the top-level tests
-occ-step       bounded 15    21       ``test-occ-*`` and the top-level tests
-walk-bank      bounded 13    8        ``test-walk-*`` and the top-level tests
+mport          bounded 15    86       ``test-mport-*`` and the top-level tests
+ret-order      bounded 16    38       ``test-hostret-ret*`` and the top-level
+                                      tests (known failure, see below)
+occ-step       bounded 13    64       ``test-occ-*`` and the top-level tests
+walk-bank      bounded 13    6        ``test-walk-*`` and the top-level tests
+ocache-bank    bounded 12    25       ``test-ocache-*`` and the top-level tests
 ============== ======= ===== ======== ============================================
 
-The whole of ``make formal`` took 229 seconds. ``fifo-ram-head`` is the one
-known failure. The library document says that ``m_valid`` is high whenever
-the FIFO holds an entry, but a FIFO of more than 4,096 bits, whose entries
-sit in a RAM behind a two-entry head buffer, can show ``m_valid`` low for one
-cycle with an entry held. The counterexample is two pops in a row that
-empty the head while the RAM read of the third entry is in flight: ``count``
-is 1 and ``m_valid`` is 0 for that cycle. No data is lost or reordered, so
-the bound assertions allow that cycle and the proof with the documented rule
-is kept as a known failure until the RTL or the document is changed.
+The whole of ``make formal`` took 194 seconds. ``ret-order`` is the one known
+failure.
 
-Four proofs are bounded, because a full proof did not finish in 15 minutes
+``fifo-ram-head`` once failed. A FIFO of more than 4,096 bits sent a push to
+its RAM while the RAM read of an earlier entry was in flight, even with room
+in the head buffer. With one entry in the head and one in the RAM, a pop then
+emptied the head while the RAM read was in flight, so ``count`` was 1 and
+``m_valid`` 0 for a cycle. Nothing was lost or reordered. Such a push now
+goes into the head in the same cycle as the fetched entry, so the library
+document's rule holds as written, and ``fifo-ram`` and its bound twin check
+it too.
+
+Five proofs are bounded, because a full proof did not finish in 15 minutes
 (``mport``, ``occ-step`` and ``walk-bank`` were tried with property-directed
 reachability first, ``ret-order`` was too large to try), and each bound is
-the deepest that finished in a few minutes on a loaded machine. What a bound reaches was measured by asserting
-that the event never happens and reading the depth of the counterexample:
+the deepest that finished in a few minutes on a loaded machine.
+``ocache-bank`` ran under property-directed reachability for about six
+minutes and reached frame 13 without a result, and bounded checking took
+between 25 and 124 seconds for depth 12, by load, and did not finish depth
+13 in two minutes.
+What a bound reaches was measured by asserting that the event never happens
+and reading the depth of the counterexample:
 
 - ``mport``: this one was not measured. Counting the port's stages, a
   request is answered about 8 cycles after it is taken and the four tokens
@@ -586,19 +620,28 @@ that the event never happens and reading the depth of the counterexample:
   out again after their beats returned.
 - ``ret-order``: the first completion record is written at cycle 13, so the
   bound covers the order of a first completion against an older epoch of
-  its ring, not a run of completions.
+  its ring, not a run of completions. On the present ``kn_ret``, split into
+  more modules than the proof first named, it finds a record at cycle 12
+  whose OK and other read counts do not add up to the batch's reads, and it
+  is listed as a known failure. The cause was not traced.
 - ``walk-bank``: a walk can finish at cycle 6, so the bound covers a few
   walks and slot reuse.
-- ``occ-step``: no step or LF result is reachable within 15 cycles, so the
-  result properties hold there only vacuously. The proof still covers lookup
+- ``ocache-bank``: the first target answer of a filled MSHR leaves at cycle
+  11, the last one within the bound. So the bound covers a first allocation,
+  merges into it, its line read, return and fill, and the first answer of its
+  chain, with hits and direct reads around them. It does not reach a second
+  fill, the reuse of an MSHR or a full fill buffer, which the tests and the
+  bank model cover.
+- ``occ-step``: no step or LF result is reachable within 13 cycles, so the
+  result properties hold there only vacuously. The bound was 15 until
+  ``kn_occ`` was split into its step, LF and update modules, after which
+  depth 14 did not finish in three minutes. The proof still covers lookup
   ownership, each half looked up once, and ``busy``. The result properties
   are checked in simulation by the bound assertions (``test-occ-*`` and the
   top-level tests).
 
-There is no proof of the cache bank yet, so its MSHR, target and walk
-reserve properties are checked only by the existing bound checkers and
-tests. The walk bank proof sees events only as the requests they make, not
-the bank's internal event pipeline.
+The walk bank proof sees events only as the requests they make, not the
+bank's internal event pipeline.
 
 Status
 ------
