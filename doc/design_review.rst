@@ -169,8 +169,8 @@ requirements, the plan and the documents but not the RTL.
      - low
      - The per-port queues move head-of-line blocking rather than remove it: port 0's AR held 10% of cycles drops every port from 0.749 to 0.681 in a queue model
      - None: the requirement's DRAM model has no AR backpressure, where the queues sustain 0.75 and saturate at 0.92
-     - none (a measurement with ARREADY held low was not run)
-     - not covered
+     - test-top-perf-smem-ar10 and test-top-perf-locate-ar10 (port 0's ARREADY low on a random 10% of cycles; measurements, listed in the verification document)
+     - measured
    * - T8
      - low
      - README, failure log and known failures still described locate as not built and the old SMEM figures
@@ -180,6 +180,87 @@ requirements, the plan and the documents but not the RTL.
    * - T9
      - medium
      - With RESERVE 8 the window locate rate rises 6% but the whole-run rate falls 8%, and the ports sit near 0.6 to 0.75 reads a cycle, so the bound on the locate rate is neither DRAM nor LF issue
-     - Not traced in this release. RESERVE kept at 8 by the window figure
-     - test-top-perf-locate
-     - open (known issue)
+     - Traced with the locate probe: every walk slot is busy, kn_occ admitted LF steps about 0.7 a cycle, and the ports' R channels were stalled about 31% of cycles behind the cluster's single fill input, so a DRAM read took about 520 cycles. Fixed by the locate-path change (rows L1 to L10)
+     - make probe-locate, test-top-perf-locate
+     - passes
+
+Review of the locate-path change
+--------------------------------
+
+After the first build missed the locate target, the plan was changed and
+reviewed again by one reviewer (rows L1 to L5). The change as built departs
+from the plan in places, so a reviewer who wrote none of it worked cases
+through the merged design with the requirements, the plan, the documents and
+the RTL (rows L6 to L10), and the rows L1 to L5 were checked against the
+build. The state is that of the last runs before this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 25 25 27 12
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+     - State
+   * - L1
+     - high
+     - With per-port request queues in the cluster, 31 direct walk reads of one line fill one port's queue; the next miss cannot leave its bank, so its hits, its misses for other ports and its fills wait, and at 8 IDs a port the engine hangs
+     - A lookup enters a bank only with a place reserved in its line's port queue (rsv_room of kn_cluster_req), released on a hit or merge, so a bank never stalls on a request queue
+     - test-top-locate-one-port (8 IDs a port, 2 MSHRs, repeat seeds leaning on one port, returns in bursts); test-ocache-small, -mid and -full (one port queue held full); test-creq-full and test-creq-hold; the bank's reservation properties (make formal, ocache-bank)
+     - passes
+   * - L2
+     - high
+     - 110,295 of 136,702 reads were direct and chaining barely acted; 64 MSHRs of 300 cycles carry at most 0.21 reads a cycle, so widening alone adds no sharing
+     - Both walk-miss policies were built and measured on the locate mix: direct reads 0.0919 and 0.0964 positions a cycle (one and two read streams), waiting for an MSHR 0.0903 and 0.0926; direct reads kept. Most direct reads turned out to be search misses, not walk misses
+     - test-top-perf-locate with +ocache_stats (both policies, the cache document gives the figures)
+     - measured; not repeated on the final build (known issue)
+   * - L3
+     - medium
+     - Walks woken by one fill offer LF(r) and LF(r+1) on both lanes in one cycle; one waits, and with no MSHR free both read the line
+     - kn_occ joins two LF steps of one cycle in one bucket into one lookup; the partner's answer crosses to its own lane through a 16-place queue
+     - test-occ-512, test-occ-4 (paired LF steps), test-occ-lf-rate; test-top-locate-meet and -meet-full (seeds with s of 128 or more)
+     - passes
+   * - L4
+     - medium
+     - Balancing on most free walk slots sees stale counts and sends every SMEM to the tie-break cluster while all slots are busy
+     - kn_ret counts outstanding walks per cluster itself (min(s, cap) added at the handoff, one off per finished walk) and picks the fewest, ties round-robin
+     - test-hostret-ret-cl4 and the balancing phases of test-hostret-ret; test-top-locate-walks-full (later work posted while the first burst holds the walks)
+     - passes
+   * - L5
+     - low
+     - The plan said one read per ARID, at most 0.853 reads a cycle at 300 cycles, below what the locate target needs
+     - Plan text brought in line with the build: 256 IDs of two reads each, 512 in flight a port
+     - test-mport-rate
+     - passes
+   * - L6
+     - medium
+     - kn_occ keeps one in-order buffer per bank and the bank refuses its head while that head's port has no room; a lookup for another port of the same bank waited about 200 cycles behind it
+     - kn_occ works out each head's port a stage early and picks only heads whose port has room; a picked lookup that loses its room waits in one parking place per bank. A run of lookups to one port that loses its room under them still fills the parking place and holds the bank's other ports
+     - test-occ-* room phases (other port taken 7 cycles after its request); test-occ-same-port shows the remaining case
+     - partly fixed; test-occ-same-port is a known failure
+   * - L7
+     - high
+     - Every port's R channel had data waiting in every cycle but was stalled 31 to 33% of cycles, because each cluster took one line return a cycle into its cache and its two-entry direct-read buffer filled; a read took about 520 cycles and a walk step about 700
+     - Two line-return inputs into the cache, one per bank (MSHR returns by bank, direct returns by lane), a four-entry direct buffer per lane, and two registered picks in kn_cluster_fill
+     - test-ocache-fill-rate (1.95 returns a cycle); test-top-locate-rready; test-top-perf-locate and make probe-locate
+     - passes
+   * - L8
+     - medium
+     - The locate budget assumed about 3 search reads a position and 320 cycles a step; the mix has 7.08 search steps a position and the window paid 1.26 reads a step, and 2,048 busy slots over 32 steps allow at most 533 cycles a step
+     - Budget restated in step time and return acceptance in the architecture document
+     - make probe-locate (cycles per LF step)
+     - done
+   * - L9
+     - low
+     - make probe-locate no longer built after the walk engine and kn_occ were changed
+     - Probe references brought to the two LF lanes and the two fill inputs
+     - make probe-locate
+     - passes
+   * - L10
+     - low
+     - The documents described neither kn_cluster_req nor kn_cluster_fill, and still gave the old queues, balancing rule and locate figures
+     - Documents brought in line with this release
+     - none (documents)
+     - done

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# The CI run: lint, every test, the elaboration check and the mutants
+# The CI run: lint, every test, the elaboration check, the proofs and the mutants
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root" || exit 1
@@ -42,6 +42,7 @@ else
 fi
 
 check elab make --no-print-directory elab
+check formal make --no-print-directory formal FORMAL_JOBS="$jobs"
 check mutants make --no-print-directory mutants-ci MUTANT_JOBS="$jobs"
 
 echo "=== summary"
