@@ -117,6 +117,12 @@ module kn_ocache_bank_formal #(
 
   // Handshakes
   wire lookup = s_lk_valid && s_lk_ready;
+
+  // The bank holds a taken lookup in its input register, so it reserves for
+  // the line taken last
+  reg [1:0] taken_port_reg;
+
+  always @(posedge clk) if (lookup) taken_port_reg <= `KN_PORT_FOLD(s_lk_line);
   wire fill = s_fill_valid && s_fill_ready;
   wire read = m_req_valid && m_req_ready;
   wire read_direct = read && m_req_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT;
@@ -238,7 +244,7 @@ module kn_ocache_bank_formal #(
       end
 
       // every place is reserved with room, then used or given back once
-      if (rsv_valid) assert (rsv_room[rsv_port] && rsv_port == `KN_PORT_FOLD(s_lk_line));
+      if (rsv_valid) assert (rsv_room[rsv_port] && rsv_port == taken_port_reg);
       for (i = 0; i < 4; i = i + 1) begin
         held_out = (rel_valid && rel_port == i) + (read && read_port == i);
         assert (held_reg[i] >= held_out);

@@ -154,9 +154,14 @@ module kn_ocache_bank_props #(
                    !(target && m_target_slot == direct_slot))
   else $error("kn_ocache_bank_props: direct read for slot %0d not owed", direct_slot);
 
-  // Port places: reserved with room, then used or given back once
+  // Port places: reserved with room, then used or given back once. A lookup
+  // waits in the bank's input register, so it reserves for the line taken last.
+  logic [1:0] taken_port;
+
+  always @(posedge clk) if (lookup) taken_port <= `KN_PORT_FOLD(s_lk_line);
+
   assert property (@(posedge clk) disable iff (!rst_n) rsv_valid |->
-                   rsv_room[rsv_port] && rsv_port == `KN_PORT_FOLD(s_lk_line))
+                   rsv_room[rsv_port] && rsv_port == taken_port)
   else $error("kn_ocache_bank_props: place reserved without room");
 
   for (genvar p = 0; p < 4; p++) begin : g_port
