@@ -178,6 +178,7 @@ module kn_ret_formal #(
   reg  [        COUNT_W-1:0] writes_reg  [0:EPOCHS-1];
   reg  [                3:0] offered_reg [0:EPOCHS-1];
   reg  [     USED_RINGS-1:0] cpl_open_reg;
+  reg  [             EW-1:0] cpl_epoch_reg[0:USED_RINGS-1];
   reg  [        COUNT_W-1:0] cpl_done_reg[0:USED_RINGS-1];
   reg  [                3:0] prod_wait_reg[0:USED_RINGS-1];
 
@@ -256,11 +257,13 @@ module kn_ret_formal #(
       assume (s_sum_epoch[0+:`KN_EPOCH_W] != s_sum_epoch[`KN_EPOCH_W+:`KN_EPOCH_W] ||
               s_sum_read[1:0] != s_sum_read[`KN_READ_IDX_W+:2]);
 
-    // write responses only for writes made
+    // write responses only for writes made, a completion response only for
+    // its ring's record in flight
     if (s_ack_valid) begin
       assume (s_ack_epoch < EPOCHS);
       assume (writes_reg[ack_epoch] != 0 ||
-              (completed_reg[ack_epoch] && cpl_open_reg[ring_of_reg[ack_epoch]]));
+              (completed_reg[ack_epoch] && cpl_open_reg[ring_of_reg[ack_epoch]] &&
+               cpl_epoch_reg[ring_of_reg[ack_epoch]] == ack_epoch));
     end
   end
 
@@ -271,6 +274,9 @@ module kn_ret_formal #(
       setup_reg     <= {EPOCHS{1'b0}};
       completed_reg <= {EPOCHS{1'b0}};
       cpl_open_reg  <= {USED_RINGS{1'b0}};
+      // The response assumption reads these before an epoch is first
+      // allocated, so they start at zero here as well as at allocation
+      for (e = 0; e < EPOCHS; e = e + 1) writes_reg[e] <= {COUNT_W{1'b0}};
       for (e = 0; e < USED_RINGS; e = e + 1) begin
         cpl_done_reg[e]  <= {COUNT_W{1'b0}};
         prod_wait_reg[e] <= 4'd0;
@@ -314,7 +320,10 @@ module kn_ret_formal #(
       for (e = 0; e < USED_RINGS; e = e + 1) begin
         prod_wait_reg[e] <= (cpl_done_reg[e] != cpl_prod[e*`KN_RIDX_W+:COUNT_W]) ?
             prod_wait_reg[e] + 1'b1 : 4'd0;
-        if (wr_fire && wr_completion && wr_ring == e) cpl_open_reg[e] <= 1'b1;
+        if (wr_fire && wr_completion && wr_ring == e) begin
+          cpl_open_reg[e]  <= 1'b1;
+          cpl_epoch_reg[e] <= wr_epoch;
+        end
         if (s_ack_valid && ack_completion && ring_of_reg[ack_epoch] == e) begin
           cpl_open_reg[e] <= 1'b0;
           cpl_done_reg[e] <= cpl_done_reg[e] + 1'b1;
