@@ -271,8 +271,8 @@ module kn_ret_loc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hand))
   else $error("kn_ret_loc_chk: locate work handed to two clusters");
 endmodule
-// Epoch pending sums never go below zero, and a response or a dropped
-// position always finds something pending
+// Epoch pending sums never go below zero, a response or a dropped position
+// always finds something pending, and responses come only for set-up epochs
 module kn_ret_epoch_chk #(
     parameter EPOCHS    = 128,
     parameter PENDING_W = 28
@@ -283,8 +283,14 @@ module kn_ret_epoch_chk #(
     input [          EPOCHS-1:0] hold,
     input [          EPOCHS-1:0] drop,
     input [          EPOCHS-1:0] ack,
+    input [          EPOCHS-1:0] ack_now,
     input [EPOCHS*PENDING_W-1:0] pending
 );
+  // A response before the setup would be counted after the setup loads the
+  // count, and the epoch could complete a read early
+  assert property (@(posedge clk) disable iff (!rst_n) (ack_now & ~open) == '0)
+  else $error("kn_ret_epoch_chk: write response for an epoch not set up");
+
   for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
     wire [PENDING_W-1:0] count = pending[e*PENDING_W+:PENDING_W];
     assert property (@(posedge clk) disable iff (!rst_n) open[e] |-> !count[PENDING_W-1])
@@ -399,5 +405,6 @@ bind kn_ret_epoch kn_ret_epoch_chk #(
     .hold   (setup_hot),
     .drop   (drop_hot_reg),
     .ack    (data_ack_hot_reg),
+    .ack_now(data_ack_hot),
     .pending(pending)
 );

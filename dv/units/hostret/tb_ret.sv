@@ -2190,6 +2190,41 @@ module tb_ret;
     check_area(batch);
   endtask
 
+  // Four epochs set up in consecutive cycles with 1, 0, 0 and 2 reads, the
+  // empty ones as faulted descriptors. Only the last batch gets its
+  // summaries at first, so ring 0 completes both of its batches and ring 1
+  // must wait for the summary of its first one.
+  task automatic phase_setup_run;
+    int first, empty[2], last;
+    int done[2];
+    logic [6:0] epoch;
+    $display("phase: epochs set up in consecutive cycles");
+    for (int q = 0; q < 2; q++) done[q] = completions[q];
+    allocate(1, first, 1, `KN_JOB_COUNT);
+    allocate(0, empty[0], 0, `KN_JOB_COUNT);
+    allocate(1, last, 2, `KN_JOB_COUNT);
+    allocate(0, empty[1], 0, `KN_JOB_COUNT);
+    setup(first);
+    setup(empty[0], `KN_ST_DESC_FAULT);
+    setup(empty[1], `KN_ST_DESC_FAULT);
+    setup(last);
+    epoch = batches[first].epoch;
+
+    post_summary(last, 1, `KN_ST_OK);
+    post_summary(last, 0, `KN_ST_OK);
+    wait_until_quiet(20000, 1);
+    check("ring 0 completions of the empty batches", completions[0] - done[0], 2);
+    check("ring 1 completions before the first summary", completions[1] - done[1], 0);
+    check("ring 1 open before the first summary", ring_open[1], 1'b1);
+    check("first batch settled before its summary", dut.epochs.settled[epoch], 1'b0);
+
+    post_summary(first, 0, `KN_ST_OK);
+    wait_until_quiet();
+    check("ring 1 completions", completions[1] - done[1], 2);
+    check_area(first);
+    check_area(last);
+  endtask
+
   initial begin
     for (int q = 0; q < 16; q++) begin
       cfg_cpl_base[q] = 64'h0000_0010_0000_0000 + 64'h1_0000 * q + 64'h20;
@@ -2226,6 +2261,7 @@ module tb_ret;
     phase_record_with_position();
     phase_balance();
     phase_locate_hold();
+    phase_setup_run();
 
     check("busy at the end", busy, 1'b0);
     check("open rings at the end", ring_open, 16'h0);
