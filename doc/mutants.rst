@@ -144,6 +144,14 @@ unit with its second request path, which moved the faulted line but not the
 partial-buffer join it reads, and passes (1,057 s); M005's passes too
 (104 s).
 
+With the two-wide locate path, the lines of M032 and M033 (the cache's single
+line-return input and its direct-read count) and of M041 (the result writer's
+epoch allocation block) are gone, so those rows left the table. The lines of
+M010, M031 and M045 moved with their text into ``kn_ret_epoch.v``,
+``kn_ocache_chain.v`` and a second copy in ``kn_occ.v``, and their rows name
+the new place; the other moved rows follow their text, as the script does.
+No row was drawn in their place, because the table still holds 37 rows.
+
 Waivers
 -------
 

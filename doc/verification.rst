@@ -836,21 +836,22 @@ kn_loc_walk has been taken.
 Status
 ------
 
-The performance runs were taken on the final RTL of this release:
+The SMEM and locate runs were taken on the final RTL of this release, the
+count and 200 kb runs on the RTL before the locate-path change:
 
 ======================== =============================================== ========
 Run                      Measured                                        Target
 ======================== =============================================== ========
-test-top-perf-smem       0.855 to 0.879 bucket reads per cycle per port  0.75
-test-top-perf-smem       3.17 extension steps per cycle                  1.5
+test-top-perf-smem       0.935 to 0.957 bucket reads per cycle per port  0.75
+test-top-perf-smem       3.47 extension steps per cycle                  1.5
 test-top-perf-count      0.871 to 0.883 bucket reads per cycle per port, (none)
                          3.35 extension steps per cycle
 test-top-perf-smem-200k  0.551 to 0.565 bucket reads per cycle per port  0.75
-test-top-perf-locate     0.092 located positions per cycle               0.12
+test-top-perf-locate     0.1189 located positions per cycle              0.12
 ======================== =============================================== ========
 
 The runs with port 0's ARREADY held low on 10% of cycles (design review T7)
-were taken on the same RTL. Port 0's ARREADY was low on 10.1% of the window's
+were taken on the RTL before the locate-path change and were not repeated. Port 0's ARREADY was low on 10.1% of the window's
 cycles in both.
 
 ========================== ============================================= ========

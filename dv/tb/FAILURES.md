@@ -14,11 +14,14 @@ from the reference model or from the rule quoted. Rerun a case with
   cap 100, s = 5, posted on all 16 rings. The rate is taken from counter 7
   over 50,000 cycles that start 100,000 cycles after the doorbells.
 - Expected: at least 0.12 located positions per cycle.
-- Seen: 0.092 positions per cycle, 29.7 DRAM reads a position, cache hit
-  rate 0.073, 110,295 direct reads of 136,702 DRAM reads in the window, and
-  0.65 to 0.67 bucket reads per cycle per port. Every record matches the
-  model and the text. Over the whole run the rate is 0.055, because the
-  longest search of the mix takes 34,451 dependent steps.
+- Seen: 0.1189 positions per cycle, 24.5 DRAM reads a position, cache hit
+  rate 0.086, 117,596 direct reads of 146,068 DRAM reads in the window, and
+  0.72 to 0.74 DRAM reads per cycle per port. Every record matches the model
+  and the text. The release before the locate-path change gave 0.092 and
+  29.7 reads a position. The same mix on the build before kn_occ's port-room
+  pick gave 0.1212, so the figure moves by about 2% with small changes of
+  the lookup path. The architecture document, "Budgets", traces where a walk
+  step waits.
 
 ## Closed
 
