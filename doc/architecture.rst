@@ -974,6 +974,12 @@ or a walker that answers two targets a cycle, would be the next step on
 this path. Beside it, ``kn_occ`` refuses LF steps in 45% to 60% of cycles,
 so its admission rate is the other limit.
 
+The released design also has ``kn_occ``'s port-room pick (see "Occurrence
+unit"), which adds a register stage to each lookup. On it the same run gives
+0.1189 positions a cycle, 24.5 DRAM reads a position and 0.72 to 0.74 DRAM
+reads a cycle per port, so a walk step takes about 540 cycles, just above
+the 533 that the 0.12 target allows.
+
 Library
 -------
 
