@@ -392,7 +392,8 @@ i   Counter            Event counted
                        step whatever its number of bucket reads; 12-mer
                        lookups and LF steps are not counted
 3   Bucket lookups     A bucket lookup in a cluster's cache, for an extension
-                       step (one or two) or an LF step (one)
+                       step (one or two) or an LF step (one; two LF steps of
+                       one bucket taken in one cycle make one lookup)
 4   Cache hits         A bucket lookup that found its line in the cache
 5   DRAM reads         An AR handshake on any of the four DRAM ports
 6   Direct reads       A bucket read sent without an MSHR (none free that the

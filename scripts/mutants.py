@@ -299,7 +299,7 @@ def copy_tree(folder):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
-    for name in ["rtl", "dv", "tools", "scripts", "syn", "Makefile"]:
+    for name in ["rtl", "dv", "tools", "scripts", "syn", "flow", "Makefile"]:
         source = ROOT / name
         if source.is_dir():
             shutil.copytree(source, folder / name, symlinks=True)

@@ -41,6 +41,7 @@
   longint exp_summaries;
   longint exp_steps;
   longint exp_lookups;
+  longint exp_walk_lookups;
   longint exp_kmer_reads;
   longint exp_sample_reads;
   longint exp_positions;
@@ -484,6 +485,7 @@
             int sample_reads;
             walk_trace(k + p * stride, walk_lookups, sample_reads);
             exp_lookups += walk_lookups;
+            exp_walk_lookups += walk_lookups;
             exp_sample_reads += sample_reads;
           end
           j += 1 + positions;
@@ -577,9 +579,10 @@
     if (values[2] != exp_steps)
       fail($sformatf("%s: counter 2 (extension steps) %0d, the searches take %0d", phase,
                      values[2], exp_steps));
-    if (values[3] != exp_lookups)
-      fail($sformatf("%s: counter 3 (bucket lookups) %0d, the steps and walks make %0d", phase,
-                     values[3], exp_lookups));
+    // Two LF steps of one bucket taken in one cycle make one lookup
+    if (values[3] > exp_lookups || values[3] < exp_lookups - exp_walk_lookups / 2)
+      fail($sformatf("%s: counter 3 (bucket lookups) %0d, the steps and walks make %0d (%0d of them LF steps)",
+                     phase, values[3], exp_lookups, exp_walk_lookups));
     if (values[4] > values[3])
       fail($sformatf("%s: counter 4 (hits) %0d above counter 3 (lookups) %0d", phase, values[4],
                      values[3]));
@@ -627,6 +630,7 @@
     exp_summaries = 0;
     exp_steps = 0;
     exp_lookups = 0;
+    exp_walk_lookups = 0;
     exp_kmer_reads = 0;
     exp_sample_reads = 0;
     exp_positions = 0;

@@ -264,12 +264,17 @@ module kn_occ_chk #(
         m_lk_line[bank*`KN_LINE_W] == bank)
     else $error("kn_occ_chk: lookup on bank %0d for a line of the other bank", bank);
 
-    // The unit picks a lookup only for a port with room, and that room stays
-    // until the lookup enters, so a bank never refuses it for its port
+    // The unit picks a lookup only for a port with room. An offer then holds
+    // until taken, and the bank's input register may keep it until its port
+    // has room again, so only the first cycle of an offer is checked.
     wire [`KN_LINE_W-1:0] line = m_lk_line[bank*`KN_LINE_W+:`KN_LINE_W];
     wire [1:0] port = `KN_PORT_FOLD(line);
+    logic offer_held;
 
-    assert property (@(posedge clk) disable iff (!rst_n) m_lk_valid[bank] |-> rsv_room[port])
+    always @(posedge clk) offer_held <= rst_n && m_lk_valid[bank] && !m_lk_ready[bank];
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_lk_valid[bank] && !offer_held |->
+        rsv_room[port])
     else $error("kn_occ_chk: lookup on bank %0d offered for a port with no room", bank);
 
     assert property (@(posedge clk) disable iff (!rst_n) taken |-> open[slot_key(slot)])
