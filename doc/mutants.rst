@@ -151,6 +151,12 @@ M010, M031 and M045 moved with their text into ``kn_ret_epoch.v``,
 ``kn_ocache_chain.v`` and a second copy in ``kn_occ.v``, and their rows name
 the new place; the other moved rows follow their text, as the script does.
 No row was drawn in their place, because the table still holds 37 rows.
+The mutant run of this release kills 32 rows; the survivors are M003, M005,
+M018, M026 and M030, as before. kn_occ's lane file changed with the two LF
+lanes, so M003's earlier proof no longer covers the RTL as released, and
+its proof was started again (``make mutant-proofs PROOF=M003``) but had not
+finished when this release landed; until it passes, M003 counts as an
+unsettled survivor.
 
 Waivers
 -------
