@@ -7,14 +7,14 @@
 # its name must not tie the two apart either.
 
 [gold]
-read_verilog -I gold/rtl gold/rtl/lib/kn_fifo.v gold/rtl/lib/kn_rr_arb.v gold/rtl/lib/kn_ram_1r1w.v gold/rtl/kn_occ_lane.v gold/rtl/kn_occ.v
+read_verilog -I gold/rtl gold/rtl/lib/kn_fifo.v gold/rtl/lib/kn_rr_arb.v gold/rtl/lib/kn_skid.v gold/rtl/lib/kn_ram_1rw.v gold/rtl/lib/kn_ram_1rw_tile.v gold/rtl/lib/kn_ram_1r1w.v gold/rtl/lib/kn_ram_1r1w_tile.v gold/rtl/kn_occ_update.v gold/rtl/kn_occ_lane.v gold/rtl/kn_occ_step.v gold/rtl/kn_occ_lf.v gold/rtl/kn_occ.v
 prep -top kn_occ
 flatten
 memory_map
 opt_clean
 
 [gate]
-read_verilog -I gate/rtl gate/rtl/lib/kn_fifo.v gate/rtl/lib/kn_rr_arb.v gate/rtl/lib/kn_ram_1r1w.v gate/rtl/kn_occ_lane.v gate/rtl/kn_occ.v
+read_verilog -I gate/rtl gate/rtl/lib/kn_fifo.v gate/rtl/lib/kn_rr_arb.v gate/rtl/lib/kn_skid.v gate/rtl/lib/kn_ram_1rw.v gate/rtl/lib/kn_ram_1rw_tile.v gate/rtl/lib/kn_ram_1r1w.v gate/rtl/lib/kn_ram_1r1w_tile.v gate/rtl/kn_occ_update.v gate/rtl/kn_occ_lane.v gate/rtl/kn_occ_step.v gate/rtl/kn_occ_lf.v gate/rtl/kn_occ.v
 prep -top kn_occ
 flatten
 memory_map
