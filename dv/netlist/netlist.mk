@@ -2,9 +2,12 @@
 #
 # make netlist synthesizes kn_top at the sizes below, then runs the count job
 # of dv/tests/cases/netlist_count.vh in the simulator and in Icarus Verilog.
-# make netlist-case rewrites that file from the reference model.
+# test-netlist-count-rtl runs the same job on the RTL at the same sizes.
+# make netlist-case rewrites the job from the reference model.
 
-NETLIST_PARAMETERS := CONTEXTS=4 PORT_IDS=8 MSHRS=2 EPOCHS=8 WALKS=4
+# Every parameter of kn_top is listed, because the RTL run defines each one
+NETLIST_PARAMETERS := CLUSTERS=1 CONTEXTS=4 LIST_DEPTH=16 LINES=64 MSHRS=2 PORT_IDS=8 \
+  WALKS=4 EPOCHS=8 CONTIGS=256
 NETLIST_BUILD := $(BUILD)/netlist
 NETLIST := $(NETLIST_BUILD)/synth/netlist.v
 NETLIST_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
@@ -14,7 +17,8 @@ NETLIST_SOURCES := $(NETLIST_CELLS) $(addprefix $(ROOT)/rtl/lib/macros/,$(shell 
 NETLIST_INCLUDES := $(ROOT)/rtl $(ROOT)/dv/tests/cases
 NETLIST_ICARUS_TIMEOUT ?= 3000
 
-.PHONY: netlist netlist-synth netlist-case test-netlist-count test-netlist-count-icarus
+.PHONY: netlist netlist-synth netlist-case test-netlist-count test-netlist-count-icarus \
+  test-netlist-count-rtl
 
 netlist: netlist-synth
 	@$(MAKE) --no-print-directory test-netlist-count test-netlist-count-icarus
@@ -32,6 +36,12 @@ test-netlist-count-icarus:
 	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(NETLIST_ICARUS_TIMEOUT) -- sh -c '$(NETLIST_ICARUS_BUILD) \
 	  $(addprefix -I,$(NETLIST_INCLUDES)) -s tb_netlist -o tb_netlist.vvp $(NETLIST_SOURCES) && \
 	  $(NETLIST_ICARUS_RUN) tb_netlist.vvp'
+
+test-netlist-count-rtl:
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(SIM_RUN) $(SIM_FLAGS) \
+	  $(call SIM_DEFINE,TB_RTL) $(foreach parameter,$(NETLIST_PARAMETERS),$(call SIM_DEFINE,NETLIST_$(parameter))) \
+	  $(addprefix +incdir+,$(NETLIST_INCLUDES)) $(call SIM_FILELIST,$(ROOT)/rtl/kn_top.f) \
+	  $(ROOT)/dv/netlist/tb_netlist.v $(call SIM_TOP,tb_netlist)
 
 netlist-case:
 	@mkdir -p $(NETLIST_BUILD)

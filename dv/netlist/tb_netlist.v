@@ -102,12 +102,17 @@ module tb_netlist;
 
   // Design under test
 `ifdef TB_RTL
+  // The make rule defines these from the netlist's own parameter list
   kn_top #(
-      .CONTEXTS(4),
-      .PORT_IDS(8),
-      .MSHRS   (2),
-      .EPOCHS  (8),
-      .WALKS   (4)
+      .CLUSTERS  (`NETLIST_CLUSTERS),
+      .CONTEXTS  (`NETLIST_CONTEXTS),
+      .LIST_DEPTH(`NETLIST_LIST_DEPTH),
+      .LINES     (`NETLIST_LINES),
+      .MSHRS     (`NETLIST_MSHRS),
+      .PORT_IDS  (`NETLIST_PORT_IDS),
+      .WALKS     (`NETLIST_WALKS),
+      .EPOCHS    (`NETLIST_EPOCHS),
+      .CONTIGS   (`NETLIST_CONTIGS)
   ) dut (
 `else
   kn_top dut (
