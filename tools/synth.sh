@@ -44,6 +44,30 @@ awk '/^KN-REPORT paths/ { on = 1; next } /^KN-REPORT cells/ { on = 0 } on' "$log
 awk '/^KN-REPORT estimate/ { on = 1; next } /^KN-REPORT area/ { on = 0 } on' "$log" \
   > "$output/estimate.txt"
 awk '/^KN-REPORT cells/ { on = 1; next } /^KN-REPORT end/ { on = 0 } on' "$log" > "$output/cells.txt"
+
+# With SYNTH_KEEP, one line per kept module: name, instances, cells of one,
+# cells of all, and the top's own cells last
+if [ -n "${SYNTH_KEEP:-}" ]; then
+  awk -v top="$top" '
+    /^=== design hierarchy ===/ { module = ""; next }
+    /^=== .* ===$/ { module = $2; listing = 0; next }
+    module != "" && / cells$/ && !(module in cells) { cells[module] = $1; order[++count] = module }
+    module == top && /- submodules$/ { listing = 1; next }
+    module == top && listing && NF == 3 && $2 == "-" { instances[$3] = $1 }
+    END {
+      for (i = 1; i <= count; i++) {
+        name = order[i]
+        if (name == top) continue
+        if (!(name in instances)) { print "no instance count for " name > "/dev/stderr"; exit 1 }
+        print name, instances[name], cells[name], instances[name] * cells[name]
+        total += instances[name] * cells[name]
+      }
+      if (!(top in cells) || count < 2) { print "no cells by module" > "/dev/stderr"; exit 1 }
+      print top, 1, cells[top], cells[top]
+      print "total", "-", "-", total + cells[top]
+    }' "$output/cells.txt" > "$output/units.txt" ||
+    { echo "synth $top: could not count cells by module"; exit 1; }
+fi
 cat "$output/report.txt"
 # The gate is the layout estimate (FLOW-040), which times wires and the
 # buffers layout adds. The ideal-clock netlist report times wires by fan-out

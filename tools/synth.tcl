@@ -63,6 +63,11 @@ set options [list -top $top]
 foreach include $includes { lappend options -include $include }
 foreach define $defines { lappend options -define $define }
 foreach parameter $parameters { lappend options -parameter $parameter }
+
+# SYNTH_KEEP names modules that keep their borders, for a count of cells by unit
+if {[info exists env(SYNTH_KEEP)] && $env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
+}
 read_rtl {*}$options {*}$sources
 
 set_reset_inputs rst_n
