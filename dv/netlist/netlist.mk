@@ -17,16 +17,25 @@ NETLIST_SOURCES := $(NETLIST_CELLS) $(addprefix $(ROOT)/rtl/lib/macros/,$(shell 
 NETLIST_INCLUDES := $(ROOT)/rtl $(ROOT)/dv/tests/cases
 NETLIST_ICARUS_TIMEOUT ?= 3000
 
-.PHONY: netlist netlist-synth netlist-case test-netlist-count test-netlist-count-icarus \
+# Units counted apart by netlist-units; kn_cluster's own logic falls to kn_top
+NETLIST_UNITS := kn_host kn_dma kn_rdec kn_ret kn_loc_contig kn_err kn_count_sum kn_mport \
+  kn_ctx kn_occ kn_ocache kn_cluster_fill kn_cluster_req kn_kmer kn_loc_walk
+
+.PHONY: netlist netlist-synth netlist-units netlist-case test-netlist-count test-netlist-count-icarus \
   test-netlist-count-rtl
 
 netlist: netlist-synth
-	@$(MAKE) --no-print-directory test-netlist-count test-netlist-count-icarus
-	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test test-netlist-count test-netlist-count-icarus
+	@$(MAKE) --no-print-directory test-netlist-count-rtl test-netlist-count test-netlist-count-icarus
+	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test test-netlist-count-rtl test-netlist-count \
+	  test-netlist-count-icarus
 
 netlist-synth:
 	@SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_RUN) kn_top $(NETLIST_BUILD)/synth $(NETLIST_PARAMETERS) || \
 	  test -s $(NETLIST)
+
+netlist-units:
+	@SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(NETLIST_UNITS)" $(SYNTH_RUN) kn_top \
+	  $(NETLIST_BUILD)/units $(NETLIST_PARAMETERS) && column -t $(NETLIST_BUILD)/units/units.txt
 
 test-netlist-count:
 	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(NETLIST_SIM) \

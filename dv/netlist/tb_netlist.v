@@ -245,6 +245,10 @@ module tb_netlist;
     end
 
   // Register bus master
+  // The tasks wait for bus_sampled, not sample, so that they never read the
+  // handshake flags before this block has set them. Simulators order the two
+  // wake-ups differently, which cost one cycle per access in one of them.
+  event bus_sampled;
   reg aw_fire, w_fire, b_fire, ar_fire, r_fire;
   always @(sample) begin
     aw_fire = s_axil_awvalid && s_axil_awready === 1'b1;
@@ -252,6 +256,7 @@ module tb_netlist;
     b_fire = s_axil_bready && s_axil_bvalid === 1'b1;
     ar_fire = s_axil_arvalid && s_axil_arready === 1'b1;
     r_fire = s_axil_rready && s_axil_rvalid === 1'b1;
+    ->bus_sampled;
   end
 
   task axil_write;
@@ -270,8 +275,8 @@ module tb_netlist;
         if (w_fire) s_axil_wvalid = 1'b0;
       end
       s_axil_bready = 1'b1;
-      @(sample);
-      while (!b_fire) @(sample);
+      @(bus_sampled);
+      while (!b_fire) @(bus_sampled);
       response = s_axil_bresp;
       @(negedge clk);
       s_axil_bready = 1'b0;
@@ -294,8 +299,8 @@ module tb_netlist;
         if (ar_fire) s_axil_arvalid = 1'b0;
       end
       s_axil_rready = 1'b1;
-      @(sample);
-      while (!r_fire) @(sample);
+      @(bus_sampled);
+      while (!r_fire) @(bus_sampled);
       data = s_axil_rdata;
       if (s_axil_rresp !== 2'b00) fail("register read refused");
       @(negedge clk);
