@@ -33,9 +33,12 @@ netlist-synth:
 	@SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_RUN) kn_top $(NETLIST_BUILD)/synth $(NETLIST_PARAMETERS) || \
 	  test -s $(NETLIST)
 
+# The count stands even where the kept borders cost the clock a few picoseconds
 netlist-units:
+	@rm -f $(NETLIST_BUILD)/units/units.txt
 	@SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP="$(NETLIST_UNITS)" $(SYNTH_RUN) kn_top \
-	  $(NETLIST_BUILD)/units $(NETLIST_PARAMETERS) && column -t $(NETLIST_BUILD)/units/units.txt
+	  $(NETLIST_BUILD)/units $(NETLIST_PARAMETERS) || test -s $(NETLIST_BUILD)/units/units.txt
+	@column -t $(NETLIST_BUILD)/units/units.txt
 
 test-netlist-count:
 	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(NETLIST_SIM) \
