@@ -148,19 +148,67 @@ These were not laid out in this round:
 - kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k), kn_ret (205k) and
   kn_cluster (305k). Their RTL was being changed while these layouts ran.
   Each needs a reduced size or its sub-units, as above.
-- kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
-  is laid out only unit by unit. The logic of ``kn_top.v`` itself, between
-  the units, is not laid out.
+- kn_top (1.7M cells) is laid out only unit by unit. The logic of
+  ``kn_top.v`` itself, between the units, is not laid out. A layout of the
+  whole top was not tried, because at the smallest sizes its parameters give
+  (those of the netlist tests below) it still has 472,737 cells, more than
+  ten times the size up to which a unit is laid out whole. Three of its units
+  (kn_ocache, kn_ret and kn_ctx) pass that size on their own there.
 
 Netlist tests
 -------------
 
-``make netlist`` synthesizes kn_top at the sizes of the small top-level tests
-(``CONTEXTS=4``, ``PORT_IDS=8``, ``MSHRS=2``, ``EPOCHS=8``, ``WALKS=4``) and
-runs one count job on its netlist with the platform's cell models and our
-simulation models of the RAM macros. The netlist has 1,146,127 cells, most of
-them in the parts whose sizes stay at full scale (caches, contig table and
-result paths).
+``make netlist`` synthesizes kn_top at a reduced size and runs one count job
+on its netlist, with the platform's cell models and our simulation models of
+the RAM macros. The sizes are set by kn_top's own parameters:
+
+==============  =========  ============
+Parameter       Full size  Netlist test
+==============  =========  ============
+``CLUSTERS``            4             1
+``CONTEXTS``          512             4
+``LIST_DEPTH``         64            16
+``LINES``           1,024            64
+``MSHRS``              64             2
+``PORT_IDS``          256             8
+``WALKS``             512             4
+``EPOCHS``            128             8
+``CONTIGS``        16,384           256
+==============  =========  ============
+
+At these sizes the netlist has 472,737 cells, 142,306 of them registers
+(``make netlist-synth``). At the sizes of the small top-level tests, with
+four clusters and the full cache, list and contig sizes, it had 1,146,127.
+Most of the cut comes from the single cluster. Much of what remains is set
+by the design rather than by a parameter, such as the 512-bit line buffers
+and pipeline registers of the cache, the fill path and the occurrence unit.
+``make netlist-units`` synthesizes the same netlist with each unit kept as a
+module of its own and counts its cells (all instances together):
+
+=====================  =========  =======
+Unit                   Instances    Cells
+=====================  =========  =======
+kn_ocache                      1   82,085
+kn_ret                         1   63,745
+kn_ctx                         1   47,935
+kn_mport                       4   47,508
+kn_occ                         1   45,705
+kn_cluster_fill                1   44,972
+kn_rdec                        1   43,841
+kn_loc_contig                  1   38,850
+kn_host                        1   25,448
+kn_loc_walk                    1   24,020
+kn_dma                         1   23,563
+kn_cluster_req                 1    8,477
+kn_top and kn_cluster          1    4,321
+kn_kmer                        1    2,506
+kn_err                         1    1,421
+kn_count_sum                   1      186
+Total                             504,583
+=====================  =========  =======
+
+The total is about 7 % above the flattened netlist, because no logic is
+shared or moved across the kept borders.
 
 The testbench (``dv/netlist/tb_netlist.v``) is plain Verilog, so that the
 same test runs in the simulator (``test-netlist-count``) and in Icarus
@@ -171,7 +219,10 @@ The index, the reads and the expected results are written into
 reference model (``make netlist-case``). The job has eight reads on a genome
 of 2,000 bases: forward and reverse-complement matches, a read of exactly 12
 bases and one of 7, a read with an N, a lowercase read and a random read that
-does not occur.
+does not occur. A count job's results do not depend on the sizes above, so
+the case did not change with them. ``test-netlist-count-rtl`` runs the same
+job on the RTL at the same sizes, which the make rule passes to the
+testbench as defines.
 
 The netlist starts from X and is held in reset for eight cycles. From the
 end of reset on, every control output (every VALID and READY, and ``irq``)
@@ -179,20 +230,24 @@ must be known at every clock edge. The test then checks the ID register, the
 completion interrupt, ``CPL_PROD``, the completion record and all eight
 summary entries against the model.
 
-===============================  ==============================================
-Test                             Result
-===============================  ==============================================
-``test-netlist-count``           Passed in 51 s. No control output was unknown
-                                 after reset, and the completion interrupt
-                                 came at cycle 2,648, as in the RTL.
-``test-netlist-count-icarus``    Did not finish within its limit of 50
-                                 minutes, of which compiling the netlist took
-                                 7. A run of the same build without the
-                                 limit passed after 58 minutes (completion
-                                 at cycle 2,610). Both were on the netlist
-                                 from before the RAM wrapper change.
-===============================  ==============================================
+Both simulators run the netlist without specify paths and timing checks.
+Icarus Verilog needs about 6.5 GB of memory to compile the netlist.
 
-Neither test is part of ``make test``, because the synthesis of the netlist
-alone takes over three minutes. ``test-netlist-count-icarus`` is listed as a
-known failure.
+=============================  ================================================
+Test                           Result
+=============================  ================================================
+``test-netlist-count-rtl``     Passed in 5 s, with the completion interrupt
+                               at cycle 2,413.
+``test-netlist-count``         Passed in 36 s. No control output was unknown
+                               after reset, and the completion interrupt came
+                               at cycle 2,413, as in the RTL.
+``test-netlist-count-icarus``  Passed in 1,378 s, of which compiling took
+                               about 2.5 minutes, with the completion
+                               interrupt at cycle 2,413. The machine was
+                               shared with other jobs, and the run took about
+                               18 minutes of processor time.
+=============================  ================================================
+
+The figures are from one run of ``make netlist``, which took 28 minutes in
+all. None of these tests is part of ``make test``, because the synthesis of
+the netlist alone takes over two minutes.
