@@ -117,6 +117,7 @@ kn_rdec_send       Sub-unit of kn_rdec         13,606     635     791     35    
 kn_rdec_fetch      Sub-unit of kn_rdec         25,167     374     679     56     33    0
 kn_loc_contig      CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
 kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
+kn_ocache_bank     LINES=512, of kn_ocache     38,769     451     658     63     18    0
 =================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
@@ -125,6 +126,16 @@ leaves out the roughly 1,300 cells of ``kn_rdec.v`` that join them.
 kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
+
+kn_ocache (98,875 cells) is laid out as its bank, which contains the MSHRs
+and the target chains. A bank has 40,090 cells at full size, so it runs at
+512 lines, where its tag and data arrays are still macros. Only bank 0 is
+laid out, because bank 1 differs from it only in a constant bit of each line
+and MSHR number it sends. This leaves out the roughly 18,700 cells of
+``kn_ocache.v`` around the banks, mostly the two direct buffers and the lane
+switch with its 512-bit response registers. The cell counts at full size are
+from ``make synth UNIT=kn_ocache`` and ``make synth UNIT=kn_ocache_bank``,
+and the glue is the difference.
 
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
@@ -145,8 +156,8 @@ Not laid out
 
 These were not laid out in this round:
 
-- kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k), kn_ret (205k) and
-  kn_cluster (305k). Their RTL was being changed while these layouts ran.
+- kn_occ (47k cells), kn_loc_walk (56k), kn_ret (205k) and kn_cluster
+  (305k). Their RTL was being changed while these layouts ran.
   Each needs a reduced size or its sub-units, as above.
 - kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
   is laid out only unit by unit. The logic of ``kn_top.v`` itself, between

@@ -31,3 +31,9 @@ PNR_UTILIZATION_kn_mport := 30
 PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec_check := 1.4
+
+# kn_ocache (99k cells) goes as its bank, which holds the MSHRs and the target
+# chains. At full size the bank is just over 40k cells, so it runs at half the
+# lines, which keeps the tag and data macros.
+PNR_UNITS += kn_ocache_bank
+PNR_PARAMETERS_kn_ocache_bank := LINES=512
