@@ -137,6 +137,34 @@ switch with its 512-bit response registers. The cell counts at full size are
 from ``make synth UNIT=kn_ocache`` and ``make synth UNIT=kn_ocache_bank``,
 and the glue is the difference.
 
+kn_cluster is laid out whole at a reduced size:
+
+==========  ======================  =======  ======  ======  =====  =====  ===
+Unit        Size                    Cells    Setup   Setup   Hold   Hold   DRC
+                                             WC      BC      WC     BC
+==========  ======================  =======  ======  ======  =====  =====  ===
+kn_cluster  CONTEXTS=16 LINES=64    273,300      72     825     34     14    0
+            LIST_DEPTH=16 MSHRS=8
+            WALKS=16
+==========  ======================  =======  ======  ======  =====  =====  ===
+
+At this size it still has 273,300 cells, 78,431 of them registers. By the
+register names of the netlist, those sit in the cache (23,565), the
+occurrence unit (16,017), the walk engine (14,296), the fill path (12,070)
+and the contexts (9,792). Much of it is 512-bit line storage, such as the
+fill queues and the cache's fill buffers, hit queues and direct buffers,
+which does not shrink with these parameters. The walk count cannot exceed
+the context count, so 16 contexts also means 16 walks.
+
+After the clock tree, 12,165 endpoints missed hold, by up to 474 ps on a
+register loaded straight from an input port (``cfg_text_len``), and the flow
+inserted about 65,600 hold buffers in all to repair them. The detailed router
+peaked at about 5 GB. The first run was stopped in placement when the shared
+machine ran low on memory and was started again. The second was killed twice
+in the detailed routing step for the same reason and was then resumed from
+its global route with the same settings, so the figures above come from one
+placement and one global route.
+
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
 
@@ -156,9 +184,9 @@ Not laid out
 
 These were not laid out in this round:
 
-- kn_occ (47k cells), kn_loc_walk (56k), kn_ret (205k) and kn_cluster
-  (305k). Their RTL was being changed while these layouts ran.
-  Each needs a reduced size or its sub-units, as above.
+- kn_occ (47k cells), kn_loc_walk (56k) and kn_ret (205k). Their RTL was
+  being changed while these layouts ran. Each needs a reduced size or its
+  sub-units, as above.
 - kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
   is laid out only unit by unit. The logic of ``kn_top.v`` itself, between
   the units, is not laid out.

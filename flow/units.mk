@@ -37,3 +37,9 @@ PNR_UTILIZATION_kn_rdec_check := 1.4
 # lines, which keeps the tag and data macros.
 PNR_UNITS += kn_ocache_bank
 PNR_PARAMETERS_kn_ocache_bank := LINES=512
+
+# kn_cluster (over 300k cells) at 16 contexts and 64 lines, where it still has
+# 273k, because its 512-bit line buffers do not shrink with these sizes.
+# WALKS may not exceed CONTEXTS.
+PNR_UNITS += kn_cluster
+PNR_PARAMETERS_kn_cluster := CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16
