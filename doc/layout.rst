@@ -136,6 +136,10 @@ and MSHR number it sends. This leaves out the roughly 18,700 cells of
 switch with its 512-bit response registers. The cell counts at full size are
 from ``make synth UNIT=kn_ocache`` and ``make synth UNIT=kn_ocache_bank``,
 and the glue is the difference.
+A run of the bank at full size (``make pnr UNIT=kn_ocache_bank
+PNR_PARAMETERS_kn_ocache_bank=``) passed as well, with a setup slack of
+450 ps at WC and 654 ps at BC, a hold slack of 63 ps at WC and 19 ps at BC,
+no DRC violation and the routed netlist proved equal to the RTL.
 
 kn_cluster is laid out whole at a reduced size:
 
