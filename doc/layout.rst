@@ -117,6 +117,7 @@ kn_rdec_send       Sub-unit of kn_rdec         13,606     635     791     35    
 kn_rdec_fetch      Sub-unit of kn_rdec         25,167     374     679     56     33    0
 kn_loc_contig      CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
 kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
+kn_ocache_bank     LINES=512, of kn_ocache     38,769     451     658     63     18    0
 =================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
@@ -125,6 +126,48 @@ leaves out the roughly 1,300 cells of ``kn_rdec.v`` that join them.
 kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
+
+kn_ocache (98,875 cells) is laid out as its bank, which contains the MSHRs
+and the target chains. A bank has 40,090 cells at full size, so it runs at
+512 lines, where its tag and data arrays are still macros. Only bank 0 is
+laid out, because bank 1 differs from it only in a constant bit of each line
+and MSHR number it sends. This leaves out the roughly 18,700 cells of
+``kn_ocache.v`` around the banks, mostly the two direct buffers and the lane
+switch with its 512-bit response registers. The cell counts at full size are
+from ``make synth UNIT=kn_ocache`` and ``make synth UNIT=kn_ocache_bank``,
+and the glue is the difference.
+A run of the bank at full size (``make pnr UNIT=kn_ocache_bank
+PNR_PARAMETERS_kn_ocache_bank=``) passed as well, with a setup slack of
+450 ps at WC and 654 ps at BC, a hold slack of 63 ps at WC and 19 ps at BC,
+no DRC violation and the routed netlist proved equal to the RTL.
+
+kn_cluster is laid out whole at a reduced size:
+
+==========  ======================  =======  ======  ======  =====  =====  ===
+Unit        Size                    Cells    Setup   Setup   Hold   Hold   DRC
+                                             WC      BC      WC     BC
+==========  ======================  =======  ======  ======  =====  =====  ===
+kn_cluster  CONTEXTS=16 LINES=64    273,300      72     825     34     14    0
+            LIST_DEPTH=16 MSHRS=8
+            WALKS=16
+==========  ======================  =======  ======  ======  =====  =====  ===
+
+At this size it still has 273,300 cells, 78,431 of them registers. By the
+register names of the netlist, those sit in the cache (23,565), the
+occurrence unit (16,017), the walk engine (14,296), the fill path (12,070)
+and the contexts (9,792). Much of it is 512-bit line storage, such as the
+fill queues and the cache's fill buffers, hit queues and direct buffers,
+which does not shrink with these parameters. The walk count cannot exceed
+the context count, so 16 contexts also means 16 walks.
+
+After the clock tree, 12,165 endpoints missed hold, by up to 474 ps on a
+register loaded straight from an input port (``cfg_text_len``), and the flow
+inserted about 65,600 hold buffers in all to repair them. The detailed router
+peaked at about 5 GB. The first run was stopped in placement when the shared
+machine ran low on memory and was started again. The second was killed twice
+in the detailed routing step for the same reason and was then resumed from
+its global route with the same settings, so the figures above come from one
+placement and one global route.
 
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
@@ -145,9 +188,9 @@ Not laid out
 
 These were not laid out in this round:
 
-- kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k), kn_ret (205k) and
-  kn_cluster (305k). Their RTL was being changed while these layouts ran.
-  Each needs a reduced size or its sub-units, as above.
+- kn_occ (47k cells), kn_loc_walk (56k) and kn_ret (205k). Their RTL was
+  being changed while these layouts ran. Each needs a reduced size or its
+  sub-units, as above.
 - kn_top (1.7M cells) is laid out only unit by unit. The logic of
   ``kn_top.v`` itself, between the units, is not laid out. A layout of the
   whole top was not tried, because at the smallest sizes its parameters give
