@@ -117,6 +117,10 @@ kn_rdec_send       Sub-unit of kn_rdec         13,606     635     791     35    
 kn_rdec_fetch      Sub-unit of kn_rdec         25,167     374     679     56     33    0
 kn_loc_contig      CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
 kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
+kn_occ_step        Sub-unit of kn_occ           5,392     300     641     49     29    0
+kn_occ_lf          Sub-unit of kn_occ           7,593     365     933     56     29    0
+kn_occ_lane        Sub-unit of kn_occ          14,881     276     984     52     18    0
+kn_cluster_req     Full                         8,277     547     692     70     34    0
 =================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
@@ -125,6 +129,33 @@ leaves out the roughly 1,300 cells of ``kn_rdec.v`` that join them.
 kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
+
+kn_occ (50,353 cells) is laid out as kn_occ_step, kn_occ_lf and kn_occ_lane,
+each at full size, and kn_occ_lane contains kn_occ_update. This leaves out
+about 7,600 cells of ``kn_occ.v``: the issue arbiters of the two banks with
+their skid buffers and parking places, the two crossing queues, the local
+copies of the index registers and the busy count. kn_occ_lane holds 44
+register-file macros, which need about 20,000 um2 of core with their halos,
+so it is laid out at 15 % utilization. kn_cluster_req is laid out whole.
+
+kn_cluster_fill (44,961 cells) does not pass. It is laid out with three
+entries in each fill queue in place of four (``DEPTH=3``, 36,996 cells),
+which keeps every structure of the unit. Its routed layout has every net
+routed and no router violation, and it meets timing at both corners, with a
+worst setup slack of 782 ps at WC and 1,142 ps at BC and a worst hold slack
+of 74 ps at WC and 34 ps at BC. The equivalence check then ended after 15
+minutes without an answer, because it found no relation between the
+registers of the netlist and those of the RTL.
+
+Every one of the 2,108 data, tag and error bits that enter kn_cluster_fill
+goes straight into a fill queue entry, so hold repair at BC must make up the
+whole insertion delay of the clock tree on each of them. In a first layout
+at 4 % utilization, which gives its pins about three to a micron of die edge
+as for kn_host, the tree reached the registers after 226 ps at BC, and hold
+still missed by 31 ps at BC and 17 ps at WC after the flow had added 26,000
+hold buffers and reached its buffer limit. At 20 %, about six pins to a
+micron, the insertion delay is near 130 ps and 18,800 hold buffers close
+hold. No RTL was changed for these units.
 
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
@@ -145,8 +176,8 @@ Not laid out
 
 These were not laid out in this round:
 
-- kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k), kn_ret (205k) and
-  kn_cluster (305k). Their RTL was being changed while these layouts ran.
+- kn_loc_walk (56k cells), kn_ocache (87k), kn_ret (205k) and kn_cluster
+  (305k). Their RTL was being changed while these layouts ran.
   Each needs a reduced size or its sub-units, as above.
 - kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
   is laid out only unit by unit. The logic of ``kn_top.v`` itself, between

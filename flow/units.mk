@@ -31,3 +31,22 @@ PNR_UTILIZATION_kn_mport := 30
 PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec_check := 1.4
+
+# kn_occ (50k cells) goes as its three sub-units, each at full size, and
+# kn_cluster_fill (45k) at three entries a fill queue in place of four
+PNR_UNITS += kn_occ_step kn_occ_lf kn_occ_lane kn_cluster_req kn_cluster_fill
+PNR_PARAMETERS_kn_occ_step :=
+PNR_PARAMETERS_kn_occ_lf :=
+PNR_PARAMETERS_kn_occ_lane :=
+PNR_PARAMETERS_kn_cluster_req :=
+PNR_PARAMETERS_kn_cluster_fill := DEPTH=3
+
+# kn_occ_lane holds 44 register-file macros, which with their halos need
+# about 20,000 um2 of core
+PNR_UTILIZATION_kn_occ_lane := 15
+
+# kn_cluster_fill registers its 2,108 input bits straight into the fill
+# queues, so every one needs hold buffers for the clock tree's insertion
+# delay. A small die keeps that delay short, so its pins sit about six to a
+# micron. At 4 % the hold repair ran out of buffers 31 ps short at BC.
+PNR_UTILIZATION_kn_cluster_fill := 20
