@@ -145,7 +145,13 @@ routed and no router violation, and it meets timing at both corners, with a
 worst setup slack of 782 ps at WC and 1,142 ps at BC and a worst hold slack
 of 74 ps at WC and 34 ps at BC. The equivalence check then ended after 15
 minutes without an answer, because it found no relation between the
-registers of the netlist and those of the RTL.
+registers of the netlist and those of the RTL. It ends the same way on the
+synthesized netlist at ``DEPTH=3``, before layout, and on the routed one
+with the reset named (after 40 minutes), so the size and not the layout
+stands in its way. At two entries a
+queue (``DEPTH=2``, 30,034 cells) the same check, run alone on the
+synthesized netlist, proves it equal to the RTL in under a minute. That is
+the size to lay out next.
 
 Every one of the 2,108 data, tag and error bits that enter kn_cluster_fill
 goes straight into a fill queue entry, so hold repair at BC must make up the
