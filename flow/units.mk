@@ -32,6 +32,18 @@ PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec_check := 1.4
 
+# kn_occ (50k cells) goes as its three sub-units, each at full size.
+# kn_cluster_fill (45k) is laid out at full size inside kn_cluster below.
+PNR_UNITS += kn_occ_step kn_occ_lf kn_occ_lane kn_cluster_req
+PNR_PARAMETERS_kn_occ_step :=
+PNR_PARAMETERS_kn_occ_lf :=
+PNR_PARAMETERS_kn_occ_lane :=
+PNR_PARAMETERS_kn_cluster_req :=
+
+# kn_occ_lane holds 44 register-file macros, which with their halos need
+# about 20,000 um2 of core
+PNR_UTILIZATION_kn_occ_lane := 15
+
 # kn_ocache (99k cells) goes as its bank, which holds the MSHRs and the target
 # chains. At full size the bank is just over 40k cells, so it runs at half the
 # lines, which keeps the tag and data macros.
