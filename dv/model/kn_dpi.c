@@ -201,6 +201,24 @@ void kn_model_dram_line(void *handle, long long address, kn_bitvec *line)
     pack(bytes, 64, line);
 }
 
+/* Overwrite one byte of the bucket area, such as a reserved byte. Gives the old
+ * byte, or -1 for an address outside the buckets. The model's own counts never
+ * read the reserved bytes, so its results stay those of the clean index. */
+int kn_model_bucket_poke(void *handle, long long address, int value)
+{
+    kn_index *index = (kn_index *)handle;
+    uint64_t offset;
+    int old;
+    if (!index || address < 0 || (uint64_t)address < index->bucket_base)
+        return -1;
+    offset = (uint64_t)address - index->bucket_base;
+    if (offset >= index->bucket_count * KN_BUCKET_BYTES)
+        return -1;
+    old = index->bucket[offset];
+    index->bucket[offset] = (uint8_t)value;
+    return old;
+}
+
 long long kn_model_occ(void *handle, int symbol, long long row)
 {
     if (!handle)

@@ -39,6 +39,7 @@ int kn_model_text_base(void *index, long long position);
 int kn_model_contig_set(void *index, int contig, long long start);
 int kn_model_contig_set_count(void *index, int count);
 void kn_model_dram_line(void *index, long long address, kn_bitvec *line);
+int kn_model_bucket_poke(void *index, long long address, int value);
 
 /* index arithmetic, for unit tests */
 long long kn_model_occ(void *index, int symbol, long long row);
