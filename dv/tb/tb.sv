@@ -604,5 +604,6 @@ module tb;
   `include "tb_tests.svh"
   `include "tb_tests_locate.svh"
   `include "tb_tests_perf.svh"
+  `include "tb_tests_cover.svh"
 
 endmodule

@@ -1235,6 +1235,7 @@
         bit handled;
         run_locate_test(test_name, handled);
         if (!handled) run_perf_test(test_name, handled);
+        if (!handled) run_cover_test(test_name, handled);
         if (!handled) fail($sformatf("unknown test %s", test_name));
       end
     endcase

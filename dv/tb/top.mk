@@ -126,6 +126,25 @@ test-top-smem-full:
 test-top-full-batch-full:
 	@$(call TOP_TEST,test-top-full-batch-full,51,full_batch,+max_cycles=20000000)
 
+# Cover points of the test plan
+TOP_TESTS += test-top-cover-epochs test-top-cover-epochs-full test-top-cover-format \
+	test-top-cover-stall test-top-cover-stall-full
+
+test-top-cover-epochs:
+	@$(call TOP_TEST,test-top-cover-epochs,101,cover_epochs,$(TOP_SMALL))
+
+test-top-cover-epochs-full:
+	@$(call TOP_TEST,test-top-cover-epochs-full,102,cover_epochs)
+
+test-top-cover-format:
+	@$(call TOP_TEST,test-top-cover-format,103,cover_format,$(TOP_SMALL))
+
+test-top-cover-stall:
+	@$(call TOP_TEST,test-top-cover-stall,104,cover_stall,$(TOP_SMALL))
+
+test-top-cover-stall-full:
+	@$(call TOP_TEST,test-top-cover-stall-full,105,cover_stall)
+
 # Locate tests, and performance runs with the counter tests
 -include $(ROOT)/dv/tb/top_locate.mk
 -include $(ROOT)/dv/tb/top_perf.mk
