@@ -248,6 +248,28 @@ test-top-dram-error-load        SLVERR on three bucket lines and a 12-mer line w
                                 returns, and the large batches run again without
                                 errors
 test-top-dram-error-load-full   The same at full size
+test-top-cover-epochs           Batches on all 16 rings while every DRAM return is
+                                held, until every epoch is open. Ring 5 is aborted
+                                then, and in a second round the 12-mer line of the
+                                first read of each count batch fails. Fails unless
+                                more than half of the epochs are open at the abort
+                                and at the first MEM_ERROR summary (cover points
+                                abort_many_epochs and dram_error_many_epochs)
+test-top-cover-epochs-full      The same at full size
+test-top-cover-format           A reserved bit set in one bucket line: FORMAT_ERROR
+                                and an empty interval for exactly the count reads
+                                whose path reads that line, the model's summary for
+                                the others, first error code and error interrupt,
+                                then the same reads on the clean line (the
+                                FORMAT_ERROR bin of status_cg)
+test-top-cover-stall            Count, SMEM and locate batches with repeat seeds on
+                                all 16 rings. Host channels ready on 10 to 20% of
+                                cycles and answering after up to 200, result writes
+                                held for the first 20,000 cycles, DRAM ARREADY 20%
+                                and returns gated to 300 cycles in 2,000 for the
+                                first 50,000 (fifo_full_each, all_mshrs_taken,
+                                all_ids_taken, walk_two_lf_steps)
+test-top-cover-stall-full       The same at full size
 =============================== =======================================================
 
 Abort checks
@@ -416,7 +438,18 @@ Steps at bucket offsets 0 and 127            test-top-bucket-edge (fails if none
 MEM_ERROR, HOST_ERROR reads                  error tests (fail if none)
 Reset with host and DRAM traffic in flight   test-top-reset
 SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5)
+More than half of the epochs open at an      test-top-cover-epochs (fails if not)
+abort and at a MEM_ERROR summary
+FORMAT_ERROR reads                           test-top-cover-format (fails if none)
 ============================================ =========================================
+
+The open epochs are counted from the registers. A ring takes an epoch for
+every descriptor it fetches and frees it with the completion, so the epochs
+open are ``CONS - CPL_PROD`` summed over the rings. In
+``test-top-cover-epochs`` the count for the MEM_ERROR summary is read right
+after the testbench first finds such a summary in host memory, a few hundred
+cycles after it was written, while more batches wait to be fetched than
+there are epochs.
 
 Formal proofs
 -------------

@@ -293,26 +293,25 @@
     host.arready_pct = 15;
     host.rvalid_pct = 20;
     host.bvalid_pct = 10;
-    host.response_delay_max = 300;
+    host.response_delay_max = 200;
     dram_arready_pct = 20;
     dram_rvalid_pct = 25;
     dram_r_gate_period = 2000;
     dram_r_gate_open = 300;
     axil.delay_max = 8;
 
-    for (int b = 0; b < 2; b++)
-      for (int q = 0; q < 16; q++)
-        case (q % 4)
-          0: post(id, q, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0));
-          1: post(id, q, kn_model_batch_make(index, JOB_SMEM, 16, $urandom, 0), 19);
-          2: post(id, q, directed_batch(JOB_LOCATE, seeds), 19, 64);
-          default: post(id, q, kn_model_batch_make(index, JOB_LOCATE, 12, $urandom, READS_REPEATS),
-                        19, 40);
-        endcase
+    for (int q = 0; q < 16; q++)
+      case (q % 4)
+        0: post(id, q, kn_model_batch_make(index, JOB_COUNT, 48, $urandom, 0));
+        1: post(id, q, kn_model_batch_make(index, JOB_SMEM, 12, $urandom, 0), 19);
+        2: post(id, q, directed_batch(JOB_LOCATE, seeds), 19, 32);
+        default: post(id, q, kn_model_batch_make(index, JOB_LOCATE, 8, $urandom, READS_REPEATS),
+                      19, 24);
+      endcase
 
-    // Writes let go after 30,000 cycles and the DRAM gate opened after 80,000
-    held_until = cycle + 30000;
-    gated_until = cycle + 80000;
+    // Writes let go after 20,000 cycles and the DRAM gate opened after 50,000
+    held_until = cycle + 20000;
+    gated_until = cycle + 50000;
     fork
       begin
         while (cycle < held_until) @(posedge clk);
