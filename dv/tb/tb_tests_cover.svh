@@ -302,14 +302,15 @@
 
     for (int q = 0; q < 16; q++)
       case (q % 4)
-        0: post(id, q, kn_model_batch_make(index, JOB_COUNT, 48, $urandom, 0));
+        0: post(id, q, kn_model_batch_make(index, JOB_COUNT, 48, $urandom, READS_LENGTH_ERRORS));
         1: post(id, q, kn_model_batch_make(index, JOB_SMEM, 12, $urandom, 0), 19);
         2: post(id, q, directed_batch(JOB_LOCATE, seeds), 19, 32);
         default: post(id, q, kn_model_batch_make(index, JOB_LOCATE, 8, $urandom, READS_REPEATS),
                       19, 24);
       endcase
 
-    // Writes let go after 20,000 cycles and the DRAM gate opened after 50,000
+    // Writes let go after 20,000 cycles, their responses held for the next 20,000, and
+    // the DRAM gate opened after 50,000
     held_until = cycle + 20000;
     gated_until = cycle + 50000;
     fork
@@ -317,6 +318,9 @@
         while (cycle < held_until) @(posedge clk);
         host.awready_pct = 15;
         host.wready_pct = 20;
+        host.bvalid_pct = 0;
+        while (cycle < held_until + 20000) @(posedge clk);
+        host.bvalid_pct = 10;
         while (cycle < gated_until) @(posedge clk);
         dram_r_gate_period = 0;
       end
