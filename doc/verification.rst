@@ -452,6 +452,12 @@ after the testbench first finds such a summary in host memory, a few hundred
 cycles after it was written, while more batches wait to be fetched than
 there are epochs.
 
+In ``make test-top-cover-epochs`` (seed 101) all 8 epochs were open at the
+abort and when the first MEM_ERROR summary was seen, and 34 reads ended with
+MEM_ERROR. ``make test-top-cover-epochs-full`` (seed 102) gave 128 of 128 at
+both points and 117 MEM_ERROR reads. In ``make test-top-cover-format`` (seed
+103) 3 of the 48 reads read the damaged line and ended with FORMAT_ERROR.
+
 Formal proofs
 -------------
 
