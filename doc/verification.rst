@@ -263,12 +263,14 @@ test-top-cover-format           A reserved bit set in one bucket line: FORMAT_ER
                                 then the same reads on the clean line (the
                                 FORMAT_ERROR bin of status_cg)
 test-top-cover-stall            Count batches with length errors, SMEM batches and
-                                locate batches with repeat seeds on all 16 rings. Host channels ready on 10 to 20% of
-                                cycles and answering after up to 200, result writes
-                                held for the first 20,000 cycles and their responses
-                                for the next 20,000, DRAM ARREADY 20%
-                                and returns gated to 300 cycles in 2,000 for the
-                                first 50,000 (fifo_full_each, all_mshrs_taken,
+                                locate batches with repeat seeds on all 16 rings.
+                                Host channels ready on 10 to 20% of cycles and
+                                answering after up to 200, host reads unanswered
+                                for the first 10,000 cycles, result writes held for
+                                the first 20,000 and their responses for the next
+                                20,000. DRAM ARREADY 20%, returns gated to 300
+                                cycles in 2,000 for the first 50,000, then ARREADY
+                                low for 10,000 (fifo_full_each, all_mshrs_taken,
                                 all_ids_taken, walk_two_lf_steps)
 test-top-cover-stall-full       The same at full size
 =============================== =======================================================

@@ -291,7 +291,7 @@
     host.awready_pct = 0;
     host.wready_pct = 0;
     host.arready_pct = 15;
-    host.rvalid_pct = 20;
+    host.rvalid_pct = 0;
     host.bvalid_pct = 10;
     host.response_delay_max = 200;
     dram_arready_pct = 20;
@@ -309,12 +309,15 @@
                       19, 24);
       endcase
 
-    // Writes let go after 20,000 cycles, their responses held for the next 20,000, and
-    // the DRAM gate opened after 50,000
+    // Host reads answered after 10,000 cycles, writes let go after 20,000 and their
+    // responses held for the next 20,000, the DRAM gate opened after 50,000, and then
+    // DRAM ARREADY held low for 10,000
     held_until = cycle + 20000;
     gated_until = cycle + 50000;
     fork
       begin
+        while (cycle < held_until - 10000) @(posedge clk);
+        host.rvalid_pct = 20;
         while (cycle < held_until) @(posedge clk);
         host.awready_pct = 15;
         host.wready_pct = 20;
@@ -323,6 +326,9 @@
         host.bvalid_pct = 10;
         while (cycle < gated_until) @(posedge clk);
         dram_r_gate_period = 0;
+        dram_arready_pct = 0;
+        while (cycle < gated_until + 10000) @(posedge clk);
+        dram_arready_pct = 20;
       end
     join_none
     wait_batches(4000000);
