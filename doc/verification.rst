@@ -459,6 +459,11 @@ abort and when the first MEM_ERROR summary was seen, and 34 reads ended with
 MEM_ERROR. ``make test-top-cover-epochs-full`` (seed 102) gave 128 of 128 at
 both points and 117 MEM_ERROR reads. In ``make test-top-cover-format`` (seed
 103) 3 of the 48 reads read the damaged line and ended with FORMAT_ERROR.
+In ``make test-top-cover-stall`` (seed 104) up to 16 DRAM reads were open on
+one port, which is both reads of each of its 8 IDs, and the engine held host
+RREADY low on 194,989 cycles. The test judges every record but checks none of
+these corners itself, because no port of the engine shows a full FIFO or a
+full set of MSHRs.
 
 Formal proofs
 -------------
