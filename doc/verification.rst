@@ -248,6 +248,31 @@ test-top-dram-error-load        SLVERR on three bucket lines and a 12-mer line w
                                 returns, and the large batches run again without
                                 errors
 test-top-dram-error-load-full   The same at full size
+test-top-cover-epochs           Batches on all 16 rings while every DRAM return is
+                                held, until every epoch is open. Ring 5 is aborted
+                                then, and in a second round the 12-mer line of the
+                                first read of each count batch fails. Fails unless
+                                more than half of the epochs are open at the abort
+                                and at the first MEM_ERROR summary (cover points
+                                abort_many_epochs and dram_error_many_epochs)
+test-top-cover-epochs-full      The same at full size
+test-top-cover-format           A reserved bit set in one bucket line: FORMAT_ERROR
+                                and an empty interval for exactly the count reads
+                                whose path reads that line, the model's summary for
+                                the others, first error code and error interrupt,
+                                then the same reads on the clean line (the
+                                FORMAT_ERROR bin of status_cg)
+test-top-cover-stall            Count batches with length errors, SMEM batches and
+                                locate batches with repeat seeds on all 16 rings.
+                                Host channels ready on 10 to 20% of cycles and
+                                answering after up to 200, host reads unanswered
+                                for the first 10,000 cycles, result writes held for
+                                the first 20,000 and their responses for the next
+                                20,000. DRAM ARREADY 20%, returns gated to 300
+                                cycles in 2,000 for the first 50,000, then ARREADY
+                                low for 10,000 (fifo_full_each, all_mshrs_taken,
+                                all_ids_taken, walk_two_lf_steps)
+test-top-cover-stall-full       The same at full size
 =============================== =======================================================
 
 Abort checks
@@ -416,7 +441,29 @@ Steps at bucket offsets 0 and 127            test-top-bucket-edge (fails if none
 MEM_ERROR, HOST_ERROR reads                  error tests (fail if none)
 Reset with host and DRAM traffic in flight   test-top-reset
 SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5)
+More than half of the epochs open at an      test-top-cover-epochs (fails if not)
+abort and at a MEM_ERROR summary
+FORMAT_ERROR reads                           test-top-cover-format (fails if none)
 ============================================ =========================================
+
+The open epochs are counted from the registers. A ring takes an epoch for
+every descriptor it fetches and frees it with the completion, so the epochs
+open are ``CONS - CPL_PROD`` summed over the rings. In
+``test-top-cover-epochs`` the count for the MEM_ERROR summary is read right
+after the testbench first finds such a summary in host memory, a few hundred
+cycles after it was written, while more batches wait to be fetched than
+there are epochs.
+
+In ``make test-top-cover-epochs`` (seed 101) all 8 epochs were open at the
+abort and when the first MEM_ERROR summary was seen, and 34 reads ended with
+MEM_ERROR. ``make test-top-cover-epochs-full`` (seed 102) gave 128 of 128 at
+both points and 117 MEM_ERROR reads. In ``make test-top-cover-format`` (seed
+103) 3 of the 48 reads read the damaged line and ended with FORMAT_ERROR.
+In ``make test-top-cover-stall`` (seed 104) up to 16 DRAM reads were open on
+one port, which is both reads of each of its 8 IDs, and the engine held host
+RREADY low on 194,989 cycles. The test judges every record but checks none of
+these corners itself, because no port of the engine shows a full FIFO or a
+full set of MSHRs.
 
 Formal proofs
 -------------
