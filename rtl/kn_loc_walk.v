@@ -307,6 +307,8 @@ module kn_loc_walk #(
     done_status[0+:STATUS_W]
   };
 
+  wire out_valid;
+
   kn_skid #(
       .WIDTH(OUT_W)
   ) u_out (
@@ -315,16 +317,30 @@ module kn_loc_walk #(
       .s_valid(done_offer),
       .s_ready(out_ready),
       .s_data (done_pick),
-      .m_valid(m_walk_valid),
+      .m_valid(out_valid),
       .m_ready(m_walk_ready),
       .m_data (out_data)
   );
 
+  // The output valid comes from a copy of the buffer's valid register that
+  // loads nothing but the port, because the cluster's border leaves this port
+  // little time. The copy follows the buffer's next state: the buffer's skid
+  // entry is full exactly when it holds a main entry and is not ready. Keep
+  // stops synthesis from joining the copy with its equal.
+  (* keep *) reg port_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) port_valid_reg <= 1'b0;
+    else
+      port_valid_reg <= (done_offer && out_ready) || (out_valid && (!out_ready || !m_walk_ready));
+  end
+
+  assign m_walk_valid = port_valid_reg;
   assign {m_walk_epoch, m_walk_read, m_walk_slot, m_walk_occ, m_walk_len, m_walk_sa, m_walk_status} =
       out_data;
 
   wire unused_lf_walk = &{1'b0, unused_walk_high};
 
-  assign busy = expand_busy || (|bank_busy) || sample_busy || (|m_lf_valid) || m_walk_valid;
+  assign busy = expand_busy || (|bank_busy) || sample_busy || (|m_lf_valid) || out_valid;
 
 endmodule

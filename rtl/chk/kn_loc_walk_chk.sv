@@ -24,6 +24,7 @@ module kn_loc_walk_chk #(
     input [  `KN_MTAG_W-1:0] s_fill_tag,
     input                    m_walk_valid,
     input                    m_walk_ready,
+    input                    out_valid,
     input [           104:0] m_walk_data,
     input [`KN_STATUS_W-1:0] m_walk_status,
     input                    busy
@@ -73,6 +74,10 @@ module kn_loc_walk_chk #(
       .ready(m_walk_ready),
       .data ({m_walk_data, m_walk_status})
   );
+
+  // The port's valid register is a copy of the output buffer's
+  assert property (@(posedge clk) disable iff (!rst_n) m_walk_valid == out_valid)
+  else $error("kn_loc_walk_chk: output valid copy differs from the output buffer");
 
   logic reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
@@ -234,6 +239,7 @@ bind kn_loc_walk kn_loc_walk_chk #(
     .s_fill_tag   (s_fill_tag),
     .m_walk_valid (m_walk_valid),
     .m_walk_ready (m_walk_ready),
+    .out_valid    (out_valid),
     .m_walk_data  ({m_walk_epoch, m_walk_read, m_walk_slot, m_walk_occ, m_walk_len, m_walk_sa}),
     .m_walk_status(m_walk_status),
     .busy         (busy)
