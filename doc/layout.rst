@@ -102,22 +102,25 @@ is the routed worst slack after extraction, in picoseconds, and every total
 negative slack was zero. Every signal net was routed, and every routed netlist
 was proved equal to its RTL.
 
-=================  ==========================  ======  ======  ======  =====  =====  ===
-Unit               Size                        Cells   Setup   Setup   Hold   Hold   DRC
-                                                       WC      BC      WC     BC
-=================  ==========================  ======  ======  ======  =====  =====  ===
-kn_err             Full                         1,258     748     794     32     27    0
-kn_count_sum       Full                           411     987    1229     34     30    0
-kn_kmer            Full                         2,960     102     800     47     35    0
-kn_mport           Full                        13,202     418     627     56     16    0
-kn_dma             Full                        23,454      32     545     75     34    0
-kn_host            Full                        25,285     222     547     95     44    0
-kn_rdec_check      Sub-unit of kn_rdec          5,960     732     786     69     40    0
-kn_rdec_send       Sub-unit of kn_rdec         13,606     635     791     35     24    0
-kn_rdec_fetch      Sub-unit of kn_rdec         25,167     374     679     56     33    0
-kn_loc_contig      CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
-kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
-=================  ==========================  ======  ======  ======  =====  =====  ===
+==================  ==========================  ======  ======  ======  =====  =====  ===
+Unit                Size                        Cells   Setup   Setup   Hold   Hold   DRC
+                                                        WC      BC      WC     BC
+==================  ==========================  ======  ======  ======  =====  =====  ===
+kn_err              Full                         1,258     748     794     32     27    0
+kn_count_sum        Full                           411     987    1229     34     30    0
+kn_kmer             Full                         2,960     102     800     47     35    0
+kn_mport            Full                        13,202     418     627     56     16    0
+kn_dma              Full                        23,454      32     545     75     34    0
+kn_host             Full                        25,285     222     547     95     44    0
+kn_rdec_check       Sub-unit of kn_rdec          5,960     732     786     69     40    0
+kn_rdec_send        Sub-unit of kn_rdec         13,606     635     791     35     24    0
+kn_rdec_fetch       Sub-unit of kn_rdec         25,167     374     679     56     33    0
+kn_loc_contig       CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
+kn_ctx              CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
+kn_loc_walk_expand  Sub-unit of kn_loc_walk     10,693     727    1218     47     15    0
+kn_loc_walk_sample  Sub-unit of kn_loc_walk     19,386     674     755     52     18    0
+kn_loc_walk_bank    Sub-unit of kn_loc_walk     14,625     674    1094     54     25    0
+==================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
 and hold cells. kn_rdec (46k cells) is laid out as its three sub-units, which
@@ -125,6 +128,15 @@ leaves out the roughly 1,300 cells of ``kn_rdec.v`` that join them.
 kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
+
+kn_loc_walk (56k cells) is laid out as its three sub-units at full size,
+with the bank at its 256 slots. Each cluster has one expander, one sample
+reader and two banks. ``kn_loc_walk.v`` itself is left out: the bank choice,
+the round-robin over the two done queues and the output buffer with its
+valid copy, which synthesize to 848 cells (232 registers) with the
+sub-units as black boxes. The sub-units synthesize to more cells alone
+(59,329 for one expander, one sample reader and two banks) than inside the
+whole, because synthesis optimizes across their ports there.
 
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
@@ -145,8 +157,8 @@ Not laid out
 
 These were not laid out in this round:
 
-- kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k), kn_ret (205k) and
-  kn_cluster (305k). Their RTL was being changed while these layouts ran.
+- kn_occ (47k cells), kn_ocache (87k), kn_ret (205k) and kn_cluster
+  (305k). Their RTL was being changed while these layouts ran.
   Each needs a reduced size or its sub-units, as above.
 - kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
   is laid out only unit by unit. The logic of ``kn_top.v`` itself, between

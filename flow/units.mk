@@ -31,3 +31,9 @@ PNR_UTILIZATION_kn_mport := 30
 PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec_check := 1.4
+
+# kn_loc_walk (56k cells) goes as its sub-units at full size
+PNR_UNITS += kn_loc_walk_expand kn_loc_walk_sample kn_loc_walk_bank
+PNR_PARAMETERS_kn_loc_walk_expand :=
+PNR_PARAMETERS_kn_loc_walk_sample :=
+PNR_PARAMETERS_kn_loc_walk_bank :=
