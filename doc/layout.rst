@@ -144,13 +144,40 @@ changed for timing.
 Synthesis of the whole design
 -----------------------------
 
-``make synth`` still synthesizes and times kn_top at full size (1,693,511
-cells, 428,940 of them registers). On the current RTL the layout
-estimate misses by 48 ps (-48.2 ps), on kn_cluster's ``m_walk_valid`` output
-from the walk engine's output register, and the netlist's own worst slack
-with ideal wires and no buffering is -1,777.7 ps. The next worst estimate
-paths meet by 11 to 25 ps, among them the list-bank RAM reads of kn_ctx into
-its prepare stage.
+``make synth`` still synthesizes and times kn_top at full size (1,749,849
+cells, 450,222 of them registers). On the current RTL the layout estimate
+meets the clock. Its worst path has 1.2 ps to spare, and the whole design 15
+ps. The netlist's own worst slack, with ideal wires and no buffering, is
+-1,065.4 ps, in kn_mport's free list. The synthesizer's figures move by tens
+of picoseconds between near-identical netlists, so this margin is thin.
+
+Synthesis builds large repeated modules apart and gives each of their ports
+a time budget. An output driven by a register typically has to settle about
+200 ps after the clock edge. The estimate used to miss by 59.6 ps on
+kn_cluster's ``m_walk_valid`` output, which came straight from the valid
+register of the walk engine's output buffer. That register also drove the
+buffer's own next state, the enable of its 105 data bits (one gate with 114
+loads in the netlist) and the busy flag, so its output settled at 278 ps
+against a budget of 218 ps. A register slice in the cluster did not help
+(-76.9 ps), most likely because its valid register carried the same kind of
+loads. The walk engine now drives the port from a copy of the buffer's valid
+register that loads nothing else, and a ``keep`` attribute stops synthesis
+from joining the copy with its twin. With that change the synthesizer builds
+kn_cluster flat inside kn_top and only the cluster's sub-units apart, so the
+border that failed no longer exists. This run therefore does not show
+whether the copy alone would have met the old budget.
+
+The next worst estimate paths after the change are these:
+
+=====================================================  ==========
+Path                                                   Slack (ps)
+=====================================================  ==========
+kn_ocache, ``s_lk_valid[0]`` to a bank's key register  +1.2
+kn_ocache_mshr, ``valid_reg[1]`` to ``valid[1]``       +4.3
+kn_ocache, a bank's port register to ``rsv_port[0]``   +12.1
+kn_cluster_fill, a slice's valid to ``m_cache_valid``  +12.6
+kn_top, a fill queue pointer to the fill arbiter       +15.2
+=====================================================  ==========
 
 Not laid out
 ------------
