@@ -129,14 +129,14 @@ kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
 
-kn_loc_walk (56k cells) is laid out as its three sub-units at full size,
-with the bank at its 256 slots. Each cluster has one expander, one sample
-reader and two banks. ``kn_loc_walk.v`` itself is left out: the bank choice,
-the round-robin over the two done queues and the output buffer with its
-valid copy, which synthesize to 848 cells (232 registers) with the
-sub-units as black boxes. The sub-units synthesize to more cells alone
-(59,329 for one expander, one sample reader and two banks) than inside the
-whole, because synthesis optimizes across their ports there.
+kn_loc_walk (59,929 cells in ``make synth UNIT=kn_loc_walk``) is laid out as
+its three sub-units at full size, with the bank at its 256 slots. Each
+cluster has one expander, one sample reader and two banks, which come to
+59,329 cells when each is synthesized alone. ``kn_loc_walk.v`` itself is
+left out: the bank choice, the round-robin over the two done queues and the
+output buffer with its valid copy. These came to 848 cells (232 registers)
+in a one-off synthesis of kn_loc_walk with the three sub-units as black
+boxes, which no make target repeats.
 
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
