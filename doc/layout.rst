@@ -102,27 +102,30 @@ is the routed worst slack after extraction, in picoseconds, and every total
 negative slack was zero. Every signal net was routed, and every routed netlist
 was proved equal to its RTL.
 
-=================  ==========================  ======  ======  ======  =====  =====  ===
-Unit               Size                        Cells   Setup   Setup   Hold   Hold   DRC
-                                                       WC      BC      WC     BC
-=================  ==========================  ======  ======  ======  =====  =====  ===
-kn_err             Full                         1,258     748     794     32     27    0
-kn_count_sum       Full                           411     987    1229     34     30    0
-kn_kmer            Full                         2,960     102     800     47     35    0
-kn_mport           Full                        13,202     418     627     56     16    0
-kn_dma             Full                        23,454      32     545     75     34    0
-kn_host            Full                        25,285     222     547     95     44    0
-kn_rdec_check      Sub-unit of kn_rdec          5,960     732     786     69     40    0
-kn_rdec_send       Sub-unit of kn_rdec         13,606     635     791     35     24    0
-kn_rdec_fetch      Sub-unit of kn_rdec         25,167     374     679     56     33    0
-kn_loc_contig      CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
-kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
-kn_occ_step        Sub-unit of kn_occ           5,392     300     641     49     29    0
-kn_occ_lf          Sub-unit of kn_occ           7,593     365     933     56     29    0
-kn_occ_lane        Sub-unit of kn_occ          14,881     276     984     52     18    0
-kn_cluster_req     Full                         8,277     547     692     70     34    0
-kn_ocache_bank     LINES=512, of kn_ocache     38,769     451     658     63     18    0
-=================  ==========================  ======  ======  ======  =====  =====  ===
+==================  ==========================  ======  ======  ======  =====  =====  ===
+Unit                Size                        Cells   Setup   Setup   Hold   Hold   DRC
+                                                        WC      BC      WC     BC
+==================  ==========================  ======  ======  ======  =====  =====  ===
+kn_err              Full                         1,258     748     794     32     27    0
+kn_count_sum        Full                           411     987    1229     34     30    0
+kn_kmer             Full                         2,960     102     800     47     35    0
+kn_mport            Full                        13,202     418     627     56     16    0
+kn_dma              Full                        23,454      32     545     75     34    0
+kn_host             Full                        25,285     222     547     95     44    0
+kn_rdec_check       Sub-unit of kn_rdec          5,960     732     786     69     40    0
+kn_rdec_send        Sub-unit of kn_rdec         13,606     635     791     35     24    0
+kn_rdec_fetch       Sub-unit of kn_rdec         25,167     374     679     56     33    0
+kn_loc_contig       CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
+kn_ctx              CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
+kn_loc_walk_expand  Sub-unit of kn_loc_walk     10,693     727    1218     47     15    0
+kn_loc_walk_sample  Sub-unit of kn_loc_walk     19,386     674     755     52     18    0
+kn_loc_walk_bank    Sub-unit of kn_loc_walk     14,625     674    1094     54     25    0
+kn_occ_step         Sub-unit of kn_occ           5,392     300     641     49     29    0
+kn_occ_lf           Sub-unit of kn_occ           7,593     365     933     56     29    0
+kn_occ_lane         Sub-unit of kn_occ          14,881     276     984     52     18    0
+kn_cluster_req      Full                         8,277     547     692     70     34    0
+kn_ocache_bank      LINES=512, of kn_ocache     38,769     451     658     63     18    0
+==================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
 and hold cells. kn_rdec (46k cells) is laid out as its three sub-units, which
@@ -207,28 +210,62 @@ in the detailed routing step for the same reason and was then resumed from
 its global route with the same settings, so the figures above come from one
 placement and one global route.
 
+kn_loc_walk (59,929 cells in ``make synth UNIT=kn_loc_walk``) is laid out as
+its three sub-units at full size, with the bank at its 256 slots. Each
+cluster has one expander, one sample reader and two banks, which come to
+59,329 cells when each is synthesized alone. ``kn_loc_walk.v`` itself is
+left out: the bank choice, the round-robin over the two done queues and the
+output buffer with its valid copy. These came to 848 cells (232 registers)
+in a one-off synthesis of kn_loc_walk with the three sub-units as black
+boxes, which no make target repeats.
+
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
 
 Synthesis of the whole design
 -----------------------------
 
-``make synth`` still synthesizes and times kn_top at full size (1,693,511
-cells, 428,940 of them registers). On the current RTL the layout
-estimate misses by 48 ps (-48.2 ps), on kn_cluster's ``m_walk_valid`` output
-from the walk engine's output register, and the netlist's own worst slack
-with ideal wires and no buffering is -1,777.7 ps. The next worst estimate
-paths meet by 11 to 25 ps, among them the list-bank RAM reads of kn_ctx into
-its prepare stage.
+``make synth`` still synthesizes and times kn_top at full size (1,749,849
+cells, 450,222 of them registers). On the current RTL the layout estimate
+meets the clock. Its worst path has 1.2 ps to spare, and the whole design 15
+ps. The netlist's own worst slack, with ideal wires and no buffering, is
+-1,065.4 ps, in kn_mport's free list. The synthesizer's figures move by tens
+of picoseconds between near-identical netlists, so this margin is thin.
+
+Synthesis builds large repeated modules apart and gives each of their ports
+a time budget. An output driven by a register typically has to settle about
+200 ps after the clock edge. The estimate used to miss by 59.6 ps on
+kn_cluster's ``m_walk_valid`` output, which came straight from the valid
+register of the walk engine's output buffer. That register also drove the
+buffer's own next state, the enable of its 105 data bits (one gate with 114
+loads in the netlist) and the busy flag, so its output settled at 278 ps
+against a budget of 218 ps. A register slice in the cluster did not help
+(-76.9 ps), most likely because its valid register carried the same kind of
+loads. The walk engine now drives the port from a copy of the buffer's valid
+register that loads nothing else, and a ``keep`` attribute stops synthesis
+from joining the copy with its twin. With that change the synthesizer builds
+kn_cluster flat inside kn_top and only the cluster's sub-units apart, so the
+border that failed no longer exists. This run therefore does not show
+whether the copy alone would have met the old budget.
+
+The next worst estimate paths after the change are these:
+
+=====================================================  ==========
+Path                                                   Slack (ps)
+=====================================================  ==========
+kn_ocache, ``s_lk_valid[0]`` to a bank's key register  +1.2
+kn_ocache_mshr, ``valid_reg[1]`` to ``valid[1]``       +4.3
+kn_ocache, a bank's port register to ``rsv_port[0]``   +12.1
+kn_cluster_fill, a slice's valid to ``m_cache_valid``  +12.6
+kn_top, a fill queue pointer to the fill arbiter       +15.2
+=====================================================  ==========
 
 Not laid out
 ------------
 
 These were not laid out in this round:
 
-- kn_loc_walk (56k cells) and kn_ret (205k). Their RTL was being changed
-  while these layouts ran. Each needs a reduced size or its sub-units, as
-  above.
+- kn_ret (205k cells). Its RTL was being changed while these layouts ran.
 - kn_top (1.7M cells) is laid out only unit by unit. The logic of
   ``kn_top.v`` itself, between the units, is not laid out. A layout of the
   whole top was not tried, because at the smallest sizes its parameters give

@@ -50,6 +50,12 @@ PNR_UTILIZATION_kn_occ_lane := 15
 PNR_UNITS += kn_ocache_bank
 PNR_PARAMETERS_kn_ocache_bank := LINES=512
 
+# kn_loc_walk (56k cells) goes as its sub-units at full size
+PNR_UNITS += kn_loc_walk_expand kn_loc_walk_sample kn_loc_walk_bank
+PNR_PARAMETERS_kn_loc_walk_expand :=
+PNR_PARAMETERS_kn_loc_walk_sample :=
+PNR_PARAMETERS_kn_loc_walk_bank :=
+
 # kn_cluster (over 300k cells) at 16 contexts and 64 lines, where it still has
 # 273k, because its 512-bit line buffers do not shrink with these sizes.
 # WALKS may not exceed CONTEXTS.
