@@ -20,6 +20,7 @@ run_timeout=${COV_RUN_TIMEOUT:-1200}
 # The model code at -O1, run-once code unoptimized: -Os took about ten
 # minutes of compiler time for one top-level build
 optimize=${COV_OPTIMIZE:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
+read -r -a optimize <<< "$optimize"
 
 # Split the extra words into defines, C sources and plusargs
 defines=()
@@ -85,9 +86,28 @@ mkdir -p "$folder/build"
   covers=()
   while read -r cover; do covers+=("$cover"); done < <(python3 "$here/cover_files.py" "$list")
   echo "$verilator ${size_file[*]} ${defines[*]} $list ${covers[*]} $top" > "$build/command"
-  if "$verilator" -f "$here/verilator.f" --top-module "$top" -Mdir "$build/obj" \
-    -MAKEFLAGS "$optimize" -j "$compile_jobs" "${size_file[@]}" "${defines[@]}" -F "$list" "${covers[@]}" "${objects[@]}" \
-    >> "$build/build.log" 2>&1; then
+  TIMEFORMAT='verilate: %R s wall, %U s user, %S s system'
+  if ! { time "$verilator" -f "$here/verilator.f" "$here/coverage.vlt" --top-module "$top" -Mdir "$build/obj" \
+    "${size_file[@]}" "${defines[@]}" -F "$list" "${covers[@]}" "${objects[@]}" >> "$build/build.log" 2>&1; } \
+    2>> "$build/build.log"; then
+    touch "$build/failed"
+    exit 1
+  fi
+
+  # Testbench initial blocks go with the run-once code at -O0. Verilator
+  # inlines every task call into them, and one such file of a top-level group
+  # took over 15 minutes of compiler time at -O1.
+  initial=$(grep -l '^VlCoroutine V[A-Za-z0-9_]*___eval_initial__' "$build/obj"/*.cpp |
+    grep -v '__Slow\.cpp$' | xargs -r -n1 basename | sed 's/\.cpp$//' | tr '\n' ' ')
+  if [ -n "$initial" ]; then
+    {
+      echo "VM_CLASSES_FAST := \$(filter-out $initial,\$(VM_CLASSES_FAST))"
+      echo "VM_CLASSES_SLOW += $initial"
+    } >> "$build/obj/V${top}_classes.mk"
+  fi
+  TIMEFORMAT='compile: %R s wall, %U s user, %S s system'
+  if { time make -C "$build/obj" -f "V$top.mk" -j "$compile_jobs" "${optimize[@]}" >> "$build/build.log" 2>&1; } \
+    2>> "$build/build.log"; then
     touch "$build/ok"
   else
     touch "$build/failed"
@@ -103,6 +123,7 @@ fi
 # Random start state for every variable, drawn from the seed
 rm -f coverage.dat
 echo "build $build"
+grep -E '^(verilate|compile):' "$build/build.log"
 timeout --kill-after=10 "$run_timeout" "$build/obj/V$top" +verilator+seed+$((seed + 1)) \
   +verilator+rand+reset+2 "${plusargs[@]}"
 code=$?

@@ -1,5 +1,6 @@
 // Verilator options of every coverage build
---binary
+--main
+--exe
 --timing
 --assert
 --coverage-line
