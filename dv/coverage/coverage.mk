@@ -14,8 +14,9 @@ COV_RUN_TIMEOUT ?= 1200
 COV_TIMEOUT ?= 3600
 COV_EXCLUSIONS := $(COV_DIR)/exclusions.tsv
 
-# The reference model's self-tests run no RTL
-COV_TESTS ?= $(filter-out test-model-%,$(ALL_TESTS))
+# The reference model's self-tests run no RTL. The top-level tests go first
+# because their builds are the longest.
+COV_TESTS ?= $(filter-out test-model-%,$(TOP_TESTS) $(UNIT_TESTS))
 
 ifdef KN_COVERAGE
 # Inside the coverage make: the same rules, built by Verilator
