@@ -15,7 +15,8 @@ root=$(cd "$here/../.." && pwd)
 verilator=${COV_VERILATOR:-verilator}
 compile_jobs=${COV_COMPILE_JOBS:-2}
 top_groups=${COV_TOP_GROUPS:-4}
-run_timeout=${COV_RUN_TIMEOUT:-1200}
+run_timeout=${COV_RUN_TIMEOUT:-7200}
+run_cpu=${COV_RUN_CPU:-3600}
 
 # The model code at -O1, run-once code unoptimized: -Os took about ten
 # minutes of compiler time for one top-level build
@@ -124,11 +125,22 @@ fi
 rm -f coverage.dat
 echo "build $build"
 grep -E '^(verilate|compile):' "$build/build.log"
-timeout --kill-after=10 "$run_timeout" "$build/obj/V$top" +verilator+seed+$((seed + 1)) \
-  +verilator+rand+reset+2 "${plusargs[@]}"
+
+# The run is limited in CPU time, which does not grow with the machine's
+# load, and in wall time only as a last resort
+(
+  ulimit -S -c 0
+  ulimit -S -t "$run_cpu"
+  exec timeout --kill-after=10 "$run_timeout" "$build/obj/V$top" +verilator+seed+$((seed + 1)) \
+    +verilator+rand+reset+2 "${plusargs[@]}"
+)
 code=$?
 if [ $code -eq 124 ] || [ $code -eq 137 ]; then
   echo "ERROR run stopped after $run_timeout s"
+  exit 1
+fi
+if [ $code -eq 152 ]; then
+  echo "ERROR run stopped after $run_cpu CPU seconds"
   exit 1
 fi
 if [ $code -eq 0 ] && [ ! -s coverage.dat ]; then

@@ -9,9 +9,12 @@ COV_DIR := $(ROOT)/dv/coverage
 COV_BUILD := $(BUILD)/coverage
 COV_JOBS ?= 8
 COV_COMPILE_JOBS ?= 2
-COV_RUN_TIMEOUT ?= 1200
-# A test may wait for the build it shares before its run starts
-COV_TIMEOUT ?= 3600
+# A run's limit is in CPU seconds, because a wall-clock limit fails tests on a
+# loaded machine. The wall-clock limits only catch a run that stops using CPU,
+# and a test's own limit includes the wait for the build it shares.
+COV_RUN_CPU ?= 3600
+COV_RUN_TIMEOUT ?= 7200
+COV_TIMEOUT ?= 10800
 COV_EXCLUSIONS := $(COV_DIR)/exclusions.tsv
 
 # The reference model's self-tests run no RTL. The top-level tests go first
@@ -20,7 +23,7 @@ COV_TESTS ?= $(filter-out test-model-%,$(TOP_TESTS) $(UNIT_TESTS))
 
 ifdef KN_COVERAGE
 # Inside the coverage make: the same rules, built by Verilator
-export COV_COMPILE_JOBS COV_RUN_TIMEOUT
+export COV_COMPILE_JOBS COV_RUN_CPU COV_RUN_TIMEOUT
 SIM_DEFINE = +define+$(1)
 TEST_TIMEOUT := $(COV_TIMEOUT)
 export KN_BUILD_ERROR_REGEX := ^coverage build failed
