@@ -652,21 +652,26 @@ under Verilator, with line and user coverage (``--coverage-line
 runs with ``verilator_coverage``. The rules of ``dv/coverage/coverage.mk`` are
 the test rules themselves: a second make redefines ``SIM_TEST`` so that each
 test builds its bench with ``dv/coverage/cov_test.sh`` and runs it in
-``build/coverage/test/<name>/``, judged as ``make test`` judges it.
+``build/coverage/test/<name>/``, judged as ``make test`` judges it. The
+top-level tests go first, because their builds take longest.
 ``cov_report.py`` then writes ``build/coverage/report/summary.txt``, the list
 of missed lines and branches (``missed.txt``) and annotated sources
 (``annotated/``). It fails on a failing test, a passing test without coverage
 data, a line of the data file it cannot parse, an exclusion that matches no
 line or no coverage point, a line or branch figure under 90% and a missed cover
 point. ``dv/coverage/check_tools.sh`` fails first when a program it calls is
-missing.
+missing. ``make coverage-report`` reports again from the runs already in
+``build/coverage``, and a list of tests can be run with ``make coverage
+COV_TESTS="..."``.
 
 The figures count the shipped RTL only, which is the files of
 ``rtl/kn_top.f``, so the checkers in ``rtl/chk`` and the macro models are left
 out. A line counts as covered when every Verilator block over it ran at least
 once in some run, and a branch is one arm of an ``if``, ``else`` or ``case``
 item. Points are merged over parameter sets and instances, so a line of
-``kn_fifo`` counts once however many FIFOs there are.
+``kn_fifo`` counts once however many FIFOs there are. Note that a line of a
+combinational block counts as soon as the block is evaluated, whatever the
+values, so the branch figure says more about what a test reached.
 
 Builds
 ~~~~~~
@@ -675,7 +680,8 @@ One build serves every test with the same file list, top and defines. The
 unit tests keep their own sizes. The top-level tests with ``TB_SMALL`` keep
 the small sizes, and the full-size tests run at the coverage size of
 ``dv/coverage/top_size.f``, because a full-size build runs too slowly here.
-The full size stays with the simulator in ``make test``.
+The full size stays with the simulator in ``make test``. The walk engine
+takes at most as many walk slots as there are contexts, so both are 16.
 
 =================  ==========  ==============
 Parameter          Coverage    Full size
@@ -684,26 +690,74 @@ CONTEXTS           16          512
 LINES              64          1,024
 MSHRS              8           64
 PORT_IDS           16          256
-WALKS              32          512
+WALKS              16          512
 CONTIGS            256         16,384
 EPOCHS             16          128
 =================  ==========  ==============
 
-Verilator inlines every task at each of its calls. With all top-level tests in
-one build, the testbench's initial block became one C++ function of about 1.6
-million lines (150 MB), which the compiler had not finished after eight
-minutes at -O0. The earlier attempt that compiled it at -O0 ran the whole
-model unoptimized, which gave 30 to 50 cycles a second at full size.
-``trim_tb.py`` therefore copies the top-level testbench into the build folder
-with the dispatch arms of ``+test=`` cut down to one of four groups of tests
-(a hash of the test name), so each top-level build holds about a quarter of
-the test code. The model is compiled at -O1 and the run-once code at -O0. A
-single-test build of the small top level took about 11 minutes of compiler
-time at the default -Os.
+Verilator inlines every task at each of its calls, so the testbench's initial
+block becomes one C++ coroutine that holds the code of every test in the
+build. With all top-level tests in one build it came to about 1.6 million
+lines (150 MB). ``trim_tb.py`` therefore copies the top-level testbench into
+the build folder with the dispatch arms of ``+test=`` cut down to one of four
+groups of tests (a hash of the test name). One group still gives a coroutine
+of about 420,000 lines in ``Vtb_tb__0.cpp``, and the compiler took most of the
+build over it. Two more measures keep a build short:
+
+- ``dv/coverage/coverage.vlt`` turns coverage off in the testbench's own
+  files and in the unit benches, so only the RTL, its checkers and the cover
+  points are instrumented. This took 29,116 counters out of one group's
+  initial block (40 MB of C++ down to 37 MB). ``tb_cover.svh`` and
+  ``rtl/chk`` keep their coverage, because the cover points live there.
+- ``cov_test.sh`` verilates and compiles in two steps. Between them it moves
+  every file that holds a testbench initial block to the run-once class list,
+  which is compiled at -O0, while the model stays at -O1.
+
+The build log of each bench (``build/coverage/build/<top>-<key>/build.log``)
+ends with the time of both steps, which the test log repeats. Measured on the
+group that holds ``test-top-single`` (``TB_SMALL``) and, for the whole
+build, on the five top-level builds made since, with the load average of the
+shared machine between 15 and 50:
+
+==================================  =========================  ===================
+Step                                Before                     After
+==================================  =========================  ===================
+``Vtb_tb__0.cpp`` alone             over 15 CPU-minutes at     2.0 CPU-minutes at
+                                    -O1, stopped unfinished    -O0, 3.2 GB
+Verilator                           47 seconds wall            48 to 61
+                                                               CPU-seconds
+Whole C++ build (``-j2``)           not finished               9.8 to 12.5
+                                                               CPU-minutes, 8.5
+                                                               to 30 minutes wall
+==================================  =========================  ===================
+
+Two other ways were tried and dropped. Verilator 5.052 refuses
+``no_inline`` for tasks in a configuration file ("Unsupported"), and
+``--output-split-cfuncs 5000`` leaves the coroutine whole, because it splits
+only ordinary functions. The number of groups was left at four and was not
+measured against other counts.
 
 Each run starts every variable, testbench included, from a random value drawn
 from the test's seed (``+verilator+rand+reset+2``), where the simulator
 randomizes only the module under test.
+
+Runs
+~~~~
+
+Each run is limited to ``COV_RUN_CPU`` CPU seconds (3,600 by default), with
+a wall-clock limit of ``COV_RUN_TIMEOUT`` (7,200 s) behind it that only stops
+a run which no longer uses the CPU. A test's own limit, ``COV_TIMEOUT``
+(10,800 s), includes the wait for the build it shares. A limit in wall time
+alone failed tests on the shared machine: after 20 minutes of wall time,
+``test-top-full-batch`` had used 6.3 CPU-minutes and was stopped unfinished.
+
+The model runs at about 1,500 cycles per CPU-second at the small top-level
+size (``test-top-index-regs``, 453,840 cycles in 305 CPU-seconds, and
+``test-top-batch-sizes``, 193,065 cycles in 117), so most small top-level
+runs take one to four CPU-minutes. A profile of ``test-top-index-regs`` (perf, 40 s of
+the run) put 99% of the time in the model, about 20% of it in the sampling
+and enable checks of the assertions, and 0.2% in the testbench's initial
+block, so compiling that block at -O0 costs no run time.
 
 Exclusions
 ~~~~~~~~~~
@@ -713,8 +767,9 @@ taken out of the figures. Each row gives the file, the text of the line (which
 must stand exactly once in that file, so the row follows the line when code
 above it moves) and the reason no test can reach it, for example the default
 arm of a case whose items cover every value, or a branch built only at sizes
-that no shipped build uses. Every point on that line leaves both figures. The
-file has no rows yet.
+that no shipped build uses. Every point on that line leaves both figures, and a
+function header takes the whole function. The rows so far are the RAM
+wrappers' tiling functions, which run only at elaboration.
 
 Cover points
 ~~~~~~~~~~~~
@@ -765,73 +820,182 @@ smem_cg.kind.end_at_read_end     scoreboard                   An SMEM that ends 
 smem_cg.kind.cap_exact           scoreboard                   A located SMEM with s equal to the cap
 ================================ ============================ ==========================================
 
-``walk_two_lf_steps`` is written against the two LF lanes
-(``m_lf_valid[1:0]``, ``m_lf_ready[1:0]``) of the two-wide walk path. Until
-that path is in the RTL, ``m_lf_valid`` is one bit wide, the point is built
-with the upper lane tied low and it is missed.
-
 Figures
 ~~~~~~~
 
-``make coverage`` has not yet run to the end. On the shared machine, with
-other builds running, one top-level build took over 20 minutes and the unit
-benches a few minutes each, so the run was split: the unit tests in one make,
-and a first group of top-level tests in another. The figures below merge the
-runs that had finished (measured with ``make coverage``'s rules and
-``cov_report.py``), the 27 passing unit tests of the contig, context, DMA,
-read-decoder, library and DRAM-port benches. The other units were not yet measured, so the 90% goal
-is neither met nor missed for them, and no cover point on their RTL has a
-count yet.
+``make coverage`` has not yet run to the end, so these are not the release
+figures. The one full attempt was stopped after its first two tests, and 36
+top-level tests were then run with the inner make of ``make coverage``
+(``make KN_COVERAGE=1 BUILD=build/coverage <tests>``, the same rules and
+builds), at most two at a time, and merged by ``cov_report.py``. The figures
+merge the 33 passing runs and no unit test:
 
 =============================== ================ ================
 Unit                            Lines            Branches
 =============================== ================ ================
-kn_ctx                          201/205 (98.0%)  159/160 (99.4%)
+kn_cluster                      32/32 (100%)     77/84 (91.7%)
+kn_count_sum                    10/27 (37.0%)    10/10 (100%)
+kn_ctx                          202/205 (98.5%)  160/160 (100%)
 kn_dma                          63/63 (100%)     81/82 (98.8%)
+kn_err                          22/22 (100%)     16/16 (100%)
+kn_host                         155/183 (84.7%)  71/76 (93.4%)
 kn_kmer                         21/21 (100%)     6/6 (100%)
 kn_loc_contig                   83/83 (100%)     46/46 (100%)
+kn_loc_walk                     145/145 (100%)   104/106 (98.1%)
 kn_mport                        30/30 (100%)     28/28 (100%)
-kn_rdec                         105/105 (100%)   142/142 (100%)
-Library (rtl/lib)               27/27 (100%)     60/60 (100%)
+kn_ocache                       86/86 (100%)     86/86 (100%)
+kn_occ                          227/229 (99.1%)  159/160 (99.4%)
+kn_rdec                         105/105 (100%)   139/142 (97.9%)
+kn_ret                          170/170 (100%)   277/280 (98.9%)
+kn_top                          2/2 (100%)       4/4 (100%)
+Library (rtl/lib)               27/27 (100%)     58/58 (100%)
+Total                           1380/1430        1322/1344
+                                (96.5%)          (98.4%)
 =============================== ================ ================
 
-The lines still missed in these units are four lines of the N-split and
-list handling in ``kn_ctx_decide.v`` (341 to 343 and 506) and an ``else`` arm
-at line 470, and an ``else`` arm in ``kn_dma.v`` at line 368. The cover points
-``seed_crosses_contig_start`` (20,937 hits) and ``seed_crosses_strand_end``
-(12,816) are hit in the contig bench and ``all_ids_taken`` (24,436) in the
-DRAM-port bench. ``fifo_full_each`` misses 4 of the 22 FIFO instances built so
-far, three of them in ``kn_ctx`` (the event queues and the free queue), which
-the top level may still fill. The macro variants of the library tests
-(``test-lib-ram-macros``, ``test-lib-fifo-macros``) also fail under Verilator
-only and are listed with the others below.
+The tests in these figures are ``test-top-`` abort, backpressure,
+batch-sizes, counters, cpl-credit, cpl-write-error, desc-fault,
+dram-error-load, err-bucket, err-desc, err-kmer, err-length, err-read-data,
+err-result-write, index-regs, length-error, lengths, locate,
+locate-abort, locate-boundary, locate-cap, locate-dram-error,
+locate-palindrome, random-s1, random-s2, reset, reset-strict, rings,
+sentinel, single, single-full, smem and smem-r4. Three more ran and failed,
+none of them under Verilator only:
 
-Six unit tests of the register and result-writer benches fail in the
-coverage run only, besides the two macro library tests. In ``test-hostret-regs`` and ``test-hostret-regs-s2`` the
-64-bit counter reads come back wrong under Verilator (for example
-``0x00000004fffffe00`` for 996 to 1,002 cycles), and in ``test-hostret-ret``,
-``-s2``, ``-full`` and ``-ctx2`` ring 4's fault, first error and error interrupt read
-back 0. All six pass in the simulator. The cause is not traced (the
-register-bus hang below is one candidate pattern), and they are listed in
-``dv/coverage/known_failures.txt``, which the coverage run uses in place of
-the test list's own known failures. Their units (kn_host, kn_err, kn_ret)
-therefore have no figure yet. The ocache, occ and walk benches had not run
-when these figures were taken.
+- ``test-top-counters-full`` at the coverage size (MSHRS 8): the count phase
+  fills the MSHRs and makes 151 direct reads, which are legal there, but the
+  test expects none once MSHRS is 8 or more. At full size it passes with
+  none. It is listed in ``dv/coverage/known_failures.txt`` until the test's
+  condition follows the load rather than the MSHR count.
+- ``test-top-full-batch`` hit the old 1,200-second wall-clock limit after
+  6.3 CPU-minutes on the loaded machine, which led to the CPU-time limit.
+- ``test-top-full-batch-full`` was stopped by hand after 9 CPU-minutes to
+  free its job slot, so it has no verdict.
+
+The 28 top-level tests that did not run are n-lower, bucket-edge,
+random-full, smem-list, smem-full, abort-full, dram-error-load-full and 21
+locate tests (overflow, err-sample, sentinel, shift0, shift7, contigs,
+sample-edge, sample-edge-high, contig-reload, caps, abort-full,
+dram-error-full, reset, random-s1, random-s2, random-full, one-port, meet,
+meet-full, walks-full and rready). Every test that ran to its end passed,
+apart from the counter test above, so no failure under Verilator only and
+no design fault was found among them.
+
+Cover points, with their hits over the 33 runs:
+
+=============================== ============ ==================================
+Cover point                     Hits         Note
+=============================== ============ ==================================
+sentinel_row                    882
+bucket_offset_0, _127           46,181;
+                                8,222
+all_mshrs_taken                 26,218,570
+seed_crosses_contig_start       301
+seed_crosses_strand_end         5
+walk_two_lf_steps               501
+sample_straddles_line           102
+sample_straddles_page           3
+abort_many_epochs               2            test-top-abort and -locate-abort
+dram_error_many_epochs          188
+reset_traffic_then_access       2            test-top-reset and -reset-strict
+status_cg.code (9 of 10 bins)   1 to 5,778   write_error once
+smem_cg.kind (4 bins)           2 to 799     cap_exact twice, palindrome 14
+fifo_full_each                  14,561,881   one instance group missed
+all_ids_taken                   0            missed
+occ_count_carry_32              0            missed
+result_area_overflow            0            missed
+status_cg.code.format_error     0            missed
+=============================== ============ ==================================
+
+The missed points and the stimulus that should reach them:
+
+- ``result_area_overflow``: a locate job whose positions do not fit the
+  result area of the read. ``test-top-locate-overflow`` is written for this
+  and did not run.
+- ``status_cg.code.format_error``: a bucket or 12-mer entry read from DRAM
+  with nonzero reserved bits, or a walk that runs past n steps. No
+  top-level test plants such an entry, so the point rests on the unit
+  benches.
+- ``all_ids_taken``: a DRAM port with both reads of all its IDs open while a
+  further request waits, which needs DRAM returns held back under a full
+  load of lookups. The DRAM-port unit bench reaches it, and among the
+  top-level tests ``test-top-locate-rready`` (returns in bursts) is the
+  likely one.
+- ``occ_count_carry_32``: a bucket whose stored count plus the popcount
+  carries into bit 32, so an index with a count at or just under 2^32. Only
+  a unit bench with a planted bucket can reach it.
+- ``fifo_full_each``: Verilator merges the FIFO instances under names of the
+  form ``tb.dut.*queue``, and the data does not tell which of the queue
+  FIFOs behind that name never filled.
+
+Two units are under 90% of lines:
+
+- ``kn_count_sum`` (37.0% of lines, 100% of branches): 17 of its 27 lines
+  are the constant functions ``counter_width`` and ``counter_first``, which
+  run only at elaboration, like the RAM wrappers' tiling functions already
+  excluded. They want the same exclusion rows.
+- ``kn_host`` (84.7% of lines): no test reads back the index registers after
+  writing them (bucket, sample and 12-mer base, PRIMARY, the C counts of A,
+  C, G and T, the text and forward lengths, the sample shift, and the contig
+  count, index and start), which is 25 lines. A test that writes each with a
+  distinct value and reads both halves back reaches them. The other three
+  lines are the default arms of a write to an unused global or ring offset
+  and of a read of an unused ring offset, reached by a write and a read at
+  such an offset (the interface specification answers OKAY, and a read
+  gives zero). Its
+  five missed branches are register writes with only some byte strobes set
+  (a partial write, and a write of the ring size, completion size or ring
+  control with byte 0 not strobed) and a write to the ring status register
+  without its clear bit.
+
+Failures under Verilator only
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/known_failures.txt`` takes the place of the test list's own
+known failures in the coverage run. Besides the counter test above, it lists
+six unit tests of the register and result-writer benches
+(``test-hostret-regs`` and ``-s2``, where 64-bit counter reads come back
+wrong, and ``test-hostret-ret``, ``-s2``, ``-full`` and ``-ctx2``, where
+ring 4's fault, first error and error interrupt read back 0) and the macro
+variants of the library tests (``test-lib-ram-macros``,
+``test-lib-fifo-macros``). All eight pass in the simulator, and their cause
+was not traced at the time of these figures.
 
 The top-level testbench first hung under Verilator on the third register
 write of the index: Verilator commits the nonblocking writes of one process in
 statement order, so the clear at the end of one register write, called again
 from a loop, cancelled the set of the next write when both fell in one time
 step. The register master now clears only what is still set, which changes
-nothing in the simulator. With that change ``test-top-single`` passes under
-Verilator (in a build at -O0 outside ``make coverage``).
+nothing in the simulator.
 
-The first top-level group build of ``make coverage`` did not finish in the
-time we had: the testbench's own class file (``Vtb_tb__0.cpp``, a quarter of
-the tests) took over 15 minutes of compiler time at -O1. Compiling that file
-at -O0, as the run-once code already is, is the next step, so no top-level
-figure and none of kn_top, kn_cluster, kn_count_sum, kn_occ, kn_ocache or
-kn_loc_walk has been taken.
+Running time
+~~~~~~~~~~~~
+
+The whole ``make coverage`` has not been timed to the end. The one full
+attempt (``COV_JOBS=2``, ``COV_COMPILE_JOBS=2``, started at a load average of
+49 on the shared eight-core machine) took 30 minutes of wall time for each of
+its first two top-level builds and was stopped after 50 minutes. The parts
+measured so far give the following cost:
+
+==============================  ==========  ===============================
+Part                            Count       Measured cost
+==============================  ==========  ===============================
+Top-level builds                10          about 10 to 13 CPU-minutes each
+                                            (Verilator and compiler)
+Small top-level runs            53          0.2 to 11.6 CPU-minutes
+                                            (median about 2)
+Full-size runs at the coverage  11          over 9 CPU-minutes for
+size                                        ``test-top-full-batch-full``
+Unit builds and runs            69          not measured
+==============================  ==========  ===============================
+
+The top-level part alone therefore takes about six CPU-hours, which is three
+hours of wall time at two jobs even on an idle machine. ``make
+coverage`` cannot join CI, whose run takes about 30 minutes of its 120, so it
+stays a separate target run before a release. A subset can be run with
+``COV_TESTS``, but the report judges a subset against the same goals, so a CI
+subset would fail by design until the report has a mode that only lists the
+figures.
 
 Status
 ------
