@@ -693,23 +693,42 @@ bank's internal event pipeline.
 Coverage
 --------
 
-``make coverage`` runs every unit and top-level test of ``make test`` again
-under Verilator, with line and user coverage (``--coverage-line
+``make coverage`` runs every unit test and a fixed list of 35 top-level tests
+again under Verilator, with line and user coverage (``--coverage-line
 --coverage-user``), assertions on and the same bound checkers, and merges the
-runs with ``verilator_coverage``. The rules of ``dv/coverage/coverage.mk`` are
-the test rules themselves: a second make redefines ``SIM_TEST`` so that each
-test builds its bench with ``dv/coverage/cov_test.sh`` and runs it in
-``build/coverage/test/<name>/``, judged as ``make test`` judges it. The
-top-level tests go first, because their builds take longest.
-``cov_report.py`` then writes ``build/coverage/report/summary.txt``, the list
-of missed lines and branches (``missed.txt``) and annotated sources
-(``annotated/``). It fails on a failing test, a passing test without coverage
-data, a line of the data file it cannot parse, an exclusion that matches no
-line or no coverage point, a line or branch figure under 90% and a missed cover
-point. ``dv/coverage/check_tools.sh`` fails first when a program it calls is
+runs with ``verilator_coverage``. ``make coverage-all`` does the same with
+every top-level test, for the full figures before a release. The rules of
+``dv/coverage/coverage.mk`` are the test rules themselves: a second make
+redefines ``SIM_TEST`` so that each test builds its bench with
+``dv/coverage/cov_test.sh`` and runs it in ``build/coverage/test/<name>/``,
+judged as ``make test`` judges it. ``cov_report.py`` then writes
+``build/coverage/report/summary.txt``, the list of missed lines and branches
+(``missed.txt``) and annotated sources (``annotated/``). It fails on a failing
+test, a passing test without coverage data, a line of the data file it cannot
+parse, an exclusion that matches no line or no coverage point, a line or
+branch figure under 90% and a missed cover point.
+``dv/coverage/check_tools.sh`` fails first when a program it calls is
 missing. ``make coverage-report`` reports again from the runs already in
 ``build/coverage``, and a list of tests can be run with ``make coverage
 COV_TESTS="..."``.
+
+The top-level list (``COV_TOP_TESTS``) holds the directed tests of every
+cover point and corner of the test plan, the error, fault, reset and register
+tests, and one test of each ring, credit and backpressure path. Three of them
+are full-size tests, which run at the coverage size, and the rest use
+``TB_SMALL``. Left out are the long runs (the counter, full-batch, random and
+performance tests, several CPU-minutes each) and tests whose path another
+listed test already takes. As a check, the 33 top-level runs of the figures
+below were merged again without eight of them (counters, random-s1,
+random-s2, smem-r4, abort, batch-sizes, locate-dram-error and single-full),
+and the merge lost two lines and 13 branches (96.4% of lines and 97.4% of
+branches, against 96.5% and 98.4%).
+
+The run order keeps the machine busy. One test of each top-level build goes
+first, so that both builds start at once, then the unit tests while those
+builds compile, and then the other top-level tests, longest first. A test
+waiting for the build it shares still holds a make job, which is why the
+top-level tests do not all go first.
 
 The figures count the shipped RTL only, which is the files of
 ``rtl/kn_top.f``, so the checkers in ``rtl/chk`` and the macro models are left
@@ -746,10 +765,14 @@ Verilator inlines every task at each of its calls, so the testbench's initial
 block becomes one C++ coroutine that holds the code of every test in the
 build. With all top-level tests in one build it came to about 1.6 million
 lines (150 MB). ``trim_tb.py`` therefore copies the top-level testbench into
-the build folder with the dispatch arms of ``+test=`` cut down to one of four
-groups of tests (a hash of the test name). One group still gives a coroutine
-of about 420,000 lines in ``Vtb_tb__0.cpp``, and the compiler took most of the
-build over it. Two more measures keep a build short:
+the build folder with the dispatch arms of ``+test=`` cut down. In ``make
+coverage`` it keeps the arms of the listed tests whose rules give the same
+build words (the defines, without the plusargs), which it reads from the
+rules in ``dv/tb/*.mk``, so the list gives exactly two top-level builds. In
+``make coverage-all`` it keeps one of four groups of tests (a hash of the
+test name) per define set. One group gives a coroutine of about 420,000 lines
+in ``Vtb_tb__0.cpp``, and the compiler took most of the build over it. More
+measures keep a build short:
 
 - ``dv/coverage/coverage.vlt`` turns coverage off in the testbench's own
   files and in the unit benches, so only the RTL, its checkers and the cover
@@ -759,6 +782,11 @@ build over it. Two more measures keep a build short:
 - ``cov_test.sh`` verilates and compiles in two steps. Between them it moves
   every file that holds a testbench initial block to the run-once class list,
   which is compiled at -O0, while the model stays at -O1.
+- The unit benches are compiled at -O0 throughout. Their runs take seconds,
+  while the kn_occ benches alone give about 220 MB of C++ each.
+- At most ``COV_BUILD_SLOTS`` builds (2) run at once, each with
+  ``COV_COMPILE_JOBS`` compiler jobs (3), whatever the number of make jobs
+  (``COV_JOBS``, 6). A top-level build takes over 3 GB.
 
 The build log of each bench (``build/coverage/build/<top>-<key>/build.log``)
 ends with the time of both steps, which the test log repeats. Measured on the
@@ -816,7 +844,8 @@ above it moves) and the reason no test can reach it, for example the default
 arm of a case whose items cover every value, or a branch built only at sizes
 that no shipped build uses. Every point on that line leaves both figures, and a
 function header takes the whole function. The rows so far are the RAM
-wrappers' tiling functions, which run only at elaboration.
+wrappers' tiling functions and kn_count_sum's ``counter_width`` and
+``counter_first``, all of which run only at elaboration.
 
 Cover points
 ~~~~~~~~~~~~

@@ -18,10 +18,7 @@ top_groups=${COV_TOP_GROUPS:-4}
 run_timeout=${COV_RUN_TIMEOUT:-7200}
 run_cpu=${COV_RUN_CPU:-3600}
 
-# The model code at -O1, run-once code unoptimized: -Os took about ten
-# minutes of compiler time for one top-level build
-optimize=${COV_OPTIMIZE:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
-read -r -a optimize <<< "$optimize"
+build_slots=${COV_BUILD_SLOTS:-2}
 
 # Split the extra words into defines, C sources and plusargs
 defines=()
@@ -42,16 +39,40 @@ if [ "$file_list" = "$root/dv/tb/tb.f" ] && ! printf '%s\n' "${defines[@]}" | gr
   size_file=(-f "$here/top_size.f")
 fi
 
-# The top-level testbench is built per group of tests (trim_tb.py)
+# The top-level testbench is built with the dispatch arms of the run's listed
+# tests that share this test's defines (COV_TOP_KEEP), or else per hash group
+# of all tests (trim_tb.py)
 test_name=
 group=
+trim=()
 if [ "$file_list" = "$root/dv/tb/tb.f" ]; then
   for word in "${plusargs[@]}"; do
     case $word in +test=*) test_name=${word#+test=} ;; esac
   done
-  group=$(python3 -c 'import sys, zlib; print(zlib.crc32(sys.argv[1].encode()) % int(sys.argv[2]))' \
-    "$test_name" "$top_groups")
+  if [ -n "${COV_TOP_KEEP:-}" ]; then
+    trim=(--keep "$COV_TOP_KEEP" --name "${COV_TEST_NAME:-}" --rules "$root"/dv/tb/*.mk)
+    if ! group=$(python3 "$here/trim_tb.py" "${trim[@]}" 2>&1); then
+      echo "$group"
+      echo "coverage build failed: no build list for ${COV_TEST_NAME:-this test}"
+      exit 2
+    fi
+    group="keep $group"
+  else
+    trim=(--test "$test_name" --groups "$top_groups")
+    group=$(python3 -c 'import sys, zlib; print(zlib.crc32(sys.argv[1].encode()) % int(sys.argv[2]))' \
+      "$test_name" "$top_groups")
+  fi
 fi
+
+# The model code of the top-level bench at -O1, because its runs take
+# minutes. The unit benches run for seconds, so they are built at -O0 to
+# save compiler time. Run-once code is never optimized.
+if [ -n "$group" ]; then
+  optimize=${COV_OPTIMIZE:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
+else
+  optimize=${COV_UNIT_OPTIMIZE:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
+fi
+read -r -a optimize <<< "$optimize"
 
 # One build per file list, top, defines, C sources and test group
 key=$(printf '%s\n' "$file_list" "$top" "${defines[@]}" "${c_sources[@]}" "${size_file[@]}" "$group" |
@@ -63,6 +84,17 @@ mkdir -p "$folder/build"
   flock 9
   [ -f "$build/ok" ] && exit 0
   [ -f "$build/failed" ] && exit 1
+
+  # At most COV_BUILD_SLOTS builds at once, whatever make -j allows, because
+  # a top-level build takes several GB
+  while :; do
+    for slot in $(seq 1 "$build_slots"); do
+      exec 8> "$folder/build/slot-$slot.lock"
+      flock -n 8 && break 2
+      exec 8>&-
+    done
+    sleep 2
+  done
   rm -rf "$build"
   mkdir -p "$build/c"
   objects=()
@@ -77,8 +109,8 @@ mkdir -p "$folder/build"
   done
   list=$file_list
   if [ -n "$group" ]; then
-    if ! python3 "$here/trim_tb.py" --list "$file_list" --out "$build/tb" --test "$test_name" \
-      --groups "$top_groups" > "$build/tests" 2>> "$build/build.log"; then
+    if ! python3 "$here/trim_tb.py" --list "$file_list" --out "$build/tb" "${trim[@]}" \
+      > "$build/tests" 2>> "$build/build.log"; then
       touch "$build/failed"
       exit 1
     fi
