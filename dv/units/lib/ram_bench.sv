@@ -61,10 +61,13 @@ module ram_bench #(
   bit one_written[DEPTH];
   bit two_written[DEPTH];
 
+  // Draw whole words and cut them to WIDTH. Verilator keeps the bits of a
+  // part-select write that fall past the top of the vector, and they later
+  // spoil its comparisons.
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int i = 0; i < WIDTH; i += 32) word[i+:32] = $urandom();
-    return word;
+    logic [((WIDTH + 31) / 32) * 32 - 1:0] words;
+    for (int i = 0; i < WIDTH; i += 32) words[i+:32] = $urandom();
+    return words[WIDTH-1:0];
   endfunction
 
   initial begin
