@@ -308,6 +308,11 @@ module tb_host;
     release dut.counter_high_reg[6];
     release dut.counter_high_reg[7];
     for (int i = 0; i < 8; i++) total[i] = {high, low};
+
+    // Return at a rising edge, so that the history holds the preset for one
+    // cycle and the caller's next change of incrementing does not race the
+    // falling-edge increment process
+    @(posedge clk);
   endtask
 
   task automatic stop_increments();
