@@ -474,9 +474,23 @@ module tb_ret;
     expected_order[ring].push_back(index);
   endtask
 
+  // Verilator commits the nonblocking writes of one process in the order they
+  // are written, not run, so a drop of ep_valid after a handshake would win
+  // over the raise by a setup called right after it in a loop. The drop is
+  // made half a cycle later instead, unless the next setup has raised it.
+  bit ep_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (ep_taken) begin
+      ep_valid <= 1'b0;
+      ep_taken = 1'b0;
+    end
+  end
+
   task automatic setup(input int index, input logic [7:0] status = `KN_ST_OK);
     batch_t b = batches[index];
     ep_valid    <= 1'b1;
+    ep_taken = 1'b0;
     ep_epoch    <= b.epoch;
     ep_ring     <= b.ring;
     ep_seq      <= b.seq;
@@ -487,7 +501,7 @@ module tb_ret;
     ep_res_size <= b.res_size;
     ep_status   <= status;
     do @(posedge clk); while (!ep_ready);
-    ep_valid <= 1'b0;
+    ep_taken = 1'b1;
     if (status != `KN_ST_OK) begin
       batches[index].status = status;
       batches[index].room   = 0;
