@@ -1178,6 +1178,10 @@ module tb;
     bad_rate = 60;
     slverr_rate = 120;
     fill_burst(MSHRS - 2 * RESERVE, 1'b0, rate);
+    // Two MSHR returns meet in one cycle only when their random latencies
+    // line up, which some seeds never give, so the MSHR burst is tried again
+    for (int attempt = 1; attempt < 4 && WALK >= 64 && fill_pairs[0] == pairs_before[0]; attempt++)
+      fill_burst(MSHRS - 2 * RESERVE, 1'b0, rate);
     fill_burst(count, 1'b0, rate);
     bad_rate = 0;
     slverr_rate = 0;
