@@ -35,13 +35,20 @@ def expand_file_list(path, seen=None):
     return files
 
 
+# Units of their own, though their names extend kn_cluster, whose file only
+# wires the cluster together
+OWN_UNITS = ("kn_cluster_req", "kn_cluster_fill")
+
+
 def unit_names(files):
     """Group each file under the shortest other file name that prefixes it (kn_ctx_event -> kn_ctx)."""
     stems = {os.path.splitext(os.path.basename(name))[0] for name in files}
     units = {}
     for name in files:
         stem = os.path.splitext(os.path.basename(name))[0]
-        owners = [other for other in stems if other != stem and stem.startswith(other + "_")]
+        own = next((unit for unit in OWN_UNITS if stem == unit or stem.startswith(unit + "_")), None)
+        owners = [other for other in stems if other != stem and stem.startswith(other + "_")
+                  and (own is None or other.startswith(own))]
         unit = min(owners, key=len) if owners else stem
         if os.sep + "lib" + os.sep in name:
             unit = unit + " (library)"
@@ -53,6 +60,8 @@ def parse_points(path):
     """Points of a coverage data file as (fields, count); any other line is an error."""
     points = []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
+    needed = {"line": ("f", "l", "o"), "branch": ("f", "l", "o"), "user": ("f", "l", "o", "h"),
+              "covergroup": ("h",)}
     with open(path, encoding="latin-1") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.rstrip("\n")
@@ -65,8 +74,20 @@ def parse_points(path):
             for item in match.group(1).split("\x01"):
                 if not item:
                     continue
-                key, _, value = item.partition("\x02")
+                key, separator, value = item.partition("\x02")
+                if not separator:
+                    raise ValueError(f"{path}:{number}: field without a value: {item[:60]!r}")
                 fields[key] = value
+            kind = fields.get("t", "")
+            if kind not in needed:
+                raise ValueError(f"{path}:{number}: unknown point type {kind!r}")
+            missing = [key for key in needed[kind] if not fields.get(key)]
+            if missing:
+                raise ValueError(f"{path}:{number}: {kind} point without {', '.join(missing)}")
+            if "l" in fields and not fields["l"].isdigit():
+                raise ValueError(f"{path}:{number}: line number {fields['l']!r}")
+            if fields.get("S") and not re.fullmatch(r"\d+(-\d+)?(,\d+(-\d+)?)*", fields["S"]):
+                raise ValueError(f"{path}:{number}: line spans {fields['S']!r}")
             points.append((fields, int(match.group(2))))
     return points
 
@@ -173,6 +194,8 @@ def main():
             errors.append(f"{test}: passed but left no coverage data")
         else:
             print(f"coverage: {test} ({status}) left no coverage data and is not merged")
+        if status not in ("PASS", "KNOWN"):
+            errors.append(f"{test}: {status}")
     if not data_files:
         print("coverage: no coverage data")
         return 1
@@ -184,8 +207,11 @@ def main():
         print(result.stdout + result.stderr)
         print("coverage: verilator_coverage could not merge the runs")
         return 1
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
-                    "--annotate-min", "1", merged], capture_output=True, text=True)
+    result = subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.out, "annotated"),
+                             "--annotate-min", "1", merged], capture_output=True, text=True)
+    if result.returncode != 0:
+        errors.append("verilator_coverage could not annotate the sources: " +
+                      (result.stdout + result.stderr).strip()[:200])
 
     try:
         points = parse_points(merged)
@@ -206,27 +232,28 @@ def main():
     # Line and branch points, merged over parameter sets and instances
     blocks = {}
     branches = {}
+    measured = set()
     users = defaultdict(int)
-    user_where = {}
+    user_hiers = defaultdict(set)
     bins = defaultdict(int)
     for fields, count in points:
-        kind = fields.get("t", "")
-        source = os.path.realpath(fields.get("f", ""))
+        kind = fields["t"]
         if kind == "user":
-            key = (fields.get("o", ""), fields.get("h", ""))
-            users[key] += count
-            user_where[key] = os.path.relpath(source, root)
+            users[fields["o"]] += count
+            user_hiers[fields["o"]].add(fields["h"])
             continue
         if kind == "covergroup":
-            bins[fields.get("h", "")] += count
+            bins[fields["h"]] += count
             continue
-        if source not in shipped_set or kind not in ("line", "branch"):
+        source = os.path.realpath(fields["f"])
+        if source not in shipped_set:
             continue
-        line = int(fields.get("l", "0"))
+        measured.add(source)
+        line = int(fields["l"])
         if (source, line) in excluded:
             exclusion_used[excluded[(source, line)]] += 1
             continue
-        key = (source, line, fields.get("n", ""), fields.get("o", ""), fields.get("S", ""))
+        key = (source, line, fields.get("n", ""), fields["o"], fields.get("S", ""))
         table = blocks if kind == "line" else branches
         table[key] = max(table.get(key, 0), count)
 
@@ -234,43 +261,62 @@ def main():
         if exclusion_used[number] == 0:
             errors.append(f"exclusion {name}:{line} (row {number}) matches no coverage point")
 
-    # Figures per unit: a line is covered when every block over it ran
+    # Figures per file and unit: a line is covered when every block over it ran
     line_state = {}
     for (source, line, _, _, spans), count in blocks.items():
         for covered_line in line_ranges(spans) or {line}:
             key = (source, covered_line)
             line_state[key] = line_state.get(key, True) and count > 0
-    per_unit = defaultdict(lambda: [0, 0, 0, 0])
+    per_file = defaultdict(lambda: [0, 0, 0, 0])
     for (source, _), hit in line_state.items():
-        figures = per_unit[units[source]]
-        figures[0] += hit
-        figures[1] += 1
+        per_file[source][0] += hit
+        per_file[source][1] += 1
     for (source, _, _, _, _), count in branches.items():
-        figures = per_unit[units[source]]
-        figures[2] += count > 0
-        figures[3] += 1
+        per_file[source][2] += count > 0
+        per_file[source][3] += 1
+    measured_units = {units[source] for source in measured}
+    per_unit = defaultdict(lambda: [0, 0, 0, 0])
     for source in shipped:
-        per_unit[units[source]]
+        per_unit[units[source]] = [a + b for a, b in zip(per_unit[units[source]], per_file[source])]
 
     def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
+        return 100.0 * hit / total if total else 0.0
+
+    def figure_row(name, figures):
+        return (f"{name:28} {figures[0]:>7}/{figures[1]:<7} {percent(figures[0], figures[1]):6.1f}% "
+                f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3]):6.1f}%")
 
     report = ["Line and branch coverage of the shipped RTL, merged over "
-              f"{len(data_files)} runs (goal {GOAL:.0f}%)", ""]
+              f"{len(data_files)} runs (goal {GOAL:.0f}% per unit)", ""]
     report.append(f"{'Unit':28} {'Lines':>15} {'':>7} {'Branches':>15} {'':>7}")
     total = [0, 0, 0, 0]
     for unit in sorted(per_unit):
         figures = per_unit[unit]
         total = [a + b for a, b in zip(total, figures)]
-        report.append(f"{unit:28} {figures[0]:>7}/{figures[1]:<7} {percent(figures[0], figures[1]):6.1f}% "
-                      f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3]):6.1f}%")
-        if figures[1] == 0:
-            errors.append(f"unit {unit}: no line was measured")
-    line_percent = percent(total[0], total[1])
-    branch_percent = percent(total[2], total[3])
-    report.append(f"{'Total':28} {total[0]:>7}/{total[1]:<7} {line_percent:6.1f}% "
-                  f"{total[2]:>7}/{total[3]:<7} {branch_percent:6.1f}%")
+        report.append(figure_row(unit, figures))
+        if figures[1] == 0 and figures[3] == 0:
+            errors.append(f"unit {unit}: not measured")
+            continue
+        if percent(figures[0], figures[1]) < GOAL:
+            errors.append(f"unit {unit}: line coverage {percent(figures[0], figures[1]):.1f}% "
+                          f"is under {GOAL:.0f}%")
+        if figures[3] and percent(figures[2], figures[3]) < GOAL:
+            errors.append(f"unit {unit}: branch coverage {percent(figures[2], figures[3]):.1f}% "
+                          f"is under {GOAL:.0f}%")
+    report.append(figure_row("Total", total))
+
+    # A file with procedural code and no point, in a unit that was measured,
+    # was left out of every build of its unit
+    for source in shipped:
+        with open(source) as handle:
+            procedural = re.search(r"^\s*always\b", handle.read(), re.M)
+        if procedural and source not in measured and units[source] in measured_units:
+            errors.append(f"{os.path.relpath(source, root)}: not built in any run of its unit")
     report.append(f"Exclusions: {len(exclusion_rows)} lines ({os.path.relpath(args.exclusions, root)})")
+
+    with open(os.path.join(args.out, "files.txt"), "w") as handle:
+        for source in shipped:
+            handle.write(figure_row(os.path.relpath(source, root), per_file[source]) + "\n")
 
     # Missed lines and branches, for the annotated sources
     with open(os.path.join(args.out, "missed.txt"), "w") as handle:
@@ -281,42 +327,36 @@ def main():
             if count == 0:
                 handle.write(f"branch {os.path.relpath(source, root)}:{line}:{column} {arm}\n")
 
-    # Cover points: every written label must be built and hit in some run
+    # Cover points: every written label must be built and hit in some run.
+    # Verilator sums the instances of a module into one point, so a point
+    # that must be hit in each instance can only be judged where one
+    # instance was built.
     report += ["", "Cover points (hits over all runs)"]
     missed_points = 0
-    for kind, label, source in cover_labels(root):
+    labels = cover_labels(root)
+    written = set()
+    for kind, label, source in labels:
+        written.add(label)
         if kind == "bin":
-            if label not in bins:
-                report.append(f"  MISSED {label:40} not built in any run ({source})")
-                missed_points += 1
-            continue
-        instances = {key: count for key, count in users.items() if key[0] == label}
-        if not instances:
-            report.append(f"  MISSED {label:40} not built in any run ({source})")
-            missed_points += 1
-            continue
-        hits = sum(instances.values())
-        cold = [path for (_, path), count in instances.items() if count == 0]
-        if hits == 0:
-            report.append(f"  MISSED {label:40} 0")
-            missed_points += 1
-        elif cold and label.endswith("_each"):
-            report.append(f"  MISSED {label:40} {hits} ({len(cold)} of {len(instances)} instances never hit)")
-            for path in sorted(cold):
-                report.append(f"           {path}")
-            missed_points += 1
+            built = label in bins
+            hits = bins.get(label, 0)
         else:
-            report.append(f"  hit    {label:40} {hits}")
-    for name in sorted(bins):
-        state = "hit   " if bins[name] > 0 else "MISSED"
-        missed_points += bins[name] == 0
-        report.append(f"  {state} {name:40} {bins[name]}")
+            built = label in users
+            hits = users.get(label, 0)
+        if not built:
+            state, note = "MISSED", "not built in any run"
+        elif hits == 0:
+            state, note = "MISSED", ""
+        elif label.endswith("_each") and any("*" in hier for hier in user_hiers[label]):
+            state, note = "MISSED", "instances summed by Verilator, so a hit in each is not shown"
+        else:
+            state, note = "hit   ", ""
+        missed_points += state == "MISSED"
+        report.append(f"  {state} {label:40} {hits:>10}  {source}" + (f"  ({note})" if note else ""))
+    for name in sorted(set(bins) - written):
+        errors.append(f"covergroup bin {name} is in the data but in no cover source")
 
     report.append("")
-    if line_percent < GOAL:
-        errors.append(f"line coverage {line_percent:.1f}% is under {GOAL:.0f}%")
-    if branch_percent < GOAL:
-        errors.append(f"branch coverage {branch_percent:.1f}% is under {GOAL:.0f}%")
     if missed_points:
         errors.append(f"{missed_points} cover points missed")
     for problem in errors:
