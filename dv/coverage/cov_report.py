@@ -234,13 +234,13 @@ def main():
     branches = {}
     measured = set()
     users = defaultdict(int)
-    user_hiers = defaultdict(set)
+    user_hiers = defaultdict(lambda: defaultdict(int))
     bins = defaultdict(int)
     for fields, count in points:
         kind = fields["t"]
         if kind == "user":
             users[fields["o"]] += count
-            user_hiers[fields["o"]].add(fields["h"])
+            user_hiers[fields["o"]][fields["h"]] += count
             continue
         if kind == "covergroup":
             bins[fields["h"]] += count
@@ -328,9 +328,9 @@ def main():
                 handle.write(f"branch {os.path.relpath(source, root)}:{line}:{column} {arm}\n")
 
     # Cover points: every written label must be built and hit in some run.
-    # Verilator sums the instances of a module into one point, so a point
-    # that must be hit in each instance can only be judged where one
-    # instance was built.
+    # Without --coverage-per-instance Verilator sums the instances of a
+    # module into one point with a wildcard name, and a point that must be hit
+    # in each instance cannot be judged.
     report += ["", "Cover points (hits over all runs)"]
     missed_points = 0
     labels = cover_labels(root)
@@ -349,6 +349,11 @@ def main():
             state, note = "MISSED", ""
         elif label.endswith("_each") and any("*" in hier for hier in user_hiers[label]):
             state, note = "MISSED", "instances summed by Verilator, so a hit in each is not shown"
+        elif label.endswith("_each") and 0 in user_hiers[label].values():
+            cold = sorted(hier for hier, count in user_hiers[label].items() if count == 0)
+            state = "MISSED"
+            note = (f"{len(cold)} of {len(user_hiers[label])} instances never hit: " +
+                    ", ".join(cold[:4]) + (", ..." if len(cold) > 4 else ""))
         else:
             state, note = "hit   ", ""
         missed_points += state == "MISSED"
