@@ -474,10 +474,10 @@ module tb_ret;
     expected_order[ring].push_back(index);
   endtask
 
-  // Verilator commits the nonblocking writes of one process in the order they
-  // are written, not run, so a drop of ep_valid after a handshake would win
-  // over the raise by a setup called right after it in a loop. The drop is
-  // made half a cycle later instead, unless the next setup has raised it.
+  // The drop of ep_valid is made half a cycle after the handshake, unless the
+  // next setup has raised it again. Under Verilator the nonblocking writes of
+  // one process take effect in the order they are written, not run, so a drop
+  // in the task would win over the raise by a setup called right after it.
   bit ep_taken = 1'b0;
 
   always @(negedge clk) begin
