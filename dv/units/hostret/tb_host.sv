@@ -617,6 +617,34 @@ module tb_host;
     expect_read(ring_reg(1, 6'h08), 32'd9);
     check("enable after reset", ring_enable, 16'h0);
 
+    // Byte 0 unstrobed: SIZE, CPL_SIZE and CONTROL keep their fields, and a
+    // STATUS write without CLEAR changes nothing
+    if ($test$plusargs("strobes")) begin
+      write_ok(ring_reg(2, 6'h08), 32'd5);
+      write_ok(ring_reg(2, 6'h1C), 32'd6);
+      write_ok(ring_reg(2, 6'h0C), 32'h0000_0022);
+      write(ring_reg(2, 6'h08), 32'h0000_0909, 4'b1110, resp);
+      check("size write without byte 0", resp, `KN_RESP_OKAY);
+      write(ring_reg(2, 6'h1C), 32'h0000_0909, 4'b1110, resp);
+      check("cpl size write without byte 0", resp, `KN_RESP_OKAY);
+      write(ring_reg(2, 6'h38), 32'h0000_0303, 4'b1110, resp);
+      check("control write without byte 0", resp, `KN_RESP_OKAY);
+      expect_read(ring_reg(2, 6'h08), 32'd5);
+      expect_read(ring_reg(2, 6'h1C), 32'd6);
+      check("enable after a control write without byte 0", ring_enable[2], 1'b0);
+      check("abort pulses after a control write without byte 0", abort_count[2], 0);
+      write_ok(ring_reg(2, 6'h3C), 32'h7fff_ffff);
+      check("clear pulses after a status write without CLEAR", clear_count[2], 0);
+      expect_read(ring_reg(2, 6'h0C), 32'h0000_0022);
+
+      // The contig start registers read back
+      write_ok(`KN_REG_CONTIG_START_LO, 32'h1357_9bdf);
+      write_ok(`KN_REG_CONTIG_START_HI, 32'h0000_00a5);
+      expect_read(`KN_REG_CONTIG_START_LO, 32'h1357_9bdf);
+      expect_read(`KN_REG_CONTIG_START_HI, 32'h0000_00a5);
+      $display("byte strobes done");
+    end
+
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);

@@ -1,6 +1,6 @@
 # Register file, error unit and result writer tests
-UNIT_TESTS += test-hostret-regs test-hostret-regs-s2 test-hostret-ret test-hostret-ret-s2 \
-	test-hostret-ret-full test-hostret-ret-ctx2 test-hostret-ret-cl4
+UNIT_TESTS += test-hostret-regs test-hostret-regs-s2 test-hostret-regs-strobes test-hostret-ret \
+	test-hostret-ret-s2 test-hostret-ret-full test-hostret-ret-ctx2 test-hostret-ret-cl4
 
 test-hostret-regs:
 	$(call SIM_TEST,test-hostret-regs,dv/units/hostret/hostret.f,tb_host,kn_host,1)
@@ -8,6 +8,9 @@ test-hostret-regs:
 test-hostret-regs-s2:
 	$(call SIM_TEST,test-hostret-regs-s2,dv/units/hostret/hostret.f,tb_host,kn_host,2)
 
+# The same, then writes without byte 0 strobed and contig start reads
+test-hostret-regs-strobes:
+	$(call SIM_TEST,test-hostret-regs-strobes,dv/units/hostret/hostret.f,tb_host,kn_host,3,+strobes)
 test-hostret-ret:
 	$(call SIM_TEST,test-hostret-ret,dv/units/hostret/hostret.f,tb_ret,kn_ret,1)
 
