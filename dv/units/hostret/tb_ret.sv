@@ -353,6 +353,13 @@ module tb_ret;
     end
   end
 
+  // Unwritten bytes read as X, which a two-state simulator cannot show, so
+  // tests of a beat left unwritten ask the memory itself
+  function automatic bit beat_written(input logic [63:0] addr);
+    for (int b = 0; b < 32; b++) if (!memory.exists(addr + b)) return 0;
+    return 1;
+  endfunction
+
   function automatic logic [255:0] read_beat(input logic [63:0] addr);
     logic [255:0] value;
     for (int b = 0; b < 32; b++) value[8*b+:8] = memory.exists(addr + b) ? memory[addr+b] : 8'hxx;
@@ -1289,7 +1296,7 @@ module tb_ret;
     for (int k = 0; k < 2; k++)
       check($sformatf("record %0d before the error", k), read_beat(
             batches[batch].res_addr + 64 + 32 * k), placed[batch][k].data);
-    check("record after the error", ^read_beat(batches[batch].res_addr + 64 + 64), 1'bx);
+    check("record after the error", beat_written(batches[batch].res_addr + 64 + 64), 1'b0);
   endtask
 
   // Abort: open epochs complete in order with ABORTED, then done
