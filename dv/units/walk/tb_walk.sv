@@ -648,6 +648,7 @@ module tb_walk;
       $display("TEST FAILED: the model could not build the index");
       $error("index");
       $finish;
+      return;
     end
     text_len = kn_model_index_value(index, 'h0140);
     primary = kn_model_index_value(index, 'h0118);
@@ -875,8 +876,10 @@ module tb_walk;
           if (errors == 0) $display("TEST PASSED");
           else $display("TEST FAILED: %0d errors", errors);
           $finish;
+        end else begin
+          // Under Verilator the process runs on after $finish
+          start_phase(phase_shift);
         end
-        start_phase(phase_shift);
       end else begin
         // Items
         if (!(s_loc_valid && !s_loc_ready) && items.size() > 0 && $urandom_range(
