@@ -1299,16 +1299,26 @@ module tb_ret;
     check("record after the error", beat_written(batches[batch].res_addr + 64 + 64), 1'b0);
   endtask
 
-  // Abort: open epochs complete in order with ABORTED, then done
+  // Abort: open epochs complete in order with ABORTED, then done. With
+  // +abort_many three more batches keep more than half of the epochs open at
+  // the abort, two of them with a summary of N_IN_PATTERN or HOST_ERROR.
   task automatic phase_abort;
     int first, second;
+    int extra[3];
+    bit many = $test$plusargs("abort_many");
     $display("phase: abort");
     cfg_cpl_size[7] = 3;
     auto_consume[7] = 1;
     allocate(7, first, 3, `KN_JOB_COUNT);
     allocate(7, second, 2, `KN_JOB_SMEM, 2);
+    if (many) for (int k = 0; k < 3; k++) allocate(7, extra[k], 1, `KN_JOB_COUNT);
     setup(first);
     setup(second);
+    if (many) begin
+      for (int k = 0; k < 3; k++) setup(extra[k]);
+      post_summary(extra[0], 0, `KN_ST_N_IN_PATTERN);
+      post_summary(extra[1], 0, `KN_ST_HOST_ERROR);
+    end
     post_summary(second, 0, `KN_ST_OK);
     post_summary(first, 0, `KN_ST_OK);
     repeat (40) @(posedge clk);
@@ -1326,8 +1336,12 @@ module tb_ret;
     post_summary(first, 1, `KN_ST_ABORTED);
     batches[first].status  = `KN_ST_ABORTED;
     batches[second].status = `KN_ST_ABORTED;
+    if (many) begin
+      post_summary(extra[2], 0, `KN_ST_ABORTED);
+      for (int k = 0; k < 3; k++) batches[extra[k]].status = `KN_ST_ABORTED;
+    end
     wait_until_quiet();
-    check("ring 7 completions", completions[7], 2);
+    check("ring 7 completions", completions[7], many ? 5 : 2);
     check("ring 7 abort done", ring_abort_done[7], 1'b1);
     check("ring 7 abort active after", ring_abort_active[7], 1'b0);
     check("ring 7 error interrupts", irq_err_count[7], 1);

@@ -1,6 +1,7 @@
 # Register file, error unit and result writer tests
 UNIT_TESTS += test-hostret-regs test-hostret-regs-s2 test-hostret-regs-strobes test-hostret-ret \
-	test-hostret-ret-s2 test-hostret-ret-full test-hostret-ret-ctx2 test-hostret-ret-cl4
+	test-hostret-ret-s2 test-hostret-ret-full test-hostret-ret-ctx2 test-hostret-ret-cl4 \
+	test-hostret-ret-abort-many
 
 test-hostret-regs:
 	$(call SIM_TEST,test-hostret-regs,dv/units/hostret/hostret.f,tb_host,kn_host,1)
@@ -25,3 +26,7 @@ test-hostret-ret-ctx2:
 
 test-hostret-ret-cl4:
 	$(call SIM_TEST,test-hostret-ret-cl4,dv/units/hostret/hostret.f,tb_ret,kn_ret,5,$(call SIM_DEFINE,TB_CLUSTERS=4))
+# The abort phase with more than half of the epochs open, and summaries of
+# N_IN_PATTERN and HOST_ERROR
+test-hostret-ret-abort-many:
+	$(call SIM_TEST,test-hostret-ret-abort-many,dv/units/hostret/hostret.f,tb_ret,kn_ret,6,+abort_many)
