@@ -453,13 +453,27 @@ module tb_ret;
   end
 
   // Epoch allocation and setup, as the DMA and the read decoder drive them
+  // A valid is dropped half a cycle after its handshake, unless the next call
+  // has raised it again. Under Verilator the nonblocking writes of one process
+  // take effect in the order they are written, not run, so a drop in the task
+  // would win over the raise by a call right after it in a loop.
+  bit alloc_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (alloc_taken) begin
+      alloc_valid <= 1'b0;
+      alloc_taken = 1'b0;
+    end
+  end
+
   task automatic allocate(input int ring, output int index, input int count, input logic [1:0] job,
                           input int record_space = 0);
     batch_t b;
     alloc_valid <= 1'b1;
+    alloc_taken = 1'b0;
     alloc_ring  <= ring;
     do @(posedge clk); while (!alloc_ready);
-    alloc_valid <= 1'b0;
+    alloc_taken = 1'b1;
     b.ring = ring;
     b.epoch = alloc_epoch;
     epoch_closed[alloc_epoch] = 0;
@@ -481,10 +495,7 @@ module tb_ret;
     expected_order[ring].push_back(index);
   endtask
 
-  // The drop of ep_valid is made half a cycle after the handshake, unless the
-  // next setup has raised it again. Under Verilator the nonblocking writes of
-  // one process take effect in the order they are written, not run, so a drop
-  // in the task would win over the raise by a setup called right after it.
+  // ep_valid drops the same way as alloc_valid
   bit ep_taken = 1'b0;
 
   always @(negedge clk) begin
