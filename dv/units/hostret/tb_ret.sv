@@ -453,6 +453,7 @@ module tb_ret;
   end
 
   // Epoch allocation and setup, as the DMA and the read decoder drive them
+
   // A valid is dropped half a cycle after its handshake, unless the next call
   // has raised it again. Under Verilator the nonblocking writes of one process
   // take effect in the order they are written, not run, so a drop in the task
