@@ -1313,7 +1313,8 @@ module tb_ret;
 
   // Abort: open epochs complete in order with ABORTED, then done. With
   // +abort_many three more batches keep more than half of the epochs open at
-  // the abort, two of them with a summary of N_IN_PATTERN or HOST_ERROR.
+  // the abort, with summaries of N_IN_PATTERN and HOST_ERROR before it and of
+  // FORMAT_ERROR after it.
   task automatic phase_abort;
     int first, second;
     int extra[3];
@@ -1349,14 +1350,17 @@ module tb_ret;
     batches[first].status  = `KN_ST_ABORTED;
     batches[second].status = `KN_ST_ABORTED;
     if (many) begin
-      post_summary(extra[2], 0, `KN_ST_ABORTED);
+      post_summary(extra[2], 0, `KN_ST_FORMAT_ERROR);
       for (int k = 0; k < 3; k++) batches[extra[k]].status = `KN_ST_ABORTED;
     end
     wait_until_quiet();
     check("ring 7 completions", completions[7], many ? 5 : 2);
     check("ring 7 abort done", ring_abort_done[7], 1'b1);
     check("ring 7 abort active after", ring_abort_active[7], 1'b0);
-    check("ring 7 error interrupts", irq_err_count[7], 1);
+    // A FORMAT_ERROR read is a fault of its own, so it raises a second error
+    // interrupt and becomes the first error
+    check("ring 7 error interrupts", irq_err_count[7], many ? 2 : 1);
+    if (many) check("ring 7 first error", ring_error[7*8+:8], `KN_ST_FORMAT_ERROR);
     pulse_clear(7);
     repeat (2) @(posedge clk);
     check("ring 7 abort done after clear", ring_abort_done[7], 1'b0);
