@@ -335,7 +335,11 @@ def main():
     missed_points = 0
     labels = cover_labels(root)
     written = set()
+    stem_units = {os.path.splitext(os.path.basename(name))[0]: unit for name, unit in units.items()}
     for kind, label, source in labels:
+        bound = os.path.basename(source)
+        bound = bound[:-len("_cover.sv")] if bound.endswith("_cover.sv") else ""
+        owner = stem_units.get(bound, "top-level scoreboard")
         written.add(label)
         if kind == "bin":
             built = label in bins
@@ -357,7 +361,7 @@ def main():
         else:
             state, note = "hit   ", ""
         missed_points += state == "MISSED"
-        report.append(f"  {state} {label:40} {hits:>10}  {source}" + (f"  ({note})" if note else ""))
+        report.append(f"  {state} {label:34} {hits:>10}  {owner}" + (f"  ({note})" if note else ""))
     for name in sorted(set(bins) - written):
         errors.append(f"covergroup bin {name} is in the data but in no cover source")
 
