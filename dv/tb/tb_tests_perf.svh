@@ -690,7 +690,7 @@
     post_counted(1, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, 0), 0, 0, 1);
     post_counted(2, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
     wait_batches();
-    check_counters("count", first_batch, !small_size);
+    check_counters("count", first_batch, MSHRS >= 64);
 
     // SMEM jobs, every read as long as its minimum length
     first_batch = batch_total;
@@ -701,7 +701,7 @@
     lengthen_short_reads(batch, 25);
     post_counted(3, batch, 25);
     wait_batches();
-    check_counters("SMEM", first_batch, !small_size);
+    check_counters("SMEM", first_batch, MSHRS >= 64);
     read_counters(values);
     direct_reads = values[6];
     $display("cover: %0d cache hits, %0d cycles with AR handshakes on two or more ports",
