@@ -353,6 +353,13 @@ module tb_ret;
     end
   end
 
+  // Unwritten bytes read as X, which a two-state simulator cannot show, so
+  // tests of a beat left unwritten ask the memory itself
+  function automatic bit beat_written(input logic [63:0] addr);
+    for (int b = 0; b < 32; b++) if (!memory.exists(addr + b)) return 0;
+    return 1;
+  endfunction
+
   function automatic logic [255:0] read_beat(input logic [63:0] addr);
     logic [255:0] value;
     for (int b = 0; b < 32; b++) value[8*b+:8] = memory.exists(addr + b) ? memory[addr+b] : 8'hxx;
@@ -446,13 +453,28 @@ module tb_ret;
   end
 
   // Epoch allocation and setup, as the DMA and the read decoder drive them
+
+  // A valid is dropped half a cycle after its handshake, unless the next call
+  // has raised it again. Under Verilator the nonblocking writes of one process
+  // take effect in the order they are written, not run, so a drop in the task
+  // would win over the raise by a call right after it in a loop.
+  bit alloc_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (alloc_taken) begin
+      alloc_valid <= 1'b0;
+      alloc_taken = 1'b0;
+    end
+  end
+
   task automatic allocate(input int ring, output int index, input int count, input logic [1:0] job,
                           input int record_space = 0);
     batch_t b;
     alloc_valid <= 1'b1;
+    alloc_taken = 1'b0;
     alloc_ring  <= ring;
     do @(posedge clk); while (!alloc_ready);
-    alloc_valid <= 1'b0;
+    alloc_taken = 1'b1;
     b.ring = ring;
     b.epoch = alloc_epoch;
     epoch_closed[alloc_epoch] = 0;
@@ -474,9 +496,20 @@ module tb_ret;
     expected_order[ring].push_back(index);
   endtask
 
+  // ep_valid drops the same way as alloc_valid
+  bit ep_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (ep_taken) begin
+      ep_valid <= 1'b0;
+      ep_taken = 1'b0;
+    end
+  end
+
   task automatic setup(input int index, input logic [7:0] status = `KN_ST_OK);
     batch_t b = batches[index];
     ep_valid    <= 1'b1;
+    ep_taken = 1'b0;
     ep_epoch    <= b.epoch;
     ep_ring     <= b.ring;
     ep_seq      <= b.seq;
@@ -487,7 +520,7 @@ module tb_ret;
     ep_res_size <= b.res_size;
     ep_status   <= status;
     do @(posedge clk); while (!ep_ready);
-    ep_valid <= 1'b0;
+    ep_taken = 1'b1;
     if (status != `KN_ST_OK) begin
       batches[index].status = status;
       batches[index].room   = 0;
@@ -1275,19 +1308,30 @@ module tb_ret;
     for (int k = 0; k < 2; k++)
       check($sformatf("record %0d before the error", k), read_beat(
             batches[batch].res_addr + 64 + 32 * k), placed[batch][k].data);
-    check("record after the error", ^read_beat(batches[batch].res_addr + 64 + 64), 1'bx);
+    check("record after the error", beat_written(batches[batch].res_addr + 64 + 64), 1'b0);
   endtask
 
-  // Abort: open epochs complete in order with ABORTED, then done
+  // Abort: open epochs complete in order with ABORTED, then done. With
+  // +abort_many three more batches keep more than half of the epochs open at
+  // the abort, with summaries of N_IN_PATTERN and HOST_ERROR before it and of
+  // FORMAT_ERROR after it.
   task automatic phase_abort;
     int first, second;
+    int extra[3];
+    bit many = $test$plusargs("abort_many");
     $display("phase: abort");
     cfg_cpl_size[7] = 3;
     auto_consume[7] = 1;
     allocate(7, first, 3, `KN_JOB_COUNT);
     allocate(7, second, 2, `KN_JOB_SMEM, 2);
+    if (many) for (int k = 0; k < 3; k++) allocate(7, extra[k], 1, `KN_JOB_COUNT);
     setup(first);
     setup(second);
+    if (many) begin
+      for (int k = 0; k < 3; k++) setup(extra[k]);
+      post_summary(extra[0], 0, `KN_ST_N_IN_PATTERN);
+      post_summary(extra[1], 0, `KN_ST_HOST_ERROR);
+    end
     post_summary(second, 0, `KN_ST_OK);
     post_summary(first, 0, `KN_ST_OK);
     repeat (40) @(posedge clk);
@@ -1305,11 +1349,18 @@ module tb_ret;
     post_summary(first, 1, `KN_ST_ABORTED);
     batches[first].status  = `KN_ST_ABORTED;
     batches[second].status = `KN_ST_ABORTED;
+    if (many) begin
+      post_summary(extra[2], 0, `KN_ST_FORMAT_ERROR);
+      for (int k = 0; k < 3; k++) batches[extra[k]].status = `KN_ST_ABORTED;
+    end
     wait_until_quiet();
-    check("ring 7 completions", completions[7], 2);
+    check("ring 7 completions", completions[7], many ? 5 : 2);
     check("ring 7 abort done", ring_abort_done[7], 1'b1);
     check("ring 7 abort active after", ring_abort_active[7], 1'b0);
-    check("ring 7 error interrupts", irq_err_count[7], 1);
+    // A FORMAT_ERROR read is a fault of its own, so it raises a second error
+    // interrupt and becomes the first error
+    check("ring 7 error interrupts", irq_err_count[7], many ? 2 : 1);
+    if (many) check("ring 7 first error", ring_error[7*8+:8], `KN_ST_FORMAT_ERROR);
     pulse_clear(7);
     repeat (2) @(posedge clk);
     check("ring 7 abort done after clear", ring_abort_done[7], 1'b0);
