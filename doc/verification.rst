@@ -845,7 +845,9 @@ arm of a case whose items cover every value, or a branch built only at sizes
 that no shipped build uses. Every point on that line leaves both figures, and a
 function header takes the whole function. The rows so far are the RAM
 wrappers' tiling functions and kn_count_sum's ``counter_width`` and
-``counter_first``, all of which run only at elaboration.
+``counter_first``, all of which run only at elaboration, and the default arm
+of kn_host's ring register read, whose case lists every word offset of the
+ring block.
 
 Cover points
 ~~~~~~~~~~~~
