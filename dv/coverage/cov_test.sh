@@ -138,8 +138,15 @@ mkdir -p "$folder/build"
       echo "VM_CLASSES_SLOW += $initial"
     } >> "$build/obj/V${top}_classes.mk"
   fi
+  # The initial-block files go first, largest first, because the largest alone
+  # takes most of a top-level build's wall time
+  first=()
+  if [ -n "$initial" ]; then
+    read -r -a first <<< "$(cd "$build/obj" && ls -S $(printf '%s.cpp ' $initial) | sed 's/\.cpp$/.o/' | tr '\n' ' ')"
+  fi
   TIMEFORMAT='compile: %R s wall, %U s user, %S s system'
-  if { time make -C "$build/obj" -f "V$top.mk" -j "$compile_jobs" "${optimize[@]}" >> "$build/build.log" 2>&1; } \
+  if { time make -C "$build/obj" -f "V$top.mk" -j "$compile_jobs" "${optimize[@]}" "${first[@]}" default \
+    >> "$build/build.log" 2>&1; } \
     2>> "$build/build.log"; then
     touch "$build/ok"
   else
