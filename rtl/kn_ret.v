@@ -127,7 +127,6 @@ module kn_ret #(
   wire [         EPOCHS-1:0] settled;
   wire [      EPOCHS*RW-1:0] epoch_ring;
   wire [         EPOCHS-1:0] epoch_drop;
-  wire [EPOCHS*(REC_W+1)-1:0] pending;
 
   // Setup: table fields now, record base and room two cycles later
   wire [       EW-1:0] ep_epoch = s_ep_epoch[EW-1:0];
@@ -147,6 +146,15 @@ module kn_ret #(
   reg  [`KN_JOB_W-1:0] ep2_job_reg;
   reg  [         32:0] ep2_low_reg;
   reg  [    REC_W-1:0] ep2_room_reg;
+  reg  [ REMAIN_W-1:0] ep2_reads_reg;
+  reg                  ep3_valid_reg;
+  reg  [       EW-1:0] ep3_epoch_reg;
+  reg  [    REC_W-1:0] ep3_room_reg;
+  reg  [ REMAIN_W-1:0] ep3_reads_reg;
+  reg                  ep4_valid_reg;
+  reg  [       EW-1:0] ep4_epoch_reg;
+  reg  [    REC_W-1:0] ep4_room_reg;
+  reg  [ REMAIN_W-1:0] ep4_reads_reg;
 
   assign s_ep_ready = live_reg;
 
@@ -162,9 +170,13 @@ module kn_ret #(
     if (!rst_n) begin
       ep1_valid_reg <= 1'b0;
       ep2_valid_reg <= 1'b0;
+      ep3_valid_reg <= 1'b0;
+      ep4_valid_reg <= 1'b0;
     end else begin
       ep1_valid_reg <= ep_fire;
       ep2_valid_reg <= ep1_valid_reg;
+      ep3_valid_reg <= ep2_valid_reg;
+      ep4_valid_reg <= ep3_valid_reg;
     end
   end
 
@@ -183,16 +195,26 @@ module kn_ret #(
       ep2_job_reg      <= ep1_job_reg;
       ep2_low_reg      <= ep1_low;
       ep2_room_reg     <= ep1_room;
+      ep2_reads_reg    <= ep1_fault_reg ? {REMAIN_W{1'b0}} : ep1_count_reg;
     end
+    ep3_epoch_reg <= ep2_epoch_reg;
+    ep3_room_reg  <= ep2_room_reg;
+    ep3_reads_reg <= ep2_reads_reg;
+    ep4_epoch_reg <= ep3_epoch_reg;
+    ep4_room_reg  <= ep3_room_reg;
+    ep4_reads_reg <= ep3_reads_reg;
   end
 
   wire [ADDR_W-1:0] ep2_record_base = {
     ep2_res_addr_reg[63:32] + {31'd0, ep2_low_reg[32]}, ep2_low_reg[31:0]
   };
-  wire setup_busy = ep1_valid_reg || ep2_valid_reg;
+  wire setup_busy = ep1_valid_reg || ep2_valid_reg || ep3_valid_reg || ep4_valid_reg;
 
-  // Placement takes items only outside setup; it registers the hold itself
-  wire place_open_next = !(ep_fire || ep1_valid_reg);
+  // Placement takes items only outside setup; it registers the hold itself.
+  // The room row is written four cycles after the setup, in a cycle that no
+  // record selected before the hold can reach stage C, and read from the
+  // cycle after.
+  wire place_open_next = !(ep_fire || ep1_valid_reg || ep2_valid_reg || ep3_valid_reg);
 
   // Write responses
   reg ack1_valid_reg;
@@ -220,8 +242,9 @@ module kn_ret #(
   wire [3:0] retire_ring;
   wire [EW-1:0] retire_epoch;
   wire [EPOCHS-1:0] issued;
+  wire [EW-1:0] issue_epoch;
   wire [EW-1:0] query_epoch;
-  wire [`KN_STATUS_W-1:0] query_status;
+  wire query_error;
   wire [REMAIN_W-1:0] query_ok;
   wire [REC_W-1:0] query_records;
   wire ack1_completion;
@@ -259,13 +282,15 @@ module kn_ret #(
       .setup_tag     (s_ep_tag),
       .setup_job     (s_ep_job),
       .setup_reads   (ep_reads),
+      .setup_status  (s_ep_status),
       .retire_fire   (retire_fire),
       .retire_ring   (retire_ring),
       .retire_epoch  (retire_epoch),
       .settled       (settled),
       .issued        (issued),
+      .issue_epoch   (issue_epoch),
       .query_epoch   (query_epoch),
-      .query_status  (query_status),
+      .query_error   (query_error),
       .query_ok      (query_ok),
       .query_records (query_records),
       .ack_valid     (ack1_valid_reg),
@@ -304,7 +329,10 @@ module kn_ret #(
   wire                           place_event_summary;
   wire [                 EW-1:0] place_event_epoch;
   wire [       `KN_STATUS_W-1:0] place_event_status;
-  wire [       EPOCHS*REC_W-1:0] epoch_records;
+  wire                           count_valid;
+  wire [                 EW-1:0] count_epoch;
+  wire [               REMAIN_W-1:0] count_reads;
+  wire [                  REC_W-1:0] count_records;
   wire                           place_busy;
   wire                           work_valid;
   wire [                LOC_W-1:0] work;
@@ -329,14 +357,19 @@ module kn_ret #(
       .area_job     (ep2_job_reg),
       .area_res_addr(ep2_res_addr_reg),
       .area_base    (ep2_record_base),
-      .area_room    (ep2_room_reg),
-      .alloc_fire   (alloc_fire),
-      .alloc_epoch  (alloc_epoch),
+      .start_valid  (ep4_valid_reg),
+      .start_epoch  (ep4_epoch_reg),
+      .start_reads  (ep4_reads_reg),
+      .start_room   (ep4_room_reg),
       .epoch_drop   (epoch_drop),
       .epoch_ring   (epoch_ring),
-      .epoch_records(epoch_records),
-      .query_epoch  (query_epoch),
+      .query_valid  (cpl_fire),
+      .query_epoch  (issue_epoch),
       .query_records(query_records),
+      .count_valid  (count_valid),
+      .count_epoch  (count_epoch),
+      .count_reads  (count_reads),
+      .count_records(count_records),
       .s_sum_valid  (s_sum_valid),
       .s_sum_ready  (s_sum_ready),
       .s_sum_epoch  (s_sum_epoch),
@@ -425,6 +458,7 @@ module kn_ret #(
   wire                           pos_event_dropped;
   wire [       `KN_STATUS_W-1:0] pos_event_status;
   wire                           pos_busy;
+  wire [$clog2(POS_DEPTH+1)-1:0] drops_queued;
 
   kn_ret_pos #(
       .EPOCHS   (EPOCHS),
@@ -448,6 +482,7 @@ module kn_ret #(
       .m_pos_data   (pos_data),
       .m_pos_epoch  (pos_epoch),
       .pos_queued   (pos_queued),
+      .drops_queued (drops_queued),
       .event_valid  (pos_event_valid),
       .event_epoch  (pos_event_epoch),
       .event_dropped(pos_event_dropped),
@@ -460,8 +495,9 @@ module kn_ret #(
   wire [RW-1:0] pos_event_ring;
 
   kn_ret_epoch #(
-      .EPOCHS(EPOCHS),
-      .EW    (EW)
+      .EPOCHS    (EPOCHS),
+      .EW        (EW),
+      .DROP_DEPTH(POS_DEPTH)
   ) epochs (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -472,18 +508,23 @@ module kn_ret #(
       .retire_epoch   (retire_epoch),
       .setup_valid    (ep_fire),
       .setup_epoch    (ep_epoch),
-      .setup_status   (s_ep_status),
-      .setup_reads    (ep_reads),
+      .start_valid    (ep4_valid_reg),
+      .start_epoch    (ep4_epoch_reg),
+      .start_empty    (ep4_reads_reg == {REMAIN_W{1'b0}}),
       .place_summary  (place_event_summary),
       .place_epoch    (place_event_epoch),
       .place_status   (place_event_status),
-      .epoch_records  (epoch_records),
       .pos_valid      (pos_event_valid),
       .pos_epoch      (pos_event_epoch),
       .pos_dropped    (pos_event_dropped),
+      .drops_queued   (drops_queued),
       .ack_data       (ack1_data),
       .ack_epoch      (ack1_epoch_reg),
       .ack_error      (ack1_error_reg),
+      .count_valid    (count_valid),
+      .count_epoch    (count_epoch),
+      .count_reads    (count_reads),
+      .count_records  (count_records),
       .ring_drop      (ring_drop),
       .epoch_ring     (epoch_ring),
       .epoch_drop     (epoch_drop),
@@ -494,9 +535,8 @@ module kn_ret #(
       .place_ring     (place_event_ring),
       .pos_ring       (pos_event_ring),
       .query_epoch    (query_epoch),
-      .query_status   (query_status),
-      .query_ok       (query_ok),
-      .pending        (pending)
+      .query_error    (query_error),
+      .query_ok       (query_ok)
   );
 
   // Write failures and error reports
@@ -592,6 +632,6 @@ module kn_ret #(
 
   // The setup ring repeats the allocation's; low result-size bits are zero
   wire unused_bits = |{s_ep_ring, ep1_res_size_reg[4:0], retire_ring, issued, cpl_fire,
-      issue_ring, s_ack_epoch, outstanding, allocated, pending};
+      issue_ring, s_ack_epoch, outstanding, allocated};
 
 endmodule

@@ -34,6 +34,7 @@ module kn_ret_cpl #(
     input  wire [                `KN_TAG_W-1:0] setup_tag,
     input  wire [                `KN_JOB_W-1:0] setup_job,
     input  wire [           `KN_READ_CNT_W-1:0] setup_reads,
+    input  wire [             `KN_STATUS_W-1:0] setup_status,
     // release
     output wire                                 retire_fire,
     output wire [               `KN_RING_W-1:0] retire_ring,
@@ -41,8 +42,9 @@ module kn_ret_cpl #(
     // epoch state
     input  wire [                   EPOCHS-1:0] settled,
     output wire [                   EPOCHS-1:0] issued,
+    output wire [                       EW-1:0] issue_epoch,
     output wire [                       EW-1:0] query_epoch,
-    input  wire [             `KN_STATUS_W-1:0] query_status,
+    input  wire                                 query_error,
     input  wire [           `KN_READ_CNT_W-1:0] query_ok,
     input  wire [            `KN_REC_IDX_W-1:0] query_records,
     // write responses, registered by the caller
@@ -74,7 +76,8 @@ module kn_ret_cpl #(
   localparam REMAIN_W = `KN_READ_CNT_W;
   localparam REC_W = `KN_REC_IDX_W;
   localparam ADDR_W = `KN_HOST_ADDR_W;
-  localparam CPL_RAM_W = `KN_TAG_W + `KN_RIDX_W + `KN_JOB_W + REMAIN_W;
+  localparam FIELDS_W = `KN_TAG_W + `KN_RIDX_W + `KN_JOB_W + REMAIN_W;
+  localparam CPL_RAM_W = `KN_STATUS_W + FIELDS_W;
   localparam [OPEN_W-1:0] EPOCH_COUNT = EPOCHS;
   localparam [OPEN_W-1:0] OPEN_ONE = {{(OPEN_W - 1) {1'b0}}, 1'b1};
   localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
@@ -202,7 +205,6 @@ module kn_ret_cpl #(
 
   // Batch fields of the completion record
   wire [CPL_RAM_W-1:0] cpl_ram_rdata;
-  wire [EW-1:0] issue_epoch;
 
   kn_ram_1r1w #(
       .WIDTH(CPL_RAM_W),
@@ -211,7 +213,7 @@ module kn_ret_cpl #(
       .clk  (clk),
       .wen  (setup_valid),
       .waddr(setup_epoch),
-      .wdata({setup_reads, setup_job, setup_seq, setup_tag}),
+      .wdata({setup_status, setup_reads, setup_job, setup_seq, setup_tag}),
       .ren  (cpl_fire),
       .raddr(issue_epoch),
       .rdata(cpl_ram_rdata)
@@ -283,15 +285,16 @@ module kn_ret_cpl #(
   end
 
   // Completion stage 1: gather the batch fields, the epoch's counts and the
-  // ring's slot
+  // ring's slot. A batch set up OK reports its first write error.
   assign query_epoch = cpl1_epoch_reg;
-  wire [`KN_STATUS_W-1:0] cpl1_status = (query_status != `KN_ST_OK) ? query_status :
-      ring_drop[cpl1_ring_reg] ? `KN_ST_ABORTED : `KN_ST_OK;
+  wire [`KN_STATUS_W-1:0] setup_status_read = cpl_ram_rdata[CPL_RAM_W-1-:`KN_STATUS_W];
+  wire [`KN_STATUS_W-1:0] cpl1_status = (setup_status_read != `KN_ST_OK) ? setup_status_read :
+      query_error ? `KN_ST_WRITE_ERROR : ring_drop[cpl1_ring_reg] ? `KN_ST_ABORTED : `KN_ST_OK;
   wire [`KN_SIZE_LOG2_W-1:0] cpl1_size = cpl_size_log2[cpl1_ring_reg*`KN_SIZE_LOG2_W+:`KN_SIZE_LOG2_W];
   wire [`KN_RIDX_W-1:0] cpl1_mask = ({{(`KN_RIDX_W - 1) {1'b0}}, 1'b1} << cpl1_size) - 1'b1;
 
   reg [EW-1:0] cpl2_epoch_reg;
-  reg [CPL_RAM_W-1:0] cpl2_fields_reg;
+  reg [FIELDS_W-1:0] cpl2_fields_reg;
   reg [`KN_STATUS_W-1:0] cpl2_status_reg;
   reg [REMAIN_W-1:0] cpl2_ok_reg;
   reg [REC_W-1:0] cpl2_records_reg;
@@ -301,7 +304,7 @@ module kn_ret_cpl #(
   always @(posedge clk) begin
     if (cpl1_valid_reg) begin
       cpl2_epoch_reg   <= cpl1_epoch_reg;
-      cpl2_fields_reg  <= cpl_ram_rdata;
+      cpl2_fields_reg  <= cpl_ram_rdata[FIELDS_W-1:0];
       cpl2_status_reg  <= cpl1_status;
       cpl2_ok_reg      <= query_ok;
       cpl2_records_reg <= query_records;
@@ -314,7 +317,7 @@ module kn_ret_cpl #(
   wire [`KN_TAG_W-1:0] cpl2_tag = cpl2_fields_reg[`KN_TAG_W-1:0];
   wire [`KN_RIDX_W-1:0] cpl2_seq = cpl2_fields_reg[`KN_TAG_W+:`KN_RIDX_W];
   wire [`KN_JOB_W-1:0] cpl2_job = cpl2_fields_reg[`KN_TAG_W+`KN_RIDX_W+:`KN_JOB_W];
-  wire [REMAIN_W-1:0] cpl2_reads = cpl2_fields_reg[CPL_RAM_W-1-:REMAIN_W];
+  wire [REMAIN_W-1:0] cpl2_reads = cpl2_fields_reg[FIELDS_W-1-:REMAIN_W];
   wire [REMAIN_W-1:0] cpl2_other = cpl2_reads - cpl2_ok_reg;
   wire [159:0] cpl2_data = {
     {(16 - REMAIN_W) {1'b0}},

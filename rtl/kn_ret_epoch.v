@@ -1,84 +1,86 @@
 // Result writer epoch table: ownership, batch status and the settled test
 //
 // An epoch can complete once every read has a placed summary, every write
-// has its response and every reserved record slot is filled. The sum of
-// those three is the batch's reads plus its reserved slots, less its data
-// responses and dropped positions: a summary and a written position each
-// finish one thing and start a write, so they leave it alone. The placement
-// unit keeps the reserved slots, and here each epoch counts its responses
-// and dropped positions, starting from minus its reads at setup. Every part
-// of the sum is never negative, so the epoch has settled exactly when the
-// two are equal.
+// has its response and every reserved record slot is filled. That sum is the
+// batch's reads plus its reserved slots, less its data responses and dropped
+// positions, because a summary and a written position each finish one thing
+// and start a write. The reads and slots live in the room rows, and here a
+// RAM counts each epoch's responses and dropped positions, one update a
+// cycle. Only those updates can bring the sum to zero, so each one reads the
+// epoch's room row as well and sets the epoch's settled bit once the two
+// sides are equal.
 `include "kn_defs.vh"
 
 module kn_ret_epoch #(
-    parameter EPOCHS = 128,
-    parameter EW     = 7
+    parameter EPOCHS     = 128,
+    parameter EW         = 7,
+    parameter DROP_DEPTH = 8
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input  wire                            clk,
+    input  wire                            rst_n,
     // allocation and release
-    input  wire                        alloc_fire,
-    input  wire [              EW-1:0] alloc_epoch,
-    input  wire [      `KN_RING_W-1:0] alloc_ring,
-    input  wire                        retire_fire,
-    input  wire [              EW-1:0] retire_epoch,
-    // setup
-    input  wire                        setup_valid,
-    input  wire [              EW-1:0] setup_epoch,
-    input  wire [    `KN_STATUS_W-1:0] setup_status,
-    input  wire [   `KN_READ_CNT_W-1:0] setup_reads,
-    // placed summaries and written records
-    input  wire                        place_summary,
-    input  wire [              EW-1:0] place_epoch,
-    input  wire [    `KN_STATUS_W-1:0] place_status,
-    input  wire [EPOCHS*`KN_REC_IDX_W-1:0] epoch_records,
+    input  wire                            alloc_fire,
+    input  wire [                  EW-1:0] alloc_epoch,
+    input  wire [          `KN_RING_W-1:0] alloc_ring,
+    input  wire                            retire_fire,
+    input  wire [                  EW-1:0] retire_epoch,
+    // setup, and its room row four cycles later
+    input  wire                            setup_valid,
+    input  wire [                  EW-1:0] setup_epoch,
+    input  wire                            start_valid,
+    input  wire [                  EW-1:0] start_epoch,
+    input  wire                            start_empty,
+    // placed summaries
+    input  wire                            place_summary,
+    input  wire [                  EW-1:0] place_epoch,
+    input  wire [        `KN_STATUS_W-1:0] place_status,
     // positions, written or dropped
-    input  wire                        pos_valid,
-    input  wire [              EW-1:0] pos_epoch,
-    input  wire                        pos_dropped,
+    input  wire                            pos_valid,
+    input  wire [                  EW-1:0] pos_epoch,
+    input  wire                            pos_dropped,
+    output wire [$clog2(DROP_DEPTH+1)-1:0] drops_queued,
     // data write responses, registered by the caller
-    input  wire                        ack_data,
-    input  wire [              EW-1:0] ack_epoch,
-    input  wire                        ack_error,
+    input  wire                            ack_data,
+    input  wire [                  EW-1:0] ack_epoch,
+    input  wire                            ack_error,
+    // room row reads, data a cycle later
+    output wire                            count_valid,
+    output wire [                  EW-1:0] count_epoch,
+    input  wire [      `KN_READ_CNT_W-1:0] count_reads,
+    input  wire [       `KN_REC_IDX_W-1:0] count_records,
     // ring state and lookups
-    input  wire [       `KN_RINGS-1:0] ring_drop,
-    output wire [EPOCHS*`KN_RING_W-1:0] epoch_ring,
-    output wire [          EPOCHS-1:0] epoch_drop,
-    output wire [          EPOCHS-1:0] allocated,
-    output wire [          EPOCHS-1:0] settled,
-    output wire [      `KN_RING_W-1:0] ack_ring,
-    output wire                        ack_first_error,
-    output wire [      `KN_RING_W-1:0] place_ring,
-    output wire [      `KN_RING_W-1:0] pos_ring,
-    input  wire [              EW-1:0] query_epoch,
-    output wire [    `KN_STATUS_W-1:0] query_status,
-    output wire [   `KN_READ_CNT_W-1:0] query_ok,
-    output wire [EPOCHS*(`KN_REC_IDX_W+1)-1:0] pending
+    input  wire [           `KN_RINGS-1:0] ring_drop,
+    output wire [  EPOCHS*`KN_RING_W-1:0] epoch_ring,
+    output wire [              EPOCHS-1:0] epoch_drop,
+    output wire [              EPOCHS-1:0] allocated,
+    output wire [              EPOCHS-1:0] settled,
+    output wire [          `KN_RING_W-1:0] ack_ring,
+    output wire                            ack_first_error,
+    output wire [          `KN_RING_W-1:0] place_ring,
+    output wire [          `KN_RING_W-1:0] pos_ring,
+    input  wire [                  EW-1:0] query_epoch,
+    output wire                            query_error,
+    output wire [      `KN_READ_CNT_W-1:0] query_ok
 );
 
   localparam RW = `KN_RING_W;
   localparam REMAIN_W = `KN_READ_CNT_W;
   localparam REC_W = `KN_REC_IDX_W;
-  localparam PENDING_W = REC_W + 1;
-  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
+  localparam DONE_W = REC_W + 1;
 
-  reg  [      EPOCHS-1:0] allocated_reg;
-  reg  [      EPOCHS-1:0] setup_reg;
-  reg  [      EPOCHS-1:0] write_error_reg;
-  reg  [      EPOCHS-1:0] settled_reg;
-  reg  [          RW-1:0] ring_of_reg     [0:EPOCHS-1];
-  reg  [`KN_STATUS_W-1:0] status_reg      [0:EPOCHS-1];
-  reg  [    REMAIN_W-1:0] ok_reg          [0:EPOCHS-1];
-  reg  [   PENDING_W-1:0] done_reg        [0:EPOCHS-1];
+  reg [    EPOCHS-1:0] allocated_reg;
+  reg [    EPOCHS-1:0] setup_reg;
+  reg [    EPOCHS-1:0] write_error_reg;
+  reg [    EPOCHS-1:0] settled_reg;
+  reg [    EPOCHS-1:0] counted_reg;
+  reg [        RW-1:0] ring_of_reg    [0:EPOCHS-1];
+  reg [  REMAIN_W-1:0] ok_reg         [0:EPOCHS-1];
 
   genvar e;
   generate
     for (e = 0; e < EPOCHS; e = e + 1) begin : g_epoch_out
       assign epoch_ring[e*RW+:RW] = ring_of_reg[e];
       assign epoch_drop[e] = write_error_reg[e] || ring_drop[ring_of_reg[e]];
-      assign pending[e*PENDING_W+:PENDING_W] = {1'b0, epoch_records[e*REC_W+:REC_W]} -
-          done_reg[e];
     end
   endgenerate
 
@@ -88,97 +90,150 @@ module kn_ret_epoch #(
   assign ack_first_error = ack_data && ack_error && !write_error_reg[ack_epoch];
   assign place_ring = ring_of_reg[place_epoch];
   assign pos_ring = ring_of_reg[pos_epoch];
-  assign query_status = status_reg[query_epoch];
+  assign query_error = write_error_reg[query_epoch];
   assign query_ok = ok_reg[query_epoch];
 
-  // One-hot decodes of every table access
-  wire [EPOCHS-1:0] alloc_hot = alloc_fire ? (EPOCH_ONE << alloc_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] retire_hot = retire_fire ? (EPOCH_ONE << retire_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] setup_hot = setup_valid ? (EPOCH_ONE << setup_epoch) : {EPOCHS{1'b0}};
-  wire [EPOCHS-1:0] data_ack_hot = ack_data ? (EPOCH_ONE << ack_epoch) : {EPOCHS{1'b0}};
-
-  // Count updates one cycle after their events, decoded into registers so
-  // that only the counters remain in the update path
-  reg [EPOCHS-1:0] sum_hot_reg;
-  reg [EPOCHS-1:0] drop_hot_reg;
-  reg [EPOCHS-1:0] data_ack_hot_reg;
-  reg [EPOCHS-1:0] alloc_hot_reg;
-  reg [      RW-1:0] alloc_ring_reg;
-  reg              sum_ok_reg;
+  // Ownership, ring and write errors. The ring is set a cycle after the
+  // allocation, before any event of the new batch can reach it.
+  reg          alloc1_valid_reg;
+  reg [EW-1:0] alloc1_epoch_reg;
+  reg [RW-1:0] alloc1_ring_reg;
 
   always @(posedge clk) begin
+    if (!rst_n) alloc1_valid_reg <= 1'b0;
+    else alloc1_valid_reg <= alloc_fire;
+  end
+
+  always @(posedge clk) begin
+    alloc1_epoch_reg <= alloc_epoch;
+    alloc1_ring_reg  <= alloc_ring;
+  end
+
+  integer epoch;
+  always @(posedge clk) begin
     if (!rst_n) begin
-      sum_hot_reg      <= {EPOCHS{1'b0}};
-      drop_hot_reg     <= {EPOCHS{1'b0}};
-      data_ack_hot_reg <= {EPOCHS{1'b0}};
-      alloc_hot_reg    <= {EPOCHS{1'b0}};
-    end else begin
-      sum_hot_reg <= place_summary ? (EPOCH_ONE << place_epoch) : {EPOCHS{1'b0}};
-      drop_hot_reg <= (pos_valid && pos_dropped) ? (EPOCH_ONE << pos_epoch) : {EPOCHS{1'b0}};
-      data_ack_hot_reg <= data_ack_hot;
-      alloc_hot_reg <= alloc_hot;
+      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) ring_of_reg[epoch] <= {RW{1'b0}};
+    end else if (alloc1_valid_reg) begin
+      ring_of_reg[alloc1_epoch_reg] <= alloc1_ring_reg;
     end
   end
 
-  always @(posedge clk) begin
-    sum_ok_reg     <= (place_status == `KN_ST_OK);
-    alloc_ring_reg <= alloc_ring;
-  end
-
-  // Setup starts the count at minus the batch's reads
-  wire [PENDING_W-1:0] setup_start = {PENDING_W{1'b0}} -
-      {{(PENDING_W - REMAIN_W) {1'b0}}, setup_reads};
-
-  integer epoch;
   always @(posedge clk) begin
     if (!rst_n) begin
       allocated_reg   <= {EPOCHS{1'b0}};
       setup_reg       <= {EPOCHS{1'b0}};
       write_error_reg <= {EPOCHS{1'b0}};
-      settled_reg     <= {EPOCHS{1'b0}};
-      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
-        done_reg[epoch]    <= {PENDING_W{1'b0}};
-        ok_reg[epoch]      <= {REMAIN_W{1'b0}};
-        status_reg[epoch]  <= `KN_ST_OK;
-        ring_of_reg[epoch] <= {RW{1'b0}};
-      end
     end else begin
-      for (epoch = 0; epoch < EPOCHS; epoch = epoch + 1) begin
-        settled_reg[epoch] <= allocated_reg[epoch] && setup_reg[epoch] &&
-            ({1'b0, epoch_records[epoch*REC_W+:REC_W]} == done_reg[epoch]);
-
-        if (alloc_hot[epoch]) begin
-          allocated_reg[epoch]   <= 1'b1;
-          setup_reg[epoch]       <= 1'b0;
-          write_error_reg[epoch] <= 1'b0;
-        end
-        if (retire_hot[epoch]) allocated_reg[epoch] <= 1'b0;
-
-        // The ring is set a cycle after the allocation, before any event of
-        // the new batch can reach it. Setup comes before any event of the
-        // batch, so it loads the count.
-        if (alloc_hot_reg[epoch]) ring_of_reg[epoch] <= alloc_ring_reg;
-        if (setup_hot[epoch]) begin
-          done_reg[epoch] <= setup_start;
-        end else begin
-          done_reg[epoch] <= done_reg[epoch] + {{(PENDING_W - 1) {1'b0}}, drop_hot_reg[epoch]} +
-              {{(PENDING_W - 1) {1'b0}}, data_ack_hot_reg[epoch]};
-        end
-
-        if (setup_hot[epoch]) begin
-          setup_reg[epoch]  <= 1'b1;
-          status_reg[epoch] <= setup_status;
-          ok_reg[epoch]     <= {REMAIN_W{1'b0}};
-        end else if (sum_hot_reg[epoch] && sum_ok_reg) begin
-          ok_reg[epoch] <= ok_reg[epoch] + 1'b1;
-        end
-
-        if (data_ack_hot[epoch] && ack_error) begin
-          write_error_reg[epoch] <= 1'b1;
-          if (status_reg[epoch] == `KN_ST_OK) status_reg[epoch] <= `KN_ST_WRITE_ERROR;
-        end
+      if (alloc_fire) begin
+        allocated_reg[alloc_epoch]   <= 1'b1;
+        setup_reg[alloc_epoch]       <= 1'b0;
+        write_error_reg[alloc_epoch] <= 1'b0;
       end
+      if (retire_fire) allocated_reg[retire_epoch] <= 1'b0;
+      if (setup_valid) setup_reg[setup_epoch] <= 1'b1;
+      if (ack_data && ack_error) write_error_reg[ack_epoch] <= 1'b1;
     end
   end
+
+  // Summaries that read OK, counted a cycle after their events
+  reg          ok1_valid_reg;
+  reg [EW-1:0] ok1_epoch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) ok1_valid_reg <= 1'b0;
+    else ok1_valid_reg <= place_summary && (place_status == `KN_ST_OK);
+  end
+
+  always @(posedge clk) begin
+    ok1_epoch_reg <= place_epoch;
+    if (setup_valid) ok_reg[setup_epoch] <= {REMAIN_W{1'b0}};
+    if (ok1_valid_reg && !(setup_valid && (setup_epoch == ok1_epoch_reg)))
+      ok_reg[ok1_epoch_reg] <= ok_reg[ok1_epoch_reg] + 1'b1;
+  end
+
+  // Dropped positions wait here while a response takes the count; the
+  // position port holds back new positions to leave room for them
+  wire          drop_valid;
+  wire [EW-1:0] drop_epoch;
+  wire          drop_ready;
+  wire          take_drop = drop_valid && (!ack_data || (drop_epoch == ack_epoch));
+
+  kn_fifo #(
+      .WIDTH(EW),
+      .DEPTH(DROP_DEPTH)
+  ) drops (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(pos_valid && pos_dropped),
+      .s_ready(drop_ready),
+      .s_data (pos_epoch),
+      .m_valid(drop_valid),
+      .m_ready(take_drop),
+      .m_data (drop_epoch),
+      .count  (drops_queued)
+  );
+
+  // Count update: read the count and the room row now, write a cycle later.
+  // The update of the cycle before is not in the RAM yet, so it comes from
+  // its register; a count not written since setup is zero.
+  assign count_valid = ack_data || drop_valid;
+  assign count_epoch = ack_data ? ack_epoch : drop_epoch;
+
+  reg              c1_valid_reg;
+  reg [    EW-1:0] c1_epoch_reg;
+  reg [       1:0] c1_step_reg;
+  reg              c1_near_reg;
+  reg              c1_fresh_reg;
+  reg [DONE_W-1:0] last_done_reg;
+  wire [DONE_W-1:0] done_rdata;
+
+  always @(posedge clk) begin
+    if (!rst_n) c1_valid_reg <= 1'b0;
+    else c1_valid_reg <= count_valid;
+  end
+
+  always @(posedge clk) begin
+    c1_epoch_reg <= count_epoch;
+    c1_step_reg  <= {1'b0, ack_data} + {1'b0, take_drop};
+    c1_near_reg  <= c1_valid_reg && (c1_epoch_reg == count_epoch);
+    c1_fresh_reg <= !counted_reg[count_epoch];
+  end
+
+  wire [DONE_W-1:0] c1_before = c1_near_reg ? last_done_reg :
+      (c1_fresh_reg ? {DONE_W{1'b0}} : done_rdata);
+  wire [DONE_W-1:0] c1_done = c1_before + {{(DONE_W - 2) {1'b0}}, c1_step_reg};
+  wire [DONE_W-1:0] c1_owed = {{(DONE_W - REMAIN_W) {1'b0}}, count_reads} +
+      {1'b0, count_records};
+
+  always @(posedge clk) last_done_reg <= c1_done;
+
+  kn_ram_1r1w #(
+      .WIDTH(DONE_W),
+      .DEPTH(EPOCHS)
+  ) done_ram (
+      .clk  (clk),
+      .wen  (c1_valid_reg),
+      .waddr(c1_epoch_reg),
+      .wdata(c1_done),
+      .ren  (count_valid),
+      .raddr(count_epoch),
+      .rdata(done_rdata)
+  );
+
+  // Settled bits: a batch without reads settles as its room row is written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settled_reg <= {EPOCHS{1'b0}};
+      counted_reg <= {EPOCHS{1'b0}};
+    end else begin
+      if (setup_valid) counted_reg[setup_epoch] <= 1'b0;
+      if (c1_valid_reg) counted_reg[c1_epoch_reg] <= 1'b1;
+      if (alloc_fire) settled_reg[alloc_epoch] <= 1'b0;
+      if (start_valid && start_empty) settled_reg[start_epoch] <= 1'b1;
+      if (c1_valid_reg && (c1_done == c1_owed)) settled_reg[c1_epoch_reg] <= 1'b1;
+    end
+  end
+
+  wire unused_bits = |{drop_ready, setup_reg};
 
 endmodule

@@ -32,14 +32,20 @@ module kn_ret_place #(
     input  wire [                `KN_JOB_W-1:0] area_job,
     input  wire [          `KN_HOST_ADDR_W-1:0] area_res_addr,
     input  wire [          `KN_HOST_ADDR_W-1:0] area_base,
-    input  wire [            `KN_REC_IDX_W-1:0] area_room,
-    input  wire                                 alloc_fire,
-    input  wire [                       EW-1:0] alloc_epoch,
+    input  wire                                 start_valid,
+    input  wire [                       EW-1:0] start_epoch,
+    input  wire [           `KN_READ_CNT_W-1:0] start_reads,
+    input  wire [            `KN_REC_IDX_W-1:0] start_room,
     input  wire [                   EPOCHS-1:0] epoch_drop,
     input  wire [        EPOCHS*`KN_RING_W-1:0] epoch_ring,
-    output wire [     EPOCHS*`KN_REC_IDX_W-1:0] epoch_records,
+    // per-epoch row reads for the completion records and the accounting
+    input  wire                                 query_valid,
     input  wire [                       EW-1:0] query_epoch,
     output wire [            `KN_REC_IDX_W-1:0] query_records,
+    input  wire                                 count_valid,
+    input  wire [                       EW-1:0] count_epoch,
+    output wire [           `KN_READ_CNT_W-1:0] count_reads,
+    output wire [            `KN_REC_IDX_W-1:0] count_records,
     // read summaries: the clusters, then the read decoder
     input  wire [                  SOURCES-1:0] s_sum_valid,
     output wire [                  SOURCES-1:0] s_sum_ready,
@@ -89,10 +95,10 @@ module kn_ret_place #(
   localparam [REQ_W-1:0] FIRST_SUMMARY = CLUSTERS;
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam REC_W = `KN_REC_IDX_W;
+  localparam READS_W = `KN_READ_CNT_W;
   localparam SMEMS_W = 16;
   localparam COUNTS_W = REC_W + SMEMS_W;
   localparam ENTRY_W = 1 + COUNTS_W;
-  localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};
   localparam AREA_W = `KN_JOB_W + 2 * ADDR_W;
   localparam SUM_QW = $clog2(SUM_DEPTH + 1);
   localparam REC_QW = $clog2(REC_DEPTH + 1);
@@ -105,9 +111,10 @@ module kn_ret_place #(
   localparam SUM_ITEM_W = SUM_READ_LO + `KN_READ_IDX_W;
 
   // Per-epoch room, slots taken and job, read and written further down
-  wire [EPOCHS-1:0] locate_reg;
-  wire [ REC_W-1:0] a_room_stored;
-  wire [ REC_W-1:0] a_used_stored;
+  wire [  EPOCHS-1:0] locate_reg;
+  wire [READS_W-1:0] a_reads;
+  wire [  REC_W-1:0] a_room_read;
+  wire [  REC_W-1:0] a_used_read;
 
   // Stage valids, declared here for the space counts
   reg                 a_valid_reg;
@@ -119,6 +126,7 @@ module kn_ret_place #(
   reg  [      EW-1:0] c_room_epoch_reg;
   reg  [   REC_W-1:0] c_left_reg;
   reg  [   REC_W-1:0] c_taken_reg;
+  reg  [ READS_W-1:0] c_reads_reg;
   reg                 c_table_reg;
   reg  [TABLE_AW-1:0] c_row_reg;
   reg                 c_sum_valid_reg;
@@ -217,9 +225,8 @@ module kn_ret_place #(
   // needs room in the locate work queue. Whether a record is of a locate job
   // is found as its slot is loaded and again if its epoch is set up while it
   // waits, so the selection path has no epoch lookup. A summary never needs
-  // the locate bit. Nothing is taken while an epoch is
-  // being set up, because its area row and room land two cycles after the
-  // setup. An item of the epoch in the cycle of its setup itself is ruled
+  // the locate bit. Nothing is taken while an epoch is being set up, because
+  // its area row lands two cycles after the setup and its room row four. An item of the epoch in the cycle of its setup itself is ruled
   // out by the read decoder, which dispatches a batch's reads only after
   // setting it up (the checker asserts it). A cluster's record and summary
   // slots are taken in the order they were filled, because a summary must
@@ -308,7 +315,9 @@ module kn_ret_place #(
   reg a_behind_reg;
   reg a_locate_reg;
   reg a_after_c_reg;
-  reg [EPOCHS-1:0] a_epoch_hot_reg;
+  reg a_near_reg;
+  reg [REC_W-1:0] a_near_left_reg;
+  reg [REC_W-1:0] a_near_taken_reg;
   reg [EW-1:0] a_epoch_reg;
   reg [TABLE_AW-1:0] a_row_reg;
   reg [`KN_RECORD_W-1:0] a_data_reg;
@@ -335,7 +344,9 @@ module kn_ret_place #(
       a_behind_reg    <= a_rec && (a_epoch_reg == select_epoch[EW-1:0]);
       a_locate_reg    <= |(grant[CLUSTERS-1:0] & rec_locate_reg);
       a_after_c_reg   <= b_rec && (b_epoch_reg == select_epoch[EW-1:0]);
-      a_epoch_hot_reg <= EPOCH_ONE << select_epoch[EW-1:0];
+      a_near_reg      <= c_rec_valid_reg && (c_room_epoch_reg == select_epoch[EW-1:0]);
+      a_near_left_reg <= c_left_reg;
+      a_near_taken_reg <= c_taken_reg;
       a_epoch_reg     <= select_epoch[EW-1:0];
       a_row_reg       <= {select_cluster, select_ctx};
       a_data_reg      <= select_data;
@@ -369,9 +380,11 @@ module kn_ret_place #(
   // bits, since any higher room bit set is enough.
   localparam FIT_W = SMEMS_W + 1;
 
-  // The epoch's room and slots taken are read through the epoch decoded at
-  // selection. They are stored from stage C, so those of a record of the
-  // epoch written there come from its registers.
+  // The epoch's room and slots taken are read from the row RAM at selection.
+  // Rows are written from stage C, so the record written there in the cycle
+  // of the read, and the one written there now, come from their registers.
+  wire [REC_W-1:0] a_room_stored = a_near_reg ? a_near_left_reg : a_room_read;
+  wire [REC_W-1:0] a_used_stored = a_near_reg ? a_near_taken_reg : a_used_read;
 
   wire a_after_write = a_after_c_reg && c_rec_valid_reg;
   wire [REC_W-1:0] a_room = a_after_write ? c_left_reg : a_room_stored;
@@ -444,6 +457,7 @@ module kn_ret_place #(
   reg                    b_ahead_last_reg;
   reg                    b_written_reg;
   reg                    b_failed_read_reg;
+  reg  [   READS_W-1:0]    b_reads_reg;
   reg [`KN_RECORD_W-1:0] b_data_reg;
 
   always @(posedge clk) begin
@@ -470,6 +484,7 @@ module kn_ret_place #(
       b_written_reg       <= written_reg[a_row_reg];
       b_data_reg          <= a_data_reg;
       b_positions_reg     <= a_positions;
+      b_reads_reg         <= a_reads;
     end
   end
 
@@ -500,37 +515,46 @@ module kn_ret_place #(
 
   assign b_write = b_valid_reg && b_may_write && !b_failed;
 
-  // Per-epoch room and slots taken: setup sets the room, allocation clears
-  // the slots, and written records take room and slots from stage C
+  // Per-epoch room and slots taken: setup writes the row with the room and
+  // no slots, and written records take room and slots from stage C
   kn_ret_room #(
       .EPOCHS(EPOCHS),
       .EW    (EW)
   ) rooms (
       .clk          (clk),
       .rst_n        (rst_n),
-      .alloc_fire   (alloc_fire),
-      .alloc_epoch  (alloc_epoch),
       .area_valid   (area_valid),
       .area_epoch   (area_epoch),
       .area_job     (area_job),
-      .area_room    (area_room),
+      .start_valid  (start_valid),
+      .start_epoch  (start_epoch),
+      .start_reads  (start_reads),
+      .start_room   (start_room),
       .write_valid  (c_rec_valid_reg),
       .write_epoch  (c_room_epoch_reg),
+      .write_reads  (c_reads_reg),
       .write_left   (c_left_reg),
       .write_taken  (c_taken_reg),
-      .read_hot     (a_epoch_hot_reg),
-      .read_room    (a_room_stored),
-      .read_taken   (a_used_stored),
-      .locate       (locate_reg),
-      .epoch_records(epoch_records),
+      .read_valid   (select_fire),
+      .read_epoch   (select_epoch[EW-1:0]),
+      .read_reads   (a_reads),
+      .read_room    (a_room_read),
+      .read_taken   (a_used_read),
+      .query_valid  (query_valid),
       .query_epoch  (query_epoch),
-      .query_records(query_records)
+      .query_records(query_records),
+      .count_valid  (count_valid),
+      .count_epoch  (count_epoch),
+      .count_reads  (count_reads),
+      .count_records(count_records),
+      .locate       (locate_reg)
   );
 
   always @(posedge clk) begin
     c_room_epoch_reg <= b_epoch_reg;
     c_left_reg       <= b_left;
     c_taken_reg      <= b_taken;
+    c_reads_reg      <= b_reads_reg;
   end
 
   // Summary entry: SMEM and locate reads take the table's counts in stage C

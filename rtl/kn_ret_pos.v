@@ -32,6 +32,7 @@ module kn_ret_pos #(
     output wire [       `KN_RECORD_W-1:0] m_pos_data,
     output wire [                 EW-1:0] m_pos_epoch,
     input  wire [$clog2(POS_DEPTH+1)-1:0] pos_queued,
+    input  wire [$clog2(POS_DEPTH+1)-1:0] drops_queued,
     // epoch accounting: one walk back, written or dropped
     output wire                           event_valid,
     output wire [                 EW-1:0] event_epoch,
@@ -50,15 +51,16 @@ module kn_ret_pos #(
   wire          fire = s_pos_valid && s_pos_ready;
   wire [EW-1:0] epoch = s_pos_epoch[EW-1:0];
 
-  // Queue space, registered: the queue, the stages and the position taken
-  // now, with the cycle's pop ignored, so the bit is never optimistic
+  // Queue space, registered: the queue, the dropped positions waiting to be
+  // counted, the stages and the position taken now, with the cycle's pops
+  // ignored, so the bit is never optimistic
   reg           space_reg;
 
   always @(posedge clk) begin
     if (!rst_n) space_reg <= 1'b0;
     else
-      space_reg <= ({1'b0, pos_queued} + p1_valid_reg + p2_valid_reg + p3_valid_reg + fire) <
-        POS_DEPTH;
+      space_reg <= ({2'b0, pos_queued} + {2'b0, drops_queued} + p1_valid_reg + p2_valid_reg +
+          p3_valid_reg + fire) < POS_DEPTH;
   end
 
   assign s_pos_ready = live && space_reg;

@@ -26,9 +26,6 @@ module kn_ret_chk #(
     input                            m_wr_valid,
     input                            m_wr_ready,
     input [                   351:0] m_wr_payload,
-    input                            ack_data,
-    input [                  EW-1:0] ack_epoch,
-    input                            ack_pending_zero,
     input                            cpl_issue,
     input [                     3:0] cpl_issue_ring,
     input                            cpl_ack,
@@ -46,10 +43,6 @@ module kn_ret_chk #(
   // An epoch is released once
   assert property (@(posedge clk) disable iff (!rst_n) retire_fire |-> allocated[retire_epoch])
   else $error("kn_ret_chk: epoch %0d released while free", retire_epoch);
-
-  // Every data write acknowledged was counted
-  assert property (@(posedge clk) disable iff (!rst_n) ack_data |-> !ack_pending_zero)
-  else $error("kn_ret_chk: write acknowledged for epoch %0d with none pending", ack_epoch);
 
 
   // Release order per ring equals allocation order
@@ -272,32 +265,91 @@ module kn_ret_loc_chk #(
   else $error("kn_ret_loc_chk: locate work handed to two clusters");
 endmodule
 // Epoch pending sums never go below zero, a response or a dropped position
-// always finds something pending, and responses come only for set-up epochs
+// always finds something pending, and responses come only for set-up epochs.
+// The sums are kept here as the flop table of the design once held them:
+// slots taken as stage C writes them, and responses and dropped positions a
+// cycle after their events, from minus the reads at setup. The settled bits
+// must agree with them.
 module kn_ret_epoch_chk #(
     parameter EPOCHS    = 128,
-    parameter PENDING_W = 28
+    parameter EW        = 7,
+    parameter PENDING_W = 28,
+    parameter DROP_W    = 4
 ) (
-    input                        clk,
-    input                        rst_n,
-    input [          EPOCHS-1:0] open,
-    input [          EPOCHS-1:0] hold,
-    input [          EPOCHS-1:0] drop,
-    input [          EPOCHS-1:0] ack,
-    input [          EPOCHS-1:0] ack_now,
-    input [EPOCHS*PENDING_W-1:0] pending
+    input                   clk,
+    input                   rst_n,
+    input [     EPOCHS-1:0] allocated,
+    input [     EPOCHS-1:0] settled,
+    input                   alloc_fire,
+    input [         EW-1:0] alloc_epoch,
+    input                   setup_valid,
+    input [         EW-1:0] setup_epoch,
+    input [           12:0] setup_reads,
+    input                   record_write,
+    input [         EW-1:0] record_epoch,
+    input [PENDING_W-2:0] record_taken,
+    input                   drop_valid,
+    input [         EW-1:0] drop_epoch,
+    input                   ack_valid,
+    input [         EW-1:0] ack_epoch,
+    input [     DROP_W-1:0] drops_queued
 );
+  logic [EPOCHS-1:0] setup_seen;
+  logic [PENDING_W-1:0] records[EPOCHS];
+  logic [PENDING_W-1:0] done[EPOCHS];
+  logic [EPOCHS-1:0] drop_hot;
+  logic [EPOCHS-1:0] ack_hot;
+  wire [EPOCHS-1:0] open = allocated & setup_seen;
+  wire [EPOCHS-1:0] hold = setup_valid ? (EPOCHS'(1) << setup_epoch) : '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_seen <= '0;
+      drop_hot <= '0;
+      ack_hot <= '0;
+      for (int e = 0; e < EPOCHS; e++) begin
+        records[e] <= '0;
+        done[e] <= '0;
+      end
+    end else begin
+      drop_hot <= drop_valid ? (EPOCHS'(1) << drop_epoch) : '0;
+      ack_hot <= ack_valid ? (EPOCHS'(1) << ack_epoch) : '0;
+      if (alloc_fire) setup_seen[alloc_epoch] <= 1'b0;
+      if (setup_valid) setup_seen[setup_epoch] <= 1'b1;
+      if (record_write) records[record_epoch] <= {1'b0, record_taken};
+      for (int e = 0; e < EPOCHS; e++) begin
+        if (hold[e]) begin
+          records[e] <= '0;
+          done[e] <= '0 - PENDING_W'(setup_reads);
+        end else begin
+          done[e] <= done[e] + PENDING_W'(drop_hot[e]) + PENDING_W'(ack_hot[e]);
+        end
+      end
+    end
+  end
+
   // A response before the setup would be counted after the setup loads the
   // count, and the epoch could complete a read early
-  assert property (@(posedge clk) disable iff (!rst_n) (ack_now & ~open) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> open[ack_epoch])
   else $error("kn_ret_epoch_chk: write response for an epoch not set up");
 
+  // Every data write acknowledged was counted
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid |-> records[ack_epoch] != done[ack_epoch])
+  else $error("kn_ret_chk: write acknowledged for epoch %0d with none pending", ack_epoch);
+
   for (genvar e = 0; e < EPOCHS; e++) begin : g_epoch
-    wire [PENDING_W-1:0] count = pending[e*PENDING_W+:PENDING_W];
+    wire [PENDING_W-1:0] count = records[e] - done[e];
     assert property (@(posedge clk) disable iff (!rst_n) open[e] |-> !count[PENDING_W-1])
     else $error("kn_ret_epoch_chk: epoch %0d pending sum below zero", e);
     assert property (@(posedge clk) disable iff (!rst_n)
-                     open[e] && !hold[e] |-> count >= drop[e] + ack[e])
+                     open[e] && !hold[e] |-> count >= drop_hot[e] + ack_hot[e])
     else $error("kn_ret_epoch_chk: epoch %0d response or drop with nothing pending", e);
+    assert property (@(posedge clk) disable iff (!rst_n) settled[e] && open[e] |-> count == 0)
+    else $error("kn_ret_epoch_chk: epoch %0d settled with work pending", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (open[e] && count == 0 && drops_queued == 0) [* 6] |-> settled[e])
+    else $error("kn_ret_epoch_chk: epoch %0d not settled with nothing pending", e);
   end
 endmodule
 // Position channel: the sender holds its offer, the write queue has room
@@ -395,16 +447,62 @@ bind kn_ret_loc kn_ret_loc_chk #(
     .m_ready    (m_ready),
     .m_work     (m_work)
 );
-bind kn_ret_epoch kn_ret_epoch_chk #(
+bind kn_ret kn_ret_epoch_chk #(
     .EPOCHS   (EPOCHS),
-    .PENDING_W(PENDING_W)
+    .EW       (EW),
+    .PENDING_W(REC_W + 1),
+    .DROP_W   ($clog2(POS_DEPTH + 1))
 ) epoch_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .open   (allocated_reg & setup_reg),
-    .hold   (setup_hot),
-    .drop   (drop_hot_reg),
-    .ack    (data_ack_hot_reg),
-    .ack_now(data_ack_hot),
-    .pending(pending)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .allocated   (allocated),
+    .settled     (settled),
+    .alloc_fire  (alloc_fire),
+    .alloc_epoch (alloc_epoch),
+    .setup_valid (ep_fire),
+    .setup_epoch (ep_epoch),
+    .setup_reads (ep_reads),
+    .record_write(place.c_rec_valid_reg),
+    .record_epoch(place.c_room_epoch_reg),
+    .record_taken(place.c_taken_reg),
+    .drop_valid  (pos_event_valid && pos_event_dropped),
+    .drop_epoch  (pos_event_epoch),
+    .ack_valid   (ack1_data),
+    .ack_epoch   (ack1_epoch_reg),
+    .drops_queued(drops_queued)
+);
+
+// Room rows take one write a cycle, and dropped positions always find room
+module kn_ret_room_chk (
+    input clk,
+    input rst_n,
+    input start_valid,
+    input write_valid
+);
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_valid && write_valid))
+  else $error("kn_ret_room_chk: room row setup in the cycle of a record write");
+endmodule
+
+bind kn_ret_room kn_ret_room_chk room_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start_valid(start_valid),
+    .write_valid(write_valid)
+);
+
+module kn_ret_drop_chk (
+    input clk,
+    input rst_n,
+    input push,
+    input ready
+);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> ready)
+  else $error("kn_ret_drop_chk: dropped position pushed into a full queue");
+endmodule
+
+bind kn_ret_epoch kn_ret_drop_chk drop_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (pos_valid && pos_dropped),
+    .ready(drop_ready)
 );

@@ -290,6 +290,20 @@ module tb_ret;
   int ack_delay_max = 40;
   bit epoch_closed[128];
 
+  // An epoch's slots taken and pending sum, read from the design's row and
+  // count RAMs: reads plus slots taken, less the responses and dropped
+  // positions counted since setup
+  function automatic logic [26:0] design_records(input logic [6:0] epoch);
+    return dut.place.rooms.count_ram.g_array.memory[epoch][26:0];
+  endfunction
+
+  function automatic logic [27:0] design_pending(input logic [6:0] epoch);
+    logic [66:0] row = dut.place.rooms.count_ram.g_array.memory[epoch];
+    logic [27:0] done = dut.epochs.counted_reg[epoch] ?
+        dut.epochs.done_ram.g_array.memory[epoch] : 28'd0;
+    return 28'(row[66:54]) + 28'(row[26:0]) - done;
+  endfunction
+
   function automatic bit completion_slot(input logic [63:0] addr);
     for (int q = 0; q < 16; q++)
     if (addr >= cfg_cpl_base[q] && addr < cfg_cpl_base[q] + (64'd32 << cfg_cpl_size[q])) return 1;
@@ -2110,7 +2124,7 @@ module tb_ret;
       waited++;
     end
     repeat (5) @(posedge clk);
-    check("only the last position pending", dut.epochs.pending[epoch*28+:28], 1);
+    check("only the last position pending", design_pending(epoch), 1);
     check("one position left", walks.size(), 1);
 
     write_ready_percent = 0;
@@ -2125,8 +2139,8 @@ module tb_ret;
       if (walks.size() == 0 && !pos_valid) waited++;
     end
     check("epoch settled with its last position unanswered", settled_early, 1'b0);
-    check("slots reserved", dut.place.rooms.records_reg[epoch], 17'(batches[batch].records));
-    check("only the position write pending", dut.epochs.pending[epoch*28+:28], 1);
+    check("slots reserved", design_records(epoch), 17'(batches[batch].records));
+    check("only the position write pending", design_pending(epoch), 1);
     check("ring 14 completions with writes held off", completions[14], 1);
 
     write_ready_percent = 20;
@@ -2171,8 +2185,8 @@ module tb_ret;
       waited++;
     end
     repeat (5) @(posedge clk);
-    check("only the two summaries pending", dut.epochs.pending[epoch*28+:28], 2);
-    check("slots reserved by the records", dut.place.rooms.records_reg[epoch], 17'd160);
+    check("only the two summaries pending", design_pending(epoch), 2);
+    check("slots reserved by the records", design_records(epoch), 17'd160);
     check("records and positions in one cycle", (record_with_position - before_count) >= 1, 1'b1);
     $display("records and positions of one epoch counted in one cycle: %0d",
              record_with_position - before_count);
