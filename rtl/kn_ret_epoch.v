@@ -7,8 +7,8 @@
 // and start a write. The reads and slots live in the room rows, and here a
 // RAM counts each epoch's responses and dropped positions, one update a
 // cycle. Only those updates can bring the sum to zero, so each one reads the
-// epoch's room row as well and sets the epoch's settled bit once the two
-// sides are equal.
+// epoch's room row as well and sets the epoch's settled bit, two cycles
+// later, once the two sides are equal.
 `include "kn_defs.vh"
 
 module kn_ret_epoch #(
@@ -207,6 +207,23 @@ module kn_ret_epoch #(
 
   always @(posedge clk) last_done_reg <= c1_done;
 
+  // The compare waits a stage, off the count's add
+  reg              c2_valid_reg;
+  reg [    EW-1:0] c2_epoch_reg;
+  reg [DONE_W-1:0] c2_done_reg;
+  reg [DONE_W-1:0] c2_owed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) c2_valid_reg <= 1'b0;
+    else c2_valid_reg <= c1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    c2_epoch_reg <= c1_epoch_reg;
+    c2_done_reg  <= c1_done;
+    c2_owed_reg  <= c1_owed;
+  end
+
   kn_ram_1r1w #(
       .WIDTH(DONE_W),
       .DEPTH(EPOCHS)
@@ -230,7 +247,7 @@ module kn_ret_epoch #(
       if (c1_valid_reg) counted_reg[c1_epoch_reg] <= 1'b1;
       if (alloc_fire) settled_reg[alloc_epoch] <= 1'b0;
       if (start_valid && start_empty) settled_reg[start_epoch] <= 1'b1;
-      if (c1_valid_reg && (c1_done == c1_owed)) settled_reg[c1_epoch_reg] <= 1'b1;
+      if (c2_valid_reg && (c2_done_reg == c2_owed_reg)) settled_reg[c2_epoch_reg] <= 1'b1;
     end
   end
 
