@@ -31,3 +31,17 @@ PNR_UTILIZATION_kn_mport := 30
 PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec_check := 1.4
+
+# kn_ret (130k cells) goes as its sub-units, each at full size
+PNR_UNITS += kn_ret_epoch kn_ret_place kn_ret_cpl kn_ret_out kn_ret_loc kn_ret_pos kn_ret_report
+PNR_PARAMETERS_kn_ret_epoch :=
+PNR_PARAMETERS_kn_ret_place :=
+PNR_PARAMETERS_kn_ret_cpl :=
+PNR_PARAMETERS_kn_ret_out :=
+PNR_PARAMETERS_kn_ret_loc :=
+PNR_PARAMETERS_kn_ret_pos :=
+PNR_PARAMETERS_kn_ret_report :=
+PNR_UTILIZATION_kn_ret_place := 15
+PNR_UTILIZATION_kn_ret_cpl := 11
+PNR_UTILIZATION_kn_ret_out := 30
+PNR_UTILIZATION_kn_ret_loc := 32

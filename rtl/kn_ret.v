@@ -243,7 +243,6 @@ module kn_ret #(
   wire [EW-1:0] retire_epoch;
   wire [EPOCHS-1:0] issued;
   wire [EW-1:0] issue_epoch;
-  wire [EW-1:0] query_epoch;
   wire query_error;
   wire [REMAIN_W-1:0] query_ok;
   wire [REC_W-1:0] query_records;
@@ -289,7 +288,6 @@ module kn_ret #(
       .settled       (settled),
       .issued        (issued),
       .issue_epoch   (issue_epoch),
-      .query_epoch   (query_epoch),
       .query_error   (query_error),
       .query_ok      (query_ok),
       .query_records (query_records),
@@ -534,7 +532,8 @@ module kn_ret #(
       .ack_first_error(ack1_first_write_error),
       .place_ring     (place_event_ring),
       .pos_ring       (pos_event_ring),
-      .query_epoch    (query_epoch),
+      .query_valid    (cpl_fire),
+      .query_epoch    (issue_epoch),
       .query_error    (query_error),
       .query_ok       (query_ok)
   );

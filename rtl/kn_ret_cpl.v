@@ -43,7 +43,6 @@ module kn_ret_cpl #(
     input  wire [                   EPOCHS-1:0] settled,
     output wire [                   EPOCHS-1:0] issued,
     output wire [                       EW-1:0] issue_epoch,
-    output wire [                       EW-1:0] query_epoch,
     input  wire                                 query_error,
     input  wire [           `KN_READ_CNT_W-1:0] query_ok,
     input  wire [            `KN_REC_IDX_W-1:0] query_records,
@@ -285,8 +284,8 @@ module kn_ret_cpl #(
   end
 
   // Completion stage 1: gather the batch fields, the epoch's counts and the
-  // ring's slot. A batch set up OK reports its first write error.
-  assign query_epoch = cpl1_epoch_reg;
+  // ring's slot, all looked up as the record was issued. A batch set up OK
+  // reports its first write error.
   wire [`KN_STATUS_W-1:0] setup_status_read = cpl_ram_rdata[CPL_RAM_W-1-:`KN_STATUS_W];
   wire [`KN_STATUS_W-1:0] cpl1_status = (setup_status_read != `KN_ST_OK) ? setup_status_read :
       query_error ? `KN_ST_WRITE_ERROR : ring_drop[cpl1_ring_reg] ? `KN_ST_ABORTED : `KN_ST_OK;

@@ -58,9 +58,11 @@ module kn_ret_epoch #(
     output wire                            ack_first_error,
     output wire [          `KN_RING_W-1:0] place_ring,
     output wire [          `KN_RING_W-1:0] pos_ring,
+    // completion record lookups, data a cycle later
+    input  wire                            query_valid,
     input  wire [                  EW-1:0] query_epoch,
-    output wire                            query_error,
-    output wire [      `KN_READ_CNT_W-1:0] query_ok
+    output reg                             query_error,
+    output reg  [      `KN_READ_CNT_W-1:0] query_ok
 );
 
   localparam RW = `KN_RING_W;
@@ -90,8 +92,15 @@ module kn_ret_epoch #(
   assign ack_first_error = ack_data && ack_error && !write_error_reg[ack_epoch];
   assign place_ring = ring_of_reg[place_epoch];
   assign pos_ring = ring_of_reg[pos_epoch];
-  assign query_error = write_error_reg[query_epoch];
-  assign query_ok = ok_reg[query_epoch];
+
+  // A completion record is issued only after its epoch settled, when both
+  // are final
+  always @(posedge clk) begin
+    if (query_valid) begin
+      query_error <= write_error_reg[query_epoch];
+      query_ok    <= ok_reg[query_epoch];
+    end
+  end
 
   // Ownership, ring and write errors. The ring is set a cycle after the
   // allocation, before any event of the new batch can reach it.
@@ -173,55 +182,55 @@ module kn_ret_epoch #(
       .count  (drops_queued)
   );
 
-  // Count update: read the count and the room row now, write a cycle later.
-  // The update of the cycle before is not in the RAM yet, so it comes from
-  // its register; a count not written since setup is zero.
+  // Count update: read the count and the room row now, add a cycle later
+  // and write the sum back a cycle after that. The two updates before are
+  // not in the RAM yet, so they come from their registers; a count not
+  // written since setup is zero.
   assign count_valid = ack_data || drop_valid;
   assign count_epoch = ack_data ? ack_epoch : drop_epoch;
 
-  reg              c1_valid_reg;
-  reg [    EW-1:0] c1_epoch_reg;
-  reg [       1:0] c1_step_reg;
-  reg              c1_near_reg;
-  reg              c1_fresh_reg;
-  reg [DONE_W-1:0] last_done_reg;
+  reg               c1_valid_reg;
+  reg  [    EW-1:0] c1_epoch_reg;
+  reg  [       1:0] c1_step_reg;
+  reg               c1_near_reg;
+  reg               c1_next_reg;
+  reg               c1_fresh_reg;
+  reg               c2_valid_reg;
+  reg  [    EW-1:0] c2_epoch_reg;
+  reg  [DONE_W-1:0] c2_done_reg;
+  reg  [DONE_W-1:0] c2_owed_reg;
+  reg  [DONE_W-1:0] c3_done_reg;
   wire [DONE_W-1:0] done_rdata;
 
   always @(posedge clk) begin
-    if (!rst_n) c1_valid_reg <= 1'b0;
-    else c1_valid_reg <= count_valid;
+    if (!rst_n) begin
+      c1_valid_reg <= 1'b0;
+      c2_valid_reg <= 1'b0;
+    end else begin
+      c1_valid_reg <= count_valid;
+      c2_valid_reg <= c1_valid_reg;
+    end
   end
 
   always @(posedge clk) begin
     c1_epoch_reg <= count_epoch;
     c1_step_reg  <= {1'b0, ack_data} + {1'b0, take_drop};
     c1_near_reg  <= c1_valid_reg && (c1_epoch_reg == count_epoch);
+    c1_next_reg  <= c2_valid_reg && (c2_epoch_reg == count_epoch);
     c1_fresh_reg <= !counted_reg[count_epoch];
   end
 
-  wire [DONE_W-1:0] c1_before = c1_near_reg ? last_done_reg :
-      (c1_fresh_reg ? {DONE_W{1'b0}} : done_rdata);
+  wire [DONE_W-1:0] c1_before = c1_near_reg ? c2_done_reg : c1_next_reg ? c3_done_reg :
+      c1_fresh_reg ? {DONE_W{1'b0}} : done_rdata;
   wire [DONE_W-1:0] c1_done = c1_before + {{(DONE_W - 2) {1'b0}}, c1_step_reg};
   wire [DONE_W-1:0] c1_owed = {{(DONE_W - REMAIN_W) {1'b0}}, count_reads} +
       {1'b0, count_records};
-
-  always @(posedge clk) last_done_reg <= c1_done;
-
-  // The compare waits a stage, off the count's add
-  reg              c2_valid_reg;
-  reg [    EW-1:0] c2_epoch_reg;
-  reg [DONE_W-1:0] c2_done_reg;
-  reg [DONE_W-1:0] c2_owed_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) c2_valid_reg <= 1'b0;
-    else c2_valid_reg <= c1_valid_reg;
-  end
 
   always @(posedge clk) begin
     c2_epoch_reg <= c1_epoch_reg;
     c2_done_reg  <= c1_done;
     c2_owed_reg  <= c1_owed;
+    c3_done_reg  <= c2_done_reg;
   end
 
   kn_ram_1r1w #(
@@ -229,9 +238,9 @@ module kn_ret_epoch #(
       .DEPTH(EPOCHS)
   ) done_ram (
       .clk  (clk),
-      .wen  (c1_valid_reg),
-      .waddr(c1_epoch_reg),
-      .wdata(c1_done),
+      .wen  (c2_valid_reg),
+      .waddr(c2_epoch_reg),
+      .wdata(c2_done_reg),
       .ren  (count_valid),
       .raddr(count_epoch),
       .rdata(done_rdata)
@@ -244,7 +253,7 @@ module kn_ret_epoch #(
       counted_reg <= {EPOCHS{1'b0}};
     end else begin
       if (setup_valid) counted_reg[setup_epoch] <= 1'b0;
-      if (c1_valid_reg) counted_reg[c1_epoch_reg] <= 1'b1;
+      if (c2_valid_reg) counted_reg[c2_epoch_reg] <= 1'b1;
       if (alloc_fire) settled_reg[alloc_epoch] <= 1'b0;
       if (start_valid && start_empty) settled_reg[start_epoch] <= 1'b1;
       if (c2_valid_reg && (c2_done_reg == c2_owed_reg)) settled_reg[c2_epoch_reg] <= 1'b1;
