@@ -505,13 +505,13 @@ The result writer is split into these modules:
 Module          Contents
 =============== ==========================================================
 kn_ret          Epoch setup, write responses, and the wiring of the rest
-kn_ret_epoch    Epoch table: ownership, ring, batch status, OK reads and
-                the settled test
+kn_ret_epoch    Epoch table: ownership, ring, write errors, OK reads, the
+                response count and the settled bits
 kn_ret_cpl      Epoch allocation, each ring's list of epochs, completion
                 records
 kn_ret_place    Input slots and the placement pipeline for summaries and
                 records, and the context table
-kn_ret_room     Per-epoch room, slots taken and job
+kn_ret_room     Per-epoch room rows (reads, room, slots taken) and job
 kn_ret_loc      Locate work: the shared queue, the walk counts and the
                 cluster queues
 kn_ret_pos      Positions into their reserved slots
@@ -536,17 +536,49 @@ An epoch is drained when every read has a placed summary, every write has
 its response and every reserved record slot is filled. We do not count
 those three apart. Their sum is the batch's reads plus its reserved slots,
 less its data responses and dropped positions, because a placed summary
-and a written position each finish one thing and start a write. The
-placement unit already keeps the reserved slots, so ``kn_ret_epoch`` keeps
-one count per epoch, loaded with minus the reads at setup and raised by one
-for each data response and each dropped position, and the epoch has settled
-when that count equals its reserved slots. None of the three parts can be
-negative, so the test is exact. For example, a locate batch of two reads
-with one written record of three positions has a sum of 2 + 4 = 6: two
-summary responses, one record response and three position responses (or
-dropped positions) bring the count from -2 up to 4, the reserved slots. The
-count moves one cycle after each event, and a record's slots are reserved
-before its read's summary is placed, so the sum never reaches zero early.
+and a written position each finish one thing and start a write. None of
+the three parts can be negative, so the epoch has settled exactly when the
+responses and dropped positions reach the reads plus the reserved slots.
+For example, a locate batch of two reads with one written record of three
+positions owes 2 + 4 = 6: two summary responses, one record response and
+three position responses (or dropped positions).
+
+The wide per-epoch values are read one entry a cycle, and the settled test
+keeps only a bit per epoch in flops. ``kn_ret_room`` holds one row per epoch with the batch's reads,
+the record room left and the slots taken. The row is written at setup and
+by each record written in stage C, and three copies of it serve the
+placement, the completion records and the settled test, one read each a
+cycle. ``kn_ret_epoch`` counts the responses and dropped positions in a RAM
+of its own, one update a cycle. An update reads the count and the epoch's
+room row, adds one or two a cycle later, and a cycle after that writes the
+count back and sets the settled bit if the count equals the reads plus the
+slots taken. The two updates still on their way to the RAM are taken from
+their registers. A data response takes the update in its cycle. A dropped
+position waits in a queue of eight when a response of another epoch has
+the cycle, and the position port counts that queue as part of its own, so
+the queue never fills.
+
+Only an update of the count can make the sum zero, because reads and
+reserved slots never go down, so no scan of the epochs is needed. The row
+read in the update's cycle misses a record written in stage C in that same
+cycle. That cannot end the wait early, because such a record's read still
+owes its summary and the response being counted still owes itself, so the
+sum is at least two before the update. A batch without reads settles when
+its room row is written.
+
+The room row is written four cycles after the setup, and selection is held
+for four cycles after each setup. No record selected before the hold can
+reach stage C in the cycle of that write, so the row RAM needs one write
+port, and the first read of the new row comes after the write. The batch
+status of the completion record is the setup status, kept with the other
+batch fields, or WRITE_ERROR after a failed data write of a batch set up
+OK. The write error bit and the OK read count are looked up as the record
+is issued, when the epoch has settled and both are final.
+
+The response count (3,584 bits) and the OK read counts (1,664 bits) stay
+in flops, because each table is under the 4,096 bits at which the RAM
+wrapper uses macros. Each is updated one entry a cycle through a single
+adder, with no adder or compare per epoch.
 
 An epoch is released when it is drained and every older epoch of its ring
 has been released: the writer writes the completion record, waits for its
