@@ -50,7 +50,7 @@ module kn_ret_epoch #(
     input  wire [       `KN_REC_IDX_W-1:0] count_records,
     // ring state and lookups
     input  wire [           `KN_RINGS-1:0] ring_drop,
-    output wire [  EPOCHS*`KN_RING_W-1:0] epoch_ring,
+    output wire [   EPOCHS*`KN_RING_W-1:0] epoch_ring,
     output wire [              EPOCHS-1:0] epoch_drop,
     output wire [              EPOCHS-1:0] allocated,
     output wire [              EPOCHS-1:0] settled,
@@ -70,13 +70,13 @@ module kn_ret_epoch #(
   localparam REC_W = `KN_REC_IDX_W;
   localparam DONE_W = REC_W + 1;
 
-  reg [    EPOCHS-1:0] allocated_reg;
-  reg [    EPOCHS-1:0] setup_reg;
-  reg [    EPOCHS-1:0] write_error_reg;
-  reg [    EPOCHS-1:0] settled_reg;
-  reg [    EPOCHS-1:0] counted_reg;
-  reg [        RW-1:0] ring_of_reg    [0:EPOCHS-1];
-  reg [  REMAIN_W-1:0] ok_reg         [0:EPOCHS-1];
+  reg [  EPOCHS-1:0] allocated_reg;
+  reg [  EPOCHS-1:0] setup_reg;
+  reg [  EPOCHS-1:0] write_error_reg;
+  reg [  EPOCHS-1:0] settled_reg;
+  reg [  EPOCHS-1:0] counted_reg;
+  reg [      RW-1:0] ring_of_reg     [0:EPOCHS-1];
+  reg [REMAIN_W-1:0] ok_reg          [0:EPOCHS-1];
 
   genvar e;
   generate
@@ -223,8 +223,7 @@ module kn_ret_epoch #(
   wire [DONE_W-1:0] c1_before = c1_near_reg ? c2_done_reg : c1_next_reg ? c3_done_reg :
       c1_fresh_reg ? {DONE_W{1'b0}} : done_rdata;
   wire [DONE_W-1:0] c1_done = c1_before + {{(DONE_W - 2) {1'b0}}, c1_step_reg};
-  wire [DONE_W-1:0] c1_owed = {{(DONE_W - REMAIN_W) {1'b0}}, count_reads} +
-      {1'b0, count_records};
+  wire [DONE_W-1:0] c1_owed = {{(DONE_W - REMAIN_W) {1'b0}}, count_reads} + {1'b0, count_records};
 
   always @(posedge clk) begin
     c2_epoch_reg <= c1_epoch_reg;

@@ -13,39 +13,39 @@ module kn_ret_room #(
     parameter EPOCHS = 128,
     parameter EW     = 7
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                      clk,
+    input  wire                      rst_n,
     // job at setup, for records waiting in the input slots
-    input  wire                          area_valid,
-    input  wire [                EW-1:0] area_epoch,
-    input  wire [         `KN_JOB_W-1:0] area_job,
+    input  wire                      area_valid,
+    input  wire [            EW-1:0] area_epoch,
+    input  wire [     `KN_JOB_W-1:0] area_job,
     // row at setup: the batch's reads and its room, no slots taken
-    input  wire                          start_valid,
-    input  wire [                EW-1:0] start_epoch,
-    input  wire [    `KN_READ_CNT_W-1:0] start_reads,
-    input  wire [     `KN_REC_IDX_W-1:0] start_room,
+    input  wire                      start_valid,
+    input  wire [            EW-1:0] start_epoch,
+    input  wire [`KN_READ_CNT_W-1:0] start_reads,
+    input  wire [ `KN_REC_IDX_W-1:0] start_room,
     // a written record's room left and slots taken
-    input  wire                          write_valid,
-    input  wire [                EW-1:0] write_epoch,
-    input  wire [    `KN_READ_CNT_W-1:0] write_reads,
-    input  wire [     `KN_REC_IDX_W-1:0] write_left,
-    input  wire [     `KN_REC_IDX_W-1:0] write_taken,
+    input  wire                      write_valid,
+    input  wire [            EW-1:0] write_epoch,
+    input  wire [`KN_READ_CNT_W-1:0] write_reads,
+    input  wire [ `KN_REC_IDX_W-1:0] write_left,
+    input  wire [ `KN_REC_IDX_W-1:0] write_taken,
     // placement read, data a cycle later
-    input  wire                          read_valid,
-    input  wire [                EW-1:0] read_epoch,
-    output wire [    `KN_READ_CNT_W-1:0] read_reads,
-    output wire [     `KN_REC_IDX_W-1:0] read_room,
-    output wire [     `KN_REC_IDX_W-1:0] read_taken,
+    input  wire                      read_valid,
+    input  wire [            EW-1:0] read_epoch,
+    output wire [`KN_READ_CNT_W-1:0] read_reads,
+    output wire [ `KN_REC_IDX_W-1:0] read_room,
+    output wire [ `KN_REC_IDX_W-1:0] read_taken,
     // completion record read, data a cycle later
-    input  wire                          query_valid,
-    input  wire [                EW-1:0] query_epoch,
-    output wire [     `KN_REC_IDX_W-1:0] query_records,
+    input  wire                      query_valid,
+    input  wire [            EW-1:0] query_epoch,
+    output wire [ `KN_REC_IDX_W-1:0] query_records,
     // epoch accounting read, data a cycle later
-    input  wire                          count_valid,
-    input  wire [                EW-1:0] count_epoch,
-    output wire [    `KN_READ_CNT_W-1:0] count_reads,
-    output wire [     `KN_REC_IDX_W-1:0] count_records,
-    output wire [            EPOCHS-1:0] locate
+    input  wire                      count_valid,
+    input  wire [            EW-1:0] count_epoch,
+    output wire [`KN_READ_CNT_W-1:0] count_reads,
+    output wire [ `KN_REC_IDX_W-1:0] count_records,
+    output wire [        EPOCHS-1:0] locate
 );
 
   localparam REC_W = `KN_REC_IDX_W;
@@ -62,7 +62,7 @@ module kn_ret_room #(
   end
 
   // Row writes
-  wire          row_wen = start_valid || write_valid;
+  wire row_wen = start_valid || write_valid;
   wire [EW-1:0] row_waddr = start_valid ? start_epoch : write_epoch;
   wire [ROW_W-1:0] row_wdata = start_valid ? {start_reads, start_room, {REC_W{1'b0}}} :
       {write_reads, write_left, write_taken};
