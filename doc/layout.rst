@@ -117,6 +117,8 @@ kn_rdec_send       Sub-unit of kn_rdec         13,606     635     791     35    
 kn_rdec_fetch      Sub-unit of kn_rdec         25,167     374     679     56     33    0
 kn_loc_contig      CONTIGS=1024 DEPTH=8        36,173     588     711     46     18    0
 kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
+kn_ret_epoch       Sub-unit of kn_ret          27,811     171     513     72     33    0
+kn_ret_cpl         Sub-unit of kn_ret          25,766      66     472     42     26    0
 =================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
@@ -125,6 +127,14 @@ leaves out the roughly 1,300 cells of ``kn_rdec.v`` that join them.
 kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
+
+kn_ret (131,452 cells) is laid out as its sub-units at full size. Only
+kn_ret_epoch and kn_ret_cpl have passed so far. kn_ret_place (36,223 cells,
+with kn_ret_room) missed hold at 15 % utilization, which its 3,539 port bits
+had suggested: the clock tree of the wide die was about 450 ps deep, the
+inputs that load the input slots and the RAM pins missed hold by up to
+177 ps at WC, and hold repair stopped at its buffer limit of 13,577 with
+7,307 endpoints to fix. Setup met by 137 ps at WC, and routing was clean.
 
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
@@ -145,9 +155,12 @@ Not laid out
 
 These were not laid out in this round:
 
-- kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k), kn_ret (205k) and
-  kn_cluster (305k). Their RTL was being changed while these layouts ran.
-  Each needs a reduced size or its sub-units, as above.
+- kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k) and kn_cluster
+  (305k). Their RTL was being changed while these layouts ran. Each needs a
+  reduced size or its sub-units, as above.
+- kn_ret_out (29,568 cells), kn_ret_loc (10,024), kn_ret_pos and
+  kn_ret_report, the other sub-units of kn_ret, and the glue of ``kn_ret.v``
+  that joins them.
 - kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
   is laid out only unit by unit. The logic of ``kn_top.v`` itself, between
   the units, is not laid out.
