@@ -65,17 +65,32 @@ module kn_ret_pos #(
 
   assign s_pos_ready = live && space_reg;
 
-  // Record base of the position's batch
+  // Record base of the position's batch. The write waits a cycle in
+  // registers, so that the RAM pins see no input port; no position of the
+  // batch comes before its records are placed.
   wire [ADDR_W-1:0] base;
+  reg               base_wen_reg;
+  reg  [    EW-1:0] base_epoch_reg;
+  reg  [ADDR_W-1:0] base_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) base_wen_reg <= 1'b0;
+    else base_wen_reg <= area_valid;
+  end
+
+  always @(posedge clk) begin
+    base_epoch_reg <= area_epoch;
+    base_data_reg  <= area_base;
+  end
 
   kn_ram_1r1w #(
       .WIDTH(ADDR_W),
       .DEPTH(EPOCHS)
   ) base_ram (
       .clk  (clk),
-      .wen  (area_valid),
-      .waddr(area_epoch),
-      .wdata(area_base),
+      .wen  (base_wen_reg),
+      .waddr(base_epoch_reg),
+      .wdata(base_data_reg),
       .ren  (fire),
       .raddr(epoch),
       .rdata(base)
