@@ -119,6 +119,9 @@ kn_loc_contig      CONTIGS=1024 DEPTH=8        36,173     588     711     46    
 kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42     15    0
 kn_ret_epoch       Sub-unit of kn_ret          27,811     171     513     72     33    0
 kn_ret_cpl         Sub-unit of kn_ret          25,766      66     472     42     26    0
+kn_ret_loc         Sub-unit of kn_ret          10,024     779    1160     60     31    0
+kn_ret_pos         Sub-unit of kn_ret           3,487     317     795     55     28    0
+kn_ret_report      Sub-unit of kn_ret             846     855    1163     33     32    0
 =================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
@@ -128,13 +131,19 @@ kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
 
-kn_ret (131,452 cells) is laid out as its sub-units at full size. Only
-kn_ret_epoch and kn_ret_cpl have passed so far. kn_ret_place (36,223 cells,
-with kn_ret_room) missed hold at 15 % utilization, which its 3,539 port bits
-had suggested: the clock tree of the wide die was about 450 ps deep, the
-inputs that load the input slots and the RAM pins missed hold by up to
-177 ps at WC, and hold repair stopped at its buffer limit of 13,577 with
-7,307 endpoints to fix. Setup met by 137 ps at WC, and routing was clean.
+kn_ret (131,452 cells) is laid out as its sub-units at full size.
+kn_ret_pos registers its record base write before the RAM, because at its
+first attempt the input ports that drove the RAM pins missed hold by 31 ps
+and hold repair stopped at its buffer limit. kn_ret_place (36,223 cells,
+with kn_ret_room) missed hold in both attempts and is not counted as laid
+out. Its 3,539 port bits asked for a wide die, and its clock tree was about
+450 ps deep there, so the inputs that load the input slots and the RAM
+pins directly missed hold, and hold repair stopped at its buffer limit. At
+15 % utilization 7,307 endpoints missed hold (worst -177 ps at WC). The
+better attempt, at 25 %, routed every net with no DRC violation and met
+setup by 90 ps at WC and 639 ps at BC, but missed hold by 152 ps at WC and
+103 ps at BC with 6,880 endpoints to fix. Registers between those inputs
+and the slots, as in kn_ret_pos, or a smaller die should clear it.
 
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
@@ -158,9 +167,7 @@ These were not laid out in this round:
 - kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k) and kn_cluster
   (305k). Their RTL was being changed while these layouts ran. Each needs a
   reduced size or its sub-units, as above.
-- kn_ret_out (29,568 cells), kn_ret_loc (10,024), kn_ret_pos and
-  kn_ret_report, the other sub-units of kn_ret, and the glue of ``kn_ret.v``
-  that joins them.
+- The glue of ``kn_ret.v`` that joins the sub-units of kn_ret.
 - kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
   is laid out only unit by unit. The logic of ``kn_top.v`` itself, between
   the units, is not laid out.
