@@ -167,7 +167,10 @@ These were not laid out in this round:
 - kn_occ (47k cells), kn_loc_walk (56k), kn_ocache (87k) and kn_cluster
   (305k). Their RTL was being changed while these layouts ran. Each needs a
   reduced size or its sub-units, as above.
-- The glue of ``kn_ret.v`` that joins the sub-units of kn_ret.
+- kn_ret_place, which missed hold (above), and the glue of ``kn_ret.v``
+  (setup stages, write response registers and the busy flag) that joins the
+  sub-units of kn_ret. The glue's cell count was not measured, since the
+  sub-units synthesized alone add up to more than the whole unit.
 - kn_top (1.6M cells, and 1.1M at the smallest sizes of the top-level tests)
   is laid out only unit by unit. The logic of ``kn_top.v`` itself, between
   the units, is not laid out.
