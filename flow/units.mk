@@ -32,7 +32,9 @@ PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec_check := 1.4
 
-# kn_ret (130k cells) goes as its sub-units, each at full size
+# kn_ret (131k cells) goes as its sub-units, each at full size. The wide ones
+# get about three pins to a micron of die edge, and kn_ret_place, which
+# still misses hold, a little less room than that.
 PNR_UNITS += kn_ret_epoch kn_ret_place kn_ret_cpl kn_ret_out kn_ret_loc kn_ret_pos kn_ret_report
 PNR_PARAMETERS_kn_ret_epoch :=
 PNR_PARAMETERS_kn_ret_place :=
