@@ -120,6 +120,7 @@ kn_ctx             CONTEXTS=128 LIST_DEPTH=16  40,516     217     558     42    
 kn_ret_epoch       Sub-unit of kn_ret          27,811     171     513     72     33    0
 kn_ret_cpl         Sub-unit of kn_ret          25,766      66     472     42     26    0
 kn_ret_loc         Sub-unit of kn_ret          10,024     779    1160     60     31    0
+kn_ret_out         Sub-unit of kn_ret          29,568     911    1218     73     33    0
 kn_ret_pos         Sub-unit of kn_ret           3,487     317     795     55     28    0
 kn_ret_report      Sub-unit of kn_ret             846     855    1163     33     32    0
 =================  ==========================  ======  ======  ======  =====  =====  ===
