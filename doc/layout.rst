@@ -132,7 +132,7 @@ kn_loc_contig and kn_ctx are laid out at reduced sizes. At ``CONTEXTS=128``
 kn_ctx still holds every RAM as a macro, while at 64 contexts its RAMs fall
 under 4,096 bits and become registers, which makes it larger.
 
-kn_ret (131,452 cells) is laid out as its sub-units at full size.
+kn_ret (131,114 cells) is laid out as its sub-units at full size.
 kn_ret_pos registers its record base write before the RAM, because at its
 first attempt the input ports that drove the RAM pins missed hold by 31 ps
 and hold repair stopped at its buffer limit. kn_ret_place (36,223 cells,
