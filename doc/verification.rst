@@ -632,14 +632,13 @@ rr-arb-3       full          1        ``test-lib-arb`` and every other test
 rr-arb-4       full          1        ``test-lib-arb`` and every other test
 mport          bounded 15    86       ``test-mport-*`` and the top-level tests
 ret-order      bounded 16    38       ``test-hostret-ret*`` and the top-level
-                                      tests (known failure, see below)
+                                      tests
 occ-step       bounded 13    64       ``test-occ-*`` and the top-level tests
 walk-bank      bounded 13    6        ``test-walk-*`` and the top-level tests
 ocache-bank    bounded 12    25       ``test-ocache-*`` and the top-level tests
 ============== ======= ===== ======== ============================================
 
-The whole of ``make formal`` took 194 seconds. ``ret-order`` is the one known
-failure.
+The whole of ``make formal`` took 194 seconds, and every proof passed.
 
 ``fifo-ram-head`` once failed. A FIFO of more than 4,096 bits sent a push to
 its RAM while the RAM read of an earlier entry was in flight, even with room
@@ -667,10 +666,12 @@ and reading the depth of the counterexample:
   out again after their beats returned.
 - ``ret-order``: the first completion record is written at cycle 13, so the
   bound covers the order of a first completion against an older epoch of
-  its ring, not a run of completions. On the present ``kn_ret``, split into
-  more modules than the proof first named, it finds a record at cycle 12
-  whose OK and other read counts do not add up to the batch's reads, and it
-  is listed as a known failure. The cause was not traced.
+  its ring, not a run of completions. It once found a record at cycle 12
+  whose OK and other read counts did not add up to the batch's reads. The
+  harness had let a write response arrive for a write never made; with the
+  write-response contract kept, the proof passes. The result writer's
+  settled bits, kept up to date as its counts change, are checked against a
+  shadow copy of the counts by the bound assertions in simulation only.
 - ``walk-bank``: a walk can finish at cycle 6, so the bound covers a few
   walks and slot reuse.
 - ``ocache-bank``: the first target answer of a filled MSHR leaves at cycle
@@ -685,7 +686,13 @@ and reading the depth of the counterexample:
   depth 14 did not finish in three minutes. The proof still covers lookup
   ownership, each half looked up once, and ``busy``. The result properties
   are checked in simulation by the bound assertions (``test-occ-*`` and the
-  top-level tests).
+  top-level tests). A cover run of the same harness (outside ``make
+  formal``) reached the first LF result at cycle 15 and the first step
+  result at cycle 18. Two attempts to reach that depth did not finish: the
+  bounded check with the line data tied to zero and rows, interval fields
+  and ``PRIMARY`` kept below 2^10 took 72 seconds at depth 12 and had not
+  finished depth 13 after several minutes, and property-directed
+  reachability on the same harness was still at frame 10 after 20 minutes.
 
 The walk bank proof sees events only as the requests they make, not the
 bank's internal event pipeline.
