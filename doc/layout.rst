@@ -125,6 +125,12 @@ kn_occ_lf           Sub-unit of kn_occ           7,593     365     933     56   
 kn_occ_lane         Sub-unit of kn_occ          14,881     276     984     52     18    0
 kn_cluster_req      Full                         8,277     547     692     70     34    0
 kn_ocache_bank      LINES=512, of kn_ocache     38,769     451     658     63     18    0
+kn_ret_epoch        Sub-unit of kn_ret          27,811     171     513     72     33    0
+kn_ret_cpl          Sub-unit of kn_ret          25,766      66     472     42     26    0
+kn_ret_loc          Sub-unit of kn_ret          10,024     779    1160     60     31    0
+kn_ret_out          Sub-unit of kn_ret          29,568     911    1218     73     33    0
+kn_ret_pos          Sub-unit of kn_ret           3,487     317     795     55     28    0
+kn_ret_report       Sub-unit of kn_ret             846     855    1163     33     32    0
 ==================  ==========================  ======  ======  ======  =====  =====  ===
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
@@ -219,6 +225,20 @@ output buffer with its valid copy. These came to 848 cells (232 registers)
 in a one-off synthesis of kn_loc_walk with the three sub-units as black
 boxes, which no make target repeats.
 
+kn_ret (131,114 cells) is laid out as its sub-units at full size.
+kn_ret_pos registers its record base write before the RAM, because at its
+first attempt the input ports that drove the RAM pins missed hold by 31 ps
+and hold repair stopped at its buffer limit. kn_ret_place (36,223 cells,
+with kn_ret_room) missed hold in both attempts and is not counted as laid
+out. Its 3,539 port bits asked for a wide die, and its clock tree was about
+450 ps deep there, so the inputs that load the input slots and the RAM
+pins directly missed hold, and hold repair stopped at its buffer limit. At
+15 % utilization 7,307 endpoints missed hold (worst -177 ps at WC). The
+better attempt, at 25 %, routed every net with no DRC violation and met
+setup by 90 ps at WC and 639 ps at BC, but missed hold by 152 ps at WC and
+103 ps at BC with 6,880 endpoints to fix. Registers between those inputs
+and the slots, as in kn_ret_pos, or a smaller die should clear it.
+
 The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
 changed for timing.
 
@@ -265,7 +285,10 @@ Not laid out
 
 These were not laid out in this round:
 
-- kn_ret (205k cells). Its RTL was being changed while these layouts ran.
+- kn_ret_place, which missed hold (above), and the glue of ``kn_ret.v``
+  (setup stages, write response registers and the busy flag) that joins the
+  sub-units of kn_ret. The glue's cell count was not measured, since the
+  sub-units synthesized alone add up to more than the whole unit.
 - kn_top (1.7M cells) is laid out only unit by unit. The logic of
   ``kn_top.v`` itself, between the units, is not laid out. A layout of the
   whole top was not tried, because at the smallest sizes its parameters give

@@ -56,6 +56,22 @@ PNR_PARAMETERS_kn_loc_walk_expand :=
 PNR_PARAMETERS_kn_loc_walk_sample :=
 PNR_PARAMETERS_kn_loc_walk_bank :=
 
+# kn_ret (131k cells) goes as its sub-units, each at full size. The wide ones
+# get about three pins to a micron of die edge, and kn_ret_place, which
+# still misses hold, a little less room than that.
+PNR_UNITS += kn_ret_epoch kn_ret_place kn_ret_cpl kn_ret_out kn_ret_loc kn_ret_pos kn_ret_report
+PNR_PARAMETERS_kn_ret_epoch :=
+PNR_PARAMETERS_kn_ret_place :=
+PNR_PARAMETERS_kn_ret_cpl :=
+PNR_PARAMETERS_kn_ret_out :=
+PNR_PARAMETERS_kn_ret_loc :=
+PNR_PARAMETERS_kn_ret_pos :=
+PNR_PARAMETERS_kn_ret_report :=
+PNR_UTILIZATION_kn_ret_place := 25
+PNR_UTILIZATION_kn_ret_cpl := 11
+PNR_UTILIZATION_kn_ret_out := 30
+PNR_UTILIZATION_kn_ret_loc := 32
+
 # kn_cluster (over 300k cells) at 16 contexts and 64 lines, where it still has
 # 273k, because its 512-bit line buffers do not shrink with these sizes.
 # WALKS may not exceed CONTEXTS.
