@@ -1010,7 +1010,10 @@ The released design also has ``kn_occ``'s port-room pick (see "Occurrence
 unit"), which adds a register stage to each lookup. On it the same run gives
 0.1189 positions a cycle, 24.5 DRAM reads a position and 0.72 to 0.74 DRAM
 reads a cycle per port, so a walk step takes about 540 cycles, just above
-the 533 that the 0.12 target allows.
+the 533 that the 0.12 target allows. With the walk engine's output valid
+copy and the result writer's RAM tables added, the run gives 0.1206
+positions a cycle and 23.9 DRAM reads a position, so the target is met with
+a thin margin.
 
 Library
 -------

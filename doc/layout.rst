@@ -239,18 +239,24 @@ setup by 90 ps at WC and 639 ps at BC, but missed hold by 152 ps at WC and
 103 ps at BC with 6,880 endpoints to fix. Registers between those inputs
 and the slots, as in kn_ret_pos, or a smaller die should clear it.
 
-The thinnest margin is kn_dma's 32 ps at WC. No path failed, so no RTL was
-changed for timing.
+The thinnest setup margin is kn_dma's 32 ps at WC, and the thinnest hold
+margins are 14 to 18 ps at BC. Where hold failed (kn_cluster_fill at its
+first floorplan, kn_ret_pos and kn_ret_place), the cause was the depth of
+the clock tree against the 40 ps minimum input delay, and the fixes were a
+register before a RAM (kn_ret_pos) and a smaller die (kn_cluster_fill).
 
 Synthesis of the whole design
 -----------------------------
 
-``make synth`` still synthesizes and times kn_top at full size (1,749,849
-cells, 450,222 of them registers). On the current RTL the layout estimate
-meets the clock. Its worst path has 1.2 ps to spare, and the whole design 15
-ps. The netlist's own worst slack, with ideal wires and no buffering, is
--1,065.4 ps, in kn_mport's free list. The synthesizer's figures move by tens
-of picoseconds between near-identical netlists, so this margin is thin.
+``make synth`` still synthesizes and times kn_top at full size. On the RTL
+of this release it has 1,710,839 cells, 442,810 of them registers, in
+1,536,114 um2, and the layout estimate meets the clock with 0.1 ps to spare
+on its worst path, kn_occ's ``busy`` output budget (from a take register),
+and 4 ps for the whole design. The netlist's own worst slack, with ideal
+wires and no buffering, is -1,093.3 ps, in kn_mport's free list. The
+synthesizer's figures move by tens of picoseconds between near-identical
+netlists, so this margin is thin, and a small change can make the gate fail
+again.
 
 Synthesis builds large repeated modules apart and gives each of their ports
 a time budget. An output driven by a register typically has to settle about
@@ -268,16 +274,15 @@ kn_cluster flat inside kn_top and only the cluster's sub-units apart, so the
 border that failed no longer exists. This run therefore does not show
 whether the copy alone would have met the old budget.
 
-The next worst estimate paths after the change are these:
+The worst estimate paths of that run:
 
 =====================================================  ==========
 Path                                                   Slack (ps)
 =====================================================  ==========
-kn_ocache, ``s_lk_valid[0]`` to a bank's key register  +1.2
-kn_ocache_mshr, ``valid_reg[1]`` to ``valid[1]``       +4.3
-kn_ocache, a bank's port register to ``rsv_port[0]``   +12.1
-kn_cluster_fill, a slice's valid to ``m_cache_valid``  +12.6
-kn_top, a fill queue pointer to the fill arbiter       +15.2
+kn_occ, a take register to the ``busy`` output         +0.1
+kn_occ_step, ``accept_x`` to ``position_base_x_size``  +3.8
+(a 21-bit ripple adder)
+kn_top, ``kmer_base`` to a 12-mer request queue entry  +6.1
 =====================================================  ==========
 
 Not laid out

@@ -1085,45 +1085,44 @@ figures.
 Status
 ------
 
-The SMEM and locate runs were taken on the final RTL of this release, the
-count and 200 kb runs on the RTL before the locate-path change:
+Every run below was taken on the RTL of this release:
 
 ======================== =============================================== ========
 Run                      Measured                                        Target
 ======================== =============================================== ========
 test-top-perf-smem       0.935 to 0.957 bucket reads per cycle per port  0.75
 test-top-perf-smem       3.47 extension steps per cycle                  1.5
-test-top-perf-count      0.871 to 0.883 bucket reads per cycle per port, (none)
-                         3.35 extension steps per cycle
-test-top-perf-smem-200k  0.551 to 0.565 bucket reads per cycle per port  0.75
-test-top-perf-locate     0.1189 located positions per cycle              0.12
+test-top-perf-count      0.944 to 0.953 bucket reads per cycle per port, (none)
+                         3.63 extension steps per cycle
+test-top-perf-smem-200k  0.629 to 0.645 bucket reads per cycle per port  0.75
+test-top-perf-locate     0.1206 located positions per cycle              0.12
 ======================== =============================================== ========
 
-The runs with port 0's ARREADY held low on 10% of cycles (design review T7)
-were taken on the RTL before the locate-path change and were not repeated. Port 0's ARREADY was low on 10.1% of the window's
-cycles in both.
+The locate run makes 23.9 DRAM reads a position (46.4 lookups, 19.1 direct
+reads and 1.06 sample reads), with a hit rate of 0.094. Two earlier builds
+gave 0.1189 and 0.1212 positions a cycle, so the figure moves by about 2%
+with small changes of the lookup path, and its margin over the target is
+thin. The runs with port 0's ARREADY held low on 10% of cycles (design
+review T7) were taken on the same RTL. Port 0's ARREADY was low on 10.1% of
+the window's cycles in both.
 
 ========================== ============================================= ========
 Run                        Measured                                      Target
 ========================== ============================================= ========
-test-top-perf-smem-ar10    0.835 to 0.860 bucket reads per cycle per     (none)
-                           port (port 0 0.860), 3.12 extension steps
+test-top-perf-smem-ar10    0.877 to 0.894 bucket reads per cycle per     (none)
+                           port (port 0 0.894), 3.25 extension steps
                            per cycle
-test-top-perf-locate-ar10  0.0902 located positions per cycle, 0.669 to  (none)
-                           0.685 DRAM reads per cycle per port, 30.1
-                           DRAM reads a position, hit rate 0.072,
+test-top-perf-locate-ar10  0.1196 located positions per cycle, 0.694 to  (none)
+                           0.727 DRAM reads per cycle per port, 23.8
+                           DRAM reads a position, hit rate 0.074,
                            0.80 of DRAM reads direct
 ========================== ============================================= ========
 
-Against the runs without the hold in the table above (a rerun of
-``make test-top-perf-smem`` on the same RTL gave the same figures), the SMEM
-ports lose about 0.02 reads a cycle, and port 0 is not the slowest, because its backlog
-issues on the 90% of cycles that it is ready. The queue model of the review
-predicted a drop from 0.749 to 0.681 on every port; here every port stays
-above 0.83. The locate run falls from 0.0919 to 0.0902 positions a cycle.
-Without the hold, ``make test-top-perf-locate`` gives per position 53.5
-lookups, 29.7 DRAM reads, 23.9 direct reads and 1.05 sample reads, and 0.807
-of its DRAM reads are direct.
+Against the runs without the hold, the SMEM ports lose about 0.06 reads a
+cycle, and port 0 is not the slowest, because its backlog issues on the 90%
+of cycles that it is ready. The queue model of the review predicted a drop
+from 0.749 to 0.681 on every port; here every port stays above 0.87. The
+locate run falls from 0.1206 to 0.1196 positions a cycle.
 
 The model counts no steps for a fragment shorter than the minimum length,
 which the specification lets the engine search, and none for a read that

@@ -6,6 +6,10 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
+None.
+
+## Closed
+
 ### Locate rate below target (test-top-perf-locate)
 
 - Stimulus: full size, 4 Mb genome, fixed 300-cycle DRAM latency, every host
@@ -14,7 +18,7 @@ from the reference model or from the rule quoted. Rerun a case with
   cap 100, s = 5, posted on all 16 rings. The rate is taken from counter 7
   over 50,000 cycles that start 100,000 cycles after the doorbells.
 - Expected: at least 0.12 located positions per cycle.
-- Seen: 0.1189 positions per cycle, 24.5 DRAM reads a position, cache hit
+- Seen before: 0.1189 positions per cycle, 24.5 DRAM reads a position, cache hit
   rate 0.086, 117,596 direct reads of 146,068 DRAM reads in the window, and
   0.72 to 0.74 DRAM reads per cycle per port. Every record matches the model
   and the text. The release before the locate-path change gave 0.092 and
@@ -22,8 +26,10 @@ from the reference model or from the rule quoted. Rerun a case with
   pick gave 0.1212, so the figure moves by about 2% with small changes of
   the lookup path. The architecture document, "Budgets", traces where a walk
   step waits.
-
-## Closed
+- Now: 0.1206 positions per cycle on the RTL of this release, 23.9 DRAM
+  reads a position. Since the 0.1189 run only the walk engine's output valid
+  register copy and the result writer's RAM tables changed. The
+  margin is thin, as the README's known issues say.
 
 ### SMEM bucket read rate below target (test-top-perf-smem)
 
