@@ -1056,31 +1056,43 @@ nothing in the simulator.
 Running time
 ~~~~~~~~~~~~
 
-The whole ``make coverage`` has not been timed to the end. The one full
-attempt (``COV_JOBS=2``, ``COV_COMPILE_JOBS=2``, started at a load average of
-49 on the shared eight-core machine) took 30 minutes of wall time for each of
-its first two top-level builds and was stopped after 50 minutes. The parts
-measured so far give the following cost:
+``make coverage`` runs 106 tests: the 71 unit tests and the 35 listed
+top-level tests. Its first timed run (``COV_JOBS=6``, ``COV_COMPILE_JOBS=3``,
+two build slots) started at a load average of 5 on the shared eight-core
+machine, which other jobs then raised to between 20 and 47. After 22 minutes
+of wall time both top-level builds were done and 21 tests had ended (20
+passed, and ``test-occ-same-port`` failed as listed), so that run does not
+give the wall time on an idle machine. Its parts cost the following:
 
-==============================  ==========  ===============================
-Part                            Count       Measured cost
-==============================  ==========  ===============================
-Top-level builds                10          about 10 to 13 CPU-minutes each
-                                            (Verilator and compiler)
-Small top-level runs            53          0.2 to 11.6 CPU-minutes
-                                            (median about 2)
-Full-size runs at the coverage  11          over 9 CPU-minutes for
-size                                        ``test-top-full-batch-full``
-Unit builds and runs            69          not measured
-==============================  ==========  ===============================
+==============================  ======  ======================================
+Part                            Count   Measured cost
+==============================  ======  ======================================
+``TB_SMALL`` top-level build    1       Verilator 86 CPU-seconds, compiler
+(32 tests, 31 dispatch arms)            943 CPU-seconds (781 s wall at -j3)
+Coverage-size build (3 tests)   1       46 and 545 CPU-seconds (332 s wall)
+Unit builds, -O0                about   33 to 55 CPU-seconds each, and about
+                                40      115 for each of the six kn_occ builds
+Top-level runs                  35      about 56 CPU-minutes in all, estimated
+                                        from the earlier runs at -O1 and from
+                                        the simulator's cycle counts at 1,500
+                                        cycles per CPU-second
+Unit runs, -O0                  71      0.2 to 68 CPU-seconds so far
+==============================  ======  ======================================
 
-The top-level part alone therefore takes about six CPU-hours, which is three
-hours of wall time at two jobs even on an idle machine. ``make
-coverage`` cannot join CI, whose run takes about 30 minutes of its 120, so it
-stays a separate target run before a release. A subset can be run with
-``COV_TESTS``, but the report judges a subset against the same goals, so a CI
-subset would fail by design until the report has a mode that only lists the
-figures.
+This adds up to about 2.4 CPU-hours, or about 25 minutes on eight idle cores
+if the compiles and runs overlap well. The longest chain is the ``TB_SMALL``
+build followed by its longest run (``test-top-index-regs``, about five
+CPU-minutes), which is why that test starts first. The initial-block file
+of the ``TB_SMALL`` build is 81 MB, and compiling it alone took about eight
+minutes and 5.8 GB at -O0. At -O0 the kn_occ unit runs take about six times as
+long as at -O1 (``test-occ-4``, 67 CPU-seconds against 9.6), which is still
+small against their builds. Those builds took about 20 minutes of wall time
+each at -O1 in earlier runs on the loaded machine and under two minutes here.
+
+``make coverage`` has therefore not yet been timed to its end on a quiet
+machine, and it does not run in CI. ``make coverage-all`` keeps the old run
+of every test in four hash groups per define set, about six CPU-hours for
+the top level alone.
 
 Status
 ------
