@@ -43,8 +43,12 @@ Command                                What it does
                                        size and the count job on its
                                        netlist from X, in the simulator and
                                        in Icarus Verilog (not in CI).
-``make coverage``                      Not set up yet. It fails with a
-                                       message that it was not run.
+``make coverage``                      Line, branch and cover-point
+                                       coverage under Verilator of every
+                                       unit test and the listed top-level
+                                       tests (not in CI yet).
+``make coverage-all``                  The same with every top-level test
+                                       (not in CI, several hours).
 =====================================  =====================================
 
 CI runs ``.ci/run``, which installs the distribution packages it needs and
