@@ -199,6 +199,9 @@ kn_cluster  CONTEXTS=16 LINES=64    273,300      72     825     34     14    0
             WALKS=16
 ==========  ======================  =======  ======  ======  =====  =====  ===
 
+The cluster layout holds kn_cluster_fill at its full size and the glue of
+kn_occ, kn_ocache and kn_loc_walk that their sub-unit layouts leave out,
+so those parts are laid out and proved here at the cluster's reduced size.
 At this size it still has 273,300 cells, 78,431 of them registers. By the
 register names of the netlist, those sit in the cache (23,565), the
 occurrence unit (16,017), the walk engine (14,296), the fill path (12,070)
