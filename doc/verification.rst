@@ -908,150 +908,99 @@ smem_cg.kind.cap_exact           scoreboard                   A located SMEM wit
 Figures
 ~~~~~~~
 
-``make coverage`` has not yet run to the end, so these are not the release
-figures. The one full attempt was stopped after its first two tests, and 36
-top-level tests were then run with the inner make of ``make coverage``
-(``make KN_COVERAGE=1 BUILD=build/coverage <tests>``, the same rules and
-builds), at most two at a time, and merged by ``cov_report.py``. The figures
-merge the 33 passing runs and no unit test:
+``make coverage`` has not yet run to the end on the RTL of this release.
+The best whole figures merge 103 runs made under its rules: the 70 unit
+tests that passed in one run of the unit benches and the 33 top-level tests
+that passed in runs of the inner make (``make KN_COVERAGE=1
+BUILD=build/coverage <tests>``). Both sets ran on the RTL before the result
+writer's RAM tables and the walk engine's output copy, and
+``cov_report.py`` merged them. They are not the figures of the released
+RTL, whose result writer files changed since.
 
 =============================== ================ ================
 Unit                            Lines            Branches
 =============================== ================ ================
-kn_cluster                      32/32 (100%)     77/84 (91.7%)
-kn_count_sum                    10/27 (37.0%)    10/10 (100%)
+kn_cluster                      1/1 (100%)       2/2 (100%)
+kn_cluster_fill                 6/6 (100%)       16/16 (100%)
+kn_cluster_req                  25/25 (100%)     66/66 (100%)
+kn_count_sum                    10/10 (100%)     10/10 (100%)
 kn_ctx                          202/205 (98.5%)  160/160 (100%)
 kn_dma                          63/63 (100%)     81/82 (98.8%)
 kn_err                          22/22 (100%)     16/16 (100%)
-kn_host                         155/183 (84.7%)  71/76 (93.4%)
+kn_host                         181/182 (99.5%)  76/76 (100%)
 kn_kmer                         21/21 (100%)     6/6 (100%)
 kn_loc_contig                   83/83 (100%)     46/46 (100%)
-kn_loc_walk                     145/145 (100%)   104/106 (98.1%)
+kn_loc_walk                     145/145 (100%)   106/106 (100%)
 kn_mport                        30/30 (100%)     28/28 (100%)
 kn_ocache                       86/86 (100%)     86/86 (100%)
-kn_occ                          227/229 (99.1%)  159/160 (99.4%)
-kn_rdec                         105/105 (100%)   139/142 (97.9%)
-kn_ret                          170/170 (100%)   277/280 (98.9%)
+kn_occ                          229/229 (100%)   160/160 (100%)
+kn_rdec                         105/105 (100%)   142/142 (100%)
+kn_ret                          170/170 (100%)   278/280 (99.3%)
 kn_top                          2/2 (100%)       4/4 (100%)
-Library (rtl/lib)               27/27 (100%)     58/58 (100%)
-Total                           1380/1430        1322/1344
-                                (96.5%)          (98.4%)
+Library (rtl/lib)               41/41 (100%)     70/70 (100%)
+Total                           1422/1426        1353/1356
+                                (99.7%)          (99.8%)
 =============================== ================ ================
 
-The tests in these figures are ``test-top-`` abort, backpressure,
-batch-sizes, counters, cpl-credit, cpl-write-error, desc-fault,
-dram-error-load, err-bucket, err-desc, err-kmer, err-length, err-read-data,
-err-result-write, index-regs, length-error, lengths, locate,
-locate-abort, locate-boundary, locate-cap, locate-dram-error,
-locate-palindrome, random-s1, random-s2, reset, reset-strict, rings,
-sentinel, single, single-full, smem and smem-r4. Three more ran and failed,
-none of them under Verilator only:
+Verilator counts a line only inside an always or initial block, so
+continuous assignments and the arms of conditional operators are not in
+these figures, and the high figures of the wiring units (kn_cluster,
+kn_top) cover only their few procedural lines. The misses are three lines
+of kn_ctx, an ``else`` arm of ``kn_dma.v``, one line of ``kn_host.v`` (a ``default`` arm that cannot be
+excluded, because its text stands twice in the file), and two branches of
+the result writer (a ring's last open epoch retiring in the same cycle as a
+new epoch opens on it, and error reports waiting on two rings at once).
 
-- ``test-top-counters-full`` at the coverage size (MSHRS 8): the count phase
-  fills the MSHRs and makes 151 direct reads, which are legal there, but the
-  test expects none once MSHRS is 8 or more. At full size it passes with
-  none. It is listed in ``dv/coverage/known_failures.txt`` until the test's
-  condition follows the load rather than the MSHR count.
-- ``test-top-full-batch`` hit the old 1,200-second wall-clock limit after
-  6.3 CPU-minutes on the loaded machine, which led to the CPU-time limit.
-- ``test-top-full-batch-full`` was stopped by hand after 9 CPU-minutes to
-  free its job slot, so it has no verdict.
+Every cover point is hit except ``fifo_full_each``:
 
-The 28 top-level tests that did not run are n-lower, bucket-edge,
-random-full, smem-list, smem-full, abort-full, dram-error-load-full and 21
-locate tests (overflow, err-sample, sentinel, shift0, shift7, contigs,
-sample-edge, sample-edge-high, contig-reload, caps, abort-full,
-dram-error-full, reset, random-s1, random-s2, random-full, one-port, meet,
-meet-full, walks-full and rready). Every test that ran to its end passed,
-apart from the counter test above, so no failure under Verilator only and
-no design fault was found among them.
+=============================== ============
+Cover point                     Hits
+=============================== ============
+sentinel_row                    12,425
+bucket_offset_0, _127           78,057; 54,086
+occ_count_carry_32              9,031
+all_mshrs_taken                 27,182,242
+all_ids_taken                   34,726
+seed_crosses_contig_start       23,787
+seed_crosses_strand_end         13,082
+walk_two_lf_steps               497,790
+sample_straddles_line           8,847
+sample_straddles_page           156
+abort_many_epochs               3
+dram_error_many_epochs          202
+result_area_overflow            48
+reset_traffic_then_access       2
+status_cg.code (10 bins)        2 (format_error) to 102,907 (ok)
+smem_cg.kind (4 bins)           2 (cap_exact) to 799 (end_at_read_end)
+fifo_full_each                  missed
+=============================== ============
 
-Cover points, with their hits over the 33 runs:
+``fifo_full_each`` asks that every FIFO instance be full once. Verilator
+sums the instances of one FIFO shape into one point, so the data cannot show
+which instance never filled, and the report fails the point. Counted with
+per-instance counters in the simulator instead, 170 of the 228 FIFO
+instances of the small top level were never full over 25 top-level runs,
+among them the context unit's start, free, step and record queues, the
+12-mer queues, the cache banks' request, chain and hit FIFOs and the
+occurrence unit's crossing queues. Whether each can fill, or is kept from
+filling by its producer's credits, was not worked out.
 
-=============================== ============ ==================================
-Cover point                     Hits         Note
-=============================== ============ ==================================
-sentinel_row                    882
-bucket_offset_0, _127           46,181;
-                                8,222
-all_mshrs_taken                 26,218,570
-seed_crosses_contig_start       301
-seed_crosses_strand_end         5
-walk_two_lf_steps               501
-sample_straddles_line           102
-sample_straddles_page           3
-abort_many_epochs               2            test-top-abort and -locate-abort
-dram_error_many_epochs          188
-reset_traffic_then_access       2            test-top-reset and -reset-strict
-status_cg.code (9 of 10 bins)   1 to 5,778   write_error once
-smem_cg.kind (4 bins)           2 to 799     cap_exact twice, palindrome 14
-fifo_full_each                  14,561,881   one instance group missed
-all_ids_taken                   0            missed
-occ_count_carry_32              0            missed
-result_area_overflow            0            missed
-status_cg.code.format_error     0            missed
-=============================== ============ ==================================
+Verilator-only failures
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The missed points and the stimulus that should reach them:
-
-- ``result_area_overflow``: a locate job whose positions do not fit the
-  result area of the read. ``test-top-locate-overflow`` is written for this
-  and did not run.
-- ``status_cg.code.format_error``: a bucket or 12-mer entry read from DRAM
-  with nonzero reserved bits, or a walk that runs past n steps. No
-  top-level test plants such an entry, so the point rests on the unit
-  benches.
-- ``all_ids_taken``: a DRAM port with both reads of all its IDs open while a
-  further request waits, which needs DRAM returns held back under a full
-  load of lookups. The DRAM-port unit bench reaches it, and among the
-  top-level tests ``test-top-locate-rready`` (returns in bursts) is the
-  likely one.
-- ``occ_count_carry_32``: a bucket whose stored count plus the popcount
-  carries into bit 32, so an index with a count at or just under 2^32. Only
-  a unit bench with a planted bucket can reach it.
-- ``fifo_full_each``: Verilator merges the FIFO instances under names of the
-  form ``tb.dut.*queue``, and the data does not tell which of the queue
-  FIFOs behind that name never filled.
-
-Two units are under 90% of lines:
-
-- ``kn_count_sum`` (37.0% of lines, 100% of branches): 17 of its 27 lines
-  are the constant functions ``counter_width`` and ``counter_first``, which
-  run only at elaboration, like the RAM wrappers' tiling functions already
-  excluded. They want the same exclusion rows.
-- ``kn_host`` (84.7% of lines): no test reads back the index registers after
-  writing them (bucket, sample and 12-mer base, PRIMARY, the C counts of A,
-  C, G and T, the text and forward lengths, the sample shift, and the contig
-  count, index and start), which is 25 lines. A test that writes each with a
-  distinct value and reads both halves back reaches them. The other three
-  lines are the default arms of a write to an unused global or ring offset
-  and of a read of an unused ring offset, reached by a write and a read at
-  such an offset (the interface specification answers OKAY, and a read
-  gives zero). Its
-  five missed branches are register writes with only some byte strobes set
-  (a partial write, and a write of the ring size, completion size or ring
-  control with byte 0 not strobed) and a write to the ring status register
-  without its clear bit.
-
-Failures under Verilator only
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``dv/coverage/known_failures.txt`` takes the place of the test list's own
-known failures in the coverage run. Besides the counter test above, it lists
-six unit tests of the register and result-writer benches
-(``test-hostret-regs`` and ``-s2``, where 64-bit counter reads come back
-wrong, and ``test-hostret-ret``, ``-s2``, ``-full`` and ``-ctx2``, where
-ring 4's fault, first error and error interrupt read back 0) and the macro
-variants of the library tests (``test-lib-ram-macros``,
-``test-lib-fifo-macros``). All eight pass in the simulator, and their cause
-was not traced at the time of these figures.
-
-The top-level testbench first hung under Verilator on the third register
-write of the index: Verilator commits the nonblocking writes of one process in
-statement order, so the clear at the end of one register write, called again
-from a loop, cancelled the set of the next write when both fell in one time
-step. The register master now clears only what is still set, which changes
-nothing in the simulator.
+Eight unit tests once failed under Verilator only, and every cause was in
+the testbench: word fills whose part-selects ran past the vector
+(``test-lib-ram-macros``, ``-fifo-macros``), a preset task that returned on
+a falling edge (``test-hostret-regs``, ``-s2``), nonblocking writes of one
+process that Verilator commits in the order written, not the order run
+(``test-hostret-ret`` and its variants), a comparison against X that a
+two-state run cannot hold, a phase started after ``$finish`` (the walk
+tests), and a seed-dependent pairing check (``test-ocache-mid``). All are
+fixed without changing what the tests check, and
+``dv/coverage/known_failures.txt`` now lists only ``test-occ-same-port``,
+which fails in the simulator too. The top-level testbench had the same
+write-order trap in its register master, which now clears only what is
+still set.
 
 Running time
 ~~~~~~~~~~~~
