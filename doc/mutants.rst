@@ -151,12 +151,20 @@ M010, M031 and M045 moved with their text into ``kn_ret_epoch.v``,
 ``kn_ocache_chain.v`` and a second copy in ``kn_occ.v``, and their rows name
 the new place; the other moved rows follow their text, as the script does.
 No row was drawn in their place, because the table still holds 37 rows.
-The mutant run of this release kills 32 rows; the survivors are M003, M005,
-M018, M026 and M030, as before. kn_occ's lane file changed with the two LF
-lanes, so M003's earlier proof no longer covers the RTL as released, and
-its proof was started again (``make mutant-proofs PROOF=M003``) but had not
-finished when this release landed; until it passes, M003 counts as an
-unsettled survivor.
+The epoch table of the result writer was rewritten to keep its room rows
+in RAMs, so M010's line is gone and its row left the table, which now holds
+36 rows. The other rows of the result writer follow their text. The mutant
+run of this release kills 31 rows; the survivors are M003, M005, M018, M026
+and M030, as before.
+
+kn_occ's lane file changed with the two LF lanes, so M003 was proved again
+on the RTL as released (``make mutant-proofs PROOF=M003``, the faulted line
+now at 566 of ``kn_occ_lane.v``). eqy cut the unit into 14,951 partitions
+and proved every one. The run was taken in three parts: the kernel stopped
+the solver on the partial-buffer join of lane 1 when the shared machine ran
+out of memory, and eqy's continue mode then ran that partition again
+(3.5 GB, 20 minutes) and kept the others' results. M005, M018 and M030 lie
+in RTL that this release left unchanged, so their earlier proofs stand.
 
 Waivers
 -------
