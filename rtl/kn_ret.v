@@ -629,8 +629,9 @@ module kn_ret #(
 
   assign busy = busy_reg;
 
-  // The setup ring repeats the allocation's; low result-size bits are zero
+  // The setup ring repeats the allocation's; low result-size bits are zero.
+  // Epoch ports are wider than the table when EPOCHS is small.
   wire unused_bits = |{s_ep_ring, ep1_res_size_reg[4:0], retire_ring, issued, cpl_fire,
-      issue_ring, s_ack_epoch, outstanding, allocated};
+      issue_ring, s_ep_epoch, s_ack_epoch, outstanding, allocated};
 
 endmodule

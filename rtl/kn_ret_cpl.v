@@ -77,7 +77,7 @@ module kn_ret_cpl #(
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam FIELDS_W = `KN_TAG_W + `KN_RIDX_W + `KN_JOB_W + REMAIN_W;
   localparam CPL_RAM_W = `KN_STATUS_W + FIELDS_W;
-  localparam [OPEN_W-1:0] EPOCH_COUNT = EPOCHS;
+  localparam [OPEN_W-1:0] EPOCH_COUNT = EPOCHS[OPEN_W-1:0];
   localparam [OPEN_W-1:0] OPEN_ONE = {{(OPEN_W - 1) {1'b0}}, 1'b1};
   localparam [RINGS-1:0] RING_ONE = {{(RINGS - 1) {1'b0}}, 1'b1};
   localparam [EPOCHS-1:0] EPOCH_ONE = {{(EPOCHS - 1) {1'b0}}, 1'b1};

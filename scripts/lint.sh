@@ -25,8 +25,23 @@ configurations=(
   "lib-ram-1r1w|kn_ram_1r1w||lib"
   "lib-ram-1r1w-macros|kn_ram_1r1w|-DKN_MACROS -GWIDTH=100 -GDEPTH=100|lib macros"
 )
+# kn_top also at the netlist test's sizes, read from its make rule
+netlist_sizes=$(sed -n '/^NETLIST_PARAMETERS :=/,/[^\\]$/p' "$root/dv/netlist/netlist.mk" |
+  sed 's/^NETLIST_PARAMETERS :=//; s/\\$//' | tr '\n' ' ')
+netlist_options=""
+for size in $netlist_sizes; do
+  netlist_options+=" -G$size"
+done
+
 if grep -qs 'kn_top\.v' "$rtl/kn_top.f"; then
   configurations+=("kn_top|kn_top||top" "kn_top-macros|kn_top|-DKN_MACROS|top macros")
+  if [ -z "$netlist_options" ]; then
+    echo "lint kn_top-netlist: no sizes found in dv/netlist/netlist.mk"
+    failed=$((failed + 1))
+  else
+    configurations+=("kn_top-netlist|kn_top|$netlist_options|top")
+    configurations+=("kn_top-netlist-macros|kn_top|-DKN_MACROS$netlist_options|top macros")
+  fi
   configurations+=("kn_loc_walk-small|kn_loc_walk|-GCONTEXTS=4 -GWALKS=4|top")
   configurations+=("kn_loc_contig|kn_loc_contig||top")
   configurations+=("kn_loc_contig-macros|kn_loc_contig|-DKN_MACROS|top macros")
@@ -74,6 +89,9 @@ library_tops=(--top kn_fifo --top kn_skid --top kn_rr_arb --top kn_ram_1rw --top
 checker_runs=("lib-checkers|${library_tops[*]}|-F $rtl/lib/lib.f -F $rtl/chk/lib_chk.f")
 if grep -qs 'kn_top\.v' "$rtl/kn_top.f"; then
   checker_runs+=("kn_top-checkers|--top kn_top|-F $rtl/kn_top.f -F $rtl/kn_chk.f")
+  if [ -n "$netlist_options" ]; then
+    checker_runs+=("kn_top-netlist-checkers|--top kn_top$netlist_options|-F $rtl/kn_top.f -F $rtl/kn_chk.f")
+  fi
 fi
 for run in "${checker_runs[@]}"; do
   IFS='|' read -r name tops files <<< "$run"
