@@ -506,3 +506,79 @@ bind kn_ret_epoch kn_ret_drop_chk drop_chk (
     .push (pos_valid && pos_dropped),
     .ready(drop_ready)
 );
+
+// Count updates against the epochs they belong to. A setup of an epoch finds
+// no update or dropped position of the epoch's previous batch still on its
+// way, since the new batch's count would start from it. An update that
+// settles its epoch did not read the epoch's room row in a cycle when stage C
+// wrote it, because that read returns the row before the reservation.
+module kn_ret_count_chk #(
+    parameter EPOCHS = 128,
+    parameter EW     = 7
+) (
+    input          clk,
+    input          rst_n,
+    input          setup_valid,
+    input [EW-1:0] setup_epoch,
+    input          count_valid,
+    input [EW-1:0] count_epoch,
+    input          c1_valid,
+    input [EW-1:0] c1_epoch,
+    input          c2_valid,
+    input [EW-1:0] c2_epoch,
+    input          c2_settles,
+    input          drop_push,
+    input [EW-1:0] drop_push_epoch,
+    input          drop_take,
+    input [EW-1:0] drop_take_epoch,
+    input          row_write,
+    input [EW-1:0] row_epoch
+);
+  int queued[EPOCHS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (queued[e]) queued[e] <= 0;
+    end else begin
+      for (int e = 0; e < EPOCHS; e++) begin
+        queued[e] <= queued[e] + int'(drop_push && drop_push_epoch == EW'(e)) -
+            int'(drop_take && drop_take_epoch == EW'(e));
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) setup_valid |->
+                   !(count_valid && count_epoch == setup_epoch) &&
+                   !(c1_valid && c1_epoch == setup_epoch) && !(c2_valid && c2_epoch == setup_epoch)
+                   && queued[setup_epoch] == 0)
+  else $error("kn_ret_count_chk: epoch %0d set up with a count update of its last batch in flight",
+              setup_epoch);
+
+  assert property (@(posedge clk) disable iff (!rst_n) c2_valid && c2_settles |->
+                   !($past(row_write, 2) && $past(row_epoch, 2) == c2_epoch))
+  else $error("kn_ret_count_chk: epoch %0d settled on a room row read as stage C wrote it",
+              c2_epoch);
+endmodule
+
+bind kn_ret kn_ret_count_chk #(
+    .EPOCHS(EPOCHS),
+    .EW    (EW)
+) count_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .setup_valid    (ep_fire),
+    .setup_epoch    (ep_epoch),
+    .count_valid    (count_valid),
+    .count_epoch    (count_epoch),
+    .c1_valid       (epochs.c1_valid_reg),
+    .c1_epoch       (epochs.c1_epoch_reg),
+    .c2_valid       (epochs.c2_valid_reg),
+    .c2_epoch       (epochs.c2_epoch_reg),
+    .c2_settles     (epochs.c2_done_reg == epochs.c2_owed_reg),
+    .drop_push      (pos_event_valid && pos_event_dropped),
+    .drop_push_epoch(pos_event_epoch),
+    .drop_take      (epochs.take_drop),
+    .drop_take_epoch(epochs.drop_epoch),
+    .row_write      (place.c_rec_valid_reg),
+    .row_epoch      (place.c_room_epoch_reg)
+);

@@ -264,6 +264,47 @@ module tb_ret;
       record_with_position++;
   end
 
+  // Count updates beside reservations: a count read in the cycle stage C
+  // writes the same epoch's room row, and an update that settles its epoch
+  // with its count read beside another epoch's row write. Also the shortest
+  // time from an epoch's last count update to its next setup, the cycles
+  // with the drop queue full, and the longest wait of a dropped position.
+  int read_beside_own_row = 0;
+  int settle_beside_other_row = 0;
+  logic [1:0] row_write_history = '0;
+  logic [6:0] row_epoch_history[2];
+  longint last_update_cycle[128];
+  longint setup_gap_least = 1000000;
+  int drops_full_cycles = 0;
+  int drop_wait_longest = 0;
+  int drop_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_write_history = '0;
+      foreach (last_update_cycle[e]) last_update_cycle[e] = -1000000;
+      drop_wait = 0;
+    end else begin
+      if (dut.count_valid && dut.place.c_rec_valid_reg &&
+          dut.count_epoch == dut.place.c_room_epoch_reg)
+        read_beside_own_row++;
+      if (dut.epochs.c2_valid_reg && dut.epochs.c2_done_reg == dut.epochs.c2_owed_reg &&
+          row_write_history[1] && row_epoch_history[1] != 7'(dut.epochs.c2_epoch_reg))
+        settle_beside_other_row++;
+      row_write_history = {row_write_history[0], dut.place.c_rec_valid_reg};
+      row_epoch_history[1] = row_epoch_history[0];
+      row_epoch_history[0] = 7'(dut.place.c_room_epoch_reg);
+      if (dut.ep_fire && cycle - last_update_cycle[dut.ep_epoch] < setup_gap_least)
+        setup_gap_least = cycle - last_update_cycle[dut.ep_epoch];
+      if (dut.epochs.c2_valid_reg) last_update_cycle[dut.epochs.c2_epoch_reg] = cycle;
+      if (dut.drops_queued == 8) drops_full_cycles++;
+      if (dut.epochs.drop_valid && !dut.epochs.take_drop) begin
+        drop_wait++;
+        if (drop_wait > drop_wait_longest) drop_wait_longest = drop_wait;
+      end else drop_wait = 0;
+    end
+  end
+
   task automatic check(input string what, input logic [63:0] got, input logic [63:0] expected);
     if (got !== expected) begin
       errors++;
@@ -288,6 +329,7 @@ module tb_ret;
   // A completion record is written only after every data write of its
   // batch has been answered, and no data write of the batch follows it
   int ack_delay_max = 40;
+  bit ack_at_once = 0;
   bit epoch_closed[128];
 
   // An epoch's slots taken and pending sum, read from the design's row and
@@ -316,6 +358,11 @@ module tb_ret;
       automatic bit fail = bad_beat.exists(beat);
       automatic ack_t entry;
       if (completion_slot(beat)) begin
+        if (ack_valid && ack_epoch == wr_epoch) begin
+          errors++;
+          $display("ERROR completion of epoch %0d written as its last data response arrives (cycle %0d)",
+                   wr_epoch, cycle);
+        end
         foreach (acks[i]) begin
           if (acks[i].epoch == wr_epoch) begin
             errors++;
@@ -345,14 +392,25 @@ module tb_ret;
       entry.epoch = wr_epoch;
       entry.error = fail;
       entry.due   = cycle + $urandom_range(3, ack_delay_max);
-      acks.push_back(entry);
+      if (!ack_at_once) acks.push_back(entry);
     end
   end
+
+  // With ack_at_once every write is answered in the cycle after its
+  // handshake, the earliest AXI allows; the queue must be empty then
+  int quick_acks = 0;
 
   always @(posedge clk) begin
     wr_ready  <= rst_n && ($urandom_range(99) < write_ready_percent);
     ack_valid <= 1'b0;
-    if (rst_n) begin
+    if (rst_n && ack_at_once) begin
+      if (wr_valid && wr_ready) begin
+        ack_valid <= 1'b1;
+        ack_epoch <= wr_epoch;
+        ack_error <= bad_beat.exists({wr_addr[63:5], 5'd0});
+        quick_acks++;
+      end
+    end else if (rst_n) begin
       for (int i = 0; i < acks.size(); i++) begin
         automatic bit older = 0;
         for (int j = 0; j < i; j++) if (acks[j].epoch == acks[i].epoch) older = 1;
@@ -466,6 +524,40 @@ module tb_ret;
     end
   end
 
+  // Settled bits against the bench's own count of each epoch's work: the
+  // batch's reads and the slots its records reserved, less its data
+  // responses and dropped positions. Slots are counted as the bench places a
+  // record, responses and drops at their handshakes, so the count never lags
+  // the design's, and an epoch must never show settled with work left.
+  bit model_open[128];
+  int model_batch[128];
+  int model_reads[128];
+  int model_done[128];
+  int settled_seen = 0;
+
+  function automatic int model_pending(input int epoch);
+    return model_reads[epoch] + batches[model_batch[epoch]].records - model_done[epoch];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (model_open[e]) model_open[e] = 0;
+    end else begin
+      if (ack_valid && model_open[ack_epoch] && !epoch_closed[ack_epoch]) model_done[ack_epoch]++;
+      for (int e = 0; e < EPOCHS; e++) begin
+        if (model_open[e] && dut.settled[e]) begin
+          settled_seen++;
+          if (model_pending(e) != 0) begin
+            errors++;
+            $display("ERROR epoch %0d settled with %0d left of batch %0d (cycle %0d)", e,
+                     model_pending(e), model_batch[e], cycle);
+            model_open[e] = 0;
+          end
+        end
+      end
+    end
+  end
+
   // Epoch allocation and setup, as the DMA and the read decoder drive them
 
   // A valid is dropped half a cycle after its handshake, unless the next call
@@ -492,6 +584,7 @@ module tb_ret;
     b.ring = ring;
     b.epoch = alloc_epoch;
     epoch_closed[alloc_epoch] = 0;
+    model_open[alloc_epoch] = 0;
     b.seq = seq_next[ring]++;
     b.tag = {$urandom(), $urandom()};
     b.job = job;
@@ -535,6 +628,10 @@ module tb_ret;
     ep_status   <= status;
     do @(posedge clk); while (!ep_ready);
     ep_taken = 1'b1;
+    model_open[b.epoch]  = 1;
+    model_batch[b.epoch] = index;
+    model_reads[b.epoch] = (status == `KN_ST_OK) ? b.count : 0;
+    model_done[b.epoch]  = 0;
     if (status != `KN_ST_OK) begin
       batches[index].status = status;
       batches[index].room   = 0;
@@ -937,6 +1034,8 @@ module tb_ret;
         p.slot = walks[0].slot;
         p.data = walks[0].data;
         p.written = !batches[walks[0].batch].drop_positions;
+        if (!p.written && model_open[walks[0].epoch] && model_batch[walks[0].epoch] == p.batch)
+          model_done[walks[0].epoch]++;
         positions_sent.push_back(p);
         void'(walks.pop_front());
         positions_taken++;
@@ -2290,6 +2389,182 @@ module tb_ret;
     check_area(last);
   endtask
 
+  // Fast traffic: no gaps, every write taken at once, short walks
+  task automatic set_fast_traffic(input bit fast);
+    gap_percent = fast ? 0 : 40;
+    write_ready_percent = fast ? 100 : 70;
+    loc_ready_percent = fast ? 100 : 70;
+    walk_delay = fast ? 2 : 60;
+  endtask
+
+  // Every write, the last summary, record and position of each batch among
+  // them, is answered in the cycle after its handshake
+  task automatic phase_quick_responses;
+    int located, counted;
+    int quick_before = quick_acks;
+    int done[2];
+    $display("phase: write responses in the cycle after the write");
+    wait_until_quiet();
+    for (int q = 0; q < 2; q++) begin
+      cfg_cpl_size[q] = 3;
+      auto_consume[q] = 1;
+      done[q] = completions[q];
+    end
+    ack_at_once = 1;
+    set_fast_traffic(1);
+    allocate(0, located, 4, `KN_JOB_LOCATE, 40);
+    setup(located);
+    allocate(1, counted, 24, `KN_JOB_COUNT);
+    setup(counted);
+    for (int r = 0; r < 4; r++) begin
+      post_record(located, r % CLUSTERS, 0, r, 1 + r);
+      post_record(located, r % CLUSTERS, 0, r, 2);
+    end
+    for (int r = 0; r < 4; r++) post_summary(located, r, `KN_ST_OK);
+    for (int r = 0; r < 24; r++) post_summary(counted, r, `KN_ST_OK);
+    wait_until_quiet();
+    ack_at_once = 0;
+    set_fast_traffic(0);
+    check("ring 0 completions", completions[0] - done[0], 1);
+    check("ring 1 completions", completions[1] - done[1], 1);
+    check("responses in the cycle after the write", (quick_acks - quick_before) >= 40, 1'b1);
+    check_area(located);
+    check_area(counted);
+  endtask
+
+  // A batch's records stream in while another batch's summaries are
+  // answered at once, so a count read meets a row write of its own epoch and
+  // a batch settles beside another batch's reservation
+  task automatic phase_reservation_beside_response;
+    int streaming, closing[3];
+    int own_before = read_beside_own_row;
+    int other_before = settle_beside_other_row;
+    int done[2];
+    $display("phase: reservations beside the last summary's response");
+    wait_until_quiet();
+    for (int q = 0; q < 2; q++) done[q] = completions[q];
+    ack_at_once = 1;
+    set_fast_traffic(1);
+    allocate(0, streaming, 2, `KN_JOB_SMEM, 200);
+    setup(streaming);
+    for (int k = 0; k < 3; k++) begin
+      allocate(1, closing[k], 2 + k, `KN_JOB_COUNT);
+      setup(closing[k]);
+    end
+    for (int k = 0; k < 60; k++) post_record(streaming, k % CLUSTERS, 0, k % 2);
+    repeat (10) @(posedge clk);
+    for (int k = 0; k < 3; k++)
+      for (int r = 0; r < 2 + k; r++) post_summary(closing[k], r, `KN_ST_OK, CLUSTERS);
+    wait_records();
+    for (int r = 0; r < 2; r++) post_summary(streaming, r, `KN_ST_OK);
+    wait_until_quiet();
+    ack_at_once = 0;
+    set_fast_traffic(0);
+    check("ring 0 completions", completions[0] - done[0], 1);
+    check("ring 1 completions", completions[1] - done[1], 3);
+    check("count reads beside their own row write", (read_beside_own_row - own_before) >= 1, 1'b1);
+    check("epochs settled beside another epoch's row write",
+          (settle_beside_other_row - other_before) >= 1, 1'b1);
+    check_area(streaming);
+    for (int k = 0; k < 3; k++) check_area(closing[k]);
+  endtask
+
+  // Count batches of one read each on rings 8 to 15 until every epoch but
+  // the ones left is allocated; their summaries come later
+  task automatic hold_epochs(input int left, inout int held[$]);
+    int open = 0;
+    for (int e = 0; e < EPOCHS; e++) if (dut.allocated[e]) open++;
+    for (int q = 8; q < 16; q++) begin
+      cfg_cpl_size[q] = 4;
+      auto_consume[q] = 1;
+    end
+    for (int k = 0; open + k < EPOCHS - left; k++) begin
+      automatic int index;
+      allocate(8 + k % 8, index, 1, `KN_JOB_COUNT);
+      setup(index);
+      held.push_back(index);
+    end
+  endtask
+
+  task automatic release_epochs(inout int held[$]);
+    foreach (held[i]) post_summary(held[i], 0, `KN_ST_OK, CLUSTERS);
+    held.delete();
+  endtask
+
+  // Ring 4's completion write fails, so its later epochs are freed without a
+  // record as soon as they settle. Every other epoch is held, so the epoch
+  // freed next is at once allocated and set up again for ring 5. Its last
+  // update before that is a dropped position: the batch had a write error.
+  task automatic phase_quick_reuse;
+    int failing, reused, next;
+    int held[$];
+    logic [6:0] epoch;
+    logic [63:0] slot_addr;
+    longint gap_before = setup_gap_least;
+    $display("phase: an epoch set up again right after its release");
+    wait_until_quiet();
+    pulse_clear(4);
+    seq_next[4] = 0;
+    cfg_cpl_size[4] = 2;
+    cfg_cpl_size[5] = 3;
+    auto_consume[4] = 1;
+    auto_consume[5] = 1;
+    slot_addr = cfg_cpl_base[4];
+    bad_beat[slot_addr] = 1;
+    allocate(4, failing, 1, `KN_JOB_COUNT);
+    setup(failing);
+    allocate(4, reused, 1, `KN_JOB_LOCATE, 8);
+    setup(reused);
+    epoch = batches[reused].epoch;
+    hold_epochs(0, held);
+    check("every epoch allocated", dut.allocated, {EPOCHS{1'b1}});
+
+    hold_walks = 1;
+    post_record(reused, 0, 0, 0, 3);
+    wait_records();
+    wait_work();
+    post_summary(failing, 0, `KN_ST_OK, CLUSTERS);
+    while (!ring_fault[4]) @(posedge clk);
+    while (dut.allocated[batches[failing].epoch]) @(posedge clk);
+    hold_epochs(0, held);
+    bad = batches[reused].res_addr;
+    bad_beat[bad] = 1;
+    post_summary(reused, 0, `KN_ST_OK);
+    while (!dut.epochs.write_error_reg[epoch]) @(posedge clk);
+    batches[reused].drop_positions = 1;
+    batches[reused].status = `KN_ST_WRITE_ERROR;
+
+    // The next allocation waits for the reused epoch
+    set_fast_traffic(1);
+    ack_at_once = 1;
+    hold_walks = 0;
+    release_walks();
+    allocate(5, next, 1, `KN_JOB_COUNT);
+    setup(next);
+    post_summary(next, 0, `KN_ST_OK, CLUSTERS);
+    check("epoch reused", batches[next].epoch, epoch);
+    release_epochs(held);
+    wait_until_quiet();
+    ack_at_once = 0;
+    set_fast_traffic(0);
+    bad_beat.delete(bad);
+    bad_beat.delete(slot_addr);
+    $display("least cycles from an epoch's last count update to its next setup: %0d",
+             setup_gap_least);
+    check("reuse within 12 cycles of the last update", setup_gap_least < gap_before &&
+          setup_gap_least <= 12, 1'b1);
+    check("ring 4 CPL_PROD", cpl_prod[4*16+:16], 16'd0);
+    check("ring 4 open", ring_open[4], 1'b0);
+    void'(expected_order[4].pop_front());
+    void'(expected_order[4].pop_front());
+    foreach (positions_sent[i])
+      if (positions_sent[i].batch == reused)
+        check($sformatf("position at slot %0d after the write error", positions_sent[i].slot),
+              writes_seen.exists(record_base(reused) + 32 * positions_sent[i].slot), 1'b0);
+    check_area(next);
+    pulse_clear(4);
+  endtask
+
   initial begin
     for (int q = 0; q < 16; q++) begin
       cfg_cpl_base[q] = 64'h0000_0010_0000_0000 + 64'h1_0000 * q + 64'h20;
@@ -2327,6 +2602,9 @@ module tb_ret;
     phase_balance();
     phase_locate_hold();
     phase_setup_run();
+    phase_quick_responses();
+    phase_reservation_beside_response();
+    phase_quick_reuse();
 
     check("busy at the end", busy, 1'b0);
     check("open rings at the end", ring_open, 16'h0);
