@@ -457,6 +457,7 @@ module kn_ret #(
   wire [       `KN_STATUS_W-1:0] pos_event_status;
   wire                           pos_busy;
   wire [$clog2(POS_DEPTH+1)-1:0] drops_queued;
+  wire                           drop_stalled;
 
   kn_ret_pos #(
       .EPOCHS   (EPOCHS),
@@ -516,6 +517,7 @@ module kn_ret #(
       .pos_epoch      (pos_event_epoch),
       .pos_dropped    (pos_event_dropped),
       .drops_queued   (drops_queued),
+      .drop_stalled   (drop_stalled),
       .ack_data       (ack1_data),
       .ack_epoch      (ack1_epoch_reg),
       .ack_error      (ack1_error_reg),
@@ -577,6 +579,7 @@ module kn_ret #(
   ) out (
       .clk       (clk),
       .rst_n     (rst_n),
+      .hold      (drop_stalled),
       .sum_valid (sum_valid),
       .sum_addr  (sum_addr),
       .sum_upper (sum_upper),

@@ -39,6 +39,7 @@ module kn_ret_epoch #(
     input  wire [                  EW-1:0] pos_epoch,
     input  wire                            pos_dropped,
     output wire [$clog2(DROP_DEPTH+1)-1:0] drops_queued,
+    output wire                            drop_stalled,
     // data write responses, registered by the caller
     input  wire                            ack_data,
     input  wire [                  EW-1:0] ack_epoch,
@@ -181,6 +182,22 @@ module kn_ret_epoch #(
       .m_data (drop_epoch),
       .count  (drops_queued)
   );
+
+  // A response of another epoch can come in every cycle for as long as
+  // another ring writes a beat a cycle. So a dropped position that has waited
+  // DROP_PATIENCE cycles stops the write port until it is counted.
+  localparam DROP_PATIENCE = 15;
+  localparam PATIENCE_W = $clog2(DROP_PATIENCE + 1);
+  localparam [PATIENCE_W-1:0] PATIENCE_LIMIT = DROP_PATIENCE[PATIENCE_W-1:0];
+
+  reg [PATIENCE_W-1:0] drop_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !drop_valid || take_drop) drop_wait_reg <= {PATIENCE_W{1'b0}};
+    else if (drop_wait_reg != PATIENCE_LIMIT) drop_wait_reg <= drop_wait_reg + 1'b1;
+  end
+
+  assign drop_stalled = (drop_wait_reg == PATIENCE_LIMIT);
 
   // Count update: read the count and the room row now, add a cycle later
   // and write the sum back a cycle after that. The two updates before are

@@ -10,6 +10,7 @@ module kn_ret_out #(
 ) (
     input  wire                           clk,
     input  wire                           rst_n,
+    input  wire                           hold,
     // summaries: a 16-byte entry in the lower or upper half of a beat
     input  wire                           sum_valid,
     input  wire [    `KN_HOST_ADDR_W-1:0] sum_addr,
@@ -162,10 +163,12 @@ module kn_ret_out #(
     cpl_out[`KN_HOST_ADDR_W-1:0]
   };
 
-  // Round-robin onto the output skid buffer
+  // Round-robin onto the output skid buffer. Nothing new is sent while
+  // hold is asserted, so that the write responses pause and the epoch table
+  // can count a dropped position.
   wire skid_ready;
   wire [3:0] request = {cpl_out_valid, pos_out_valid, rec_out_valid, sum_out_valid} &
-      {4{skid_ready}};
+      {4{skid_ready && !hold}};
   wire [3:0] grant;
   wire [1:0] grant_index;
 

@@ -397,19 +397,18 @@ module tb_ret;
   end
 
   // With ack_at_once every write is answered in the cycle after its
-  // handshake, the earliest AXI allows; the queue must be empty then
+  // handshake, the earliest AXI allows; responses queued before wait for a
+  // cycle without a write
   int quick_acks = 0;
 
   always @(posedge clk) begin
     wr_ready  <= rst_n && ($urandom_range(99) < write_ready_percent);
     ack_valid <= 1'b0;
-    if (rst_n && ack_at_once) begin
-      if (wr_valid && wr_ready) begin
-        ack_valid <= 1'b1;
-        ack_epoch <= wr_epoch;
-        ack_error <= bad_beat.exists({wr_addr[63:5], 5'd0});
-        quick_acks++;
-      end
+    if (rst_n && ack_at_once && wr_valid && wr_ready) begin
+      ack_valid <= 1'b1;
+      ack_epoch <= wr_epoch;
+      ack_error <= bad_beat.exists({wr_addr[63:5], 5'd0});
+      quick_acks++;
     end else if (rst_n) begin
       for (int i = 0; i < acks.size(); i++) begin
         automatic bit older = 0;
@@ -2565,6 +2564,233 @@ module tb_ret;
     pulse_clear(4);
   endtask
 
+  // Positions of an aborted ring come back while ring 0's summaries are
+  // answered in every cycle. A dropped position is counted only in a cycle
+  // without a response of another epoch, so the drop queue fills, the
+  // position port closes, and the drops go in once the responses pause.
+  task automatic phase_drops_full;
+    int aborted, streaming;
+    int full_before = drops_full_cycles;
+    int done[2];
+    bit ready_while_full = 0;
+    $display("phase: drop queue full behind responses of another epoch");
+    drop_wait_longest = 0;
+    wait_until_quiet();
+    done[0] = completions[0];
+    done[1] = completions[15];
+    cfg_cpl_size[0] = 3;
+    auto_consume[0] = 1;
+    cfg_cpl_size[15] = 3;
+    auto_consume[15] = 1;
+    allocate(15, aborted, 2, `KN_JOB_LOCATE, 40);
+    setup(aborted);
+    allocate(0, streaming, 1500, `KN_JOB_COUNT);
+    setup(streaming);
+    hold_walks = 1;
+    post_record(aborted, 0, 0, 0, 12);
+    post_record(aborted, 1, 0, 1, 12);
+    wait_records();
+    wait_work();
+    post_summary(aborted, 0, `KN_ST_OK);
+    post_summary(aborted, 1, `KN_ST_OK);
+    wait_summaries();
+    pulse_abort(15);
+    batches[aborted].drop_positions = 1;
+    batches[aborted].status = `KN_ST_ABORTED;
+
+    ack_at_once = 1;
+    set_fast_traffic(1);
+    walk_delay = 0;
+    for (int r = 0; r < 1500; r++) post_summary(streaming, r, `KN_ST_OK, CLUSTERS);
+    while (!wr_valid) @(posedge clk);
+    repeat (20) @(posedge clk);
+    hold_walks = 0;
+    release_walks();
+    fork
+      begin
+        while (walks.size() != 0 || pos_valid) begin
+          @(posedge clk);
+          if (dut.drops_queued == 8 && pos_ready) ready_while_full = 1;
+        end
+      end
+    join
+    wait_until_quiet();
+    ack_at_once = 0;
+    set_fast_traffic(0);
+    $display("cycles with the drop queue full: %0d, longest wait of a dropped position: %0d",
+             drops_full_cycles - full_before, drop_wait_longest);
+    check("drop queue full", (drops_full_cycles - full_before) >= 1, 1'b1);
+    check("dropped positions wait less than 100 cycles", drop_wait_longest < 100, 1'b1);
+    check("position port open with the drop queue full", ready_while_full, 1'b0);
+    check("ring 0 completions", completions[0] - done[0], 1);
+    check("ring 15 completions", completions[15] - done[1], 1);
+    check("ring 15 abort done", ring_abort_done[15], 1'b1);
+    check_area(aborted);
+    check_area(streaming);
+    pulse_clear(15);
+  endtask
+
+  // Every epoch open: two locate batches with walks out, the rest count
+  // batches, spread over rings 8 to 15. Some reads and positions end with
+  // MEM_ERROR, then ring 8 is aborted with all its batches open. Every batch
+  // completes in ring order, ring 8's with ABORTED.
+  task automatic phase_every_epoch_open;
+    int located[2];
+    int held[$];
+    int done_before[16];
+    int expected[16];
+    bit refused = 1;
+    $display("phase: abort and MEM_ERROR with every epoch open");
+    wait_until_quiet();
+    for (int q = 0; q < 16; q++) begin
+      done_before[q] = completions[q];
+      expected[q] = 0;
+    end
+    for (int q = 8; q < 16; q++) begin
+      cfg_cpl_size[q] = 4;
+      auto_consume[q] = 1;
+    end
+    hold_walks = 1;
+    for (int k = 0; k < 2; k++) begin
+      allocate(8 + k, located[k], 2, `KN_JOB_LOCATE, 20);
+      setup(located[k]);
+      expected[8+k]++;
+      position_status_next = (k == 1) ? `KN_ST_MEM_ERROR : `KN_ST_OK;
+      post_record(located[k], k % CLUSTERS, 0, 0, 3);
+      post_record(located[k], k % CLUSTERS, 0, 1, 2);
+      wait_records();
+      wait_work();
+    end
+    position_status_next = `KN_ST_OK;
+    hold_epochs(0, held);
+    foreach (held[i]) expected[batches[held[i]].ring]++;
+    check("every epoch allocated", dut.allocated, {EPOCHS{1'b1}});
+    alloc_valid <= 1'b1;
+    alloc_ring  <= 9;
+    repeat (20) begin
+      @(posedge clk);
+      if (alloc_ready) refused = 0;
+    end
+    alloc_valid <= 1'b0;
+    check("allocation refused with every epoch open", refused, 1'b1);
+
+    // MEM_ERROR reads on every ring but the aborted one, then the abort
+    foreach (held[i])
+      if (batches[held[i]].ring != 8 && i % 3 == 0)
+        post_summary(held[i], 0, `KN_ST_MEM_ERROR, CLUSTERS);
+    post_summary(located[1], 0, `KN_ST_MEM_ERROR);
+    wait_summaries();
+    pulse_abort(8);
+    batches[located[0]].status = `KN_ST_ABORTED;
+    batches[located[0]].drop_positions = 1;
+    foreach (held[i]) if (batches[held[i]].ring == 8) batches[held[i]].status = `KN_ST_ABORTED;
+    foreach (held[i])
+      if (batches[held[i]].ring == 8 || i % 3 != 0)
+        post_summary(held[i], 0, (batches[held[i]].ring == 8) ? `KN_ST_ABORTED : `KN_ST_OK,
+                     CLUSTERS);
+    post_summary(located[0], 0, `KN_ST_OK);
+    post_summary(located[0], 1, `KN_ST_OK);
+    post_summary(located[1], 1, `KN_ST_OK);
+    hold_walks = 0;
+    release_walks();
+    wait_until_quiet(60000);
+    for (int q = 8; q < 16; q++)
+      check($sformatf("ring %0d completions", q), completions[q] - done_before[q], expected[q]);
+    check("ring 8 abort done", ring_abort_done[8], 1'b1);
+    check("ring 9 first error", ring_error[9*8+:8], `KN_ST_MEM_ERROR);
+    check_area(located[0]);
+    check_area(located[1]);
+    foreach (held[i]) check_area(held[i]);
+    pulse_clear(8);
+  endtask
+
+  // Reset while dropped positions wait in the drop queue and responses are
+  // being counted, then every epoch number is used again. A count, drop or
+  // settled bit left from before the reset would end a batch early or never.
+  task automatic phase_reset_counts;
+    int aborted, streaming;
+    int resumed[$];
+    int waited = 0;
+    $display("phase: reset with count updates and dropped positions in flight");
+    wait_until_quiet();
+    cfg_cpl_size[0] = 3;
+    auto_consume[0] = 1;
+    cfg_cpl_size[15] = 3;
+    auto_consume[15] = 1;
+    allocate(15, aborted, 2, `KN_JOB_LOCATE, 40);
+    setup(aborted);
+    allocate(0, streaming, 400, `KN_JOB_COUNT);
+    setup(streaming);
+    hold_walks = 1;
+    post_record(aborted, 0, 0, 0, 10);
+    post_record(aborted, 1, 0, 1, 10);
+    wait_records();
+    wait_work();
+    post_summary(aborted, 0, `KN_ST_OK);
+    wait_summaries();
+    pulse_abort(15);
+    batches[aborted].drop_positions = 1;
+    ack_at_once = 1;
+    set_fast_traffic(1);
+    walk_delay = 0;
+    for (int r = 0; r < 400; r++) post_summary(streaming, r, `KN_ST_OK, CLUSTERS);
+    while (!wr_valid) @(posedge clk);
+    hold_walks = 0;
+    release_walks();
+    while (!(dut.drops_queued >= 2 && dut.epochs.c1_valid_reg && dut.epochs.c2_valid_reg) &&
+           waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check("drops queued and updates in flight at the reset", waited < 2000, 1'b1);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    ack_at_once = 0;
+    set_fast_traffic(0);
+    acks.delete();
+    foreach (sum_queue[src]) sum_queue[src].delete();
+    foreach (rec_queue[c]) rec_queue[c].delete();
+    foreach (work_expected[c]) work_expected[c].delete();
+    work_pending.delete();
+    walks.delete();
+    forget_contexts();
+    sum_valid = '0;
+    rec_valid = '0;
+    pos_valid = 1'b0;
+    ep_valid = 1'b0;
+    alloc_valid = 1'b0;
+    ring_abort_req = '0;
+    for (int q = 0; q < 16; q++) begin
+      expected_order[q].delete();
+      last_prod[q] = 16'd0;
+      cfg_cpl_cons[q] = 16'd0;
+      seq_next[q] = 0;
+      completions[q] = 0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Every epoch number again, each batch with one to three reads
+    for (int k = 0; k < EPOCHS; k++) begin
+      automatic int index;
+      automatic int ring = k % 8;
+      cfg_cpl_size[ring] = 4;
+      auto_consume[ring] = 1;
+      allocate(ring, index, 1 + k % 3, `KN_JOB_COUNT);
+      setup(index);
+      resumed.push_back(index);
+    end
+    foreach (resumed[i])
+      for (int r = 0; r < batches[resumed[i]].count; r++)
+        post_summary(resumed[i], r, `KN_ST_OK);
+    wait_until_quiet();
+    for (int q = 0; q < 8; q++)
+      check($sformatf("ring %0d completions after the reset", q), completions[q],
+            (EPOCHS + 7 - q) / 8);
+    foreach (resumed[i]) check_area(resumed[i]);
+  endtask
+
   initial begin
     for (int q = 0; q < 16; q++) begin
       cfg_cpl_base[q] = 64'h0000_0010_0000_0000 + 64'h1_0000 * q + 64'h20;
@@ -2605,7 +2831,13 @@ module tb_ret;
     phase_quick_responses();
     phase_reservation_beside_response();
     phase_quick_reuse();
+    phase_drops_full();
+    phase_every_epoch_open();
+    phase_reset_counts();
 
+    check("settled bits compared with the bench's count", settled_seen > 0, 1'b1);
+    $display("count reads beside their own row write: %0d, settles beside another row write: %0d",
+             read_beside_own_row, settle_beside_other_row);
     check("busy at the end", busy, 1'b0);
     check("open rings at the end", ring_open, 16'h0);
     check("walks left at the end", walks.size(), 0);
