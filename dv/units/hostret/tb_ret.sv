@@ -2479,7 +2479,11 @@ module tb_ret;
     end
     for (int k = 0; open + k < EPOCHS - left; k++) begin
       automatic int index;
-      allocate(8 + k % 8, index, 1, `KN_JOB_COUNT);
+      automatic int ring = -1;
+      repeat (2) @(posedge clk);
+      for (int q = 0; q < 8; q++) if (ring < 0 && ring_credit[8+(k+q)%8]) ring = 8 + (k + q) % 8;
+      check("ring with completion credit", ring >= 0, 1'b1);
+      allocate(ring, index, 1, `KN_JOB_COUNT);
       setup(index);
       held.push_back(index);
     end
