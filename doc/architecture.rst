@@ -556,7 +556,11 @@ slots taken. The two updates still on their way to the RAM are taken from
 their registers. A data response takes the update in its cycle. A dropped
 position waits in a queue of eight when a response of another epoch has
 the cycle, and the position port counts that queue as part of its own, so
-the queue never fills.
+the queue never overflows. Another ring that writes a beat every cycle
+could hold a dropped position, and with a full queue every ring's
+positions, for as long as it writes. So a dropped position that has waited
+15 cycles stops the write port until the response stream pauses and the
+position is counted.
 
 Only an update of the count can make the sum zero, because reads and
 reserved slots never go down, so no scan of the epochs is needed. The row
@@ -565,6 +569,13 @@ cycle. That cannot end the wait early, because such a record's read still
 owes its summary and the response being counted still owes itself, so the
 sum is at least two before the update. A batch without reads settles when
 its room row is written.
+
+An epoch number is set up again at the earliest six cycles after the last
+update of its previous batch. That happens on a ring whose completion write
+failed, which frees a settled epoch without a record. An update takes three
+cycles and the epoch's dropped positions are all counted before it settles,
+so a setup never meets an update of the previous batch, and it clears the
+epoch's counted bit so that the old count in the RAM is ignored.
 
 The room row is written four cycles after the setup, and selection is held
 for four cycles after each setup. No record selected before the hold can

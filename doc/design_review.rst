@@ -264,3 +264,74 @@ build. The state is that of the last runs before this release.
      - Documents brought in line with this release
      - none (documents)
      - done
+
+Review of the result writer's settled bits
+------------------------------------------
+
+The result writer once found drained epochs by testing every epoch in every
+cycle: the reads plus the reserved slots equal the responses plus the
+dropped positions, with nothing in flight. It now keeps the response count in
+a RAM and sets an epoch's settled bit from the update that brings the count
+level with the epoch's room row. A reviewer who wrote none of it worked cases
+through the RTL cycle by cycle. Cases that the RTL handles but that no test
+reached are listed with the signals that handle them. The state is that of
+the unit bench after the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 25 25 27 12
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+     - State
+   * - E1
+     - low
+     - A write answered in the cycle after its handshake. The RTL handles it, because a summary or record that leaves stage C in cycle t is written at t+2 at the earliest and counted from t+4, and the last row write of its batch came before t. No test answered a write sooner than three cycles after it
+     - No RTL change. The bench can answer every write in the next cycle, and it fails a completion record written in the cycle its last data response arrives
+     - test-hostret-ret, phase "write responses in the cycle after the write"
+     - passes
+   * - E2
+     - low
+     - A reservation in stage C and the last summary's response in one cycle. For one epoch this cannot happen, because every record of a read passes stage C before the read's summary does. A count read beside a row write of its own epoch gets the old row, and the sum it sees is still at least one. Neither case was asserted or reached on purpose
+     - The checker asserts that no update settles its epoch from a row read in the cycle stage C wrote that row
+     - test-hostret-ret, phase "reservations beside the last summary's response" (count reads beside their own row write, and an epoch settling beside another epoch's row write); the assertion in every test
+     - passes
+   * - E3
+     - low
+     - Setup of an epoch number while an update of its previous batch is in flight. A count update in stage 2 would set the counted bit after the setup cleared it, and the new batch would start from the old count. The RTL never gets there, because the fastest reuse (a ring whose completion write failed frees a settled epoch without a record) sets the epoch up six cycles after its last update, and an update takes three. Nothing asserted it
+     - The checker asserts that a setup finds no update and no queued dropped position of its epoch
+     - test-hostret-ret, phase "an epoch set up again right after its release" (six cycles measured); the assertion in every test
+     - passes
+   * - E4
+     - medium
+     - A dropped position is counted only in a cycle without a data response of another epoch. While ring 0's 1,500 summaries were answered one a cycle, a dropped position of an aborted ring waited 1,485 cycles, and the full drop queue closed the position port for every ring for that long
+     - A dropped position that has waited 15 cycles stops the write port until it is counted. The longest wait measured is now 18 cycles
+     - test-hostret-ret, phase "drop queue full behind responses of another epoch" (fails on the RTL before the fix)
+     - passes
+   * - E5
+     - low
+     - The drop queue full. The position port counts the queue, the three position stages and the position taken, so the queue never takes a ninth entry. No test filled it
+     - No RTL change
+     - test-hostret-ret, phase "drop queue full behind responses of another epoch" (queue full for 53 cycles)
+     - passes
+   * - E6
+     - low
+     - Abort and MEM_ERROR with every epoch open. The RTL handles it. Allocation stops, records of the aborted ring are not reserved, its positions are dropped and counted, summaries are written and counted as usual, and MEM_ERROR reads and positions are written like OK ones. The abort tests kept at most a little over half of the epochs open
+     - No RTL change
+     - test-hostret-ret (8 epochs) and test-hostret-ret-full (128 epochs), phase "abort and MEM_ERROR with every epoch open"
+     - passes
+   * - E7
+     - low
+     - Reset with count updates in stages 1 and 2 and dropped positions queued, then every epoch number used again. The RTL handles it. Reset clears the update valids, the drop queue and the counted and settled bits, and a setup clears the counted bit and rewrites the room row before the batch's first item. The reset test had no update or drop in flight
+     - No RTL change
+     - test-hostret-ret, phase "reset with count updates and dropped positions in flight"
+     - passes
+   * - E8
+     - low
+     - The settled bits were compared only with a shadow fed by the design's own slot counts, so a wrong count of reserved slots would agree with itself
+     - The bench counts each epoch's reads, the slots of the records it places in its own reference, and the responses and dropped positions at its own handshakes, and fails any epoch that shows settled with work left. Settling one update early on a copy of the RTL was caught
+     - every test-hostret-ret* run
+     - passes
