@@ -150,6 +150,15 @@ module kn_count_sum #(
     end
   endgenerate
 
-  assign busy = |counter_busy;
+  // Busy, one cycle late
+  wire busy_next = |counter_busy;
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

@@ -709,26 +709,19 @@ module kn_ctx #(
   wire unused_event = &{1'b0, retry_push, parity, event_valid, event_kind, event_ctx};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Busy is registered to keep its wide OR off the output. Only a start beat
-  // can wake an idle unit, so a flop of that beat raises busy in the same
-  // cycle as before, and busy falls one cycle late.
-  wire busy_next = (free_count != CONTEXT_COUNT) || start_valid || (|kret_valid) || (|lane_valid) ||
-      (|retry_valid) || pick_valid || s1_valid_reg || s2_valid_reg || s3_valid_reg ||
-      s4_valid_reg || list_write_reg ||
-      state_write_reg || retry_pending || issue_holding;
+  // Busy, one cycle late. A start beat counts as busy in its own cycle,
+  // because the context it wakes is still free until the next one.
+  wire busy_next = (free_count != CONTEXT_COUNT) || start_valid || start_beat || (|kret_valid) ||
+      (|lane_valid) || (|retry_valid) || pick_valid || s1_valid_reg || s2_valid_reg ||
+      s3_valid_reg || s4_valid_reg || list_write_reg || state_write_reg || retry_pending ||
+      issue_holding;
   reg busy_reg;
-  reg start_seen_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_reg       <= 1'b0;
-      start_seen_reg <= 1'b0;
-    end else begin
-      busy_reg       <= busy_next;
-      start_seen_reg <= start_beat;
-    end
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
   end
 
-  assign busy = busy_reg || start_seen_reg;
+  assign busy = busy_reg;
 
 endmodule

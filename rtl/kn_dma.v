@@ -693,10 +693,21 @@ module kn_dma #(
     end
   end
 
-  assign busy = slots_busy || alloc_valid_reg || ar_valid_reg || r_valid ||
+  // Busy, one cycle late. A ring with a descriptor to fetch counts as busy,
+  // so that ENGINE_IDLE falls in the third cycle after the doorbell, before
+  // the fetch can take its epoch.
+  wire busy_next = (|ring_wanted) || slots_busy || alloc_valid_reg || ar_valid_reg || r_valid ||
       (read_count_reg != {READ_COUNT_W{1'b0}}) || (write_count_reg != {WRITE_COUNT_W{1'b0}}) ||
       (error_pending_reg != {RINGS{1'b0}}) || err_valid_reg || (aw_count != 2'd0) ||
       (w_count != 2'd0) || aw_out_valid || w_out_valid;
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
   // Epochs fit the low bits of the ID; OKAY and EXOKAY differ only in bit 0
   wire unused_inputs = &{1'b0, m_axi_host_bid[ID_W-1:EPOCH_W], m_axi_host_bresp[0], r_resp[0], EPOCHS[0]};

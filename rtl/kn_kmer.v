@@ -173,6 +173,15 @@ module kn_kmer #(
       s_fill_tag[`KN_MTAG_W-1:SLOT_W+CTX_W], cfg_kmer_base[LINE_OFFSET_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = (inflight_reg != {CREDIT_W{1'b0}});
+  // Busy, one cycle late
+  wire busy_next = (inflight_reg != {CREDIT_W{1'b0}});
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

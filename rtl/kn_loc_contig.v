@@ -540,10 +540,19 @@ module kn_loc_contig #(
 
   assign m_pos_valid = result_valid && rst_n;
   assign m_pos_epoch = out_epoch;
-  assign m_pos_slot = out_slot;
-  assign m_pos_data = record;
+  assign m_pos_slot  = out_slot;
+  assign m_pos_data  = record;
 
-  assign busy = (held_valid != {CLUSTERS{1'b0}}) || (in_flight_reg != {CREDIT_W{1'b0}});
+  // Busy, one cycle late
+  wire busy_next = (held_valid != {CLUSTERS{1'b0}}) || (in_flight_reg != {CREDIT_W{1'b0}});
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
   wire unused_bits = |{
     grant_index,

@@ -341,6 +341,16 @@ module kn_loc_walk #(
 
   wire unused_lf_walk = &{1'b0, unused_walk_high};
 
-  assign busy = expand_busy || (|bank_busy) || sample_busy || (|m_lf_valid) || out_valid;
+  // Busy. The parts register their own busy, so only the glue terms get a
+  // register here and every term reaches the output one cycle late.
+  wire glue_busy_next = (|m_lf_valid) || out_valid;
+  reg  glue_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) glue_busy_reg <= 1'b0;
+    else glue_busy_reg <= glue_busy_next;
+  end
+
+  assign busy = expand_busy || (|bank_busy) || sample_busy || glue_busy_reg;
 
 endmodule

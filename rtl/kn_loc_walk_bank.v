@@ -436,6 +436,16 @@ module kn_loc_walk_bank #(
     else active_reg <= active_reg + {{SLOT_W{1'b0}}, take_start} - {{SLOT_W{1'b0}}, freed_reg};
   end
 
-  assign busy = (active_reg != {(SLOT_W + 1) {1'b0}}) || ans_valid_reg;
+  // Busy, one cycle late. It takes the walk started now as well, so that a
+  // low busy still means no walk is open in that cycle.
+  wire busy_next = (active_reg != {(SLOT_W + 1) {1'b0}}) || ans_valid_reg || take_start;
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

@@ -249,6 +249,15 @@ module kn_loc_walk_expand (
 
   assign {m_row_row, m_row_epoch, m_row_ring, m_row_read, m_row_slot, m_row_occ, m_row_len} = out_data;
 
-  assign busy = (held_reg != {OCC_W{1'b0}}) || active_reg || m_row_valid;
+  // Busy, one cycle late
+  wire busy_next = (held_reg != {OCC_W{1'b0}}) || active_reg || m_row_valid;
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

@@ -396,12 +396,21 @@ module kn_loc_walk_sample #(
     cmp_failed_reg <= (joined[ERR_W-1:0] != {ERR_W{1'b0}});
   end
 
-  assign m_cmp_valid = cmp_valid_reg;
-  assign m_cmp_walk = cmp_walk_reg;
-  assign m_cmp_value = cmp_value_reg;
+  assign m_cmp_valid  = cmp_valid_reg;
+  assign m_cmp_walk   = cmp_walk_reg;
+  assign m_cmp_value  = cmp_value_reg;
   assign m_cmp_status = cmp_failed_reg ? `KN_ST_MEM_ERROR : `KN_ST_OK;
 
-  assign busy = i1_valid_reg || i2_valid_reg || i3_valid_reg || line_valid || out_valid_reg || m_mem_valid || r1_valid_reg ||
-      r2_valid_reg || r3_valid_reg || cmp_valid_reg || r0_valid_reg;
+  // Busy, one cycle late
+  wire busy_next = i1_valid_reg || i2_valid_reg || i3_valid_reg || line_valid || out_valid_reg ||
+      m_mem_valid || r0_valid_reg || r1_valid_reg || r2_valid_reg || r3_valid_reg || cmp_valid_reg;
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

@@ -385,7 +385,17 @@ module kn_mport #(
       rid_padded[`KN_MEM_ID_W:ID_WIDTH], m_axi_rresp[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = (outstanding_reg != {TOKEN_COUNT_WIDTH{1'b0}}) || capture_valid_reg ||
-      lookup_valid_reg || queued_valid || response_valid;
+  // Busy, one cycle late. It takes the request accepted now as well, so that
+  // a low busy still means the port is empty in that cycle.
+  wire busy_next = (outstanding_reg != {TOKEN_COUNT_WIDTH{1'b0}}) || capture_valid_reg ||
+      lookup_valid_reg || queued_valid || response_valid || (|(s_req_valid & s_req_ready));
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

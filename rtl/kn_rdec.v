@@ -311,11 +311,20 @@ module kn_rdec #(
   end
 
   assign m_err_valid = err_valid_reg;
-  assign m_err_ring = err_ring_reg;
-  assign m_err_code = err_code_reg;
+  assign m_err_ring  = err_ring_reg;
+  assign m_err_code  = err_code_reg;
 
-  assign busy = check_busy || fetch_busy || decode_valid || send_busy || (sum_count != 0) ||
-      err_valid_reg;
+  // Busy. The parts register their own busy, so only the glue terms get a
+  // register here and every term reaches the output one cycle late.
+  wire glue_busy_next = decode_valid || (sum_count != 0) || err_valid_reg;
+  reg  glue_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) glue_busy_reg <= 1'b0;
+    else glue_busy_reg <= glue_busy_next;
+  end
+
+  assign busy = check_busy || fetch_busy || send_busy || glue_busy_reg;
 
   // The ring of a queued summary is only needed for its error event
   wire unused_bits = &{1'b0, sum_out[READ_W+STATUS_W+:RING_W]};

@@ -229,8 +229,18 @@ module kn_rdec_check #(
   );
 
   assign fault_valid = ep_error_event;
-  assign fault_ring = desc_ring_reg;
-  assign busy = (desc_state_reg != DESC_IDLE) || (batch_count != 0);
+  assign fault_ring  = desc_ring_reg;
+
+  // Busy, one cycle late
+  wire busy_next = (desc_state_reg != DESC_IDLE) || (batch_count != 0);
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule
 

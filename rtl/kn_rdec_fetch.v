@@ -494,11 +494,20 @@ module kn_rdec_fetch #(
   end
 
   assign m_sum_valid = walk_sum_valid_reg;
-  assign m_sum_data = walk_sum_reg;
+  assign m_sum_data  = walk_sum_reg;
 
-  assign busy = (len_state_reg != STAGE_IDLE) || (walk_state_reg != STAGE_IDLE) ||
+  // Busy, one cycle late
+  wire busy_next = (len_state_reg != STAGE_IDLE) || (walk_state_reg != STAGE_IDLE) ||
       (walk_count != 0) || (request_count != 0) || (track_count != 0) || (length_count != 0) ||
       (burst_count != 0) || len_cur_valid_reg || base_valid_reg || walk_sum_valid_reg;
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
   // Low bits of aligned addresses and rounded sums
   wire unused_bits = &{

@@ -276,8 +276,17 @@ module kn_rdec_send #(
   assign m_sum_valid = send_sum_valid_reg;
   assign m_sum_data = send_sum_reg;
 
-  assign busy = (word_count != 0) || (meta_count != 0) || (send_state_reg != SEND_IDLE) ||
+  // Busy, one cycle late
+  wire busy_next = (word_count != 0) || (meta_count != 0) || (send_state_reg != SEND_IDLE) ||
       send_sum_valid_reg;
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
   // Fields a summary does not carry
   wire unused_bits = &{1'b0, meta_info[CAP_W+MINLEN_W-1:0]};

@@ -613,21 +613,20 @@ module kn_ret #(
     end
   endgenerate
 
-  // Busy is registered, so it takes the work taken in now as well; it falls
-  // a cycle after the last work has gone
+  // Busy. The parts register their own busy, so only the glue terms get a
+  // register here and every term reaches the output one cycle late. The
+  // glue takes the work taken in now as well.
   wire taken = alloc_fire || ep_fire || (|(s_sum_valid & s_sum_ready)) ||
       (|(s_rec_valid & s_rec_ready)) || (s_pos_valid && s_pos_ready);
-  reg busy_reg;
+  reg glue_busy_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) busy_reg <= 1'b0;
-    else
-      busy_reg <= (|ring_open) || setup_busy || place_busy || locate_busy || pos_busy || cpl_busy ||
-          out_busy ||
-          report_busy || taken;
+    if (!rst_n) glue_busy_reg <= 1'b0;
+    else glue_busy_reg <= (|ring_open) || setup_busy || taken;
   end
 
-  assign busy = busy_reg;
+  assign busy = place_busy || locate_busy || pos_busy || cpl_busy || out_busy || report_busy ||
+      glue_busy_reg;
 
   // The setup ring repeats the allocation's; low result-size bits are zero
   wire unused_bits = |{s_ep_ring, ep1_res_size_reg[4:0], retire_ring, issued, cpl_fire,

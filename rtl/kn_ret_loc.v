@@ -193,7 +193,16 @@ module kn_ret_loc #(
     end
   endgenerate
 
-  assign busy = head_valid || (|waiting) || (|m_valid);
+  // Busy, one cycle late
+  wire busy_next = head_valid || (|waiting) || (|m_valid);
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
   // Pushes are gated by the placement pipeline's space count
   wire unused_bits = |{shared_ready, choice_index, adding};

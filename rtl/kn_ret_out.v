@@ -204,11 +204,20 @@ module kn_ret_out #(
   );
 
   assign m_wr_valid = skid_valid;
-  assign m_wr_addr = skid_beat[`KN_HOST_ADDR_W-1:0];
-  assign m_wr_data = skid_beat[`KN_HOST_ADDR_W+:`KN_HOST_DATA_W];
-  assign m_wr_strb = skid_beat[`KN_HOST_ADDR_W+`KN_HOST_DATA_W+:`KN_HOST_STRB_W];
+  assign m_wr_addr  = skid_beat[`KN_HOST_ADDR_W-1:0];
+  assign m_wr_data  = skid_beat[`KN_HOST_ADDR_W+:`KN_HOST_DATA_W];
+  assign m_wr_strb  = skid_beat[`KN_HOST_ADDR_W+`KN_HOST_DATA_W+:`KN_HOST_STRB_W];
   assign m_wr_epoch = skid_beat[BEAT_W-1-:EPOCH_W];
-  assign busy = sum_out_valid || rec_out_valid || pos_out_valid || cpl_out_valid || skid_valid;
+  // Busy, one cycle late
+  wire busy_next = sum_out_valid || rec_out_valid || pos_out_valid || cpl_out_valid || skid_valid;
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
   wire unused_index = |{grant_index, sum_queue_ready, rec_queue_ready, pos_queue_ready,
       cpl_queue_ready};

@@ -696,16 +696,16 @@ module kn_ret_place #(
   assign m_loc_valid = c_loc_valid_reg;
   assign m_loc_work  = c_work;
 
-  // Busy has its own register for the stages, so that the output does not
-  // load their valids. Full slots count as busy.
+  // Busy, one cycle late. Full slots count as busy.
   reg busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) busy_reg <= 1'b0;
-    else busy_reg <= select_fire || a_valid_reg || b_valid_reg;
+    else
+      busy_reg <= select_fire || a_valid_reg || b_valid_reg || (|rec_full_reg) || (|sum_full_reg);
   end
 
-  assign busy = busy_reg || (|rec_full_reg) || (|sum_full_reg);
+  assign busy = busy_reg;
 
   // Record bits the work item does not carry; the epoch port is wider than EW
   wire unused_bits = |{grant_index, select_epoch, c_length, c_data_reg[`KN_SREC_READ]};

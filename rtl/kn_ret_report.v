@@ -114,6 +114,15 @@ module kn_ret_report (
   assign m_rerr_ring  = rerr_ring_reg;
   assign m_rerr_code  = rerr_code_reg;
 
-  assign busy = (|report_waiting_reg) || rerr_valid_reg;
+  // Busy, one cycle late
+  wire busy_next = (|report_waiting_reg) || rerr_valid_reg;
+  reg  busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= busy_next;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

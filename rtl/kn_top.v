@@ -407,17 +407,24 @@ module kn_top #(
   assign mem_rlast[2] = m_axi_mem2_rlast;
   assign mem_rlast[3] = m_axi_mem3_rlast;
 
-  // The idle flag gathers busy signals from the whole die, so it is
-  // registered. It can then lag by a cycle, which no register access sees,
-  // because only a register write starts work.
+  // Idle gathering. Every unit's busy comes from a register and is one cycle
+  // late, so the transfers between units are delayed by one register here
+  // as well. All terms then show the same cycle, and work in a hand-off is
+  // always seen on one side of it. The flag is registered once more, because
+  // it gathers from the whole die.
+  reg link_busy_reg;
   reg engine_idle_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) link_busy_reg <= 1'b0;
+    else link_busy_reg <= (|mp_req_valid) | (|sum_pending) | (|rec_valid) | (|walk_valid);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) engine_idle_reg <= 1'b1;
     else
       engine_idle_reg <= ~(|cluster_busy) & ~(|port_busy) & ~dma_busy & ~rdec_busy & ~ret_busy &
-          ~contig_busy & ~count_busy & ~(|mp_req_valid) & ~(|sum_pending) & ~(|rec_valid) &
-          ~(|walk_valid);
+          ~contig_busy & ~count_busy & ~link_busy_reg;
   end
 
   assign engine_idle = engine_idle_reg;
@@ -895,6 +902,28 @@ module kn_top #(
   genvar p;
   generate
     for (c = 0; c < CLUSTERS; c = c + 1) begin : g_cluster
+      // Each cluster takes the index fields from a copy of its own. They
+      // change only while the engine is idle, so the cycle this adds is
+      // never seen, and the long wire from the host ends at a register
+      // instead of running into the cluster's address adders.
+      reg [`KN_MEM_ADDR_W-1:0] bucket_base_reg;
+      reg [`KN_MEM_ADDR_W-1:0] kmer_base_reg;
+      reg [`KN_MEM_ADDR_W-1:0] sample_base_reg;
+      reg [`KN_SSHIFT_W-1:0] sample_shift_reg;
+      reg [`KN_ROW_W-1:0] primary_reg;
+      reg [4*`KN_ROW_W-1:0] c_count_reg;
+      reg [`KN_ROW_W-1:0] text_len_reg;
+
+      always @(posedge clk) begin
+        bucket_base_reg  <= cfg_bucket_base;
+        kmer_base_reg    <= cfg_kmer_base;
+        sample_base_reg  <= cfg_sample_base;
+        sample_shift_reg <= cfg_sample_shift;
+        primary_reg      <= cfg_primary;
+        c_count_reg      <= cfg_c_count;
+        text_len_reg     <= cfg_text_len;
+      end
+
       kn_cluster #(
           .CONTEXTS  (CONTEXTS),
           .LIST_DEPTH(LIST_DEPTH),
@@ -904,13 +933,13 @@ module kn_top #(
       ) u_cluster (
           .clk             (clk),
           .rst_n           (rst_n),
-          .cfg_bucket_base (cfg_bucket_base),
-          .cfg_kmer_base   (cfg_kmer_base),
-          .cfg_sample_base (cfg_sample_base),
-          .cfg_sample_shift(cfg_sample_shift),
-          .cfg_primary     (cfg_primary),
-          .cfg_c_count     (cfg_c_count),
-          .cfg_text_len    (cfg_text_len),
+          .cfg_bucket_base (bucket_base_reg),
+          .cfg_kmer_base   (kmer_base_reg),
+          .cfg_sample_base (sample_base_reg),
+          .cfg_sample_shift(sample_shift_reg),
+          .cfg_primary     (primary_reg),
+          .cfg_c_count     (c_count_reg),
+          .cfg_text_len    (text_len_reg),
           .cfg_invalidate  (cfg_invalidate),
           .ring_drop       (ring_drop),
           .s_start_valid   (start_valid[c]),
