@@ -117,7 +117,13 @@ module kn_ctx_issue #(
       {{(QUEUE_COUNT_W - 1) {1'b0}}, record_hold_reg}) < QUEUE_LIMIT;
   assign records_drained = (record_queue_count == {QUEUE_COUNT_W{1'b0}}) && !record_hold_reg;
 
-  // 12-mer lookups
+  // 12-mer lookups. The port is driven from a register slice, because the
+  // queue's read pointer fans out to every bit and the 12-mer unit adds the
+  // table base behind the port.
+  wire                      kmer_queue_valid;
+  wire                      kmer_queue_ready;
+  wire [KMER_REQUEST_W-1:0] kmer_queue_data;
+
   kn_fifo #(
       .WIDTH(KMER_REQUEST_W),
       .DEPTH(QUEUE_DEPTH)
@@ -127,10 +133,23 @@ module kn_ctx_issue #(
       .s_valid(kmer_hold_reg),
       .s_ready(kmer_push_ready),
       .s_data ({kmer_value, ctx}),
+      .m_valid(kmer_queue_valid),
+      .m_ready(kmer_queue_ready),
+      .m_data (kmer_queue_data),
+      .count  (kmer_queue_count)
+  );
+
+  kn_skid #(
+      .WIDTH(KMER_REQUEST_W)
+  ) kmer_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(kmer_queue_valid),
+      .s_ready(kmer_queue_ready),
+      .s_data (kmer_queue_data),
       .m_valid(m_kmer_valid),
       .m_ready(m_kmer_ready),
-      .m_data ({m_kmer_value, m_kmer_ctx}),
-      .count  (kmer_queue_count)
+      .m_data ({m_kmer_value, m_kmer_ctx})
   );
 
   // A step goes to the port straight from the registered new state when

@@ -347,6 +347,9 @@ module kn_loc_walk_bank #(
   wire [$clog2(SLOTS+1)-1:0] lf_count;
   wire [$clog2(SLOTS+1)-1:0] smp_count;
   wire [$clog2(SLOTS+1)-1:0] done_count;
+  wire done_queue_valid;
+  wire done_queue_ready;
+  wire [DONE_W-1:0] done_queue_data;
   wire [REQ_W-1:0] lf_data;
   wire [REQ_W-1:0] smp_data;
 
@@ -398,10 +401,26 @@ module kn_loc_walk_bank #(
         sa,
         e3_status_reg
       }),
+      .m_valid(done_queue_valid),
+      .m_ready(done_queue_ready),
+      .m_data(done_queue_data),
+      .count(done_count)
+  );
+
+  // Finished walks leave through a register slice, because the queue's head
+  // select fans out to every bit of the port. The slot stays taken until its
+  // walk has left the slice.
+  kn_skid #(
+      .WIDTH(DONE_W)
+  ) u_done_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(done_queue_valid),
+      .s_ready(done_queue_ready),
+      .s_data (done_queue_data),
       .m_valid(m_done_valid),
       .m_ready(m_done_ready),
-      .m_data(done_data),
-      .count(done_count)
+      .m_data (done_data)
   );
 
   assign done_pop = m_done_valid && m_done_ready;
