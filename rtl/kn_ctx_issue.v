@@ -117,36 +117,29 @@ module kn_ctx_issue #(
       {{(QUEUE_COUNT_W - 1) {1'b0}}, record_hold_reg}) < QUEUE_LIMIT;
   assign records_drained = (record_queue_count == {QUEUE_COUNT_W{1'b0}}) && !record_hold_reg;
 
-  // 12-mer lookups. The port is driven from a register slice, because the
-  // queue's read pointer fans out to every bit and the 12-mer unit adds the
-  // table base behind the port.
-  wire                      kmer_queue_valid;
-  wire                      kmer_queue_ready;
-  wire [KMER_REQUEST_W-1:0] kmer_queue_data;
+  // 12-mer lookups. The queue is a skid buffer, which holds the same two
+  // entries with the same latency as a FIFO but drives the port from a
+  // register. A FIFO's read pointer fans out to every bit, and the 12-mer
+  // unit adds the table base behind the port.
+  reg [QUEUE_COUNT_W-1:0] kmer_count_reg;
+  wire kmer_pop = m_kmer_valid && m_kmer_ready;
 
-  kn_fifo #(
-      .WIDTH(KMER_REQUEST_W),
-      .DEPTH(QUEUE_DEPTH)
+  always @(posedge clk) begin
+    if (!rst_n) kmer_count_reg <= {QUEUE_COUNT_W{1'b0}};
+    else if (kmer_hold_reg && !kmer_pop) kmer_count_reg <= kmer_count_reg + 1'b1;
+    else if (kmer_pop && !kmer_hold_reg) kmer_count_reg <= kmer_count_reg - 1'b1;
+  end
+
+  assign kmer_queue_count = kmer_count_reg;
+
+  kn_skid #(
+      .WIDTH(KMER_REQUEST_W)
   ) kmer_queue (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(kmer_hold_reg),
       .s_ready(kmer_push_ready),
       .s_data ({kmer_value, ctx}),
-      .m_valid(kmer_queue_valid),
-      .m_ready(kmer_queue_ready),
-      .m_data (kmer_queue_data),
-      .count  (kmer_queue_count)
-  );
-
-  kn_skid #(
-      .WIDTH(KMER_REQUEST_W)
-  ) kmer_slice (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(kmer_queue_valid),
-      .s_ready(kmer_queue_ready),
-      .s_data (kmer_queue_data),
       .m_valid(m_kmer_valid),
       .m_ready(m_kmer_ready),
       .m_data ({m_kmer_value, m_kmer_ctx})
