@@ -77,6 +77,52 @@ cluster's fill queue. RREADY on a DRAM port falls only when the destination
 cluster's fill queue for that port is full, and that queue drains without
 waiting for any request. A context that cannot issue is parked and retried.
 
+Busy and idle
+-------------
+
+Every unit that can hold work has a ``busy`` output, and ``kn_top`` gathers
+them into ENGINE_IDLE (register STATUS). A unit's ``busy`` comes from a
+register that is loaded every cycle with what the unit holds in that cycle
+(queue counts, pipeline valids, open reads and slots), so it is exactly one
+cycle late. A wrapper (kn_cluster, kn_rdec, kn_ret, the walk engine) only ORs
+the registered ``busy`` of its parts with its own glue terms, and registers
+the glue terms the same way, so no path has two registers. ``kn_top`` does
+the same for the streams it carries between units (line requests, summaries,
+records and finished walks). Every term then describes one and the same
+cycle. ENGINE_IDLE itself is registered once more, because it gathers from
+the whole die, so it is high in cycle c + 2 exactly when every term was low
+in cycle c.
+
+Because every term has the same age, a transfer between two units cannot
+show a false idle. In the cycle of the transfer the sender still holds the
+item, and its ``busy`` (or ``kn_top``'s stream term) covers it; in the next
+cycle the receiver holds it. Had the terms different ages, a sender with no
+lag and a receiver one cycle late would both read low in the cycle after the
+transfer. For example, when ``kn_rdec`` hands the last beat of a read to
+``kn_ctx`` in cycle 10, ``kn_ctx`` counts the beat in cycle 10 and the
+context it takes from cycle 11 on. Both are read two cycles later, so
+ENGINE_IDLE stays low in cycles 12 and 13.
+
+Work only starts with a register write. A ring with a descriptor to fetch
+counts in ``kn_dma``'s ``busy`` from the cycle after its doorbell is
+written (the cycle in which the new producer index shows), so ENGINE_IDLE
+falls three cycles after the doorbell. The host interface can decide the
+next write two cycles after the doorbell, so an index write there is still
+accepted. It takes effect a cycle before the
+fetch can open its epoch, and nothing reads the index before the descriptor
+has come back from host memory. When the engine empties, ENGINE_IDLE rises
+two cycles later.
+
+``kn_mport`` and the walk banks also count the request or walk they accept
+in that cycle, so that a low ``busy`` still means that the unit is empty in
+the same cycle, which their checkers and proofs assert. The result writer's
+glue and ``kn_ctx`` do the same for their inputs.
+
+Each cluster takes the index fields (bucket, 12-mer and sample bases, sample
+shift, PRIMARY, the C counts and the text length) from a register copy of its
+own in ``kn_top``. The copy is a cycle behind the host's register, which no
+job sees, because index registers change only while the engine is idle.
+
 Memory request tags
 -------------------
 
@@ -223,7 +269,8 @@ result and list banks, the state RAM and the stages), ``kn_ctx_event`` (the
 step-return and retry queues and the registered pick), ``kn_ctx_read`` (the
 read store), ``kn_ctx_prep`` (the decision's inputs and the one-base
 intervals), ``kn_ctx_decide`` (the decision) and ``kn_ctx_issue`` (the
-request queues). The pipeline has six stages. S0 picks an event, one arbiter per parity,
+request queues). The 12-mer request queue is a two-entry skid buffer, so its
+port comes from a register with the latency of a FIFO. The pipeline has six stages. S0 picks an event, one arbiter per parity,
 and registers the pick. A read stage addresses the state and result RAMs. S1
 finds the read word and list entry the event needs and S2 reads them. S3
 prepares what the decision needs (window bases, N flags, the 12-mer value,
@@ -449,8 +496,8 @@ R beat first reserves a place in a four-entry response queue, so RREADY falls
 only while that queue is full, which happens only while a cluster refuses a
 response. RREADY comes from a register: a count of the queue places taken
 gives the next cycle's RREADY a cycle ahead, with the same result. The port accepts requests from the second cycle after reset. Its
-``busy`` covers every token out of the free list and every beat inside the
-port.
+``busy`` covers every token out of the free list, every beat inside the
+port and the request it accepts, one cycle late.
 
 Host side
 ---------
@@ -720,7 +767,9 @@ answered. Finished walks leave through one output buffer, at which the two
 banks' done queues take turns by a register, so the queue pops never wait on
 a pick. A bank with nothing to send passes its turn on the next cycle, which
 leaves half a walk a cycle to each bank, far above the rate at which walks
-finish.
+finish. Each bank sends its finished walks from an output register behind
+its done queue, and frees a slot only when its walk has left the register,
+so a bank never holds more walks than slots.
 
 Because each bank issues one LF step a cycle whenever it holds one, the
 engine issues two a cycle while both banks hold steps. Its rate is limited
