@@ -1,8 +1,9 @@
 // One search cluster: contexts, 12-mer unit, occ, bucket cache, walk engine and the memory paths
 //
 // Line reads leave through kn_cluster_req, one queue per DRAM port, up to two
-// a cycle: the cache banks' reads, which hold a place reserved as their
-// lookups entered, and the 12-mer and sample reads, which take free places.
+// a cycle: the cache banks' reads, which hold a place that kn_occ reserved as
+// it picked their lookups, and the 12-mer and sample reads, which take the
+// place that picks leave free.
 // Line returns come back through kn_cluster_fill, one fill queue per port,
 // steered by tag kind to the cache, the 12-mer unit or the walk engine.
 `include "kn_defs.vh"
@@ -142,10 +143,9 @@ module kn_cluster #(
   wire [2*`KN_ROW_W-1:0] lfret_row;
   wire [2*`KN_STATUS_W-1:0] lfret_status;
 
-  // line reads and the cache's reservations
-  wire [`KN_PORTS-1:0] rsv_room;
-  wire [1:0] rsv_valid;
-  wire [3:0] rsv_port;
+  // line reads, and the places of the port queues
+  wire [8*`KN_PORTS-1:0] port_room;
+  wire [2*`KN_PORTS-1:0] rsv_count;
   wire [1:0] rel_valid;
   wire [3:0] rel_port;
   wire [1:0] cmem_valid;
@@ -290,7 +290,8 @@ module kn_cluster #(
       .s_lf_ready     (lf_ready),
       .s_lf_walk      (lf_walk),
       .s_lf_row       (lf_row),
-      .rsv_room       (rsv_room),
+      .port_room      (port_room),
+      .rsv_count      (rsv_count),
       .m_lk_valid     (lk_valid),
       .m_lk_ready     (lk_ready),
       .m_lk_line      (lk_line),
@@ -326,9 +327,6 @@ module kn_cluster #(
       .m_rsp_slot  (crsp_slot),
       .m_rsp_data  (crsp_data),
       .m_rsp_err   (crsp_err),
-      .rsv_room    (rsv_room),
-      .rsv_valid   (rsv_valid),
-      .rsv_port    (rsv_port),
       .rel_valid   (rel_valid),
       .rel_port    (rel_port),
       .m_mem_valid (cmem_valid),
@@ -399,9 +397,8 @@ module kn_cluster #(
   ) u_req (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rsv_room      (rsv_room),
-      .rsv_valid     (rsv_valid),
-      .rsv_port      (rsv_port),
+      .port_room     (port_room),
+      .rsv_count     (rsv_count),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),
       .s_cache_valid (cmem_valid),
@@ -492,7 +489,15 @@ module kn_cluster #(
   // The cache registers its hit events itself
   assign event_hit    = cache_hit;
 
+  // Busy: the units' registered busies and our own, registered here
+  reg glue_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) glue_busy_reg <= 1'b0;
+    else glue_busy_reg <= direct_waiting | event_direct_reg;
+  end
+
   assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | request_busy |
-      fill_busy | direct_waiting | event_direct_reg;
+      fill_busy | glue_busy_reg;
 
 endmodule

@@ -240,6 +240,14 @@ module kn_cluster_fill #(
   // Grants go by index
   wire unused = &{1'b0, cache_grant, kmer_grant};
 
-  assign busy = (|queue_valid) | (|m_cache_valid) | m_kmer_valid | walk_valid_reg;
+  // Registered busy
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else busy_reg <= (|queue_valid) | (|m_cache_valid) | m_kmer_valid | walk_valid_reg;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

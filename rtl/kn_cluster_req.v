@@ -3,22 +3,22 @@
 
 // Path 0 and path 1 each put one read a cycle into the queue of its port: the
 // read of cache bank 0 or 1, or a 12-mer or sample read. A cache read always
-// lands in a place that its lookup reserved, so it never waits for a queue.
-// A 12-mer or sample read takes a path only while its port has a place that
-// nobody reserved, and a cache bank gives its path to it at most one cycle in
-// two. Each port counts its entries plus its reservations, and rsv_room tells
-// from a register that two more reservations fit. The 12-mer and sample reads
-// enter through register slices, and every port leaves through one, so the
-// unit's valids, readies and data are registers on both sides.
+// lands in a place that kn_occ reserved when it picked the lookup, so it never
+// waits for a queue. Each port counts its entries plus its reservations, and
+// kn_occ's picks stop one place short of the depth. A 12-mer or sample read
+// takes a path only while the count, with the picks that kn_occ reports a
+// cycle late, leaves that last place free, and a cache bank gives its path to
+// it at most one cycle in two. port_room tells from a register, for m = 0 to
+// 7, whether the count plus m places stays within the depth less one. The 12-mer and sample reads enter through
+// register slices, and every port leaves through one.
 module kn_cluster_req #(
     parameter DEPTH = 8
 ) (
     input  wire                               clk,
     input  wire                               rst_n,
-    // reservations of the cache banks
-    output wire [              `KN_PORTS-1:0] rsv_room,
-    input  wire [                        1:0] rsv_valid,
-    input  wire [                      2*2-1:0] rsv_port,
+    // room per port, places kn_occ reserved, and places the banks give back
+    output wire [              8*`KN_PORTS-1:0] port_room,
+    input  wire [              2*`KN_PORTS-1:0] rsv_count,
     input  wire [                        1:0] rel_valid,
     input  wire [                      2*2-1:0] rel_port,
     // cache bank reads, path b for bank b
@@ -103,10 +103,20 @@ module kn_cluster_req #(
       .m_data ({sample_port, sample_line, sample_tag})
   );
 
-  // Room for reads without a reservation, one or two a port
-  reg  [PORTS-1:0] room_one_reg;
-  reg  [PORTS-1:0] room_two_reg;
-  reg  [PORTS-1:0] rsv_room_reg;
+  // Room: bit m of a port says the count plus m places stays within the
+  // depth less one. A side read may enter while the places reserved last
+  // cycle, still on their way into the count, leave that last place free.
+  localparam LEVELS = 8;
+  reg [LEVELS*PORTS-1:0] room_reg;
+  wire [PORTS-1:0] room_one;
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_room
+      wire [LEVELS-1:0] room = room_reg[p*LEVELS+:LEVELS];
+      assign room_one[p] = room[{1'b0, rsv_count[2*p+:2]}];
+    end
+  endgenerate
 
   // Side reads: 12-mer and sample, in turn when both wait. Whether a side
   // read takes a path does not depend on the turn, which only says which of
@@ -114,10 +124,11 @@ module kn_cluster_req #(
   reg side_turn_reg;
   reg [1:0] path_turn_reg;
 
-  wire kmer_ok = kmer_valid && room_one_reg[kmer_port];
-  wire sample_ok = sample_valid && room_one_reg[sample_port];
-  wire pair_ok = kmer_ok && sample_ok &&
-      ((kmer_port != sample_port) || room_two_reg[kmer_port]);
+  // Two side reads never share a port in one cycle, because kn_occ may have
+  // picked up to the last place but one in that cycle.
+  wire kmer_ok = kmer_valid && room_one[kmer_port];
+  wire sample_ok = sample_valid && room_one[sample_port];
+  wire pair_ok = kmer_ok && sample_ok && (kmer_port != sample_port);
   wire any_ok = kmer_ok || sample_ok;
 
   // A path is open to a side read while its bank has no read or it is the side's turn
@@ -197,7 +208,6 @@ module kn_cluster_req #(
   wire [PORTS-1:0] out_valid;
   wire [PORTS*COUNT_W-1:0] used_flat;
 
-  genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
       reg [REQ_W-1:0] entry_reg[0:DEPTH-1];
@@ -208,58 +218,30 @@ module kn_cluster_req #(
 
       wire push0 = write_valid_reg[0] && (write_port_reg[0] == p);
       wire push1 = write_valid_reg[1] && (write_port_reg[1] == p);
-      wire side0 = side_path[0] && (path_port[0] == p);
-      wire side1 = side_path[1] && (path_port[1] == p);
-      wire reserve0 = rsv_valid[0] && (rsv_port[1:0] == p);
-      wire reserve1 = rsv_valid[1] && (rsv_port[3:2] == p);
       wire release0 = rel_valid[0] && (rel_port[1:0] == p);
       wire release1 = rel_valid[1] && (rel_port[3:2] == p);
       wire pop = head_take[p];
       wire [POINTER_W-1:0] second_write = push0 ? step_pointer(write_reg) : write_reg;
 
-      // Places: entries plus reservations. The reservations of this cycle
-      // come late, through the cache's lookup accept, so every threshold is
-      // worked out for zero, one and two of them and they only pick one.
-      wire [SUM_W-1:0] early = {2'b00, used_reg} + {{(SUM_W - 1) {1'b0}}, side0} +
-          {{(SUM_W - 1) {1'b0}}, side1} - {{(SUM_W - 1) {1'b0}}, release0} -
-          {{(SUM_W - 1) {1'b0}}, release1} - {{(SUM_W - 1) {1'b0}}, pop};
-      wire [1:0] reserve_count = {1'b0, reserve0} + {1'b0, reserve1};
+      // Places: entries plus reservations. At most one side read a cycle
+      // enters a port, and it decides late, so the count and the room are
+      // worked out without it and with it, and it picks one.
+      wire side_here = (kmer_go && (kmer_port == p)) || (sample_go && (sample_port == p));
+      wire [SUM_W-1:0] base_next = {2'b00, used_reg} + {{(SUM_W - 2) {1'b0}}, rsv_count[2*p+:2]} -
+          {{(SUM_W - 1) {1'b0}}, release0} - {{(SUM_W - 1) {1'b0}}, release1} -
+          {{(SUM_W - 1) {1'b0}}, pop};
+      wire [COUNT_W-1:0] used_next = base_next[COUNT_W-1:0] + {{(COUNT_W - 1) {1'b0}}, side_here};
+      wire [LEVELS-1:0] room_next;
+      genvar level;
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        wire room_alone = {{(32 - SUM_W) {1'b0}}, base_next} + level + 1 <= DEPTH;
+        wire room_side = {{(32 - SUM_W) {1'b0}}, base_next} + level + 2 <= DEPTH;
+        assign room_next[level] = side_here ? room_side : room_alone;
+      end
+
       wire [COUNT_W-1:0] entries_next = entries_reg + {{(COUNT_W - 1) {1'b0}}, push0} +
           {{(COUNT_W - 1) {1'b0}}, push1} - {{(COUNT_W - 1) {1'b0}}, pop};
 
-      // fits[n]: early + n places still fit
-      wire [6:1] fits;
-      genvar n;
-      for (n = 1; n <= 6; n = n + 1) begin : g_fits
-        assign fits[n] = {{(32 - SUM_W) {1'b0}}, early} + n <= DEPTH;
-      end
-
-      reg [COUNT_W-1:0] used_next;
-      reg rsv_next;
-      reg one_next;
-      reg two_next;
-      always @(*) begin
-        case (reserve_count)
-          2'd0: begin
-            used_next = early[COUNT_W-1:0];
-            rsv_next  = fits[2];
-            one_next  = fits[2] ? fits[3] : fits[1];
-            two_next  = fits[2] ? fits[4] : fits[2];
-          end
-          2'd1: begin
-            used_next = early[COUNT_W-1:0] + 1'b1;
-            rsv_next  = fits[3];
-            one_next  = fits[3] ? fits[4] : fits[2];
-            two_next  = fits[3] ? fits[5] : fits[3];
-          end
-          default: begin
-            used_next = early[COUNT_W-1:0] + {{(COUNT_W - 2) {1'b0}}, 2'd2};
-            rsv_next  = fits[4];
-            one_next  = fits[4] ? fits[5] : fits[3];
-            two_next  = fits[4] ? fits[6] : fits[4];
-          end
-        endcase
-      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -267,18 +249,14 @@ module kn_cluster_req #(
           read_reg     <= {POINTER_W{1'b0}};
           entries_reg  <= {COUNT_W{1'b0}};
           used_reg     <= {COUNT_W{1'b0}};
-          rsv_room_reg[p] <= 1'b0;
-          room_one_reg[p] <= 1'b0;
-          room_two_reg[p] <= 1'b0;
+          room_reg[p*LEVELS+:LEVELS] <= {LEVELS{1'b0}};
         end else begin
           if (push0 || push1) write_reg <= (push0 && push1) ? step_pointer(second_write) :
               step_pointer(write_reg);
           if (pop) read_reg <= step_pointer(read_reg);
           entries_reg <= entries_next;
           used_reg <= used_next;
-          rsv_room_reg[p] <= rsv_next;
-          room_one_reg[p] <= one_next;
-          room_two_reg[p] <= two_next;
+          room_reg[p*LEVELS+:LEVELS] <= room_next;
         end
       end
 
@@ -310,9 +288,19 @@ module kn_cluster_req #(
     end
   endgenerate
 
-  assign rsv_room = rsv_room_reg;
+  assign port_room = room_reg;
   assign m_port_valid = out_valid;
-  assign busy = (|head_valid) || (|out_valid) || (|used_flat) || (|write_valid_reg) ||
-      kmer_valid || sample_valid;
+
+  // Registered busy
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else
+      busy_reg <= (|head_valid) || (|out_valid) || (|used_flat) || (|write_valid_reg) ||
+          kmer_valid || sample_valid;
+  end
+
+  assign busy = busy_reg;
 
 endmodule

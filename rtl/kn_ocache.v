@@ -2,7 +2,7 @@
 //
 // Each bank takes the lookups of its half of the lines (line bit 0), owns
 // half of the MSHRs and sends its own line reads, so the cache issues up to
-// two reads a cycle. A lookup enters its bank only with a place reserved in
+// two reads a cycle. A lookup comes with a place that kn_occ reserved in
 // the cluster's queue for its line's port. Line returns come in on two
 // inputs, so two can land in one cycle: input b carries the MSHR returns of
 // bank b (bit 0 of the MSHR number) and the direct returns of lane b (bit 1
@@ -34,10 +34,7 @@ module kn_ocache #(
     output wire [        2*SLOT_W-1:0] m_rsp_slot,
     output wire [2*`KN_MEM_DATA_W-1:0] m_rsp_data,
     output wire [    2*`KN_MERR_W-1:0] m_rsp_err,
-    // port queue reservations, one per bank
-    input  wire [       `KN_PORTS-1:0] rsv_room,
-    output wire [                 1:0] rsv_valid,
-    output wire [                 3:0] rsv_port,
+    // places given back, one per bank
     output wire [                 1:0] rel_valid,
     output wire [                 3:0] rel_port,
     // miss and direct reads, one stream per bank
@@ -101,7 +98,6 @@ module kn_ocache #(
 
   // Banks
   wire [           1:0] bank_lk_ready;
-  wire [           1:0] bank_rsv_valid;
   wire [           1:0] bank_rel_valid;
   wire [           1:0] request_valid;
   wire [           1:0] hit_valid     [0:1];
@@ -136,9 +132,6 @@ module kn_ocache #(
           .s_fill_mshr   ({1'b0, fill_index[b][INDEX_W-1:1]}),
           .s_fill_data   (s_fill_data[b*DATA_W+:DATA_W]),
           .s_fill_err    (fill_err[b]),
-          .rsv_room      (rsv_room),
-          .rsv_valid     (bank_rsv_valid[b]),
-          .rsv_port      (rsv_port[b*2+:2]),
           .rel_valid     (bank_rel_valid[b]),
           .rel_port      (rel_port[b*2+:2]),
           .m_req_valid   (request_valid[b]),
@@ -161,7 +154,6 @@ module kn_ocache #(
   endgenerate
 
   assign s_lk_ready  = rst_n ? bank_lk_ready : 2'b00;
-  assign rsv_valid   = rst_n ? bank_rsv_valid : 2'b00;
   assign rel_valid   = rst_n ? bank_rel_valid : 2'b00;
   assign m_mem_valid = rst_n ? request_valid : 2'b00;
 
@@ -321,8 +313,16 @@ module kn_ocache #(
   assign target_ready[0] = lane_grant[0][1] || lane_grant[1][1];
   assign target_ready[1] = lane_grant[0][3] || lane_grant[1][3];
 
-  assign busy = (|bank_busy) || (|direct_valid) ||
-      (direct_outstanding_reg != {OUTSTANDING_W{1'b0}}) || (|direct_sent_reg) ||
-      rsp_valid_reg[0] || rsp_valid_reg[1];
+  // Busy: the banks' registered busies and our own, registered here
+  reg glue_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) glue_busy_reg <= 1'b0;
+    else
+      glue_busy_reg <= (|direct_valid) || (direct_outstanding_reg != {OUTSTANDING_W{1'b0}}) ||
+          (|direct_sent_reg) || rsp_valid_reg[0] || rsp_valid_reg[1];
+  end
+
+  assign busy = (|bank_busy) || glue_busy_reg;
 
 endmodule

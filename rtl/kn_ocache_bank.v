@@ -10,8 +10,8 @@
 // the fill buffer beside the pipeline, so targets never take a lookup slot.
 // A search miss leaves the last RESERVE free MSHRs to walk misses, because
 // the walks of one seed ask for the same lines and only an MSHR merges them.
-// Every lookup enters with a place reserved in the queue of its line's port,
-// from an input register that holds it while it waits.
+// Every lookup arrives with a place already reserved in the queue of its
+// line's port, and gives it back on a hit or a merge.
 `include "kn_defs.vh"
 
 module kn_ocache_bank #(
@@ -35,10 +35,7 @@ module kn_ocache_bank #(
     input  wire [      `KN_MTAG_W-3:0] s_fill_mshr,
     input  wire [  `KN_MEM_DATA_W-1:0] s_fill_data,
     input  wire [      `KN_MERR_W-1:0] s_fill_err,
-    // port queue reservations
-    input  wire [       `KN_PORTS-1:0] rsv_room,
-    output wire                        rsv_valid,
-    output wire [                 1:0] rsv_port,
+    // places given back by lookups that send no read
     output wire                        rel_valid,
     output wire [                 1:0] rel_port,
     // miss and direct reads
@@ -199,19 +196,16 @@ module kn_ocache_bank #(
   wire [3:0] req_reserved = {1'b0, req_count} + {3'd0, p1_lookup} + {3'd0, p2_lookup};
   wire       credit_ok = (&hit_room) && (req_reserved < REQ_LIMIT);
 
-  // Input register. A lookup waits here with its port already folded, so
-  // that no path runs from s_lk_line through the fold and the room select
-  // back out to s_lk_ready.
+  // Input register. A lookup waits here for a fill or a credit, with its
+  // port already folded for the release.
   reg                  in_valid_reg;
   reg [     KEY_W-1:0] in_key_reg;
   reg [    SLOT_W-1:0] in_slot_reg;
   reg [           1:0] in_port_reg;
 
-  // Tag stage: a waiting fill takes the slot. A lookup enters only with a
-  // place reserved in the queue of its line's port, taken in this cycle, so
-  // that a miss never waits on a full port queue after the tag stage.
+  // Tag stage: a waiting fill takes the slot
   wire p0_fill = inject_valid;
-  wire p0_lookup = in_valid_reg && !p0_fill && credit_ok && rsv_room[in_port_reg];
+  wire p0_lookup = in_valid_reg && !p0_fill && credit_ok;
   wire p0_valid = p0_fill || p0_lookup;
 
   assign s_lk_ready = !in_valid_reg || p0_lookup;
@@ -231,9 +225,6 @@ module kn_ocache_bank #(
       in_port_reg <= `KN_PORT_FOLD(s_lk_line);
     end
   end
-
-  assign rsv_valid = p0_lookup;
-  assign rsv_port  = in_port_reg;
 
   wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : in_key_reg;
   wire [SET_W-1:0] p0_set = p0_key[SET_W-1:0];
@@ -320,7 +311,7 @@ module kn_ocache_bank #(
     p1_set_reg        <= p0_set;
     p1_tag_reg        <= p0_tag;
     p1_slot_reg       <= in_slot_reg;
-    p1_port_reg       <= rsv_port;
+    p1_port_reg       <= in_port_reg;
     p1_fill_index_reg <= inject_index;
     p1_way_reg        <= p0_victim;
     // A lookup in the cycle of an invalidate already sees the cache empty
@@ -574,8 +565,17 @@ module kn_ocache_bank #(
 
   assign event_hit = p3_hit_reg;
 
-  assign busy = in_valid_reg || p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) ||
-      (|fill_used_reg) || (|m_hit_valid) ||
-      rel_valid_reg || (req_count != {REQ_COUNT_W{1'b0}});
+  // Registered busy
+  reg busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_reg <= 1'b0;
+    else
+      busy_reg <= in_valid_reg || p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) ||
+          (|fill_used_reg) || (|m_hit_valid) || rel_valid_reg ||
+          (req_count != {REQ_COUNT_W{1'b0}});
+  end
+
+  assign busy = busy_reg;
 
 endmodule

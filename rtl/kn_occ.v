@@ -5,9 +5,10 @@
 // cycle. Steps (kn_occ_step) and LF steps (kn_occ_lf) find their bucket lines
 // in stages that never stall and wait in issue queues, and each cache bank
 // takes one lookup a cycle from the head step or the LF queue heads of that
-// bank, in round-robin order among those whose port has room. A lookup whose
-// room went before it reached the cache steps aside into a parking place. Each of the two response lanes (kn_occ_lane)
-// counts one returned line a cycle and never stalls. The answer for the
+// bank, in round-robin order among those whose ports have room. The pick
+// reserves the lookup's place in its port queue, so a picked lookup never
+// waits for a port. Each of the two response lanes (kn_occ_lane) counts one
+// returned line a cycle and never stalls. The answer for the
 // partner walk of a paired LF lookup crosses to its own lane through a small
 // queue, and leaves whenever that lane has no answer of its own.
 module kn_occ #(
@@ -33,9 +34,10 @@ module kn_occ #(
     output wire [                   1:0] s_lf_ready,
     input  wire [2*$clog2(CONTEXTS)-1:0] s_lf_walk,
     input  wire [       2*`KN_ROW_W-1:0] s_lf_row,
-    // bucket lookups, one port per cache bank (bank = line bit 0), and the
-    // ports that can take a reservation
-    input  wire [          `KN_PORTS-1:0] rsv_room,
+    // room in each port queue, and the places reserved by the last cycle's picks
+    input  wire [             8*`KN_PORTS-1:0] port_room,
+    output wire [             2*`KN_PORTS-1:0] rsv_count,
+    // bucket lookups, one port per cache bank (bank = line bit 0)
     output wire [                   1:0] m_lk_valid,
     input  wire [                   1:0] m_lk_ready,
     output wire [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -183,85 +185,212 @@ module kn_occ #(
       .cross_done          (cross_done)
   );
 
-  // Issue: one lookup per bank a cycle
+  // Issue: one lookup per bank a cycle, with its place reserved at the pick
   //
   // A bank has three requesters: the head step, which offers its one or two
   // lookups of this bank in either order, and the LF queue head of each lane
   // for this bank. Every head carries its line's port from a register. A
-  // round-robin pointer per bank picks one among those whose port has
-  // rsv_room, so a port with a full queue holds up only its own lookups. A
-  // pick goes in only while the skid buffer behind it has room, so it never
-  // stands waiting. The skid buffer keeps the pick and the line select off
-  // the cache's port logic.
+  // requester is picked only when its places fit the room its ports have left,
+  // and the pick reserves them in the same cycle. The room is the port
+  // queue's depth less one, less the places kn_cluster_req counts and the
+  // places we reserved last cycle, which reach its count one cycle later.
+  // Bit m of port_room says whether m more places fit, so the places of the
+  // last cycle only shift it.
+  // The banks decide one after the other, the first turning every cycle, and
+  // the second sees the room the first one took, so two picks never share
+  // one place. A step reserves the places of both halves at its first pick
+  // and sends the halves as its banks pick it. A pick goes in only while the
+  // skid buffer behind it has room, and the skid buffer's output is the
+  // offer to the cache.
+  localparam PORTS = `KN_PORTS;
+  localparam NEED_W = 2 * PORTS;
+  localparam ROOM_W = 8;
+  localparam FREE_LEVELS = 4;
+
+  // Places of one or two lookups, as a 2-bit count per port
+  function [NEED_W-1:0] place_of;
+    input [1:0] line_port;
+    begin
+      place_of = {{(NEED_W - 2) {1'b0}}, 2'b01} << {line_port, 1'b0};
+    end
+  endfunction
+
+  // need places fit on top of taken ones, given the free levels of each port
+  function places_fit;
+    input [NEED_W-1:0] need;
+    input [NEED_W-1:0] taken;
+    input [FREE_LEVELS*PORTS-1:0] levels;
+    reg [2:0] total;
+    integer p;
+    begin
+      places_fit = 1'b1;
+      for (p = 0; p < PORTS; p = p + 1) begin
+        total = {1'b0, need[2*p+:2]} + {1'b0, taken[2*p+:2]};
+        case (total)
+          3'd0: ;
+          3'd1: if (!levels[p]) places_fit = 1'b0;
+          3'd2: if (!levels[PORTS+p]) places_fit = 1'b0;
+          3'd3: if (!levels[2*PORTS+p]) places_fit = 1'b0;
+          3'd4: if (!levels[3*PORTS+p]) places_fit = 1'b0;
+          default: places_fit = 1'b0;
+        endcase
+      end
+    end
+  endfunction
+
+  // Round-robin pick among the requests at or above the pointer first
+  function [2:0] round_robin;
+    input [2:0] request;
+    input [2:0] mask;
+    reg [2:0] masked;
+    begin
+      masked = request & mask;
+      round_robin = (masked != 3'b000) ? (masked & (~masked + 3'd1)) :
+          (request & (~request + 3'd1));
+    end
+  endfunction
+
+  // Free levels: free[k*PORTS+p] says port p has room for k+1 more picks
+  reg  [           NEED_W-1:0] rsv_count_reg;
+  wire [FREE_LEVELS*PORTS-1:0] free;
+
+  genvar port;
+  genvar level;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_free
+      wire [ROOM_W-1:0] room = port_room[port*ROOM_W+:ROOM_W];
+      wire [1:0] sent = rsv_count_reg[2*port+:2];
+      for (level = 0; level < FREE_LEVELS; level = level + 1) begin : g_level
+        localparam [2:0] MORE = level + 1;
+        assign free[level*PORTS+port] = room[{1'b0, sent}+MORE];
+      end
+    end
+  endgenerate
+
+  // Step state: halves sent, and places taken
   reg step_low_done_reg;
   reg step_high_done_reg;
+  reg step_reserved_reg;
 
   wire need_low = step_head_two && !step_low_done_reg;
   wire need_high = !step_high_done_reg;
-  wire [1:0] offer_low;
-  wire [1:0] offer_high;
-  wire [1:0] step_grant;
-  wire [5:0] grant;
-  wire [1:0] contended;
-  wire [1:0] lookup_valid;
-  wire [1:0] lookup_ready;
-  wire [1:0] lookup_taken = lookup_valid & lookup_ready;
-  wire [2*LINE_W-1:0] lookup_line;
-  wire [2*SLOT_W-1:0] lookup_slot;
-  wire [3:0] lookup_port;
+  wire [NEED_W-1:0] step_places = place_of(step_head_high_port) +
+      (step_head_two ? place_of(step_head_low_port) : {NEED_W{1'b0}});
 
-  localparam LOOKUP_W = LINE_W + SLOT_W + 2;
-  wire [1:0] buffer_valid;
-  wire [1:0] buffer_take;
-  wire [2*LOOKUP_W-1:0] buffer_data;
+  // Requesters of each bank
+  wire [1:0] lookup_ready;
+  wire [1:0] low_here;
+  wire [1:0] high_here;
+  wire [1:0] step_here;
+  wire [2*NEED_W-1:0] lane0_places;
+  wire [2*NEED_W-1:0] lane1_places;
+  wire [5:0] alone;
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_request
+      assign low_here[bank] = step_head_valid && need_low && (step_head_low_line[0] == bank);
+      assign high_here[bank] = step_head_valid && need_high && (step_head_high_line[0] == bank);
+      assign step_here[bank] = low_here[bank] || high_here[bank];
+      assign lane0_places[bank*NEED_W+:NEED_W] = place_of(lf_head_port[bank*2+:2]);
+      assign lane1_places[bank*NEED_W+:NEED_W] = place_of(lf_head_port[(2+bank)*2+:2]);
+      assign alone[bank*3+:3] = {3{lookup_ready[bank]}} & {
+        lf_head_valid[2+bank] && places_fit(lane1_places[bank*NEED_W+:NEED_W], {NEED_W{1'b0}}, free),
+        lf_head_valid[bank] && places_fit(lane0_places[bank*NEED_W+:NEED_W], {NEED_W{1'b0}}, free),
+        step_here[bank] && (step_reserved_reg ||
+            places_fit(step_places, {NEED_W{1'b0}}, free))
+      };
+    end
+  endgenerate
+
+  // First bank
+  reg first_reg;
+  reg [2:0] mask_reg[0:1];
+
+  wire [2:0] first_alone = first_reg ? alone[5:3] : alone[2:0];
+  wire [2:0] first_mask = first_reg ? mask_reg[1] : mask_reg[0];
+  wire [NEED_W-1:0] first_lane0 = first_reg ? lane0_places[NEED_W+:NEED_W] : lane0_places[0+:NEED_W];
+  wire [NEED_W-1:0] first_lane1 = first_reg ? lane1_places[NEED_W+:NEED_W] : lane1_places[0+:NEED_W];
+  wire [2:0] first_grant = round_robin(first_alone, first_mask);
+  wire first_step = first_grant[0] && !step_reserved_reg;
+  wire [NEED_W-1:0] first_places = first_step ? step_places :
+      first_grant[1] ? first_lane0 : first_grant[2] ? first_lane1 : {NEED_W{1'b0}};
+
+  // Second bank, on the room the first one left. Its requests are worked out
+  // for each pick the first bank can make, in parallel with that pick, which
+  // then selects one set.
+  wire second_ready = first_reg ? lookup_ready[0] : lookup_ready[1];
+  wire second_lane0_valid = first_reg ? lf_head_valid[0] : lf_head_valid[1];
+  wire second_lane1_valid = first_reg ? lf_head_valid[2] : lf_head_valid[3];
+  wire second_step_here = first_reg ? step_here[0] : step_here[1];
+  wire [2:0] second_mask = first_reg ? mask_reg[0] : mask_reg[1];
+  wire [NEED_W-1:0] second_lane0 = first_reg ? lane0_places[0+:NEED_W] : lane0_places[NEED_W+:NEED_W];
+  wire [NEED_W-1:0] second_lane1 = first_reg ? lane1_places[0+:NEED_W] : lane1_places[NEED_W+:NEED_W];
+  wire [NEED_W-1:0] first_step_places = step_reserved_reg ? {NEED_W{1'b0}} : step_places;
+
+  // After no pick, a step pick, or an LF pick of lane 0 or lane 1
+  wire [2:0] after_none = first_reg ? alone[2:0] : alone[5:3];
+  wire [2:0] after_step = {3{second_ready}} & {
+    second_lane1_valid && places_fit(second_lane1, first_step_places, free),
+    second_lane0_valid && places_fit(second_lane0, first_step_places, free),
+    second_step_here
+  };
+  wire [2:0] after_lane0 = {3{second_ready}} & {
+    second_lane1_valid && places_fit(second_lane1, first_lane0, free),
+    second_lane0_valid && places_fit(second_lane0, first_lane0, free),
+    second_step_here && (step_reserved_reg || places_fit(step_places, first_lane0, free))
+  };
+  wire [2:0] after_lane1 = {3{second_ready}} & {
+    second_lane1_valid && places_fit(second_lane1, first_lane1, free),
+    second_lane0_valid && places_fit(second_lane0, first_lane1, free),
+    second_step_here && (step_reserved_reg || places_fit(step_places, first_lane1, free))
+  };
+  wire second_reserved = step_reserved_reg || first_grant[0];
+  wire [2:0] second_request = first_grant[0] ? after_step : first_grant[1] ? after_lane0 :
+      first_grant[2] ? after_lane1 : after_none;
+  wire [2:0] second_grant = round_robin(second_request, second_mask);
+  wire second_step = second_grant[0] && !second_reserved;
+  wire [NEED_W-1:0] second_places = second_step ? step_places :
+      second_grant[1] ? second_lane0 : second_grant[2] ? second_lane1 : {NEED_W{1'b0}};
+
+  wire [5:0] grant = first_reg ? {first_grant, second_grant} : {second_grant, first_grant};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_reg <= 1'b0;
+      mask_reg[0] <= 3'b111;
+      mask_reg[1] <= 3'b111;
+      rsv_count_reg <= {NEED_W{1'b0}};
+    end else begin
+      first_reg <= !first_reg;
+      if (grant[2:0] != 3'b000) mask_reg[0] <= ~(grant[2:0] | (grant[2:0] - 3'd1));
+      if (grant[5:3] != 3'b000) mask_reg[1] <= ~(grant[5:3] | (grant[5:3] - 3'd1));
+      rsv_count_reg <= first_places + second_places;
+    end
+  end
+
+  assign rsv_count = rsv_count_reg;
+
+  // Lookups into the skid buffers
+  localparam LOOKUP_W = LINE_W + SLOT_W;
+  wire [1:0] lookup_valid;
+  wire [1:0] step_grant;
+  wire [1:0] send_low;
 
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire [1:0] lane0_port = lf_head_port[bank*2+:2];
-      wire [1:0] lane1_port = lf_head_port[(2+bank)*2+:2];
-      wire low_ok = step_head_valid && need_low && (step_head_low_line[0] == bank) &&
-          rsv_room[step_head_low_port];
-      wire high_ok = step_head_valid && need_high && (step_head_high_line[0] == bank) &&
-          rsv_room[step_head_high_port];
-      wire [2:0] want = {
-        lf_head_valid[2+bank] && rsv_room[lane1_port],
-        lf_head_valid[bank] && rsv_room[lane0_port],
-        low_ok || high_ok
-      };
-      wire [1:0] arb_index;
       wire [2:0] pick = grant[bank*3+:3];
-
-      assign offer_low[bank] = low_ok;
-      assign offer_high[bank] = !low_ok;
-      assign contended[bank] = (want != 3'b000) && ((want & (want - 3'd1)) != 3'b000);
-
-      kn_rr_arb #(
-          .N(3)
-      ) u_arb (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .req        (want),
-          .grant      (grant[bank*3+:3]),
-          .grant_index(arb_index),
-          .advance    (lookup_taken[bank])
-      );
-
-      assign step_grant[bank] = pick[0];
-      assign lf_head_taken[bank] = lookup_taken[bank] && pick[1];
-      assign lf_head_taken[2+bank] = lookup_taken[bank] && pick[2];
-      assign lookup_valid[bank] = (pick != 3'b000) && lookup_ready[bank];
-      assign lookup_line[bank*LINE_W+:LINE_W] =
-          pick[1] ? lf_head_line[bank*LINE_W+:LINE_W] :
+      wire [LINE_W-1:0] line = pick[1] ? lf_head_line[bank*LINE_W+:LINE_W] :
           pick[2] ? lf_head_line[(2+bank)*LINE_W+:LINE_W] :
-          (low_ok ? step_head_low_line : step_head_high_line);
-      assign lookup_slot[bank*SLOT_W+:SLOT_W] =
-          pick[1] ? {1'b1, lf_head_walk[bank*ID_W+:ID_W], 1'b1} :
+          (low_here[bank] ? step_head_low_line : step_head_high_line);
+      wire [SLOT_W-1:0] slot = pick[1] ? {1'b1, lf_head_walk[bank*ID_W+:ID_W], 1'b1} :
           pick[2] ? {1'b1, lf_head_walk[(2+bank)*ID_W+:ID_W], 1'b1} :
-          {1'b0, step_head_id, !low_ok};
-      assign lookup_port[bank*2+:2] = pick[1] ? lane0_port : pick[2] ? lane1_port :
-          (low_ok ? step_head_low_port : step_head_high_port);
+          {1'b0, step_head_id, !low_here[bank]};
 
-      wire unused_arb_index = &{1'b0, arb_index};
+      assign lookup_valid[bank] = pick != 3'b000;
+      assign step_grant[bank] = pick[0];
+      assign send_low[bank] = pick[0] && low_here[bank];
+      assign lf_head_taken[bank] = pick[1];
+      assign lf_head_taken[2+bank] = pick[2];
 
       kn_skid #(
           .WIDTH(LOOKUP_W)
@@ -270,19 +399,16 @@ module kn_occ #(
           .rst_n  (rst_n),
           .s_valid(lookup_valid[bank]),
           .s_ready(lookup_ready[bank]),
-          .s_data ({
-            lookup_line[bank*LINE_W+:LINE_W], lookup_slot[bank*SLOT_W+:SLOT_W],
-            lookup_port[bank*2+:2]
-          }),
-          .m_valid(buffer_valid[bank]),
-          .m_ready(buffer_take[bank]),
-          .m_data (buffer_data[bank*LOOKUP_W+:LOOKUP_W])
+          .s_data ({line, slot}),
+          .m_valid(m_lk_valid[bank]),
+          .m_ready(m_lk_ready[bank]),
+          .m_data ({m_lk_line[bank*LINE_W+:LINE_W], m_lk_slot[bank*SLOT_W+:SLOT_W]})
       );
     end
   endgenerate
 
-  wire low_sent = |(lookup_taken & step_grant & offer_low);
-  wire high_sent = |(lookup_taken & step_grant & offer_high);
+  wire low_sent = |send_low;
+  wire high_sent = |(step_grant & ~send_low);
 
   assign step_pop = step_head_valid && (!need_low || low_sent) && (!need_high || high_sent);
 
@@ -290,86 +416,16 @@ module kn_occ #(
     if (!rst_n) begin
       step_low_done_reg  <= 1'b0;
       step_high_done_reg <= 1'b0;
+      step_reserved_reg  <= 1'b0;
     end else if (step_pop) begin
       step_low_done_reg  <= 1'b0;
       step_high_done_reg <= 1'b0;
+      step_reserved_reg  <= 1'b0;
     end else begin
       step_low_done_reg  <= step_low_done_reg || low_sent;
       step_high_done_reg <= step_high_done_reg || high_sent;
+      step_reserved_reg  <= step_reserved_reg || (|step_grant);
     end
-  end
-
-  // Offer: an output register and a parking place per bank
-  //
-  // A port's room can still go between the pick and the offer, when another
-  // lookup for it entered first. Such a lookup is not offered. It moves to
-  // the bank's parking place, so the lookups behind it go on, and comes back
-  // to the output register once its port has room again. A lookup is offered
-  // only while its port has room, and stays offered until the cache takes
-  // it. So that its room cannot go meanwhile, a bank never offers a port that
-  // the other bank is already offering. When both start on one port in the
-  // same cycle, the bank named by first_reg goes, and first_reg turns.
-  reg [1:0] out_valid_reg;
-  reg [1:0] out_offered_reg;
-  reg [2*LOOKUP_W-1:0] out_data_reg;
-  reg [1:0] park_valid_reg;
-  reg [2*LOOKUP_W-1:0] park_data_reg;
-  reg first_reg;
-
-  wire [1:0] out_port0 = out_data_reg[0+:2];
-  wire [1:0] out_port1 = out_data_reg[LOOKUP_W+:2];
-  wire [1:0] start = out_valid_reg & ~out_offered_reg &
-      {rsv_room[out_port1], rsv_room[out_port0]};
-  wire same_port = out_port0 == out_port1;
-  wire conflict = (start == 2'b11) && same_port;
-  wire [1:0] blocked = {
-    (conflict && first_reg == 1'b0) || (out_offered_reg[0] && same_port),
-    (conflict && first_reg == 1'b1) || (out_offered_reg[1] && same_port)
-  };
-
-  assign m_lk_valid = out_offered_reg | (start & ~blocked);
-
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_offer
-      wire [LOOKUP_W-1:0] out_data = out_data_reg[bank*LOOKUP_W+:LOOKUP_W];
-      wire [LOOKUP_W-1:0] park_data = park_data_reg[bank*LOOKUP_W+:LOOKUP_W];
-      wire taken = m_lk_valid[bank] && m_lk_ready[bank];
-      wire out_free = !out_valid_reg[bank] || taken;
-      wire stuck = out_valid_reg[bank] && !out_offered_reg[bank] && !rsv_room[out_data[1:0]];
-      wire park_room = park_valid_reg[bank] && rsv_room[park_data[1:0]];
-      wire from_park = park_room && (out_free || stuck);
-      wire to_park = stuck && (!park_valid_reg[bank] || park_room);
-
-      assign buffer_take[bank] = buffer_valid[bank] && !from_park && (out_free || to_park);
-      assign m_lk_line[bank*LINE_W+:LINE_W] = out_data[LOOKUP_W-1-:LINE_W];
-      assign m_lk_slot[bank*SLOT_W+:SLOT_W] = out_data[2+:SLOT_W];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          out_valid_reg[bank]   <= 1'b0;
-          out_offered_reg[bank] <= 1'b0;
-          park_valid_reg[bank]  <= 1'b0;
-        end else begin
-          if (from_park || buffer_take[bank]) out_valid_reg[bank] <= 1'b1;
-          else if (out_free || to_park) out_valid_reg[bank] <= 1'b0;
-          out_offered_reg[bank] <= m_lk_valid[bank] && !m_lk_ready[bank];
-          if (to_park) park_valid_reg[bank] <= 1'b1;
-          else if (from_park) park_valid_reg[bank] <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (from_park) out_data_reg[bank*LOOKUP_W+:LOOKUP_W] <= park_data;
-        else if (buffer_take[bank]) out_data_reg[bank*LOOKUP_W+:LOOKUP_W] <=
-            buffer_data[bank*LOOKUP_W+:LOOKUP_W];
-        if (to_park) park_data_reg[bank*LOOKUP_W+:LOOKUP_W] <= out_data;
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) first_reg <= 1'b0;
-    else if (conflict) first_reg <= !first_reg;
   end
 
   // Response lanes, one per context parity
@@ -486,6 +542,7 @@ module kn_occ #(
   // covers that cycle on its own.
   reg  [           2:0] take_reg;
   reg  [INFLIGHT_W-1:0] inflight_reg;
+  reg                   busy_reg;
   wire [INFLIGHT_W-1:0] started = {{(INFLIGHT_W - 1) {1'b0}}, take_reg[0]} +
       {{(INFLIGHT_W - 1) {1'b0}}, take_reg[1]} + {{(INFLIGHT_W - 1) {1'b0}}, take_reg[2]};
   wire [INFLIGHT_W-1:0] finished = {{(INFLIGHT_W - 1) {1'b0}}, lane_res_valid[0]} +
@@ -496,14 +553,15 @@ module kn_occ #(
     if (!rst_n) begin
       take_reg     <= 3'b000;
       inflight_reg <= {INFLIGHT_W{1'b0}};
+      busy_reg     <= 1'b0;
     end else begin
       take_reg     <= {s_lf_valid & s_lf_ready, s_step_valid && s_step_ready};
       inflight_reg <= inflight_reg + started - finished;
+      busy_reg     <= (|take_reg) || (inflight_reg != {INFLIGHT_W{1'b0}});
     end
   end
 
-  assign busy = (|take_reg) || (inflight_reg != {INFLIGHT_W{1'b0}});
-
-  wire unused_contended = &{1'b0, contended};
+  // Registered busy
+  assign busy = busy_reg;
 
 endmodule

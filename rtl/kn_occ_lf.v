@@ -69,23 +69,25 @@ module kn_occ_lf #(
   // A paired step is carried by the other lane's lookup and gives its credit
   // back when that lookup is sent, so a lane can get back up to four in one
   // cycle. Each issue queue holds only steps of its own lane, so no queue can
-  // overflow.
+  // overflow. Credits come back a cycle after the pick, from a register, to
+  // keep the port room and the pick off the counter's adder.
   reg  [                1:0] enable_reg;
   reg  [2*ISSUE_COUNT_W-1:0] queued_reg;
   wire [2*ISSUE_COUNT_W-1:0] queued_next;
   wire [                1:0] take = s_lf_valid & s_lf_ready;
   wire [                3:0] head_pair;
-  wire [                3:0] paired_taken = head_taken & head_pair;
+  reg  [                3:0] taken_reg;
+  reg  [                3:0] paired_taken_reg;
 
   assign s_lf_ready = enable_reg;
 
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_credit
       localparam OTHER = 1 - lane;
-      wire [ISSUE_COUNT_W-1:0] released = {{(ISSUE_COUNT_W - 1) {1'b0}}, head_taken[2*lane]} +
-          {{(ISSUE_COUNT_W - 1) {1'b0}}, head_taken[2*lane+1]} +
-          {{(ISSUE_COUNT_W - 1) {1'b0}}, paired_taken[2*OTHER]} +
-          {{(ISSUE_COUNT_W - 1) {1'b0}}, paired_taken[2*OTHER+1]};
+      wire [ISSUE_COUNT_W-1:0] released = {{(ISSUE_COUNT_W - 1) {1'b0}}, taken_reg[2*lane]} +
+          {{(ISSUE_COUNT_W - 1) {1'b0}}, taken_reg[2*lane+1]} +
+          {{(ISSUE_COUNT_W - 1) {1'b0}}, paired_taken_reg[2*OTHER]} +
+          {{(ISSUE_COUNT_W - 1) {1'b0}}, paired_taken_reg[2*OTHER+1]};
       assign queued_next[lane*ISSUE_COUNT_W+:ISSUE_COUNT_W] =
           queued_reg[lane*ISSUE_COUNT_W+:ISSUE_COUNT_W] +
           {{(ISSUE_COUNT_W - 1) {1'b0}}, take[lane]} - released;
@@ -96,7 +98,11 @@ module kn_occ_lf #(
     if (!rst_n) begin
       enable_reg <= 2'b00;
       queued_reg <= {(2 * ISSUE_COUNT_W) {1'b0}};
+      taken_reg <= 4'b0000;
+      paired_taken_reg <= 4'b0000;
     end else begin
+      taken_reg <= head_taken;
+      paired_taken_reg <= head_taken & head_pair;
       for (i = 0; i < 2; i = i + 1) begin
         enable_reg[i] <= (queued_next[i*ISSUE_COUNT_W+:ISSUE_COUNT_W] != ISSUE_LIMIT);
       end

@@ -135,7 +135,31 @@ module kn_occ_step #(
   wire [HI_W-1:0] primary_high = primary[ROW_W-1:LO_W];
   wire [BASE_HI_W-1:0] base_high = base_line[LINE_W-1:BASE_LO_W];
   wire [HI_W-1:0] accept_x_high = accept_x_reg[ROW_W-1:LO_W];
-  wire [HI_W:0] accept_x_size_high = {1'b0, accept_x_high} + {1'b0, accept_size_reg[ROW_W-1:LO_W]};
+  wire [HI_W-1:0] accept_size_high = accept_size_reg[ROW_W-1:LO_W];
+  wire [HI_W:0] accept_x_size_high = {1'b0, accept_x_high} + {1'b0, accept_size_high};
+
+  // base + x + s and PRIMARY - x - s take x and s through one carry-save
+  // level into a single carry chain. Adding x + s first put two chains in a
+  // row on the worst path of the design. The difference is formed as
+  // ~(~PRIMARY + x + s), which equals PRIMARY - x - s.
+  wire [BASE_HI_W-1:0] base_save_a = base_high;
+  wire [BASE_HI_W-1:0] base_save_b = {{(BASE_HI_W - HI_W) {1'b0}}, accept_x_high};
+  wire [BASE_HI_W-1:0] base_save_c = {{(BASE_HI_W - HI_W) {1'b0}}, accept_size_high};
+  wire [BASE_HI_W-1:0] base_save_sum = base_save_a ^ base_save_b ^ base_save_c;
+  wire [BASE_HI_W-1:0] base_save_carry = (base_save_a & base_save_b) |
+      (base_save_a & base_save_c) | (base_save_b & base_save_c);
+  wire [BASE_HI_W-1:0] base_x_size_high = base_save_sum +
+      {base_save_carry[BASE_HI_W-2:0], 1'b0};
+
+  wire [HI_W+1:0] primary_save_a = ~{2'b00, primary_high};
+  wire [HI_W+1:0] primary_save_b = {2'b00, accept_x_high};
+  wire [HI_W+1:0] primary_save_c = {2'b00, accept_size_high};
+  wire [HI_W+1:0] primary_save_sum = primary_save_a ^ primary_save_b ^ primary_save_c;
+  wire [HI_W+1:0] primary_save_carry = (primary_save_a & primary_save_b) |
+      (primary_save_a & primary_save_c) | (primary_save_b & primary_save_c);
+  wire [HI_W+1:0] primary_x_size_high = ~(primary_save_sum +
+      {primary_save_carry[HI_W:0], 1'b0});
+  wire unused_save_carry = &{1'b0, base_save_carry[BASE_HI_W-1], primary_save_carry[HI_W+1]};
 
   reg position_valid_reg;
   reg [ID_W-1:0] position_id_reg;
@@ -174,9 +198,9 @@ module kn_occ_step #(
       position_base_x_less_reg    <= base_high + {1'b0, accept_x_high} + {BASE_HI_W{1'b1}};
       position_base_x_reg         <= base_high + {1'b0, accept_x_high};
       position_base_x_more_reg    <= base_high + {1'b0, accept_x_high} + {{(BASE_HI_W - 1) {1'b0}}, 1'b1};
-      position_base_x_size_reg    <= base_high + accept_x_size_high;
+      position_base_x_size_reg    <= base_x_size_high;
       position_primary_x_reg      <= {1'b0, primary_high} - {1'b0, accept_x_high};
-      position_primary_x_size_reg <= {2'b00, primary_high} - {1'b0, accept_x_size_high};
+      position_primary_x_size_reg <= primary_x_size_high;
       position_empty_reg          <= accept_empty_reg;
       position_low_row_reg        <= low_row_low;
       position_high_row_reg       <= high_row_low;

@@ -6,9 +6,7 @@ module kn_cluster_req_chk #(
 ) (
     input                                    clk,
     input                                    rst_n,
-    input [                   `KN_PORTS-1:0] rsv_room,
-    input [                             1:0] rsv_valid,
-    input [                             3:0] rsv_port,
+    input [                 2*`KN_PORTS-1:0] rsv_count,
     input [                             1:0] rel_valid,
     input [                             3:0] rel_port,
     input [                             1:0] s_cache_valid,
@@ -29,7 +27,8 @@ module kn_cluster_req_chk #(
     input [                             1:0] side_take,
     input [                             3:0] side_port,
     input [                   `KN_PORTS-1:0] head_take,
-    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used
+    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used,
+    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] entries
 );
 
   localparam PORTS = `KN_PORTS;
@@ -62,13 +61,6 @@ module kn_cluster_req_chk #(
       .data ({s_sample_line, s_sample_tag})
   );
 
-  // A bank reserves only where rsv_room said there was room
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid[0] |-> rsv_room[rsv_port[1:0]])
-  else $error("kn_cluster_req_chk: bank 0 reserved on port %0d without room", rsv_port[1:0]);
-
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid[1] |-> rsv_room[rsv_port[3:2]])
-  else $error("kn_cluster_req_chk: bank 1 reserved on port %0d without room", rsv_port[3:2]);
-
   // A cache read waits for a side read at most one cycle in two
   assert property (@(posedge clk) disable iff (!rst_n) s_cache_valid[0] && !s_cache_ready[0] |=>
                    !(s_cache_valid[0] && !s_cache_ready[0]))
@@ -90,8 +82,7 @@ module kn_cluster_req_chk #(
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      wire [1:0] reserve = {1'b0, rsv_valid[0] && rsv_port[1:0] == p} +
-          {1'b0, rsv_valid[1] && rsv_port[3:2] == p};
+      wire [1:0] reserve = rsv_count[2*p+:2];
       wire [1:0] release_count = {1'b0, rel_valid[0] && rel_port[1:0] == p} +
           {1'b0, rel_valid[1] && rel_port[3:2] == p};
       wire [1:0] cache_in = {1'b0, cache_take[0] && cache_port0 == p} +
@@ -99,6 +90,7 @@ module kn_cluster_req_chk #(
       wire [1:0] side_in = {1'b0, side_take[0] && side_port[1:0] == p} +
           {1'b0, side_take[1] && side_port[3:2] == p};
       wire [COUNT_W-1:0] used_port = used[p*COUNT_W+:COUNT_W];
+      wire [COUNT_W-1:0] entries_port = entries[p*COUNT_W+:COUNT_W];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -122,18 +114,29 @@ module kn_cluster_req_chk #(
             entries_reg[p]
         );
 
-      assert property (@(posedge clk) disable iff (!rst_n) used_port <= DEPTH)
-      else $error("kn_cluster_req_chk: port %0d holds more than %0d places", p, DEPTH);
+      // Entries plus reservations, with those kn_occ reports this cycle, stay
+      // within the depth
+      creq_places_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) used_port + reserve <= DEPTH)
+      else $error("kn_cluster_req_chk: port %0d holds %0d places and %0d more reserved", p,
+                  used_port, reserve);
 
-      // A reserved read always finds its place, and a release gives back a held one
+      // Every reservation is used by its read or given back, once
+      creq_release_once :
       assert property (@(posedge clk) disable iff (!rst_n)
                        cache_in + release_count <= reserved_reg[p])
       else $error("kn_cluster_req_chk: port %0d read or release without a reservation", p);
 
-      // A side read enters only into a place nobody reserved
+      // A side read enters alone, and only into the place that picks leave
+      creq_side_last_place :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       side_in == 0 || entries_reg[p] + reserved_reg[p] + reserve + side_in <= DEPTH)
+                       side_in == 0 || (side_in == 1 && used_port + reserve + 1 <= DEPTH))
       else $error("kn_cluster_req_chk: port %0d took a side read into a reserved place", p);
+
+      // The queue itself never overflows
+      creq_queue_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) entries_port <= DEPTH)
+      else $error("kn_cluster_req_chk: port %0d queue holds %0d entries", p, entries_port);
 
       // Every read leaves on the port its line folds to
       wire [`KN_LINE_W-1:0] out_line = m_port_line[p*`KN_LINE_W+:`KN_LINE_W];
@@ -161,9 +164,7 @@ bind kn_cluster_req kn_cluster_req_chk #(
 ) chk (
     .clk           (clk),
     .rst_n         (rst_n),
-    .rsv_room      (rsv_room),
-    .rsv_valid     (rsv_valid),
-    .rsv_port      (rsv_port),
+    .rsv_count     (rsv_count),
     .rel_valid     (rel_valid),
     .rel_port      (rel_port),
     .s_cache_valid (s_cache_valid),
@@ -184,5 +185,7 @@ bind kn_cluster_req kn_cluster_req_chk #(
     .side_take     ({sample_valid && sample_go, kmer_valid && kmer_go}),
     .side_port     ({sample_port, kmer_port}),
     .head_take     (head_take),
-    .used          (used_flat)
+    .used          (used_flat),
+    .entries       ({g_port[3].entries_reg, g_port[2].entries_reg, g_port[1].entries_reg,
+                     g_port[0].entries_reg})
 );

@@ -67,7 +67,8 @@ module kn_ocache_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lookup_enters |-> lookup_held)
   else $error("kn_ocache_bank_chk: a lookup entered with the input register empty");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_held |-> busy)
+  // Busy is registered, so it follows one cycle later
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_held |=> busy)
   else $error("kn_ocache_bank_chk: busy low with a lookup in the input register");
 
   integer             i;
@@ -205,7 +206,7 @@ module kn_ocache_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) target_done |-> targets_open > 0)
   else $error("kn_ocache_bank_chk: MSHR target answered with none open");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> targets_open == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> $past(targets_open == 0))
   else $error("kn_ocache_bank_chk: bank idle with %0d MSHR targets unanswered", targets_open);
 
   // A line returns only to an MSHR that waits for it

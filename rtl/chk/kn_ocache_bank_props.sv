@@ -1,7 +1,8 @@
 `include "kn_defs.vh"
 
 // Proof properties of kn_ocache_bank, as concurrent assertions: one MSHR per
-// line, one answer per target, the walk reserve and the port places
+// line, one answer per target, the walk reserve, and one release or read for
+// every lookup's place
 module kn_ocache_bank_props #(
     parameter BANK       = 0,
     parameter SLOT_W     = 11,
@@ -15,9 +16,6 @@ module kn_ocache_bank_props #(
     input                        s_lk_ready,
     input [      `KN_LINE_W-1:0] s_lk_line,
     input [          SLOT_W-1:0] s_lk_slot,
-    input [       `KN_PORTS-1:0] rsv_room,
-    input                        rsv_valid,
-    input [                 1:0] rsv_port,
     input                        rel_valid,
     input [                 1:0] rel_port,
     input                        m_req_valid,
@@ -62,6 +60,7 @@ module kn_ocache_bank_props #(
   wire [SLOT_W-1:0] hit_slot_1 = m_hit_slot[SLOT_W+:SLOT_W];
   wire target = m_target_valid && m_target_ready;
   wire [1:0] read_port = `KN_PORT_FOLD(m_req_line);
+  wire [1:0] lookup_port = `KN_PORT_FOLD(s_lk_line);
 
   // Slots and MSHR reads as the cache around the bank sees them
   slot_state_t slot_state[SLOTS];
@@ -103,7 +102,7 @@ module kn_ocache_bank_props #(
       if (read_mshr) read_out[read_number] <= 1'b1;
       for (int m = 0; m < BANK_MSHRS; m++) if (!mshr_valid[m]) read_out[m] <= 1'b0;
       foreach (held[p]) begin
-        held[p] <= held[p] + int'(rsv_valid && rsv_port == p) - int'(rel_valid && rel_port == p) -
+        held[p] <= held[p] + int'(lookup && lookup_port == p) - int'(rel_valid && rel_port == p) -
             int'(read && read_port == p);
       end
     end
@@ -154,16 +153,7 @@ module kn_ocache_bank_props #(
                    !(target && m_target_slot == direct_slot))
   else $error("kn_ocache_bank_props: direct read for slot %0d not owed", direct_slot);
 
-  // Port places: reserved with room, then used or given back once. A lookup
-  // waits in the bank's input register, so it reserves for the line taken last.
-  logic [1:0] taken_port;
-
-  always @(posedge clk) if (lookup) taken_port <= `KN_PORT_FOLD(s_lk_line);
-
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid |->
-                   rsv_room[rsv_port] && rsv_port == taken_port)
-  else $error("kn_ocache_bank_props: place reserved without room");
-
+  // Port places: every lookup brings one, used by its read or given back once
   for (genvar p = 0; p < 4; p++) begin : g_port
     assert property (@(posedge clk) disable iff (!rst_n)
                      held[p] >= int'(rel_valid && rel_port == p) + int'(read && read_port == p))
@@ -172,7 +162,7 @@ module kn_ocache_bank_props #(
 
   // Nothing owed when the bank is idle
   assert property (@(posedge clk) disable iff (!rst_n) !busy |->
-                   slots_idle && places_free)
+                   $past(slots_idle && places_free))
   else $error("kn_ocache_bank_props: busy low with an answer, a place or a read owed");
 
 endmodule
@@ -190,9 +180,6 @@ bind kn_ocache_bank kn_ocache_bank_props #(
     .s_lk_ready    (s_lk_ready),
     .s_lk_line     (s_lk_line),
     .s_lk_slot     (s_lk_slot),
-    .rsv_room      (rsv_room),
-    .rsv_valid     (rsv_valid),
-    .rsv_port      (rsv_port),
     .rel_valid     (rel_valid),
     .rel_port      (rel_port),
     .m_req_valid   (m_req_valid),

@@ -13,9 +13,6 @@ module kn_ocache_chk #(
     input [      2*SLOT_W-1:0] s_lk_slot,
     input [               1:0] m_rsp_valid,
     input [      2*SLOT_W-1:0] m_rsp_slot,
-    input [     `KN_PORTS-1:0] rsv_room,
-    input [               1:0] rsv_valid,
-    input [               3:0] rsv_port,
     input [               1:0] rel_valid,
     input [               3:0] rel_port,
     input [               1:0] m_mem_valid,
@@ -70,6 +67,13 @@ module kn_ocache_chk #(
   wire [`KN_LINE_W-1:0] read_line[0:1];
   wire [`KN_MTAG_W-1:0] read_tag[0:1];
   wire [1:0] read_port[0:1];
+  // Every lookup brings the place that kn_occ reserved for it
+  wire [1:0] brought = s_lk_valid & s_lk_ready;
+  wire [1:0] brought_port[0:1];
+  wire [`KN_LINE_W-1:0] brought_line0 = s_lk_line[0+:`KN_LINE_W];
+  wire [`KN_LINE_W-1:0] brought_line1 = s_lk_line[`KN_LINE_W+:`KN_LINE_W];
+  assign brought_port[0] = `KN_PORT_FOLD(brought_line0);
+  assign brought_port[1] = `KN_PORT_FOLD(brought_line1);
   wire [1:0] read_fire = m_mem_valid & m_mem_ready;
 
   generate
@@ -100,10 +104,6 @@ module kn_ocache_chk #(
       else $error("kn_ocache_chk: line read of kind %0d", read_tag[b][`KN_MTAG_KIND]);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          rsv_valid[b] |-> rsv_room[rsv_port[b*2+:2]])
-      else $error("kn_ocache_chk: bank %0d reserves on port %0d without room", b, rsv_port[b*2+:2]);
-
-      assert property (@(posedge clk) disable iff (!rst_n)
           read_fire[b] |-> held[b][read_port[b]] > 0)
       else $error("kn_ocache_chk: bank %0d reads on port %0d with no place reserved", b,
                   read_port[b]);
@@ -123,7 +123,7 @@ module kn_ocache_chk #(
       for (int bank = 0; bank < 2; bank++)
         for (int port = 0; port < `KN_PORTS; port++)
           held[bank][port] <= held[bank][port] +
-              int'(rsv_valid[bank] && rsv_port[bank*2+:2] == port) -
+              int'(brought[bank] && brought_port[bank] == port) -
               int'(rel_valid[bank] && rel_port[bank*2+:2] == port) -
               int'(read_fire[bank] && read_port[bank] == port);
     end
@@ -138,16 +138,17 @@ module kn_ocache_chk #(
       for (int port = 0; port < `KN_PORTS; port++) if (held[bank][port] != 0) nothing_held = 1'b0;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> nothing_held)
+  // Busy is registered, so it speaks for the cycle before
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> $past(nothing_held))
   else $error("kn_ocache_chk: places still reserved with the cache idle");
 
-  // Reservations used and given back, for the testbench
+  // Places brought by lookups and given back, for the testbench
   longint reservations = 0;
   longint releases = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      reservations <= reservations + longint'(rsv_valid[0]) + longint'(rsv_valid[1]);
+      reservations <= reservations + longint'(brought[0]) + longint'(brought[1]);
       releases <= releases + longint'(rel_valid[0]) + longint'(rel_valid[1]);
     end
   end
@@ -194,7 +195,7 @@ module kn_ocache_chk #(
   // Reset: no valid or ready output while rst_n is low
   assert property (@(posedge clk) !rst_n |->
       s_lk_ready == 2'b00 && m_rsp_valid == 2'b00 && m_mem_valid == 2'b00 && s_fill_ready == 2'b00 &&
-      rsv_valid == 2'b00 && rel_valid == 2'b00)
+      rel_valid == 2'b00)
   else $error("kn_ocache_chk: valid or ready output high in reset");
 
   // Every lookup is answered exactly once, and nothing else is answered
@@ -229,7 +230,7 @@ module kn_ocache_chk #(
           m_rsp_valid[b] |-> waiting_reg[answer_slot[b]])
       else $error("kn_ocache_chk: answer for slot %0d, which has no lookup", answer_slot[b]);
 
-      assert property (@(posedge clk) disable iff (!rst_n) waiting_reg != {SLOTS{1'b0}} |-> busy)
+      assert property (@(posedge clk) disable iff (!rst_n) waiting_reg != {SLOTS{1'b0}} |=> busy)
       else $error("kn_ocache_chk: busy low with a lookup unanswered");
     end
   endgenerate
@@ -263,9 +264,6 @@ bind kn_ocache kn_ocache_chk #(
     .s_lk_slot         (s_lk_slot),
     .m_rsp_valid       (m_rsp_valid),
     .m_rsp_slot        (m_rsp_slot),
-    .rsv_room          (rsv_room),
-    .rsv_valid         (rsv_valid),
-    .rsv_port          (rsv_port),
     .rel_valid         (rel_valid),
     .rel_port          (rel_port),
     .m_mem_valid       (m_mem_valid),

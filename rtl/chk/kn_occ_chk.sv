@@ -30,7 +30,8 @@ module kn_occ_chk #(
     input [                   1:0] cross_ready,
     input [                   3:0] lf_queue_push,
     input [                   3:0] lf_queue_ready,
-    input [         `KN_PORTS-1:0] rsv_room,
+    input [       8*`KN_PORTS-1:0] port_room,
+    input [       2*`KN_PORTS-1:0] rsv_count,
     input [                   1:0] m_lk_valid,
     input [                   1:0] m_lk_ready,
     input [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -264,19 +265,6 @@ module kn_occ_chk #(
         m_lk_line[bank*`KN_LINE_W] == bank)
     else $error("kn_occ_chk: lookup on bank %0d for a line of the other bank", bank);
 
-    // The unit picks a lookup only for a port with room. An offer then holds
-    // until taken, and the bank's input register may keep it until its port
-    // has room again, so only the first cycle of an offer is checked.
-    wire [`KN_LINE_W-1:0] line = m_lk_line[bank*`KN_LINE_W+:`KN_LINE_W];
-    wire [1:0] port = `KN_PORT_FOLD(line);
-    logic offer_held;
-
-    always @(posedge clk) offer_held <= rst_n && m_lk_valid[bank] && !m_lk_ready[bank];
-
-    assert property (@(posedge clk) disable iff (!rst_n) m_lk_valid[bank] && !offer_held |->
-        rsv_room[port])
-    else $error("kn_occ_chk: lookup on bank %0d offered for a port with no room", bank);
-
     assert property (@(posedge clk) disable iff (!rst_n) taken |-> open[slot_key(slot)])
     else $error("kn_occ_chk: lookup for slot %0h with no open step", slot);
 
@@ -364,9 +352,58 @@ module kn_occ_chk #(
     else $error("kn_occ_chk: LF issue queue %0d full", queue);
   end
 
-  // Busy while anything is open
-  assert property (@(posedge clk) disable iff (!rst_n) busy == (open_count != 0))
-  else $error("kn_occ_chk: busy %0d with %0d steps open", busy, open_count);
+  // Busy while anything is open, registered so a cycle late
+  assert property (@(posedge clk) disable iff (!rst_n) busy == $past(open_count != 0))
+  else $error("kn_occ_chk: busy %0d with %0d steps open a cycle before", busy, $past(open_count));
+
+  // Port places. Picks reported in rsv_count were made against the room of
+  // the cycle before, on top of the places reported then, and stop one place
+  // short of the depth. Each pick is sent to the cache exactly once: unsent
+  // counts picks whose lookup the cache has not taken, never goes below
+  // zero, and is zero whenever no request is open.
+
+  wire [`KN_LINE_W-1:0] lookup_line0 = m_lk_line[0+:`KN_LINE_W];
+  wire [`KN_LINE_W-1:0] lookup_line1 = m_lk_line[`KN_LINE_W+:`KN_LINE_W];
+  wire [1:0] lookup_port[0:1];
+  assign lookup_port[0] = `KN_PORT_FOLD(lookup_line0);
+  assign lookup_port[1] = `KN_PORT_FOLD(lookup_line1);
+
+  for (genvar port = 0; port < `KN_PORTS; port++) begin : g_port
+    wire [7:0] room = port_room[port*8+:8];
+    wire [1:0] picked = rsv_count[2*port+:2];
+    wire [1:0] sent = 2'(m_lk_valid[0] && m_lk_ready[0] && lookup_port[0] == port) +
+        2'(m_lk_valid[1] && m_lk_ready[1] && lookup_port[1] == port);
+    logic [7:0] room_before;
+    logic [1:0] picked_before;
+    int unsent;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        room_before <= '0;
+        picked_before <= '0;
+        unsent <= 0;
+      end else begin
+        room_before <= room;
+        picked_before <= picked;
+        unsent <= unsent + int'(picked) - int'(sent);
+      end
+    end
+
+    occ_pick_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        picked == 0 || room_before[3'(picked_before)+3'(picked)])
+    else $error("kn_occ_chk: %0d picks on port %0d on top of %0d, room %b", picked, port,
+                picked_before, room_before);
+
+    occ_pick_sent_once :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(sent) <= unsent + int'(picked))
+    else $error("kn_occ_chk: lookup sent on port %0d with no pick of its own", port);
+
+    occ_pick_no_leak :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_count == 0 |-> unsent + int'(picked) == 0)
+    else $error("kn_occ_chk: %0d picks on port %0d with no request open", unsent + int'(picked), port);
+  end
 
   // Nothing is offered or taken in reset
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> m_lk_valid == 2'b00 && !s_step_ready && s_lf_ready == 2'b00 && m_res_valid == 2'b00 &&
@@ -407,7 +444,8 @@ bind kn_occ kn_occ_chk #(
       u_lf.g_queue[1].queue_ready,
       u_lf.g_queue[0].queue_ready
     }),
-    .rsv_room    (rsv_room),
+    .port_room   (port_room),
+    .rsv_count   (rsv_count),
     .m_lk_valid  (m_lk_valid),
     .m_lk_ready  (m_lk_ready),
     .m_lk_line   (m_lk_line),

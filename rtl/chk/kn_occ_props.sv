@@ -135,8 +135,9 @@ module kn_occ_props #(
                    s_lf_walk[0+:ID_W] != s_lf_walk[ID_W+:ID_W])
   else $error("kn_occ_props: one walk on both LF lanes");
 
+  // Busy is registered, so it speaks for the cycle before
   assert property (@(posedge clk) disable iff (!rst_n) !busy |->
-                   step_open == '0 && lf_open == '0 && pending == '0)
+                   $past(step_open == '0 && lf_open == '0 && pending == '0))
   else $error("kn_occ_props: busy low with a request in flight");
 
 endmodule

@@ -1,4 +1,4 @@
-// kn_cluster_req testbench: two cache banks with reservations, 12-mer and sample sources, port sinks
+// kn_cluster_req testbench: pick-time reservations, two cache banks, 12-mer and sample sources, port sinks
 `include "kn_defs.vh"
 
 module tb_creq;
@@ -14,9 +14,8 @@ module tb_creq;
   always #1 clk = !clk;
 
   // DUT
-  logic [PORTS-1:0] rsv_room;
-  wire [1:0] rsv_valid;
-  wire [3:0] rsv_port;
+  wire [8*PORTS-1:0] port_room;
+  logic [2*PORTS-1:0] rsv_count;
   logic [1:0] rel_valid;
   logic [3:0] rel_port;
   logic [1:0] s_cache_valid;
@@ -42,9 +41,8 @@ module tb_creq;
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .rsv_room      (rsv_room),
-      .rsv_valid     (rsv_valid),
-      .rsv_port      (rsv_port),
+      .port_room     (port_room),
+      .rsv_count     (rsv_count),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),
       .s_cache_valid (s_cache_valid),
@@ -96,8 +94,23 @@ module tb_creq;
     return line;
   endfunction
 
+  // Every source aims at target_port while it is set
+  int target_port = -1;
+
   function automatic logic [1:0] pick_port();
+    if (target_port >= 0) return 2'(target_port);
     return 2'($urandom_range(PORTS - 1));
+  endfunction
+
+  // Cycles a 12-mer or sample read waits from its offer to its take
+  longint side_since[2];
+  longint side_wait_max = 0;
+  longint side_waits = 0;
+
+  function automatic void side_taken(input int side);
+    longint waited = cycle - side_since[side];
+    side_waits++;
+    if (waited > side_wait_max) side_wait_max = waited;
   endfunction
 
   // Expected reads, per source and port in order; the tag names the source
@@ -119,8 +132,9 @@ module tb_creq;
     return read;
   endfunction
 
-  // Cache bank models. A lookup reserves a place as it enters, then after a
-  // few cycles either gives it back (a hit or a merge) or offers its read.
+  // Cache bank models. A lookup is picked as kn_occ picks it, reserving its
+  // place, then after a few cycles either gives it back (a hit or a merge)
+  // or offers its read.
   typedef struct {
     longint due;
     bit     read;
@@ -131,23 +145,40 @@ module tb_creq;
   lookup_t in_flight[2][$];
   read_t offered[2][$];
 
-  // A waiting lookup enters in the cycle its port shows room, as in the
-  // cache, and gives up after a few cycles so that a held port cannot stop
-  // the bank model
+  // A waiting lookup is picked while the count, the places reported last
+  // cycle and this cycle's earlier picks leave it a place short of the depth.
+  // It gives up after a few cycles so that a held port cannot stop the bank
+  // model. Bank 0 decides first in even cycles, bank 1 in odd ones.
   logic [1:0] waiting;
   logic [1:0] waiting_port[2];
   int waited[2];
+  logic [1:0] picked;
 
-  assign rsv_valid[0] = waiting[0] && rsv_room[waiting_port[0]];
-  assign rsv_valid[1] = waiting[1] && rsv_room[waiting_port[1]];
-  assign rsv_port = {waiting_port[1], waiting_port[0]};
+  always_comb begin
+    int places[PORTS];
+    for (int port = 0; port < PORTS; port++) places[port] = int'(rsv_count[2*port+:2]);
+    picked = '0;
+    for (int turn = 0; turn < 2; turn++) begin
+      automatic int bank = turn ^ int'(cycle[0]);
+      automatic int port = waiting_port[bank];
+      if (waiting[bank] && port_room[8*port+places[port]+1]) begin
+        picked[bank] = 1'b1;
+        places[port]++;
+      end
+    end
+  end
 
   always @(posedge clk) begin : banks
     if (!rst_n) begin
       waiting <= '0;
       rel_valid <= '0;
       s_cache_valid <= '0;
+      rsv_count <= '0;
     end else begin
+      automatic logic [2*PORTS-1:0] count = '0;
+      for (int bank = 0; bank < 2; bank++)
+        if (picked[bank]) count[2*waiting_port[bank]+:2] += 2'd1;
+      rsv_count <= count;
       for (int bank = 0; bank < 2; bank++) begin
         lookup_t lookup;
 
@@ -158,8 +189,8 @@ module tb_creq;
           reads_in[bank]++;
         end
 
-        // Lookup entered, with its reservation
-        if (rsv_valid[bank]) begin
+        // Lookup picked, with its reservation
+        if (picked[bank]) begin
           lookup.due = cycle + 1 + $urandom_range(delay_max);
           lookup.read = $urandom_range(99) >= hit_percent;
           lookup.port = waiting_port[bank];
@@ -168,7 +199,7 @@ module tb_creq;
         end
 
         // Next lookup
-        if (!waiting[bank] || rsv_valid[bank] || waited[bank] >= 4) begin
+        if (!waiting[bank] || picked[bank] || waited[bank] >= 4) begin
           waiting[bank] <= offering && $urandom_range(99) < lookup_percent;
           waiting_port[bank] <= pick_port();
           waited[bank] = 0;
@@ -204,10 +235,12 @@ module tb_creq;
       if (s_kmer_valid && s_kmer_ready) begin
         expected[2][fold(s_kmer_line)].push_back({s_kmer_line, s_kmer_tag});
         reads_in[2]++;
+        side_taken(0);
       end
       if (s_sample_valid && s_sample_ready) begin
         expected[3][fold(s_sample_line)].push_back({s_sample_line, s_sample_tag});
         reads_in[3]++;
+        side_taken(1);
       end
       if (!s_kmer_valid || s_kmer_ready) begin
         s_kmer_valid <= 1'b0;
@@ -216,6 +249,7 @@ module tb_creq;
           s_kmer_valid <= 1'b1;
           s_kmer_line  <= read.line;
           s_kmer_tag   <= read.tag;
+          side_since[0] = cycle + 1;
         end
       end
       if (!s_sample_valid || s_sample_ready) begin
@@ -225,6 +259,7 @@ module tb_creq;
           s_sample_valid <= 1'b1;
           s_sample_line  <= read.line;
           s_sample_tag   <= read.tag;
+          side_since[1] = cycle + 1;
         end
       end
     end
@@ -282,7 +317,7 @@ module tb_creq;
         fail($sformatf("%0d reads of source %0d never left port %0d",
                        expected[source][port].size(), source, port));
     if (total_in() != total_out()) fail($sformatf("%0d reads in, %0d out", total_in(), total_out()));
-    if (rsv_room != '1) fail("a port has no room after the drain");
+    if (port_room != '1) fail("a port holds places after the drain");
   endtask
 
   task automatic test_random();
@@ -350,6 +385,30 @@ module tb_creq;
     drain();
   endtask
 
+  // Both banks and both side sources aim at one port, which takes a read
+  // every other cycle or so: picks keep its count at the last place, and a
+  // 12-mer or sample read still goes within SIDE_WAIT_LIMIT cycles
+  task automatic test_last_place();
+    localparam int SIDE_WAIT_LIMIT = 64;
+    target_port = $urandom_range(PORTS - 1);
+    ready_percent = '{100, 100, 100, 100};
+    ready_percent[target_port] = 50;
+    lookup_percent = 100;
+    hit_percent = 20;
+    side_percent = 10;
+    offering = 1'b1;
+    repeat (20000) @(posedge clk);
+    $display("tb_creq: last place on port %0d: %0d side reads, longest wait %0d cycles",
+             target_port, side_waits, side_wait_max);
+    if (side_waits < 1000) fail($sformatf("only %0d side reads", side_waits));
+    if (reads_in[0] + reads_in[1] < 1000)
+      fail($sformatf("only %0d bank reads", reads_in[0] + reads_in[1]));
+    if (side_wait_max > SIDE_WAIT_LIMIT)
+      fail($sformatf("a side read waited %0d cycles, over %0d", side_wait_max, SIDE_WAIT_LIMIT));
+    drain();
+    target_port = -1;
+  endtask
+
   initial begin
     foreach (sequence_number[source]) sequence_number[source] = $urandom();
     repeat (5) @(posedge clk);
@@ -361,6 +420,8 @@ module tb_creq;
     test_full();
 `elsif TEST_HOLD
     test_hold();
+`elsif TEST_LAST_PLACE
+    test_last_place();
 `else
     test_random();
 `endif

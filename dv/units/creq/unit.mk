@@ -1,5 +1,5 @@
 # kn_cluster_req tests
-UNIT_TESTS += test-creq-random test-creq-rate test-creq-full test-creq-hold
+UNIT_TESTS += test-creq-random test-creq-rate test-creq-full test-creq-hold test-creq-last-place
 
 test-creq-random:
 	@$(call SIM_TEST,test-creq-random,dv/units/creq/creq.f,tb_creq,kn_cluster_req,81)
@@ -12,3 +12,8 @@ test-creq-full:
 
 test-creq-hold:
 	@$(call SIM_TEST,test-creq-hold,dv/units/creq/creq.f,tb_creq,kn_cluster_req,84,$(call SIM_DEFINE,TEST_HOLD))
+
+# Both banks and both side sources on one port with its last place in play,
+# and a bound on a side read's wait
+test-creq-last-place:
+	@$(call SIM_TEST,test-creq-last-place,dv/units/creq/creq.f,tb_creq,kn_cluster_req,85,$(call SIM_DEFINE,TEST_LAST_PLACE))

@@ -50,9 +50,6 @@ module tb;
   wire  [2*SLOT_W-1:0] m_rsp_slot;
   wire  [2*DATA_W-1:0] m_rsp_data;
   wire  [ 2*ERR_W-1:0] m_rsp_err;
-  logic [         3:0] rsv_room = '0;
-  wire  [         1:0] rsv_valid;
-  wire  [         3:0] rsv_port;
   wire  [         1:0] rel_valid;
   wire  [         3:0] rel_port;
   wire  [         1:0] m_mem_valid;
@@ -84,9 +81,6 @@ module tb;
       .m_rsp_slot  (m_rsp_slot),
       .m_rsp_data  (m_rsp_data),
       .m_rsp_err   (m_rsp_err),
-      .rsv_room    (rsv_room),
-      .rsv_valid   (rsv_valid),
-      .rsv_port    (rsv_port),
       .rel_valid   (rel_valid),
       .rel_port    (rel_port),
       .m_mem_valid (m_mem_valid),
@@ -157,7 +151,8 @@ module tb;
   logic [LINE_W-1:0] pending_line[SLOTS];
   longint accept_cycle[SLOTS];
   // A bank holds an accepted lookup in its input register until it enters
-  // the tag stage, which rsv_valid marks. Hits are judged from that entry.
+  // the tag stage, which the bank's p0_lookup marks. Hits are judged from
+  // that entry.
   bit entered[SLOTS];
   int entry_queue[2][$];
   int pending_count = 0;
@@ -186,8 +181,7 @@ module tb;
   logic [1:0] mem_fire;
   logic [LINE_W-1:0] mem_fire_line[2];
   logic [MTAG_W-1:0] mem_fire_tag[2];
-  logic [1:0] rsv_fire;
-  logic [1:0] rsv_fire_port[2];
+  logic [1:0] entry_fire;
   logic [1:0] rel_fire;
   logic [1:0] rel_fire_port[2];
   logic [1:0] fill_fire;
@@ -300,12 +294,11 @@ module tb;
   always @(posedge clk) begin
     lk_fire <= s_lk_valid & s_lk_ready;
     mem_fire <= m_mem_valid & m_mem_ready;
-    rsv_fire <= rsv_valid;
+    entry_fire <= {dut.g_bank[1].bank.p0_lookup, dut.g_bank[0].bank.p0_lookup};
     rel_fire <= rel_valid;
     for (int bank = 0; bank < 2; bank++) begin
       mem_fire_line[bank] <= m_mem_line[bank*LINE_W+:LINE_W];
       mem_fire_tag[bank]  <= m_mem_tag[bank*MTAG_W+:MTAG_W];
-      rsv_fire_port[bank] <= rsv_port[bank*2+:2];
       rel_fire_port[bank] <= rel_port[bank*2+:2];
     end
     fill_fire <= s_fill_valid & s_fill_ready;
@@ -342,7 +335,7 @@ module tb;
     int slot;
     logic [LINE_W-1:0] line;
     for (int bank = 0; bank < 2; bank++) begin
-      if (rsv_fire[bank]) begin
+      if (entry_fire[bank]) begin
         if (entry_queue[bank].size() == 0) begin
           fail($sformatf("bank %0d reserved a place with no lookup waiting", bank));
         end else begin
@@ -368,7 +361,8 @@ module tb;
         s_lk_valid[bank] = 1'b0;
         slot = -1;
         if (directed_line[bank].size() != 0) begin
-          if (!pending[directed_slot[bank][0]] && !offered[directed_slot[bank][0]]) begin
+          if (!pending[directed_slot[bank][0]] && !offered[directed_slot[bank][0]] &&
+              port_room(port_of(directed_line[bank][0]))) begin
             slot = directed_slot[bank].pop_front();
             line = directed_line[bank].pop_front();
           end
@@ -376,8 +370,12 @@ module tb;
           slot = pick_free_slot();
           line = make_line(bank, (set_base + $urandom_range(set_range - 1)) % SETS,
                            $urandom_range(tag_range - 1));
+          if (!port_room(port_of(line))) slot = -1;
         end
+        // The place is reserved as the lookup is picked, as kn_occ does
         if (slot >= 0) begin
+          reserved[port_of(line)]++;
+          reservation_count++;
           offered[slot] = 1'b1;
           s_lk_valid[bank] = 1'b1;
           s_lk_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
@@ -440,8 +438,8 @@ module tb;
   // Memory: random latency, any order, SLVERR, returns held on request
   // ---------------------------------------------------------------------
   // The cluster side: one request queue per port, whose places are taken by
-  // queued reads plus reservations, and which tells a bank that it may
-  // reserve only while two places are left (one for each bank)
+  // queued reads plus reservations. The testbench picks lookups as kn_occ
+  // does, so it reserves their places itself.
   typedef struct {
     logic [LINE_W-1:0] line;
     logic [MTAG_W-1:0] tag;
@@ -559,13 +557,15 @@ module tb;
     reads.push_back(read);
   endtask
 
+  // A pick fits while the port's queue and reservations leave it one place
+  // short of the depth, the last place being kept for 12-mer and sample reads
+  function automatic bit port_room(input int port);
+    return port_queue[port].size() + reserved[port] + 1 <= PORT_DEPTH - 1;
+  endfunction
+
   task automatic drive_ports();
     longint id;
     for (int bank = 0; bank < 2; bank++) begin
-      if (rsv_fire[bank]) begin
-        reserved[rsv_fire_port[bank]]++;
-        reservation_count++;
-      end
       if (rel_fire[bank]) begin
         if (reserved[rel_fire_port[bank]] == 0)
           fail($sformatf("bank %0d gave back a place on port %0d it did not hold", bank,
@@ -588,9 +588,6 @@ module tb;
         end
       end
     end
-    for (int port = 0; port < PORTS; port++)
-      rsv_room[port] = !port_blocked[port] &&
-          (port_queue[port].size() + reserved[port] + 2 <= PORT_DEPTH);
     for (int bank = 0; bank < 2; bank++)
       m_mem_ready[bank] = !mem_ready_hold[bank] && ($urandom_range(99) < mem_ready_rate);
   endtask
@@ -667,7 +664,6 @@ module tb;
       reserved[port] = 0;
       port_blocked[port] = 1'b0;
     end
-    rsv_room = '0;
     m_mem_ready = '0;
     reservation_count = 0;
     release_count = 0;
@@ -693,7 +689,7 @@ module tb;
     end else if (in_reset) begin
       reset_cycles++;
       if (s_lk_ready != 2'b00 || m_rsp_valid != 2'b00 || m_mem_valid != 2'b00 || s_fill_ready != 2'b00 ||
-          rsv_valid != 2'b00 || rel_valid != 2'b00)
+          rel_valid != 2'b00)
         fail("a valid or ready output is high in reset");
       if (reset_cycles == 4) begin
         rst_n = 1'b1;
@@ -1405,56 +1401,68 @@ module tb;
     end
   endfunction
 
+  // Every MSHR taken and one port's queue held full: a lookup for the full
+  // port is not picked, the other ports' walk misses go on as direct reads,
+  // hits go on, and every place comes back once the port drains
   task automatic test_port_full();
     int full = $urandom_range(PORTS - 1);
     int slot = 0;
-    logic [LINE_W-1:0] line;
-    logic [LINE_W-1:0] held_lines[$];
-    logic [LINE_W-1:0] blocked;
+    int walk = WALK;
+    int tag = 700;
+    int blocked;
+    longint reads_before;
+    logic [LINE_W-1:0] hit_line;
     new_index(0);
-    // Lines to hit later, and MSHR lines on other ports whose fills return
-    // while the port is full
-    for (int bank = 0; bank < 2; bank++) begin
-      line = line_on_port(bank, (full + 1) % PORTS, 0, 700);
-      directed(line, slot++);
-    end
+    hit_line = line_on_port(1, (full + 1) % PORTS, 0, 690);
+    directed(hit_line, slot++);
     drain();
     reset_counts();
     hit_mark = hit_events;
     hold_returns = 1'b1;
-    for (int k = 0; k < 2; k++) begin
-      line = line_on_port(k % 2, (full + 1 + k % 3) % PORTS, (k + 1) % SETS, 720 + 40 * k);
-      held_lines.push_back(line);
-      directed(line, slot++);
+    port_blocked[full] = 1'b1;
+    // Search misses take what they may, walk misses the walk reserve
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int m = 0; m < BANK_MSHRS; m++) begin
+        directed(line_on_port(bank, (full + 1 + m % 3) % PORTS, (m + 1) % SETS, tag), slot++);
+        tag += 3;
+      end
+      for (int m = 0; m < RESERVE; m++) begin
+        directed(line_on_port(bank, (full + 1 + m % 3) % PORTS, (m + 2) % SETS, tag), walk++);
+        tag += 3;
+      end
     end
     wait_accepted();
-    port_blocked[full] = 1'b1;
-    wait_cycles(4);
-    // The lookup for the full port stalls its bank's input
-    blocked = line_on_port(0, full, 2 % SETS, 760);
-    directed(blocked, slot++);
-    wait_cycles(20);
-    if (!pending[slot-1] && !offered[slot-1]) fail("port full: lookup for the full port was lost");
-    if (entered[slot-1]) fail("port full: lookup entered with no place in its port queue");
-    // Bank 1 goes on: misses on the other ports, hits, and the held fills
-    for (int k = 0; k < 12; k++) begin
-      line = line_on_port(1, (full + 1 + k % 3) % PORTS, (k + 3) % SETS, 800 + 40 * k);
-      directed(line, slot++);
+    if (!(&dut.g_bank[0].bank.mshr_valid) || !(&dut.g_bank[1].bank.mshr_valid))
+      fail("port full: not every MSHR is taken");
+    // Walk misses fill the full port up to the place that picks leave free
+    for (int k = 0; k < PORT_DEPTH - 1; k++) begin
+      directed(line_on_port(k % 2, full, (k + 3) % SETS, tag), walk++);
+      tag += 3;
     end
-    directed(line_on_port(1, (full + 1) % PORTS, 0, 700), slot++);
-    foreach (held_lines[k]) release_line(held_lines[k]);
+    wait_accepted();
+    if (port_queue[full].size() != PORT_DEPTH - 1)
+      fail($sformatf("port full: %0d reads queued on the full port", port_queue[full].size()));
+    // The next lookup for it waits with its requester, and bank 1 goes on
+    blocked = walk;
+    directed(line_on_port(0, full, 4 % SETS, tag), walk++);
+    tag += 3;
+    reads_before = mshr_reads + direct_reads;
+    for (int k = 0; k < 8; k++) begin
+      directed(line_on_port(1, (full + 1 + k % 3) % PORTS, (k + 5) % SETS, tag), walk++);
+      tag += 3;
+    end
+    directed(hit_line, slot++);
     wait_cycles(150);
+    if (offered[blocked] || pending[blocked]) fail("port full: lookup for the full port was picked");
     if (directed_line[1].size() != 0) fail("port full: the other bank stalled");
-    if (mshr_reads + direct_reads < 12)
-      fail($sformatf("port full: only %0d reads for the other ports", mshr_reads + direct_reads));
+    if (mshr_reads + direct_reads - reads_before < 8)
+      fail($sformatf("port full: only %0d reads for the other ports",
+                     mshr_reads + direct_reads - reads_before));
     if (hit_events - hit_mark != 1) fail("port full: the hit did not go on");
-    foreach (held_lines[k])
-      if (!filled_cycle.exists(held_lines[k]))
-        fail($sformatf("port full: fill of line %h waited", held_lines[k]));
-    if (entered[slot-14]) fail("port full: lookup for the full port entered");
     port_blocked[full] = 1'b0;
     drain();
-    $display("port %0d held full: other ports, hits and fills went on, passed", full);
+    $display("port %0d held full with every MSHR taken: other ports and hits went on, passed",
+             full);
   endtask
 
   // m_mem_ready low for long stretches on one bank: the other bank's reads

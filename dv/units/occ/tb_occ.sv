@@ -15,6 +15,12 @@
 `ifndef OCC_LF_RATE
 `define OCC_LF_RATE 0
 `endif
+`ifndef OCC_LAST_PLACES
+`define OCC_LAST_PLACES 0
+`endif
+`ifndef OCC_PORTS_RANDOM
+`define OCC_PORTS_RANDOM 0
+`endif
 
 module tb_occ;
 
@@ -28,11 +34,13 @@ module tb_occ;
   localparam longint WATCHDOG_CYCLES = 20000;
   // Requests of one kind that the unit holds until their lookups are sent
   localparam int CREDITS = 8;
-  // A credit comes back as the lookup enters the output stage of its bank
-  // (a two-entry buffer, the output register and the parking place), before
-  // the cache takes it, so up to eight lookups of a kind can wait there with
-  // their credits back
+  // A credit comes back as the lookup enters the two-entry skid buffer of
+  // its bank, before the cache takes it, so up to four lookups of a kind can
+  // wait there with their credits back. Eight is a loose bound.
   localparam int BUFFERED = 8;
+  // Depth of a port queue, and its places that picks may take
+  localparam int QUEUE_DEPTH = 8;
+  localparam int PICK_LIMIT = QUEUE_DEPTH - 1;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -55,7 +63,8 @@ module tb_occ;
   logic [     2*`KN_ROW_W-1:0] s_lf_row;
   wire  [                 1:0] m_lk_valid;
   logic [                 1:0] m_lk_ready = 2'b00;
-  logic [                 3:0] rsv_room = 4'b1111;
+  logic [                31:0] port_room = '0;
+  wire  [                 7:0] rsv_count;
   wire  [                 1:0] lk_accept;
   wire  [        2*LINE_W-1:0] m_lk_line;
   wire  [        2*SLOT_W-1:0] m_lk_slot;
@@ -92,7 +101,8 @@ module tb_occ;
       .s_lf_ready     (s_lf_ready),
       .s_lf_walk      (s_lf_walk),
       .s_lf_row       (s_lf_row),
-      .rsv_room       (rsv_room),
+      .port_room      (port_room),
+      .rsv_count      (rsv_count),
       .m_lk_valid     (m_lk_valid),
       .m_lk_ready     (lk_accept),
       .m_lk_line      (m_lk_line),
@@ -397,16 +407,112 @@ module tb_occ;
     return port;
   endfunction
 
-  // Like the cache, a bank takes a lookup only while its port has room. A
-  // port's room falls only after a lookup for it was taken, or while the
-  // unit holds none, as the cluster's reservations make it.
-  assign lk_accept[0] = m_lk_ready[0] && rsv_room[port_of(m_lk_line[0+:LINE_W])];
-  assign lk_accept[1] = m_lk_ready[1] && rsv_room[port_of(m_lk_line[LINE_W+:LINE_W])];
+  // A bank takes a lookup whenever it is ready, because its place is reserved
+  assign lk_accept = m_lk_ready;
 
+  // Port queues, counted as kn_cluster_req counts them: places reserved by
+  // picks, held by lookups in the cache and by reads in the queue. A held
+  // port frees no place. Side reads (12-mer and sample) enter one a cycle
+  // while the count, with the picks reported this cycle, leaves a place.
+  typedef struct {
+    int port;
+    longint due;
+  } place_t;
+
+  int used[4] = '{0, 0, 0, 0};
+  int unsent[4] = '{0, 0, 0, 0};
+  int seen_used[4] = '{0, 0, 0, 0};
+  int seen_rsv[4] = '{0, 0, 0, 0};
+  place_t places[$];
+  longint hold_until[4] = '{0, 0, 0, 0};
+  bit hold[4] = '{0, 0, 0, 0};
+  bit side_fill[4] = '{0, 0, 0, 0};
+  int side_percent = 0;
   int room_percent = 0;
-  int count_parked = 0;
-  longint room_until[4] = '{0, 0, 0, 0};
+  int count_past_full = 0;
+  int count_side = 0;
+  int count_last_place = 0;
   int last_opened = 0;
+
+  function automatic bit port_held_now(input int port);
+    return hold[port] || cycle < hold_until[port];
+  endfunction
+
+  // Picks reported at this edge, before the lookups taken at it
+  function automatic void ports_picks();
+    for (int port = 0; port < 4; port++) begin
+      int picked = rsv_count[2*port+:2];
+      if (picked != 0 && seen_used[port] + seen_rsv[port] + picked > PICK_LIMIT) begin
+        fail($sformatf("port %0d: %0d picks on %0d places held and %0d reserved, limit %0d", port,
+                       picked, seen_used[port], seen_rsv[port], PICK_LIMIT));
+      end
+      if (picked != 0 && seen_used[port] + seen_rsv[port] + picked == PICK_LIMIT)
+        count_last_place++;
+      unsent[port] += picked;
+    end
+  endfunction
+
+  // Frees, side reads and the count the unit sees next cycle
+  function automatic void ports_update();
+    int freed[4] = '{0, 0, 0, 0};
+    for (int index = places.size() - 1; index >= 0; index--) begin
+      int port = places[index].port;
+      if (places[index].due <= cycle && !port_held_now(port) && freed[port] < 2) begin
+        freed[port]++;
+        places.delete(index);
+      end
+    end
+    for (int port = 0; port < 4; port++) begin
+      int picked = rsv_count[2*port+:2];
+      int side = 0;
+      if ((side_fill[port] && port_held_now(port)) ||
+          (side_percent > 0 && $urandom_range(99) < side_percent)) begin
+        if (used[port] + seen_rsv_now(port) <= PICK_LIMIT) begin
+          side = 1;
+          count_side++;
+          places.push_back('{port, cycle + $urandom_range(1, 30)});
+        end
+      end
+      seen_used[port] = used[port];
+      seen_rsv[port] = picked;
+      used[port] = used[port] + picked + side - freed[port];
+      if (used[port] > QUEUE_DEPTH) fail($sformatf("port %0d queue holds %0d places", port, used[port]));
+      if (used[port] < 0) fail($sformatf("port %0d gave back more places than it held", port));
+      port_room[8*port+:8] <= room_bits(used[port]);
+    end
+  endfunction
+
+  // Bit m: m more places fit under the pick limit, as kn_cluster_req reports it
+  function automatic logic [7:0] room_bits(input int places);
+    logic [7:0] room;
+    for (int m = 0; m < 8; m++) room[m] = places + m <= PICK_LIMIT;
+    return room;
+  endfunction
+
+  function automatic int seen_rsv_now(input int port);
+    return rsv_count[2*port+:2];
+  endfunction
+
+  function automatic void ports_clear();
+    places.delete();
+    used = '{0, 0, 0, 0};
+    unsent = '{0, 0, 0, 0};
+    seen_used = '{0, 0, 0, 0};
+    seen_rsv = '{0, 0, 0, 0};
+    port_room <= {4{room_bits(0)}};
+  endfunction
+
+  // Hold a port: it frees nothing and side reads take its last place
+  task automatic hold_port(input int port);
+    hold[port] = 1'b1;
+    side_fill[port] = 1'b1;
+    repeat (QUEUE_DEPTH + 4) @(negedge clk);
+  endtask
+
+  task automatic free_port(input int port);
+    hold[port] = 1'b0;
+    side_fill[port] = 1'b0;
+  endtask
 
   // Behavioural cache: random ready, random delay, reordering per lane
   typedef struct {
@@ -443,9 +549,23 @@ module tb_occ;
     records[key].need[half] = 1'b0;
     records[key].waiting[half] = 1'b1;
     records[key].lookup_cycle = cycle;
-    if (!rsv_room[port_of(line)]) fail($sformatf("lookup of line %0h taken with no room", line));
+    if (unsent[port_of(line)] == 0) begin
+      fail($sformatf("lookup of line %0h taken with no place reserved on port %0d", line,
+                     port_of(line)));
+    end else begin
+      unsent[port_of(line)]--;
+    end
+    // A hit gives its place back within a few cycles, and a read leaves the
+    // queue when its port takes it
+    places.push_back('{port_of(line), cycle + (quick_responses ? $urandom_range(2, 5) :
+                                               $urandom_range(1, 40))});
+    for (int port = 0; port < 4; port++) begin
+      if (port != port_of(line) && seen_used[port] + seen_rsv[port] >= PICK_LIMIT)
+        count_past_full++;
+    end
     if (room_percent > 0 && $urandom_range(99) < room_percent) begin
-      room_until[port_of(line)] = cycle + $urandom_range(20, 200);
+      hold_until[port_of(line)] = cycle + $urandom_range(20, 200);
+      side_fill[port_of(line)] = 1'b1;
     end
     if (records[key].job.lf) lf_lookup_sent(key);
     else if (!records[key].need[0] && !records[key].need[1]) pending[0]--;
@@ -665,6 +785,7 @@ module tb_occ;
     pending = '{0, 0};
     lf_low = '{0, 0};
     lf_high = '{0, 0};
+    ports_clear();
     for (int id = 0; id < CONTEXTS; id++) begin
       free_steps.push_back(id);
       free_walks[id%2].push_back(id);
@@ -797,12 +918,16 @@ module tb_occ;
         if (m_lk_slot[SLOT_W-1] != m_lk_slot[2*SLOT_W-1]) count_mixed_banks++;
         if (m_lk_slot[SLOT_W-1] && m_lk_slot[2*SLOT_W-1]) count_lf_both_banks++;
       end
-      if (dut.contended != 2'b00) count_contended++;
-      if (dut.g_offer[0].to_park || dut.g_offer[1].to_park) count_parked++;
+      if ($countones(dut.alone[2:0]) > 1 || $countones(dut.alone[5:3]) > 1) count_contended++;
+      ports_picks();
       for (int bank = 0; bank < 2; bank++)
       if (m_lk_valid[bank] && lk_accept[bank]) take_lookup(bank);
+      ports_update();
       for (int port = 0; port < 4; port++) begin
-        if (room_percent > 0 || room_until[port] != 0) rsv_room[port] <= cycle + 1 >= room_until[port];
+        if (!hold[port] && hold_until[port] != 0 && cycle >= hold_until[port]) begin
+          hold_until[port] = 0;
+          side_fill[port]  = 1'b0;
+        end
       end
       credit_known = 1'b1;
       for (int lane = 0; lane < 2; lane++) begin
@@ -1075,14 +1200,27 @@ module tb_occ;
   endtask
 
   task automatic drain(input string name);
+    int side_before;
     while (step_jobs.size() > 0 || lf_jobs.size() > 0 || lf_pair_jobs.size() > 0 || open_count > 0 ||
            s_step_valid || s_lf_valid != 2'b00)
       @(negedge clk);
     repeat (20) @(negedge clk);
+    // No side read enters while the places drain
+    side_before = side_percent;
+    side_percent = 0;
+    while (places.size() > 0) @(negedge clk);
+    repeat (2) @(negedge clk);
     if (busy) fail($sformatf("%s: busy after the last result", name));
+    foreach (used[port]) begin
+      if (used[port] != 0 || unsent[port] != 0) begin
+        fail($sformatf("%s: port %0d holds %0d places, %0d picks never sent", name, port,
+                       used[port], unsent[port]));
+      end
+    end
     if (responses[0].size() + responses[1].size() != 0) fail($sformatf("%s: responses left", name));
     $display("%s: done at cycle %0d, %0d results so far, %0d errors", name, cycle, completed,
              errors);
+    side_percent = side_before;
   endtask
 
   initial begin
@@ -1133,6 +1271,15 @@ module tb_occ;
     end
     if (`OCC_SAME_PORT != 0) begin
       same_port_stream();
+      finish_test();
+    end
+    if (`OCC_LAST_PLACES != 0) begin
+      split_step_last_places();
+      both_banks_last_place();
+      finish_test();
+    end
+    if (`OCC_PORTS_RANDOM != 0) begin
+      ports_random();
       finish_test();
     end
 
@@ -1197,13 +1344,15 @@ module tb_occ;
     // One port without room: the other ports' lookups of the same bank go on
     port_held();
     room_percent = 5;
+    side_percent = 10;
     add_random(random_jobs / 4);
-    drain("random, port rooms falling after lookups");
-    $display("lookups parked while their port had no room: %0d", count_parked);
-    if (CONTEXTS >= 64 && count_parked == 0) fail("no lookup was parked");
+    drain("random, ports filling after lookups");
+    $display("lookups taken while another port was full: %0d, picks of a last place: %0d, side reads: %0d",
+             count_past_full, count_last_place, count_side);
+    if (CONTEXTS >= 64 && (count_past_full == 0 || count_last_place == 0))
+      fail("no port filled up");
     room_percent = 0;
-    room_until = '{0, 0, 0, 0};
-    rsv_room <= 4'b1111;
+    side_percent = 0;
 
     // Steps and LF requests offered every cycle, both banks always ready
     begin : saturated
@@ -1310,8 +1459,7 @@ module tb_occ;
         fail($sformatf("no rows for bank %0d ports %0d and %0d", bank, held_port, other_port));
         continue;
       end
-      rsv_room[held_port] <= 1'b0;
-      @(negedge clk);
+      hold_port(held_port);
       start = cycle;
       held_key = offer_kind(kinds[index][0], held_row);
       repeat (4) @(negedge clk);
@@ -1330,7 +1478,7 @@ module tb_occ;
                records[other_key].lookup_cycle - offered);
       while (cycle - start < HOLD_CYCLES) @(negedge clk);
       if (!records[held_key].need[1]) fail($sformatf("lookup for port %0d taken without room", held_port));
-      rsv_room[held_port] <= 1'b1;
+      free_port(held_port);
       drain("port held");
     end
     ready_percent = 90;
@@ -1360,7 +1508,8 @@ module tb_occ;
       @(negedge clk);
     end
     while (records[first_key].need[1]) @(negedge clk);
-    rsv_room[held_port] <= 1'b0;
+    hold[held_port] = 1'b1;
+    side_fill[held_port] = 1'b1;
     offered = cycle;
     other_key = offer_kind(1, other_row);
     while (records[other_key].need[1] && cycle - offered < 300) @(negedge clk);
@@ -1372,8 +1521,188 @@ module tb_occ;
                      records[other_key].lookup_cycle - offered, held_port));
     end
     repeat (200) @(negedge clk);
-    rsv_room[held_port] <= 1'b1;
+    free_port(held_port);
     drain("same-port stream");
+  endtask
+
+  // Places taken on a held port, as reads that wait in its queue
+  function automatic void preload(input int port, input int count);
+    for (int n = 0; n < count; n++) places.push_back('{port, cycle});
+    used[port] += count;
+    port_room[8*port+:8] <= room_bits(used[port]);
+  endfunction
+
+  // Two rows x - 1 and x + s - 1 in different buckets of one region, whose
+  // lines fold to the two given ports
+  function automatic bit split_rows(input int low_port, input int high_port, output longint low,
+                                    output longint high);
+    for (int attempt = 0; attempt < 2000; attempt++) begin
+      int index = $urandom_range(regions.size() - 1);
+      longint first = regions[index].first + 1;
+      longint low_bucket = first + $urandom_range(regions[index].buckets - 4);
+      longint high_bucket = low_bucket + 1 + $urandom_range(1);
+      low = low_bucket * 128 + $urandom_range(1, 126);
+      high = high_bucket * 128 + $urandom_range(1, 126);
+      if (port_of(line_of(low)) == low_port && port_of(line_of(high)) == high_port &&
+          (low >> 7) != (primary >> 7) && (high >> 7) != (primary >> 7) &&
+          inside_index(low, high))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Two-bucket steps across two ports with one place left each, while both
+  // LF lanes go for those places. A step is picked whole or not at all, and
+  // while it waits at the head of the step queue, an LF lookup for a third
+  // port still goes within a few cycles.
+  task automatic split_step_last_places();
+    localparam int ROUNDS = 24;
+    localparam int LOOKUP_LIMIT = 12;
+    int step_first = 0;
+    int lanes_first = 0;
+    ready_percent = 100;
+    err_percent = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      int port_a = $urandom_range(3);
+      int port_b = (port_a + 1 + $urandom_range(2)) % 4;
+      int port_c = 0;
+      longint low;
+      longint high;
+      longint lf_a;
+      longint lf_b;
+      longint lf_c;
+      int bank_a;
+      int step_key;
+      int lane_key[2];
+      int other_key;
+      longint offered;
+      for (int port = 0; port < 4; port++) if (port != port_a && port != port_b) port_c = port;
+      if (!split_rows(port_a, port_b, low, high)) begin
+        fail($sformatf("no two-bucket step on ports %0d and %0d", port_a, port_b));
+        continue;
+      end
+      // The third port's lookup comes from an LF queue that no waiting head holds
+      bank_a = $urandom_range(1);
+      lf_a = row_for(bank_a, port_a, -1);
+      lf_b = row_for($urandom_range(1), port_b, lf_a);
+      lf_c = row_for(1 - bank_a, port_c, -1);
+      if (lf_a < 0 || lf_b < 0 || lf_c < 0) begin
+        fail($sformatf("no LF rows on ports %0d, %0d and %0d", port_a, port_b, port_c));
+        continue;
+      end
+      hold[port_a] = 1'b1;
+      hold[port_b] = 1'b1;
+      @(negedge clk);
+      preload(port_a, PICK_LIMIT - 1);
+      preload(port_b, PICK_LIMIT - 1);
+      repeat (2) @(negedge clk);
+      step_jobs.push_back(step_job(low + 1, high - low, random_other(), $urandom_range(3),
+                                   1'b0));
+      start_step();
+      step_key = last_opened;
+      repeat ($urandom_range(0, 6)) @(negedge clk);
+      while (s_lf_valid != 2'b00) @(negedge clk);
+      offer_lf(0, lf_job(lf_a));
+      lane_key[0] = last_opened;
+      offer_lf(1, lf_job(lf_b));
+      lane_key[1] = last_opened;
+      repeat (40) @(negedge clk);
+      if (records[step_key].need[0] != records[step_key].need[1])
+        fail($sformatf("round %0d: one half of the step went, the other waits", round));
+      if (!records[step_key].need[1]) step_first++;
+      else begin
+        lanes_first++;
+        // The step waits at the head: an LF lookup for the third port goes on
+        while (s_lf_valid != 2'b00) @(negedge clk);
+        offered = cycle;
+        offer_lf(0, lf_job(lf_c));
+        other_key = last_opened;
+        while (records[other_key].need[1] && cycle - offered < 100) @(negedge clk);
+        if (records[other_key].need[1] || records[other_key].lookup_cycle - offered > LOOKUP_LIMIT)
+          fail($sformatf("round %0d: LF lookup for port %0d waited behind the step", round,
+                         port_c));
+        if (records[step_key].need[0] != records[step_key].need[1])
+          fail($sformatf("round %0d: one half of the waiting step went", round));
+      end
+      hold[port_a] = 1'b0;
+      hold[port_b] = 1'b0;
+      drain("two-bucket step at the last places");
+    end
+    $display("last places: the step took them in %0d rounds, the LF lanes in %0d", step_first,
+             lanes_first);
+    if (step_first == 0 || lanes_first == 0) fail("the step and the LF lanes did not each win");
+  endtask
+
+  // Both banks go for a port with one place left, from both LF lanes and the
+  // step: exactly one lookup takes it while the port is held, and the lookups
+  // of both banks for the other ports, from the other two LF queues, go on
+  task automatic both_banks_last_place();
+    localparam int ROUNDS = 16;
+    for (int round = 0; round < ROUNDS; round++) begin
+      int port_a = $urandom_range(3);
+      int port_c = (port_a + 1 + $urandom_range(2)) % 4;
+      longint row0 = row_for(0, port_a, -1);
+      longint row1 = row_for(1, port_a, row0);
+      longint step_row = row_for($urandom_range(1), port_a, row1);
+      longint other0 = row_for(1, port_c, -1);
+      longint other1 = row_for(0, port_c, other0);
+      int keys[3];
+      int others[2];
+      int sent;
+      if (row0 < 0 || row1 < 0 || step_row < 0 || other0 < 0 || other1 < 0) begin
+        fail($sformatf("no rows for ports %0d and %0d", port_a, port_c));
+        continue;
+      end
+      hold[port_a] = 1'b1;
+      @(negedge clk);
+      preload(port_a, PICK_LIMIT - 1);
+      repeat (2) @(negedge clk);
+      while (s_lf_valid != 2'b00 || s_step_valid) @(negedge clk);
+      offer_lf(0, lf_job(row0));
+      keys[0] = last_opened;
+      offer_lf(1, lf_job(row1));
+      keys[1] = last_opened;
+      step_jobs.push_back(step_job(step_row, 2, random_other(), $urandom_range(3), 1'b0));
+      start_step();
+      keys[2] = last_opened;
+      repeat (30) @(negedge clk);
+      while (s_lf_valid != 2'b00) @(negedge clk);
+      offer_lf(0, lf_job(other0));
+      others[0] = last_opened;
+      offer_lf(1, lf_job(other1));
+      others[1] = last_opened;
+      repeat (30) @(negedge clk);
+      sent = 0;
+      foreach (keys[k]) if (!records[keys[k]].need[1]) sent++;
+      if (sent != 1) fail($sformatf("round %0d: %0d lookups took the last place of port %0d",
+                                    round, sent, port_a));
+      foreach (others[k])
+        if (records[others[k]].need[1])
+          fail($sformatf("round %0d: lookup for port %0d waited behind port %0d", round, port_c,
+                         port_a));
+      hold[port_a] = 1'b0;
+      drain("both banks at one place");
+    end
+  endtask
+
+  // Random holds, side reads, releases and backpressure for at least 20,000 cycles
+  task automatic ports_random();
+    longint first_cycle = cycle;
+    room_percent = 8;
+    side_percent = 25;
+    ready_percent = 60;
+    err_percent = 5;
+    lf_percent = 40;
+    while (cycle - first_cycle < 20000) begin
+      add_random(2000);
+      drain("random holds, side reads and backpressure");
+    end
+    $display("ports random: %0d cycles, %0d lookups past a full port, %0d last places, %0d side reads",
+             cycle - first_cycle, count_past_full, count_last_place, count_side);
+    if (count_past_full == 0 || count_last_place == 0 || count_side == 0)
+      fail("no port filled up");
+    room_percent = 0;
+    side_percent = 0;
   endtask
 
   task automatic finish_test();

@@ -1,6 +1,6 @@
 # Occurrence unit tests
 UNIT_TESTS += test-occ-512 test-occ-4 test-occ-512-macros test-occ-4-seed test-occ-512-long \
-	test-occ-lf-rate test-occ-same-port
+	test-occ-lf-rate test-occ-same-port test-occ-last-places test-occ-ports-random
 
 test-occ-512:
 	@$(call SIM_TEST,test-occ-512,dv/units/occ/occ.f,tb_occ,kn_occ,51)
@@ -25,3 +25,13 @@ test-occ-lf-rate:
 # the same bank for other ports must still go within a few cycles
 test-occ-same-port:
 	@$(call SIM_TEST,test-occ-same-port,dv/units/occ/occ.f,tb_occ,kn_occ,57,$(call SIM_DEFINE,OCC_SAME_PORT=1))
+
+# Two-bucket steps and both LF lanes going for the last places of two ports,
+# and both banks going for the last place of one port
+test-occ-last-places:
+	@$(call SIM_TEST,test-occ-last-places,dv/units/occ/occ.f,tb_occ,kn_occ,58,$(call SIM_DEFINE,OCC_LAST_PLACES=1))
+
+# Ports held and filled by side reads at random, random releases, errors and
+# backpressure, for at least 20,000 cycles
+test-occ-ports-random:
+	@$(call SIM_TEST,test-occ-ports-random,dv/units/occ/occ.f,tb_occ,kn_occ,59,$(call SIM_DEFINE,OCC_PORTS_RANDOM=1))
