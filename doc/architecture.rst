@@ -108,8 +108,9 @@ groups (``KN_PORT_FOLD``), so buckets spread evenly over the ports. The
 cluster queues its reads by port itself, and each port takes round-robin
 from the four clusters' streams for it, so a read for a busy port never
 holds up the cluster's reads for the other ports. The occurrence unit
-gets the request path's ``rsv_room``, so that it offers the cache only
-lookups whose port has room. Summaries, records and finished walks pass
+reserves a place in a port queue for every lookup it picks, against the
+request path's ``port_room``, so a lookup never waits for a port once it is
+picked. Summaries, records and finished walks pass
 register slices at the top, and a summary is held while
 a record of its context is still in the record slice, so the result writer
 never sees a summary ahead of its records. Returns come back on one input
@@ -125,23 +126,31 @@ both paths: a side read takes a path that has no bank read, or one whose
 bank read lost the last turn, so a bank read waits at most one cycle in
 two. Both reads of a cycle can go to one port queue.
 
-Each port counts its places as queue entries plus reservations. A cache
-lookup enters its bank only while ``rsv_room`` of its line's port is 1, and
-reserves a place as it enters. The read it may make later (MSHR or DIRECT)
+Each port counts its places as queue entries plus reservations. The
+occurrence unit reserves a place as it picks a lookup and reports the places
+of each cycle's picks in ``rsv_count`` one cycle later, and they join the
+count in the next cycle. The read the lookup may make later (MSHR or DIRECT)
 then always lands in a place of its own, and a lookup that ends without a
-read (hit, merge, or a walk miss that waits for an MSHR) gives its place
-back. A 12-mer or sample read enters only into a place that nobody holds.
-Every threshold is computed from the next count into a register:
+read (a hit or a merge) gives its place back through its bank's
+``rel_valid``. ``port_room`` is a register of eight bits per port: bit ``m``
+is set while the count plus ``m`` places stays within ``DEPTH - 1``.
 
-================ ============================================================
-Register         Set when the next place count ``n`` of the port satisfies
-================ ============================================================
-``rsv_room``     ``n + 2 <= DEPTH``: one reservation from each bank fits
-one side read    ``n + 3 <= DEPTH``, or ``n + 1 <= DEPTH`` while
-                 ``rsv_room`` is 0 (no reservation can arrive)
-two side reads   ``n + 4 <= DEPTH``, or ``n + 2 <= DEPTH`` while
-                 ``rsv_room`` is 0
-================ ============================================================
+Picks stop one place short of the depth, and the last place belongs to the
+12-mer and sample reads. A side read takes a path only while bit ``r`` of
+its port's ``port_room`` is set, where ``r`` is the port's ``rsv_count``,
+the places picked in the cycle before that are not in the count yet. The
+picks of the current cycle can fill the port up to ``DEPTH - 1`` at most, so
+one side read a cycle always fits, and two side reads never enter one port
+in the same cycle. For example, with ``DEPTH`` 8, a port that counts 5 places
+while ``rsv_count`` reports 1 has ``port_room`` bits 0 and 1 set. kn_occ may
+pick one more lookup for it, reaching 7, and a side read for it enters in
+the same cycle, reaching 8. In the next cycle neither can enter until the
+port sends a read on. Lookups can therefore never hold a side read back for
+longer than the port takes to send one read, and the side read's wait is
+bounded by that and by the turns of the paths and of the two side sources
+(``test-creq-last-place`` measures at most 6 cycles with the port ready half
+the time). The reverse is not true: side reads that alone keep a port busy
+take every place it frees, and the lookups for that port wait.
 
 The 12-mer and sample reads enter through register slices that also work
 out their ports, and whether a side read takes a path does not depend on
@@ -158,12 +167,13 @@ that drains one a cycle.
 ============== ===== ========================================================
 Port           Dir   Meaning
 ============== ===== ========================================================
-rsv_room       out   per port: each bank may reserve one place this cycle
-rsv_valid/port in    per bank: a lookup entered and holds a place on a port
+port_room      out   per port, 8 bits: bit ``m`` set while the count plus
+                     ``m`` places is at most ``DEPTH - 1``
+rsv_count      in    per port, 2 bits: places kn_occ picked the cycle before
 rel_valid/port in    per bank: a held place is given back without a read
 s_cache_*      in    per bank: a line read, always into a held place
-s_kmer_*       in    12-mer reads, into free places only
-s_sample_*     in    sample reads, into free places only
+s_kmer_*       in    12-mer reads, into the last place only
+s_sample_*     in    sample reads, into the last place only
 m_port_*       out   per port: the line-read stream to ``kn_mport``
 ============== ===== ========================================================
 
@@ -309,44 +319,50 @@ Each cache bank takes one lookup a cycle from three requesters: the head
 step, which offers its one or two lookups of that bank in either order, and
 the LF queue head of each lane for that bank. Every head carries the port of
 its line (``KN_PORT_FOLD``), worked out before the issue queue and kept in a
-register beside the line. A round-robin pointer per bank picks one of the
-requesters whose port has ``rsv_room``, so a port whose queue is full holds
-up only its own lookups. A pick goes in only while the bank's two-entry skid
-buffer can take it. The skid buffer keeps the pick and the line select off
-the cache's port logic, and feeds the bank's output register, which drives
-the cache's lookup port.
+register beside the line. A requester is picked only when its places fit
+the room of its ports, and the pick reserves them in that cycle. The room of
+a port comes from ``port_room`` of the request path, shifted by the places
+that this unit picked in the cycle before (``rsv_count``), which the request
+path has not counted yet. Picks stop at ``DEPTH - 1``, one place short of
+the queue's depth.
 
-The cache takes a lookup only while ``rsv_room`` of its port is 1, and that
-bit falls only after reservations, but another lookup for the same port can
-enter between the pick and the offer and take the last places. The output
-register therefore offers its lookup only while the port has room, and once
-offered the lookup stays offered until the cache takes it. A lookup that
-finds no room is not offered. It moves to the bank's parking place, the
-lookups behind it go on, and it comes back to the output register as soon as
-its port has room again. To keep an offered lookup's room, a bank never
-starts to offer a port that the other bank is offering. When both banks
-start on one port in the same cycle, the bank named by ``first_reg`` goes
-and ``first_reg`` turns. A bank has one parking place, so when the parked
-lookup and the one in the output register both lack room, the bank waits
-until one of them has room. This happens when a bank picks several lookups
-for one port back to back and the port's room falls under them: the room is
-seen one cycle after a lookup enters, and up to three lookups of a bank can
-be between the pick and the cache. The lookups of that bank for other ports
-then wait for the full port (``test-occ-same-port``, a listed known failure).
+The two banks decide in turn within the cycle. The first, which alternates
+from cycle to cycle, picks round-robin among its requesters that fit, and
+the second picks round-robin among its requesters that fit the room the
+first one left, so each port gets one admission decision a cycle over
+everything the unit picks and two picks never take one last place. A
+requester whose port lacks room is passed over and the bank picks another
+one in that cycle, so a full port holds up only the lookups queued behind
+it in the same issue queue.
 
-============================ ==================================================
-Register (per bank)          Contents
-============================ ==================================================
-``out_data_reg``             lookup at the cache port: line, slot and port
-``out_offered_reg``          the lookup was offered and not yet taken
-``park_data_reg``            lookup waiting for its port's room
-============================ ==================================================
+A two-bucket step is picked whole. Its first pick, by either bank, reserves
+the places of both halves (two on one port when both lines fold to it), and
+the halves are then sent as their banks pick them, which they may do without
+room. A step whose ports lack room waits at the head of the step queue,
+while the LF lanes and the other bank go on. A pick goes in only while the
+bank's two-entry skid buffer can take it, and the skid buffer's output is
+the lookup port of the cache bank, which takes a lookup whenever its own
+credits allow.
 
-For example, port 2 has no room until cycle 200. Walk 0 asks for line 2
-(bank 0, port 2) at cycle 7 and walk 1 for line 4 (bank 0, port 1) at cycle
-11. The LF head of walk 0 waits in its queue, and line 4 is looked up seven
-cycles after its request, at about cycle 18 (the held-port phase of
-``test-occ-512``).
+================================ ==============================================
+Register                         Contents
+================================ ==============================================
+``first_reg``                    bank that decides first this cycle
+``mask_reg`` (per bank)          round-robin pointer as a mask
+``step_reserved_reg``            the head step's places are reserved
+``step_low_done_reg``, ``_high``  the head step's halves already sent
+``rsv_count_reg``                places picked per port, driving ``rsv_count``
+================================ ==============================================
+
+For example, with ``DEPTH`` 8, port 1 counts 5 places and port 3 counts 6,
+and nothing was picked in the cycle before. The head step needs line 40
+(bank 0, port 1) and line 45 (bank 1, port 3), and the LF head of lane 1 for
+bank 1 needs a line of port 3. Bank 1 decides first and picks the LF step,
+taking port 3's last place for picks. Bank 0 then finds no place for the
+step's half on port 3, so it passes the step over and picks the LF head of
+lane 0 for bank 0 if that fits. The step waits at the head until port 3 has
+room again, and then reserves both places in one cycle
+(``test-occ-last-places``).
 
 Paired LF requests
 ^^^^^^^^^^^^^^^^^^
@@ -363,7 +379,8 @@ that lane has no answer of its own, because answers are never stalled. A
 pair is formed only while the crossing queue has a place for it, and the
 two requests otherwise go as separate lookups. A turn bit names the carrier
 and flips after each pair, so both response lanes carry about as many.
-The partner's credit comes back when the carrier's lookup is sent.
+The partner's credit comes back when the carrier's lookup is picked. An LF
+lane's credits come back one cycle after the pick, from a register.
 
 For example, walks 6 and 9 offer rows 1,000 and 1,010 in one cycle. Both lie
 in bucket 7, at offsets 104 and 114. If the turn bit names lane 0, the
@@ -404,13 +421,13 @@ zero, or whose read ended in SLVERR, is never filled, and every target gets an
 error response.
 
 Each bank sends its own line reads (``m_mem[0]`` and ``m_mem[1]``), so the
-cache issues up to two a cycle, one per bank. A lookup waits in its bank's
-input register until ``rsv_room`` shows a place in the cluster's request
-queue for the port of its line, and reserves that place as it enters the
-tag stage. The place is used by the lookup's line read, or given back (``rel_valid``) after a hit or a merge, so
-a bank never waits on a full port queue once a lookup is inside. A lookup for
-a full port waits at its bank's input, while the hits, fills and misses
-already inside and the other bank go on.
+cache issues up to two a cycle, one per bank. Every lookup arrives with a
+place that ``kn_occ`` reserved in the cluster's request queue for the port
+of its line. The place is used by the lookup's line read, or given back
+(``rel_valid``) after a hit or a merge, exactly once, so a bank never waits
+on a port queue. A lookup waits in its bank's input register only for a
+fill that takes the tag stage or for the bank's hit-queue and read-queue
+credits.
 
 Responses pass a 2x2 switch that steers them by ``id[0]`` of the slot onto the
 two lanes to ``kn_occ``; the lanes are never stalled.

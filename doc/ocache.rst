@@ -6,8 +6,9 @@ holds ``LINES`` lines of 64 bytes in two banks, split on line bit 0, and each
 bank is a four-way set-associative cache of ``LINES/8`` sets with its own
 pipeline, its own half of the ``MSHRS`` miss registers and its own walker that
 answers the targets of a returned line. Each bank sends its own line reads,
-so the cache can issue two a cycle, and a lookup enters a bank only with a
-place reserved in the cluster's request queue for its line's port. A lane
+so the cache can issue two a cycle, and every lookup comes with a place
+that ``kn_occ`` reserved in the cluster's request queue for its line's port
+when it picked the lookup. A lane
 switch after the banks sends every answer to ``kn_occ`` on lane ``slot[1]``
 (the context or walk number's bit 0). The bank pipeline is in
 ``kn_ocache_bank``, its MSHRs in ``kn_ocache_mshr`` and its walker and
@@ -27,7 +28,7 @@ two line-return inputs, a direct-read buffer per lane and the lane switch.
    s_fill[1] --+-- MSHR: fill buffer, bank 1
                +-- DIRECT: direct buffer, lane 1 ----> lane 1
    bank 0 request queue --> m_mem[0]     bank 1 request queue --> m_mem[1]
-   rsv_room --> both banks               rsv/rel[b] <-- bank b
+   rel[b] <-- bank b (a place given back)
 
 Bank pipeline
 -------------
@@ -99,33 +100,24 @@ For example, three contexts asking for line 0x1234 at full size make one DRAM
 read. The first allocates a free MSHR of bank 0, say number 4 (tag 0x0004), the
 second and third merge, and the chain runs from the third back to the first.
 
-Line reads and port queue reservations
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Line reads and port queue places
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each bank has its own line-read stream, ``m_mem[b]``, which the cluster's
 request path takes into one queue per DRAM port (the port of a line is
-``KN_PORT_FOLD(line)``). Because the port is a fixed fold of the address, it
-is known before the tag stage. Each bank takes a lookup into an input
-register, folds its port on the way in, and lets it enter the tag stage only
-when ``rsv_room`` says that its port queue has a place for it. It reserves
-that place in the cycle it enters. The input register costs a cycle of
-latency, and it keeps the fold and the ``rsv_room`` select off any path from
-``s_lk_line`` back to ``s_lk_ready``, which is taken while the register is
-empty or its lookup enters. The place is later used by the line read of the
-lookup, or given back when the lookup leaves without a read (a hit or a
-merge). A fill needs no place. So once a lookup has entered, its read never
-waits for room in a port queue. A lookup for a full port waits in the input
-register of its bank, and the lookups offered behind it on that bank's port
-wait with it, but the hits, misses and fills already inside the bank, the
-other bank and the line returns go on.
+``KN_PORT_FOLD(line)``). ``kn_occ`` reserves a place in the queue of the
+lookup's port when it picks the lookup, so every lookup that reaches a bank
+already holds its place, and the bank never looks at the port queues. The
+place is later used by the line read of the lookup, or given back when the
+lookup leaves without a read (a hit or a merge). A fill needs no place. The
+bank folds the port of each lookup into its input register on the way in,
+for the release. A lookup waits in the input register only for a fill that
+takes the tag stage or for the credits below, and the hits, misses and fills
+inside the bank never wait for a port queue.
 
 =============== ====== ======== ==================================================
 Port            Width  Dir      Meaning
 =============== ====== ======== ==================================================
-``rsv_room``    4      in       Port ``p`` can take one reservation from each bank
-                                in this cycle (a register of the request path)
-``rsv_valid``   2      out      Bank ``b`` reserves a place as its lookup enters
-``rsv_port``    2x2    out      Port of that place
 ``rel_valid``   2      out      Bank ``b`` gives back a place it did not use
 ``rel_port``    2x2    out      Port of that place
 ``m_mem_valid`` 2      out      Line read of bank ``b`` (tag kind MSHR or DIRECT)
@@ -134,169 +126,21 @@ Port            Width  Dir      Meaning
 ``m_mem_tag``   2x13   out      Request tag
 =============== ====== ======== ==================================================
 
-Every reservation is used by exactly one ``m_mem`` handshake of its bank on
-its port, or given back by exactly one ``rel_valid`` pulse. The pulse comes
-from a register, one cycle after the lookup's data stage. ``rsv_valid``
-depends on ``s_lk_valid`` and ``s_lk_line`` in the same cycle, and
-``s_lk_ready`` on ``rsv_room`` and ``s_lk_line``. The request path may hold
-``m_mem_ready`` low only while it gives the path to a sample or 12-mer read,
-so the bank's four-entry request queue drains on its own.
+Every lookup taken on ``s_lk[b]`` brings one place on the port of its line,
+which is used by exactly one ``m_mem`` handshake of its bank on that port, or
+given back by exactly one ``rel_valid`` pulse. The pulse comes from a
+register, one cycle after the lookup's data stage. A walk miss that finds no
+MSHR free is read directly, so no lookup ever holds a place while it waits.
+The request path may hold ``m_mem_ready`` low only while it gives the path
+to a sample or 12-mer read, so the bank's four-entry request queue drains on
+its own.
 
-For example, a lookup of line 0x1234 enters bank 0 while ``rsv_room[1]`` is
-set (the fold of 0x1234 is 1) and reserves a place on port 1. If it hits, bank
-0 pulses ``rel_valid[0]`` with ``rel_port[1:0] = 1`` three cycles after the
-lookup entered. If it misses and allocates an MSHR, its MSHR read leaves on
-``m_mem[0]`` and uses the place.
+For example, ``kn_occ`` picks a lookup of line 0x1234 for bank 0 and reserves
+a place on port 1 (the fold of 0x1234 is 1). If it hits, bank 0 pulses
+``rel_valid[0]`` with ``rel_port[1:0] = 1`` three cycles after the lookup
+entered the tag stage. If it misses and allocates an MSHR, its MSHR read
+leaves on ``m_mem[0]`` and uses the place.
 
-MSHR reserve for walks
-~~~~~~~~~~~~~~~~~~~~~~
-
-The walks of one seed start on adjacent rows of its interval, and LF keeps
-rows that share their preceding symbol adjacent, so a group of up to a few tens
-of walks asks for the same bucket line within a few hundred cycles. An MSHR
-turns the group's lookups into one DRAM read, but only if one is free when the
-first walk of the group misses. If none is, every walk of the group goes
-direct and each one costs a DRAM read. On the locate mix a walk MSHR serves
-about six walk lookups. Search misses rarely merge (under 1% of them do), yet
-without a limit they took almost half of the MSHRs allocated.
-
-We therefore keep the last ``RESERVE`` free MSHRs of each bank for walk
-lookups. The walk bit is the top bit of the requester slot.
-
-=================== ===================== ==================================
-Miss of             MSHR of its line      No MSHR of its line
-=================== ===================== ==================================
-a context (search)  merge                 allocate if more than ``RESERVE``
-                                          MSHRs are free, else direct
-a walk              merge                 allocate if any MSHR is free, else
-                                          direct
-=================== ===================== ==================================
-
-``RESERVE`` is a parameter of ``kn_ocache`` and counts MSHRs of one bank. Its
-default is ``MSHRS/8``, which is 8 of the 32 MSHRs of a bank at full size and
-0 at the small sizes of the top-level tests, where the rule is then the plain
-one. With 8, a search miss that finds 9 free MSHRs takes one and a search miss
-that finds 8 goes direct, while a walk miss takes one of the 8. A lookup of
-either kind for a line whose MSHR a lookup of the other kind allocated merges.
-A value of 0 gives every miss any free MSHR. The bank keeps a count of its
-free MSHRs, updated with each allocation and close, and registers whether it
-is above ``RESERVE``, so the data stage adds one gate to its choice.
-
-The reserve was chosen on the locate mix (``make test-top-perf-locate``) with
-one request queue per DRAM port in ``kn_top``. The window figures are the
-test's, and the last column is its whole run from the first doorbell to the
-last completion:
-
-======== ========= ========== ====== ======== ======== ===========
-RESERVE  Positions DRAM reads Hit    Direct   DRAM     Positions a
-         a cycle   a position rate   reads    reads    cycle, whole
-                                                       run
-======== ========= ========== ====== ======== ======== ===========
-0        0.0590    44.5       0.144  88,458   131,503  0.0631
-4        0.0595    40.2       0.158  80,908   119,841  0.0626
-8        0.0627    39.0       0.149  87,904   122,348  0.0583
-16       0.0634    40.5       0.122  102,397  128,415  0.0583
-======== ========= ========== ====== ======== ======== ===========
-
-The checker's miss statistics (``make test-top-perf-locate
-SIM_FLAGS=+ocache_stats``) show what changes. Over the
-whole run and all eight banks, with a reserve of 0, walk misses allocated
-400,681 MSHRs and went direct 199,657 times, 107,237 of them for a line that
-another direct read had fetched in the 300 cycles before. With 8, walk misses
-went direct 24,940 times. Search misses paid for it. They allocated 194,511
-MSHRs instead of 339,323, so fewer search lines were cached and search hits
-fell from 455,101 to 385,906. The whole run took 1,705,935 cycles instead of
-1,576,536. Its end is a long search tail (the longest read takes 34,451 steps),
-and we believe the lost search hits are what slows it, though this was not
-traced. The locate target of 0.12 positions a cycle is not met at any value.
-The ports stay near 0.6 reads a cycle, well below their limit, so the locate
-rate is bounded elsewhere than in the DRAM reads.
-
-On SMEM jobs (``make test-top-perf-smem``, same port queues) the reserve does
-not lower the port rate. The bucket reads a cycle per port were 0.856, 0.834,
-0.837 and 0.842 with a reserve of 0 and 0.886, 0.859, 0.866 and 0.864 with 8,
-with 3.13 and 3.19 steps a cycle. The hit rate fell from 0.117 to 0.108.
-
-Walk misses with no MSHR free
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A walk miss that finds no MSHR of its line and none free is read directly, as
-a search miss is. We also built the other choice, in which such a walk waits
-for an MSHR while holding only its slot. The waiting walks were kept in a list
-linked through the next-pointer RAM (each row holding the next slot and its
-line) and offered again as lookups, first in turn with the lookup port while
-an MSHR was free and otherwise whenever the port was idle, so that the rest of
-a group merged into one read. Both ran on the locate mix with the checker's
-statistics limited to the test's window (``make test-top-perf-locate
-SIM_FLAGS="+ocache_stats +ocache_stats_from=120254 +ocache_stats_to=170347"``),
-with the single line-read stream of the cache at the time:
-
-=============================== ============ ============
-Figure                          Direct read  Wait for an
-                                             MSHR
-=============================== ============ ============
-Positions a cycle               0.0919       0.0903
-DRAM reads a position           29.7         28.9
-Hit rate                        0.073        0.089
-MSHR merges (search, walk)      162, 96,531  142, 96,611
-Direct reads (counter 6)        110,295      102,763
-of them walk misses             9,458        0
-Walk misses that waited         0            28,511
-=============================== ============ ============
-
-On a second genome (the same target with ``+model_seed=500``) the figures were
-0.0929 and 0.0908 positions a cycle, and 28.4 and 29.1 DRAM reads a position.
-With the two read streams and the cluster's request path of one queue per
-port, the first genome gave 0.0964 and 0.0926 positions a cycle, and 27.8 and
-28.2 DRAM reads a position. Waiting lost positions in every run, so it was
-removed. The statistics show
-why it could not gain much. Walk misses that went direct were only 9,458 of
-the 136,702 DRAM reads of the window, while search misses read directly
-100,838 lines, because the walks keep the MSHRs busy. A waiting walk also
-holds its walk slot, so fewer walks are in flight.
-
-Line returns
-------------
-
-The cache takes up to two returns a cycle, one on each input. Input ``b``
-carries the returns of tag kind MSHR whose MSHR number has bit 0 equal to
-``b`` (the bank's own MSHRs) and the returns of tag kind DIRECT whose slot
-has bit 1 equal to ``b`` (the lane the answer leaves on). The cluster's fill
-path steers them so, and the checker asserts it. An MSHR return goes into
-one of four fill-buffer entries of its bank, and ``s_fill_ready[b]`` stays
-low while that buffer is full. A direct return goes into the four-entry
-direct buffer of its lane and is answered from there, and
-``s_fill_ready[b]`` stays low while that buffer is full. A return of any
-other kind is taken and dropped. The error class of a return is fixed on
-arrival:
-
-=============================== ============== ==================================
-Return                          Answer error   Cached
-=============================== ============== ==================================
-``s_fill_err[b]`` not OK        that error     no (tag row and data not written)
-reserved bits 511:416 not zero  FORMAT         no
-otherwise                       OK             yes (MSHR returns only)
-=============================== ============== ==================================
-
-A failed MSHR line still passes the pipeline as a fill, so that it closes its
-MSHR in order, and every target gets the error. The next lookup of that line
-misses and reads it again.
-
-Once the fill has closed its MSHR, the bank's walker answers the chain from
-head to tail, one target a cycle, with the data and error of the fill-buffer
-entry. The entry is freed when the tail's answer has left. Targets never take a
-lookup slot, so a 128-target merge costs one fill slot in the pipeline.
-
-Lane switch and flow control
-----------------------------
-
-Each lane takes one answer a cycle from five sources: the lane's hit queue of
-each bank, the two walkers (when their current target is on that lane) and the
-lane's direct buffer. The choice is round-robin, so a waiting source is served
-within five cycles, and the answer leaves through a register. Because each
-lane has its own direct buffer, a direct answer waiting for a busy lane never
-holds back one for the other lane. Hit queues are split by lane so that a hit
-waiting for a busy lane does not hold back one for the other lane.
 
 A lookup enters the tag stage only when both hit queues of its bank and its
 bank's request queue have room for every lookup already in the pipeline
@@ -308,7 +152,7 @@ Path                            Waits on
 Lookup (``s_lk_ready``)         the input register: empty, or its lookup
                                 entering the tag stage
 Tag stage entry                 a waiting fill, hit-queue and request-queue
-                                room, ``rsv_room`` of its line's port
+                                room
 Line read (``m_mem[b]``)        ``m_mem_ready[b]`` only
 Line return (``s_fill_ready``)  a free entry in its bank's fill buffer, or
                                 room in its lane's direct buffer
@@ -336,11 +180,15 @@ Direct buffer             4 per lane       slot, line, error, flops
 writes while the engine is idle. A fill already past the tag stage when it
 arrives still writes its line.
 
-``busy`` is high while any operation is in a pipeline, any MSHR is valid, any
-direct read is outstanding (counted from ``m_mem`` to ``s_fill``, up to two
-returns a cycle), a release
-is on its way, or any queue, buffer or output register holds an entry. Every
-reservation has been used or given back once ``busy`` is low. All valid and ready outputs are low
+``busy`` comes from a register and follows the cache's state one cycle late,
+like the busy output of every unit. It is high in the cycle after any
+operation is in a pipeline, any MSHR is valid, any direct read is
+outstanding (counted from ``m_mem`` to ``s_fill``, up to two returns a
+cycle), a release is on its way, or any queue, buffer or output register
+holds an entry. Each bank registers its own busy, and ``kn_ocache`` ORs them
+with a register of its own terms, so no path has two. Every place that a
+lookup brought has been used or given back one cycle before ``busy`` is low.
+All valid and ready outputs are low
 while ``rst_n`` is low, and a lookup in the first cycle after reset is
 accepted.
 
@@ -370,10 +218,13 @@ fill-buffer entries, one entry per hit queue and two in the request queue. The
 memory returns any outstanding read in any cycle, good or failed. Its
 ``RESERVE`` is 1, so the two search slots never allocate the one MSHR and only
 merge into the walk's, and a direct read and an MSHR read of one line are
-often in flight together. A lookup that finds no room in its port queue does
-not enter, which the bank cannot tell from no lookup at all, so room is not a
-separate choice in the model. The model has no input register and one shared
-direct buffer. The bank's fill protocol is unchanged by the two return
+often in flight together. The model reserves a place as a lookup enters the
+bank, where the RTL has ``kn_occ`` reserve it at the pick, before the bank's
+input register. A lookup for a port without room is therefore not taken in
+the model, which the bank cannot tell from no lookup at all, and the places
+the model counts start one step later than those the RTL's checkers count
+from the lookup handshake. Room is not a separate choice in the model, which
+has no input register and one shared direct buffer. The bank's fill protocol is unchanged by the two return
 inputs, but the per-lane direct buffers and the input register are not in
 the model, and it was not run again after they were added.
 
@@ -405,10 +256,11 @@ Verification
 ------------
 
 The testbench in ``dv/units/ocache`` drives both lookup ports with random and
-directed traffic. Its model of the cluster's request path keeps one queue of
-eight places per port, counts the places taken by queued reads and
-reservations, raises ``rsv_room`` for a port while two places are left, and
-sends one read a cycle from each port to a memory model with random latency,
+directed traffic. It picks lookups as ``kn_occ`` does, reserving a place in
+its model of the cluster's request path, which keeps one queue of eight
+places per port and counts the places taken by queued reads and
+reservations. A lookup is offered only while its port has a place short of
+the last one. The model sends one read a cycle from each port to a memory model with random latency,
 out-of-order returns, SLVERR and lines with reserved bits set. ``m_mem_ready``
 is random per bank. Every answer is checked against the line contents, its
 slot and its lane, and every lookup must be answered exactly once. At every
@@ -419,10 +271,11 @@ The bound checkers (``kn_ocache_chk`` and ``kn_ocache_bank_chk``) check the
 handshakes, reset outputs, one answer per lookup, no tag twice in a set, one
 MSHR per line, the free-MSHR count, direct reads only when the miss may take
 no free MSHR, no search allocation inside the reserve, queue room, and that
-every MSHR target is answered exactly once by the walker. For the
-reservations they check that a bank reserves only on a port with room, that
-every read and every release finds a place held by its bank on its port, and
-that no place is held while the cache is idle. For the line returns they
+every MSHR target is answered exactly once by the walker. For the places
+they count one per lookup taken on its port, and check that every read and
+every release finds a place held by its bank on its port, and that no place
+is held in the cycle before ``busy`` is low (``kn_ocache_chk``,
+``kn_ocache_bank_props``). For the line returns they
 check that each input carries only MSHR returns of its own bank and direct
 returns of its own lane, and that no more direct returns arrive than direct
 reads are in flight. For the bank's input register they check that
@@ -491,8 +344,8 @@ one answers (Miss-path models, "Counterexamples"):
    * - A group of 32 walks (fewer at small size) on one line, with one MSHR free and with every MSHR busy
      - one read with an MSHR free, one direct read a walk with none
      -
-   * - One port queue held full, with MSHR reads held for other ports
-     - the lookup for the full port stays at the bank's input, while the other bank's misses for other ports, a hit and the held fills go on
+   * - Every MSHR taken and one port queue held full up to its last place
+     - the lookup for the full port is not picked, while the other bank's walk misses go on as direct reads and a hit goes on
      -
    * - ``m_mem_ready`` held low on one bank for 200 cycles, then on the other
      - the other bank's reads and the held bank's hits go on, and nothing is lost
@@ -553,10 +406,7 @@ Cells                           97,342, of which 25,956 registers
 The path nearest the limit runs from the read pointer of a bank's fill
 injection queue to the victim pointers. The direct-read counter counts sends and returns a cycle
 late, because with two returns a cycle its adder behind the request queue's
-tag select came within 35 ps. The path from ``s_lk_line`` through the port
-fold and the ``rsv_room`` select out to ``s_lk_ready`` and ``rsv_valid``
-came within 1 to 57 ps, because synthesis mapped the fold as a row of full
-adders, so each bank now
-folds the port into its input register. Small changes move these figures by
+tag select came within 35 ps. Each bank folds the port into its input
+register, because synthesis maps the fold as a row of full adders. Small changes move these figures by
 about 80 ps. The direct buffers are FIFOs because, as skid buffers, their
 entry enables hung on the lane grant.
