@@ -103,6 +103,7 @@ module kn_cluster_req_chk #(
       end
 
       // No place lost or counted twice
+      creq_places_match :
       assert property (@(posedge clk) disable iff (!rst_n)
                        used_port == reserved_reg[p] + entries_reg[p])
       else

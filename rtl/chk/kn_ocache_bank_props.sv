@@ -155,6 +155,7 @@ module kn_ocache_bank_props #(
 
   // Port places: every lookup brings one, used by its read or given back once
   for (genvar p = 0; p < 4; p++) begin : g_port
+    bank_place_once :
     assert property (@(posedge clk) disable iff (!rst_n)
                      held[p] >= int'(rel_valid && rel_port == p) + int'(read && read_port == p))
     else $error("kn_ocache_bank_props: port %0d place used or given back twice", p);
