@@ -160,11 +160,22 @@ module kn_ctx_issue #(
   wire step_direct = step_hold_reg && !step_out_valid_reg && m_step_ready;
   wire step_push = step_hold_reg && !step_from_hold && !step_direct;
 
+  wire step_out_valid_next = step_from_queue || step_from_hold ||
+      (step_out_valid_reg && !m_step_ready);
+
   always @(posedge clk) begin
     if (!rst_n) step_out_valid_reg <= 1'b0;
-    else
-      step_out_valid_reg <= step_from_queue || step_from_hold ||
-        (step_out_valid_reg && !m_step_ready);
+    else step_out_valid_reg <= step_out_valid_next;
+  end
+
+  // The port's valid has a register of its own, equal to the OR of the
+  // output and hold registers, because synthesis leaves the port only a
+  // short time after the clock.
+  reg step_port_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) step_port_valid_reg <= 1'b0;
+    else step_port_valid_reg <= step_out_valid_next || issue_step;
   end
 
   always @(posedge clk) begin
@@ -172,7 +183,7 @@ module kn_ctx_issue #(
     else if (step_from_hold) step_out_reg <= step_request;
   end
 
-  assign m_step_valid = step_out_valid_reg || step_hold_reg;
+  assign m_step_valid = step_port_valid_reg;
   assign {m_step_ivl, m_step_sym, m_step_dir, m_step_ctx} = step_out_valid_reg ? step_out_reg :
       step_request;
 

@@ -905,14 +905,15 @@ module kn_top #(
       // Each cluster takes the index fields from a copy of its own. They
       // change only while the engine is idle, so the cycle this adds is
       // never seen, and the long wire from the host ends at a register
-      // instead of running into the cluster's address adders.
-      reg [`KN_MEM_ADDR_W-1:0] bucket_base_reg;
-      reg [`KN_MEM_ADDR_W-1:0] kmer_base_reg;
-      reg [`KN_MEM_ADDR_W-1:0] sample_base_reg;
-      reg [`KN_SSHIFT_W-1:0] sample_shift_reg;
-      reg [`KN_ROW_W-1:0] primary_reg;
-      reg [4*`KN_ROW_W-1:0] c_count_reg;
-      reg [`KN_ROW_W-1:0] text_len_reg;
+      // instead of running into the cluster's address adders. The copies
+      // are kept, because synthesis would otherwise join the four into one.
+      (* keep *) reg [`KN_MEM_ADDR_W-1:0] bucket_base_reg;
+      (* keep *) reg [`KN_MEM_ADDR_W-1:0] kmer_base_reg;
+      (* keep *) reg [`KN_MEM_ADDR_W-1:0] sample_base_reg;
+      (* keep *) reg [`KN_SSHIFT_W-1:0] sample_shift_reg;
+      (* keep *) reg [`KN_ROW_W-1:0] primary_reg;
+      (* keep *) reg [4*`KN_ROW_W-1:0] c_count_reg;
+      (* keep *) reg [`KN_ROW_W-1:0] text_len_reg;
 
       always @(posedge clk) begin
         bucket_base_reg  <= cfg_bucket_base;
