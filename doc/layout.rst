@@ -251,42 +251,79 @@ register before a RAM (kn_ret_pos) and a smaller die (kn_cluster_fill).
 Synthesis of the whole design
 -----------------------------
 
-``make synth`` still synthesizes and times kn_top at full size. On the RTL
-of this release it has 1,710,839 cells, 442,810 of them registers, in
-1,536,114 um2, and the layout estimate meets the clock with 0.1 ps to spare
-on its worst path, kn_occ's ``busy`` output budget (from a take register),
-and 4 ps for the whole design. The netlist's own worst slack, with ideal
-wires and no buffering, is -1,093.3 ps, in kn_mport's free list. The
-synthesizer's figures move by tens of picoseconds between near-identical
-netlists, so this margin is thin, and a small change can make the gate fail
-again.
+``make synth`` still synthesizes and times kn_top at full size, which took
+20 minutes and 5.1 GB on the shared machine. On the RTL of this release it
+has 1,729,517 cells, 447,072 of them registers, in
+1,538,201 um2. The layout estimate meets the clock with 2.8 ps to
+spare on its worst path, a port budget of kn_ctx (below), and with 39 ps
+for the whole design. The netlist's own worst slack, with ideal wires and no
+buffering, is -1,856.3 ps, in kn_mport's free list. The synthesizer's figures
+move by tens of picoseconds between near-identical netlists, so a small
+change can move the margin by as much.
 
 Synthesis builds large repeated modules apart and gives each of their ports
 a time budget. An output driven by a register typically has to settle about
-200 ps after the clock edge. The estimate used to miss by 59.6 ps on
-kn_cluster's ``m_walk_valid`` output, which came straight from the valid
-register of the walk engine's output buffer. That register also drove the
-buffer's own next state, the enable of its 105 data bits (one gate with 114
-loads in the netlist) and the busy flag, so its output settled at 278 ps
-against a budget of 218 ps. A register slice in the cluster did not help
-(-76.9 ps), most likely because its valid register carried the same kind of
-loads. The walk engine now drives the port from a copy of the buffer's valid
-register that loads nothing else, and a ``keep`` attribute stops synthesis
-from joining the copy with its twin. With that change the synthesizer builds
-kn_cluster flat inside kn_top and only the cluster's sub-units apart, so the
-border that failed no longer exists. This run therefore does not show
-whether the copy alone would have met the old budget.
+200 ps after the clock edge, so a register that also drives wide loads in
+its own unit, or an output that passes a gate, is where the estimate fails
+first. An earlier run missed by 59.6 ps on kn_cluster's ``m_walk_valid``,
+whose register also loaded the output buffer's 105 data enables. The walk
+engine now drives that port from a copy of the register that loads nothing
+else, and a ``keep`` attribute stops synthesis from joining the copy with
+its twin.
 
-The worst estimate paths of that run:
+An earlier run met the estimate by 0.1 ps. Its worst paths were
+kn_occ's ``busy`` output budget, a 21-bit adder in kn_occ's step unit
+(+3.8 ps) and, in kn_top, the path from the host's 12-mer base register to a
+12-mer request queue entry (+6.1 ps). Every unit's ``busy`` now comes from
+a register (architecture document, "Busy and idle"), and each cluster takes
+the index fields from a register copy of its own in ``kn_top``. A ``keep``
+attribute holds the four copies apart: in one run synthesis joined them, and
+cluster 0's copy then fed cluster 1's adder (+9.9 ps).
 
-=====================================================  ==========
-Path                                                   Slack (ps)
-=====================================================  ==========
-kn_occ, a take register to the ``busy`` output         +0.1
-kn_occ_step, ``accept_x`` to ``position_base_x_size``  +3.8
-(a 21-bit ripple adder)
-kn_top, ``kmer_base`` to a 12-mer request queue entry  +6.1
-=====================================================  ==========
+With ``busy`` registered, the next run named these paths:
+
+=======================================================  ==========
+Path                                                     Slack (ps)
+=======================================================  ==========
+kn_ocache, a bank's request FIFO to ``m_mem_line``       +0.2
+kn_ctx, the 12-mer queue's read pointer to               +1.0
+``m_kmer_value``
+kn_loc_walk_bank, the done queue's head select to        +2.3
+``m_done_sa``
+kn_top, kn_ctx's 12-mer queue through kn_kmer's adder    +36.3
+to a 12-mer request queue entry
+=======================================================  ==========
+
+The 12-mer queue in kn_ctx is now a two-entry skid buffer, which has the
+latency of the FIFO it replaced, and each walk bank sends finished walks from
+an output register, so both ports come from registers. On the RTL with the
+occurrence unit's pick-time reservations, synthesis then gave kn_ctx's
+``m_step_valid`` a budget of 89 ps after its clock, less than a register's
+own delay, and the port, an OR of two registers, missed it by 62.0 ps. The
+port now comes from one register that holds the same OR a cycle early.
+
+The worst estimate paths of the run above:
+
+=======================================================  ==========
+Path                                                     Slack (ps)
+=======================================================  ==========
+kn_ctx, the step output register's select to             +2.8
+``m_step_sym`` (135 loads)
+kn_ocache_mshr, ``valid_reg`` to the ``valid`` output    +7.5
+kn_occ, ``rsv_count_reg`` to the ``rsv_count`` output    +12.5
+kn_ocache, a bank's ``p3_hit_reg`` to ``event_hit``      +18.4
+kn_cluster_req, a port's output slice to                 +21.2
+``m_port_valid``
+kn_top, in cluster 0's kn_ctx, the S3 kind register      +38.5
+to the S4 inputs
+=======================================================  ==========
+
+Most of these are registers that drive an output port and little else, so
+their margin is set by the load of the port and leaves little to gain in
+the RTL. The step port's data come from a two-way select between
+the output register and the registered new state, whose select fans out to
+all 135 data bits. Registering the step's data as well would cost the
+cycle that the direct path saves.
 
 Not laid out
 ------------
