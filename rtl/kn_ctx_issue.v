@@ -117,10 +117,23 @@ module kn_ctx_issue #(
       {{(QUEUE_COUNT_W - 1) {1'b0}}, record_hold_reg}) < QUEUE_LIMIT;
   assign records_drained = (record_queue_count == {QUEUE_COUNT_W{1'b0}}) && !record_hold_reg;
 
-  // 12-mer lookups
-  kn_fifo #(
-      .WIDTH(KMER_REQUEST_W),
-      .DEPTH(QUEUE_DEPTH)
+  // 12-mer lookups. The queue is a skid buffer, which holds the same two
+  // entries with the same latency as a FIFO but drives the port from a
+  // register. A FIFO's read pointer fans out to every bit, and the 12-mer
+  // unit adds the table base behind the port.
+  reg [QUEUE_COUNT_W-1:0] kmer_count_reg;
+  wire kmer_pop = m_kmer_valid && m_kmer_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) kmer_count_reg <= {QUEUE_COUNT_W{1'b0}};
+    else if (kmer_hold_reg && !kmer_pop) kmer_count_reg <= kmer_count_reg + 1'b1;
+    else if (kmer_pop && !kmer_hold_reg) kmer_count_reg <= kmer_count_reg - 1'b1;
+  end
+
+  assign kmer_queue_count = kmer_count_reg;
+
+  kn_skid #(
+      .WIDTH(KMER_REQUEST_W)
   ) kmer_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -129,8 +142,7 @@ module kn_ctx_issue #(
       .s_data ({kmer_value, ctx}),
       .m_valid(m_kmer_valid),
       .m_ready(m_kmer_ready),
-      .m_data ({m_kmer_value, m_kmer_ctx}),
-      .count  (kmer_queue_count)
+      .m_data ({m_kmer_value, m_kmer_ctx})
   );
 
   // A step goes to the port straight from the registered new state when
@@ -148,11 +160,22 @@ module kn_ctx_issue #(
   wire step_direct = step_hold_reg && !step_out_valid_reg && m_step_ready;
   wire step_push = step_hold_reg && !step_from_hold && !step_direct;
 
+  wire step_out_valid_next = step_from_queue || step_from_hold ||
+      (step_out_valid_reg && !m_step_ready);
+
   always @(posedge clk) begin
     if (!rst_n) step_out_valid_reg <= 1'b0;
-    else
-      step_out_valid_reg <= step_from_queue || step_from_hold ||
-        (step_out_valid_reg && !m_step_ready);
+    else step_out_valid_reg <= step_out_valid_next;
+  end
+
+  // The port's valid has a register of its own, equal to the OR of the
+  // output and hold registers, because synthesis leaves the port only a
+  // short time after the clock.
+  reg step_port_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) step_port_valid_reg <= 1'b0;
+    else step_port_valid_reg <= step_out_valid_next || issue_step;
   end
 
   always @(posedge clk) begin
@@ -160,7 +183,7 @@ module kn_ctx_issue #(
     else if (step_from_hold) step_out_reg <= step_request;
   end
 
-  assign m_step_valid = step_out_valid_reg || step_hold_reg;
+  assign m_step_valid = step_port_valid_reg;
   assign {m_step_ivl, m_step_sym, m_step_dir, m_step_ctx} = step_out_valid_reg ? step_out_reg :
       step_request;
 
