@@ -64,6 +64,7 @@
   bit [511:0] b_desc[int];
   longint b_desc_addr[int];
   longint b_records[int];
+  bit [255:0] b_completion[int];
   int b_read_status[int][$];
 
   chandle index_list[$];
@@ -1046,6 +1047,7 @@
     records_written = field(record, 'h0C, 4);
     b_done[id] = 1;
     b_records[id] = records_written;
+    b_completion[id] = record;
     completions_seen++;
     if (verbose)
       $display("cycle %0d: ring %0d batch %0d seq %0d complete, status %0d, %0d records",

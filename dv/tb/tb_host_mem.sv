@@ -43,6 +43,11 @@ module tb_host_mem (
   int response_delay_max = 20;
   int error_response_delay = 0;
 
+  // Write responses in the cycle after the last W beat, whatever bvalid_pct and the
+  // response delay say. A response still waits while BVALID is held for an earlier one.
+  bit b_next_cycle;
+  longint b_next_cycle_responses;
+
   // Error injection: byte ranges [base, limit)
   longint read_error_base[$];
   longint read_error_limit[$];
@@ -192,7 +197,8 @@ module tb_host_mem (
     end
     w_beat++;
     if (w_beat > aw_len_q[0]) begin
-      entry.due = cycle + $urandom_range(response_delay_max) +
+      if (b_next_cycle) entry.due = cycle;
+      else entry.due = cycle + $urandom_range(response_delay_max) +
           (w_error ? error_response_delay : 0);
       entry.id = aw_id_q[0];
       entry.resp = w_error ? 2'b10 : 2'b00;
@@ -277,8 +283,9 @@ module tb_host_mem (
       end
       if (!bvalid || bready) begin
         int pick;
-        pick = ($urandom_range(99) < bvalid_pct) ? pick_b() : -1;
+        pick = (b_next_cycle || $urandom_range(99) < bvalid_pct) ? pick_b() : -1;
         if (pick >= 0) begin
+          if (b_next_cycle && b_pending[pick].due == cycle) b_next_cycle_responses++;
           bvalid <= 1;
           bid <= 8'(b_pending[pick].id);
           bresp <= b_pending[pick].resp;
