@@ -605,5 +605,6 @@ module tb;
   `include "tb_tests_locate.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_load.svh"
 
 endmodule

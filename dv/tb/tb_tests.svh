@@ -1201,6 +1201,7 @@
     void'($value$plusargs("stall=%d", stall_limit));
     if (!$value$plusargs("model_seed=%d", model_seed)) model_seed = 1 + $urandom_range(1000);
     verbose = $test$plusargs("verbose");
+    host_modes();
     $display("test %s: contexts %0d, IDs %0d, MSHRs %0d, epochs %0d, genome %0d, model seed %0d",
              test_name, CONTEXTS, PORT_IDS, MSHRS, EPOCHS, genome_length, model_seed);
     case (test_name)
@@ -1236,6 +1237,7 @@
         run_locate_test(test_name, handled);
         if (!handled) run_perf_test(test_name, handled);
         if (!handled) run_cover_test(test_name, handled);
+        if (!handled) run_load_test(test_name, handled);
         if (!handled) fail($sformatf("unknown test %s", test_name));
       end
     endcase

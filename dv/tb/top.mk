@@ -145,6 +145,22 @@ test-top-cover-stall:
 test-top-cover-stall-full:
 	@$(call TOP_TEST,test-top-cover-stall-full,105,cover_stall)
 
+# Result writer against write responses in the cycle after their write
+TOP_TESTS += test-top-ret-fast-b test-top-ret-race test-top-cover-epochs-fast-b \
+	test-top-reset-fast-b
+
+test-top-ret-fast-b:
+	@$(call TOP_TEST,test-top-ret-fast-b,119,ret_fast_b,$(TOP_SMALL))
+
+test-top-ret-race:
+	@$(call TOP_TEST,test-top-ret-race,120,ret_race,$(TOP_SMALL))
+
+test-top-cover-epochs-fast-b:
+	@$(call TOP_TEST,test-top-cover-epochs-fast-b,121,cover_epochs,$(TOP_SMALL) +fast_b)
+
+test-top-reset-fast-b:
+	@$(call TOP_TEST,test-top-reset-fast-b,122,reset_load,$(TOP_SMALL) +fast_b +reset_on_write)
+
 # Locate tests, and performance runs with the counter tests
 -include $(ROOT)/dv/tb/top_locate.mk
 -include $(ROOT)/dv/tb/top_perf.mk

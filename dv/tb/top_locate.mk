@@ -104,3 +104,43 @@ test-top-locate-walks-full:
 
 test-top-locate-rready:
 	@$(call TOP_TEST,test-top-locate-rready,95,locate_rready,$(LOCATE_WIDE))
+
+# One port's ARREADY held low for 5,000 cycles in the middle of a locate-heavy and an SMEM
+# mix. A 400 kb genome keeps the bucket reads missing in the cache.
+PORT_HOLD := +genome=400000 +hold_cycles=5000
+
+TOP_TESTS += test-top-port-hold-locate test-top-port-hold-smem test-top-port-hold-locate-full \
+	test-top-port-hold-smem-full
+
+test-top-port-hold-locate:
+	@$(call TOP_TEST,test-top-port-hold-locate,111,port_hold,$(LOCATE_WIDE) $(PORT_HOLD) \
+	  +hold_mix=locate +hold_port=0)
+
+test-top-port-hold-smem:
+	@$(call TOP_TEST,test-top-port-hold-smem,112,port_hold,$(LOCATE_WIDE) $(PORT_HOLD) \
+	  +hold_mix=smem +hold_port=2)
+
+test-top-port-hold-locate-full:
+	@$(call TOP_TEST,test-top-port-hold-locate-full,113,port_hold,$(PORT_HOLD) +hold_mix=locate \
+	  +hold_port=1 +hold_rings=16 +hold_reads=16 +warm_reads=20000)
+
+test-top-port-hold-smem-full:
+	@$(call TOP_TEST,test-top-port-hold-smem-full,114,port_hold,$(PORT_HOLD) +hold_mix=smem \
+	  +hold_port=3 +hold_rings=16 +hold_reads=16 +warm_reads=20000)
+
+# Abort and SLVERR with reads in flight on every port, reset with a port held, and a write
+# error among the positions of a large cap
+TOP_TESTS += test-top-locate-abort-inflight test-top-locate-slverr-ports \
+	test-top-locate-reset-hold test-top-ret-drop
+
+test-top-locate-abort-inflight:
+	@$(call TOP_TEST,test-top-locate-abort-inflight,115,locate_abort_inflight,$(LOCATE_WIDE))
+
+test-top-locate-slverr-ports:
+	@$(call TOP_TEST,test-top-locate-slverr-ports,116,locate_slverr_ports,$(TOP_SMALL))
+
+test-top-locate-reset-hold:
+	@$(call TOP_TEST,test-top-locate-reset-hold,117,reset_load,$(TOP_SMALL) +hold_port=2)
+
+test-top-ret-drop:
+	@$(call TOP_TEST,test-top-ret-drop,118,ret_drop,$(LOCATE_WIDE) +sample_shift=3)
