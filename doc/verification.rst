@@ -273,6 +273,52 @@ test-top-cover-stall            Count batches with length errors, SMEM batches a
                                 low for 10,000 (fifo_full_each, all_mshrs_taken,
                                 all_ids_taken, walk_two_lf_steps)
 test-top-cover-stall-full       The same at full size
+test-top-port-hold-locate       One DRAM port's ARREADY held low for 5,000 cycles in the
+                                middle of a locate-heavy mix (64 contexts and walk
+                                slots a cluster, 16 IDs a port, 400 kb genome). AR
+                                handshakes are counted per port in windows of 500
+                                cycles. Described below
+test-top-port-hold-smem         The same with an SMEM mix
+test-top-port-hold-locate-full  The locate-heavy hold at full size, 16 rings
+test-top-port-hold-smem-full    The SMEM hold at full size, 16 rings
+test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
+inflight                        every port has at least three quarters of its reads
+                                in flight (64 contexts and walk slots a cluster, 8
+                                IDs a port), with locate and count batches on four
+                                rings. The abort checks below for both rings, the
+                                other rings exact, then both rings recover
+test-top-locate-slverr-ports    SLVERR on a search line and a walk line of every
+                                port while four rings run locate batches, with DRAM
+                                returns gated to 60 cycles in 600 so that error
+                                responses meet. Fails unless every port gave SLVERR
+                                and two ports did so in one cycle. Then the large
+                                batches again without errors
+test-top-locate-reset-hold      Reset in mid-traffic of a locate mix while port 2's
+                                ARREADY is held low and a read waits on it, a
+                                register read and write in the first cycle after
+                                reset, then a clean locate, count and SMEM batch
+test-top-reset-fast-b           Reset in the cycle after a result write's W handshake,
+                                with every write answered in the next cycle, then
+                                the access and clean run as above
+test-top-ret-fast-b             Batches of one to three reads, count, SMEM and locate,
+                                four on each of the 16 rings, so that the 8 epochs
+                                are freed and taken again back to back. The host is
+                                always ready and answers every write in the next
+                                cycle. Counters 0, 1, 5 and 7 against the batches
+test-top-ret-race               Twenty-four one-read batches on each of four rings,
+                                posted with one doorbell a ring and answered as above.
+                                Fails unless some batch's first result write comes
+                                before, or within 16 cycles of, the completion write
+                                of the batch ahead of it
+test-top-ret-drop               Every write into the first 128 position slots of a
+                                locate batch of eight repeat seeds at cap 1,023 fails.
+                                The batch must complete WRITE_ERROR with every read
+                                counted, at least 128 positions must be dropped, and
+                                no record of it may be written more than 1,000
+                                cycles after its first failed write. A batch behind
+                                it on its ring and one on another ring are exact
+test-top-cover-epochs-fast-b    test-top-cover-epochs with every host write answered
+                                in the next cycle
 =============================== =======================================================
 
 Abort checks
@@ -366,6 +412,66 @@ once, to that one cluster. A batch of four such reads follows. The test prints
 the cycles with RVALID high and RREADY low on each port and fails if there are
 none. ``make test-top-locate-rready`` (seed 95) gave 607 such cycles (221,
 118, 146 and 122 on ports 0 to 3).
+
+Held DRAM port
+~~~~~~~~~~~~~~
+
+The ``test-top-port-hold-*`` tests measure the architecture's claim that a read
+for a busy port never holds up the reads for the other ports (document
+"Kennet-FMI architecture", section "Cluster"). The interface specification
+makes no such promise, so a failure here is a failure against the
+architecture document. Each test posts its batches, waits for 1,500 DRAM
+reads (20,000 at full size), counts four windows of 500 cycles for
+reference, holds one port's ARREADY low for 5,000 cycles and counts four
+windows after the hold. The locate-heavy mix has three locate batches of
+repeat reads at cap 16 for every SMEM batch, and the SMEM mix has SMEM
+batches only, at minimum length 19.
+
+A monitor keeps for every port the AR handshakes of each window, the cycles
+with ARVALID high, and the reads in flight (accepted and not yet returned) at
+the window's start. Inside the hold these must hold:
+
+- the held port takes no read, and a read waits on it (ARVALID high) in some
+  window, or the hold tested nothing,
+- every other port takes a read in each window in which its ARVALID was high,
+  or at whose start the other ports together had 24 or more reads in flight,
+- the other ports together take a read in each window that starts with 8 or
+  more reads in flight on them.
+
+The numbers come from the returns. A read in flight comes back within 400
+cycles, inside the window, and frees the context or walk that waited on it.
+Its next miss lands on a given port with a chance of about one in four,
+because the port of a line is a fold of its address. With 24 such returns the
+chance that none of them leads to a read on one port is below one in a
+thousand, so a silent port then means that its lookups were held up. A
+context or walk whose next line sits on the held port may wait for the whole
+hold, so the reads in flight fall as the hold goes on and the late windows
+are not judged. Work must remain when the hold ends. Every record is then
+checked as usual, and at the end counters 0, 1, 5 and 7 must equal the
+descriptors, reads, AR handshakes and OK positions that the testbench saw.
+
+Faults and the result writer under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-top-locate-abort-inflight`` and ``test-top-locate-slverr-ports`` run
+at 8 IDs a port so that the IDs run out. The abort test waits until every
+port has 12 or more of its 16 reads in flight and writes ABORT to two rings
+in consecutive register writes. ``test-top-locate-slverr-ports`` chooses the
+failing lines by the port fold, one on a search path and one on a walk path
+for each port, and the DRAM models report the port that actually answered
+SLVERR.
+
+The host memory model has a mode (``b_next_cycle``, plusarg ``+fast_b``) that
+answers every write in the cycle after its last W beat, the earliest B that
+AXI allows, whatever the other host timing knobs say. It counts the
+responses it gave that way. ``test-top-ret-race`` logs the cycle of every AW
+handshake and, for each pair of batches in one ring, the gap from the
+completion record's write to the next batch's first result write. In
+``test-top-ret-drop`` the positions after the failed write are dropped by the
+specification's rule for write errors. The test allows 1,000 cycles after the
+first failed write for records already on their way; a record written later
+fails it. Whether a dropped position counts as taken for writing in counter
+7 is not fixed, so that test does not compare counter 7.
 
 Long runs
 ~~~~~~~~~

@@ -165,6 +165,7 @@
     int batches_per_ring = 1;
     int reads_per_batch = 8;
     int rings = 4;
+    int cap = 16;
     int id;
     longint hold_begin;
     longint hold_end;
@@ -181,6 +182,7 @@
     void'($value$plusargs("hold_batches=%d", batches_per_ring));
     void'($value$plusargs("hold_reads=%d", reads_per_batch));
     void'($value$plusargs("hold_rings=%d", rings));
+    void'($value$plusargs("hold_cap=%d", cap));
     start_engine(rings);
     for (int b = 0; b < batches_per_ring; b++)
       for (int q = 0; q < rings; q++) begin
@@ -189,7 +191,7 @@
                                           READS_NO_N), 19);
         else
           post(id, q, kn_model_batch_make(index, JOB_LOCATE, reads_per_batch, $urandom,
-                                          READS_REPEATS), 19, 40);
+                                          READS_REPEATS), 19, cap);
       end
 
     // Reference windows, then the hold
@@ -523,15 +525,15 @@
     axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_ffff);
     program_index(index);
     for (int q = 0; q < 3; q++) ring_setup(q);
-    post(id, 0, kn_model_batch_make(index, JOB_LOCATE, 24, $urandom, READS_REPEATS), 19, 60);
+    post(id, 0, genome_batch(JOB_LOCATE, 16, 24, 80), 19, 20);
     post(id, 1, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0));
-    post(id, 2, kn_model_batch_make(index, JOB_SMEM, 16, $urandom, 0), 19);
+    post(id, 2, genome_batch(JOB_SMEM, 16, 24, 80), 19);
     wait_batches();
     check_load_counters(first_clean);
   endtask
 
-  // A mix of one- to three-read batches on every ring, so that epochs finish and are taken
-  // again back to back. The host is always ready and answers every write in the next cycle.
+  // A mix of one- to three-read batches of short genome reads on every ring, so that epochs
+  // finish and are taken again back to back. The host is always ready and answers every write in the next cycle.
   task automatic test_ret_fast_b();
     int id;
     int per_ring = 4;
@@ -542,11 +544,9 @@
     for (int b = 0; b < per_ring; b++)
       for (int q = 0; q < 16; q++)
         case ((b + q) % 3)
-          0: post(id, q, kn_model_batch_make(index, JOB_COUNT, $urandom_range(3, 1), $urandom, 0));
-          1: post(id, q, kn_model_batch_make(index, JOB_SMEM, $urandom_range(3, 1), $urandom, 0),
-                  19);
-          default: post(id, q, kn_model_batch_make(index, JOB_LOCATE, $urandom_range(3, 1),
-                                                   $urandom, READS_REPEATS), 19, 8);
+          0: post(id, q, genome_batch(JOB_COUNT, $urandom_range(3, 1), 20, 60));
+          1: post(id, q, genome_batch(JOB_SMEM, $urandom_range(3, 1), 24, 60), 19);
+          default: post(id, q, genome_batch(JOB_LOCATE, $urandom_range(3, 1), 24, 60), 19, 8);
         endcase
     wait_batches();
     $display("cover: %0d batches over %0d epochs, %0d write responses in the cycle after their write of %0d write beats",
@@ -555,8 +555,9 @@
     check_load_counters(0);
   endtask
 
-  // One-read batches posted with one doorbell a ring, so that a batch's completion record
-  // and the next batch's first records are written in the same stretch of cycles
+  // One-read batches of short genome reads posted with one doorbell a ring, so that a
+  // batch's completion record and the next batch's first records are written in the same
+  // stretch of cycles
   task automatic test_ret_race();
     int id;
     int per_ring = 24;
@@ -571,9 +572,8 @@
     for (int q = 0; q < 4; q++) begin
       for (int b = 0; b < per_ring; b++) begin
         int job = (b + q) % 3;
-        prepare(id, q, kn_model_batch_make(index, job, 1, $urandom,
-                                           (job == JOB_LOCATE) ? READS_REPEATS : 0),
-                (job == JOB_COUNT) ? 0 : 19, (job == JOB_LOCATE) ? 4 : 0);
+        prepare(id, q, genome_batch(job, 1, 24, 48), (job == JOB_COUNT) ? 0 : 19,
+                (job == JOB_LOCATE) ? 4 : 0);
         ring_post(id, 0);
         ring_ids[q].push_back(id);
       end
@@ -631,6 +631,8 @@
     longint error_base;
     longint error_limit;
     longint dropped_before;
+    longint model_positions;
+    longint written_positions;
     longint first_failed_cycle;
     int late_writes;
     int ok_count;
@@ -672,14 +674,23 @@
           aw_log_addr[j] >= stream && aw_log_addr[j] < b_res_addr[failing] + b_res_size[failing] &&
           !(aw_log_addr[j] >= error_base && aw_log_addr[j] < error_limit))
         late_writes++;
+    model_positions = kn_model_expect_total_records(b_handle[failing]);
+    for (int read = 0; read < b_count[failing]; read++)
+      model_positions -= kn_model_expect_smem_count(b_handle[failing], read);
+    written_positions = 0;
+    for (longint a = stream; a < b_res_addr[failing] + b_res_size[failing]; a += 32)
+      if (host.peek_written(a) == 32'hffff_ffff && host.peek_byte(a + 'h0F) == 2)
+        written_positions++;
     ok_count = int'(field(b_completion[failing], 'h10, 2));
     other_count = int'(field(b_completion[failing], 'h12, 2));
-    $display("cover: %0d SMEMs of s %0d to %0d at cap 1023, %0d record slots, %0d failed writes, %0d positions dropped, %0d records written more than 1000 cycles after the first failed write",
+    $display("cover: %0d SMEMs of s %0d to %0d at cap 1023, %0d record slots placed, %0d failed writes",
              seeds.size(), sizes.min()[0], sizes.max()[0], b_records[failing],
-             host.failed_write_addr.size(), cover_pos_dropped - dropped_before, late_writes);
+             host.failed_write_addr.size());
+    $display("cover: %0d of %0d positions written, %0d placed slots left empty, %0d records written more than 1000 cycles after the first failed write",
+             written_positions, model_positions, cover_pos_dropped - dropped_before, late_writes);
     if (first_failed_cycle < 0) fail("no write reached the failing slots");
-    if (cover_pos_dropped - dropped_before < 128)
-      fail("the positions after the failed write were not dropped in bulk");
+    if (model_positions - written_positions < 256)
+      fail("no positions were dropped beyond the failing slots");
     if (late_writes > 0)
       fail($sformatf("%0d records written more than 1000 cycles after the batch's write error",
                      late_writes));

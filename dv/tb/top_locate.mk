@@ -106,18 +106,20 @@ test-top-locate-rready:
 	@$(call TOP_TEST,test-top-locate-rready,95,locate_rready,$(LOCATE_WIDE))
 
 # One port's ARREADY held low for 5,000 cycles in the middle of a locate-heavy and an SMEM
-# mix. A 400 kb genome keeps the bucket reads missing in the cache.
+# mix. A 400 kb genome keeps the bucket reads missing in the cache, and at the small sizes
+# 64 contexts and walk slots a cluster keep every port's IDs in use before the hold.
 PORT_HOLD := +genome=400000 +hold_cycles=5000
+PORT_HOLD_SMALL := $(LOCATE_WIDE) $(PORT_HOLD) +hold_batches=2 +hold_reads=24
 
 TOP_TESTS += test-top-port-hold-locate test-top-port-hold-smem test-top-port-hold-locate-full \
 	test-top-port-hold-smem-full
 
 test-top-port-hold-locate:
-	@$(call TOP_TEST,test-top-port-hold-locate,111,port_hold,$(LOCATE_WIDE) $(PORT_HOLD) \
+	@$(call TOP_TEST,test-top-port-hold-locate,111,port_hold,$(PORT_HOLD_SMALL) \
 	  +hold_mix=locate +hold_port=0)
 
 test-top-port-hold-smem:
-	@$(call TOP_TEST,test-top-port-hold-smem,112,port_hold,$(LOCATE_WIDE) $(PORT_HOLD) \
+	@$(call TOP_TEST,test-top-port-hold-smem,112,port_hold,$(PORT_HOLD_SMALL) \
 	  +hold_mix=smem +hold_port=2)
 
 test-top-port-hold-locate-full:

@@ -6,7 +6,24 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
-None.
+### Lookups for other ports wait behind a held port (test-top-port-hold-locate)
+
+- Stimulus: `make test-top-port-hold-locate` (seed 111, model seed 20), small
+  sizes with 64 contexts and 64 walk slots a cluster and 8 IDs a port, a
+  400 kb genome, four rings with two batches of 24 reads each (three locate
+  batches of repeat reads at cap 16 for every SMEM batch). Port 0's ARREADY
+  is held low from cycle 14,447 for 5,000 cycles.
+- Expected: the architecture document ("Cluster") says that a read for a busy
+  port never holds up the reads for the other ports. The window from cycle
+  15,446 starts with 24 reads in flight on ports 1 to 3 (16, 3 and 5), each of
+  which frees a context or walk within 400 cycles, so ports 2 and 3 should
+  each take some reads in that window.
+- Seen: port 1 takes 11 reads in that window and ports 2 and 3 none, with
+  ARVALID low all the time. From cycle 16,446 to the end of the hold no port
+  takes a read and none has a read in flight, while port 0 holds ARVALID
+  high. In the four windows before the hold the ports took 18 to 30 reads
+  each. Once the hold ends every port resumes, and every record, completion
+  and counter is right.
 
 ## Closed
 
