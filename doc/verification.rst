@@ -450,6 +450,19 @@ are not judged. Work must remain when the hold ends. Every record is then
 checked as usual, and at the end counters 0, 1, 5 and 7 must equal the
 descriptors, reads, AR handshakes and OK positions that the testbench saw.
 
+On the RTL of this release both small tests fail, and they are listed as
+known failures. In ``make test-top-port-hold-locate`` (seed 111) the ports
+took 18 to 30 reads a window before the hold, with all 16 reads of every
+port in flight. During the 5,000 cycles of port 0's hold, ports 1, 2 and 3
+took 64, 24 and 39 reads, all in the first 1,500 cycles. The third window of
+the hold started with 24 reads in flight on the other ports, and ports 2 and
+3 took none in it. From then to the end of the hold no port took a read or
+had one in flight. In ``make test-top-port-hold-smem`` (seed 112), with
+port 2 held, ports 0, 1 and 3 took 62, 43 and 61 reads, port 1 none in a
+window that started with 41 in flight, and no port took a read in the last
+3,500 cycles of the hold. After each hold every port took 20 to 34 reads a
+window again, and every record and counter was right.
+
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -25,6 +25,19 @@ from the reference model or from the rule quoted. Rerun a case with
   each. Once the hold ends every port resumes, and every record, completion
   and counter is right.
 
+### The same with an SMEM mix (test-top-port-hold-smem)
+
+- Stimulus: `make test-top-port-hold-smem` (seed 112, model seed 960), the
+  same sizes and genome, eight SMEM batches of 24 reads at minimum length 19
+  on four rings. Port 2's ARREADY is held low from cycle 14,557 for 5,000
+  cycles.
+- Expected: the window from cycle 15,556 starts with 41 reads in flight on
+  ports 0, 1 and 3 (16, 9 and 16), so port 1 should take some reads in it.
+- Seen: port 1 takes none, ports 0 and 3 take 5 and 12. From cycle 16,056 to
+  the end of the hold no port takes a read. Before the hold every port took
+  21 to 29 reads a window. After it every port resumes, and every record,
+  completion and counter is right.
+
 ## Closed
 
 ### Locate rate below target (test-top-perf-locate)
