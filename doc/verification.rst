@@ -463,6 +463,15 @@ window that started with 41 in flight, and no port took a read in the last
 3,500 cycles of the hold. After each hold every port took 20 to 34 reads a
 window again, and every record and counter was right.
 
+At full size the rule passes, but the ports fall silent in the same way.
+In ``make test-top-port-hold-smem-full`` (seed 114, port 3 held) the ports
+took 61 to 85 reads a window before the hold. The second window of the hold
+started with 51 reads in flight on the other ports, and they took 1, 1 and 3
+reads in it, then none for the last 4,000 cycles of the hold, with 2,048
+contexts. Ports 0, 1 and 2 took 41, 52 and 50 reads during the hold. The
+rule asks only for one read a window, so a collapse within one window
+passes it.
+
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -485,6 +494,29 @@ specification's rule for write errors. The test allows 1,000 cycles after the
 first failed write for records already on their way; a record written later
 fails it. Whether a dropped position counts as taken for writing in counter
 7 is not fixed, so that test does not compare counter 7.
+
+After a failed result write the scoreboard takes a read's summary to count
+the SMEM records that reached host memory and the positions reserved with
+them, with the model's flags. The specification says that later records are
+dropped, but not whether a placed and dropped SMEM record counts as written,
+so this is our reading. A read whose records were dropped may then have
+fewer records than the model with status OK.
+
+In ``make test-top-locate-abort-inflight`` (seed 115) the abort came with
+15, 12, 16 and 12 of the 16 reads of ports 0 to 3 in flight, and both rings
+completed two batches ABORTED and left six descriptors unfetched. In ``make
+test-top-locate-slverr-ports`` (seed 116) ports 0 to 3 answered SLVERR 27,
+62, 50 and 33 times, on two or more ports in 8 cycles and on three at most,
+and 145 reads and 30 positions ended with MEM_ERROR. In ``make
+test-top-ret-fast-b`` (seed 119) all 348 write responses came in the cycle
+after their write, over 64 batches on 8 epochs. In ``make test-top-ret-race``
+(seed 120) 37 of the 92 pairs of batches had the later batch's first result
+write ahead of the earlier completion write, but none came within 16 cycles
+of it (167 at the closest), so a completion and a record write in one cycle
+is not shown. In ``make test-top-ret-drop`` (seed 118) the eight seeds have
+s = 150, five SMEMs were placed before the first failed write and three
+after it were dropped with their summaries counting no record, one write
+failed, and none of the 1,200 positions was written.
 
 Long runs
 ~~~~~~~~~

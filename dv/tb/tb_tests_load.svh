@@ -30,6 +30,11 @@
   port_window_t window_now;
   port_window_t port_windows[$];
 
+  // Reads taken by a held port once its ARREADY is low (the model drops it a cycle after
+  // the hold is set)
+  longint hold_set_cycle;
+  longint held_port_reads;
+
   // Host write addresses with the cycle of their AW handshake
   bit aw_log_on;
   longint aw_log_cycle[$];
@@ -55,6 +60,8 @@
         if (mem_arvalid[p] && mem_arready[p]) begin
           port_inflight[p]++;
           window_now.handshakes[p]++;
+          if (p == dram_ar_hold_port && dram_ar_hold_pct == 100 && cycle > hold_set_cycle + 1)
+            held_port_reads++;
         end
         if (mem_rvalid[p] && mem_rready[p]) begin
           port_inflight[p]--;
@@ -199,6 +206,8 @@
     windows_begin();
     repeat (4 * PORT_WINDOW) @(posedge clk);
     hold_begin = cycle;
+    hold_set_cycle = cycle;
+    held_port_reads = 0;
     dram_ar_hold_port = hold_port;
     dram_ar_hold_pct = 100;
     repeat (hold_cycles) @(posedge clk);
@@ -242,9 +251,6 @@
       if (!in_hold) continue;
       hold_windows++;
       held_waiting += (window.arvalid[hold_port] > 0);
-      if (window.handshakes[hold_port] != 0)
-        fail($sformatf("port %0d took %0d reads in a window of its hold", hold_port,
-                       window.handshakes[hold_port]));
       for (int p = 0; p < 4; p++) begin
         if (p == hold_port) continue;
         hold_total[p] += window.handshakes[p];
@@ -270,6 +276,9 @@
     if (hold_windows < hold_cycles / PORT_WINDOW - 1)
       fail($sformatf("only %0d windows inside the hold", hold_windows));
     if (held_waiting == 0) fail($sformatf("no read waited on port %0d during its hold", hold_port));
+    if (held_port_reads != 0)
+      fail($sformatf("port %0d took %0d reads while its ARREADY was held low", hold_port,
+                     held_port_reads));
 
     wait_batches();
     check_load_counters(0);
