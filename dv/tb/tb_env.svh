@@ -155,6 +155,9 @@
     $display("cover: cycles of DRAM RREADY low %0d, host RREADY low %0d, host BREADY low %0d",
              cover_dram_rready_low, cover_host_rready_low, cover_host_bready_low);
     $display("cover: host read bursts ending on a 4 KB boundary %0d", cover_host_burst_to_4k);
+    if (host.b_next_cycle)
+      $display("cover: host write responses in the cycle after their write %0d of %0d write beats",
+               host.b_next_cycle_responses, host.write_beats);
     if (cover_pos_text + cover_pos_failed + cover_pos_dropped > 0)
       $display("cover: positions held in the text %0d (reverse strand %0d), BOUNDARY at a %s",
                cover_pos_text, cover_pos_reverse, $sformatf(

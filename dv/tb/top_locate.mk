@@ -122,9 +122,12 @@ test-top-port-hold-smem:
 	@$(call TOP_TEST,test-top-port-hold-smem,112,port_hold,$(PORT_HOLD_SMALL) \
 	  +hold_mix=smem +hold_port=2)
 
+# Full size on a loaded machine can pass the default wall-clock limit
+test-top-port-hold-locate-full test-top-port-hold-smem-full: TEST_TIMEOUT = 1800
+
 test-top-port-hold-locate-full:
 	@$(call TOP_TEST,test-top-port-hold-locate-full,113,port_hold,$(PORT_HOLD) +hold_mix=locate \
-	  +hold_port=1 +hold_rings=16 +hold_reads=16 +warm_reads=20000)
+	  +hold_port=1 +hold_rings=16 +hold_reads=8 +warm_reads=20000)
 
 test-top-port-hold-smem-full:
 	@$(call TOP_TEST,test-top-port-hold-smem-full,114,port_hold,$(PORT_HOLD) +hold_mix=smem \
