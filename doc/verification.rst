@@ -275,7 +275,7 @@ test-top-cover-stall            Count batches with length errors, SMEM batches a
 test-top-cover-stall-full       The same at full size
 test-top-port-hold-locate       One DRAM port's ARREADY held low for 5,000 cycles in the
                                 middle of a locate-heavy mix (64 contexts and walk
-                                slots a cluster, 16 IDs a port, 400 kb genome). AR
+                                slots a cluster, 8 IDs a port, 400 kb genome). AR
                                 handshakes are counted per port in windows of 500
                                 cycles. Described below
 test-top-port-hold-smem         The same with an SMEM mix
@@ -305,18 +305,20 @@ test-top-ret-fast-b             Batches of one to three reads, count, SMEM and l
                                 are freed and taken again back to back. The host is
                                 always ready and answers every write in the next
                                 cycle. Counters 0, 1, 5 and 7 against the batches
-test-top-ret-race               Twenty-four one-read batches on each of four rings,
-                                posted with one doorbell a ring and answered as above.
+test-top-ret-race               Twenty-four one-read batches (genome reads of 24 to 48
+                                bases) on each of four rings, posted with one doorbell
+                                a ring and answered as above.
                                 Fails unless some batch's first result write comes
                                 before, or within 16 cycles of, the completion write
                                 of the batch ahead of it
 test-top-ret-drop               Every write into the first 128 position slots of a
                                 locate batch of eight repeat seeds at cap 1,023 fails.
                                 The batch must complete WRITE_ERROR with every read
-                                counted, at least 128 positions must be dropped, and
-                                no record of it may be written more than 1,000
-                                cycles after its first failed write. A batch behind
-                                it on its ring and one on another ring are exact
+                                counted, at least 256 of the model's positions must
+                                be missing, and no record of it may be written more
+                                than 1,000 cycles after its first failed write. A
+                                batch behind it on its ring and one on another ring
+                                are exact
 test-top-cover-epochs-fast-b    test-top-cover-epochs with every host write answered
                                 in the next cycle
 =============================== =======================================================
@@ -423,9 +425,11 @@ makes no such promise, so a failure here is a failure against the
 architecture document. Each test posts its batches, waits for 1,500 DRAM
 reads (20,000 at full size), counts four windows of 500 cycles for
 reference, holds one port's ARREADY low for 5,000 cycles and counts four
-windows after the hold. The locate-heavy mix has three locate batches of
-repeat reads at cap 16 for every SMEM batch, and the SMEM mix has SMEM
-batches only, at minimum length 19.
+windows after the hold. The locate-heavy mix posts locate batches of the
+model's repeat reads at cap 16 and minimum length 19, and the SMEM mix SMEM
+batches at minimum length 19. At the small sizes each of four rings gets two
+batches of 24 reads, and at full size each of 16 rings gets one batch of 8
+(locate) or 16 (SMEM) reads.
 
 A monitor keeps for every port the AR handshakes of each window, the cycles
 with ARVALID high, and the reads in flight (accepted and not yet returned) at
@@ -470,7 +474,35 @@ started with 51 reads in flight on the other ports, and they took 1, 1 and 3
 reads in it, then none for the last 4,000 cycles of the hold, with 2,048
 contexts. Ports 0, 1 and 2 took 41, 52 and 50 reads during the hold. The
 rule asks only for one read a window, so a collapse within one window
-passes it.
+passes it. ``make test-top-port-hold-locate-full`` (seed 113, port 1 held)
+is alike: 28 to 50 reads a window before the hold, 54 reads in flight on the
+other ports at the start of the second window of the hold and 10, 10 and 12
+reads taken in it, then one read in the third window and none for the last
+3,500 cycles. Ports 0, 2 and 3 took 35, 45 and 49 reads during the hold.
+
+The load tests take the following, measured on the shared machine at a load
+average of 40 to 60 on eight cores, so an idle machine runs them several
+times faster:
+
+=============================== ========== ===============
+Test                            Cycles     Wall time (s)
+=============================== ========== ===============
+test-top-port-hold-locate       505,037    820
+test-top-port-hold-smem         529,740    414
+test-top-port-hold-locate-full  335,766    824
+test-top-port-hold-smem-full    368,293    648
+test-top-locate-abort-inflight  172,087    237
+test-top-locate-slverr-ports    270,799    480
+test-top-locate-reset-hold      110,098    267
+test-top-reset-fast-b           119,504    183
+test-top-ret-fast-b             103,169    293
+test-top-ret-race               126,358    153
+test-top-ret-drop               179,558    351
+test-top-cover-epochs-fast-b    86,870     237
+=============================== ========== ===============
+
+Most of the cycles of the hold tests are the work left after the hold, which
+is posted so that the ports are busy until it ends.
 
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
