@@ -548,7 +548,10 @@ of it (167 at the closest), so a completion and a record write in one cycle
 is not shown. In ``make test-top-ret-drop`` (seed 118) the eight seeds have
 s = 150, five SMEMs were placed before the first failed write and three
 after it were dropped with their summaries counting no record, one write
-failed, and none of the 1,200 positions was written.
+failed, and none of the 1,200 positions was written. In ``make
+test-top-cover-epochs-fast-b`` (seed 121) all 8 epochs were open at the abort
+and at the first MEM_ERROR summary, and all 343 writes were answered in the
+next cycle.
 
 Long runs
 ~~~~~~~~~
