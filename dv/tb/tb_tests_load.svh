@@ -1,16 +1,16 @@
-// Top-level tests under load: a held DRAM port, abort and SLVERR with reads in flight,
-// reset in mid-traffic, and the result writer against fast host responses (included in tb)
+// Top-level tests under load and against fast host responses (included in tb)
 
   // Port activity
 
   // Windows start within a cycle or two of the hold's edges, which the phase test allows
   localparam int PORT_WINDOW = 500;
 
-  // A held port is checked in a window only when the other ports have this many reads in
-  // flight at its start. Each of those returns frees a context or walk whose next miss goes
-  // to a given port with a chance of about one in four, so with 24 of them a silent port
-  // means a held-up lookup and not chance (the odds are below one in a thousand). The
-  // ports taken together are checked from 8 reads in flight.
+  // While one port is held, another port must take a read in a window whose start finds
+  // this many reads in flight on the ports not held (or in which its ARVALID rose). Each
+  // return frees a context or walk whose next miss goes to a given port with a chance of
+  // about one in four, so with 24 of them a silent port means a held-up lookup and not
+  // chance (the odds are below one in a thousand). The ports taken together are checked
+  // from 8 reads in flight.
   localparam int PENDING_PORT = 24;
   localparam int PENDING_ANY = 8;
 
