@@ -488,17 +488,17 @@ times faster:
 Test                            Cycles     Wall time (s)
 =============================== ========== ===============
 test-top-port-hold-locate       505,037    820
-test-top-port-hold-smem         529,740    414
+test-top-port-hold-smem         529,740    594
 test-top-port-hold-locate-full  335,766    824
 test-top-port-hold-smem-full    368,293    648
 test-top-locate-abort-inflight  172,087    237
 test-top-locate-slverr-ports    270,799    480
 test-top-locate-reset-hold      110,098    267
-test-top-reset-fast-b           119,504    183
+test-top-reset-fast-b           119,504    202
 test-top-ret-fast-b             103,169    293
 test-top-ret-race               126,358    153
 test-top-ret-drop               179,558    351
-test-top-cover-epochs-fast-b    86,870     237
+test-top-cover-epochs-fast-b    86,870     221
 =============================== ========== ===============
 
 Most of the cycles of the hold tests are the work left after the hold, which
