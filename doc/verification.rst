@@ -273,6 +273,54 @@ test-top-cover-stall            Count batches with length errors, SMEM batches a
                                 low for 10,000 (fifo_full_each, all_mshrs_taken,
                                 all_ids_taken, walk_two_lf_steps)
 test-top-cover-stall-full       The same at full size
+test-top-port-hold-locate       One DRAM port's ARREADY held low for 5,000 cycles in the
+                                middle of a locate-heavy mix (64 contexts and walk
+                                slots a cluster, 8 IDs a port, 400 kb genome). AR
+                                handshakes are counted per port in windows of 500
+                                cycles. Described below
+test-top-port-hold-smem         The same with an SMEM mix
+test-top-port-hold-locate-full  The locate-heavy hold at full size, 16 rings
+test-top-port-hold-smem-full    The SMEM hold at full size, 16 rings
+test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
+inflight                        every port has at least three quarters of its reads
+                                in flight (64 contexts and walk slots a cluster, 8
+                                IDs a port), with locate and count batches on four
+                                rings. The abort checks below for both rings, the
+                                other rings exact, then both rings recover
+test-top-locate-slverr-ports    SLVERR on a search line and a walk line of every
+                                port while four rings run locate batches, with DRAM
+                                returns gated to 60 cycles in 600 so that error
+                                responses meet. Fails unless every port gave SLVERR
+                                and two ports did so in one cycle. Then the large
+                                batches again without errors
+test-top-locate-reset-hold      Reset in mid-traffic of a locate mix while port 2's
+                                ARREADY is held low and a read waits on it, a
+                                register read and write in the first cycle after
+                                reset, then a clean locate, count and SMEM batch
+test-top-reset-fast-b           Reset in the cycle after a result write's W handshake,
+                                with every write answered in the next cycle, then
+                                the access and clean run as above
+test-top-ret-fast-b             Batches of one to three reads, count, SMEM and locate,
+                                four on each of the 16 rings, so that the 8 epochs
+                                are freed and taken again back to back. The host is
+                                always ready and answers every write in the next
+                                cycle. Counters 0, 1, 5 and 7 against the batches
+test-top-ret-race               Twenty-four one-read batches (genome reads of 24 to 48
+                                bases) on each of four rings, posted with one doorbell
+                                a ring and answered as above.
+                                Fails unless some batch's first result write comes
+                                before, or within 16 cycles of, the completion write
+                                of the batch ahead of it
+test-top-ret-drop               Every write into the first 128 position slots of a
+                                locate batch of eight repeat seeds at cap 1,023 fails.
+                                The batch must complete WRITE_ERROR with every read
+                                counted, at least 256 of the model's positions must
+                                be missing, and no record of it may be written more
+                                than 1,000 cycles after its first failed write. A
+                                batch behind it on its ring and one on another ring
+                                are exact
+test-top-cover-epochs-fast-b    test-top-cover-epochs with every host write answered
+                                in the next cycle
 =============================== =======================================================
 
 Abort checks
@@ -366,6 +414,144 @@ once, to that one cluster. A batch of four such reads follows. The test prints
 the cycles with RVALID high and RREADY low on each port and fails if there are
 none. ``make test-top-locate-rready`` (seed 95) gave 607 such cycles (221,
 118, 146 and 122 on ports 0 to 3).
+
+Held DRAM port
+~~~~~~~~~~~~~~
+
+The ``test-top-port-hold-*`` tests measure the architecture's claim that a read
+for a busy port never holds up the reads for the other ports (document
+"Kennet-FMI architecture", section "Cluster"). The interface specification
+makes no such promise, so a failure here is a failure against the
+architecture document. Each test posts its batches, waits for 1,500 DRAM
+reads (20,000 at full size), counts four windows of 500 cycles for
+reference, holds one port's ARREADY low for 5,000 cycles and counts four
+windows after the hold. The locate-heavy mix posts locate batches of the
+model's repeat reads at cap 16 and minimum length 19, and the SMEM mix SMEM
+batches at minimum length 19. At the small sizes each of four rings gets two
+batches of 24 reads, and at full size each of 16 rings gets one batch of 8
+(locate) or 16 (SMEM) reads.
+
+A monitor keeps for every port the AR handshakes of each window, the cycles
+with ARVALID high, and the reads in flight (accepted and not yet returned) at
+the window's start. Inside the hold these must hold:
+
+- the held port takes no read, and a read waits on it (ARVALID high) in some
+  window, or the hold tested nothing,
+- every other port takes a read in each window in which its ARVALID was high,
+  or at whose start the other ports together had 24 or more reads in flight,
+- the other ports together take a read in each window that starts with 8 or
+  more reads in flight on them.
+
+The numbers come from the returns. A read in flight comes back within 400
+cycles, inside the window, and frees the context or walk that waited on it.
+Its next miss lands on a given port with a chance of about one in four,
+because the port of a line is a fold of its address. With 24 such returns the
+chance that none of them leads to a read on one port is below one in a
+thousand, so a silent port then means that its lookups were held up. A
+context or walk whose next line sits on the held port may wait for the whole
+hold, so the reads in flight fall as the hold goes on and the late windows
+are not judged. Work must remain when the hold ends. Every record is then
+checked as usual, and at the end counters 0, 1, 5 and 7 must equal the
+descriptors, reads, AR handshakes and OK positions that the testbench saw.
+
+On the RTL of this release both small tests fail, and they are listed as
+known failures. In ``make test-top-port-hold-locate`` (seed 111) the ports
+took 18 to 30 reads a window before the hold, with all 16 reads of every
+port in flight. During the 5,000 cycles of port 0's hold, ports 1, 2 and 3
+took 64, 24 and 39 reads, all in the first 1,500 cycles. The third window of
+the hold started with 24 reads in flight on the other ports, and ports 2 and
+3 took none in it. From then to the end of the hold no port took a read or
+had one in flight. In ``make test-top-port-hold-smem`` (seed 112), with
+port 2 held, ports 0, 1 and 3 took 62, 43 and 61 reads, port 1 none in a
+window that started with 41 in flight, and no port took a read in the last
+3,500 cycles of the hold. After each hold every port took 20 to 34 reads a
+window again, and every record and counter was right.
+
+At full size the rule passes, but the ports fall silent in the same way.
+In ``make test-top-port-hold-smem-full`` (seed 114, port 3 held) the ports
+took 61 to 85 reads a window before the hold. The second window of the hold
+started with 51 reads in flight on the other ports, and they took 1, 1 and 3
+reads in it, then none for the last 4,000 cycles of the hold, with 2,048
+contexts. Ports 0, 1 and 2 took 41, 52 and 50 reads during the hold. The
+rule asks only for one read a window, so a collapse within one window
+passes it. ``make test-top-port-hold-locate-full`` (seed 113, port 1 held)
+is alike: 28 to 50 reads a window before the hold, 54 reads in flight on the
+other ports at the start of the second window of the hold and 10, 10 and 12
+reads taken in it, then one read in the third window and none for the last
+3,500 cycles. Ports 0, 2 and 3 took 35, 45 and 49 reads during the hold.
+
+The load tests take the following, measured on the shared machine at a load
+average of 40 to 60 on eight cores, so an idle machine runs them several
+times faster:
+
+=============================== ========== ===============
+Test                            Cycles     Wall time (s)
+=============================== ========== ===============
+test-top-port-hold-locate       505,037    820
+test-top-port-hold-smem         529,740    594
+test-top-port-hold-locate-full  335,766    824
+test-top-port-hold-smem-full    368,293    648
+test-top-locate-abort-inflight  172,087    237
+test-top-locate-slverr-ports    270,799    480
+test-top-locate-reset-hold      110,098    267
+test-top-reset-fast-b           119,504    202
+test-top-ret-fast-b             103,169    293
+test-top-ret-race               126,358    153
+test-top-ret-drop               179,558    351
+test-top-cover-epochs-fast-b    86,870     221
+=============================== ========== ===============
+
+Most of the cycles of the hold tests are the work left after the hold, which
+is posted so that the ports are busy until it ends.
+
+Faults and the result writer under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-top-locate-abort-inflight`` and ``test-top-locate-slverr-ports`` run
+at 8 IDs a port so that the IDs run out. The abort test waits until every
+port has 12 or more of its 16 reads in flight and writes ABORT to two rings
+in consecutive register writes. ``test-top-locate-slverr-ports`` chooses the
+failing lines by the port fold, one on a search path and one on a walk path
+for each port, and the DRAM models report the port that actually answered
+SLVERR.
+
+The host memory model has a mode (``b_next_cycle``, plusarg ``+fast_b``) that
+answers every write in the cycle after its last W beat, the earliest B that
+AXI allows, whatever the other host timing knobs say. It counts the
+responses it gave that way. ``test-top-ret-race`` logs the cycle of every AW
+handshake and, for each pair of batches in one ring, the gap from the
+completion record's write to the next batch's first result write. In
+``test-top-ret-drop`` the positions after the failed write are dropped by the
+specification's rule for write errors. The test allows 1,000 cycles after the
+first failed write for records already on their way; a record written later
+fails it. Whether a dropped position counts as taken for writing in counter
+7 is not fixed, so that test does not compare counter 7.
+
+After a failed result write the scoreboard takes a read's summary to count
+the SMEM records that reached host memory and the positions reserved with
+them, with the model's flags. The specification says that later records are
+dropped, but not whether a placed and dropped SMEM record counts as written,
+so this is our reading. A read whose records were dropped may then have
+fewer records than the model with status OK.
+
+In ``make test-top-locate-abort-inflight`` (seed 115) the abort came with
+15, 12, 16 and 12 of the 16 reads of ports 0 to 3 in flight, and both rings
+completed two batches ABORTED and left six descriptors unfetched. In ``make
+test-top-locate-slverr-ports`` (seed 116) ports 0 to 3 answered SLVERR 27,
+62, 50 and 33 times, on two or more ports in 8 cycles and on three at most,
+and 145 reads and 30 positions ended with MEM_ERROR. In ``make
+test-top-ret-fast-b`` (seed 119) all 348 write responses came in the cycle
+after their write, over 64 batches on 8 epochs. In ``make test-top-ret-race``
+(seed 120) 37 of the 92 pairs of batches had the later batch's first result
+write ahead of the earlier completion write, but none came within 16 cycles
+of it (167 at the closest), so a completion and a record write in one cycle
+is not shown. In ``make test-top-ret-drop`` (seed 118) the eight seeds have
+s = 150, five SMEMs were placed before the first failed write and three
+after it were dropped with their summaries counting no record, one write
+failed, and none of the 1,200 positions was written. In ``make
+test-top-cover-epochs-fast-b`` (seed 121) all 8 epochs were open at the abort
+and at the first MEM_ERROR summary, and all 343 writes were answered in the
+next cycle.
 
 Long runs
 ~~~~~~~~~

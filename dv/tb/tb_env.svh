@@ -64,6 +64,7 @@
   bit [511:0] b_desc[int];
   longint b_desc_addr[int];
   longint b_records[int];
+  bit [255:0] b_completion[int];
   int b_read_status[int][$];
 
   chandle index_list[$];
@@ -154,6 +155,9 @@
     $display("cover: cycles of DRAM RREADY low %0d, host RREADY low %0d, host BREADY low %0d",
              cover_dram_rready_low, cover_host_rready_low, cover_host_bready_low);
     $display("cover: host read bursts ending on a 4 KB boundary %0d", cover_host_burst_to_4k);
+    if (host.b_next_cycle)
+      $display("cover: host write responses in the cycle after their write %0d of %0d write beats",
+               host.b_next_cycle_responses, host.write_beats);
     if (cover_pos_text + cover_pos_failed + cover_pos_dropped > 0)
       $display("cover: positions held in the text %0d (reverse strand %0d), BOUNDARY at a %s",
                cover_pos_text, cover_pos_reverse, $sformatf(
@@ -991,6 +995,13 @@
       // An aborted read's summary defines only its status byte
       if (b_abort_ok[id] && summary[127:120] == ST_ABORTED && outcome != 1) begin
       end else if (outcome == 0 || (outcome == 2 && summary == expect_summary)) begin
+        // Records after a failed result write are dropped, and the summary then counts only
+        // the SMEM records written and their positions, with the model's flags
+        if (write_failed && b_job[id] != JOB_COUNT && summary != expect_summary) begin
+          kn_model_expect_summary(batch, read, expect_summary);
+          expect_summary[15:0] = 16'(smems_written);
+          expect_summary[47:16] = 32'(positions_reserved);
+        end
         if (summary != expect_summary)
           fail($sformatf("batch %0d read %0d summary %s, expected %s (length %0d)", id, read,
                          hex_bytes(256'(summary), 16), hex_bytes(256'(expect_summary), 16),
@@ -1013,7 +1024,8 @@
                          id, read, hex_bytes(256'(summary), 16), smems_written,
                          positions_reserved, "positions written"));
       end
-      if (summary[127:120] == ST_OK && !b_overflow_ok[id] && seen_count + dropped != model_count)
+      if (summary[127:120] == ST_OK && !b_overflow_ok[id] && !write_failed &&
+          seen_count + dropped != model_count)
         fail($sformatf("batch %0d read %0d: status OK with %0d records and %0d dropped, %s %0d",
                        id, read, seen_count, dropped, "the model has", model_count));
       b_read_status[id].push_back(int'(summary[127:120]));
@@ -1046,6 +1058,7 @@
     records_written = field(record, 'h0C, 4);
     b_done[id] = 1;
     b_records[id] = records_written;
+    b_completion[id] = record;
     completions_seen++;
     if (verbose)
       $display("cycle %0d: ring %0d batch %0d seq %0d complete, status %0d, %0d records",
