@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Run one test in its own folder and record PASS, FAIL or KNOWN in FOLDER/result
+# Run one test in its own folder and record PASS, FAIL or KNOWN in FOLDER/result,
+# and its wall and CPU seconds in FOLDER/cpu
 # usage: run_test.sh FOLDER NAME TIMEOUT_SECONDS -- COMMAND...
 set -u
 
@@ -10,7 +11,7 @@ shift 3
 [ "${1:-}" = "--" ] && shift
 
 mkdir -p "$folder"
-rm -f "$folder/result"
+rm -f "$folder/result" "$folder/cpu"
 cd "$folder" || exit 1
 log="$folder/log"
 
@@ -18,6 +19,15 @@ start=$(date +%s)
 timeout --kill-after=10 "$timeout_seconds" "$@" > "$log" 2>&1
 code=$?
 elapsed=$(( $(date +%s) - start ))
+
+# CPU seconds of the test, from the times of this shell's children
+times > "$folder/cpu"
+cpu=$(awk 'NR == 2 {
+  total = 0
+  for (i = 1; i <= NF; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+  printf "%d\n", total + 0.5
+}' "$folder/cpu")
+echo "$elapsed $cpu" > "$folder/cpu"
 
 build_regex=${KN_BUILD_ERROR_REGEX:-'^[^ ]+:[0-9]+: error: '}
 if [ $code -eq 124 ] || [ $code -eq 137 ]; then
@@ -59,5 +69,5 @@ if [ "$status" = PASS ] && [ -f "${KN_KNOWN_FAILURES:-}" ] &&
 fi
 
 echo "$status $name $reason" > "$folder/result"
-printf '%-6s %-36s %4d s  %s\n' "$status" "$name" "$elapsed" "$reason"
+printf '%-6s %-36s %4d s %5d s CPU  %s\n' "$status" "$name" "$elapsed" "$cpu" "$reason"
 [ "$status" != FAIL ]

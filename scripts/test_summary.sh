@@ -23,6 +23,18 @@ for name in "$@"; do
   printf '  %-6s %-36s %s\n' "$status" "$name" "$reason"
 done
 
+# Slowest tests by CPU time, since they must fit TEST_TIMEOUT on one core
+slowest=$(for name in "$@"; do
+  if [ -f "$folder/$name/cpu" ]; then
+    read -r wall cpu < "$folder/$name/cpu"
+    printf '%6d %6d  %s\n' "$cpu" "$wall" "$name"
+  fi
+done | sort -rn | head -n 5)
+if [ -n "$slowest" ]; then
+  echo "Slowest tests (CPU s, wall s):"
+  echo "$slowest"
+fi
+
 if [ $# -eq 0 ]; then
   echo "  no tests are defined"
   failed=1
