@@ -318,7 +318,14 @@ def run_test(folder, test, timeout):
     return status, reason
 
 
-def run_baseline(test, timeout):
+def run_baseline(test, timeout, results):
+    """Run a catching test on the unchanged design, or take its result from a
+    test run of this tree (make test, as CI runs it just before)."""
+    if results:
+        result_file = Path(results) / test / "result"
+        if result_file.exists():
+            status, _, reason = (result_file.read_text().strip().split(" ", 2) + ["", ""])[:3]
+            return test, (status, reason or f"taken from {result_file}")
     folder = WORK / "baseline" / test
     copy_tree(folder)
     return test, run_test(folder, test, timeout)
@@ -356,7 +363,7 @@ def run_one(row, timeout):
     return row, "KILLED", reason
 
 
-def run(jobs, timeout, only_unit):
+def run(jobs, timeout, only_unit, baseline_results):
     rows = read_table()
     listed = []
     if UNITS_FILE.exists():
@@ -374,7 +381,7 @@ def run(jobs, timeout, only_unit):
     # Each catching test must pass on the design as it is, or its kills mean nothing
     tests = sorted({row["test"] for row in selected})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(pool.map(lambda t: run_baseline(t, timeout), tests))
+        baseline = dict(pool.map(lambda t: run_baseline(t, timeout, baseline_results), tests))
     broken = [test for test, (status, _) in baseline.items() if status != "PASS"]
     for test in broken:
         print(f"mutants: {test} fails without any mutant ({baseline[test][1]}), "
@@ -430,12 +437,14 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--unit", default="")
+    run_parser.add_argument("--baseline", default="",
+                            help="folder of test results to take the baselines from")
     commands.add_parser("prune")
     arguments = parser.parse_args()
     if arguments.command == "draw":
         return draw(arguments.unit, arguments.test)
     if arguments.command == "run":
-        return run(arguments.jobs, arguments.timeout, arguments.unit)
+        return run(arguments.jobs, arguments.timeout, arguments.unit, arguments.baseline)
     return prune()
 
 
