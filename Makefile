@@ -21,6 +21,7 @@ UNIT ?=
 TEST_TIMEOUT ?= 900
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 600
+MUTANT_BASELINE ?=
 SYNTH_THREADS ?= 2
 
 include $(ROOT)/tools/tools.mk
@@ -51,14 +52,14 @@ include $(ROOT)/dv/formal/formal.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: all help lint elab test synth model mutants mutants-ci mutants-prune print-unit-tests \
-	pnr coverage formal ci clean \
+.PHONY: all help lint elab test targets synth model mutants mutants-ci mutants-prune \
+	print-unit-tests pnr coverage formal ci clean \
 	$(ALL_TESTS)
 
 all: lint test elab
 
 help:
-	@echo "make lint | elab | test | ci | synth UNIT=kn_occ | mutants UNIT=kn_occ | mutants-ci"
+	@echo "make lint | elab | test | targets | ci | synth UNIT=kn_occ | mutants UNIT=kn_occ | mutants-ci"
 	@echo "make model | coverage | formal | pnr | clean | <test name>"
 	@echo "tests: $(ALL_TESTS)"
 
@@ -90,6 +91,12 @@ test:
 	@-$(MAKE) --no-print-directory -k $(ALL_TESTS)
 	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(ALL_TESTS)
 
+# The requirement's targets at full size, from the performance runs in dv/tb/top_perf.mk
+targets:
+	@rm -rf $(addprefix $(BUILD)/test/,$(addsuffix /result,$(TARGET_TESTS)))
+	@-$(MAKE) --no-print-directory -k $(TARGET_TESTS)
+	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(TARGET_TESTS)
+
 # Synthesis of one unit (UNIT=kn_occ) or of kn_top
 synth:
 	@SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_RUN) $(or $(UNIT),kn_top) $(BUILD)/synth/$(or $(UNIT),kn_top) $(SYNTH_PARAMETERS)
@@ -105,7 +112,7 @@ mutants:
 
 mutants-ci:
 	@python3 $(ROOT)/scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  $(if $(UNIT),--unit $(UNIT))
+	  $(if $(UNIT),--unit $(UNIT)) $(if $(MUTANT_BASELINE),--baseline $(MUTANT_BASELINE))
 
 mutants-prune:
 	@python3 $(ROOT)/scripts/mutants.py prune

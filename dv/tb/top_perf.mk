@@ -16,6 +16,9 @@ ifeq ($(TOP_LONG),1)
 TOP_TESTS += $(TOP_TESTS_LONG)
 endif
 
+# The requirement's targets, which make targets and CI check
+TARGET_TESTS := test-top-perf-smem test-top-perf-locate
+
 .PHONY: test-top-long $(TOP_TESTS_LONG)
 
 # A run on a 4 Mb genome takes two to eight minutes, so the limit leaves a wide margin
