@@ -33,6 +33,9 @@ done | sort -rn | head -n 5)
 if [ -n "$slowest" ]; then
   echo "Slowest tests (CPU s, wall s):"
   echo "$slowest"
+  total=$(for name in "$@"; do cat "$folder/$name/cpu" 2>/dev/null; done |
+    awk '{ total += $2 } END { print total + 0 }')
+  echo "CPU time of the tests: $total s"
 fi
 
 if [ $# -eq 0 ]; then
