@@ -42,6 +42,7 @@ MODEL_TARGETS :=
 
 UNIT_TESTS :=
 TOP_TESTS :=
+TESTS_FIRST :=
 -include $(sort $(wildcard $(ROOT)/dv/units/*/unit.mk))
 -include $(ROOT)/dv/model/model.mk
 -include $(ROOT)/dv/tb/top.mk
@@ -51,6 +52,7 @@ TOP_TESTS :=
 include $(ROOT)/dv/formal/formal.mk
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+TEST_ORDER := $(filter $(ALL_TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(ALL_TESTS))
 
 .PHONY: all help lint elab test targets synth model mutants mutants-ci mutants-prune \
 	print-unit-tests pnr coverage formal ci clean \
@@ -88,7 +90,7 @@ elab:
 # Every unit and top-level test, in parallel under make -j
 test:
 	@rm -rf $(addprefix $(BUILD)/test/,$(addsuffix /result,$(ALL_TESTS)))
-	@-$(MAKE) --no-print-directory -k $(ALL_TESTS)
+	@-$(MAKE) --no-print-directory -k $(TEST_ORDER)
 	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(ALL_TESTS)
 
 # The requirement's targets at full size, from the performance runs in dv/tb/top_perf.mk

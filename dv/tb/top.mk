@@ -18,6 +18,14 @@ TOP_TESTS += test-top-single test-top-single-full test-top-batch-sizes test-top-
 	test-top-full-batch-full test-top-abort test-top-abort-full test-top-dram-error-load \
 	test-top-dram-error-load-full
 
+# The full-size tests and the longest small ones run for minutes, so make test
+# starts them first and the short tests fill the cores behind them
+TESTS_FIRST += test-top-full-batch-full test-top-counters-full test-top-random-full \
+	test-top-locate-random-full test-top-cover-stall-full test-top-abort-full \
+	test-top-dram-error-load-full test-top-locate-dram-error-full test-top-smem-full \
+	test-top-locate-abort-full test-top-cover-epochs-full test-top-locate-meet-full \
+	test-top-single-full test-top-smem-list test-top-full-batch
+
 # Count jobs, registers and interrupts
 test-top-single:
 	@$(call TOP_TEST,test-top-single,1,single,$(TOP_SMALL))
