@@ -382,6 +382,9 @@ def run(jobs, timeout, only_unit, baseline_results):
     tests = sorted({row["test"] for row in selected})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline = dict(pool.map(lambda t: run_baseline(t, timeout, baseline_results), tests))
+    if baseline_results:
+        taken = [t for t in tests if (Path(baseline_results) / t / "result").exists()]
+        print(f"mutants: {len(taken)} of {len(tests)} baselines taken from {baseline_results}")
     broken = [test for test, (status, _) in baseline.items() if status != "PASS"]
     for test in broken:
         print(f"mutants: {test} fails without any mutant ({baseline[test][1]}), "
