@@ -114,7 +114,9 @@ if [ "$jobs" -ge 8 ]; then
 
   # The targets' own CPU time comes from their subshell, because the shell may
   # reap it at any time while coverage runs
-  read -r targets_wall targets_cpu < "$log_folder/targets.time"
+  targets_wall=0
+  targets_cpu=0
+  [ -f "$log_folder/targets.time" ] && read -r targets_wall targets_cpu < "$log_folder/targets.time"
   cpu_now
   record_step coverage "$coverage_wall" $((cpu - cpu_start - targets_cpu))
   record_step targets "$targets_wall" "$targets_cpu" "beside coverage"
