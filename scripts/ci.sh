@@ -90,10 +90,10 @@ timed lint check make --no-print-directory lint
 timed test tests make --no-print-directory -j"$jobs" test
 timed elab check make --no-print-directory elab
 
-# The two performance runs are long and single-threaded. With eight or more
-# jobs they run beside coverage, which takes six, so the end of the run does
-# not wait on them alone. With fewer jobs they run last, because sharing two
-# cores would stretch every test towards its wall-clock limit.
+# The two performance runs take many minutes each. With eight or more jobs
+# they run beside coverage, which takes six, so the end of the run does not
+# wait on them alone. With fewer jobs they run last, because sharing two cores
+# would stretch every test towards its wall-clock limit.
 coverage_jobs=$((jobs < 6 ? jobs : 6))
 if [ "$jobs" -ge 8 ]; then
   start=$(date +%s)
