@@ -370,8 +370,11 @@ none. ``make test-top-locate-rready`` (seed 95) gave 607 such cycles (221,
 Long runs
 ~~~~~~~~~
 
-The performance runs take two to seven minutes each. They join ``make test``
-only with ``TOP_LONG=1``, and ``make test-top-long`` runs them alone. Each
+The performance runs take several minutes each, most of it spent after the
+window while every batch completes. They join ``make test`` only with
+``TOP_LONG=1``, and ``make test-top-long`` runs them alone. ``make targets``
+runs ``test-top-perf-smem`` and ``test-top-perf-locate``, which check the
+requirement's targets, and CI runs it on every change. Each
 posts batches on all 16 rings at full size against a fixed 300-cycle DRAM
 latency on a 4 Mb genome, whose buckets are many times the 256 KB of cache
 in the engine, so bucket reads are random. Every figure comes from the
