@@ -160,7 +160,9 @@ elab        2 seconds            ``make elab``
 test        not measured whole   single tests, below
 coverage    not measured here    the verification document gives its parts
 targets     over 24 minutes      ``make test-top-perf-smem`` and
-                                 ``make test-top-perf-locate``, @@PERF@@
+                                 ``make test-top-perf-locate``, which had
+                                 used over 12 CPU-minutes each when they
+                                 reached their 2,400 s limit under the load
 formal      7 minutes            ``make formal FORMAL_JOBS=2``, in which two
                                  proofs stopped at their 900 s wall-clock
                                  limit under the load
