@@ -131,11 +131,14 @@ costs the locate path even a little throughput fails CI.
 CI uses the runs' own windows. A shorter window would save almost nothing,
 because after the window each run waits for every batch to complete, checks
 every result against the model and compares the counters' totals with it,
-and that drain is most of the run. In the runs measured here the SMEM window
-ended after about 4.5 CPU-minutes and the locate window after about 5.5,
-while neither run had ended after 12, so a window of half the length would
-save well under a tenth of a run. The figures were not measured over shorter
-windows for that reason.
+and that drain is most of the run. ``make test-top-perf-smem`` ran 873,267
+cycles from the first doorbell, of which its window ends at 50,000, and its
+window figures were printed after about 4.5 of its 17.3 CPU-minutes.
+``make test-top-perf-locate`` ran 1,744,892 cycles, of which its window ends
+at 150,000, and its figure was printed after about 5.5 of its 23.8
+CPU-minutes. A window of half the length would therefore save a few percent
+of a run, and the figures were not measured over shorter windows for that
+reason.
 
 Run time
 ~~~~~~~~
@@ -159,10 +162,12 @@ lint        1.5 minutes          ``make lint``
 elab        2 seconds            ``make elab``
 test        not measured whole   single tests, below
 coverage    not measured here    the verification document gives its parts
-targets     over 24 minutes      ``make test-top-perf-smem`` and
-                                 ``make test-top-perf-locate``, which had
-                                 used over 12 CPU-minutes each when they
-                                 reached their 2,400 s limit under the load
+targets     41 minutes           ``make test-top-perf-smem`` (17.3 minutes)
+                                 and ``make test-top-perf-locate``
+                                 (23.8 minutes), each run with
+                                 ``TEST_TIMEOUT=7200``, because under the load
+                                 they had reached their 2,400 s limit after
+                                 12 CPU-minutes
 formal      7 minutes            ``make formal FORMAL_JOBS=2``, in which two
                                  proofs stopped at their 900 s wall-clock
                                  limit under the load
@@ -190,12 +195,12 @@ stretches the end of the step. No test is left out of a run to save time.
 
 On a machine with two cores each test has a core to itself, so its wall
 time is about its CPU time, and the slowest test must stay well under its
-limit. The slowest tests measured are the two performance runs (over 12
-CPU-minutes each, against 2,400 s), ``test-top-counters-full`` (499
-CPU-seconds, against 900 s) and ``test-top-full-batch-full`` and
-``test-top-random-full`` (197 each). The other full-size tests were not
-timed one by one. On such a machine the 3.5 CPU-hours come to about 105
-minutes of the 120 that CI allows.
+limit. The slowest tests measured are the two performance runs (17.3
+CPU-minutes for SMEM and 23.8 for locate, against 2,400 s),
+``test-top-counters-full`` (499 CPU-seconds, against 900 s), and
+``test-top-full-batch-full`` and ``test-top-random-full`` (197 each). The
+other full-size tests were not timed one by one. On such a machine the 3.5
+CPU-hours come to about 105 minutes of the 120 that CI allows.
 
 File lists
 ----------

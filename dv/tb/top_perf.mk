@@ -21,7 +21,7 @@ TARGET_TESTS := test-top-perf-smem test-top-perf-locate
 
 .PHONY: test-top-long $(TOP_TESTS_LONG)
 
-# A run on a 4 Mb genome takes 15 to 25 CPU-minutes, most of it after the window while
+# A run on a 4 Mb genome takes 17 to 24 CPU-minutes, most of it after the window while
 # every batch completes, so the limit holds on one core of its own but not on a loaded machine
 $(TOP_TESTS_LONG): TEST_TIMEOUT = 2400
 
