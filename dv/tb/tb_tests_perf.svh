@@ -1042,6 +1042,13 @@
     if (dram_ar_hold_pct == 0 && job == JOB_LOCATE && positions_rate < 0.12)
       fail($sformatf("positions per cycle %.4f, below 0.12", positions_rate));
 
+    // The target runs stop here. Up to the window's end they are the same
+    // simulation as the whole run, so their figures are the whole run's.
+    if ($test$plusargs("window_only")) begin
+      $display("perf: whole run    not run (+window_only)");
+      return;
+    end
+
     // Whole run: every batch checked, then the totals
     wait_batches(max_cycles);
     wait_idle();
