@@ -116,12 +116,16 @@ mkdir -p "$folder/build"
     fi
     list=$build/tb/tb.f
   fi
+  if ! python3 "$here/flat_list.py" "$list" "$build/sources.f" 2>> "$build/build.log"; then
+    touch "$build/failed"
+    exit 1
+  fi
   covers=()
   while read -r cover; do covers+=("$cover"); done < <(python3 "$here/cover_files.py" "$list")
-  echo "$verilator ${size_file[*]} ${defines[*]} $list ${covers[*]} $top" > "$build/command"
+  echo "$verilator ${size_file[*]} ${defines[*]} $build/sources.f ${covers[*]} $top" > "$build/command"
   TIMEFORMAT='verilate: %R s wall, %U s user, %S s system'
   if ! { time "$verilator" -f "$here/verilator.f" "$here/coverage.vlt" --top-module "$top" -Mdir "$build/obj" \
-    "${size_file[@]}" "${defines[@]}" -F "$list" "${covers[@]}" "${objects[@]}" >> "$build/build.log" 2>&1; } \
+    "${size_file[@]}" "${defines[@]}" -f "$build/sources.f" "${covers[@]}" "${objects[@]}" >> "$build/build.log" 2>&1; } \
     2>> "$build/build.log"; then
     touch "$build/failed"
     exit 1
