@@ -22,3 +22,4 @@ chk/kn_loc_walk_bank_props.sv
 chk/kn_loc_contig_chk.sv
 chk/kn_cluster_req_chk.sv
 chk/kn_top_chk.sv
+chk/kn_fifo_room_chk.sv

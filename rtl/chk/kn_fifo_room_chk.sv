@@ -1,0 +1,37 @@
+// FIFOs that their producers keep from filling
+module kn_fifo_room_chk #(
+    parameter DEPTH = 4
+) (
+    input                       clk,
+    input                       rst_n,
+    input [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam COUNT_WIDTH = $clog2(DEPTH + 1);
+
+  never_full: assert property (@(posedge clk) disable iff (!rst_n) count < COUNT_WIDTH'(DEPTH))
+  else $error("kn_fifo_room_chk: %m is full, though its producer should leave it room");
+
+endmodule
+
+// Free contexts. A freed context waits in the free queue only until the spare
+// register is empty, and the spare register takes the head whenever it is, so
+// one context at least is in use or in the spare register.
+bind kn_ctx kn_fifo_room_chk #(
+    .DEPTH(CONTEXTS)
+) free_queue_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(free_queue_count)
+);
+
+// Returned read IDs. The two-entry token buffer takes the list's head
+// whenever it has room, so it holds two of the TOKENS IDs before the list can
+// hold the rest.
+bind kn_mport kn_fifo_room_chk #(
+    .DEPTH(TOKENS)
+) free_list_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(returned_count)
+);
