@@ -9,6 +9,10 @@ import sys
 from collections import defaultdict
 
 GOAL = 90.0
+FIFO_POINT = "fifo_full_each"
+# Hierarchy of the engine in the top-level bench, and of a FIFO's cover point below its instance
+TOP_PREFIX = "tb.dut."
+FIFO_SUFFIX = ".fifo_cover." + FIFO_POINT
 COVER_SOURCES = ("rtl/chk/*_cover.sv", "dv/tb/tb_cover.svh")
 
 
@@ -102,10 +106,17 @@ def line_ranges(text):
     return lines
 
 
+def instance_pattern(text):
+    """A FIFO instance pattern as a regular expression: '*' stands for any text, the rest is literal."""
+    return re.compile("^" + ".*".join(re.escape(part) for part in text.split("*")) + "$")
+
+
 def load_exclusions(path, root, errors):
-    """Excluded source lines: file (from the root), exact line text, reason."""
+    """Excluded source lines (file from the root, exact line text, reason) and FIFO
+    instances that never fill (fifo_full_each, instance pattern below the top level, reason)."""
     excluded = {}
     rows = []
+    never_full = []
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.rstrip("\n")
@@ -116,6 +127,9 @@ def load_exclusions(path, root, errors):
                 errors.append(f"{path}:{number}: need file, line text and reason, tab separated")
                 continue
             name, text, reason = fields
+            if name == FIFO_POINT:
+                never_full.append((text.strip(), instance_pattern(text.strip()), reason.strip(), number))
+                continue
             source = os.path.realpath(os.path.join(root, name))
             try:
                 with open(source) as handle_source:
@@ -137,7 +151,7 @@ def load_exclusions(path, root, errors):
             for line_number in range(found[0], last + 1):
                 excluded[(source, line_number)] = number
             rows.append((name, found[0], reason.strip(), number))
-    return excluded, rows
+    return excluded, rows, never_full
 
 
 def cover_labels(root):
@@ -167,6 +181,90 @@ def cover_labels(root):
     return labels
 
 
+def fifo_points(data, errors):
+    """FIFO instances of one run and how often each was full, by hierarchy below the bench."""
+    try:
+        points = parse_points(data)
+    except ValueError as problem:
+        errors.append(str(problem))
+        return {}
+    found = {}
+    for fields, count in points:
+        if fields["t"] != "user" or fields["o"] != FIFO_POINT:
+            continue
+        hier = fields.get("h", "")
+        if "*" in hier or not hier.endswith(FIFO_SUFFIX):
+            errors.append(f"{FIFO_POINT}: instance name {hier!r} in {data} is not per instance")
+            continue
+        found[hier[:-len(FIFO_SUFFIX)]] = count
+    return found
+
+
+def judge_fifos(top_data, unit_data, never_full, out, errors):
+    """Judge fifo_full_each per FIFO instance of the top level. An instance counts
+    as filled when a top-level run fills it, or when a unit bench fills the FIFO
+    at the same place below the unit (the path below the bench's device under
+    test, at least two names long, ends the top-level path). Every other
+    instance must match a never-full row. Returns (missed count, note)."""
+    if not top_data:
+        errors.append(f"{FIFO_POINT}: no top-level run to count the instances in")
+        return 1, "no top-level run"
+    hits = defaultdict(int)
+    first = {}
+    for test, data in top_data:
+        for hier, count in fifo_points(data, errors).items():
+            if not hier.startswith(TOP_PREFIX):
+                errors.append(f"{FIFO_POINT}: {hier} in {test} is outside {TOP_PREFIX}")
+                continue
+            instance = hier[len(TOP_PREFIX):]
+            hits[instance] += count
+            if count and instance not in first:
+                first[instance] = test
+    unit_fills = {}
+    for test, data in unit_data:
+        for hier, count in fifo_points(data, errors).items():
+            below = hier.split(".", 2)[2] if hier.count(".") >= 2 else ""
+            if count and below.count(".") >= 1:
+                unit_fills.setdefault(below, test)
+    by_unit = {}
+    for instance in hits:
+        if hits[instance]:
+            continue
+        for below, test in unit_fills.items():
+            if instance.endswith("." + below):
+                by_unit[instance] = test
+                break
+    owner = {}
+    for text, pattern, reason, number in never_full:
+        matched = [instance for instance in hits if pattern.match(instance)]
+        if not matched:
+            errors.append(f"never-full row {number} ({text}) matches no FIFO instance")
+        for instance in matched:
+            owner.setdefault(instance, number)
+            if hits[instance] or instance in by_unit:
+                where = first.get(instance) or by_unit[instance]
+                errors.append(f"{instance} filled in {where}, but row {number} says it never fills")
+    cold = sorted(instance for instance in hits
+                  if not hits[instance] and instance not in by_unit and instance not in owner)
+    with open(os.path.join(out, "fifos.txt"), "w") as handle:
+        for instance in sorted(hits):
+            if hits[instance]:
+                state = f"filled on {hits[instance]} cycles, first in {first[instance]}"
+            elif instance in by_unit:
+                state = f"filled in the unit bench of {by_unit[instance]}"
+            elif instance in owner:
+                state = f"never full (exclusion row {owner[instance]})"
+            else:
+                state = "MISSED"
+            handle.write(f"{instance:72} {state}\n")
+    top_filled = len([instance for instance in hits if hits[instance]])
+    note = (f"{len(hits)} instances: {top_filled} filled at the top level, {len(by_unit)} only in "
+            f"unit benches, {len([i for i in hits if i in owner])} never full by design")
+    if cold:
+        note += f", {len(cold)} missed: " + ", ".join(cold[:4]) + (", ..." if len(cold) > 4 else "")
+    return len(cold), note
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
@@ -181,6 +279,8 @@ def main():
 
     # Runs to merge: every passing test must have left its data
     data_files = []
+    top_data = []
+    unit_data = []
     for test in args.tests:
         folder = os.path.join(args.runs, test)
         data = os.path.join(folder, "coverage.dat")
@@ -190,6 +290,10 @@ def main():
                 status = handle.read().split()[0]
         if os.path.exists(data) and os.path.getsize(data) > 0:
             data_files.append(data)
+            if test.startswith("test-top-"):
+                top_data.append((test, data))
+            else:
+                unit_data.append((test, data))
         elif status == "PASS":
             errors.append(f"{test}: passed but left no coverage data")
         else:
@@ -226,7 +330,7 @@ def main():
     shipped_set = set(shipped)
     units = unit_names(shipped)
 
-    excluded, exclusion_rows = load_exclusions(args.exclusions, root, errors)
+    excluded, exclusion_rows, never_full = load_exclusions(args.exclusions, root, errors)
     exclusion_used = defaultdict(int)
 
     # Line and branch points, merged over parameter sets and instances
@@ -304,6 +408,9 @@ def main():
             errors.append(f"unit {unit}: branch coverage {percent(figures[2], figures[3]):.1f}% "
                           f"is under {GOAL:.0f}%")
     report.append(figure_row("Total", total))
+    if percent(total[0], total[1]) < GOAL or percent(total[2], total[3]) < GOAL:
+        errors.append(f"shipped RTL: lines {percent(total[0], total[1]):.1f}%, branches "
+                      f"{percent(total[2], total[3]):.1f}%, under {GOAL:.0f}%")
 
     # A file with procedural code and no point, in a unit that was measured,
     # was left out of every build of its unit
@@ -351,6 +458,9 @@ def main():
             state, note = "MISSED", "not built in any run"
         elif hits == 0:
             state, note = "MISSED", ""
+        elif label == FIFO_POINT:
+            missed, note = judge_fifos(top_data, unit_data, never_full, args.out, errors)
+            state = "MISSED" if missed else "hit   "
         elif label.endswith("_each") and any("*" in hier for hier in user_hiers[label]):
             state, note = "MISSED", "instances summed by Verilator, so a hit in each is not shown"
         elif label.endswith("_each") and 0 in user_hiers[label].values():
@@ -366,6 +476,10 @@ def main():
         errors.append(f"covergroup bin {name} is in the data but in no cover source")
 
     report.append("")
+    with open(os.path.join(args.out, "figures.txt"), "w") as handle:
+        handle.write(f"lines {percent(total[0], total[1]):.1f}% ({total[0]}/{total[1]}), "
+                     f"branches {percent(total[2], total[3]):.1f}% ({total[2]}/{total[3]}), "
+                     f"cover points {len(labels) - missed_points}/{len(labels)} hit\n")
     if missed_points:
         errors.append(f"{missed_points} cover points missed")
     for problem in errors:

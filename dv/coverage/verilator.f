@@ -5,6 +5,7 @@
 --assert
 --coverage-line
 --coverage-user
+--coverage-per-instance
 --x-assign unique
 --x-initial unique
 -Wno-fatal
