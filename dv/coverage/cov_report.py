@@ -181,6 +181,40 @@ def cover_labels(root):
     return labels
 
 
+# Counts that the top-level scoreboard prints at the end of every test, and
+# which of them must be above zero summed over the top-level runs
+BENCH_COUNTS = (
+    (re.compile(r"^cover: DRAM IDs with two reads open (\d+), most reads open on a port (\d+)$"),
+     (("dram_id_two_reads_open", (0,)),)),
+    (re.compile(r"^cover: cycles of DRAM RREADY low (\d+), host RREADY low (\d+), "
+                r"host BREADY low (\d+)$"),
+     (("dram_rready_low", (0,)), ("host_rready_or_bready_low", (1, 2)))),
+    (re.compile(r"^cover: host read bursts ending on a 4 KB boundary (\d+)$"),
+     (("host_burst_to_4k", (0,)),)),
+)
+
+
+def bench_counts(top_tests, runs, errors):
+    """Sum the scoreboard's printed counts over the top-level runs; a run without them is an error."""
+    sums = defaultdict(int)
+    for test in top_tests:
+        try:
+            with open(os.path.join(runs, test, "log"), errors="replace") as handle:
+                lines = handle.read().split("\n")
+        except OSError:
+            errors.append(f"{test}: no log to read its cover counts from")
+            continue
+        for pattern, names in BENCH_COUNTS:
+            found = [pattern.match(line.strip()) for line in lines]
+            found = [match for match in found if match]
+            if not found:
+                errors.append(f"{test}: no line '{pattern.pattern}' in its log")
+                continue
+            for name, groups in names:
+                sums[name] += sum(int(found[-1].group(group + 1)) for group in groups)
+    return sums
+
+
 def fifo_points(data, errors):
     """FIFO instances of one run and how often each was full, by hierarchy below the bench."""
     try:
@@ -391,7 +425,7 @@ def main():
                 f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3]):6.1f}%")
 
     report = ["Line and branch coverage of the shipped RTL, merged over "
-              f"{len(data_files)} runs (goal {GOAL:.0f}% per unit)", ""]
+              f"{len(data_files)} runs (goal {GOAL:.0f}% in all and per unit)", ""]
     report.append(f"{'Unit':28} {'Lines':>15} {'':>7} {'Branches':>15} {'':>7}")
     total = [0, 0, 0, 0]
     for unit in sorted(per_unit):
@@ -434,10 +468,9 @@ def main():
             if count == 0:
                 handle.write(f"branch {os.path.relpath(source, root)}:{line}:{column} {arm}\n")
 
-    # Cover points: every written label must be built and hit in some run.
-    # Without --coverage-per-instance Verilator sums the instances of a
-    # module into one point with a wildcard name, and a point that must be hit
-    # in each instance cannot be judged.
+    # Cover points: every written label must be built and hit in some run,
+    # and a label ending in _each in every instance, which the builds count
+    # apart (--coverage-per-instance)
     report += ["", "Cover points (hits over all runs)"]
     missed_points = 0
     labels = cover_labels(root)
@@ -472,6 +505,14 @@ def main():
             state, note = "hit   ", ""
         missed_points += state == "MISSED"
         report.append(f"  {state} {label:34} {hits:>10}  {owner}" + (f"  ({note})" if note else ""))
+    top_tests = [test for test, _ in top_data]
+    counts = bench_counts(top_tests, args.runs, errors)
+    for _, names in BENCH_COUNTS:
+        for name, _ in names:
+            state = "hit   " if counts[name] else "MISSED"
+            missed_points += not counts[name]
+            report.append(f"  {state} {name:34} {counts[name]:>10}  top-level scoreboard (printed)")
+    labels_total = len(labels) + sum(len(names) for _, names in BENCH_COUNTS)
     for name in sorted(set(bins) - written):
         errors.append(f"covergroup bin {name} is in the data but in no cover source")
 
@@ -479,7 +520,7 @@ def main():
     with open(os.path.join(args.out, "figures.txt"), "w") as handle:
         handle.write(f"lines {percent(total[0], total[1]):.1f}% ({total[0]}/{total[1]}), "
                      f"branches {percent(total[2], total[3]):.1f}% ({total[2]}/{total[3]}), "
-                     f"cover points {len(labels) - missed_points}/{len(labels)} hit\n")
+                     f"cover points {labels_total - missed_points}/{labels_total} hit\n")
     if missed_points:
         errors.append(f"{missed_points} cover points missed")
     for problem in errors:

@@ -1,10 +1,10 @@
 # Line, branch and cover-point coverage under Verilator
 #
-# make coverage runs every unit test and the top-level tests of COV_TOP_TESTS
-# through the same test rules as make test, in a second make whose SIM_TEST
-# builds the bench under Verilator and runs it in build/coverage/test/<name>/.
-# make coverage-all runs every top-level test instead. The runs are merged and
-# judged by cov_report.py.
+# make coverage runs the tests of COV_UNIT_TESTS and COV_TOP_TESTS through the
+# same test rules as make test, in a second make whose SIM_TEST builds the
+# bench under Verilator and runs it in build/coverage/test/<name>/. The runs
+# are merged and judged by cov_report.py, and cov_run.sh prints the verdict
+# with the run's wall and CPU time. make coverage-all runs every test instead.
 
 COV_DIR := $(ROOT)/dv/coverage
 COV_BUILD := $(BUILD)/coverage

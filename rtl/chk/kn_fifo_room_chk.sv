@@ -35,3 +35,25 @@ bind kn_mport kn_fifo_room_chk #(
     .rst_n(rst_n),
     .count(returned_count)
 );
+
+// Fills of a cache bank. The tag stage takes a waiting fill in every cycle,
+// so the inject FIFO holds one fill at most.
+bind kn_ocache_bank kn_fifo_room_chk #(
+    .DEPTH(FILLS)
+) inject_fifo_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(inject_count)
+);
+
+// Closed MSHRs of a cache bank. Each closed chain holds one of the FILLS
+// fill-buffer entries until its last target leaves the bank, and the walker
+// takes the head chain whenever it holds none, so the chain it walks is
+// never in the FIFO.
+bind kn_ocache_bank kn_fifo_room_chk #(
+    .DEPTH(FILLS)
+) chain_fifo_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(chain_count)
+);
