@@ -26,28 +26,18 @@ COV_TOP_TESTS := \
 	test-top-reset \
 	test-top-locate-cap \
 	test-top-locate-palindrome \
-	test-top-smem \
-	test-top-cover-format \
-	test-top-desc-fault \
-	test-top-cpl-write-error \
-	test-top-err-result-write \
-	test-top-err-read-data \
-	test-top-locate-boundary \
-	test-top-locate-sample-edge \
-	test-top-locate-overflow
+	test-top-smem
 
-# Unit tests of make coverage: one build of each bench, with every test that
-# shares it. The occurrence bench goes first, as its build is the largest.
+# Unit tests of make coverage: one build of each bench, and of its tests those
+# that reach a line, branch, cover point or FIFO fill that no other listed test
+# reaches. The occurrence bench goes first, as its build is the largest.
 COV_UNIT_TESTS := \
-	test-occ-4 test-occ-4-seed \
-	test-ctx-count test-ctx-errors test-ctx-reset test-ctx-kmer-start test-ctx-smem \
-	test-ctx-smem-errors test-ctx-smem-homopolymer \
-	test-walk-basic test-walk-errors test-walk-full test-walk-drop test-walk-reset \
-	test-walk-samples test-walk-corrupt test-walk-limit test-walk-lf-rate \
-	test-ocache-small test-ocache-small-top test-ocache-xstart \
-	test-hostret-ret test-hostret-ret-s2 test-hostret-ret-abort-many \
-	test-hostret-regs test-hostret-regs-s2 test-hostret-regs-strobes \
-	test-dmardec-directed test-dmardec-random test-dmardec-random-s3 test-dmardec-reset \
+	test-occ-4-seed \
+	test-ctx-count test-ctx-errors test-ctx-reset test-ctx-kmer-start \
+	test-walk-drop test-walk-limit test-walk-samples \
+	test-ocache-xstart \
+	test-hostret-ret test-hostret-ret-abort-many test-hostret-regs-strobes \
+	test-dmardec-directed test-dmardec-random-s3 \
 	test-mport-random test-mport-exhaust \
 	test-contig-random \
 	test-creq-random \
