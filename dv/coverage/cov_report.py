@@ -215,6 +215,23 @@ def bench_counts(top_tests, runs, errors):
     return sums
 
 
+# Where each unit bench's device under test stands in the top level: the
+# tests' name prefix, the path of the unit in the bench, and the unit's
+# instance name in kn_top or kn_cluster
+BENCH_PLACES = (
+    ("test-ctx-", "tb_ctx.ctx.", "u_ctx"),
+    ("test-ctx-", "tb_ctx.kmer.", "u_kmer"),
+    ("test-occ-", "tb_occ.dut.", "u_occ"),
+    ("test-walk-", "tb_walk.dut.", "u_walk"),
+    ("test-ocache-", "tb.dut.", "u_ocache"),
+    ("test-contig-", "tb_contig.dut.", "u_contig"),
+    ("test-dmardec-", "tb_dmardec.dma.", "u_dma"),
+    ("test-dmardec-", "tb_dmardec.rdec.", "u_rdec"),
+    ("test-mport-", "tb_mport.dut.", "u_mport"),
+    ("test-hostret-", "tb_ret.dut.", "u_ret"),
+)
+
+
 def fifo_points(data, errors):
     """FIFO instances of one run and how often each was full, by hierarchy below the bench."""
     try:
@@ -237,9 +254,8 @@ def fifo_points(data, errors):
 def judge_fifos(top_data, unit_data, never_full, out, errors):
     """Judge fifo_full_each per FIFO instance of the top level. An instance counts
     as filled when a top-level run fills it, or when a unit bench fills the FIFO
-    at the same place below the unit (the path below the bench's device under
-    test, at least two names long, ends the top-level path). Every other
-    instance must match a never-full row. Returns (missed count, note)."""
+    at the same place below the unit (BENCH_PLACES). Every other instance must
+    match a never-full row. Returns (missed count, note)."""
     if not top_data:
         errors.append(f"{FIFO_POINT}: no top-level run to count the instances in")
         return 1, "no top-level run"
@@ -257,15 +273,15 @@ def judge_fifos(top_data, unit_data, never_full, out, errors):
     unit_fills = {}
     for test, data in unit_data:
         for hier, count in fifo_points(data, errors).items():
-            below = hier.split(".", 2)[2] if hier.count(".") >= 2 else ""
-            if count and below.count(".") >= 1:
-                unit_fills.setdefault(below, test)
+            for prefix, bench, unit in BENCH_PLACES:
+                if count and test.startswith(prefix) and hier.startswith(bench):
+                    unit_fills.setdefault(f".{unit}.{hier[len(bench):]}", test)
     by_unit = {}
     for instance in hits:
         if hits[instance]:
             continue
-        for below, test in unit_fills.items():
-            if instance.endswith("." + below):
+        for place, test in unit_fills.items():
+            if ("." + instance).endswith(place):
                 by_unit[instance] = test
                 break
     owner = {}

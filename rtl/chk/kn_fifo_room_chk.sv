@@ -57,3 +57,14 @@ bind kn_ocache_bank kn_fifo_room_chk #(
     .rst_n(rst_n),
     .count(chain_count)
 );
+
+// Free epochs of the result writer. The two waiting registers take the
+// list's head whenever one of them is empty, so the list never holds every
+// epoch.
+bind kn_ret_cpl kn_fifo_room_chk #(
+    .DEPTH(EPOCHS)
+) free_list_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(free_list_count)
+);
