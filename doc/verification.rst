@@ -700,290 +700,233 @@ bank's internal event pipeline.
 Coverage
 --------
 
-``make coverage`` runs every unit test and a fixed list of 35 top-level tests
-again under Verilator, with line and user coverage (``--coverage-line
---coverage-user``), assertions on and the same bound checkers, and merges the
-runs with ``verilator_coverage``. ``make coverage-all`` does the same with
-every top-level test, for the full figures before a release. The rules of
-``dv/coverage/coverage.mk`` are the test rules themselves: a second make
-redefines ``SIM_TEST`` so that each test builds its bench with
-``dv/coverage/cov_test.sh`` and runs it in ``build/coverage/test/<name>/``,
-judged as ``make test`` judges it. ``cov_report.py`` then writes
-``build/coverage/report/summary.txt``, the list of missed lines and branches
-(``missed.txt``) and annotated sources (``annotated/``). It fails on a failing
-test, a passing test without coverage data, a line of the data file it cannot
-parse, an exclusion that matches no line or no coverage point, a line or
-branch figure under 90% and a missed cover point.
-``dv/coverage/check_tools.sh`` fails first when a program it calls is
-missing. ``make coverage-report`` reports again from the runs already in
-``build/coverage``, and a list of tests can be run with ``make coverage
-COV_TESTS="..."``.
+``make coverage`` measures line and branch coverage of the shipped RTL and
+checks the test plan's cover points. It runs the unit tests and a short list
+of top-level tests under Verilator with ``--coverage-line --coverage-user
+--coverage-per-instance``, assertions on and every bound checker of the
+bench, and merges the runs with ``verilator_coverage``. Each test is run by
+its own ``make test`` rule in a second make, whose ``SIM_TEST`` builds the
+bench with ``dv/coverage/cov_test.sh`` and runs it in
+``build/coverage/test/<name>/``, so a test passes or fails here as it does in
+the simulator. ``dv/coverage/cov_report.py`` then judges the merged data.
 
-The top-level list (``COV_TOP_TESTS``) holds the directed tests of every
-cover point and corner of the test plan, the error, fault, reset and register
-tests, and one test of each ring, credit and backpressure path. Three of them
-are full-size tests, which run at the coverage size, and the rest use
-``TB_SMALL``. Left out are the long runs (the counter, full-batch, random and
-performance tests, several CPU-minutes each) and tests whose path another
-listed test already takes. As a check, the 33 top-level runs of the figures
-below were merged again without eight of them (counters, random-s1,
-random-s2, smem-r4, abort, batch-sizes, locate-dram-error and single-full),
-and the merge lost two lines and 13 branches (96.4% of lines and 97.4% of
-branches, against 96.5% and 98.4%).
+The run fails when:
 
-The run order keeps the machine busy. One test of each top-level build goes
-first, so that both builds start at once, then the unit tests while those
-builds compile, and then the other top-level tests, longest first. A test
-waiting for the build it shares still holds a make job, which is why the
-top-level tests do not all go first.
+- a test fails or times out, or passes without coverage data (a test in
+  ``dv/coverage/known_failures.txt`` is reported, and does not fail it);
+- lines or branches of the shipped RTL, as a whole or of one unit, fall
+  under 90%;
+- a cover point is missed, or a FIFO instance is neither filled nor listed as
+  never full;
+- a line of the data or of a test's cover counts cannot be parsed, a report
+  is missing, or an exclusion no longer matches;
+- a program that it calls is missing (``dv/coverage/check_tools.sh``).
 
-The figures count the shipped RTL only, which is the files of
-``rtl/kn_top.f``, so the checkers in ``rtl/chk`` and the macro models are left
-out. A line counts as covered when every Verilator block over it ran at least
-once in some run, and a branch is one arm of an ``if``, ``else`` or ``case``
-item. Points are merged over parameter sets and instances, so a line of
-``kn_fifo`` counts once however many FIFOs there are. Note that a line of a
-combinational block counts as soon as the block is evaluated, whatever the
-values, so the branch figure says more about what a test reached.
+It ends with one line that gives the verdict, the figures, the tests and the
+cost of the run:
 
-Builds
-~~~~~~
+.. code-block:: text
 
-One build serves every test with the same file list, top and defines. The
-unit tests keep their own sizes. The top-level tests with ``TB_SMALL`` keep
-the small sizes, and the full-size tests run at the coverage size of
-``dv/coverage/top_size.f``, because a full-size build runs too slowly here.
-The full size stays with the simulator in ``make test``. The walk engine
-takes at most as many walk slots as there are contexts, so both are 16.
+   @@FINAL_LINE@@
 
-=================  ==========  ==============
-Parameter          Coverage    Full size
-=================  ==========  ==============
-CONTEXTS           16          512
-LINES              64          1,024
-MSHRS              8           64
-PORT_IDS           16          256
-WALKS              16          512
-CONTIGS            256         16,384
-EPOCHS             16          128
-=================  ==========  ==============
+``build/coverage/report/`` holds ``summary.txt`` (the figures per unit and
+the cover points), ``files.txt`` (the figures per file), ``missed.txt``
+(every missed line and branch), ``fifos.txt`` (every FIFO instance and the
+test that filled it) and the annotated sources. ``make coverage-report``
+judges the runs in ``build/coverage`` again. ``make coverage-all`` runs every
+test under the same rules, about six CPU-hours, and is not part of CI.
 
-Verilator inlines every task at each of its calls, so the testbench's initial
-block becomes one C++ coroutine that holds the code of every test in the
-build. With all top-level tests in one build it came to about 1.6 million
-lines (150 MB). ``trim_tb.py`` therefore copies the top-level testbench into
-the build folder with the dispatch arms of ``+test=`` cut down. In ``make
-coverage`` it keeps the arms of the listed tests whose rules give the same
-build words (the defines, without the plusargs), which it reads from the
-rules in ``dv/tb/*.mk``, so the list gives exactly two top-level builds. In
-``make coverage-all`` it keeps one of four groups of tests (a hash of the
-test name) per define set. One group gives a coroutine of about 420,000 lines
-in ``Vtb_tb__0.cpp``, and the compiler took most of the build over it. More
-measures keep a build short:
+Test list
+~~~~~~~~~
 
-- ``dv/coverage/coverage.vlt`` turns coverage off in the testbench's own
-  files and in the unit benches, so only the RTL, its checkers and the cover
-  points are instrumented. This took 29,116 counters out of one group's
-  initial block (40 MB of C++ down to 37 MB). ``tb_cover.svh`` and
-  ``rtl/chk`` keep their coverage, because the cover points live there.
-- ``cov_test.sh`` verilates and compiles in two steps. Between them it moves
-  every file that holds a testbench initial block to the run-once class list,
-  which is compiled at -O0, while the model stays at -O1.
-- The unit benches are compiled at -O0 throughout. Their runs take seconds,
-  while the kn_occ benches alone give about 220 MB of C++ each.
-- At most ``COV_BUILD_SLOTS`` builds (2) run at once, each with
-  ``COV_COMPILE_JOBS`` compiler jobs (3), whatever the number of make jobs
-  (``COV_JOBS``, 6). A top-level build takes over 3 GB.
+CI gives ``make coverage`` about 50 CPU-minutes and 12 minutes of wall time
+on eight cores. A top-level build costs several CPU-minutes and a top-level
+run one to four, so the list is chosen for what each test reaches and not
+for completeness. Every top-level test in it uses ``TB_SMALL``, so they share
+one build, and each unit bench is built once and shared by every listed test
+with the same defines.
 
-The build log of each bench (``build/coverage/build/<top>-<key>/build.log``)
-ends with the time of both steps, which the test log repeats. Measured on the
-group that holds ``test-top-single`` (``TB_SMALL``) and, for the whole
-build, on the five top-level builds made since, with the load average of the
-shared machine between 15 and 50:
+Every top-level test is in the list for a cover point or a path that no
+other listed test reaches:
 
-==================================  =========================  ===================
-Step                                Before                     After
-==================================  =========================  ===================
-``Vtb_tb__0.cpp`` alone             over 15 CPU-minutes at     2.0 CPU-minutes at
-                                    -O1, stopped unfinished    -O0, 3.2 GB
-Verilator                           47 seconds wall            48 to 61
-                                                               CPU-seconds
-Whole C++ build (``-j2``)           not finished               9.8 to 12.5
-                                                               CPU-minutes, 8.5
-                                                               to 30 minutes wall
-==================================  =========================  ===================
+=============================== ==================================================
+Test                            Why it is in the list
+=============================== ==================================================
+test-top-cover-stall            Holds the host and DRAM channels, so it fills the
+                                FIFOs of the top level behind them, and hits
+                                all_ids_taken, all_mshrs_taken and the printed
+                                DRAM and host counts in the engine as a whole
+test-top-cover-epochs           Opens every epoch before an abort and a
+                                MEM_ERROR summary, the engine-wide form of
+                                abort_many_epochs and dram_error_many_epochs
+test-top-reset                  reset_traffic_then_access, which only the top
+                                level can reach, and a reset of every unit in
+                                mid-traffic
+test-top-locate-cap             smem_cg cap_exact (an SMEM whose size equals
+                                the cap), sampled by the scoreboard only
+test-top-locate-palindrome      smem_cg palindrome, sampled by the scoreboard
+                                only
+test-top-smem                   smem_cg end_at_n and end_at_read_end, and the
+                                SMEM passes at three minimum lengths
+=============================== ==================================================
 
-Two other ways were tried and dropped. Verilator 5.052 refuses
-``no_inline`` for tasks in a configuration file ("Unsupported"), and
-``--output-split-cfuncs 5000`` leaves the coroutine whole, because it splits
-only ordinary functions. The number of groups was left at four and was not
-measured against other counts.
+The unit tests are those of one build per bench:
 
-Each run starts every variable, testbench included, from a random value drawn
-from the test's seed (``+verilator+rand+reset+2``), where the simulator
-randomizes only the module under test.
+============================== ============================================ =====================
+Bench (build)                  Tests in the list                            Reaches
+============================== ============================================ =====================
+tb_occ (``OCC_CONTEXTS=4``)    test-occ-4-seed                              kn_occ, counts across
+                                                                            2^32, sentinel_row,
+                                                                            bucket offsets
+tb_ctx                         test-ctx-count, -errors, -reset,             kn_ctx, kn_kmer
+                               -kmer-start
+tb_walk                        test-walk-drop, -limit, -samples             kn_loc_walk,
+                                                                            sample_straddles_*,
+                                                                            walk_two_lf_steps
+tb (cache)                     test-ocache-xstart                           kn_ocache,
+                                                                            all_mshrs_taken
+tb_ret                         test-hostret-ret, -ret-abort-many            kn_ret, kn_err, every
+                                                                            status_cg bin,
+                                                                            result_area_overflow
+tb_host                        test-hostret-regs-strobes                    kn_host
+tb_dmardec                     test-dmardec-directed, -random-s3            kn_dma, kn_rdec
+tb_mport                       test-mport-random                            kn_mport
+tb_mport (``TEST_EXHAUST``)    test-mport-exhaust                           all_ids_taken
+tb_contig                      test-contig-random                           kn_loc_contig,
+                                                                            seed_crosses_*
+tb_creq                        test-creq-random                             kn_cluster_req
+Library benches with macros    test-lib-ram-macros, -fifo-macros            the macro tiling of
+                                                                            the RAM wrappers
+============================== ============================================ =====================
 
-Runs
-~~~~
+Within a bench we kept a test only if it reaches a line, branch, cover point
+or FIFO fill that no other listed test reaches, judged from each test's own
+data in the coverage run below. That left out the SMEM tests of the context
+bench (the other listed context tests reach all of their lines and
+branches, and together they cost four CPU-minutes), six of the nine walk
+tests, two of the four DMA and decoder tests, ``test-hostret-regs``, ``-s2``
+and ``-ret-s2``, ``test-ocache-small`` and ``-small-top``, the four library
+benches without macros (each a build of about 40 CPU-seconds, whose code
+every other bench also runs), and ``test-occ-4``, which adds one branch for
+72 CPU-seconds. The variants that
+only change sizes or rates (the full-size context build, ``test-ocache-mid``,
+``-full`` and the rate runs, the other five occurrence builds,
+``test-hostret-ret-full``, ``-ctx2`` and ``-cl4``, the other port and
+cluster request builds and the contig size variants) each need a build of
+their own and are left out. ``make test`` still runs every one of them in
+the simulator.
 
-Each run is limited to ``COV_RUN_CPU`` CPU seconds (3,600 by default), with
-a wall-clock limit of ``COV_RUN_TIMEOUT`` (7,200 s) behind it that only stops
-a run which no longer uses the CPU. A test's own limit, ``COV_TIMEOUT``
-(10,800 s), includes the wait for the build it shares. A limit in wall time
-alone failed tests on the shared machine: after 20 minutes of wall time,
-``test-top-full-batch`` had used 6.3 CPU-minutes and was stopped unfinished.
+The top-level error tests (``test-top-desc-fault``, ``-cpl-write-error``,
+``-err-result-write``, ``-err-read-data``, ``-cover-format``) and
+``test-top-locate-boundary``, ``-sample-edge`` and ``-overflow`` were in the
+first list. The result writer's bench already reaches every status code,
+``result_area_overflow`` and both epoch points, and the walk and contig
+benches reach the sample and seed points, so they were dropped before they
+ran.
 
-The model runs at about 1,500 cycles per CPU-second at the small top-level
-size (``test-top-index-regs``, 453,840 cycles in 305 CPU-seconds, and
-``test-top-batch-sizes``, 193,065 cycles in 117), so most small top-level
-runs take one to four CPU-minutes. A profile of ``test-top-index-regs`` (perf, 40 s of
-the run) put 99% of the time in the model, about 20% of it in the sampling
-and enable checks of the assertions, and 0.2% in the testbench's initial
-block, so compiling that block at -O0 costs no run time.
+FIFO instances
+~~~~~~~~~~~~~~
+
+``fifo_full_each`` asks that every FIFO instance be full once. With
+``--coverage-per-instance`` Verilator keeps one count per instance, and
+``cov_report.py`` judges the instances of the top level (``tb.dut`` at the
+``TB_SMALL`` size). An instance counts as filled when a top-level run fills
+it, or when a unit bench fills the FIFO at the same place below the unit
+(``BENCH_PLACES`` in the script names each bench's unit and its instance in
+the top level), so a fill of ``g_cross[0].u_cross_queue`` in the occurrence
+bench counts for that queue in every cluster. Some FIFOs cannot fill,
+because their producer holds back what would fill them. Each of those has a
+``never_full`` assertion in ``rtl/chk/kn_fifo_room_chk.sv``, which every
+top-level simulation binds (the unit benches' file lists name their own
+checkers and do not), and a row in the exclusions:
+
+================================ ==============================================
+Instance                         Why its producer cannot fill it
+================================ ==============================================
+``*.u_ctx.free_queue``           The spare register takes the head whenever it
+                                 is empty, so at most CONTEXTS - 1 freed
+                                 contexts wait in the queue
+``*.u_mport.free_list``          The two-entry token buffer takes the head
+                                 whenever it has room, so two of the TOKENS
+                                 read IDs are in it before the list holds the
+                                 rest
+``*.bank.inject_fifo``           The tag stage takes a waiting fill in every
+                                 cycle, so the FIFO holds one fill at most
+``*.bank.chain_fifo``            A closed chain keeps its fill-buffer entry (one
+                                 of FILLS) until its last target leaves, and
+                                 the walker takes the head chain whenever it
+                                 holds none, so the chain being walked is never
+                                 in the FIFO
+``*.u_ret.completion.free_list`` The two waiting registers take the head
+                                 whenever one of them is empty, so the list
+                                 never holds all EPOCHS epochs
+================================ ==============================================
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage/exclusions.tsv`` is the only place where a line of the RTL is
-taken out of the figures. Each row gives the file, the text of the line (which
-must stand exactly once in that file, so the row follows the line when code
-above it moves) and the reason no test can reach it, for example the default
-arm of a case whose items cover every value, or a branch built only at sizes
-that no shipped build uses. Every point on that line leaves both figures, and a
-function header takes the whole function. The rows so far are the RAM
-wrappers' tiling functions and kn_count_sum's ``counter_width`` and
-``counter_first``, all of which run only at elaboration, and the default arm
-of kn_host's ring register read, whose case lists every word offset of the
-ring block.
+``dv/coverage/exclusions.tsv`` is the only place where RTL leaves the
+figures. A line row gives the file, the text of the line and the reason no
+test can reach it. The text must stand exactly once in the file, so a row
+follows its line when code above it moves and fails the run when the line is
+changed or gone, which is how the rows are kept current. Every point on the
+line leaves both figures, and a function header takes the whole function.
+The line rows are the RAM wrappers' tiling functions and ``kn_count_sum``'s
+``counter_width`` and ``counter_first``, all of which run only at
+elaboration, and the default arm of ``kn_host``'s ring register read, whose
+case lists every word offset of the ring block.
 
-Cover points
-~~~~~~~~~~~~
+A FIFO row gives ``fifo_full_each``, the instance's path below ``kn_top``
+with ``*`` for any text (``*.u_ctx.free_queue`` takes the queue of every
+cluster), and the reason. It must match one instance at least, and the run
+fails if a matched instance was filled. The paths are instance names, which
+the RTL keeps when code moves.
 
-The test plan's cover points are written as cover properties and
-covergroups. Those on RTL signals sit in ``rtl/chk/<module>_cover.sv``, each
-with its bind statement, and ``cover_files.py`` adds the file of every module
-that a build compiles, so the unit benches reach them too. The SMEM points are
-sampled by the top-level scoreboard (``dv/tb/tb_cover.svh``) from the records
-it has accepted. Counts are summed over all runs. A point ending in ``_each``
-must be hit in every instance.
+Builds
+~~~~~~
 
-================================ ============================ ==========================================
-Cover point                      Where                        Hit when
-================================ ============================ ==========================================
-sentinel_row                     kn_occ_lane                  A search step counts a bucket that holds
-                                                              PRIMARY
-bucket_offset_0, _127            kn_occ_lane                  A search step counts at bucket offset 0
-                                                              or 127
-occ_count_carry_32               kn_occ_lane                  A bucket count plus popcount carries
-                                                              into bit 32
-all_mshrs_taken                  kn_ocache_bank               Every MSHR of a bank is valid
-all_ids_taken                    kn_mport                     A request waits with both reads of every
-                                                              ID of the port open
-fifo_full_each                   kn_fifo                      Each FIFO instance is full once
-result_area_overflow             kn_ret_place                 A record does not fit its result area
-abort_many_epochs                kn_ret                       A ring is aborted while more than half of
-                                                              the epochs are open
-dram_error_many_epochs           kn_ret                       A MEM_ERROR summary while more than half
-                                                              of the epochs are open
-status_cg.code (10 bins)         kn_ret                       Each status code in a summary, an epoch
-                                                              setup or an error report
-sample_straddles_line            kn_loc_walk_sample           A sample read takes two lines
-sample_straddles_page            kn_loc_walk_sample           The same, with the first line ending a
-                                                              4 KB page
-seed_crosses_contig_start        kn_loc_contig                A located seed crosses a contig start
-seed_crosses_strand_end          kn_loc_contig                A located seed crosses the end of the
-                                                              forward strand
-reset_traffic_then_access        kn_top                       Reset comes with bus traffic in flight and
-                                                              a register access is offered in the first
-                                                              cycle after it
-walk_two_lf_steps                kn_loc_walk                  Both LF lanes hand over a step in one
-                                                              cycle
-smem_cg.kind.palindrome          scoreboard                   An SMEM equal to its reverse complement
-                                                              (k = l)
-smem_cg.kind.end_at_n            scoreboard                   An SMEM that ends at an N
-smem_cg.kind.end_at_read_end     scoreboard                   An SMEM that ends at the last base
-smem_cg.kind.cap_exact           scoreboard                   A located SMEM with s equal to the cap
-================================ ============================ ==========================================
+Verilator inlines every task at each of its calls, so the testbench's
+initial block becomes one C++ coroutine that holds the code of every test in
+the build (about 1.6 million lines with every top-level test). ``trim_tb.py``
+therefore copies the top-level testbench into the build folder with the
+``+test=`` dispatch arms of the listed tests only, read from the rules in
+``dv/tb/*.mk``. In ``make coverage-all`` it keeps one of four hash groups of
+the tests per define set instead. More measures keep a build short:
+
+- ``dv/coverage/coverage.vlt`` turns coverage off in the testbench's own
+  files and in the unit benches, so only the RTL, its checkers and the cover
+  points are instrumented. ``tb_cover.svh`` and ``rtl/chk`` keep theirs,
+  because the cover points live there.
+- Verilator names a source by the path it was given, and the unit benches'
+  file lists reach the RTL through ``dv/units/<unit>/../../../rtl``, which
+  the bench pattern of ``coverage.vlt`` would match. ``flat_list.py``
+  therefore writes each file list out with absolute paths first.
+- ``cov_test.sh`` moves every file that holds a testbench initial block to
+  the run-once class list, which is compiled at -O0, while the model is
+  compiled at -O1. The unit benches are compiled at -O0 throughout, since
+  their runs take seconds.
+- At most ``COV_BUILD_SLOTS`` builds (3) run at once, each with
+  ``COV_COMPILE_JOBS`` compiler jobs (3), whatever the number of make jobs
+  (``COV_JOBS``, 8).
+
+Each run starts every variable, testbench included, from a random value drawn
+from the test's seed (``+verilator+rand+reset+2``), where the simulator
+randomizes only the module under test. A run is limited to ``COV_RUN_CPU``
+CPU seconds (900), with a wall-clock limit of ``COV_RUN_TIMEOUT`` (7,200 s)
+behind it that only stops a run which no longer uses the CPU. A test's own
+limit, ``COV_TIMEOUT`` (10,800 s), includes the wait for the build it
+shares. We limit CPU time rather than wall time because on a loaded machine
+a wall-clock limit fails tests that are merely slow.
 
 Figures
 ~~~~~~~
 
-``make coverage`` has not yet run to the end on the RTL of this release.
-The best whole figures merge 103 runs made under its rules: the 70 unit
-tests that passed in one run of the unit benches and the 33 top-level tests
-that passed in runs of the inner make (``make KN_COVERAGE=1
-BUILD=build/coverage <tests>``). Both sets ran on the RTL before the result
-writer's RAM tables and the walk engine's output copy, and
-``cov_report.py`` merged them. They are not the figures of the released
-RTL, whose result writer files changed since.
+@@FIGURES@@
 
-=============================== ================ ================
-Unit                            Lines            Branches
-=============================== ================ ================
-kn_cluster                      1/1 (100%)       2/2 (100%)
-kn_cluster_fill                 6/6 (100%)       16/16 (100%)
-kn_cluster_req                  25/25 (100%)     66/66 (100%)
-kn_count_sum                    10/10 (100%)     10/10 (100%)
-kn_ctx                          202/205 (98.5%)  160/160 (100%)
-kn_dma                          63/63 (100%)     81/82 (98.8%)
-kn_err                          22/22 (100%)     16/16 (100%)
-kn_host                         181/182 (99.5%)  76/76 (100%)
-kn_kmer                         21/21 (100%)     6/6 (100%)
-kn_loc_contig                   83/83 (100%)     46/46 (100%)
-kn_loc_walk                     145/145 (100%)   106/106 (100%)
-kn_mport                        30/30 (100%)     28/28 (100%)
-kn_ocache                       86/86 (100%)     86/86 (100%)
-kn_occ                          229/229 (100%)   160/160 (100%)
-kn_rdec                         105/105 (100%)   142/142 (100%)
-kn_ret                          170/170 (100%)   278/280 (99.3%)
-kn_top                          2/2 (100%)       4/4 (100%)
-Library (rtl/lib)               41/41 (100%)     70/70 (100%)
-Total                           1422/1426        1353/1356
-                                (99.7%)          (99.8%)
-=============================== ================ ================
+Running time
+~~~~~~~~~~~~
 
-Verilator counts a line only inside an always or initial block, so
-continuous assignments and the arms of conditional operators are not in
-these figures, and the high figures of the wiring units (kn_cluster,
-kn_top) cover only their few procedural lines. The misses are three lines
-of kn_ctx, an ``else`` arm of ``kn_dma.v``, one line of ``kn_host.v`` (a ``default`` arm that cannot be
-excluded, because its text stands twice in the file), and two branches of
-the result writer (a ring's last open epoch retiring in the same cycle as a
-new epoch opens on it, and error reports waiting on two rings at once).
-
-Every cover point is hit except ``fifo_full_each``:
-
-=============================== ============
-Cover point                     Hits
-=============================== ============
-sentinel_row                    12,425
-bucket_offset_0, _127           78,057; 54,086
-occ_count_carry_32              9,031
-all_mshrs_taken                 27,182,242
-all_ids_taken                   34,726
-seed_crosses_contig_start       23,787
-seed_crosses_strand_end         13,082
-walk_two_lf_steps               497,790
-sample_straddles_line           8,847
-sample_straddles_page           156
-abort_many_epochs               3
-dram_error_many_epochs          202
-result_area_overflow            48
-reset_traffic_then_access       2
-status_cg.code (10 bins)        2 (format_error) to 102,907 (ok)
-smem_cg.kind (4 bins)           2 (cap_exact) to 799 (end_at_read_end)
-fifo_full_each                  missed
-=============================== ============
-
-``fifo_full_each`` asks that every FIFO instance be full once. Verilator
-sums the instances of one FIFO shape into one point, so the data cannot show
-which instance never filled, and the report fails the point. Counted with
-per-instance counters in the simulator instead, 170 of the 228 FIFO
-instances of the small top level were never full over 25 top-level runs,
-among them the context unit's start, free, step and record queues, the
-12-mer queues, the cache banks' request, chain and hit FIFOs and the
-occurrence unit's crossing queues. Whether each can fill, or is kept from
-filling by its producer's credits, was not worked out.
+@@TIME@@
 
 Verilator-only failures
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1001,47 +944,6 @@ fixed without changing what the tests check, and
 which fails in the simulator too. The top-level testbench had the same
 write-order trap in its register master, which now clears only what is
 still set.
-
-Running time
-~~~~~~~~~~~~
-
-``make coverage`` runs 106 tests: the 71 unit tests and the 35 listed
-top-level tests. Its first timed run (``COV_JOBS=6``, ``COV_COMPILE_JOBS=3``,
-two build slots) started at a load average of 5 on the shared eight-core
-machine, which other jobs then raised to between 20 and 47. After 22 minutes
-of wall time both top-level builds were done and 21 tests had ended (20
-passed, and ``test-occ-same-port`` failed as listed), so that run does not
-give the wall time on an idle machine. Its parts cost the following:
-
-==============================  ======  ======================================
-Part                            Count   Measured cost
-==============================  ======  ======================================
-``TB_SMALL`` top-level build    1       Verilator 86 CPU-seconds, compiler
-(32 tests, 31 dispatch arms)            943 CPU-seconds (781 s wall at -j3)
-Coverage-size build (3 tests)   1       46 and 545 CPU-seconds (332 s wall)
-Unit builds, -O0                about   33 to 55 CPU-seconds each, and about
-                                40      115 for each of the six kn_occ builds
-Top-level runs                  35      about 56 CPU-minutes in all, estimated
-                                        from the earlier runs at -O1 and from
-                                        the simulator's cycle counts at 1,500
-                                        cycles per CPU-second
-Unit runs, -O0                  71      0.2 to 68 CPU-seconds so far
-==============================  ======  ======================================
-
-This adds up to about 2.4 CPU-hours, or about 25 minutes on eight idle cores
-if the compiles and runs overlap well. The longest chain is the ``TB_SMALL``
-build followed by its longest run (``test-top-index-regs``, about five
-CPU-minutes), which is why that test starts first. The initial-block file
-of the ``TB_SMALL`` build is 81 MB, and compiling it alone took about eight
-minutes and 5.8 GB at -O0. At -O0 the kn_occ unit runs take about six times as
-long as at -O1 (``test-occ-4``, 67 CPU-seconds against 9.6), which is still
-small against their builds. Those builds took about 20 minutes of wall time
-each at -O1 in earlier runs on the loaded machine and under two minutes here.
-
-``make coverage`` has therefore not yet been timed to its end on a quiet
-machine, and it does not run in CI. ``make coverage-all`` keeps the old run
-of every test in four hash groups per define set, about six CPU-hours for
-the top level alone.
 
 Status
 ------
