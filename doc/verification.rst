@@ -722,12 +722,10 @@ The run fails when:
   is missing, or an exclusion no longer matches;
 - a program that it calls is missing (``dv/coverage/check_tools.sh``).
 
-It ends with one line that gives the verdict, the figures, the tests and the
-cost of the run:
-
-.. code-block:: text
-
-   @@FINAL_LINE@@
+It ends with one line that starts ``coverage: PASSED`` or ``coverage:
+FAILED`` and gives the line and branch figures, the cover points hit, the
+test counts, and the run's wall time, CPU time and load average, which GNU
+time takes over the inner make and the report together.
 
 ``build/coverage/report/`` holds ``summary.txt`` (the figures per unit and
 the cover points), ``files.txt`` (the figures per file), ``missed.txt``

@@ -286,7 +286,7 @@ def judge_fifos(top_data, unit_data, never_full, out, errors):
                 break
     owner = {}
     for text, pattern, reason, number in never_full:
-        matched = [instance for instance in hits if pattern.match(instance)]
+        matched = [instance for instance in hits if pattern.match("." + instance)]
         if not matched:
             errors.append(f"never-full row {number} ({text}) matches no FIFO instance")
         for instance in matched:
