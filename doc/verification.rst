@@ -793,7 +793,7 @@ tb_mport (``TEST_EXHAUST``)    test-mport-exhaust                           all_
 tb_contig                      test-contig-random                           kn_loc_contig,
                                                                             seed_crosses_*
 tb_creq                        test-creq-random                             kn_cluster_req
-Library benches with macros    test-lib-ram-macros, -fifo-macros            the macro tiling of
+tb_lib_ram (with macros)       test-lib-ram-macros                          the macro tiling of
                                                                             the RAM wrappers
 ============================== ============================================ =====================
 
@@ -803,9 +803,9 @@ data in the coverage run below. That left out the SMEM tests of the context
 bench (the other listed context tests reach all of their lines and
 branches, and together they cost four CPU-minutes), six of the nine walk
 tests, two of the four DMA and decoder tests, ``test-hostret-regs``, ``-s2``
-and ``-ret-s2``, ``test-ocache-small`` and ``-small-top``, the four library
-benches without macros (each a build of about 40 CPU-seconds, whose code
-every other bench also runs), and ``test-occ-4``, which adds one branch for
+and ``-ret-s2``, ``test-ocache-small`` and ``-small-top``, five of the six
+library benches (each a build of about 40 CPU-seconds, whose code the other
+benches also run), and ``test-occ-4``, which adds one branch for
 72 CPU-seconds. The variants that
 only change sizes or rates (the full-size context build, ``test-ocache-mid``,
 ``-full`` and the rate runs, the other five occurrence builds,

@@ -41,7 +41,7 @@ COV_UNIT_TESTS := \
 	test-mport-random test-mport-exhaust \
 	test-contig-random \
 	test-creq-random \
-	test-lib-ram-macros test-lib-fifo-macros
+	test-lib-ram-macros
 
 # Run order: the first top-level test starts the top-level build at once, the
 # unit tests run while it compiles, then the other top-level tests
