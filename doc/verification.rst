@@ -738,11 +738,11 @@ Test list
 ~~~~~~~~~
 
 CI gives ``make coverage`` about 50 CPU-minutes and 12 minutes of wall time
-on eight cores. A top-level build costs several CPU-minutes and a top-level
-run one to four, so the list is chosen for what each test reaches and not
-for completeness. Every top-level test in it uses ``TB_SMALL``, so they share
-one build, and each unit bench is built once and shared by every listed test
-with the same defines.
+on eight cores. A top-level build costs about 14 CPU-minutes and a top-level
+run about one and a half, so the list is chosen for what each test reaches
+and not for completeness. Every top-level test in it uses ``TB_SMALL``, so
+they share one build, and each unit bench is built once and shared by every
+listed test with the same defines.
 
 Every top-level test is in the list for a cover point or a path that no
 other listed test reaches:
