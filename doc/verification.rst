@@ -750,13 +750,13 @@ other listed test reaches:
 =============================== ==================================================
 Test                            Why it is in the list
 =============================== ==================================================
-test-top-cover-stall            Holds the host and DRAM channels, so it fills the
+test-top-cover-stall            Holds the host and DRAM channels, so it fills
                                 FIFOs of the top level behind them, and hits
                                 all_ids_taken, all_mshrs_taken and the printed
-                                DRAM and host counts in the engine as a whole
+                                host counts in the engine as a whole
 test-top-cover-epochs           Opens every epoch before an abort and a
-                                MEM_ERROR summary, the engine-wide form of
-                                abort_many_epochs and dram_error_many_epochs
+                                MEM_ERROR summary across the engine, and is the
+                                first to fill the context units' lane queues
 test-top-reset                  reset_traffic_then_access, which only the top
                                 level can reach, and a reset of every unit in
                                 mid-traffic
@@ -919,12 +919,137 @@ a wall-clock limit fails tests that are merely slow.
 Figures
 ~~~~~~~
 
-@@FIGURES@@
+The figures below are those of ``make coverage-report`` over the tests of the
+present list, taken from the one timed run described under "Running time"
+on the RTL of this release. Lines and branches of the shipped RTL, per unit:
+
+============================  ====================  ====================
+Unit                          Lines                 Branches
+============================  ====================  ====================
+kn_cluster                    1/1 (100.0%)          2/2 (100.0%)
+kn_cluster_fill               6/6 (100.0%)          16/16 (100.0%)
+kn_cluster_req                25/25 (100.0%)        66/66 (100.0%)
+kn_count_sum                  10/10 (100.0%)        10/10 (100.0%)
+kn_ctx                        202/205 (98.5%)       159/160 (99.4%)
+kn_dma                        63/63 (100.0%)        81/82 (98.8%)
+kn_err                        22/22 (100.0%)        16/16 (100.0%)
+kn_fifo (library)             8/8 (100.0%)          32/32 (100.0%)
+kn_host                       181/182 (99.5%)       76/76 (100.0%)
+kn_kmer                       21/21 (100.0%)        6/6 (100.0%)
+kn_loc_contig                 83/83 (100.0%)        46/46 (100.0%)
+kn_loc_walk                   146/146 (100.0%)      108/108 (100.0%)
+kn_mport                      30/30 (100.0%)        28/28 (100.0%)
+kn_ocache                     86/86 (100.0%)        86/86 (100.0%)
+kn_occ                        229/229 (100.0%)      159/160 (99.4%)
+kn_ram_1r1w (library)         8/8 (100.0%)          10/10 (100.0%)
+kn_ram_1rw (library)          8/8 (100.0%)          10/10 (100.0%)
+kn_rdec                       105/105 (100.0%)      142/142 (100.0%)
+kn_ret                        182/182 (100.0%)      296/298 (99.3%)
+kn_rr_arb (library)           6/6 (100.0%)          6/6 (100.0%)
+kn_skid (library)             11/11 (100.0%)        12/12 (100.0%)
+kn_top                        2/2 (100.0%)          4/4 (100.0%)
+----------------------------  --------------------  --------------------
+Total                         1435/1439 (99.7%)     1371/1376 (99.6%)
+============================  ====================  ====================
+
+Verilator counts a line only inside an always or initial block, so
+continuous assignments and the arms of conditional operators are not in
+these figures, and the wiring units (kn_cluster, kn_top) show only their few
+procedural lines. ``build/coverage/report/missed.txt`` lists what is missed.
+
+Cover points, with their hits summed over the runs:
+
+==============================  ========  ============
+Cover point                     State             Hits
+==============================  ========  ============
+fifo_full_each                  missed       3,811,081
+seed_crosses_contig_start       hit             14,662
+seed_crosses_strand_end         hit              5,717
+walk_two_lf_steps               hit             33,700
+sample_straddles_line           hit              1,341
+sample_straddles_page           hit                 23
+all_ids_taken                   hit             21,886
+all_mshrs_taken                 hit          5,376,956
+sentinel_row                    hit              4,959
+bucket_offset_0                 hit             15,600
+bucket_offset_127               hit             10,399
+occ_count_carry_32              hit              1,431
+abort_many_epochs               hit                  2
+dram_error_many_epochs          hit                 43
+status_cg.code.ok               hit             33,386
+status_cg.code.n_in_pattern     hit                 66
+status_cg.code.length_error     hit                 18
+status_cg.code.mem_error        hit                 92
+status_cg.code.format_error     hit                  2
+status_cg.code.host_error       hit                  1
+status_cg.code.aborted          hit                 14
+status_cg.code.desc_fault       hit                  6
+status_cg.code.write_error      hit                  4
+status_cg.code.ring_fault       hit                  4
+result_area_overflow            hit                 16
+reset_traffic_then_access       hit                  1
+smem_cg.kind.palindrome         hit                 13
+smem_cg.kind.end_at_n           hit                 40
+smem_cg.kind.end_at_read_end    hit                320
+smem_cg.kind.cap_exact          hit                  1
+dram_id_two_reads_open          hit              5,633
+dram_rready_low                 missed               0
+host_rready_or_bready_low       hit            572,086
+host_burst_to_4k                hit                 35
+==============================  ========  ============
+
+Two cover points are missed. ``dram_rready_low`` (the engine holds DRAM
+RREADY low while RVALID is high) is reached by ``test-top-locate-rready``,
+which is not in the list and was not run under Verilator. ``fifo_full_each``
+is not met yet. Of the 228 instances of the top level, 25 are filled by the
+top-level runs, 57 only in the unit benches and 25 are asserted never full,
+and 121 are missed (``build/coverage/report/fifos.txt``). Five FIFOs of the
+top level were shown never to fill and carry assertions (the table above). A run of
+``test-top-cover-stall`` in the simulator, with a probe of each instance's
+largest occupancy that is not part of the project, filled 22 of the 228
+instances, and most of the others never held more than one or two entries:
+the context unit's issue, kret, start and retry queues, the 12-mer queues,
+the cache banks' request and hit FIFOs and direct buffers, the occurrence
+unit's crossing and issue queues, the walk banks' queues, the port response
+FIFOs and most of the result writer's queues. Whether each of those can
+fill, or is held back by its producer, has not been worked out, so ``make
+coverage`` fails on this point today.
 
 Running time
 ~~~~~~~~~~~~
 
-@@TIME@@
+``make coverage`` was timed once, at -j8 on the shared eight-core machine,
+while other jobs held the load average between 36 and 76, so its wall time
+says little about an idle machine. That run had the first, longer list: 14
+top-level tests in one build and 41 unit tests in 17 bench builds. The eight
+top-level tests named under "Test list" were stopped once the unit data
+showed that they added nothing, after about 1.6 CPU-minutes in all. The cost
+of each part comes from the build logs and from each run's own CPU time:
+
+==============================  =========================  =======================
+Part                            Measured                   Present list
+==============================  =========================  =======================
+Top-level build                 14.4 CPU-minutes (14       6 arms, not measured
+                                dispatch arms; Verilator   separately, at most the
+                                1.1, compiler 13.3)        same
+Unit bench builds               17 builds, 18.7            12 builds, 15.9
+                                CPU-minutes                CPU-minutes
+Unit runs                       41 runs, 12.1 CPU-minutes  20 runs, 3.8
+                                                           CPU-minutes
+Top-level runs                  14 runs begun, 6 ran to    6 runs, 19.1
+                                the end, 19.1 CPU-minutes  CPU-minutes
+==============================  =========================  =======================
+
+GNU time gave 6,414 seconds of wall time and 66 CPU-minutes for the whole
+run. For the present list the parts add up to about 53 CPU-minutes, about 3
+over the 50 that CI allows, and most of it is the two kinds of build (30
+CPU-minutes). The top-level runs are the next largest part:
+``test-top-cover-stall`` took 284 CPU-seconds, ``-locate-cap`` 276,
+``-reset`` 220, ``-smem`` 175, ``-locate-palindrome`` 99 and
+``-cover-epochs`` 94. On an idle machine the longest chain would be the
+top-level build, about 13 CPU-minutes over three compiler jobs, followed by
+``test-top-cover-stall``, which we estimate at about 10 minutes of wall time
+at -j8. Neither the present list nor an idle machine was timed.
 
 Verilator-only failures
 ~~~~~~~~~~~~~~~~~~~~~~~
