@@ -315,6 +315,24 @@ def judge_fifos(top_data, unit_data, never_full, out, errors):
     return len(cold), note
 
 
+def read_known_misses(path, errors):
+    """Cover points missed for a written reason: label, then the reason"""
+    misses = {}
+    if not os.path.exists(path):
+        errors.append(f"{path} is missing")
+        return misses
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            label, _, reason = text.partition(" ")
+            if not reason.strip():
+                errors.append(f"{path}:{number}: {label} has no reason")
+            misses[label] = reason.strip()
+    return misses
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
@@ -489,6 +507,9 @@ def main():
     # apart (--coverage-per-instance)
     report += ["", "Cover points (hits over all runs)"]
     missed_points = 0
+    known_points = 0
+    known_misses = read_known_misses(os.path.join(root, "dv", "coverage", "known_misses.txt"),
+                                     errors)
     labels = cover_labels(root)
     written = set()
     stem_units = {os.path.splitext(os.path.basename(name))[0]: unit for name, unit in units.items()}
@@ -519,6 +540,10 @@ def main():
                     ", ".join(cold[:4]) + (", ..." if len(cold) > 4 else ""))
         else:
             state, note = "hit   ", ""
+        if state == "MISSED" and label in known_misses:
+            state = "KNOWN "
+            note = (note + "; " if note else "") + "listed: " + known_misses[label]
+            known_points += 1
         missed_points += state == "MISSED"
         report.append(f"  {state} {label:34} {hits:>10}  {owner}" + (f"  ({note})" if note else ""))
     top_tests = [test for test, _ in top_data]
@@ -536,7 +561,8 @@ def main():
     with open(os.path.join(args.out, "figures.txt"), "w") as handle:
         handle.write(f"lines {percent(total[0], total[1]):.1f}% ({total[0]}/{total[1]}), "
                      f"branches {percent(total[2], total[3]):.1f}% ({total[2]}/{total[3]}), "
-                     f"cover points {labels_total - missed_points}/{labels_total} hit\n")
+                     f"cover points {labels_total - missed_points - known_points}/{labels_total} "
+                     f"hit, {known_points} listed as known misses\n")
     if missed_points:
         errors.append(f"{missed_points} cover points missed")
     for problem in errors:
