@@ -1,9 +1,15 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 13
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I . --top kn_loc_walk_bank_formal kn_fifo.v kn_ram_1rw.v kn_ram_1r1w.v kn_loc_walk_bank.v kn_loc_walk_bank_formal.sv

@@ -216,4 +216,16 @@ module kn_loc_walk_bank_formal #(
     end
   end
 
+  // Key events
+  always @* begin
+    if (rst_n) begin
+      cover_lf_step: cover (lf_fire);
+      cover_sample_read: cover (smp_fire);
+      cover_walk_record: cover (done_fire);
+      cover_watched_record: cover (watched_done);
+      cover_slots_full: cover (open_walks == SLOTS);
+      cover_slot_reused: cover (start_fire && dones_reg != {COUNT_W{1'b0}});
+    end
+  end
+
 endmodule

@@ -1,9 +1,15 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 15
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I . --top kn_mport_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1r1w.v kn_mport.v kn_mport_formal.sv

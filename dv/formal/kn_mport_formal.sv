@@ -299,4 +299,16 @@ module kn_mport_formal #(
     end
   end
 
+  // Key events
+  always @* begin
+    if (rst_n) begin
+      cover_read_issued: cover (ar_take);
+      cover_beat: cover (r_take);
+      cover_response: cover (any_answer);
+      cover_watched_response: cover (watched_answer);
+      cover_all_ids_out: cover (slave_open == 2 * PORT_IDS);
+      cover_id_reused: cover (ar_take && state_reg == RETURNED && ar_id == watched_id_reg);
+    end
+  end
+
 endmodule

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Run one proof task and write its one-line result
+# Run one proof or cover task and write its one-line result
 #
 # Usage: run_proof.sh OUT_DIR NAME SBY_FILE [TASK]
 # The result line is "NAME STATUS MODE DEPTH SECONDS". Only PASS passes; a
 # FAIL listed in known_failures.txt counts as KNOWN. A missing tool, an
-# elaboration error, an undecided proof or the time limit is a failure.
+# elaboration error, an undecided proof or the time limit is a failure. A
+# cover task passes only when every cover statement is reached within its
+# depth, and NAME.covers then lists each one with the step that reached it.
 set -u
 out=$1
 name=$2
@@ -14,7 +16,7 @@ limit=${FORMAL_TIMEOUT:-900}
 here=$(cd "$(dirname "$sby_file")" && pwd)
 known=$here/known_failures.txt
 
-rm -rf "$out"
+rm -rf "$out" "$out.covers"
 mkdir -p "$(dirname "$out")"
 start=$(date +%s)
 # shellcheck disable=SC2086
@@ -37,6 +39,20 @@ case $mode in
   "") mode=unknown; depth=unknown ;;
 esac
 
+# Covers: the step of each one reached; the count must match the design's
+if [ "$mode" = cover ]; then
+  sed -n 's/.*Reached cover statement in step \([0-9]*\) at [^:]*: *\([^ ]*\)$/\1 \2/p' \
+    "$out.log" | sort -n -k1,1 | awk -v name="$name" '!seen[$2]++ { print name, $2, $1 }' > "$out.covers"
+  reached=$(wc -l < "$out.covers")
+  total=$(grep -c 'FLAVOR "cover"' "$out/model/design.il" 2>/dev/null)
+  total=${total:-0}
+  if [ "$status" = PASS ] && { [ "$total" -eq 0 ] || [ "$reached" -lt "$total" ]; }; then
+    status=MISMATCH
+  fi
+  sed -n 's/.*Unreached cover statement at [^:]*: *\([^ ]*\)$/\1/p' "$out.log" |
+    sort -u | awk -v name="$name" '{ print name, $1, "unreached" }' >> "$out.covers"
+fi
+
 verdict=$status
 if [ "$status" = FAIL ] && grep -qE "^$name( |$)" "$known" 2>/dev/null; then
   verdict=KNOWN
@@ -44,6 +60,6 @@ fi
 echo "$name $verdict $mode $depth $seconds" > "$out.result"
 echo "formal $name: $verdict ($mode, depth $depth, ${seconds} s)"
 if [ "$verdict" != PASS ] && [ "$verdict" != KNOWN ]; then
-  grep -E "failed assertion|ERROR|error:" "$out.log" | head -n 5
+  grep -E "failed assertion|unreached|ERROR|error:" "$out.log" | head -n 8
   exit 1
 fi

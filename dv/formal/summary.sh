@@ -19,6 +19,17 @@ for target in "$@"; do
     *) failed=$((failed + 1)) ;;
   esac
 done
+
+# The step at which each cover was first reached
+covers=$(for target in "$@"; do cat "$folder/${target#formal-}.covers" 2>/dev/null; done)
+if [ -n "$covers" ]; then
+  echo
+  printf '%-24s %-40s %s\n' proof cover step
+  while read -r name cover step; do
+    printf '%-24s %-40s %s\n' "$name" "${cover##*.}" "$step"
+  done <<< "$covers"
+fi
+
 [ $known -gt 0 ] && echo "$known known failures"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
