@@ -1,14 +1,18 @@
 [tasks]
 bmc
 smt
+cover
 
 [options]
-mode bmc
+bmc: mode bmc
+smt: mode bmc
+cover: mode cover
 depth 12
 
 [engines]
 bmc: abc bmc3
 smt: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -I . --top kn_ocache_bank_formal kn_fifo.v kn_skid.v kn_ram_1rw.v kn_ram_1r1w.v kn_ocache_chain.v kn_ocache_mshr.v kn_ocache_bank.v kn_ocache_bank_formal.sv
@@ -16,8 +20,8 @@ prep
 memory_map
 opt -fast
 flatten
-techmap
-opt -fast
+bmc: techmap
+bmc: opt -fast
 setundef -undriven -anyseq
 
 [files]

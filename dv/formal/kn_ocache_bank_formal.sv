@@ -25,7 +25,6 @@ module kn_ocache_bank_formal #(
     input  [   `KN_MTAG_W-3:0]     s_fill_mshr,
     input  [ `KN_MEM_DATA_W-1:0]   s_fill_data,
     input  [     `KN_MERR_W-1:0]   s_fill_err,
-    input  [      `KN_PORTS-1:0]   rsv_room,
     input                          m_req_ready,
     input  [                1:0]   m_hit_ready,
     input                          m_target_ready
@@ -48,8 +47,6 @@ module kn_ocache_bank_formal #(
 
   wire                        s_lk_ready;
   wire                        s_fill_ready;
-  wire                        rsv_valid;
-  wire [                 1:0] rsv_port;
   wire                        rel_valid;
   wire [                 1:0] rel_port;
   wire                        m_req_valid;
@@ -84,9 +81,6 @@ module kn_ocache_bank_formal #(
       .s_fill_mshr   (s_fill_mshr),
       .s_fill_data   (s_fill_data),
       .s_fill_err    (s_fill_err),
-      .rsv_room      (rsv_room),
-      .rsv_valid     (rsv_valid),
-      .rsv_port      (rsv_port),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),
       .m_req_valid   (m_req_valid),
@@ -118,11 +112,7 @@ module kn_ocache_bank_formal #(
   // Handshakes
   wire lookup = s_lk_valid && s_lk_ready;
 
-  // The bank holds a taken lookup in its input register, so it reserves for
-  // the line taken last
-  reg [1:0] taken_port_reg;
-
-  always @(posedge clk) if (lookup) taken_port_reg <= `KN_PORT_FOLD(s_lk_line);
+  wire [1:0] lookup_port = `KN_PORT_FOLD(s_lk_line);
   wire fill = s_fill_valid && s_fill_ready;
   wire read = m_req_valid && m_req_ready;
   wire read_direct = read && m_req_tag[`KN_MTAG_KIND] == `KN_MTAG_DIRECT;
@@ -189,10 +179,26 @@ module kn_ocache_bank_formal #(
       if (fill) read_out_reg[s_fill_mshr] <= 1'b0;
 
       for (i = 0; i < 4; i = i + 1) begin
-        held_reg[i] <= held_reg[i] + (rsv_valid && rsv_port == i) - (rel_valid && rel_port == i) -
+        held_reg[i] <= held_reg[i] + (lookup && lookup_port == i) - (rel_valid && rel_port == i) -
             (read && read_port == i);
       end
     end
+  end
+
+  // Nothing owed, as of the cycle before
+  reg warm_reg;
+  reg idle_reg;
+  reg idle_now;
+
+  always @* begin
+    idle_now = read_out_reg == {BANK_MSHRS{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) if (slot_state_reg[i] != IDLE) idle_now = 1'b0;
+    for (i = 0; i < 4; i = i + 1) if (held_reg[i] != 4'd0) idle_now = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    warm_reg <= rst_n && started_reg;
+    idle_reg <= idle_now;
   end
 
   // Properties
@@ -243,20 +249,28 @@ module kn_ocache_bank_formal #(
         if (target) assert (m_target_slot != direct_slot);
       end
 
-      // every place is reserved with room, then used or given back once
-      if (rsv_valid) assert (rsv_room[rsv_port] && rsv_port == taken_port_reg);
+      // every lookup brings a place on its port, used by its read or given back once
       for (i = 0; i < 4; i = i + 1) begin
         held_out = (rel_valid && rel_port == i) + (read && read_port == i);
         assert (held_reg[i] >= held_out);
         assert (held_reg[i] <= 4'd6);
       end
 
-      // nothing owed when the bank is idle
-      if (!busy) begin
-        for (i = 0; i < SLOTS; i = i + 1) assert (slot_state_reg[i] == IDLE);
-        for (i = 0; i < 4; i = i + 1) assert (held_reg[i] == 4'd0);
-        assert (read_out_reg == {BANK_MSHRS{1'b0}});
-      end
+      // busy is registered: low means nothing was owed a cycle before
+      if (!busy && warm_reg) assert (idle_reg);
+    end
+  end
+
+  // Key events
+  always @* begin
+    if (rst_n && started_reg) begin
+      cover_hit: cover (hit[0] || hit[1]);
+      cover_allocate: cover (p2_allocate);
+      cover_merge: cover (p2_merge);
+      cover_line_read: cover (read_mshr);
+      cover_direct_read: cover (read_direct);
+      cover_fill: cover (fill);
+      cover_target: cover (target);
     end
   end
 

@@ -1,9 +1,15 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 13
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I . --top kn_occ_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_occ_update.v kn_occ_lane.v kn_occ_step.v kn_occ_lf.v kn_occ.v kn_occ_formal.sv
@@ -11,8 +17,8 @@ prep
 memory_map
 opt -fast
 flatten
-techmap
-opt -fast
+bmc: techmap
+bmc: opt -fast
 setundef -undriven -anyseq
 
 [files]

@@ -20,7 +20,7 @@ module kn_occ_formal #(
     input  [    2*$clog2(CONTEXTS)-1:0] s_lf_walk,
     input  [           2*`KN_ROW_W-1:0] s_lf_row,
     input  [                       1:0] m_lk_ready,
-    input  [              `KN_PORTS-1:0] rsv_room,
+    input  [           8*`KN_PORTS-1:0] port_room,
     input  [                       1:0] s_rsp_valid,
     input  [ 2*($clog2(CONTEXTS)+2)-1:0] s_rsp_slot,
     input  [      2*`KN_MEM_DATA_W-1:0] s_rsp_data,
@@ -69,6 +69,7 @@ module kn_occ_formal #(
   wire [    2*`KN_ROW_W-1:0] m_lf_row;
   wire [ 2*`KN_STATUS_W-1:0] m_lf_status;
   wire                     busy;
+  wire [ 2*`KN_PORTS-1:0] rsv_count;
 
   kn_occ #(
       .CONTEXTS(CONTEXTS)
@@ -91,7 +92,8 @@ module kn_occ_formal #(
       .s_lf_row       (s_lf_row),
       .m_lk_valid     (m_lk_valid),
       .m_lk_ready     (m_lk_ready),
-      .rsv_room       (rsv_room),
+      .port_room      (port_room),
+      .rsv_count      (rsv_count),
       .m_lk_line      (m_lk_line),
       .m_lk_slot      (m_lk_slot),
       .s_rsp_valid    (s_rsp_valid),
@@ -161,6 +163,12 @@ module kn_occ_formal #(
       end
     end
 
+    // room for m places on a port means room for fewer; it is free otherwise
+    for (lane = 0; lane < `KN_PORTS; lane = lane + 1) begin
+      for (slot = 1; slot < 8; slot = slot + 1)
+        if (port_room[lane*8+slot]) assume (port_room[lane*8+slot-1]);
+    end
+
     // the cache answers only open lookups, on the lane of the requester's parity
     for (lane = 0; lane < 2; lane = lane + 1) begin
       if (s_rsp_valid[lane]) begin
@@ -210,6 +218,15 @@ module kn_occ_formal #(
     end
   end
 
+  reg warm_reg;
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    warm_reg <= rst_n;
+    idle_reg <= step_open_reg == {CONTEXTS{1'b0}} && lf_open_reg == {CONTEXTS{1'b0}} &&
+        pending_reg == {SLOTS{1'b0}};
+  end
+
   // Lookup slots of one requester
   function [1:0] halves;
     input [SLOTS-1:0] bits;
@@ -255,11 +272,20 @@ module kn_occ_formal #(
         end
       end
 
-      // nothing is in flight while busy is low
-      if (!busy) begin
-        assert (step_open_reg == {CONTEXTS{1'b0}} && lf_open_reg == {CONTEXTS{1'b0}});
-        assert (pending_reg == {SLOTS{1'b0}});
-      end
+      // busy is registered: low means nothing was in flight a cycle before
+      if (!busy && warm_reg) assert (idle_reg);
+    end
+  end
+
+  // Key events within reach of this proof; the results lie deeper
+  always @* begin
+    if (rst_n) begin
+      cover_step_lookup: cover (lookup_taken[0] && !lookup_slot0[SLOT_W-1] ||
+                                lookup_taken[1] && !lookup_slot1[SLOT_W-1]);
+      cover_lf_lookup: cover (lookup_taken[0] && lookup_slot0[SLOT_W-1] ||
+                              lookup_taken[1] && lookup_slot1[SLOT_W-1]);
+      cover_both_banks: cover (lookup_taken == 2'b11);
+      cover_two_bucket_step: cover (looked_reg[0] && looked_reg[1]);
     end
   end
 
