@@ -8,6 +8,7 @@ chk/kn_hostret_bind.sv
 chk/kn_ret_props.sv
 chk/kn_occ_chk.sv
 chk/kn_occ_props.sv
+chk/kn_occ_lane_props.sv
 chk/kn_mport_chk.sv
 chk/kn_mport_props.sv
 chk/kn_ctx_chk.sv

@@ -9,4 +9,5 @@
 ../../../rtl/kn_occ.v
 ../../../rtl/chk/kn_occ_chk.sv
 ../../../rtl/chk/kn_occ_props.sv
+../../../rtl/chk/kn_occ_lane_props.sv
 tb_occ.sv
