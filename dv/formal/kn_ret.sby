@@ -1,15 +1,22 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
+bmc: mode bmc
+cover: mode cover
 depth 16
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I . --top kn_ret_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_ret_out.v kn_ret_cpl.v kn_ret_room.v kn_ret_place.v kn_ret_pos.v kn_ret_loc.v kn_ret_epoch.v kn_ret_report.v kn_ret.v kn_ret_formal.sv
 prep
 memory_map
 opt -fast
+flatten
 
 [files]
 ../../rtl/kn_defs.vh

@@ -367,4 +367,63 @@ module kn_ret_formal #(
     end
   end
 
+  // Settled bits against the test they replaced: an epoch with nothing in
+  // flight has settled exactly when its reads plus reserved slots equal its
+  // data responses plus dropped positions. This harness reserves no slot and
+  // drops no position, so the test is responses equal to reads. A response
+  // reaches the bit in 4 cycles and a setup in 5.
+  localparam ACK_LAG = 4;
+  localparam SETUP_LAG = 5;
+
+  wire [EPOCHS-1:0] settled = dut.settled;
+  wire              retire = dut.retire_fire;
+  reg  [COUNT_W-1:0] acks_reg     [0:EPOCHS-1];
+  reg  [        2:0] ack_age_reg  [0:EPOCHS-1];
+  reg  [        2:0] setup_age_reg[0:EPOCHS-1];
+
+  always @(posedge clk) begin
+    for (e = 0; e < EPOCHS; e = e + 1) begin
+      if (!rst_n || (alloc_fire && alloc_epoch == e)) begin
+        acks_reg[e]      <= {COUNT_W{1'b0}};
+        ack_age_reg[e]   <= 3'd0;
+        setup_age_reg[e] <= 3'd0;
+      end else begin
+        if (s_ack_valid && ack_epoch == e && !ack_completion) begin
+          acks_reg[e]    <= acks_reg[e] + 1'b1;
+          ack_age_reg[e] <= 3'd0;
+        end else if (ack_age_reg[e] != 3'd7) begin
+          ack_age_reg[e] <= ack_age_reg[e] + 1'b1;
+        end
+        if (ep_fire && ep_epoch == e) setup_age_reg[e] <= 3'd1;
+        else if (setup_age_reg[e] != 3'd0 && setup_age_reg[e] != 3'd7)
+          setup_age_reg[e] <= setup_age_reg[e] + 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      for (e = 0; e < EPOCHS; e = e + 1) begin
+        if (open_reg[e] && settled[e]) begin
+          assert (setup_reg[e]);
+          assert (acks_reg[e] == reads_reg[e]);
+        end
+        if (open_reg[e] && setup_reg[e] && setup_age_reg[e] >= SETUP_LAG && ack_age_reg[e] >= ACK_LAG)
+          assert (settled[e] == (acks_reg[e] == reads_reg[e]));
+      end
+    end
+  end
+
+  // Key events
+  always @* begin
+    if (rst_n) begin
+      cover_result_write: cover (wr_fire && !wr_completion);
+      cover_settled: cover ((settled & open_reg & setup_reg) != {EPOCHS{1'b0}});
+      cover_settled_with_reads: cover (open_reg[0] && settled[0] && reads_reg[0] != 0);
+      cover_record: cover (wr_fire && wr_completion);
+      cover_record_acknowledged: cover (s_ack_valid && ack_completion);
+      cover_released: cover (retire);
+    end
+  end
+
 endmodule

@@ -6,7 +6,10 @@
 // A completion record is told from a result write by its address, which lies
 // in the completion ring of the epoch's ring. Drained means every read of the
 // batch has sent its summary and every result write of the epoch has been
-// acknowledged; the record slot count is not followed here.
+// acknowledged; the record slot count is not followed here. The settled bits
+// are held against the test they replaced on count jobs, which reserve no
+// record slot and drop no position, so there the test is data responses
+// equal to reads.
 module kn_ret_props #(
     parameter EPOCHS  = 128,
     parameter EW      = 7,
@@ -27,6 +30,8 @@ module kn_ret_props #(
     input [               `KN_RIDX_W-1:0] s_ep_seq,
     input [           `KN_READ_CNT_W-1:0] s_ep_count,
     input [             `KN_STATUS_W-1:0] s_ep_status,
+    input [                `KN_JOB_W-1:0] s_ep_job,
+    input [                   EPOCHS-1:0] settled,
     input [                  SOURCES-1:0] s_sum_valid,
     input [                  SOURCES-1:0] s_sum_ready,
     input [      SOURCES*`KN_EPOCH_W-1:0] s_sum_epoch,
@@ -188,6 +193,50 @@ module kn_ret_props #(
   assert property (@(posedge clk) disable iff (!rst_n) !summary_overrun)
   else $error("kn_ret_props: summary for an epoch with no read unfinished");
 
+  // Settled bits on count jobs: a data response reaches the bit in 4 cycles
+  // and a setup in 5, so an epoch quiet for that long has settled exactly
+  // when its responses equal its reads
+  localparam ACK_LAG = 4;
+  localparam SETUP_LAG = 5;
+
+  for (genvar e = 0; e < EPOCHS; e++) begin : g_settled
+    logic               count_job;
+    logic [COUNT_W-1:0] responses;
+    logic [        2:0] ack_age;
+    logic [        2:0] setup_age;
+
+    always @(posedge clk) begin
+      if (!rst_n || (alloc_fire && alloc_epoch == e)) begin
+        count_job <= 1'b0;
+        responses <= '0;
+        ack_age   <= '0;
+        setup_age <= '0;
+      end else begin
+        if (s_ack_valid && ack_epoch == e && !ack_completion) begin
+          responses <= responses + 1'b1;
+          ack_age   <= '0;
+        end else if (ack_age != 3'd7) begin
+          ack_age <= ack_age + 1'b1;
+        end
+        if (ep_fire && ep_epoch == e) begin
+          count_job <= s_ep_job == `KN_JOB_COUNT;
+          setup_age <= 3'd1;
+        end else if (setup_age != 3'd0 && setup_age != 3'd7) begin
+          setup_age <= setup_age + 1'b1;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     open[e] && setup[e] && count_job && settled[e] |-> responses == reads[e])
+    else $error("kn_ret_props: epoch %0d settled with %0d of %0d responses", e, responses, reads[e]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     open[e] && setup[e] && count_job && setup_age >= SETUP_LAG &&
+                     ack_age >= ACK_LAG && responses == reads[e] |-> settled[e])
+    else $error("kn_ret_props: epoch %0d drained but not settled", e);
+  end
+
   // Every acknowledged completion advances CPL_PROD once, a few cycles later
   for (genvar q = 0; q < RINGS; q++) begin : g_prod
     wire [`KN_RIDX_W-1:0] behind = completions[q] - cpl_prod[q*`KN_RIDX_W+:`KN_RIDX_W];
@@ -225,6 +274,8 @@ bind kn_ret kn_ret_props #(
     .s_ep_seq     (s_ep_seq),
     .s_ep_count   (s_ep_count),
     .s_ep_status  (s_ep_status),
+    .s_ep_job     (s_ep_job),
+    .settled      (settled),
     .s_sum_valid  (s_sum_valid),
     .s_sum_ready  (s_sum_ready),
     .s_sum_epoch  (s_sum_epoch),
