@@ -1,6 +1,7 @@
 # Proofs of the library and unit properties, one target per proof task.
 # Each proof writes build/formal/<name>.result, and the formal target in the
-# top Makefile runs them in parallel and sums them up.
+# top Makefile runs them in parallel and sums them up. Every bounded proof has
+# a cover task of the same depth, which fails when a cover is not reached.
 
 FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 900
@@ -23,8 +24,17 @@ $(eval $(call FORMAL_PROOF,fifo-ram-head,kn_lib.sby,fifo_ram_head))
 $(eval $(call FORMAL_PROOF,skid,kn_lib.sby,skid))
 $(eval $(call FORMAL_PROOF,rr-arb-3,kn_lib.sby,arb_3))
 $(eval $(call FORMAL_PROOF,rr-arb-4,kn_lib.sby,arb_4))
-$(eval $(call FORMAL_PROOF,mport,kn_mport.sby))
-$(eval $(call FORMAL_PROOF,ret-order,kn_ret.sby))
-$(eval $(call FORMAL_PROOF,occ-step,kn_occ.sby))
-$(eval $(call FORMAL_PROOF,walk-bank,kn_loc_walk_bank.sby))
+$(eval $(call FORMAL_PROOF,mport,kn_mport.sby,bmc))
+$(eval $(call FORMAL_PROOF,mport-cover,kn_mport.sby,cover))
+$(eval $(call FORMAL_PROOF,ret-order,kn_ret.sby,bmc))
+$(eval $(call FORMAL_PROOF,ret-order-cover,kn_ret.sby,cover))
+$(eval $(call FORMAL_PROOF,occ-lookup,kn_occ.sby,bmc))
+$(eval $(call FORMAL_PROOF,occ-lookup-cover,kn_occ.sby,cover))
+$(eval $(call FORMAL_PROOF,occ-lane,kn_occ_lane.sby,bmc))
+$(eval $(call FORMAL_PROOF,occ-lane-cover,kn_occ_lane.sby,cover))
+$(eval $(call FORMAL_PROOF,occ-update,kn_occ_update.sby,prove))
+$(eval $(call FORMAL_PROOF,occ-update-cover,kn_occ_update.sby,cover))
+$(eval $(call FORMAL_PROOF,walk-bank,kn_loc_walk_bank.sby,bmc))
+$(eval $(call FORMAL_PROOF,walk-bank-cover,kn_loc_walk_bank.sby,cover))
 $(eval $(call FORMAL_PROOF,ocache-bank,kn_ocache_bank.sby,bmc))
+$(eval $(call FORMAL_PROOF,ocache-bank-cover,kn_ocache_bank.sby,cover))
