@@ -22,4 +22,5 @@ chk/kn_loc_walk_chk.sv
 chk/kn_loc_walk_bank_props.sv
 chk/kn_loc_contig_chk.sv
 chk/kn_cluster_req_chk.sv
+chk/kn_cluster_req_props.sv
 chk/kn_top_chk.sv

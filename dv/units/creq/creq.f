@@ -3,4 +3,5 @@
 +incdir+../../../rtl
 ../../../rtl/kn_cluster_req.v
 ../../../rtl/chk/kn_cluster_req_chk.sv
+../../../rtl/chk/kn_cluster_req_props.sv
 tb_creq.sv

@@ -1,0 +1,106 @@
+`include "kn_defs.vh"
+
+// Proof properties of kn_cluster_req, as concurrent assertions: each port's
+// count of entries plus reservations stays within the depth and matches the
+// picks reported, given back and used, and no queue overflows
+module kn_cluster_req_props #(
+    parameter DEPTH = 8
+) (
+    input                                 clk,
+    input                                 rst_n,
+    input [              8*`KN_PORTS-1:0] port_room,
+    input [              2*`KN_PORTS-1:0] rsv_count,
+    input [                          1:0] rel_valid,
+    input [                          3:0] rel_port,
+    input [                          1:0] s_cache_valid,
+    input [                          1:0] s_cache_ready,
+    input [             2*`KN_LINE_W-1:0] s_cache_line,
+    input                                 kmer_go,
+    input [                          1:0] kmer_port,
+    input                                 sample_go,
+    input [                          1:0] sample_port,
+    input [                `KN_PORTS-1:0] head_take,
+    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used_flat
+);
+
+  localparam PORTS = `KN_PORTS;
+  localparam COUNT_W = $clog2(DEPTH + 1);
+
+  wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
+  wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
+  wire [           3:0] cache_port = {`KN_PORT_FOLD(cache_line1), `KN_PORT_FOLD(cache_line0)};
+  wire [           1:0] cache_take = s_cache_valid & s_cache_ready;
+
+  // A cache read that waits has already spent its pick
+  logic [1:0] cache_waiting;
+  logic [1:0] warm;
+
+  // The room register is valid from the second cycle after reset
+  always @(posedge clk) begin
+    cache_waiting <= {2{rst_n}} & s_cache_valid & ~s_cache_ready;
+    warm          <= rst_n ? {warm[0], 1'b1} : 2'b00;
+  end
+
+  function automatic int on_port(input logic [1:0] valid, input logic [3:0] ports, input int p);
+    return int'(valid[0] && ports[1:0] == p) + int'(valid[1] && ports[3:2] == p);
+  endfunction
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    wire [COUNT_W-1:0] used = used_flat[p*COUNT_W+:COUNT_W];
+    int held;
+    int queued;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        held   <= 0;
+        queued <= 0;
+      end else begin
+        held <= held + int'(rsv_count[2*p+:2]) - on_port(rel_valid, rel_port, p) -
+            on_port(s_cache_valid & ~cache_waiting, cache_port, p);
+        queued <= queued + on_port(cache_take, cache_port, p) + int'(kmer_go && kmer_port == p) +
+            int'(sample_go && sample_port == p) - int'(head_take[p]);
+      end
+    end
+
+    // Within 0 and the depth, so no queue overflows
+    assert property (@(posedge clk) disable iff (!rst_n) used <= DEPTH)
+    else $error("kn_cluster_req_props: port %0d holds %0d places of %0d", p, used, DEPTH);
+
+    // Every pick given back or used once, and counted until then
+    assert property (@(posedge clk) disable iff (!rst_n) held >= 0)
+    else $error("kn_cluster_req_props: port %0d gave back or used more places than it picked", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     int'(used) == held + on_port(s_cache_valid & cache_waiting, cache_port, p) + queued)
+    else $error("kn_cluster_req_props: port %0d counts %0d places, expected %0d", p, used,
+                held + on_port(s_cache_valid & cache_waiting, cache_port, p) + queued);
+
+    // Room bit m: the count plus m places stays within the depth less one
+    for (genvar level = 0; level < 8; level++) begin : g_level
+      assert property (@(posedge clk) disable iff (!rst_n || !warm[1])
+                       port_room[8*p+level] == (int'(used) + level + 1 <= DEPTH))
+      else $error("kn_cluster_req_props: port %0d room bit %0d wrong", p, level);
+    end
+  end
+
+endmodule
+
+bind kn_cluster_req kn_cluster_req_props #(
+    .DEPTH(DEPTH)
+) req_props (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .port_room    (port_room),
+    .rsv_count    (rsv_count),
+    .rel_valid    (rel_valid),
+    .rel_port     (rel_port),
+    .s_cache_valid(s_cache_valid),
+    .s_cache_ready(s_cache_ready),
+    .s_cache_line (s_cache_line),
+    .kmer_go      (kmer_go),
+    .kmer_port    (kmer_port),
+    .sample_go    (sample_go),
+    .sample_port  (sample_port),
+    .head_take    (head_take),
+    .used_flat    (used_flat)
+);
