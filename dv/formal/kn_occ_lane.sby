@@ -24,6 +24,7 @@ prep
 memory_map
 opt -fast
 flatten
+setundef -undriven -anyseq
 
 [files]
 ../../rtl/kn_defs.vh
