@@ -2,7 +2,7 @@
 # Run one proof or cover task and write its one-line result
 #
 # Usage: run_proof.sh OUT_DIR NAME SBY_FILE [TASK]
-# The result line is "NAME STATUS MODE DEPTH SECONDS". Only PASS passes; a
+# The result line is "NAME STATUS MODE DEPTH SECONDS CPU_SECONDS". Only PASS passes; a
 # FAIL listed in known_failures.txt counts as KNOWN. A missing tool, an
 # elaboration error, an undecided proof or the time limit is a failure. A
 # cover task passes only when every cover statement is reached within its
@@ -19,11 +19,14 @@ known=$here/known_failures.txt
 rm -rf "$out" "$out.covers"
 mkdir -p "$(dirname "$out")"
 start=$(date +%s)
-# shellcheck disable=SC2086
-(cd "$here" && timeout "$limit" sby -f -d "$out" "$(basename "$sby_file")" $task) \
-  > "$out.log" 2>&1
-code=$?
+# CPU time of the solver and every step under it, user plus system
+TIMEFORMAT='%U %S'
+cpu_times=$( { time (cd "$here" && timeout "$limit" sby -f -d "$out" "$(basename "$sby_file")" \
+  $task > "$out.log" 2>&1; echo $? > "$out.code"); } 2>&1)
+code=$(cat "$out.code" 2>/dev/null || echo 1)
+rm -f "$out.code"
 seconds=$(($(date +%s) - start))
+cpu=$(awk '{ printf "%d", $1 + $2 + 0.5 }' <<< "$cpu_times")
 
 status=ERROR
 if [ $code -eq 124 ]; then
@@ -57,8 +60,8 @@ verdict=$status
 if [ "$status" = FAIL ] && grep -qE "^$name( |$)" "$known" 2>/dev/null; then
   verdict=KNOWN
 fi
-echo "$name $verdict $mode $depth $seconds" > "$out.result"
-echo "formal $name: $verdict ($mode, depth $depth, ${seconds} s)"
+echo "$name $verdict $mode $depth $seconds $cpu" > "$out.result"
+echo "formal $name: $verdict ($mode, depth $depth, ${seconds} s, ${cpu} s CPU)"
 if [ "$verdict" != PASS ] && [ "$verdict" != KNOWN ]; then
   grep -E "failed assertion|unreached|ERROR|error:" "$out.log" | head -n 8
   exit 1

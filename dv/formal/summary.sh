@@ -6,13 +6,16 @@ shift
 passed=0
 failed=0
 known=0
-printf '%-24s %-8s %-6s %-10s %s\n' proof result mode depth seconds
+cpu_total=0
+printf '%-24s %-8s %-6s %-10s %-8s %s\n' proof result mode depth seconds cpu
 for target in "$@"; do
   name=${target#formal-}
   line=$(cat "$folder/$name.result" 2>/dev/null)
-  [ -n "$line" ] || line="$name MISSING unknown unknown 0"
-  read -r _ verdict mode depth seconds <<< "$line"
-  printf '%-24s %-8s %-6s %-10s %s\n' "$name" "$verdict" "$mode" "$depth" "$seconds"
+  [ -n "$line" ] || line="$name MISSING unknown unknown 0 0"
+  read -r _ verdict mode depth seconds cpu <<< "$line"
+  cpu=${cpu:-0}
+  cpu_total=$((cpu_total + cpu))
+  printf '%-24s %-8s %-6s %-10s %-8s %s\n' "$name" "$verdict" "$mode" "$depth" "$seconds" "$cpu"
   case $verdict in
     PASS) passed=$((passed + 1)) ;;
     KNOWN) known=$((known + 1)) ;;
@@ -30,6 +33,7 @@ if [ -n "$covers" ]; then
   done <<< "$covers"
 fi
 
+echo "CPU time of all proofs: $cpu_total s"
 [ $known -gt 0 ] && echo "$known known failures"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
