@@ -7,7 +7,7 @@ cover
 bmc: mode bmc
 smt: mode bmc
 cover: mode cover
-depth 12
+depth 13
 
 [engines]
 bmc: abc bmc3

@@ -24,6 +24,10 @@ prep
 memory_map
 opt -fast
 flatten
+bmc: techmap
+bmc: opt -fast
+data: techmap
+data: opt -fast
 setundef -undriven -anyseq
 
 [files]
