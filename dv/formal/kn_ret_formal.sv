@@ -7,7 +7,9 @@
 // are told from result writes by their address: the completion rings sit in
 // the upper half of the address space and result areas in the lower.
 module kn_ret_formal #(
-    parameter EPOCHS = 4
+    parameter EPOCHS      = 4,
+    parameter MAX_READS   = 3,
+    parameter LATE_COVERS = 0
 ) (
     input                              clk,
     input                              rst_n,
@@ -227,7 +229,7 @@ module kn_ret_formal #(
     if (s_ep_valid) begin
       assume (s_ep_epoch < EPOCHS);
       assume (open_reg[ep_epoch] && !setup_reg[ep_epoch]);
-      assume (s_ep_count <= 3);
+      assume (s_ep_count <= MAX_READS);
       assume (s_ep_res_addr[`KN_HOST_ADDR_W-1:40] == 0 && s_ep_res_addr[4:0] == 0);
       assume (s_ep_res_size >= 64);
     end
@@ -414,16 +416,27 @@ module kn_ret_formal #(
     end
   end
 
-  // Key events
+  // Key events. An epoch with reads settles and is released only after
+  // cycle 16, so those covers belong to the deeper task.
   always @* begin
     if (rst_n) begin
       cover_result_write: cover (wr_fire && !wr_completion);
       cover_settled: cover ((settled & open_reg & setup_reg) != {EPOCHS{1'b0}});
-      cover_settled_with_reads: cover (open_reg[0] && settled[0] && reads_reg[0] != 0);
       cover_record: cover (wr_fire && wr_completion);
       cover_record_acknowledged: cover (s_ack_valid && ack_completion);
-      cover_released: cover (retire);
     end
   end
+
+  generate
+    if (LATE_COVERS) begin : g_late
+      always @* begin
+        if (rst_n) begin
+          cover_settled_with_reads: cover (open_reg[0] && settled[0] && reads_reg[0] != 0);
+          cover_released: cover (retire);
+          cover_released_with_reads: cover (retire && reads_reg[dut.retire_epoch[EW-1:0]] != 0);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
