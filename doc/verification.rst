@@ -469,27 +469,40 @@ Formal proofs
 -------------
 
 ``make formal`` proves, at small sizes, the properties that random simulation
-is most likely to miss: order, exclusive ownership of an ID or an epoch,
-nothing lost or duplicated, and progress within a stated number of cycles.
-Each proof has a harness in ``dv/formal/`` that instantiates the module, drives
-its inputs only as its interface contract allows, and states the properties
-as immediate assertions. The same properties are written again as concurrent
-assertions in ``rtl/chk/kn_*_props.sv``, which are bound to every instance in
-simulation, so each one is also checked in every test that builds the module.
-The harnesses use ports only, so they can be rerun unchanged on a new
-version of a unit's RTL as long as its ports stay. The cache bank harness is
-the exception: it also reads the bank's MSHR view and data-stage decision
-(``mshr_valid``, ``mshr_keys``, ``p2_merge``, ``p2_allocate``, ``p2_direct``,
-``p2_walk`` and ``p2_slot_reg``), the names its bound checker already uses.
+is most likely to miss: order, exclusive ownership of an ID, an epoch or a
+queue place, nothing lost or duplicated, and progress within a stated number
+of cycles. Each proof has a harness in ``dv/formal/`` that instantiates the
+module, drives its inputs only as its interface contract allows, and states
+the properties as immediate assertions. The same properties are written again
+as concurrent assertions in ``rtl/chk/kn_*_props.sv``, which are bound to every
+instance in simulation, so each one is also checked in every test that builds
+the module. Most harnesses use ports only. Where a property is about a count
+or a bit that never reaches a port, the harness reads it by its name in the
+RTL, the same name that its bound checker uses: the cache bank's MSHR view and
+data-stage decision (``mshr_valid``, ``mshr_keys``, ``p2_merge``,
+``p2_allocate``, ``p2_direct``, ``p2_walk``, ``p2_slot_reg``), the result
+writer's ``settled`` and ``retire_fire``, the request path's per-port
+``used_reg`` and ``entries_reg`` with ``head_take``, ``kmer_go`` and
+``sample_go``, and one stage register of the occurrence lane for a cover.
 
-The proofs run in parallel, ``FORMAL_JOBS`` at a time (4 by default), each
-under a limit of ``FORMAL_TIMEOUT`` seconds (900). A proof passes only when the
-solver proves every assertion. A counterexample, an undecided or timed-out
-proof, and an elaboration error fail ``make formal``, except a counterexample
-of a proof listed in ``dv/formal/known_failures.txt``, which counts as known.
-A full proof uses property-directed reachability (``abc pdr``). A bounded
-proof (``abc bmc3``) checks every state reachable within its depth in cycles
-from reset and nothing beyond.
+The proofs run in parallel, ``FORMAL_JOBS`` at a time (4 by default, and one a
+core in CI), each under a limit of ``FORMAL_TIMEOUT`` seconds (900). A proof
+passes only when the solver proves every assertion. A counterexample, an
+undecided or timed-out proof, and an elaboration error fail ``make formal``,
+except a counterexample of a proof listed in ``dv/formal/known_failures.txt``,
+which counts as known. A full proof uses property-directed reachability
+(``abc pdr``) or k-induction (``smtbmc``). A bounded proof (``abc bmc3``)
+checks every state reachable within its depth in cycles from reset and
+nothing beyond.
+
+A bounded proof holds only for what happens within its depth, so every
+bounded proof has a cover task of the same harness and the same depth
+(``<proof>-cover``). Its cover statements name the unit's key events, such as
+a result, a completion record or a released epoch, and the task fails unless
+every one of them is reached within the depth. A proof whose covers are not
+all reached therefore fails ``make formal``, even when its assertions hold.
+The summary at the end of ``make formal`` lists, for each cover, the first
+cycle at which it can be reached, counting the reset cycle as cycle 0.
 
 Every harness holds reset in the first cycle and starts all other state
 from arbitrary values. A register that only loads itself stands for a free
@@ -529,55 +542,94 @@ rr-arb-4       and requested, some request is granted whenever one is
 Units
 ~~~~~
 
-============== ============================================================
-Proof          Properties
-============== ============================================================
-mport          ``kn_mport`` with 2 clusters and 2 IDs. AR is one aligned
-               64-byte beat of an ID below ``PORT_IDS``, and no ID is issued
-               while two of its reads are open. Requests leave on AR in the
-               order taken, with their own line. The one request that uses a
-               given tag is answered exactly once, after its beat, at its
-               own cluster, with its beat's data and error. With ``busy``
-               low, nothing is inside the port. A request taken is offered
-               on AR within 2 cycles, and a beat taken is offered to its
-               cluster within 4 cycles unless another response is offered
-ret-order      ``kn_ret`` with 1 cluster, 2 contexts and 4 epochs on rings 0
-               and 1. A completion record (a write into the ring's
-               completion area) is written only for an epoch that was set
-               up, whose reads have all sent their summaries and whose
-               result writes have all been acknowledged, only when no older
-               epoch of its ring is still without its record, and only after
-               the ring's previous record was acknowledged. It carries the
-               descriptor's sequence number, and its OK and other read
-               counts add up to the batch's reads. Result writes belong to a
-               set-up epoch that has no record yet. ``CPL_PROD`` counts every
-               acknowledged record exactly once, within 4 cycles
-occ-step       ``kn_occ`` with 4 contexts. Each lookup belongs to an open
-               step or LF request and each half of a step is looked up at
-               most once; a one-bucket step uses half 1 and an LF request
-               uses half 1 of its walk slot. Every step and LF request gets
-               exactly one result, on the lane of its parity, only after all
-               its lookups were answered. With ``busy`` low nothing is in
-               flight
-walk-bank      ``kn_loc_walk_bank`` with 4 slots. A walk never has a second
-               LF step or sample read out while one is unanswered. Walks in
-               flight never outnumber the slots, so no slot is freed twice.
-               The one walk started with a given record slot ends exactly
-               once, with its epoch and read. With ``busy`` low no walk is
-               open and nothing is out
-ocache-bank    ``kn_ocache_bank`` 0 with 16 lines, 2 MSHRs, ``RESERVE`` 1
-               and 8 requester slots. No two valid MSHRs hold one line, and
-               each MSHR sends one line read, for its own line. A search
-               miss allocates only with more than ``RESERVE`` MSHRs free, and
-               a miss goes direct only when it may take none. Every merge
-               and allocation is for a slot with a lookup open, and every
-               hit, target and direct read answers a slot that waits for
-               exactly that answer, on its own lane; a target carries the
-               data of its own line. Every place is reserved on the lookup's
-               port with ``rsv_room`` set, and no release or line read
-               finds no place held on its port. With ``busy`` low no slot
-               waits, no place is held and no MSHR read is out
-============== ============================================================
+================ ==========================================================
+Proof            Properties
+================ ==========================================================
+mport            ``kn_mport`` with 2 clusters and 2 IDs. AR is one aligned
+                 64-byte beat of an ID below ``PORT_IDS``, and no ID is
+                 issued while two of its reads are open. Requests leave on
+                 AR in the order taken, with their own line. The one
+                 request that uses a given tag is answered exactly once,
+                 after its beat, at its own cluster, with its beat's data and
+                 error. With ``busy`` low, nothing is inside the port. A
+                 request taken is offered on AR within 2 cycles, and a beat
+                 taken is offered to its cluster within 4 cycles unless
+                 another response is offered
+ret-order        ``kn_ret`` with 1 cluster, 2 contexts and 4 epochs on rings
+                 0 and 1. A completion record (a write into the ring's
+                 completion area) is written only for an epoch that was set
+                 up, whose reads have all sent their summaries and whose
+                 result writes have all been acknowledged, only when no
+                 older epoch of its ring is still without its record, and
+                 only after the ring's previous record was acknowledged. It
+                 carries the descriptor's sequence number, and its OK and
+                 other read counts add up to the batch's reads. Result
+                 writes belong to a set-up epoch that has no record yet.
+                 ``CPL_PROD`` counts every acknowledged record exactly once,
+                 within 4 cycles. The settled bit of an open, set-up epoch
+                 equals the test it replaced (reads plus reserved slots equal
+                 data responses plus dropped positions) whenever nothing is
+                 in flight for the epoch, that is no response in the last 4
+                 cycles and no setup in the last 5, and a settled bit is
+                 never high while the test fails
+occ-lookup       ``kn_occ`` with 4 contexts. Each lookup belongs to an open
+                 step or LF request and each half of a step is looked up at
+                 most once; a one-bucket step uses half 1 and an LF request
+                 uses half 1 of its walk slot. The result properties (one
+                 result per request, on its parity lane, after its lookups
+                 were answered) are stated here too, but no result is
+                 reachable within the depth, so they are proved on the
+                 lane instead. With ``busy`` low, nothing was in flight a
+                 cycle before
+occ-lane         ``kn_occ_lane`` with 4 contexts, with its update stages.
+                 Every step written into the lane's table gets exactly one
+                 result, only after each line it owes came back (half 1 for
+                 one bucket, both halves for two), on the lane's parity,
+                 with MEM_ERROR or FORMAT_ERROR when a line had an error,
+                 and no later than 8 cycles after its last line. Every LF
+                 step gets exactly one result no later than 5 cycles after
+                 its line, and a paired one leaves its partner's result
+                 beside it, for the partner walk of the other lane
+occ-lane data    The same harness, task ``data`` (not in ``make formal``,
+                 see below): the LF row equals C(c) plus the bucket's
+                 count of c plus the rows 0 to the offset that hold c,
+                 leaving out the ``PRIMARY`` row, where c is the symbol at
+                 the offset, both for the walk and for its partner, and is
+                 zero with the status of a line with an error
+occ-update       ``kn_occ_update``, a full proof. Each joined step leaves
+                 exactly 3 cycles later with its context and error. Its size
+                 and new start equal the plain 40-bit sums, and so does the
+                 opposite start where it adds at most one size (symbols G
+                 and T); a failed step returns zero
+creq-places      ``kn_cluster_req`` with 4-place queues. Each port's count
+                 of entries plus reservations stays within 0 and the depth,
+                 and the queue's entries never exceed it, so no queue
+                 overflows. The count equals, exactly, the picks reported on
+                 ``rsv_count`` and not yet given back or used, plus the cache
+                 reads waiting, plus the reads in the queue, so every pick is
+                 counted once and leaves once, by a release or by its read.
+                 Bit m of ``port_room`` is high exactly when the count plus m
+                 places stays within the depth less one
+walk-bank        ``kn_loc_walk_bank`` with 4 slots. A walk never has a
+                 second LF step or sample read out while one is unanswered.
+                 Walks in flight never outnumber the slots, so no slot is
+                 freed twice. The one walk started with a given record slot
+                 ends exactly once, with its epoch and read. With ``busy``
+                 low no walk is open and nothing is out
+ocache-bank      ``kn_ocache_bank`` 0 with 16 lines, 2 MSHRs, ``RESERVE`` 1
+                 and 8 requester slots. No two valid MSHRs hold one line,
+                 and each MSHR sends one line read, for its own line. A
+                 search miss allocates only with more than ``RESERVE`` MSHRs
+                 free, and a miss goes direct only when it may take none.
+                 Every merge and allocation is for a slot with a lookup
+                 open, and every hit, target and direct read answers a slot
+                 that waits for exactly that answer, on its own lane; a
+                 target carries the data of its own line. Every lookup
+                 brings a place on its line's port, and no release or line
+                 read finds no place held there. With ``busy`` low, no slot
+                 waited, no place was held and no MSHR read was out a cycle
+                 before
+================ ==========================================================
 
 The unit harnesses assume the following of their inputs, as the
 architecture document gives each interface:
@@ -591,11 +643,26 @@ architecture document gives each interface:
   summary after its epoch's setup, from the cluster or the read decoder;
   write responses come only for writes made and without error; the host
   steps ``CPL_CONS`` toward ``CPL_PROD``. No record, position, abort, clear
-  or write error is driven.
+  or write error is driven, so the settled bits are proved against reads and
+  responses only; reserved slots and dropped positions are followed by the
+  bound checker of ``kn_ret_epoch`` in simulation.
 - ``kn_occ``: each context has one step and each walk one LF request in
   flight, requests hold until taken, the index registers do not change, and
   the cache answers every lookup once, in any order, on the lane of the
-  requester's parity, with free data and error.
+  requester's parity, with free data and error. ``port_room`` is free but
+  for its shape (room for m places means room for fewer).
+- ``kn_occ_lane``: a table entry is written only while it is free, and a
+  pair names a partner walk that has no partner result owed; the cache
+  returns each line that an entry owes once, in any order, from the cycle
+  after the write, with free data and error, and the ``PRIMARY`` row of a
+  bucket that holds it carries code 0. ``PRIMARY`` and C are free
+  constants.
+- ``kn_occ_update``: every input is free in every cycle.
+- ``kn_cluster_req``: the harness picks up to three places a port a cycle
+  while ``port_room``, read at the picks of the cycle before plus the new
+  ones, allows them, and reports them a cycle later, as ``kn_occ`` does. A
+  release or a new cache read spends a pick held on its port; offers hold
+  until taken. Lines take four values, one a port.
 - ``kn_loc_walk_bank``: new walks hold until taken; each LF step and sample
   read is answered once, after at least a cycle, with free data and status;
   the index registers do not change; record slots, reads and epochs take
@@ -605,40 +672,100 @@ architecture document gives each interface:
   has one entry per slot); a line return names an MSHR of the bank whose read
   is out, once, after the read, and carries the line address in its low
   data bits; ``invalidate`` is low, because it is meant for an idle cache.
-  ``rsv_room``, ``m_req_ready``, ``m_hit_ready``, ``m_target_ready``, the
-  error and the other data bits are free. To keep the proof small, lines
-  take the 32 values of bank 0 below 64, which reach every port and both
-  sets with more tags than ways. A direct read counts as answered when it
-  leaves the bank.
+  ``m_req_ready``, ``m_hit_ready``, ``m_target_ready``, the error and the
+  other data bits are free. To keep the proof small, lines take the 32 values
+  of bank 0 below 64, which reach every port and both sets with more tags
+  than ways. A direct read counts as answered when it leaves the bank.
 
 Results
 ~~~~~~~
 
-The figures below come from ``make formal FORMAL_JOBS=2`` on a machine
-shared with other jobs (load average about 20 on 8 cores), so the times are
-upper bounds. Each line's assertions also run in the simulations named
+The figures below come from runs of ``make formal`` targets on this commit,
+on a machine shared with other jobs (load average 50 to 80 on 8 cores), so
+wall times were 10 to 20 times the CPU time. CPU is the user and system time
+of the proof and every step under it, which is close to what the proof takes
+on an idle core. Each line's assertions also run in the simulations named
 beside it, because the checker is bound to every instance of the module.
 
-============== ======= ===== ======== ============================================
-Proof          Mode    Depth Time (s) Simulation with the same assertions
-============== ======= ===== ======== ============================================
-fifo-flops-3   full          5        ``test-lib-fifo`` and every other test
-fifo-flops-4   full          4        ``test-lib-fifo`` and every other test
-fifo-ram       full          126      ``test-lib-fifo``, ``test-lib-fifo-macros``
-                                      and every test with a FIFO over 4,096 bits
-fifo-ram-head  full          27       as ``fifo-ram``
-skid           full          1        ``test-lib-skid`` and every other test
-rr-arb-3       full          1        ``test-lib-arb`` and every other test
-rr-arb-4       full          1        ``test-lib-arb`` and every other test
-mport          bounded 15    86       ``test-mport-*`` and the top-level tests
-ret-order      bounded 16    38       ``test-hostret-ret*`` and the top-level
-                                      tests
-occ-step       bounded 13    64       ``test-occ-*`` and the top-level tests
-walk-bank      bounded 13    6        ``test-walk-*`` and the top-level tests
-ocache-bank    bounded 12    25       ``test-ocache-*`` and the top-level tests
-============== ======= ===== ======== ============================================
+================= ======= ===== ======== ======== ======= ==========================================
+Proof             Mode    Depth Result   Wall (s) CPU (s) Simulation with the same assertions
+================= ======= ===== ======== ======== ======= ==========================================
+fifo-flops-3      full          pass     103      6       ``test-lib-fifo`` and every other test
+fifo-flops-4      full          pass     91       5       as ``fifo-flops-3``
+fifo-ram          full          timeout  903              ``test-lib-fifo``, ``test-lib-fifo-macros``
+fifo-ram-head     full          pass     49               as ``fifo-ram``
+skid              full          pass     19       1       ``test-lib-skid`` and every other test
+rr-arb-3          full          pass     2                ``test-lib-arb`` and every other test
+rr-arb-4          full          pass     1        0       as ``rr-arb-3``
+mport             bounded 15    timeout  902              ``test-mport-*`` and the top-level tests
+mport-cover       cover   15    pass     115      9
+ret-order         bounded 16    pass     848      60      ``test-hostret-ret*`` and the top-level tests
+ret-order-cover   cover   16    pass     378      34
+ret-settled       bounded 20    pass     1995     132     as ``ret-order``
+ret-settled-cover cover   20    known    1018     79
+occ-lookup        bounded 13    pass     2457     163     ``test-occ-*`` and the top-level tests
+occ-lookup-cover  cover   13    pass     280      33
+occ-lane          bounded 14    pass     256      18      as ``occ-lookup``
+occ-lane-cover    cover   14    pass     217      20
+occ-update        full          pass     155      12      as ``occ-lookup``
+occ-update-cover  cover   6     pass     23       1
+creq-places       bounded 12    pass     266      16      ``test-creq-*`` and the top-level tests
+creq-places-cover cover   12    pass     68       6
+walk-bank         bounded 13    pass     296      10      ``test-walk-*`` and the top-level tests
+walk-bank-cover   cover   13    pass     78       4
+ocache-bank       bounded 13    pass     1410     102     ``test-ocache-*`` and the top-level tests
+ocache-bank-cover cover   13    pass     224      20
+================= ======= ===== ======== ======== ======= ==========================================
 
-The whole of ``make formal`` took 194 seconds, and every proof passed.
+The first cycle at which each cover can be reached, with the reset cycle as
+cycle 0:
+
+================= ========================================================
+Proof             Covers (cycle)
+================= ========================================================
+mport             read issued (4), beat taken (5), ID reused after its beat
+                  (6), both IDs' two places out (8), response (9), the
+                  followed request's response (9)
+ret-order         epoch settled (8), result write (13), completion record
+                  (14), record acknowledged (15)
+ret-settled       the same four at the same cycles, an epoch with a read
+                  settled (18) and an epoch released (18); the release of an
+                  epoch with a read is not reached within 20 (listed as a
+                  known failure)
+occ-lookup        step lookup, LF lookup and lookups on both banks in one
+                  cycle (8), both halves of a two-bucket step (9)
+occ-lane          two halves of one step on consecutive cycles (3), LF result
+                  (7), partner result (7), one-bucket step result, error
+                  result, and a step and an LF result together (10),
+                  two-bucket step result (11)
+occ-update        result, failed result, results on consecutive cycles (4)
+creq-places       pick, three picks on one port, side read (2), pick used by
+                  its read, pick given back, last place taken by a side
+                  read (3), full port (4), read sent on a port (6), queue
+                  full of entries (9)
+walk-bank         LF step, sample read, walk record, the followed walk's
+                  record and all slots busy (6), a slot reused (7)
+ocache-bank       MSHR allocated (4), line read and merge (5), direct read
+                  and fill (6), hit and target answer (12)
+================= ========================================================
+
+``fifo-ram`` and ``mport`` ran out of their 900 seconds in the first run on
+this commit, under the load described above, and were not run again; their
+RTL and assertions are unchanged since they last passed, in 126 and 86
+seconds on a machine with a load average of about 20.
+
+The proofs were run one target at a time, at most three at once, at a low
+priority on the shared machine, which is why wall times were 10 to 20 times
+the CPU times. A whole ``make formal`` run was not finished on this commit:
+it was started twice and stopped to give the machine to the new and changed
+proofs. The CPU times measured add up to 731 seconds over 21
+tasks. The CPU times of the other four were not measured on this commit
+(``fifo-ram``, ``fifo-ram-head``, ``rr-arb-3`` and ``mport``); their wall
+times in the earlier run add up to about 240 seconds. So a whole run takes
+about 1,000 CPU seconds, and with one job a core on 8 idle cores about
+3 minutes of wall time, bounded below by the longest single task
+(``occ-lookup``, 163 CPU seconds). That is an estimate from these figures,
+not a timed run.
 
 ``fifo-ram-head`` once failed. A FIFO of more than 4,096 bits sent a push to
 its RAM while the RAM read of an earlier entry was in flight, even with room
@@ -649,50 +776,58 @@ goes into the head in the same cycle as the fetched entry, so the library
 document's rule holds as written, and ``fifo-ram`` and its bound twin check
 it too.
 
-Five proofs are bounded, because a full proof did not finish in 15 minutes
-(``mport``, ``occ-step`` and ``walk-bank`` were tried with property-directed
-reachability first, ``ret-order`` was too large to try), and each bound is
-the deepest that finished in a few minutes on a loaded machine.
-``ocache-bank`` ran under property-directed reachability for about six
-minutes and reached frame 13 without a result, and bounded checking took
-between 25 and 124 seconds for depth 12, by load, and did not finish depth
-13 in two minutes.
-What a bound reaches was measured by asserting that the event never happens
-and reading the depth of the counterexample:
+Full proofs are used where they finish: the library proofs and
+``occ-update``, whose stages hold nothing beyond the three results in flight,
+so k-induction closes at depth 5. The other unit proofs are bounded, because
+a full proof did not finish in 15 minutes (``mport``, ``occ-lookup`` and
+``walk-bank`` were tried with property-directed reachability first,
+``ret-order`` was too large to try, ``ocache-bank`` reached frame 13 without
+a result after six minutes). Each bound is at least the cycle of the
+proof's last cover, so every key event named above happens within the bound,
+and the properties are checked on every trace that leads to it. The one
+exception is the release of an epoch with reads in ``ret-settled``, listed in
+``dv/formal/known_failures.txt``. What the
+bounds do not reach:
 
-- ``mport``: this one was not measured. Counting the port's stages, a
-  request is answered about 8 cycles after it is taken and the four tokens
-  of two IDs can all be out by cycle 6, so the bound should reach IDs handed
-  out again after their beats returned.
-- ``ret-order``: the first completion record is written at cycle 13, so the
-  bound covers the order of a first completion against an older epoch of
-  its ring, not a run of completions. It once found a record at cycle 12
-  whose OK and other read counts did not add up to the batch's reads. The
-  harness had let a write response arrive for a write never made; with the
-  write-response contract kept, the proof passes. The result writer's
-  settled bits, kept up to date as its counts change, are checked against a
-  shadow copy of the counts by the bound assertions in simulation only.
-- ``walk-bank``: a walk can finish at cycle 6, so the bound covers a few
-  walks and slot reuse.
-- ``ocache-bank``: the first target answer of a filled MSHR leaves at cycle
-  11, the last one within the bound. So the bound covers a first allocation,
-  merges into it, its line read, return and fill, and the first answer of its
-  chain, with hits and direct reads around them. It does not reach a second
-  fill, the reuse of an MSHR or a full fill buffer, which the tests and the
-  bank model cover.
-- ``occ-step``: no step or LF result is reachable within 13 cycles, so the
-  result properties hold there only vacuously. The bound was 15 until
-  ``kn_occ`` was split into its step, LF and update modules, after which
-  depth 14 did not finish in three minutes. The proof still covers lookup
-  ownership, each half looked up once, and ``busy``. The result properties
-  are checked in simulation by the bound assertions (``test-occ-*`` and the
-  top-level tests). A cover run of the same harness (outside ``make
-  formal``) reached the first LF result at cycle 15 and the first step
-  result at cycle 18. Two attempts to reach that depth did not finish: the
-  bounded check with the line data tied to zero and rows, interval fields
-  and ``PRIMARY`` kept below 2^10 took 72 seconds at depth 12 and had not
-  finished depth 13 after several minutes, and property-directed
-  reachability on the same harness was still at frame 10 after 20 minutes.
+- ``mport``: every ID's two places out and an ID reused, but not a long run
+  of reuse.
+- ``ret-order``: the first completion record and its acknowledgement, of a
+  batch without reads, against an older epoch of its ring; not a run of
+  completions. A batch with reads settles only at cycle 18, so
+  ``ret-settled`` follows it with 2 epochs and one read a batch, at depth 20;
+  its completion record and the release of its epoch lie beyond that. Both
+  check the settled bits of count jobs only:
+  no record slot is reserved and no position dropped, so reserved slots and
+  dropped positions, the hazards that the result writer's review works
+  through, are checked by the bound checker of ``kn_ret_epoch`` in simulation
+  and by no proof.
+- ``occ-lookup``: lookups and their ownership. The first LF result of the
+  whole unit comes at cycle 15 and the first step result at cycle 18, beyond
+  the depth that finishes, so its result assertions hold only because no
+  result is reachable, and they do not count. ``occ-lane`` and
+  ``occ-update`` prove them on the lane instead, where the first step result
+  comes at cycle 10; what they leave out is the path from the lookup queues
+  to the lane, which the lookup properties of ``occ-lookup`` and the
+  simulations cover.
+- ``occ-lane``: the data task, which checks LF rows against a plain count
+  at depth 9, was started but not run to the end on this commit, so its cost
+  is unknown and it is not part of ``make formal``; it is run by hand with
+  ``sby -f kn_occ_lane.sby data`` in ``dv/formal``. Step intervals are left
+  to ``occ-update`` and the tests. ``occ-update`` leaves out the opposite
+  start of an A or C step, which adds two or three sizes split at bit 20: the
+  solvers did not finish that sum against the plain one (bitwuzla ran 10
+  minutes at the first result, and yices and ``abc bmc3`` were stopped after
+  3 minutes on a loaded machine), so it is checked by the tests, with counts
+  that cross 2^32.
+- ``creq-places``: a full port, a last place taken by a side read and the
+  queue filled by entries, with 4-place queues, not the shipped 8.
+- ``walk-bank``: a few walks and slot reuse.
+- ``ocache-bank``: a first allocation, merges into it, its line read,
+  return and fill, and the first hit and target answer after it. At depth 12,
+  the bound before pick-time reservations, the cover task reached neither a
+  hit nor a target answer, so the bound is now 13. It does not
+  reach a second fill, the reuse of an MSHR or a full fill buffer, which the
+  tests and the bank model cover.
 
 The walk bank proof sees events only as the requests they make, not the
 bank's internal event pipeline.
