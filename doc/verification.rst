@@ -749,6 +749,10 @@ ocache-bank       MSHR allocated (4), line read and merge (5), direct read
                   and fill (6), hit and target answer (12)
 ================= ========================================================
 
+``ret-order`` and ``ret-settled-cover`` ran on the result writer before its
+drop wait limit was added. That limit acts only on a dropped position, which
+their harness never drives, and they were not run again.
+
 ``fifo-ram`` and ``mport`` ran out of their 900 seconds in the first run on
 this commit, under the load described above, and were not run again; their
 RTL and assertions are unchanged since they last passed, in 126 and 86
