@@ -8,6 +8,7 @@ chk/kn_hostret_bind.sv
 chk/kn_ret_props.sv
 chk/kn_occ_chk.sv
 chk/kn_occ_props.sv
+chk/kn_occ_lane_props.sv
 chk/kn_mport_chk.sv
 chk/kn_mport_props.sv
 chk/kn_ctx_chk.sv
@@ -21,5 +22,6 @@ chk/kn_loc_walk_chk.sv
 chk/kn_loc_walk_bank_props.sv
 chk/kn_loc_contig_chk.sv
 chk/kn_cluster_req_chk.sv
+chk/kn_cluster_req_props.sv
 chk/kn_top_chk.sv
 chk/kn_fifo_room_chk.sv

@@ -7,7 +7,9 @@
 // are told from result writes by their address: the completion rings sit in
 // the upper half of the address space and result areas in the lower.
 module kn_ret_formal #(
-    parameter EPOCHS = 4
+    parameter EPOCHS      = 4,
+    parameter MAX_READS   = 3,
+    parameter LATE_COVERS = 0
 ) (
     input                              clk,
     input                              rst_n,
@@ -227,7 +229,7 @@ module kn_ret_formal #(
     if (s_ep_valid) begin
       assume (s_ep_epoch < EPOCHS);
       assume (open_reg[ep_epoch] && !setup_reg[ep_epoch]);
-      assume (s_ep_count <= 3);
+      assume (s_ep_count <= MAX_READS);
       assume (s_ep_res_addr[`KN_HOST_ADDR_W-1:40] == 0 && s_ep_res_addr[4:0] == 0);
       assume (s_ep_res_size >= 64);
     end
@@ -366,5 +368,75 @@ module kn_ret_formal #(
       end
     end
   end
+
+  // Settled bits against the test they replaced: an epoch with nothing in
+  // flight has settled exactly when its reads plus reserved slots equal its
+  // data responses plus dropped positions. This harness reserves no slot and
+  // drops no position, so the test is responses equal to reads. A response
+  // reaches the bit in 4 cycles and a setup in 5.
+  localparam ACK_LAG = 4;
+  localparam SETUP_LAG = 5;
+
+  wire [EPOCHS-1:0] settled = dut.settled;
+  wire              retire = dut.retire_fire;
+  reg  [COUNT_W-1:0] acks_reg     [0:EPOCHS-1];
+  reg  [        2:0] ack_age_reg  [0:EPOCHS-1];
+  reg  [        2:0] setup_age_reg[0:EPOCHS-1];
+
+  always @(posedge clk) begin
+    for (e = 0; e < EPOCHS; e = e + 1) begin
+      if (!rst_n || (alloc_fire && alloc_epoch == e)) begin
+        acks_reg[e]      <= {COUNT_W{1'b0}};
+        ack_age_reg[e]   <= 3'd0;
+        setup_age_reg[e] <= 3'd0;
+      end else begin
+        if (s_ack_valid && ack_epoch == e && !ack_completion) begin
+          acks_reg[e]    <= acks_reg[e] + 1'b1;
+          ack_age_reg[e] <= 3'd0;
+        end else if (ack_age_reg[e] != 3'd7) begin
+          ack_age_reg[e] <= ack_age_reg[e] + 1'b1;
+        end
+        if (ep_fire && ep_epoch == e) setup_age_reg[e] <= 3'd1;
+        else if (setup_age_reg[e] != 3'd0 && setup_age_reg[e] != 3'd7)
+          setup_age_reg[e] <= setup_age_reg[e] + 1'b1;
+      end
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      for (e = 0; e < EPOCHS; e = e + 1) begin
+        if (open_reg[e] && settled[e]) begin
+          assert (setup_reg[e]);
+          assert (acks_reg[e] == reads_reg[e]);
+        end
+        if (open_reg[e] && setup_reg[e] && setup_age_reg[e] >= SETUP_LAG && ack_age_reg[e] >= ACK_LAG)
+          assert (settled[e] == (acks_reg[e] == reads_reg[e]));
+      end
+    end
+  end
+
+  // Key events. An epoch with reads settles and is released only after
+  // cycle 16, so those covers belong to the deeper task.
+  always @* begin
+    if (rst_n) begin
+      cover_result_write: cover (wr_fire && !wr_completion);
+      cover_settled: cover ((settled & open_reg & setup_reg) != {EPOCHS{1'b0}});
+      cover_record: cover (wr_fire && wr_completion);
+      cover_record_acknowledged: cover (s_ack_valid && ack_completion);
+    end
+  end
+
+  generate
+    if (LATE_COVERS) begin : g_late
+      always @* begin
+        if (rst_n) begin
+          cover_settled_with_reads: cover (open_reg[0] && settled[0] && reads_reg[0] != 0);
+          cover_released: cover (retire);
+          cover_released_with_reads: cover (retire && reads_reg[dut.retire_epoch[EW-1:0]] != 0);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
