@@ -116,6 +116,14 @@ a record of its context is still in the record slice, so the result writer
 never sees a summary ahead of its records. Returns come back on one input
 per port into a fill queue of its own.
 
+Each unit inside the cluster drives ``busy`` from a register that it loads
+every cycle with its own busy term, so ``busy`` follows the unit's state one
+cycle late. The cluster ORs those outputs with one register of its own terms
+(the direct-read event backlog), so the cluster's ``busy`` also lags by
+exactly one cycle and no path carries two such registers. Because every
+unit lags by the same cycle, a hand-off from one unit to the next never
+shows a cycle in which both look idle.
+
 Request path (kn_cluster_req)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
