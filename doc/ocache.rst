@@ -395,16 +395,19 @@ slow corner, with the arrays over 4,096 bits in macros.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack (netlist)     +195 ps at 2,083 ps
-Slack with estimated layout     +318 ps
-Area                            46,344 um2, of which 31,922 um2 macros
+Worst setup slack (netlist)     -329 ps at 2,083 ps, wires by fan-out
+                                alone and no buffers (does not gate)
+Slack with estimated layout     +272 ps
+Area                            53,071 um2
 Macros                          8 fakeram7_256x256 (data), 36 fakeregfile_128x64
                                 (4 tag files, 32 for the next pointers)
-Cells                           97,342, of which 25,956 registers
+Cells                           99,091, of which 25,961 registers
 =============================== ==============================================
 
-The path nearest the limit runs from the read pointer of a bank's fill
-injection queue to the victim pointers. The direct-read counter counts sends and returns a cycle
+With the estimated layout the path nearest the limit runs from
+``invalidate`` to the valid bits. The netlist figure comes from a bank's
+``s_lk_ready``, whose hit-queue credit drives 33 loads unbuffered. The
+direct-read counter counts sends and returns a cycle
 late, because with two returns a cycle its adder behind the request queue's
 tag select came within 35 ps. Each bank folds the port into its input
 register, because synthesis maps the fold as a row of full adders. Small changes move these figures by
