@@ -185,23 +185,18 @@ module kn_occ #(
       .cross_done          (cross_done)
   );
 
-  // Issue: one lookup per bank a cycle, with its place reserved at the pick
+  // Issue: one lookup per bank a cycle, its place reserved at the pick
   //
-  // A bank has three requesters: the head step, which offers its one or two
-  // lookups of this bank in either order, and the LF queue head of each lane
-  // for this bank. Every head carries its line's port from a register. A
-  // requester is picked only when its places fit the room its ports have left,
-  // and the pick reserves them in the same cycle. The room is the port
-  // queue's depth less one, less the places kn_cluster_req counts and the
-  // places we reserved last cycle, which reach its count one cycle later.
-  // Bit m of port_room says whether m more places fit, so the places of the
-  // last cycle only shift it.
-  // The banks decide one after the other, the first turning every cycle, and
-  // the second sees the room the first one took, so two picks never share
-  // one place. A step reserves the places of both halves at its first pick
-  // and sends the halves as its banks pick it. A pick goes in only while the
-  // skid buffer behind it has room, and the skid buffer's output is the
-  // offer to the cache.
+  // A bank picks among three requesters: the head step, which offers its one
+  // or two lookups of this bank in either order, and the LF queue head of each
+  // lane for this bank. A requester is picked only when its places fit the
+  // room of its ports, and the pick reserves them. Bit m of port_room says
+  // that m more places fit in kn_cluster_req's count, which the places we
+  // reserved last cycle have not reached yet, so those shift it. The banks
+  // decide one after the other within the cycle, the first one turning every
+  // cycle, so two picks never take one last place. A step reserves both
+  // halves at its first pick and sends them as its banks pick it. The skid
+  // buffer behind each bank's pick is the offer to the cache.
   localparam PORTS = `KN_PORTS;
   localparam NEED_W = 2 * PORTS;
   localparam ROOM_W = 8;
