@@ -148,9 +148,9 @@ Picks stop one place short of the depth, and the last place belongs to the
 its port's ``port_room`` is set, where ``r`` is the port's ``rsv_count``,
 the places picked in the cycle before that are not in the count yet. The
 picks of the current cycle can fill the port up to ``DEPTH - 1`` at most, so
-one side read a cycle always fits, and two side reads never enter one port
-in the same cycle. For example, with ``DEPTH`` 8, a port that counts 5 places
-while ``rsv_count`` reports 1 has ``port_room`` bits 0 and 1 set. kn_occ may
+a side read admitted this way always fits. For the same reason two side
+reads never enter one port in the same cycle. For example, with ``DEPTH`` 8, a port that counts 5 places
+while ``rsv_count`` reports 1 has ``port_room`` bits 0 to 2 set. kn_occ may
 pick one more lookup for it, reaching 7, and a side read for it enters in
 the same cycle, reaching 8. In the next cycle neither can enter until the
 port sends a read on. Lookups can therefore never hold a side read back for
