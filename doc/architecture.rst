@@ -162,6 +162,14 @@ a record of its context is still in the record slice, so the result writer
 never sees a summary ahead of its records. Returns come back on one input
 per port into a fill queue of its own.
 
+Each unit inside the cluster drives ``busy`` from a register that it loads
+every cycle with its own busy term, so ``busy`` follows the unit's state one
+cycle late. The cluster ORs those outputs with one register of its own terms
+(the direct-read event backlog), so the cluster's ``busy`` also lags by
+exactly one cycle and no path carries two such registers. Because every
+unit lags by the same cycle, a hand-off from one unit to the next never
+shows a cycle in which both look idle.
+
 Request path (kn_cluster_req)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -186,9 +194,9 @@ Picks stop one place short of the depth, and the last place belongs to the
 its port's ``port_room`` is set, where ``r`` is the port's ``rsv_count``,
 the places picked in the cycle before that are not in the count yet. The
 picks of the current cycle can fill the port up to ``DEPTH - 1`` at most, so
-one side read a cycle always fits, and two side reads never enter one port
-in the same cycle. For example, with ``DEPTH`` 8, a port that counts 5 places
-while ``rsv_count`` reports 1 has ``port_room`` bits 0 and 1 set. kn_occ may
+a side read admitted this way always fits. For the same reason two side
+reads never enter one port in the same cycle. For example, with ``DEPTH`` 8, a port that counts 5 places
+while ``rsv_count`` reports 1 has ``port_room`` bits 0 to 2 set. kn_occ may
 pick one more lookup for it, reaching 7, and a side read for it enters in
 the same cycle, reaching 8. In the next cycle neither can enter until the
 port sends a read on. Lookups can therefore never hold a side read back for
@@ -1091,6 +1099,11 @@ the 533 that the 0.12 target allows. With the walk engine's output valid
 copy and the result writer's RAM tables added, the run gives 0.1206
 positions a cycle and 23.9 DRAM reads a position, so the target is met with
 a thin margin.
+
+The pick-time reservations (see "Occurrence unit") replaced that pick and
+removed the output register and parking place behind it. The same run then
+gives 0.1221 positions a cycle, 24.8 DRAM reads a position, 0.74 to 0.77
+DRAM reads a cycle per port and 1.61 steps a cycle.
 
 Library
 -------
