@@ -569,7 +569,7 @@ module tb_probe_locate;
           if (in_window) begin
             port_queue_full[c][p] += (`KN_PROBE_CLUSTER(c).u_req.g_port[p].used_reg == PORT_QUEUE_DEPTH);
             port_queue_sum[c][p] += `KN_PROBE_CLUSTER(c).u_req.g_port[p].used_reg;
-            no_room[c][p] += !`KN_PROBE_CLUSTER(c).u_req.rsv_room[p];
+            no_room[c][p] += !`KN_PROBE_CLUSTER(c).u_req.port_room[p*8];
             cluster_stalled[c][p] += `KN_PROBE_CLUSTER(c).m_port_valid[p] &&
                 !`KN_PROBE_CLUSTER(c).m_port_ready[p];
             fill_queue_full[c][p] += (`KN_PROBE_CLUSTER(c).u_fill.g_queue[p].count == FILL_DEPTH);
