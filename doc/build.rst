@@ -74,15 +74,15 @@ test        ``make test`` with ``CI_JOBS`` jobs, every unit and top-level
             test except the long runs
 elab        ``make elab``
 coverage    ``make coverage`` with at most six jobs
-targets     ``make targets``, the two performance runs that check the
-            requirement's targets
+targets     ``make targets``, the two target runs (performance runs
+            stopped at their window's end)
 formal      ``make formal`` with ``CI_JOBS`` proofs at a time
 mutants     ``make mutants-ci`` with ``CI_JOBS`` rows at a time
 ==========  ==============================================================
 
 Every test of the test and targets steps counts as one check, and every
 other step counts as one. A test fails when it reaches its wall-clock limit
-(``TEST_TIMEOUT``, 900 s, or 2,400 s for the performance runs). A test
+(``TEST_TIMEOUT``, 900 s, 1,800 s for the target runs and 2,400 s for the whole performance runs). A test
 listed in ``dv/known_failures.txt`` is reported as known and does not fail
 the run, and mutant survivors are listed but do not fail it either. At the
 end the run prints each step's wall and CPU time and the totals, then
@@ -102,43 +102,40 @@ baselines itself.
 Target checks
 ~~~~~~~~~~~~~
 
-The requirement's three targets are checked at full size by two of the
-performance runs of the top-level verification document ("Long runs").
-``test-top-perf-smem`` measures bucket reads per cycle at each port and
-extension steps per cycle on the SMEM mix, and ``test-top-perf-locate``
-measures located positions per cycle on the locate mix at s = 5. Both run
-against the fixed 300-cycle DRAM latency on a 4 Mb genome, so bucket reads
-are random, and every figure comes from the engine's own counters over a
-window. A run fails when a figure is under its target, so a missed target
-fails CI.
+The requirement's three targets are checked at full size by two runs,
+``test-top-target-smem`` and ``test-top-target-locate``. Each is a
+performance run of the top-level verification document ("Long runs"), with
+the same seed and plusargs as ``test-top-perf-smem`` or
+``test-top-perf-locate``, stopped by ``+window_only`` once its window has
+closed and its figures are checked. Up to that point the two are the same
+simulation, so the target run measures the same cycles as the whole run and
+prints the same figures, to the last digit. What the target run leaves out
+is the drain after the window, in which the whole run waits for every batch
+and checks every result and the counters' totals against the model. That
+drain is most of a whole run, which therefore stays in ``make
+test-top-long``.
 
-=============================  ======  ========  ===============================
-Figure                         Target  Measured  Make target and window
-=============================  ======  ========  ===============================
-Bucket reads per cycle, at     0.75    0.935     ``make test-top-perf-smem``,
-the slowest of the four ports                    30,000 cycles from cycle
-                                                 20,000 after the doorbells
-Extension steps per cycle      1.5     3.465     ``make test-top-perf-smem``,
-                                                 the same window
-Located positions per cycle    0.12    0.1206    ``make test-top-perf-locate``,
-                                                 50,000 cycles from cycle
-                                                 100,000
-=============================  ======  ========  ===============================
+Both runs use the fixed 300-cycle DRAM latency on a 4 Mb genome, so bucket
+reads are random, and every figure comes from the engine's own counters
+over a window. A run fails when a figure is under its target, so a missed
+target fails CI.
 
-Note that the locate figure is only 0.5% over its target, so a change that
+=============================  ======  ==========================  ===============================
+Figure                         Target  Window                      Make target
+=============================  ======  ==========================  ===============================
+Bucket reads per cycle, at     0.75    30,000 cycles from cycle    ``make test-top-target-smem``
+the slowest of the four ports          20,000 after the doorbells  (``make test-top-perf-smem``)
+Extension steps per cycle      1.5     the same window             ``make test-top-target-smem``
+Located positions per cycle    0.12    50,000 cycles from cycle    ``make test-top-target-locate``
+                                       100,000                     (``make test-top-perf-locate``)
+=============================  ======  ==========================  ===============================
+
+The measured figures are in the README. On the RTL before the pick-time
+reservations both SMEM runs printed bucket reads of 0.957, 0.935, 0.940 and
+0.938 a cycle at the four ports and 3.465 steps a cycle, and the target run
+took 178 CPU-seconds against 17.3 CPU-minutes for the whole run. Note that
+the locate figure is only a few percent over its target, so a change that
 costs the locate path even a little throughput fails CI.
-
-CI uses the runs' own windows. A shorter window would save almost nothing,
-because after the window each run waits for every batch to complete, checks
-every result against the model and compares the counters' totals with it,
-and that drain is most of the run. ``make test-top-perf-smem`` ran 873,267
-cycles from the first doorbell, of which its window ends at 50,000, and its
-window figures were printed after about 4.5 of its 17.3 CPU-minutes.
-``make test-top-perf-locate`` ran 1,744,892 cycles, of which its window ends
-at 150,000, and its figure was printed after about 5.5 of its 23.8
-CPU-minutes. A window of half the length would therefore save a few percent
-of a run, and the figures were not measured over shorter windows for that
-reason.
 
 Run time
 ~~~~~~~~

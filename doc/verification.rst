@@ -559,8 +559,9 @@ Long runs
 The performance runs take several minutes each, most of it spent after the
 window while every batch completes. They join ``make test`` only with
 ``TOP_LONG=1``, and ``make test-top-long`` runs them alone. ``make targets``
-runs ``test-top-perf-smem`` and ``test-top-perf-locate``, which check the
-requirement's targets, and CI runs it on every change. Each
+runs ``test-top-target-smem`` and ``test-top-target-locate``, the same two
+runs stopped once their window closes (the build document, "Target
+checks"), and CI runs it on every change. Each
 posts batches on all 16 rings at full size against a fixed 300-cycle DRAM
 latency on a 4 Mb genome, whose buckets are many times the 256 KB of cache
 in the engine, so bucket reads are random. Every figure comes from the
