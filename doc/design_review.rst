@@ -207,8 +207,8 @@ build. The state is that of the last runs before this release.
    * - L1
      - high
      - With per-port request queues in the cluster, 31 direct walk reads of one line fill one port's queue; the next miss cannot leave its bank, so its hits, its misses for other ports and its fills wait, and at 8 IDs a port the engine hangs
-     - A lookup enters a bank only with a place reserved in its line's port queue (rsv_room of kn_cluster_req), released on a hit or merge, so a bank never stalls on a request queue
-     - test-top-locate-one-port (8 IDs a port, 2 MSHRs, repeat seeds leaning on one port, returns in bursts); test-ocache-small, -mid and -full (one port queue held full); test-creq-full and test-creq-hold; the bank's reservation properties (make formal, ocache-bank)
+     - A lookup enters a bank only with a place reserved in its line's port queue, taken by kn_occ at the pick (rows P1 to P3 below) and released on a hit or merge, so a bank never stalls on a request queue
+     - test-top-locate-one-port (8 IDs a port, 2 MSHRs, repeat seeds leaning on one port, returns in bursts); test-ocache-small, -mid and -full (one port queue held full); test-creq-full and test-creq-hold; the request path's place properties (make formal, creq-places)
      - passes
    * - L2
      - high
@@ -237,9 +237,9 @@ build. The state is that of the last runs before this release.
    * - L6
      - medium
      - kn_occ keeps one in-order buffer per bank and the bank refuses its head while that head's port has no room; a lookup for another port of the same bank waited about 200 cycles behind it
-     - kn_occ works out each head's port a stage early and picks only heads whose port has room; a picked lookup that loses its room waits in one parking place per bank. A run of lookups to one port that loses its room under them still fills the parking place and holds the bank's other ports
-     - test-occ-* room phases (other port taken 7 cycles after its request); test-occ-same-port shows the remaining case
-     - partly fixed; test-occ-same-port is a known failure
+     - kn_occ works out each head's port a stage early and takes the lookup's place at the pick, with one admission decision per port per cycle, so a picked lookup never loses its room and the parking place is gone (rows P1 to P3 below)
+     - test-occ-* room phases (other port taken 7 cycles after its request); test-occ-same-port (lookups for one port picked back to back); test-occ-last-places and test-occ-ports-random
+     - passes
    * - L7
      - high
      - Every port's R channel had data waiting in every cycle but was stalled 31 to 33% of cycles, because each cluster took one line return a cycle into its cache and its two-entry direct-read buffer filled; a read took about 520 cycles and a walk step about 700
