@@ -11,6 +11,7 @@ export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_FOLDER)/synth/netlist.v
 export SDC_FILE = $(FLOW_FOLDER)kn_layout.sdc
+export KN_SYNTH_SDC = $(abspath $(FLOW_FOLDER)../syn/kn.sdc)
 
 # Corners
 export CORNER = WC

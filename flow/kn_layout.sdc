@@ -1,15 +1,16 @@
-# Kennet-FMI layout constraints: one clock at 480 MHz, in the PDK's picoseconds
-set clock_period 2083
-set input_max [expr {0.30 * $clock_period}]
-set input_min 40
-set output_max [expr {0.30 * $clock_period}]
-set output_min 20
+# Layout constraints: the synthesis budgets, timed from the unit's own clock tree
 
-create_clock -name clk -period $clock_period [get_ports clk]
+# OpenSTA's clock latency takes no corner, so a virtual clock could carry the
+# tree's insertion delay of only one corner. The ports are timed instead from
+# the clock's arrival at one register of the unit, the first flip-flop by name, which
+# is that insertion delay at each corner within the tree's skew.
+set register_clocks {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set cell [get_cells -of_objects $pin]
+  if {[string match DFF* [get_property $cell ref_name]]} {
+    lappend register_clocks [get_full_name $pin]
+  }
+}
+set port_reference [get_pins [lindex [lsort $register_clocks] 0]]
 
-# Every port but the clock, reset included
-set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $input_max $inputs
-set_input_delay -clock clk -min $input_min $inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+source $::env(KN_SYNTH_SDC)
