@@ -25,11 +25,13 @@ pnr:
 
 pnr-unit:
 	@rm -f $(PNR_BUILD)/$(UNIT)/result.txt
-	@for step in synth layout check equiv; do \
-	  $(MAKE) --no-print-directory pnr-$$step UNIT=$(UNIT) || exit 1; \
-	done || \
-	  { echo "$(UNIT): FAILED" > $(PNR_BUILD)/$(UNIT)/result.txt; \
-	    cat $(PNR_BUILD)/$(UNIT)/summary.txt >> $(PNR_BUILD)/$(UNIT)/result.txt 2> /dev/null; exit 1; }
+	@status=0; for step in synth layout check equiv; do \
+	  $(MAKE) --no-print-directory pnr-$$step UNIT=$(UNIT) || { status=1; break; }; \
+	done; \
+	if [ $$status -ne 0 ]; then \
+	  echo "$(UNIT): FAILED" > $(PNR_BUILD)/$(UNIT)/result.txt; \
+	  cat $(PNR_BUILD)/$(UNIT)/summary.txt >> $(PNR_BUILD)/$(UNIT)/result.txt 2> /dev/null; exit 1; \
+	fi
 	@{ echo "$(UNIT): passed"; cat $(PNR_BUILD)/$(UNIT)/summary.txt; } > $(PNR_BUILD)/$(UNIT)/result.txt
 
 # Synthesis with its stages kept for the equivalence check. A negative
@@ -53,7 +55,7 @@ pnr-layout:
 
 pnr-check:
 	@$(ROOT)/scripts/check_pnr.sh $(call PNR_FLOW_REPORTS,$(UNIT)) $(call PNR_FLOW_LOGS,$(UNIT)) \
-	  $(PNR_BUILD)/$(UNIT)/summary.txt
+	  $(PNR_BUILD)/$(UNIT)/summary.txt "$(PNR_INSERTION_WC_$(UNIT))" "$(PNR_INSERTION_BC_$(UNIT))"
 
 pnr-equiv:
 	@$(EQUIV_RUN) $(UNIT) $(PNR_BUILD)/$(UNIT)/equiv $(call PNR_FLOW_RESULTS,$(UNIT))/6_final.v \

@@ -11,6 +11,34 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Insertion delay of the clock tree at each corner, rising edge, over all
+# register clock pins, and the arrival at the register the ports count from
+foreach corner $::env(CORNERS) {
+  set latency_file $::env(REPORTS_DIR)/6_clock_latency_$corner.rpt
+  report_clock_latency -clock clk -corner $corner > $latency_file
+  set handle [open $latency_file r]
+  set figures {}
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> least most]} {
+      set figures [list $least $most]
+      break
+    }
+  }
+  close $handle
+  if {[llength $figures] == 2} {
+    puts $report [format "corner %s insertion_delay min %.2f max %.2f" $corner {*}$figures]
+  }
+}
+
+# Hold buffers that the flow added
+set hold_buffers 0
+foreach instance [[ord::get_db_block] getInsts] {
+  if {[string match hold* [$instance getName]]} {
+    incr hold_buffers
+  }
+}
+puts $report "hold_buffers $hold_buffers"
+
 # Wiring
 set unrouted 0
 set signal_nets 0

@@ -1,10 +1,13 @@
 #!/usr/bin/env bash
-# Check one unit's layout reports: timing at both corners, wiring and router DRC
-# usage: check_pnr.sh REPORTS_FOLDER LOGS_FOLDER SUMMARY_FILE
+# Check one unit's layout reports: timing and clock tree at both corners,
+# wiring and router DRC
+# usage: check_pnr.sh REPORTS_FOLDER LOGS_FOLDER SUMMARY_FILE WC_INSERTION BC_INSERTION
 set -u
 reports=$1
 logs=$2
 summary=$3
+declare -A insertion_figure=([WC]=${4:-} [BC]=${5:-})
+insertion_tolerance=25
 status=0
 fail() { echo "pnr check: $*"; status=1; }
 
@@ -33,6 +36,34 @@ for corner in WC BC; do
     awk -v w="$worst" 'BEGIN { exit !(w + 0 >= 0) }' || fail "$corner $side slack $worst ps"
   done
 done
+
+# Clock tree: the routed insertion delay (latest register) against the
+# unit's figure in flow/units.mk
+for corner in WC BC; do
+  latest=$(awk -v c="$corner" '$1 == "corner" && $2 == c && $3 == "insertion_delay" { print $7 }' "$corners")
+  earliest=$(awk -v c="$corner" '$1 == "corner" && $2 == c && $3 == "insertion_delay" { print $5 }' "$corners")
+  figure=${insertion_figure[$corner]}
+  if ! [[ $latest =~ $number && $earliest =~ $number ]]; then
+    fail "no $corner insertion delay in $corners"
+    continue
+  fi
+  echo "$corner insertion_delay_ps $earliest to $latest figure_ps ${figure:-none}" >> "$summary"
+  if ! [[ $figure =~ $number ]]; then
+    fail "no $corner insertion delay figure for this unit (routed $latest ps)"
+    continue
+  fi
+  awk -v d="$latest" -v f="$figure" -v t="$insertion_tolerance" \
+    'BEGIN { e = d - f; if (e < 0) e = -e; exit !(e <= t) }' ||
+    fail "$corner insertion delay $latest ps is more than $insertion_tolerance ps from its figure $figure ps"
+done
+
+# Hold buffers
+hold_buffers=$(awk '$1 == "hold_buffers" { print $2 }' "$corners")
+if [[ $hold_buffers =~ ^[0-9]+$ ]]; then
+  echo "hold_buffers $hold_buffers" >> "$summary"
+else
+  fail "no hold buffer count in $corners"
+fi
 
 # Wiring
 unrouted=$(awk '$1 == "unrouted_nets" { print $2 }' "$corners")
