@@ -1,8 +1,17 @@
-# Units laid out by make pnr, with the parameters and core utilization of each
+# Units laid out by make pnr, with the parameters, core utilization and clock
+# tree of each
 #
 # PNR_UNITS lists them in the order make pnr runs them. A unit past 40,000
 # cells at full size is laid out at a reduced size from the same RTL, so it
 # has parameters here.
+#
+# PNR_INSERTION_WC_<unit> and PNR_INSERTION_BC_<unit> are the unit's routed
+# clock insertion delay in ps at each corner, to its latest register. The
+# engine's one clock tree is balanced over every unit's registers, so a unit
+# laid out alone times its ports against its own tree, and the top-level tree
+# is built to these figures. A layout whose tree is more than 25 ps off
+# either figure fails, and the figure is then measured again (make pnr prints
+# the routed value).
 
 PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host \
   kn_rdec_check kn_rdec_send kn_rdec_fetch kn_loc_contig kn_ctx
@@ -14,7 +23,9 @@ PNR_PARAMETERS_kn_mport :=
 PNR_PARAMETERS_kn_dma :=
 PNR_PARAMETERS_kn_host :=
 
-# kn_rdec (46k cells) goes as its three sub-units
+# kn_rdec (45k cells) goes whole at full size, and as its three sub-units
+PNR_UNITS += kn_rdec
+PNR_PARAMETERS_kn_rdec :=
 PNR_PARAMETERS_kn_rdec_check :=
 PNR_PARAMETERS_kn_rdec_send :=
 PNR_PARAMETERS_kn_rdec_fetch :=
@@ -31,6 +42,7 @@ PNR_UTILIZATION_kn_mport := 30
 PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec_check := 1.4
+PNR_UTILIZATION_kn_rdec := 8
 
 # kn_occ (50k cells) goes as its three sub-units, each at full size.
 # kn_cluster_fill (45k) is laid out at full size inside kn_cluster below.
@@ -56,9 +68,10 @@ PNR_PARAMETERS_kn_loc_walk_expand :=
 PNR_PARAMETERS_kn_loc_walk_sample :=
 PNR_PARAMETERS_kn_loc_walk_bank :=
 
-# kn_ret (131k cells) goes as its sub-units, each at full size. The wide ones
-# get about three pins to a micron of die edge, and kn_ret_place, which
-# still misses hold, a little less room than that.
+# kn_ret (131k cells) goes as its sub-units, each at full size, and whole at
+# the netlist test's sizes, where it still has about 68k cells. The wide ones
+# get about three pins to a micron of die edge, and kn_ret_place a little less
+# room than that.
 PNR_UNITS += kn_ret_epoch kn_ret_place kn_ret_cpl kn_ret_out kn_ret_loc kn_ret_pos kn_ret_report
 PNR_PARAMETERS_kn_ret_epoch :=
 PNR_PARAMETERS_kn_ret_place :=
@@ -71,6 +84,9 @@ PNR_UTILIZATION_kn_ret_place := 25
 PNR_UTILIZATION_kn_ret_cpl := 11
 PNR_UTILIZATION_kn_ret_out := 30
 PNR_UTILIZATION_kn_ret_loc := 32
+PNR_UNITS += kn_ret
+PNR_PARAMETERS_kn_ret := CLUSTERS=1 CONTEXTS=4 EPOCHS=8
+PNR_UTILIZATION_kn_ret := 13
 
 # kn_cluster (over 300k cells) at 16 contexts and 64 lines, where it still has
 # 273k, because its 512-bit line buffers do not shrink with these sizes.
