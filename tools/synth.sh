@@ -69,6 +69,13 @@ if [ -n "${SYNTH_KEEP:-}" ]; then
     { echo "synth $top: could not count cells by module"; exit 1; }
 fi
 cat "$output/report.txt"
+# A constraint that the tool could not apply (SDC-002) leaves its paths
+# untimed or timed wrongly, so the run fails
+if grep -q 'SDC-002' "$log"; then
+  grep 'SDC-002' "$log" | head -5
+  echo "synth $top: a constraint was not applied"
+  exit 1
+fi
 # The gate is the layout estimate (FLOW-040), which times wires and the
 # buffers layout adds. The ideal-clock netlist report times wires by fan-out
 # alone with no buffering, so it is kept in the report but does not gate.
