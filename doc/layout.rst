@@ -43,20 +43,112 @@ machine.
 Constraints
 -----------
 
-The layout runs at the synthesis clock of 2,083 ps (480 MHz) with a delay on
-every port but the clock. The reset is timed here, unlike in synthesis,
-because the flow builds its buffer tree.
+The engine has one clock tree, built at the top and balanced over the
+registers of every unit, so the register driving a port of a unit and the
+register it reaches in the next unit see the same clock edge. A unit laid out
+alone therefore times its ports from its own registers' clock, and the budgets
+of the two sides of every boundary add up to one period.
 
-===================  =======  =======
-Port delay           Maximum  Minimum
-===================  =======  =======
-Inputs, reset too    625 ps   40 ps
-Outputs              625 ps   20 ps
-===================  =======  =======
+Both the layout (``flow/kn_layout.sdc``) and ``make synth UNIT=<unit>`` read
+the budgets from ``syn/kn.sdc``. The period is 2,083 ps (480 MHz). Of it, a
+unit may spend 40 % after its last register before an output, the wire
+between two units takes 10 %, and a unit may spend 50 % from an input to its
+first register. A path from a register in one unit to a register in the next
+thus gets exactly 833.2 + 208.3 + 1,041.5 = 2,083 ps. For the minimum delays,
+every output holds its value until at least 40 ps after the edge, and every
+input counts on 15 ps, which leaves 25 ps for the skew between two units'
+trees.
+
+=========  ======================  =====================  ===============
+Port       Maximum delay           Minimum delay          Unit's own time
+=========  ======================  =====================  ===============
+Inputs     1,041.5 ps (50 %)       15 ps                  1,041.5 ps
+Outputs    1,249.8 ps (60 %)       -40 ps                 833.2 ps
+=========  ======================  =====================  ===============
+
+The input delay is the driver's 40 % plus the wire, and the output delay is
+the wire plus the receiver's 50 %. The reset is an input like the others in
+layout, where the flow builds its buffer tree. Synthesis has no tree for it
+and does not time it.
+
+In layout the port delays count from the clock's arrival at one register of
+the unit (``-reference_pin`` on the clock pin of the first flip-flop by name).
+After clock tree synthesis that is the unit's own insertion delay, at each
+corner separately. We do not use a virtual clock with the insertion delay as
+its source latency, because OpenSTA's ``set_clock_latency`` takes no corner.
+Such a clock carries one early and one late latency for both corners, and
+with the BC tree as early and the WC tree as late value, every input would
+have to be held at WC, and every output at BC, for the whole difference
+between the two trees (30 ps in kn_err, and about half of a 400 ps tree).
+Before the tree the clock is ideal, and ports and registers both see it at
+zero. Synthesis times the ports from a virtual clock of the same period,
+which it counts from the edge at the registers, as the layout does.
+
+Each unit's routed insertion delay, to its latest register at each corner,
+is written beside the unit in ``flow/units.mk`` (``PNR_INSERTION_WC_<unit>``
+and ``PNR_INSERTION_BC_<unit>``). These are the figures that the top-level
+tree has to be balanced against. A layout whose tree is more than 25 ps
+away from either figure fails its check. The figures were read from each
+unit's first routed layout under these constraints (the check prints the
+routed value), and since the constraints do not depend on them, no second
+run is needed to set them.
+
+Paths from an input straight to an output cross two boundaries within one
+cycle, so they cannot fit the shares above. Each gets its own
+``set_max_delay`` with both port delays and a share of its own, 20 % of the
+period (a maximum delay of 2,707.9 ps) for one or two gates, and 35 %
+(3,020.4 ps) for a table read or the reset's fan-out. At these ports the
+units at the far ends must leave that share and the second wire out of their
+own time. The synthesized netlist of each unit shows these paths, and the
+list below has all of them:
+
+==================  ====================================  =================================  =====  =====================================================
+Unit                From                                  To                                 Share  Reason
+==================  ====================================  =================================  =====  =====================================================
+kn_err              ``ring_abort_req``                    ``ring_stop``                      20 %   An abort request stops the ring's fetch at once
+kn_dma              ``rst_n``                             AXI VALID and READY outputs        35 %   VALID and READY are low during reset
+kn_dma              ``m_axi_host_arready``,               ``s_rd_ready``                     20 %   The read grant passes AR acceptance back
+                    ``s_rd_valid``
+kn_host             ``rst_n``                             AXI-Lite VALID and READY outputs   35 %   VALID and READY are low during reset
+kn_mport            ``rst_n``                             ``m_axi_arvalid``,                 35 %   VALID and READY are low during reset
+                                                          ``m_axi_rready``,
+                                                          ``m_rsp_valid``, ``s_req_ready``
+kn_mport            ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
+kn_loc_contig       ``rst_n``                             ``m_pos_valid``, ``s_walk_ready``  35 %   VALID and READY are low during reset
+kn_ctx              ``s_kret_ctx``                        ``s_kret_ready``                   20 %   A 12-mer return goes to its context's list bank
+kn_cluster_req      ``s_cache_valid``                     ``s_cache_ready``                  20 %   A side-path read takes the cache's place
+kn_loc_walk_sample  ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
+kn_ocache_bank      ``rsv_room``                          ``rsv_valid``, ``s_lk_ready``      20 %   A lookup enters only with a port queue place
+kn_occ_step         ``primary``                           ``table_primary0``,                35 %   Each position is compared with PRIMARY
+                                                          ``table_primary1``
+kn_rdec             ``s_rdata_last``                      ``s_rdata_ready``                  20 %   A length beat needs room for its burst too
+kn_rdec_check       ``m_ep_ready``                        ``fault_valid``                    20 %   A fault is reported once the epoch setup is taken
+kn_rdec_fetch       ``s_rdata_*``                         ``m_beat_*``                       20 %   Read data beats pass to the sender unregistered
+kn_rdec_fetch       ``m_beat_ready``, ``s_rdata_last``    ``s_rdata_ready``                  20 %   As above, with room for the burst
+kn_rdec_send        ``s_beat_last``                       ``s_beat_ready``                   20 %   A last beat needs room for its metadata too
+kn_ret_epoch        ``ack_data``, ``ack_epoch``,          ``ack_first_error``,               35 %   Epoch table reads for the completion unit
+                    ``ack_error``                         ``ack_ring``, ``count_epoch``,
+                                                          ``count_valid``
+kn_ret_epoch        ``place_epoch``, ``pos_epoch``        ``place_ring``, ``pos_ring``       35 %   Epoch table reads for placement and positions
+kn_ret_epoch        ``ring_drop``                         ``epoch_drop``                     35 %   A dropped ring drops its epochs' writes at once
+kn_ret_cpl          ``ack_valid``, ``ack_epoch``          ``ack_completion``, ``ack_data``   35 %   Acknowledgements read the completion state
+kn_ret_cpl          ``live``, ``s_alloc_valid``,          ``alloc_fire``, ``s_alloc_ready``  35 %   Allocation takes a ring's credit when offered
+                    ``s_alloc_ring``
+kn_ret_place        ``epoch_ring``                        ``m_loc_work``                     35 %   Locate work carries its epoch's ring
+kn_ret_pos          ``live``                              ``s_pos_ready``                    20 %   Records wait until the epoch table is live
+kn_ret              ``s_alloc_ring``                      ``s_alloc_ready``                  35 %   Allocation takes a ring's credit when offered
+==================  ====================================  =================================  =====  =====================================================
+
+kn_cluster, kn_count_sum, kn_kmer, kn_occ_lf, kn_occ_lane,
+kn_loc_walk_expand, kn_loc_walk_bank, kn_ret_out, kn_ret_loc and
+kn_ret_report have none. Most of the list lies between sub-units of kn_rdec
+and kn_ret, whose whole layouts hold those paths inside. Note that no unit's
+own layout checks that its neighbours leave the extra time at these ports.
+Only ``make synth`` of the whole design times those paths end to end.
 
 The two corners are WC (SS cells, 0.63 V, 100 C) and BC (FF cells, 0.77 V,
 25 C). Setup and hold are both checked at both corners. Hold is repaired with
-a margin of 20 ps. There are no timing exceptions.
+a margin of 20 ps.
 
 Floorplan
 ---------
@@ -82,11 +174,17 @@ Checks
 ``scripts/check_pnr.sh`` fails when a report or a section of one is missing,
 cut short or holds a value it cannot read. It reads:
 
-- the per-corner slack report that ``flow/report_corners.tcl`` writes after
-  extraction (worst slack and total negative slack, setup and hold, at WC and
-  BC, and the count of signal nets without wires), and
+- the per-corner report that ``flow/report_corners.tcl`` writes after
+  extraction: worst slack and total negative slack, setup and hold, at WC and
+  BC, the insertion delay of the clock tree at each corner (earliest and
+  latest register), the number of hold buffers the flow added, and the count
+  of signal nets without wires, and
 - the router's log (the last violation count, and that detailed routing
   finished) and its DRC report.
+
+It fails the unit when the latest register's insertion delay at either
+corner is more than 25 ps away from the unit's figure in ``flow/units.mk``,
+or when the unit has no figure.
 
 The equivalence check compares registers free, as synthesis merges and
 renames them, and asks that every power-up of the netlist act as a power-up

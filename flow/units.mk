@@ -17,6 +17,8 @@ PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host \
   kn_rdec_check kn_rdec_send kn_rdec_fetch kn_loc_contig kn_ctx
 
 PNR_PARAMETERS_kn_err :=
+PNR_INSERTION_WC_kn_err := 75
+PNR_INSERTION_BC_kn_err := 41
 PNR_PARAMETERS_kn_count_sum :=
 PNR_PARAMETERS_kn_kmer :=
 PNR_PARAMETERS_kn_mport :=
