@@ -12,6 +12,8 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_FOLDER)/synth/netlist.v
 export SDC_FILE = $(FLOW_FOLDER)kn_layout.sdc
 export KN_SYNTH_SDC = $(abspath $(FLOW_FOLDER)../syn/kn.sdc)
+export KN_FLOW_FOLDER = $(abspath $(FLOW_FOLDER))
+export POST_CTS_TCL = $(FLOW_FOLDER)cts_paths.tcl
 
 # Corners
 export CORNER = WC
