@@ -59,6 +59,12 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # registers
 set_design_rules -same_polarity
 
+# For layout, macros that nothing reads stay too, because the equivalence
+# check pairs every macro of the reference with one of the netlist
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  set_design_rules -same_polarity -keep_macros
+}
+
 set options [list -top $top]
 foreach include $includes { lappend options -include $include }
 foreach define $defines { lappend options -define $define }
