@@ -95,12 +95,22 @@ run is needed to set them.
 
 Paths from an input straight to an output cross two boundaries within one
 cycle, so they cannot fit the shares above. Each gets its own
-``set_max_delay`` with both port delays and a share of its own, 20 % of the
-period (a maximum delay of 2,707.9 ps) for one or two gates, and 35 %
-(3,020.4 ps) for a table read or the reset's fan-out. At these ports the
-units at the far ends must leave that share and the second wire out of their
-own time. The synthesized netlist of each unit shows these paths, and the
-list below has all of them:
+``set_max_delay`` (``syn/kn_paths.sdc``) with both port delays and a share of
+its own, 20 % of the period (a maximum delay of 2,707.9 ps) for one or two
+gates, and 35 % (3,020.4 ps) for a table read or the reset's fan-out. At
+these ports the units at the far ends must leave that share and the second
+wire out of their own time.
+
+In layout the start of such a path holds the clock's arrival at the
+reference register, while the router's timer adds no clock at the end of a
+maximum delay. Once the tree is built, ``flow/cts_paths.tcl`` (the flow's
+hook after clock tree synthesis) therefore sets these maximum delays again
+with that arrival at WC added. In the first layouts of kn_dma and
+kn_ret_place, before this hook, the paths lost the whole tree from their
+share and missed setup by 5 ps and 38 ps.
+
+The synthesized netlist of each unit shows these paths, and the list below
+has all of them:
 
 ==================  ====================================  =================================  =====  =====================================================
 Unit                From                                  To                                 Share  Reason
