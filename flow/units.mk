@@ -17,8 +17,6 @@ PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host \
   kn_rdec_check kn_rdec_send kn_rdec_fetch kn_loc_contig kn_ctx
 
 PNR_PARAMETERS_kn_err :=
-PNR_INSERTION_WC_kn_err := 75
-PNR_INSERTION_BC_kn_err := 41
 PNR_PARAMETERS_kn_count_sum :=
 PNR_PARAMETERS_kn_kmer :=
 PNR_PARAMETERS_kn_mport :=
@@ -95,3 +93,13 @@ PNR_UTILIZATION_kn_ret := 13
 # WALKS may not exceed CONTEXTS.
 PNR_UNITS += kn_cluster
 PNR_PARAMETERS_kn_cluster := CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16
+
+# Routed clock insertion delays, in ps to the latest register, WC and BC
+PNR_INSERTION_WC_kn_err := 75
+PNR_INSERTION_BC_kn_err := 41
+PNR_INSERTION_WC_kn_count_sum := 70
+PNR_INSERTION_BC_kn_count_sum := 38
+PNR_INSERTION_WC_kn_kmer := 128
+PNR_INSERTION_BC_kn_kmer := 76
+PNR_INSERTION_WC_kn_dma := 319
+PNR_INSERTION_BC_kn_dma := 206
