@@ -14,7 +14,7 @@
 # the routed value).
 
 PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host \
-  kn_rdec_check kn_rdec_send kn_rdec_fetch kn_loc_contig kn_ctx
+  kn_loc_contig kn_ctx
 
 PNR_PARAMETERS_kn_err :=
 PNR_PARAMETERS_kn_count_sum :=
@@ -23,12 +23,10 @@ PNR_PARAMETERS_kn_mport :=
 PNR_PARAMETERS_kn_dma :=
 PNR_PARAMETERS_kn_host :=
 
-# kn_rdec (45k cells) goes whole at full size, and as its three sub-units
+# kn_rdec (45k cells) goes whole at full size, which holds its three
+# sub-units and the logic that joins them
 PNR_UNITS += kn_rdec
 PNR_PARAMETERS_kn_rdec :=
-PNR_PARAMETERS_kn_rdec_check :=
-PNR_PARAMETERS_kn_rdec_send :=
-PNR_PARAMETERS_kn_rdec_fetch :=
 
 # Reduced sizes of about 40k cells or fewer
 PNR_PARAMETERS_kn_loc_contig := CONTIGS=1024 DEPTH=8
@@ -41,7 +39,6 @@ PNR_UTILIZATION_DEFAULT := 45
 PNR_UTILIZATION_kn_mport := 30
 PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
-PNR_UTILIZATION_kn_rdec_check := 1.4
 PNR_UTILIZATION_kn_rdec := 8
 
 # kn_occ (50k cells) goes as its three sub-units, each at full size.
