@@ -117,10 +117,23 @@ module kn_ctx_issue #(
       {{(QUEUE_COUNT_W - 1) {1'b0}}, record_hold_reg}) < QUEUE_LIMIT;
   assign records_drained = (record_queue_count == {QUEUE_COUNT_W{1'b0}}) && !record_hold_reg;
 
-  // 12-mer lookups
-  kn_fifo #(
-      .WIDTH(KMER_REQUEST_W),
-      .DEPTH(QUEUE_DEPTH)
+  // 12-mer lookups. The queue is a skid buffer, which holds the same two
+  // entries with the same latency as a FIFO but drives the port from a
+  // register. A FIFO's read pointer fans out to every bit, and the 12-mer
+  // unit adds the table base behind the port.
+  reg [QUEUE_COUNT_W-1:0] kmer_count_reg;
+  wire kmer_pop = m_kmer_valid && m_kmer_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) kmer_count_reg <= {QUEUE_COUNT_W{1'b0}};
+    else if (kmer_hold_reg && !kmer_pop) kmer_count_reg <= kmer_count_reg + 1'b1;
+    else if (kmer_pop && !kmer_hold_reg) kmer_count_reg <= kmer_count_reg - 1'b1;
+  end
+
+  assign kmer_queue_count = kmer_count_reg;
+
+  kn_skid #(
+      .WIDTH(KMER_REQUEST_W)
   ) kmer_queue (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -129,8 +142,7 @@ module kn_ctx_issue #(
       .s_data ({kmer_value, ctx}),
       .m_valid(m_kmer_valid),
       .m_ready(m_kmer_ready),
-      .m_data ({m_kmer_value, m_kmer_ctx}),
-      .count  (kmer_queue_count)
+      .m_data ({m_kmer_value, m_kmer_ctx})
   );
 
   // A step goes to the port straight from the registered new state when
