@@ -126,9 +126,8 @@ kn_mport            ``rst_n``                             ``m_axi_arvalid``,    
 kn_mport            ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
 kn_loc_contig       ``rst_n``                             ``m_pos_valid``, ``s_walk_ready``  35 %   VALID and READY are low during reset
 kn_ctx              ``s_kret_ctx``                        ``s_kret_ready``                   20 %   A 12-mer return goes to its context's list bank
-kn_cluster_req      ``s_cache_valid``                     ``s_cache_ready``                  20 %   A side-path read takes the cache's place
+kn_cluster_req      ``s_cache_valid``, ``rsv_count``      ``s_cache_ready``                  20 %   A side read needs a place that picks leave free
 kn_loc_walk_sample  ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
-kn_ocache_bank      ``rsv_room``                          ``rsv_valid``, ``s_lk_ready``      20 %   A lookup enters only with a port queue place
 kn_occ_step         ``primary``                           ``table_primary0``,                35 %   Each position is compared with PRIMARY
                                                           ``table_primary1``
 kn_rdec             ``s_rdata_last``                      ``s_rdata_ready``                  20 %   A length beat needs room for its burst too
@@ -149,7 +148,7 @@ kn_ret_pos          ``live``                              ``s_pos_ready``       
 kn_ret              ``s_alloc_ring``                      ``s_alloc_ready``                  35 %   Allocation takes a ring's credit when offered
 ==================  ====================================  =================================  =====  =====================================================
 
-kn_cluster, kn_count_sum, kn_kmer, kn_occ_lf, kn_occ_lane,
+kn_cluster, kn_count_sum, kn_kmer, kn_ocache_bank, kn_occ_lf, kn_occ_lane,
 kn_loc_walk_expand, kn_loc_walk_bank, kn_ret_out, kn_ret_loc and
 kn_ret_report have none. Most of the list lies between sub-units of kn_rdec
 and kn_ret, whose whole layouts hold those paths inside. Note that no unit's

@@ -54,16 +54,13 @@ switch -- $design {
     through $through_short s_kret_ctx s_kret_ready
   }
   kn_cluster_req {
-    # the side path's request takes the cache's place in that cycle
-    through $through_short s_cache_valid s_cache_ready
+    # a side read takes a bank's path only into a port queue place that this
+    # cycle's picks leave free
+    through $through_short {s_cache_valid rsv_count} s_cache_ready
   }
   kn_loc_walk_sample {
     # the round-robin grant answers the requests of the same cycle
     through $through_short s_req_valid s_req_ready
-  }
-  kn_ocache_bank {
-    # a lookup enters only with a place reserved in its port's queue
-    through $through_short rsv_room {rsv_valid s_lk_ready}
   }
   kn_occ_step {
     # each position is compared with the PRIMARY register
