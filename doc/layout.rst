@@ -126,7 +126,8 @@ kn_mport            ``rst_n``                             ``m_axi_arvalid``,    
 kn_mport            ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
 kn_loc_contig       ``rst_n``                             ``m_pos_valid``, ``s_walk_ready``  35 %   VALID and READY are low during reset
 kn_ctx              ``s_kret_ctx``                        ``s_kret_ready``                   20 %   A 12-mer return goes to its context's list bank
-kn_cluster_req      ``s_cache_valid``, ``rsv_count``      ``s_cache_ready``                  20 %   A side read needs a place that picks leave free
+kn_cluster_req      ``s_cache_valid``                     ``s_cache_ready``                  20 %   A side read takes a bank's path when it is idle
+kn_cluster_req      ``rsv_count``                         ``s_cache_ready``                  35 %   A side read needs a place that picks leave free
 kn_loc_walk_sample  ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
 kn_occ_step         ``primary``                           ``table_primary0``,                35 %   Each position is compared with PRIMARY
                                                           ``table_primary1``

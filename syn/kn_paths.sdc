@@ -54,9 +54,10 @@ switch -- $design {
     through $through_short s_kret_ctx s_kret_ready
   }
   kn_cluster_req {
-    # a side read takes a bank's path only into a port queue place that this
-    # cycle's picks leave free
-    through $through_short {s_cache_valid rsv_count} s_cache_ready
+    # a side read takes a bank's path when the bank has no read, and only
+    # into a port queue place that this cycle's picks leave free
+    through $through_short s_cache_valid s_cache_ready
+    through $through_long rsv_count s_cache_ready
   }
   kn_loc_walk_sample {
     # the round-robin grant answers the requests of the same cycle
