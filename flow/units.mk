@@ -102,3 +102,5 @@ PNR_INSERTION_WC_kn_dma := 319
 PNR_INSERTION_BC_kn_dma := 206
 PNR_INSERTION_WC_kn_host := 419
 PNR_INSERTION_BC_kn_host := 259
+PNR_INSERTION_WC_kn_ret_place := 474
+PNR_INSERTION_BC_kn_ret_place := 279
