@@ -104,3 +104,7 @@ PNR_INSERTION_WC_kn_host := 419
 PNR_INSERTION_BC_kn_host := 259
 PNR_INSERTION_WC_kn_ret_place := 474
 PNR_INSERTION_BC_kn_ret_place := 279
+PNR_INSERTION_WC_kn_rdec := 402
+PNR_INSERTION_BC_kn_rdec := 249
+PNR_INSERTION_WC_kn_ret_report := 75
+PNR_INSERTION_BC_kn_ret_report := 40
