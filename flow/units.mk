@@ -108,3 +108,5 @@ PNR_INSERTION_WC_kn_rdec := 402
 PNR_INSERTION_BC_kn_rdec := 249
 PNR_INSERTION_WC_kn_ret_report := 75
 PNR_INSERTION_BC_kn_ret_report := 40
+PNR_INSERTION_WC_kn_ret_pos := 165
+PNR_INSERTION_BC_kn_ret_pos := 89
