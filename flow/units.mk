@@ -110,3 +110,5 @@ PNR_INSERTION_WC_kn_ret_report := 75
 PNR_INSERTION_BC_kn_ret_report := 40
 PNR_INSERTION_WC_kn_ret_pos := 165
 PNR_INSERTION_BC_kn_ret_pos := 89
+PNR_INSERTION_WC_kn_ret := 309
+PNR_INSERTION_BC_kn_ret := 184
