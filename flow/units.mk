@@ -112,3 +112,5 @@ PNR_INSERTION_WC_kn_ret_pos := 165
 PNR_INSERTION_BC_kn_ret_pos := 89
 PNR_INSERTION_WC_kn_ret := 309
 PNR_INSERTION_BC_kn_ret := 184
+PNR_INSERTION_WC_kn_occ_step := 101
+PNR_INSERTION_BC_kn_occ_step := 62
