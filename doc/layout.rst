@@ -4,7 +4,7 @@ Layout
 Each unit is placed and routed on its own, from the netlist that synthesis
 writes, by the stock OpenROAD flow scripts on ASAP7 with the router named in
 ``tools/`` in place of ``openroad``. One configuration (``flow/config.mk``)
-and one constraint file (``flow/kn_layout.sdc``) serve every unit, and
+and one set of constraints (``flow/kn_layout.sdc`` with ``syn/kn.sdc``) serve every unit, and
 ``flow/units.mk`` lists the units with the few settings that differ between
 them. A unit of up to 40,000 cells is laid out whole. A larger one is laid out
 at a reduced size of the same RTL, set by its parameters, or as its
@@ -37,8 +37,8 @@ Target                     Step
 
 ``pnr-check`` and ``pnr-equiv`` can be rerun alone on an earlier layout.
 ``NUM_CORES`` sets the threads of the flow (3 by default). ``make pnr`` is
-not part of CI, because the units together take about an hour on a shared
-machine.
+not part of CI, because the units together take well over an hour on a
+shared machine, and kn_cluster alone takes hours.
 
 Constraints
 -----------
@@ -50,7 +50,8 @@ alone therefore times its ports from its own registers' clock, and the budgets
 of the two sides of every boundary add up to one period.
 
 Both the layout (``flow/kn_layout.sdc``) and ``make synth UNIT=<unit>`` read
-the budgets from ``syn/kn.sdc``. The period is 2,083 ps (480 MHz). Of it, a
+the budgets from ``syn/kn.sdc``, which takes the numbers from
+``syn/kn_budget.sdc``. The period is 2,083 ps (480 MHz). Of it, a
 unit may spend 40 % after its last register before an output, the wire
 between two units takes 10 %, and a unit may spend 50 % from an input to its
 first register. A path from a register in one unit to a register in the next
@@ -79,7 +80,8 @@ its source latency, because OpenSTA's ``set_clock_latency`` takes no corner.
 Such a clock carries one early and one late latency for both corners, and
 with the BC tree as early and the WC tree as late value, every input would
 have to be held at WC, and every output at BC, for the whole difference
-between the two trees (30 ps in kn_err, and about half of a 400 ps tree).
+between the two trees (34 ps in kn_err, and 160 ps in kn_host, whose tree
+reaches 419 ps at WC and 259 ps at BC).
 Before the tree the clock is ideal, and ports and registers both see it at
 zero. Synthesis times the ports from a virtual clock of the same period,
 which it counts from the edge at the registers, as the layout does.
@@ -396,21 +398,41 @@ kn_occ_step, ``accept_x`` to ``position_base_x_size``  +3.8
 kn_top, ``kmer_base`` to a 12-mer request queue entry  +6.1
 =====================================================  ==========
 
-Not laid out
-------------
+What the unit layouts leave out
+-------------------------------
 
-These were not laid out in this round:
+kn_top is laid out unit by unit, as the requirements allow above 40,000
+cells, and never whole. At the smallest sizes its parameters give (those of
+the netlist tests below) it still has about 473,000 cells. Beyond wiring,
+``kn_top.v`` holds logic of its own that no unit layout contains:
 
-- kn_ret_place, which missed hold (above), and the glue of ``kn_ret.v``
-  (setup stages, write response registers and the busy flag) that joins the
-  sub-units of kn_ret. The glue's cell count was not measured, since the
-  sub-units synthesized alone add up to more than the whole unit.
-- kn_top (1.7M cells) is laid out only unit by unit. The logic of
-  ``kn_top.v`` itself, between the units, is not laid out. A layout of the
-  whole top was not tried, because at the smallest sizes its parameters give
-  (those of the netlist tests below) it still has 472,737 cells, more than
-  ten times the size up to which a unit is laid out whole. Three of its units
-  (kn_ocache, kn_ret and kn_ctx) pass that size on their own there.
+- the idle gathering, a register of the transfers between units
+  (``link_busy_reg``) and the ``ENGINE_IDLE`` register that joins it with
+  every unit's registered busy signal,
+- the gates that turn handshakes into counter events for kn_count_sum
+  (which is laid out as a unit of its own),
+- the register slices that carry summaries and records from each cluster
+  and the read decoder to the result writer, with the ``offered_reg`` flag
+  that holds a summary back behind its context's records,
+- the register slices of finished walks between each cluster and the
+  shared contig stage,
+- the per-cluster copies of the index registers, and
+- the mapping of each cluster's per-port read streams onto the ports, which
+  is wiring alone.
+
+These paths are timed only by ``make synth`` of the whole design.
+
+kn_cluster_fill is not laid out on its own. It is laid out and proved equal
+to its RTL inside the kn_cluster layout, at full size, as the previous round
+describes. The equivalence check of the unit alone gets no answer at its full
+size, and at three queue entries, within 15 minutes.
+
+Units that are split for layout leave out the logic of their own top file:
+``kn_occ.v`` (the issue arbiters, the crossing queues, the index copies and
+the busy count), ``kn_ocache.v`` (the direct buffers and the lane switch) and
+``kn_loc_walk.v`` (the bank choice, the round-robin over the done queues and
+the output buffer). All three are inside the kn_cluster layout. ``kn_ret.v``
+and ``kn_rdec.v`` are now inside their whole layouts.
 
 Netlist tests
 -------------
