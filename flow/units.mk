@@ -114,3 +114,5 @@ PNR_INSERTION_WC_kn_ret := 309
 PNR_INSERTION_BC_kn_ret := 184
 PNR_INSERTION_WC_kn_occ_step := 101
 PNR_INSERTION_BC_kn_occ_step := 62
+PNR_INSERTION_WC_kn_occ_lf := 112
+PNR_INSERTION_BC_kn_occ_lf := 72
