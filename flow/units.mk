@@ -118,3 +118,5 @@ PNR_INSERTION_WC_kn_occ_lf := 112
 PNR_INSERTION_BC_kn_occ_lf := 72
 PNR_INSERTION_WC_kn_cluster_req := 125
 PNR_INSERTION_BC_kn_cluster_req := 79
+PNR_INSERTION_WC_kn_mport := 198
+PNR_INSERTION_BC_kn_mport := 122
