@@ -120,3 +120,5 @@ PNR_INSERTION_WC_kn_cluster_req := 125
 PNR_INSERTION_BC_kn_cluster_req := 79
 PNR_INSERTION_WC_kn_mport := 198
 PNR_INSERTION_BC_kn_mport := 122
+PNR_INSERTION_WC_kn_loc_walk_expand := 138
+PNR_INSERTION_BC_kn_loc_walk_expand := 85
