@@ -122,3 +122,5 @@ PNR_INSERTION_WC_kn_mport := 198
 PNR_INSERTION_BC_kn_mport := 122
 PNR_INSERTION_WC_kn_loc_walk_expand := 138
 PNR_INSERTION_BC_kn_loc_walk_expand := 85
+PNR_INSERTION_WC_kn_ocache_bank := 274
+PNR_INSERTION_BC_kn_ocache_bank := 167
