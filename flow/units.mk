@@ -124,3 +124,5 @@ PNR_INSERTION_WC_kn_loc_walk_expand := 138
 PNR_INSERTION_BC_kn_loc_walk_expand := 85
 PNR_INSERTION_WC_kn_ocache_bank := 274
 PNR_INSERTION_BC_kn_ocache_bank := 167
+PNR_INSERTION_WC_kn_occ_lane := 375
+PNR_INSERTION_BC_kn_occ_lane := 225
