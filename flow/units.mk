@@ -126,3 +126,5 @@ PNR_INSERTION_WC_kn_ocache_bank := 274
 PNR_INSERTION_BC_kn_ocache_bank := 167
 PNR_INSERTION_WC_kn_occ_lane := 375
 PNR_INSERTION_BC_kn_occ_lane := 225
+PNR_INSERTION_WC_kn_ret_loc := 141
+PNR_INSERTION_BC_kn_ret_loc := 84
