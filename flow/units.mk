@@ -128,3 +128,5 @@ PNR_INSERTION_WC_kn_occ_lane := 375
 PNR_INSERTION_BC_kn_occ_lane := 225
 PNR_INSERTION_WC_kn_ret_loc := 141
 PNR_INSERTION_BC_kn_ret_loc := 84
+PNR_INSERTION_WC_kn_loc_walk_bank := 324
+PNR_INSERTION_BC_kn_loc_walk_bank := 178
