@@ -130,3 +130,7 @@ PNR_INSERTION_WC_kn_ret_loc := 141
 PNR_INSERTION_BC_kn_ret_loc := 84
 PNR_INSERTION_WC_kn_loc_walk_bank := 324
 PNR_INSERTION_BC_kn_loc_walk_bank := 178
+PNR_INSERTION_WC_kn_loc_walk_sample := 166
+PNR_INSERTION_BC_kn_loc_walk_sample := 103
+PNR_INSERTION_WC_kn_cluster := 510
+PNR_INSERTION_BC_kn_cluster := 289
