@@ -206,8 +206,116 @@ that ends without an answer fails.
 Results
 -------
 
-The figures below are from ``make pnr UNIT=<unit>``, one unit at a time, on
-the current RTL. Slack
+The figures below are from ``make pnr UNIT=<unit>`` under the constraints
+above, one unit at a time, on the RTL of the commit given for each run.
+Slack is the routed worst slack after extraction, in picoseconds, and the
+total negative slack of every passing unit was zero. The tree columns give
+the routed insertion delay to the latest register at WC and BC, which lies
+within 25 ps of the unit's figure in ``flow/units.mk``, and the hold buffers
+are those that the flow added. Every signal net of these layouts was routed, the
+router left no DRC violation, and every routed netlist was proved equal to
+its RTL.
+
+==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
+Unit                Size                             Cells  Setup  Setup  Hold  Hold  Tree  Tree     Hold  RTL
+                                                               WC     BC    WC    BC    WC    BC  buffers
+==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
+kn_err              Full                             1,258    295    396    30    19    75    41       80  b5b4689
+kn_count_sum        Full                               414    663    754    33    19    73    40       24  9136a88
+kn_kmer             Full                             2,725    157    607    34    21   152    83      136  9136a88
+kn_mport            Full                            13,208    217    421    32    17   198   122    1,058  9136a88
+kn_dma              Full                            23,967     67    495    33    18   319   206    2,791  b5b4689
+kn_host             Full                            25,159    184    589    26    10   419   259    3,314  b5b4689
+kn_rdec             Full                            45,393    194    523    28    21   402   249    1,750  c03011a
+kn_occ_step         Full                             5,609    139    599    33    20   101    62      210  9136a88
+kn_occ_lf           Full                             7,653    186    617    33    19   112    72      308  9136a88
+kn_occ_lane         Full                            14,865    227    643    35    13   375   225    1,205  9136a88
+kn_cluster_req      Full                             8,464    206    376    37    18   125    79      363  9136a88
+kn_ocache_bank      LINES=512                       39,947    349    599    34    17   274   167      794  9136a88
+kn_loc_walk_expand  Full                            10,691    586    735    35    18   138    85      635  9136a88
+kn_loc_walk_sample  Full                            19,391    262    412    25    16   166   103    1,252  9136a88
+kn_loc_walk_bank    Full                            14,914    227    640    15    16   324   178      456  9136a88
+kn_ret_place        Full                            36,414    128    501    27    16   474   279    3,058  b5b4689
+kn_ret_loc          Full                            10,026    598    721    35    18   141    84      438  9136a88
+kn_ret_pos          Full                             3,494    150    443    28    19   165    89      396  9136a88
+kn_ret_report       Full                               866    570    757    32    21    75    40       25  c03011a
+kn_ret              CLUSTERS=1 CONTEXTS=4 EPOCHS=8  67,444     75    551    18    14   309   184    1,334  c03011a
+==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
+
+Cells are the synthesized netlist's, before the flow adds buffers, clock tree
+and hold cells. The RTL column names the last commit that changed the RTL
+before the run. Runs on b5b4689 are on the RTL before the busy registers,
+and kn_err and kn_host did not change with them. kn_count_sum
+and kn_kmer were laid out again on the newer RTL and met the tree figures of
+their first layouts, within 3 ps and 24 ps at WC. kn_ret_place and kn_ret were proved
+equal to the RTL of the commit that they were synthesized from, because the
+RTL changed while they ran. A check against the newer RTL fails there on the
+new registers, as it should.
+
+The first layouts of kn_dma and kn_ret_place missed setup on their
+input-to-output paths, by 5 ps and 38 ps, because those paths lost the
+clock tree from their share (see Constraints). The rows above are their
+second layouts, after that fix.
+
+kn_ret_place now passes. It missed hold in both attempts of the previous
+round (by 152 ps at WC and 103 ps at BC, with 6,880 endpoints to repair, at
+25 % utilization). Those constraints timed its 3,539 port bits against a
+clock at zero latency while its own tree was about 450 ps deep, so every
+input that loads a register at once had to be delayed by most of the tree.
+Timed from its own tree, 1,574 endpoints missed hold after clock tree
+synthesis, by at most 32 ps, and 3,058 hold buffers closed them. No RTL was
+changed for it. Its tree reaches its clock pins between 160 ps and 474 ps
+at WC.
+
+Hold buffers are still needed where an input reaches a register whose clock
+comes later than the reference register's, since the input holds for only
+15 ps after that one. The router's timer also takes the
+early arrival at the reference register against the late arrival at the
+capturing register, about a tenth of the tree, which the top-level tree
+would cancel on its common part.
+
+kn_rdec is laid out whole at full size, with its three sub-units and the
+logic of ``kn_rdec.v`` that joins them, in place of the three sub-unit
+layouts of the previous round. kn_ret is laid out whole at the netlist
+test's sizes, where it still has 67,444 cells, so that the logic of
+``kn_ret.v`` (setup stages, write response registers and the busy flag) is
+inside a layout. Its sub-units stay laid out at full size, because the whole
+unit has 131,114 cells there.
+
+kn_loc_contig, kn_ctx and kn_ret_out were not laid out again in this round,
+for lack of time on a shared machine. Their figures in the previous round
+below are under the earlier constraints and on the RTL before the busy
+registers. They have no tree figure yet, so ``make pnr`` fails on them
+until their first layout under these constraints records one. kn_dma and
+kn_ret_place were laid out on the RTL before the busy registers, which they
+have since gained, and kn_err and kn_host have not changed since.
+
+kn_cluster is laid out whole at the reduced size that ``flow/units.mk``
+gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``), on the RTL
+with the memory-path changes, at three threads:
+
+==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
+Unit          Cells  Setup  Setup  Hold  Hold  Tree  Tree     Hold  RTL
+                        WC     BC    WC    BC    WC    BC  buffers
+==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
+kn_cluster  273,254    253    563    23    17   510   289   10,391  9136a88
+==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
+
+The run took 49 minutes and peaked at 4.8 GB. After clock tree synthesis
+6,968 endpoints missed hold, and the flow added 3,664 hold buffers there and
+6,727 after global routing, against about 65,600 in the previous round, when
+a register loaded straight from ``cfg_text_len`` missed hold by 474 ps. The
+layout holds kn_cluster_fill at full size and the logic of ``kn_occ.v``,
+``kn_ocache.v`` and ``kn_loc_walk.v`` that the sub-unit layouts leave out,
+and its routed netlist was proved equal to its RTL.
+
+Previous round
+~~~~~~~~~~~~~~
+
+These figures are from ``make pnr UNIT=<unit>`` in the previous round, with
+every port at 30 % of the period and 40 ps (inputs) or 20 ps (outputs) of
+minimum delay against a clock at zero latency, on the RTL before the busy
+registers. Those budgets do not compose at the boundaries between units. Slack
 is the routed worst slack after extraction, in picoseconds, and every total
 negative slack was zero. Every signal net was routed, and every routed netlist
 was proved equal to its RTL.
@@ -298,7 +406,7 @@ PNR_PARAMETERS_kn_ocache_bank=``) passed as well, with a setup slack of
 450 ps at WC and 654 ps at BC, a hold slack of 63 ps at WC and 19 ps at BC,
 no DRC violation and the routed netlist proved equal to the RTL.
 
-kn_cluster is laid out whole at a reduced size:
+In that round kn_cluster was laid out whole at a reduced size:
 
 ==========  ======================  =======  ======  ======  =====  =====  ===
 Unit        Size                    Cells    Setup   Setup   Hold   Hold   DRC
@@ -422,14 +530,15 @@ the netlist tests below) it still has about 473,000 cells. Beyond wiring,
 
 These paths are timed only by ``make synth`` of the whole design.
 
-kn_cluster_fill is not laid out on its own. It is laid out and proved equal
-to its RTL inside the kn_cluster layout, at full size, as the previous round
-describes. The equivalence check of the unit alone gets no answer at its full
-size, and at three queue entries, within 15 minutes.
+kn_cluster_fill is not laid out on its own. It is laid out at full size
+inside the kn_cluster layout and proved equal to its RTL there. Laid out
+alone at three entries a fill queue, its equivalence check ended without an
+answer in the previous round (see below), so it stays out of the list.
 
 Units that are split for layout leave out the logic of their own top file:
-``kn_occ.v`` (the issue arbiters, the crossing queues, the index copies and
-the busy count), ``kn_ocache.v`` (the direct buffers and the lane switch) and
+``kn_occ.v`` (the issue picks with their port reservations, the crossing
+queues, the local index copies and the busy count), ``kn_ocache.v`` (the
+direct buffers and the lane switch) and
 ``kn_loc_walk.v`` (the bank choice, the round-robin over the done queues and
 the output buffer). All three are inside the kn_cluster layout. ``kn_ret.v``
 and ``kn_rdec.v`` are now inside their whole layouts.
