@@ -217,8 +217,8 @@ router left no DRC violation, and every routed netlist was proved equal to
 its RTL.
 
 ==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
-Unit                Size                             Cells  Setup  Setup  Hold  Hold  Tree  Tree     Hold  RTL
-                                                               WC     BC    WC    BC    WC    BC  buffers
+Unit                Size                            Cells   Setup  Setup  Hold  Hold  Tree  Tree  Hold     RTL
+                                                            WC     BC     WC    BC    WC    BC    buffers
 ==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
 kn_err              Full                             1,258    295    396    30    19    75    41       80  b5b4689
 kn_count_sum        Full                               414    663    754    33    19    73    40       24  9136a88
@@ -295,8 +295,8 @@ gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``), on the RTL
 with the memory-path changes, at three threads:
 
 ==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
-Unit          Cells  Setup  Setup  Hold  Hold  Tree  Tree     Hold  RTL
-                        WC     BC    WC    BC    WC    BC  buffers
+Unit        Cells    Setup  Setup  Hold  Hold  Tree  Tree  Hold     RTL
+                     WC     BC     WC    BC    WC    BC    buffers
 ==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
 kn_cluster  273,254    253    563    23    17   510   289   10,391  9136a88
 ==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
