@@ -134,3 +134,7 @@ PNR_INSERTION_WC_kn_loc_walk_sample := 166
 PNR_INSERTION_BC_kn_loc_walk_sample := 103
 PNR_INSERTION_WC_kn_cluster := 510
 PNR_INSERTION_BC_kn_cluster := 289
+PNR_INSERTION_WC_kn_ret_epoch := 157
+PNR_INSERTION_BC_kn_ret_epoch := 99
+PNR_INSERTION_WC_kn_ret_cpl := 398
+PNR_INSERTION_BC_kn_ret_cpl := 242
