@@ -138,3 +138,7 @@ PNR_INSERTION_WC_kn_ret_epoch := 157
 PNR_INSERTION_BC_kn_ret_epoch := 99
 PNR_INSERTION_WC_kn_ret_cpl := 398
 PNR_INSERTION_BC_kn_ret_cpl := 242
+PNR_INSERTION_WC_kn_ret_out := 186
+PNR_INSERTION_BC_kn_ret_out := 117
+PNR_INSERTION_WC_kn_ctx := 472
+PNR_INSERTION_BC_kn_ctx := 267
