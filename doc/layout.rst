@@ -226,6 +226,7 @@ kn_kmer             Full                             2,725    157    607    34  
 kn_mport            Full                            13,208    217    421    32    17   198   122    1,058  9136a88
 kn_dma              Full                            23,967     67    495    33    18   319   206    2,791  b5b4689
 kn_host             Full                            25,159    184    589    26    10   419   259    3,314  b5b4689
+kn_ctx              CONTEXTS=128 LIST_DEPTH=16      40,675    113    489    31    16   472   267    2,837  9136a88
 kn_rdec             Full                            45,393    194    523    28    21   402   249    1,750  c03011a
 kn_occ_step         Full                             5,609    139    599    33    20   101    62      210  9136a88
 kn_occ_lf           Full                             7,653    186    617    33    19   112    72      308  9136a88
@@ -235,7 +236,10 @@ kn_ocache_bank      LINES=512                       39,947    349    599    34  
 kn_loc_walk_expand  Full                            10,691    586    735    35    18   138    85      635  9136a88
 kn_loc_walk_sample  Full                            19,391    262    412    25    16   166   103    1,252  9136a88
 kn_loc_walk_bank    Full                            14,914    227    640    15    16   324   178      456  9136a88
+kn_ret_epoch        Full                            27,311    147    531    27    20   157    99      291  9136a88
 kn_ret_place        Full                            36,414    128    501    27    16   474   279    3,058  b5b4689
+kn_ret_cpl          Full                            26,133     92    484    39    21   398   242    1,115  9136a88
+kn_ret_out          Full                            29,639    405    715    30    19   186   117      434  9136a88
 kn_ret_loc          Full                            10,026    598    721    35    18   141    84      438  9136a88
 kn_ret_pos          Full                             3,494    150    443    28    19   165    89      396  9136a88
 kn_ret_report       Full                               866    570    757    32    21    75    40       25  c03011a
@@ -282,13 +286,13 @@ test's sizes, where it still has 67,444 cells, so that the logic of
 inside a layout. Its sub-units stay laid out at full size, because the whole
 unit has 131,114 cells there.
 
-kn_loc_contig, kn_ctx and kn_ret_out were not laid out again in this round,
-for lack of time on a shared machine. Their figures in the previous round
-below are under the earlier constraints and on the RTL before the busy
-registers. They have no tree figure yet, so ``make pnr`` fails on them
-until their first layout under these constraints records one. kn_dma and
-kn_ret_place were laid out on the RTL before the busy registers, which they
-have since gained, and kn_err and kn_host have not changed since.
+kn_loc_contig was not laid out again in this round, for lack of time on a
+shared machine. Its figures in the previous round below are under the
+earlier constraints and on the RTL before the busy registers. It has no tree
+figure yet, so ``make pnr`` fails on it until its first layout under these
+constraints records one. kn_dma and kn_ret_place were laid out on the RTL
+before the busy registers, which they have since gained, and kn_err and
+kn_host have not changed since.
 
 kn_cluster is laid out whole at the reduced size that ``flow/units.mk``
 gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``), on the RTL
