@@ -226,6 +226,7 @@ kn_kmer             Full                             2,725    157    607    34  
 kn_mport            Full                            13,208    217    421    32    17   198   122    1,058  9136a88
 kn_dma              Full                            23,967     67    495    33    18   319   206    2,791  b5b4689
 kn_host             Full                            25,159    184    589    26    10   419   259    3,314  b5b4689
+kn_loc_contig       CONTIGS=1024 DEPTH=8            36,066    348    602    22    16   205   124      736  9136a88
 kn_ctx              CONTEXTS=128 LIST_DEPTH=16      40,675    113    489    31    16   472   267    2,837  9136a88
 kn_rdec             Full                            45,393    194    523    28    21   402   249    1,750  c03011a
 kn_occ_step         Full                             5,609    139    599    33    20   101    62      210  9136a88
@@ -286,13 +287,7 @@ test's sizes, where it still has 67,444 cells, so that the logic of
 inside a layout. Its sub-units stay laid out at full size, because the whole
 unit has 131,114 cells there.
 
-kn_loc_contig was not laid out again in this round, for lack of time on a
-shared machine. Its figures in the previous round below are under the
-earlier constraints and on the RTL before the busy registers. It has no tree
-figure yet, so ``make pnr`` fails on it until its first layout under these
-constraints records one. kn_dma and kn_ret_place were laid out on the RTL
-before the busy registers, which they have since gained, and kn_err and
-kn_host have not changed since.
+kn_dma and kn_ret_place were laid out on the RTL before the busy registers, which they have since gained, and kn_err and kn_host have not changed since. Every unit of ``flow/units.mk`` now has a tree figure.
 
 kn_cluster is laid out whole at the reduced size that ``flow/units.mk``
 gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``), on the RTL

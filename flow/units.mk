@@ -142,3 +142,5 @@ PNR_INSERTION_WC_kn_ret_out := 186
 PNR_INSERTION_BC_kn_ret_out := 117
 PNR_INSERTION_WC_kn_ctx := 472
 PNR_INSERTION_BC_kn_ctx := 267
+PNR_INSERTION_WC_kn_loc_contig := 205
+PNR_INSERTION_BC_kn_loc_contig := 124
