@@ -287,7 +287,9 @@ test's sizes, where it still has 67,444 cells, so that the logic of
 inside a layout. Its sub-units stay laid out at full size, because the whole
 unit has 131,114 cells there.
 
-kn_dma and kn_ret_place were laid out on the RTL before the busy registers, which they have since gained, and kn_err and kn_host have not changed since. Every unit of ``flow/units.mk`` now has a tree figure.
+kn_dma and kn_ret_place were laid out on the RTL before the busy registers,
+which they have since gained, and kn_err and kn_host have not changed since.
+Every unit of ``flow/units.mk`` now has a tree figure.
 
 kn_cluster is laid out whole at the reduced size that ``flow/units.mk``
 gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``), on the RTL
