@@ -4,7 +4,7 @@ Layout
 Each unit is placed and routed on its own, from the netlist that synthesis
 writes, by the stock OpenROAD flow scripts on ASAP7 with the router named in
 ``tools/`` in place of ``openroad``. One configuration (``flow/config.mk``)
-and one constraint file (``flow/kn_layout.sdc``) serve every unit, and
+and one set of constraints (``flow/kn_layout.sdc`` with ``syn/kn.sdc``) serve every unit, and
 ``flow/units.mk`` lists the units with the few settings that differ between
 them. A unit of up to 40,000 cells is laid out whole. A larger one is laid out
 at a reduced size of the same RTL, set by its parameters, or as its
@@ -37,26 +37,130 @@ Target                     Step
 
 ``pnr-check`` and ``pnr-equiv`` can be rerun alone on an earlier layout.
 ``NUM_CORES`` sets the threads of the flow (3 by default). ``make pnr`` is
-not part of CI, because the units together take about an hour on a shared
-machine.
+not part of CI, because the units together take well over an hour on a
+shared machine, and kn_cluster alone takes hours.
 
 Constraints
 -----------
 
-The layout runs at the synthesis clock of 2,083 ps (480 MHz) with a delay on
-every port but the clock. The reset is timed here, unlike in synthesis,
-because the flow builds its buffer tree.
+The engine has one clock tree, built at the top and balanced over the
+registers of every unit, so the register driving a port of a unit and the
+register it reaches in the next unit see the same clock edge. A unit laid out
+alone therefore times its ports from its own registers' clock, and the budgets
+of the two sides of every boundary add up to one period.
 
-===================  =======  =======
-Port delay           Maximum  Minimum
-===================  =======  =======
-Inputs, reset too    625 ps   40 ps
-Outputs              625 ps   20 ps
-===================  =======  =======
+Both the layout (``flow/kn_layout.sdc``) and ``make synth UNIT=<unit>`` read
+the budgets from ``syn/kn.sdc``, which takes the numbers from
+``syn/kn_budget.sdc``. The period is 2,083 ps (480 MHz). Of it, a
+unit may spend 40 % after its last register before an output, the wire
+between two units takes 10 %, and a unit may spend 50 % from an input to its
+first register. A path from a register in one unit to a register in the next
+thus gets exactly 833.2 + 208.3 + 1,041.5 = 2,083 ps. For the minimum delays,
+every output holds its value until at least 40 ps after the edge, and every
+input counts on 15 ps, which leaves 25 ps for the skew between two units'
+trees.
+
+=========  ======================  =====================  ===============
+Port       Maximum delay           Minimum delay          Unit's own time
+=========  ======================  =====================  ===============
+Inputs     1,041.5 ps (50 %)       15 ps                  1,041.5 ps
+Outputs    1,249.8 ps (60 %)       -40 ps                 833.2 ps
+=========  ======================  =====================  ===============
+
+The input delay is the driver's 40 % plus the wire, and the output delay is
+the wire plus the receiver's 50 %. The reset is an input like the others in
+layout, where the flow builds its buffer tree. Synthesis has no tree for it
+and does not time it.
+
+In layout the port delays count from the clock's arrival at one register of
+the unit (``-reference_pin`` on the clock pin of the first flip-flop by name).
+After clock tree synthesis that is the unit's own insertion delay, at each
+corner separately. We do not use a virtual clock with the insertion delay as
+its source latency, because OpenSTA's ``set_clock_latency`` takes no corner.
+Such a clock carries one early and one late latency for both corners, and
+with the BC tree as early and the WC tree as late value, every input would
+have to be held at WC, and every output at BC, for the whole difference
+between the two trees (34 ps in kn_err, and 160 ps in kn_host, whose tree
+reaches 419 ps at WC and 259 ps at BC).
+Before the tree the clock is ideal, and ports and registers both see it at
+zero. Synthesis times the ports from a virtual clock of the same period,
+which it counts from the edge at the registers, as the layout does.
+
+Each unit's routed insertion delay, to its latest register at each corner,
+is written beside the unit in ``flow/units.mk`` (``PNR_INSERTION_WC_<unit>``
+and ``PNR_INSERTION_BC_<unit>``). These are the figures that the top-level
+tree has to be balanced against. A layout whose tree is more than 25 ps
+away from either figure fails its check. The figures were read from each
+unit's first routed layout under these constraints (the check prints the
+routed value), and since the constraints do not depend on them, no second
+run is needed to set them.
+
+Paths from an input straight to an output cross two boundaries within one
+cycle, so they cannot fit the shares above. Each gets its own
+``set_max_delay`` (``syn/kn_paths.sdc``) with both port delays and a share of
+its own, 20 % of the period (a maximum delay of 2,707.9 ps) for one or two
+gates, and 35 % (3,020.4 ps) for a table read or the reset's fan-out. At
+these ports the units at the far ends must leave that share and the second
+wire out of their own time.
+
+In layout the start of such a path holds the clock's arrival at the
+reference register, while the router's timer adds no clock at the end of a
+maximum delay. Once the tree is built, ``flow/cts_paths.tcl`` (the flow's
+hook after clock tree synthesis) therefore sets these maximum delays again
+with that arrival at WC added. In the first layouts of kn_dma and
+kn_ret_place, before this hook, the paths lost the whole tree from their
+share and missed setup by 5 ps and 38 ps.
+
+The synthesized netlist of each unit shows these paths, and the list below
+has all of them:
+
+==================  ====================================  =================================  =====  =====================================================
+Unit                From                                  To                                 Share  Reason
+==================  ====================================  =================================  =====  =====================================================
+kn_err              ``ring_abort_req``                    ``ring_stop``                      20 %   An abort request stops the ring's fetch at once
+kn_dma              ``rst_n``                             AXI VALID and READY outputs        35 %   VALID and READY are low during reset
+kn_dma              ``m_axi_host_arready``,               ``s_rd_ready``                     20 %   The read grant passes AR acceptance back
+                    ``s_rd_valid``
+kn_host             ``rst_n``                             AXI-Lite VALID and READY outputs   35 %   VALID and READY are low during reset
+kn_mport            ``rst_n``                             ``m_axi_arvalid``,                 35 %   VALID and READY are low during reset
+                                                          ``m_axi_rready``,
+                                                          ``m_rsp_valid``, ``s_req_ready``
+kn_mport            ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
+kn_loc_contig       ``rst_n``                             ``m_pos_valid``, ``s_walk_ready``  35 %   VALID and READY are low during reset
+kn_ctx              ``s_kret_ctx``                        ``s_kret_ready``                   20 %   A 12-mer return goes to its context's list bank
+kn_cluster_req      ``s_cache_valid``                     ``s_cache_ready``                  20 %   A side read takes a bank's path when it is idle
+kn_cluster_req      ``rsv_count``                         ``s_cache_ready``                  35 %   A side read needs a place that picks leave free
+kn_loc_walk_sample  ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
+kn_occ_step         ``primary``                           ``table_primary0``,                35 %   Each position is compared with PRIMARY
+                                                          ``table_primary1``
+kn_rdec             ``s_rdata_last``                      ``s_rdata_ready``                  20 %   A length beat needs room for its burst too
+kn_rdec_check       ``m_ep_ready``                        ``fault_valid``                    20 %   A fault is reported once the epoch setup is taken
+kn_rdec_fetch       ``s_rdata_*``                         ``m_beat_*``                       20 %   Read data beats pass to the sender unregistered
+kn_rdec_fetch       ``m_beat_ready``, ``s_rdata_last``    ``s_rdata_ready``                  20 %   As above, with room for the burst
+kn_rdec_send        ``s_beat_last``                       ``s_beat_ready``                   20 %   A last beat needs room for its metadata too
+kn_ret_epoch        ``ack_data``, ``ack_epoch``,          ``ack_first_error``,               35 %   Epoch table reads for the completion unit
+                    ``ack_error``                         ``ack_ring``, ``count_epoch``,
+                                                          ``count_valid``
+kn_ret_epoch        ``place_epoch``, ``pos_epoch``        ``place_ring``, ``pos_ring``       35 %   Epoch table reads for placement and positions
+kn_ret_epoch        ``ring_drop``                         ``epoch_drop``                     35 %   A dropped ring drops its epochs' writes at once
+kn_ret_cpl          ``ack_valid``, ``ack_epoch``          ``ack_completion``, ``ack_data``   35 %   Acknowledgements read the completion state
+kn_ret_cpl          ``live``, ``s_alloc_valid``,          ``alloc_fire``, ``s_alloc_ready``  35 %   Allocation takes a ring's credit when offered
+                    ``s_alloc_ring``
+kn_ret_place        ``epoch_ring``                        ``m_loc_work``                     35 %   Locate work carries its epoch's ring
+kn_ret_pos          ``live``                              ``s_pos_ready``                    20 %   Records wait until the epoch table is live
+kn_ret              ``s_alloc_ring``                      ``s_alloc_ready``                  35 %   Allocation takes a ring's credit when offered
+==================  ====================================  =================================  =====  =====================================================
+
+kn_cluster, kn_count_sum, kn_kmer, kn_ocache_bank, kn_occ_lf, kn_occ_lane,
+kn_loc_walk_expand, kn_loc_walk_bank, kn_ret_out, kn_ret_loc and
+kn_ret_report have none. Most of the list lies between sub-units of kn_rdec
+and kn_ret, whose whole layouts hold those paths inside. Note that no unit's
+own layout checks that its neighbours leave the extra time at these ports.
+Only ``make synth`` of the whole design times those paths end to end.
 
 The two corners are WC (SS cells, 0.63 V, 100 C) and BC (FF cells, 0.77 V,
 25 C). Setup and hold are both checked at both corners. Hold is repaired with
-a margin of 20 ps. There are no timing exceptions.
+a margin of 20 ps.
 
 Floorplan
 ---------
@@ -82,11 +186,17 @@ Checks
 ``scripts/check_pnr.sh`` fails when a report or a section of one is missing,
 cut short or holds a value it cannot read. It reads:
 
-- the per-corner slack report that ``flow/report_corners.tcl`` writes after
-  extraction (worst slack and total negative slack, setup and hold, at WC and
-  BC, and the count of signal nets without wires), and
+- the per-corner report that ``flow/report_corners.tcl`` writes after
+  extraction: worst slack and total negative slack, setup and hold, at WC and
+  BC, the insertion delay of the clock tree at each corner (earliest and
+  latest register), the number of hold buffers the flow added, and the count
+  of signal nets without wires, and
 - the router's log (the last violation count, and that detailed routing
   finished) and its DRC report.
+
+It fails the unit when the latest register's insertion delay at either
+corner is more than 25 ps away from the unit's figure in ``flow/units.mk``,
+or when the unit has no figure.
 
 The equivalence check compares registers free, as synthesis merges and
 renames them, and asks that every power-up of the netlist act as a power-up
@@ -96,8 +206,117 @@ that ends without an answer fails.
 Results
 -------
 
-The figures below are from ``make pnr UNIT=<unit>``, one unit at a time, on
-the current RTL. Slack
+The figures below are from ``make pnr UNIT=<unit>`` under the constraints
+above, one unit at a time, on the RTL of the commit given for each run.
+Slack is the routed worst slack after extraction, in picoseconds, and the
+total negative slack of every passing unit was zero. The tree columns give
+the routed insertion delay to the latest register at WC and BC, which lies
+within 25 ps of the unit's figure in ``flow/units.mk``, and the hold buffers
+are those that the flow added. Every signal net of these layouts was routed, the
+router left no DRC violation, and every routed netlist was proved equal to
+its RTL.
+
+==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
+Unit                Size                            Cells   Setup  Setup  Hold  Hold  Tree  Tree  Hold     RTL
+                                                            WC     BC     WC    BC    WC    BC    buffers
+==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
+kn_err              Full                             1,258    295    396    30    19    75    41       80  b5b4689
+kn_count_sum        Full                               414    663    754    33    19    73    40       24  9136a88
+kn_kmer             Full                             2,725    157    607    34    21   152    83      136  9136a88
+kn_mport            Full                            13,208    217    421    32    17   198   122    1,058  9136a88
+kn_dma              Full                            23,967     67    495    33    18   319   206    2,791  b5b4689
+kn_host             Full                            25,159    184    589    26    10   419   259    3,314  b5b4689
+kn_loc_contig       CONTIGS=1024 DEPTH=8            36,066    348    602    22    16   205   124      736  9136a88
+kn_ctx              CONTEXTS=128 LIST_DEPTH=16      40,675    113    489    31    16   472   267    2,837  9136a88
+kn_rdec             Full                            45,393    194    523    28    21   402   249    1,750  c03011a
+kn_occ_step         Full                             5,609    139    599    33    20   101    62      210  9136a88
+kn_occ_lf           Full                             7,653    186    617    33    19   112    72      308  9136a88
+kn_occ_lane         Full                            14,865    227    643    35    13   375   225    1,205  9136a88
+kn_cluster_req      Full                             8,464    206    376    37    18   125    79      363  9136a88
+kn_ocache_bank      LINES=512                       39,947    349    599    34    17   274   167      794  9136a88
+kn_loc_walk_expand  Full                            10,691    586    735    35    18   138    85      635  9136a88
+kn_loc_walk_sample  Full                            19,391    262    412    25    16   166   103    1,252  9136a88
+kn_loc_walk_bank    Full                            14,914    227    640    15    16   324   178      456  9136a88
+kn_ret_epoch        Full                            27,311    147    531    27    20   157    99      291  9136a88
+kn_ret_place        Full                            36,414    128    501    27    16   474   279    3,058  b5b4689
+kn_ret_cpl          Full                            26,133     92    484    39    21   398   242    1,115  9136a88
+kn_ret_out          Full                            29,639    405    715    30    19   186   117      434  9136a88
+kn_ret_loc          Full                            10,026    598    721    35    18   141    84      438  9136a88
+kn_ret_pos          Full                             3,494    150    443    28    19   165    89      396  9136a88
+kn_ret_report       Full                               866    570    757    32    21    75    40       25  c03011a
+kn_ret              CLUSTERS=1 CONTEXTS=4 EPOCHS=8  67,444     75    551    18    14   309   184    1,334  c03011a
+==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
+
+Cells are the synthesized netlist's, before the flow adds buffers, clock tree
+and hold cells. The RTL column names the last commit that changed the RTL
+before the run. Runs on b5b4689 are on the RTL before the busy registers,
+and kn_err and kn_host did not change with them. kn_count_sum
+and kn_kmer were laid out again on the newer RTL and met the tree figures of
+their first layouts, within 3 ps and 24 ps at WC. kn_ret_place and kn_ret were proved
+equal to the RTL of the commit that they were synthesized from, because the
+RTL changed while they ran. A check against the newer RTL fails there on the
+new registers, as it should.
+
+The first layouts of kn_dma and kn_ret_place missed setup on their
+input-to-output paths, by 5 ps and 38 ps, because those paths lost the
+clock tree from their share (see Constraints). The rows above are their
+second layouts, after that fix.
+
+kn_ret_place now passes. It missed hold in both attempts of the previous
+round (by 152 ps at WC and 103 ps at BC, with 6,880 endpoints to repair, at
+25 % utilization). Those constraints timed its 3,539 port bits against a
+clock at zero latency while its own tree was about 450 ps deep, so every
+input that loads a register at once had to be delayed by most of the tree.
+Timed from its own tree, 1,574 endpoints missed hold after clock tree
+synthesis, by at most 32 ps, and 3,058 hold buffers closed them. No RTL was
+changed for it. Its tree reaches its clock pins between 160 ps and 474 ps
+at WC.
+
+Hold buffers are still needed where an input reaches a register whose clock
+comes later than the reference register's, since the input holds for only
+15 ps after that one. The router's timer also takes the
+early arrival at the reference register against the late arrival at the
+capturing register, about a tenth of the tree, which the top-level tree
+would cancel on its common part.
+
+kn_rdec is laid out whole at full size, with its three sub-units and the
+logic of ``kn_rdec.v`` that joins them, in place of the three sub-unit
+layouts of the previous round. kn_ret is laid out whole at the netlist
+test's sizes, where it still has 67,444 cells, so that the logic of
+``kn_ret.v`` (setup stages, write response registers and the busy flag) is
+inside a layout. Its sub-units stay laid out at full size, because the whole
+unit has 131,114 cells there.
+
+kn_dma and kn_ret_place were laid out on the RTL before the busy registers,
+which they have since gained, and kn_err and kn_host have not changed since.
+Every unit of ``flow/units.mk`` now has a tree figure.
+
+kn_cluster is laid out whole at the reduced size that ``flow/units.mk``
+gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``), on the RTL
+with the memory-path changes, at three threads:
+
+==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
+Unit        Cells    Setup  Setup  Hold  Hold  Tree  Tree  Hold     RTL
+                     WC     BC     WC    BC    WC    BC    buffers
+==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
+kn_cluster  273,254    253    563    23    17   510   289   10,391  9136a88
+==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
+
+The run took 49 minutes and peaked at 4.8 GB. After clock tree synthesis
+6,968 endpoints missed hold, and the flow added 3,664 hold buffers there and
+6,727 after global routing, against about 65,600 in the previous round, when
+a register loaded straight from ``cfg_text_len`` missed hold by 474 ps. The
+layout holds kn_cluster_fill at full size and the logic of ``kn_occ.v``,
+``kn_ocache.v`` and ``kn_loc_walk.v`` that the sub-unit layouts leave out,
+and its routed netlist was proved equal to its RTL.
+
+Previous round
+~~~~~~~~~~~~~~
+
+These figures are from ``make pnr UNIT=<unit>`` in the previous round, with
+every port at 30 % of the period and 40 ps (inputs) or 20 ps (outputs) of
+minimum delay against a clock at zero latency, on the RTL before the busy
+registers. Those budgets do not compose at the boundaries between units. Slack
 is the routed worst slack after extraction, in picoseconds, and every total
 negative slack was zero. Every signal net was routed, and every routed netlist
 was proved equal to its RTL.
@@ -188,7 +407,7 @@ PNR_PARAMETERS_kn_ocache_bank=``) passed as well, with a setup slack of
 450 ps at WC and 654 ps at BC, a hold slack of 63 ps at WC and 19 ps at BC,
 no DRC violation and the routed netlist proved equal to the RTL.
 
-kn_cluster is laid out whole at a reduced size:
+In that round kn_cluster was laid out whole at a reduced size:
 
 ==========  ======================  =======  ======  ======  =====  =====  ===
 Unit        Size                    Cells    Setup   Setup   Hold   Hold   DRC
@@ -325,21 +544,42 @@ the output register and the registered new state, whose select fans out to
 all 135 data bits. Registering the step's data as well would cost the
 cycle that the direct path saves.
 
-Not laid out
-------------
+What the unit layouts leave out
+-------------------------------
 
-These were not laid out in this round:
+kn_top is laid out unit by unit, as the requirements allow above 40,000
+cells, and never whole. At the smallest sizes its parameters give (those of
+the netlist tests below) it still has about 473,000 cells. Beyond wiring,
+``kn_top.v`` holds logic of its own that no unit layout contains:
 
-- kn_ret_place, which missed hold (above), and the glue of ``kn_ret.v``
-  (setup stages, write response registers and the busy flag) that joins the
-  sub-units of kn_ret. The glue's cell count was not measured, since the
-  sub-units synthesized alone add up to more than the whole unit.
-- kn_top (1.7M cells) is laid out only unit by unit. The logic of
-  ``kn_top.v`` itself, between the units, is not laid out. A layout of the
-  whole top was not tried, because at the smallest sizes its parameters give
-  (those of the netlist tests below) it still has 472,737 cells, more than
-  ten times the size up to which a unit is laid out whole. Three of its units
-  (kn_ocache, kn_ret and kn_ctx) pass that size on their own there.
+- the idle gathering, a register of the transfers between units
+  (``link_busy_reg``) and the ``ENGINE_IDLE`` register that joins it with
+  every unit's registered busy signal,
+- the gates that turn handshakes into counter events for kn_count_sum
+  (which is laid out as a unit of its own),
+- the register slices that carry summaries and records from each cluster
+  and the read decoder to the result writer, with the ``offered_reg`` flag
+  that holds a summary back behind its context's records,
+- the register slices of finished walks between each cluster and the
+  shared contig stage,
+- the per-cluster copies of the index registers, and
+- the mapping of each cluster's per-port read streams onto the ports, which
+  is wiring alone.
+
+These paths are timed only by ``make synth`` of the whole design.
+
+kn_cluster_fill is not laid out on its own. It is laid out at full size
+inside the kn_cluster layout and proved equal to its RTL there. Laid out
+alone at three entries a fill queue, its equivalence check ended without an
+answer in the previous round (see below), so it stays out of the list.
+
+Units that are split for layout leave out the logic of their own top file:
+``kn_occ.v`` (the issue picks with their port reservations, the crossing
+queues, the local index copies and the busy count), ``kn_ocache.v`` (the
+direct buffers and the lane switch) and
+``kn_loc_walk.v`` (the bank choice, the round-robin over the done queues and
+the output buffer). All three are inside the kn_cluster layout. ``kn_ret.v``
+and ``kn_rdec.v`` are now inside their whole layouts.
 
 Netlist tests
 -------------

@@ -1,19 +1,29 @@
-# Kennet-FMI constraints: one clock at 480 MHz, in the PDK's picoseconds
-set clock_period 2083
-set input_max [expr {0.30 * $clock_period}]
-set input_min 40
-set output_max [expr {0.30 * $clock_period}]
-set output_min 20
+# Kennet-FMI constraints for synthesis and layout of one unit
+source [file join [file dirname [info script]] kn_budget.sdc]
 
 create_clock -name clk -period $clock_period [get_ports clk]
-
-# Ports
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
 
-# The synchronous reset reaches every control register with no buffer tree
-# until layout builds one, so it is not timed here. Its layout run times it.
-set_false_path -from [get_ports rst_n]
+# Port delays count from the clock at the unit's own registers, as the
+# engine's one balanced tree gives every unit the same arrival. Synthesis
+# has no tree, so a virtual clock of the same period stands for that edge.
+# The layout sets port_reference to a register clock pin and times the ports
+# from the clock's arrival there, which follows the tree at each corner.
+if {[info exists port_reference]} {
+  set port_clock [list -clock clk -reference_pin $port_reference]
+} else {
+  create_clock -name clk_ports -period $clock_period
+  set port_clock [list -clock clk_ports]
+}
+set_input_delay {*}$port_clock -max $input_max $data_inputs
+set_input_delay {*}$port_clock -min $input_min $data_inputs
+set_output_delay {*}$port_clock -max $output_max [all_outputs]
+set_output_delay {*}$port_clock -min $output_min [all_outputs]
+
+# The synchronous reset has no buffer tree before layout, so synthesis does
+# not time it. The layout builds the tree and times it like any input.
+if {![info exists port_reference]} {
+  set_false_path -from [get_ports rst_n]
+}
+
+source [file join [file dirname [info script]] kn_paths.sdc]
