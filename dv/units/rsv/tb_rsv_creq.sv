@@ -1,0 +1,198 @@
+// 12-mer and sample reads of the request path while one port is held
+`timescale 1ns / 1ps
+`include "kn_defs.vh"
+
+module tb_rsv_creq;
+
+  localparam int PORTS = 4;
+  localparam int DEPTH = 8;
+  localparam int LINE_W = `KN_LINE_W;
+  localparam int TAG_W = `KN_MTAG_W;
+  localparam int HOLD_CYCLES = 5000;
+
+  // A read for a free port leaves this soon at most, also while another port
+  // is held. With an empty request path it takes four to six cycles.
+  localparam int WAIT_LIMIT = 50;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  wire  [      8*PORTS-1:0] port_room;
+  logic [        2*PORTS-1:0] rsv_count = '0;
+  logic [              1:0] rel_valid = '0;
+  logic [              3:0] rel_port = '0;
+  logic [              1:0] s_cache_valid = '0;
+  wire  [              1:0] s_cache_ready;
+  logic [     2*LINE_W-1:0] s_cache_line = '0;
+  logic [      2*TAG_W-1:0] s_cache_tag = '0;
+  logic                     s_kmer_valid = 1'b0;
+  wire                      s_kmer_ready;
+  logic [       LINE_W-1:0] s_kmer_line = '0;
+  logic [        TAG_W-1:0] s_kmer_tag = '0;
+  logic                     s_sample_valid = 1'b0;
+  wire                      s_sample_ready;
+  logic [       LINE_W-1:0] s_sample_line = '0;
+  logic [        TAG_W-1:0] s_sample_tag = '0;
+  wire  [        PORTS-1:0] m_port_valid;
+  logic [        PORTS-1:0] m_port_ready = '1;
+  wire  [ PORTS*LINE_W-1:0] m_port_line;
+  wire  [  PORTS*TAG_W-1:0] m_port_tag;
+  wire                      busy;
+
+  kn_cluster_req #(
+      .DEPTH(DEPTH)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .port_room     (port_room),
+      .rsv_count     (rsv_count),
+      .rel_valid     (rel_valid),
+      .rel_port      (rel_port),
+      .s_cache_valid (s_cache_valid),
+      .s_cache_ready (s_cache_ready),
+      .s_cache_line  (s_cache_line),
+      .s_cache_tag   (s_cache_tag),
+      .s_kmer_valid  (s_kmer_valid),
+      .s_kmer_ready  (s_kmer_ready),
+      .s_kmer_line   (s_kmer_line),
+      .s_kmer_tag    (s_kmer_tag),
+      .s_sample_valid(s_sample_valid),
+      .s_sample_ready(s_sample_ready),
+      .s_sample_line (s_sample_line),
+      .s_sample_tag  (s_sample_tag),
+      .m_port_valid  (m_port_valid),
+      .m_port_ready  (m_port_ready),
+      .m_port_line   (m_port_line),
+      .m_port_tag    (m_port_tag),
+      .busy          (busy)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int port_of(input longint line);
+    int port = 0;
+    for (int i = 0; i < LINE_W; i += 2) port ^= int'((line >> i) & 3);
+    return port;
+  endfunction
+
+  function automatic longint line_for(input int port, input int n);
+    longint line = 64;
+    int found = 0;
+    forever begin
+      if (port_of(line) == port) begin
+        if (found == n) return line;
+        found++;
+      end
+      line++;
+    end
+  endfunction
+
+  // Scoreboard: every read leaves once, on the port of its line
+  longint sent_at[longint];
+  longint left_at[longint];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (m_port_valid[port] && m_port_ready[port]) begin
+          automatic longint line = m_port_line[port*LINE_W+:LINE_W];
+          if (!sent_at.exists(line)) fail($sformatf("line %0d left port %0d unasked", line, port));
+          else if (left_at.exists(line)) fail($sformatf("line %0d left twice", line));
+          else if (port_of(line) != port) fail($sformatf("line %0d left on port %0d", line, port));
+          left_at[line] = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic send_kmer(input longint line);
+    @(negedge clk);
+    s_kmer_valid <= 1'b1;
+    s_kmer_line <= LINE_W'(line);
+    s_kmer_tag <= {`KN_MTAG_KMER, 11'(line)};
+    do @(posedge clk); while (!s_kmer_ready);
+    sent_at[line] = cycle;
+    @(negedge clk);
+    s_kmer_valid <= 1'b0;
+  endtask
+
+  task automatic send_sample(input longint line);
+    @(negedge clk);
+    s_sample_valid <= 1'b1;
+    s_sample_line <= LINE_W'(line);
+    s_sample_tag <= {`KN_MTAG_SAMPLE, 11'(line)};
+    do @(posedge clk); while (!s_sample_ready);
+    sent_at[line] = cycle;
+    @(negedge clk);
+    s_sample_valid <= 1'b0;
+  endtask
+
+  // Each source first sends more reads for the held port than its queue and
+  // output slice hold, then one for a free port, which must still leave
+  longint free_kmer_line;
+  longint free_sample_line;
+  longint hold_start;
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    @(negedge clk);
+    m_port_ready[2] = 1'b0;
+    hold_start = cycle;
+    free_kmer_line = line_for(0, 0);
+    free_sample_line = line_for(1, 0);
+    fork
+      begin
+        for (int n = 0; n < 2 * DEPTH; n += 2) send_kmer(line_for(2, n));
+        send_kmer(free_kmer_line);
+      end
+      begin
+        for (int n = 1; n < 2 * DEPTH; n += 2) send_sample(line_for(2, n));
+        send_sample(free_sample_line);
+      end
+      begin
+        while (cycle - hold_start < HOLD_CYCLES) @(posedge clk);
+        @(negedge clk);
+        m_port_ready[2] = 1'b1;
+      end
+    join
+
+    repeat (200) @(posedge clk);
+    foreach (sent_at[line]) if (!left_at.exists(line)) fail($sformatf("line %0d never left", line));
+    if (busy) fail("request path still busy after the hold");
+
+    if (left_at.exists(free_kmer_line)) begin
+      $display("12-mer read for port 0 left %0d cycles into the hold of port 2",
+               left_at[free_kmer_line] - hold_start);
+      if (left_at[free_kmer_line] - hold_start > WAIT_LIMIT)
+        fail("12-mer read for a free port waited behind the held port");
+    end
+    if (left_at.exists(free_sample_line)) begin
+      $display("sample read for port 1 left %0d cycles into the hold of port 2",
+               left_at[free_sample_line] - hold_start);
+      if (left_at[free_sample_line] - hold_start > WAIT_LIMIT)
+        fail("sample read for a free port waited behind the held port");
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * 100000);
+    $display("TEST FAILED: time limit");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+# Port reservation tests of the occurrence unit and the request path
+UNIT_TESTS += test-rsv-two-places test-rsv-two-ports test-rsv-held-port
+
+# A two-bucket step with both halves on one port, behind steady LF lookups
+# for that port: the step must be picked within 1,000 cycles
+test-rsv-two-places:
+	@$(call SIM_TEST,test-rsv-two-places,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,91,$(call SIM_DEFINE,RSV_MODE=0))
+
+# The same with the halves on two ports that free places in turn
+test-rsv-two-ports:
+	@$(call SIM_TEST,test-rsv-two-ports,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,92,$(call SIM_DEFINE,RSV_MODE=1))
+
+# One port held for 5,000 cycles: LF lookups of the other bank for another
+# port must keep going
+test-rsv-held-port:
+	@$(call SIM_TEST,test-rsv-held-port,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,93,$(call SIM_DEFINE,RSV_MODE=2))
+
+# 12-mer and sample reads for free ports while another port is held for
+# 5,000 cycles: each must leave within 50 cycles
+UNIT_TESTS += test-rsv-side-held
+test-rsv-side-held:
+	@$(call SIM_TEST,test-rsv-side-held,dv/units/rsv/rsv_creq.f,tb_rsv_creq,kn_cluster_req,94)
