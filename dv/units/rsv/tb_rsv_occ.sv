@@ -12,6 +12,7 @@ module tb_rsv_occ;
   localparam int MODE_TWO_PLACES = 0;
   localparam int MODE_TWO_PORTS = 1;
   localparam int MODE_HELD_PORT = 2;
+  localparam int MODE_ONE_PLACE = 3;
   localparam int MODE = `RSV_MODE;
 
   localparam int CONTEXTS = 512;
@@ -310,10 +311,12 @@ module tb_rsv_occ;
   task automatic step_behind_lf(input longint low_bucket, input longint high_bucket);
     longint waited;
     longint sent_before = step_lookups;
+    longint results_before = step_results;
+    longint lookups = (low_bucket == high_bucket) ? 1 : 2;
 
     offer_step(low_bucket, high_bucket);
-    wait_step(sent_before + 2, 50, waited);
-    if (step_lookups < sent_before + 2) fail($sformatf("step alone not picked in %0d cycles", waited));
+    wait_step(sent_before + lookups, 50, waited);
+    if (step_lookups < sent_before + lookups) fail($sformatf("step alone not picked in %0d cycles", waited));
     else $display("step alone: both lookups sent %0d cycles after it was taken", waited);
     settle(500);
 
@@ -335,10 +338,11 @@ module tb_rsv_occ;
 
     // Once the LF traffic stops, the step must go
     lf_on = 1'b0;
-    wait_step(sent_before + 2, 2000, waited);
-    if (step_lookups < sent_before + 2) fail("step not sent even after the LF traffic stopped");
+    wait_step(sent_before + lookups, 2000, waited);
+    if (step_lookups < sent_before + lookups) fail("step not sent even after the LF traffic stopped");
     settle(2000);
-    if (step_results != 2) fail($sformatf("%0d step results, expected 2", step_results));
+    if (step_results != results_before + 2)
+      fail($sformatf("%0d step results, expected 2", step_results - results_before));
     if (lf_answers != lf_offered)
       fail($sformatf("%0d LF answers for %0d LF steps", lf_answers, lf_offered));
   endtask
@@ -416,6 +420,24 @@ module tb_rsv_occ;
         $display("step buckets %0d and %0d, ports %0d and %0d", low_bucket, high_bucket,
                  port_of(low_bucket), port_of(high_bucket));
         step_behind_lf(low_bucket, high_bucket);
+      end
+      MODE_ONE_PLACE: begin
+        // A one-bucket step in bank 0 on port 2, and both LF lanes on port 2
+        // in bank 1 only. Port 2 takes a read every fourth cycle, as when
+        // four clusters share it, once in each phase against the banks'
+        // alternating order.
+        drain_period[2] = 4;
+        low_bucket = bucket_for(2, 0, 5000, 0);
+        for (int n = 0; n < 4; n++) begin
+          lf_buckets[0].push_back(bucket_for(2, 1, 20000, n));
+          lf_buckets[1].push_back(bucket_for(2, 1, 30000, n));
+        end
+        for (int phase = 0; phase < 2; phase++) begin
+          drain_phase[2] = phase;
+          $display("phase %0d: step bucket %0d, port %0d, bank 0", phase, low_bucket,
+                   port_of(low_bucket));
+          step_behind_lf(low_bucket, low_bucket);
+        end
       end
       default: held_port(2, 0);
     endcase

@@ -20,3 +20,9 @@ test-rsv-held-port:
 UNIT_TESTS += test-rsv-side-held
 test-rsv-side-held:
 	@$(call SIM_TEST,test-rsv-side-held,dv/units/rsv/rsv_creq.f,tb_rsv_creq,kn_cluster_req,94)
+
+# A one-bucket step behind LF lookups of the other bank for its port, which
+# takes a read every fourth cycle: the step must be picked within 1,000 cycles
+UNIT_TESTS += test-rsv-one-place
+test-rsv-one-place:
+	@$(call SIM_TEST,test-rsv-one-place,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,95,$(call SIM_DEFINE,RSV_MODE=3))
