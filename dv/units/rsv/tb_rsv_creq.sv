@@ -1,6 +1,10 @@
-// 12-mer and sample reads of the request path while one port is held
+// Places of the request path: a held port, same-cycle picks and releases, reset
 `timescale 1ns / 1ps
 `include "kn_defs.vh"
+
+`ifndef RSV_CREQ_MODE
+`define RSV_CREQ_MODE 0
+`endif
 
 module tb_rsv_creq;
 
@@ -141,11 +145,7 @@ module tb_rsv_creq;
   longint free_sample_line;
   longint hold_start;
 
-  initial begin
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (4) @(posedge clk);
-
+  task automatic side_reads_behind_held_port();
     @(negedge clk);
     m_port_ready[2] = 1'b0;
     hold_start = cycle;
@@ -182,6 +182,129 @@ module tb_rsv_creq;
                left_at[free_sample_line] - hold_start);
       if (left_at[free_sample_line] - hold_start > WAIT_LIMIT)
         fail("sample read for a free port waited behind the held port");
+    end
+  endtask
+
+  // Bit m: the count plus m places stays within the depth less one
+  function automatic logic [7:0] room_bits(input int places);
+    logic [7:0] room;
+    for (int m = 0; m < 8; m++) room[m] = places + m <= DEPTH - 1;
+    return room;
+  endfunction
+
+  // One cycle of picks and releases on port 1, then the room the next cycle shows
+  int count_model = 0;
+
+  task automatic picks_and_releases(input int picks, input int releases);
+    @(negedge clk);
+    rsv_count <= 8'(picks) << 2;
+    rel_valid <= (releases == 2) ? 2'b11 : (releases == 1) ? 2'b01 : 2'b00;
+    rel_port <= 4'b0101;
+    @(negedge clk);
+    rsv_count <= '0;
+    rel_valid <= '0;
+    count_model += picks;
+    @(negedge clk);
+    count_model -= releases;
+    if (port_room[8+:8] !== room_bits(count_model))
+      fail($sformatf("port 1 room %b after %0d picks and %0d releases, expected %b for %0d places",
+                     port_room[8+:8], picks, releases, room_bits(count_model), count_model));
+  endtask
+
+  // Picks reach the count a cycle after they are reported, so a release
+  // reported with the next cycle's picks meets them at one edge.
+  task automatic same_cycle_release();
+    picks_and_releases(3, 0);
+    picks_and_releases(3, 0);
+    // Two releases in the cycle that reports a pick of the place before the last
+    picks_and_releases(1, 2);
+
+    // A 12-mer read takes the last place in the cycle in which picks take
+    // the two before it, which the request path hears of a cycle later
+    @(negedge clk);
+    s_kmer_valid <= 1'b1;
+    s_kmer_line <= LINE_W'(line_for(1, 40));
+    s_kmer_tag <= {`KN_MTAG_KMER, 11'd40};
+    @(posedge clk);
+    if (!s_kmer_ready) fail("12-mer read not taken into its slice");
+    sent_at[line_for(1, 40)] = cycle;
+    @(negedge clk);
+    s_kmer_valid <= 1'b0;
+    @(negedge clk);
+    rsv_count <= 8'd2 << 2;
+    @(negedge clk);
+    rsv_count <= '0;
+    repeat (20) @(negedge clk);
+    if (!left_at.exists(line_for(1, 40))) fail("12-mer read for the last place did not leave");
+    // It has left the queue, so the count is the reservations again
+    count_model = 7;
+    if (port_room[8+:8] !== room_bits(count_model))
+      fail($sformatf("port 1 room %b once the 12-mer read left, expected %b", port_room[8+:8],
+                     room_bits(count_model)));
+
+    // Give every place back
+    for (int n = 0; n < 7; n++) picks_and_releases(0, 1);
+  endtask
+
+  // Reset with places reserved, a cache read on its way and a 12-mer read
+  // held through the reset: nothing is taken in reset, every port shows full
+  // room after it, and the 12-mer read leaves once
+  task automatic reset_in_traffic();
+    longint line = line_for(0, 50);
+    picks_and_releases(3, 0);
+    picks_and_releases(2, 0);
+    @(negedge clk);
+    s_cache_valid <= 2'b01;
+    s_cache_line <= {LINE_W'(0), LINE_W'(line_for(1, 51))};
+    s_sample_valid <= 1'b1;
+    s_sample_line <= LINE_W'(line_for(3, 52));
+    @(negedge clk);
+    s_cache_valid <= 2'b00;
+    s_sample_valid <= 1'b0;
+    rst_n <= 1'b0;
+    s_kmer_valid <= 1'b1;
+    s_kmer_line <= LINE_W'(line);
+    s_kmer_tag <= {`KN_MTAG_KMER, 11'd50};
+    sent_at.delete();
+    left_at.delete();
+    @(negedge clk);
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      if (s_kmer_ready || s_sample_ready || m_port_valid != '0)
+        fail("a handshake is offered in reset");
+    end
+    rst_n <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!s_kmer_ready);
+        sent_at[line] = cycle;
+        @(negedge clk);
+        s_kmer_valid <= 1'b0;
+      end
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        for (int port = 0; port < PORTS; port++) begin
+          if (port_room[8*port+:8] !== room_bits(0))
+            fail($sformatf("port %0d room %b after reset, expected %b", port,
+                           port_room[8*port+:8], room_bits(0)));
+        end
+      end
+    join
+    repeat (20) @(negedge clk);
+    if (!left_at.exists(line)) fail("12-mer read held through the reset did not leave");
+    if (busy) fail("request path busy after the reset and one read");
+  endtask
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    if (`RSV_CREQ_MODE == 0) side_reads_behind_held_port();
+    else begin
+      same_cycle_release();
+      reset_in_traffic();
     end
 
     if (errors == 0) $display("TEST PASSED");

@@ -26,3 +26,9 @@ test-rsv-side-held:
 UNIT_TESTS += test-rsv-one-place
 test-rsv-one-place:
 	@$(call SIM_TEST,test-rsv-one-place,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,95,$(call SIM_DEFINE,RSV_MODE=3))
+
+# Picks, releases and a 12-mer read meeting on one port's last places, then
+# a reset with places reserved and reads on their way
+UNIT_TESTS += test-rsv-creq-edges
+test-rsv-creq-edges:
+	@$(call SIM_TEST,test-rsv-creq-edges,dv/units/rsv/rsv_creq.f,tb_rsv_creq,kn_cluster_req,96,$(call SIM_DEFINE,RSV_CREQ_MODE=1))
