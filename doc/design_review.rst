@@ -264,3 +264,84 @@ build. The state is that of the last runs before this release.
      - Documents brought in line with this release
      - none (documents)
      - done
+
+Review of the pick-time reservation
+-----------------------------------
+
+The occurrence unit now takes each lookup's place in its port queue at the
+pick (rows P1 to P3 of the plan's review). A reviewer who wrote none of the
+change worked cases through the RTL as built: the rows below, a hit or merge
+releasing a place in the cycle of a pick, an abort or SLVERR with places
+reserved, a reset in mid-traffic and one port that takes no read for 5,000
+cycles. Rows P4 and P5 cover the unit port budgets and sit with the layout
+results.
+
+Most of the cases hold. A release and a pick meet in one edge of the request
+path's count (``used_next`` adds ``rsv_count`` and takes off both
+``rel_valid`` and the pop), and a release never comes before its pick is
+counted, because the lookup needs at least four cycles to reach the bank's
+data stage. The path has no abort: a picked lookup always ends in its bank
+as a read or a release, and an SLVERR comes back after the read has left the
+queue, so neither can leave a place behind. Reset clears ``rsv_count_reg``,
+the count, the bank pipelines and the port queues on the same edge, and
+every port shows full room on the second cycle after it.
+
+The faults are all waits without a bound. A pick is made only when every
+place it needs is free in that cycle, and lookups that need one place take
+each place as soon as it frees, so a requester that needs more than one, or
+one whose bank always decides second, can be passed over for as long as the
+other traffic lasts. Nothing is lost and the waits end when that traffic
+stops, but the waiting step holds up every search step behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 25 25 27 12
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+     - State
+   * - P1
+     - high
+     - A walk miss that waits for an MSHR holds its place with no read; after as many such misses as the port queue has places, the port stays full and the engine hangs
+     - Walk misses with no MSHR free are read directly; every lookup reaching the bank's data stage either pushes a read or raises ``rel_valid`` one cycle later, and nothing else holds a place
+     - test-ocache-small, -small-top, -mid and -full (every MSHR taken and one port queue held full, exhaustion); test-rsv-creq-edges (two releases in the edge of a pick); the place assertions of the request path and kn_occ checkers
+     - passes
+   * - P2
+     - high
+     - A two-bucket step reserves its first half on port 1 while an LF lookup takes port 3's last place; the second half finds no room and every later step waits
+     - A step is picked whole, both halves reserving in one cycle (two places on one port); a step whose ports lack room waits at the head of the step queue
+     - test-occ-last-places (two-bucket steps across two ports with one place left each, both LF lanes going for them); test-occ-ports-random; test-rsv-two-places and test-rsv-two-ports show the wait that remains (P6)
+     - passes; P6 open
+   * - P3
+     - high
+     - Both banks pick for port 2 with one place left, or a 12-mer read takes the last place in the cycle of a pick; the queue overflows, or lookups starve a sample read
+     - The banks decide in turn in one cycle against one room; picks stop one place short of the depth, and a side read enters only the place that the count with the reported picks leaves
+     - test-creq-last-place (both banks and both side sources on one port, bound on a side read's wait); test-occ-last-places (both banks at one place); test-creq-full and test-creq-hold; test-rsv-creq-edges (a 12-mer read taking the last place in the cycle of picks for the two before it)
+     - passes
+   * - P6
+     - high
+     - A two-bucket step whose halves need two places on one port, or one place on each of two ports, waits at the head of the step queue while LF lookups take every single place those ports free. With the port freeing a place every second cycle the step was not picked in 20,000 cycles, and every search step behind it waited too
+     - Age limit on the head step: after 16 cycles without a pick, LF lookups for the step's ports are not picked until the step is. A trial of this change picked the step after 23 to 25 cycles and kept the other occurrence tests passing
+     - test-rsv-two-places, test-rsv-two-ports
+     - fails (known issue)
+   * - P7
+     - high
+     - The first bank alternates every cycle, so a port that frees a place every fourth cycle (four clusters taking turns on it) always frees it in a cycle where the same bank decides first. A one-bucket step of the other bank waited over 20,000 cycles behind that bank's LF lookups for the port; in the other phase it waited 9 cycles
+     - The age limit of P6 covers steps. For LF lookups, let a bank that was refused for room last cycle decide first
+     - test-rsv-one-place
+     - fails (known issue)
+   * - P8
+     - medium
+     - A port that takes no read holds up the lookups of other ports and the other bank. An LF lane's eight credits are shared by its two bank queues, so the queue held by the port soon takes all of them, and the lane stops. No LF lookup of the other bank for a free port was picked in 4,900 cycles, and the step queue stops once a step for that port reaches its head. This contradicts the README and the architecture document, which say a busy port never holds up reads for the others
+     - A lane cannot split its credits by bank, because it learns the bank three stages after it accepts. Correct the two documents: a port that takes no read stops every lookup of the cluster within a few cycles, and the traffic resumes without loss when it takes reads again
+     - test-rsv-held-port
+     - fails (known issue)
+   * - P9
+     - medium
+     - A 12-mer or sample read for a port that takes no read waits in its source's register slice, and every later read of that source waits behind it. A 12-mer read for port 0 and a sample read for port 1 left about 5,010 cycles after port 2 stopped taking reads
+     - A hold register per port and source in the request path, so that a read for a full port leaves the slice. Otherwise correct the same documents as in P8
+     - test-rsv-side-held
+     - fails (known issue)
