@@ -273,8 +273,7 @@ pick (rows P1 to P3 of the plan's review). A reviewer who wrote none of the
 change worked cases through the RTL as built: the rows below, a hit or merge
 releasing a place in the cycle of a pick, an abort or SLVERR with places
 reserved, a reset in mid-traffic and one port that takes no read for 5,000
-cycles. Rows P4 and P5 cover the unit port budgets and sit with the layout
-results.
+cycles. Rows P4 and P5 deal with the unit port budgets.
 
 Most of the cases hold. A release and a pick meet in one edge of the request
 path's count (``used_next`` adds ``rsv_count`` and takes off both
@@ -286,12 +285,13 @@ queue, so neither can leave a place behind. Reset clears ``rsv_count_reg``,
 the count, the bank pipelines and the port queues on the same edge, and
 every port shows full room on the second cycle after it.
 
-The faults are all waits without a bound. A pick is made only when every
-place it needs is free in that cycle, and lookups that need one place take
-each place as soon as it frees, so a requester that needs more than one, or
-one whose bank always decides second, can be passed over for as long as the
-other traffic lasts. Nothing is lost and the waits end when that traffic
-stops, but the waiting step holds up every search step behind it.
+The faults found are waits, and nothing is lost in any of them. A pick is
+made only when every place it needs is free in that cycle, and lookups that
+need one place take each place as soon as it frees, so a requester that
+needs more than one, or one whose bank always decides second, can be passed
+over for as long as the other traffic lasts (P6, P7). The waiting step then
+holds up every search step behind it. A port that takes no reads at all
+holds up more than its own reads (P8, P9).
 
 .. list-table::
    :header-rows: 1
@@ -324,7 +324,7 @@ stops, but the waiting step holds up every search step behind it.
    * - P6
      - high
      - A two-bucket step whose halves need two places on one port, or one place on each of two ports, waits at the head of the step queue while LF lookups take every single place those ports free. With the port freeing a place every second cycle the step was not picked in 20,000 cycles, and every search step behind it waited too
-     - Age limit on the head step: after 16 cycles without a pick, LF lookups for the step's ports are not picked until the step is. A trial of this change picked the step after 23 to 25 cycles and kept the other occurrence tests passing
+     - Age limit on the head step: after 16 cycles without a pick, LF lookups for the step's ports are not picked until the step is. A trial of this change picked the step after 23 to 25 cycles, and test-occ-512, -lf-rate, -same-port, -last-places and -ports-random still passed with it
      - test-rsv-two-places, test-rsv-two-ports
      - fails (known issue)
    * - P7
@@ -335,7 +335,7 @@ stops, but the waiting step holds up every search step behind it.
      - fails (known issue)
    * - P8
      - medium
-     - A port that takes no read holds up the lookups of other ports and the other bank. An LF lane's eight credits are shared by its two bank queues, so the queue held by the port soon takes all of them, and the lane stops. No LF lookup of the other bank for a free port was picked in 4,900 cycles, and the step queue stops once a step for that port reaches its head. This contradicts the README and the architecture document, which say a busy port never holds up reads for the others
+     - A port that takes no read holds up the lookups of other ports and the other bank. An LF lane's eight credits are shared by its two bank queues, so the queue held by the port soon takes all of them, and the lane stops. No LF lookup of the other bank for a free port was picked in 4,900 cycles. The step queue also stops once a step for that port reaches its head, as the plan allows. This contradicts the README and the architecture document, which say a busy port never holds up reads for the others
      - A lane cannot split its credits by bank, because it learns the bank three stages after it accepts. Correct the two documents: a port that takes no read stops every lookup of the cluster within a few cycles, and the traffic resumes without loss when it takes reads again
      - test-rsv-held-port
      - fails (known issue)
