@@ -15,7 +15,7 @@ module tb_rsv_creq;
   localparam int HOLD_CYCLES = 5000;
 
   // A read for a free port leaves this soon at most, also while another port
-  // is held. With an empty request path it takes four to six cycles.
+  // is held
   localparam int WAIT_LIMIT = 50;
 
   logic clk = 1'b0;
@@ -211,8 +211,7 @@ module tb_rsv_creq;
                      port_room[8+:8], picks, releases, room_bits(count_model), count_model));
   endtask
 
-  // Picks reach the count a cycle after they are reported, so a release
-  // reported with the next cycle's picks meets them at one edge.
+  // Reported picks and releases of one cycle are counted at the same edge
   task automatic same_cycle_release();
     picks_and_releases(3, 0);
     picks_and_releases(3, 0);
