@@ -83,6 +83,7 @@ module kn_occ #(
 
   genvar bank;
   genvar lane;
+  genvar queue;
 
   // Steps
   wire              step_table_wen;
@@ -193,8 +194,8 @@ module kn_occ #(
   // room of its ports, and the pick reserves them. Bit m of port_room says
   // that m more places fit in kn_cluster_req's count, which the places we
   // reserved last cycle have not reached yet, so those shift it. The banks
-  // decide one after the other within the cycle, the first one turning every
-  // cycle, so two picks never take one last place. A step reserves both
+  // decide one after the other within the cycle, taking turns to go first,
+  // so two picks never take one last place. A step reserves both
   // halves at its first pick and sends them as its banks pick it. The skid
   // buffer behind each bank's pick is the offer to the cache.
   localparam PORTS = `KN_PORTS;
@@ -272,6 +273,42 @@ module kn_occ #(
   wire [NEED_W-1:0] step_places = place_of(step_head_high_port) +
       (step_head_two ? place_of(step_head_low_port) : {NEED_W{1'b0}});
 
+  // Age limit of the head step
+  //
+  // A step that needs two places, or whose bank decides second whenever its
+  // port frees one, can lose every free place to one-place LF picks. Once the
+  // head step has waited AGE_LIMIT cycles without a pick, we hold the LF picks
+  // for its ports until it is picked, so it takes the next places that free.
+  // The hold is a register, to keep it off the room path.
+  localparam AGE_LIMIT = 16;
+  localparam AGE_W = $clog2(AGE_LIMIT + 1);
+
+  reg [AGE_W-1:0] step_age_reg;
+  reg [PORTS-1:0] step_hold_reg;
+  wire [1:0] step_grant;
+  wire [PORTS-1:0] step_ports = ({{(PORTS - 1) {1'b0}}, 1'b1} << step_head_high_port) |
+      ({{(PORTS - 1) {1'b0}}, step_head_two} << step_head_low_port);
+  wire step_waiting = step_head_valid && !step_reserved_reg && (step_grant == 2'b00);
+
+  always @(posedge clk) begin
+    if (!rst_n || !step_waiting) begin
+      step_age_reg  <= {AGE_W{1'b0}};
+      step_hold_reg <= {PORTS{1'b0}};
+    end else if (step_age_reg != AGE_LIMIT[AGE_W-1:0]) begin
+      step_age_reg  <= step_age_reg + {{(AGE_W - 1) {1'b0}}, 1'b1};
+      step_hold_reg <= (step_age_reg == AGE_LIMIT[AGE_W-1:0] - 1'b1) ? step_ports : {PORTS{1'b0}};
+    end
+  end
+
+  // LF heads offered to the banks
+  wire [3:0] lf_offer;
+
+  generate
+    for (queue = 0; queue < 4; queue = queue + 1) begin : g_offer
+      assign lf_offer[queue] = lf_head_valid[queue] && !step_hold_reg[lf_head_port[queue*2+:2]];
+    end
+  endgenerate
+
   // Requesters of each bank
   wire [1:0] lookup_ready;
   wire [1:0] low_here;
@@ -289,8 +326,8 @@ module kn_occ #(
       assign lane0_places[bank*NEED_W+:NEED_W] = place_of(lf_head_port[bank*2+:2]);
       assign lane1_places[bank*NEED_W+:NEED_W] = place_of(lf_head_port[(2+bank)*2+:2]);
       assign alone[bank*3+:3] = {3{lookup_ready[bank]}} & {
-        lf_head_valid[2+bank] && places_fit(lane1_places[bank*NEED_W+:NEED_W], {NEED_W{1'b0}}, free),
-        lf_head_valid[bank] && places_fit(lane0_places[bank*NEED_W+:NEED_W], {NEED_W{1'b0}}, free),
+        lf_offer[2+bank] && places_fit(lane1_places[bank*NEED_W+:NEED_W], {NEED_W{1'b0}}, free),
+        lf_offer[bank] && places_fit(lane0_places[bank*NEED_W+:NEED_W], {NEED_W{1'b0}}, free),
         step_here[bank] && (step_reserved_reg ||
             places_fit(step_places, {NEED_W{1'b0}}, free))
       };
@@ -314,8 +351,8 @@ module kn_occ #(
   // for each pick the first bank can make, in parallel with that pick, which
   // then selects one set.
   wire second_ready = first_reg ? lookup_ready[0] : lookup_ready[1];
-  wire second_lane0_valid = first_reg ? lf_head_valid[0] : lf_head_valid[1];
-  wire second_lane1_valid = first_reg ? lf_head_valid[2] : lf_head_valid[3];
+  wire second_lane0_valid = first_reg ? lf_offer[0] : lf_offer[1];
+  wire second_lane1_valid = first_reg ? lf_offer[2] : lf_offer[3];
   wire second_step_here = first_reg ? step_here[0] : step_here[1];
   wire [2:0] second_mask = first_reg ? mask_reg[0] : mask_reg[1];
   wire [NEED_W-1:0] second_lane0 = first_reg ? lane0_places[0+:NEED_W] : lane0_places[NEED_W+:NEED_W];
@@ -349,14 +386,30 @@ module kn_occ #(
 
   wire [5:0] grant = first_reg ? {first_grant, second_grant} : {second_grant, first_grant};
 
+  // Turns. A bank that wanted a lookup but was refused while the other bank
+  // picked decides first from the next cycle until it picks. Plain
+  // alternation lets a port that frees places in step with the turns, such as
+  // every fourth cycle, free them always when the same bank decides first.
+  reg keep_first_reg;
+
+  wire [1:0] bank_wants = lookup_ready & (lf_offer[1:0] | lf_offer[3:2] | step_here);
+  wire first_refused = (first_reg ? bank_wants[1] : bank_wants[0]) && (first_grant == 3'b000);
+  wire second_refused = (first_reg ? bank_wants[0] : bank_wants[1]) && (second_grant == 3'b000);
+  wire first_picked = first_grant != 3'b000;
+  wire second_picked = second_grant != 3'b000;
+  wire swap_turns = second_refused && first_picked;
+  wire keep_turns = first_refused && (second_picked || keep_first_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       first_reg <= 1'b0;
+      keep_first_reg <= 1'b0;
       mask_reg[0] <= 3'b111;
       mask_reg[1] <= 3'b111;
       rsv_count_reg <= {NEED_W{1'b0}};
     end else begin
-      first_reg <= !first_reg;
+      first_reg <= keep_turns ? first_reg : !first_reg;
+      keep_first_reg <= swap_turns || keep_turns;
       if (grant[2:0] != 3'b000) mask_reg[0] <= ~(grant[2:0] | (grant[2:0] - 3'd1));
       if (grant[5:3] != 3'b000) mask_reg[1] <= ~(grant[5:3] | (grant[5:3] - 3'd1));
       rsv_count_reg <= first_places + second_places;
@@ -368,7 +421,6 @@ module kn_occ #(
   // Lookups into the skid buffers
   localparam LOOKUP_W = LINE_W + SLOT_W;
   wire [1:0] lookup_valid;
-  wire [1:0] step_grant;
   wire [1:0] send_low;
 
   generate
