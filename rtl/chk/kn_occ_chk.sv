@@ -32,6 +32,18 @@ module kn_occ_chk #(
     input [                   3:0] lf_queue_ready,
     input [       8*`KN_PORTS-1:0] port_room,
     input [       2*`KN_PORTS-1:0] rsv_count,
+    // head step and its age hold, and the banks' picks
+    input                          step_head_valid,
+    input                          step_head_two,
+    input [                   1:0] step_head_low_port,
+    input [                   1:0] step_head_high_port,
+    input                          step_reserved,
+    input [                   1:0] step_here,
+    input [                   1:0] step_grant,
+    input [         `KN_PORTS-1:0] step_hold,
+    input [                   1:0] lookup_ready,
+    input [                   3:0] lf_taken,
+    input [                   7:0] lf_head_port,
     input [                   1:0] m_lk_valid,
     input [                   1:0] m_lk_ready,
     input [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -405,6 +417,42 @@ module kn_occ_chk #(
     else $error("kn_occ_chk: %0d picks on port %0d with no request open", unsent + int'(picked), port);
   end
 
+  // Age hold. While the head step holds the LF picks for its ports, none is
+  // picked, and once the step's places fit and every bank with a half of it
+  // can take a lookup, it is picked within three cycles (the round robin of
+  // its bank may first serve the two LF heads for other ports).
+  for (genvar queue = 0; queue < 4; queue++) begin : g_hold
+    occ_hold_stops_lf :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lf_taken[queue] |-> !step_hold[lf_head_port[queue*2+:2]])
+    else $error("kn_occ_chk: LF head %0d picked for port %0d held by the head step", queue,
+                lf_head_port[queue*2+:2]);
+  end
+
+  logic step_fits;
+  int held_step_cycles;
+
+  always_comb begin
+    step_fits = 1'b1;
+    for (int port = 0; port < `KN_PORTS; port++) begin
+      automatic int need = int'(step_head_high_port == port) +
+          int'(step_head_two && step_head_low_port == port);
+      automatic int sent = int'(rsv_count[2*port+:2]);
+      if (need != 0 && !port_room[port*8+sent+need]) step_fits = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !(step_head_valid && !step_reserved && step_hold != '0 && step_fits &&
+                    (step_here & ~lookup_ready) == 2'b00) || step_grant != 2'b00)
+      held_step_cycles <= 0;
+    else held_step_cycles <= held_step_cycles + 1;
+  end
+
+  occ_held_step_picked :
+  assert property (@(posedge clk) disable iff (!rst_n) held_step_cycles < 3)
+  else $error("kn_occ_chk: held head step not picked in three cycles with its places free");
+
   // Nothing is offered or taken in reset
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> m_lk_valid == 2'b00 && !s_step_ready && s_lf_ready == 2'b00 && m_res_valid == 2'b00 &&
       m_lf_valid == 2'b00)
@@ -446,6 +494,17 @@ bind kn_occ kn_occ_chk #(
     }),
     .port_room   (port_room),
     .rsv_count   (rsv_count),
+    .step_head_valid(step_head_valid),
+    .step_head_two(step_head_two),
+    .step_head_low_port(step_head_low_port),
+    .step_head_high_port(step_head_high_port),
+    .step_reserved(step_reserved_reg),
+    .step_here   (step_here),
+    .step_grant  (step_grant),
+    .step_hold   (step_hold_reg),
+    .lookup_ready(lookup_ready),
+    .lf_taken    (lf_head_taken),
+    .lf_head_port(lf_head_port),
     .m_lk_valid  (m_lk_valid),
     .m_lk_ready  (m_lk_ready),
     .m_lk_line   (m_lk_line),
