@@ -13,6 +13,7 @@ module tb_rsv_occ;
   localparam int MODE_TWO_PORTS = 1;
   localparam int MODE_HELD_PORT = 2;
   localparam int MODE_ONE_PLACE = 3;
+  localparam int MODE_LF_SHARE = 4;
   localparam int MODE = `RSV_MODE;
 
   localparam int CONTEXTS = 512;
@@ -28,6 +29,7 @@ module tb_rsv_occ;
   localparam int STEP_WAIT_LIMIT = 1000;
   localparam int TRAFFIC_CYCLES = 20000;
   localparam int HOLD_CYCLES = 5000;
+  localparam int SHARE_CYCLES = 4000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -382,6 +384,44 @@ module tb_rsv_occ;
       fail($sformatf("%0d LF answers for %0d LF steps after the hold", lf_answers, lf_offered));
   endtask
 
+  // Both banks' LF lookups on one port that takes a read every fourth cycle,
+  // in each phase against the banks' turns. Each bank must get at least half
+  // of its fair share of the reads.
+  task automatic lf_share(input int port);
+    longint counted[2];
+    longint took[2];
+    longint start;
+
+    lf_buckets[0].delete();
+    lf_buckets[1].delete();
+    for (int n = 0; n < 4; n++) begin
+      lf_buckets[0].push_back(bucket_for(port, 0, 20000, n));
+      lf_buckets[1].push_back(bucket_for(port, 1, 30000, n));
+    end
+    drain_period[port] = 4;
+
+    for (int phase = 0; phase < 2; phase++) begin
+      drain_phase[port] = phase;
+      lf_on = 1'b1;
+      repeat (200) @(posedge clk);
+      counted = lf_lookups_of_bank;
+      start = cycle;
+      repeat (SHARE_CYCLES) @(posedge clk);
+      for (int bank = 0; bank < 2; bank++) took[bank] = lf_lookups_of_bank[bank] - counted[bank];
+      $display("phase %0d: port %0d took reads for %0d cycles, bank 0 lookups %0d, bank 1 %0d",
+               phase, port, cycle - start, took[0], took[1]);
+      for (int bank = 0; bank < 2; bank++) begin
+        if (took[bank] < (cycle - start) / 16)
+          fail($sformatf("bank %0d took %0d lookups in %0d cycles, below half its share", bank,
+                         took[bank], cycle - start));
+      end
+      lf_on = 1'b0;
+      settle(5000);
+      if (lf_answers != lf_offered)
+        fail($sformatf("%0d LF answers for %0d LF steps", lf_answers, lf_offered));
+    end
+  endtask
+
   initial begin
     longint low_bucket;
     longint high_bucket;
@@ -439,6 +479,7 @@ module tb_rsv_occ;
           step_behind_lf(low_bucket, low_bucket);
         end
       end
+      MODE_LF_SHARE: lf_share(2);
       default: held_port(2, 0);
     endcase
 

@@ -32,3 +32,9 @@ test-rsv-one-place:
 UNIT_TESTS += test-rsv-creq-edges
 test-rsv-creq-edges:
 	@$(call SIM_TEST,test-rsv-creq-edges,dv/units/rsv/rsv_creq.f,tb_rsv_creq,kn_cluster_req,96,$(call SIM_DEFINE,RSV_CREQ_MODE=1))
+
+# LF lookups of both banks on one port that takes a read every fourth cycle:
+# each bank must get at least half of its fair share
+UNIT_TESTS += test-rsv-lf-share
+test-rsv-lf-share:
+	@$(call SIM_TEST,test-rsv-lf-share,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,97,$(call SIM_DEFINE,RSV_MODE=4))
