@@ -106,8 +106,10 @@ records to ``kn_ret``, and sends its line reads to the four ports on one
 stream per port. The port of a line is the XOR of the line address's 2-bit
 groups (``KN_PORT_FOLD``), so buckets spread evenly over the ports. The
 cluster queues its reads by port itself, and each port takes round-robin
-from the four clusters' streams for it, so a read for a busy port never
-holds up the cluster's reads for the other ports. The occurrence unit
+from the four clusters' streams for it, so a read already queued for a busy
+port never holds up the cluster's queued reads for the other ports. Ahead
+of the queues this does not hold for a port that stops taking reads, as
+the last paragraphs of the occurrence unit's section explain. The occurrence unit
 reserves a place in a port queue for every lookup it picks, against the
 request path's ``port_room``, so a lookup never waits for a port once it is
 picked. Summaries, records and finished walks pass
@@ -334,20 +336,40 @@ that this unit picked in the cycle before (``rsv_count``), which the request
 path has not counted yet. Picks stop at ``DEPTH - 1``, one place short of
 the queue's depth.
 
-The two banks decide in turn within the cycle. The first, which alternates
-from cycle to cycle, picks round-robin among its requesters that fit, and
-the second picks round-robin among its requesters that fit the room the
-first one left, so each port gets one admission decision a cycle over
-everything the unit picks and two picks never take one last place. A
-requester whose port lacks room is passed over and the bank picks another
-one in that cycle, so a full port holds up only the lookups queued behind
-it in the same issue queue.
+The two banks decide in turn within the cycle. The first picks round-robin
+among its requesters that fit, and the second picks round-robin among its
+requesters that fit the room the first one left, so each port gets one
+admission decision a cycle over everything the unit picks and two picks
+never take one last place. A requester whose port lacks room is passed over
+and the bank picks another one in that cycle.
+
+The bank that decides first alternates from cycle to cycle, except that a
+bank that wanted a lookup and was refused while the other bank picked goes
+first from the next cycle until it picks. Plain alternation is not enough
+when a port frees places at an even period. With four clusters taking turns
+on a port, it frees a place every fourth cycle, always in a cycle where the
+same bank decides first, and the other bank's lookups for that port would
+never get one (``test-rsv-lf-share``).
 
 A two-bucket step is picked whole. Its first pick, by either bank, reserves
 the places of both halves (two on one port when both lines fold to it), and
 the halves are then sent as their banks pick them, which they may do without
 room. A step whose ports lack room waits at the head of the step queue,
-while the LF lanes and the other bank go on. A pick goes in only while the
+while the LF lanes and the other bank go on.
+
+Because LF lookups need one place each, they take every place as it frees,
+and a step that needs two places, or one on each of two ports that free
+them in different cycles, could wait for as long as the LF traffic lasts.
+The unit therefore counts the cycles that the head step waits without a
+pick. After 16 (``AGE_LIMIT``), LF heads whose line folds to one of the
+step's ports are not offered to either bank until the step is picked, so
+the step takes the next places that free. The count and the hold clear when
+the step is first picked, and a step whose places are already reserved is
+never held. In ``test-rsv-two-places`` and ``test-rsv-two-ports`` the step is
+picked 24 and 23 cycles after it reaches the head, with LF lookups for its
+ports offered every cycle.
+
+A pick goes in only while the
 bank's two-entry skid buffer can take it, and the skid buffer's output is
 the lookup port of the cache bank, which takes a lookup whenever its own
 credits allow.
@@ -356,7 +378,11 @@ credits allow.
 Register                         Contents
 ================================ ==============================================
 ``first_reg``                    bank that decides first this cycle
+``keep_first_reg``               the first bank was refused while the other
+                                 picked, and keeps the first turn
 ``mask_reg`` (per bank)          round-robin pointer as a mask
+``step_age_reg``                 cycles the head step has waited, up to 16
+``step_hold_reg``                per port: LF picks held for the head step
 ``step_reserved_reg``            the head step's places are reserved
 ``step_low_done_reg``, ``_high``  the head step's halves already sent
 ``rsv_count_reg``                places picked per port, driving ``rsv_count``
@@ -370,7 +396,22 @@ taking port 3's last place for picks. Bank 0 then finds no place for the
 step's half on port 3, so it passes the step over and picks the LF head of
 lane 0 for bank 0 if that fits. The step waits at the head until port 3 has
 room again, and then reserves both places in one cycle
-(``test-occ-last-places``).
+(``test-occ-last-places``). If LF lookups for port 3 keep taking its places
+as they free, the LF picks for ports 1 and 3 stop once the step has waited
+16 cycles, and the step goes with the next place that port 3 frees.
+
+A port that takes no reads at all holds up more than its own lookups. The
+step queue is in order, so it stops once a step for that port reaches its
+head. An LF lane's eight credits are shared by its two bank issue queues,
+and the queue that holds a lookup for the port soon takes all of them, so
+the lane stops taking LF requests for the other bank as well
+(``test-rsv-held-port``). The lane cannot split its credits by bank because
+it learns the bank three stages after it takes a request. In the request
+path, a 12-mer or sample read for the port waits in its source's register
+slice and holds back that source's later reads for every port
+(``test-rsv-side-held``). Within a few cycles every lookup of the cluster
+waits. Nothing is lost, and the traffic resumes once the port takes reads
+again. Both tests are listed as known failures.
 
 Paired LF requests
 ^^^^^^^^^^^^^^^^^^
