@@ -290,8 +290,10 @@ made only when every place it needs is free in that cycle, and lookups that
 need one place take each place as soon as it frees, so a requester that
 needs more than one, or one whose bank always decides second, can be passed
 over for as long as the other traffic lasts (P6, P7). The waiting step then
-holds up every search step behind it. A port that takes no reads at all
-holds up more than its own reads (P8, P9).
+holds up every search step behind it. These two are fixed. A port that takes
+no reads at all holds up more than its own reads (P8, P9). Those two are
+known weaknesses and are left open, because the traffic resumes without loss
+once the port takes reads, and their fixes lie outside the pick.
 
 .. list-table::
    :header-rows: 1
@@ -313,8 +315,8 @@ holds up more than its own reads (P8, P9).
      - high
      - A two-bucket step reserves its first half on port 1 while an LF lookup takes port 3's last place; the second half finds no room and every later step waits
      - A step is picked whole, both halves reserving in one cycle (two places on one port); a step whose ports lack room waits at the head of the step queue
-     - test-occ-last-places (two-bucket steps across two ports with one place left each, both LF lanes going for them); test-occ-ports-random; test-rsv-two-places and test-rsv-two-ports show the wait that remains (P6)
-     - passes; P6 open
+     - test-occ-last-places (two-bucket steps across two ports with one place left each, both LF lanes going for them); test-occ-ports-random; test-rsv-two-places and test-rsv-two-ports (P6)
+     - passes
    * - P3
      - high
      - Both banks pick for port 2 with one place left, or a 12-mer read takes the last place in the cycle of a pick; the queue overflows, or lookups starve a sample read
@@ -324,24 +326,24 @@ holds up more than its own reads (P8, P9).
    * - P6
      - high
      - A two-bucket step whose halves need two places on one port, or one place on each of two ports, waits at the head of the step queue while LF lookups take every single place those ports free. With the port freeing a place every second cycle the step was not picked in 20,000 cycles, and every search step behind it waited too
-     - Age limit on the head step: after 16 cycles without a pick, LF lookups for the step's ports are not picked until the step is. A trial of this change picked the step after 23 to 25 cycles, and test-occ-512, -lf-rate, -same-port, -last-places and -ports-random still passed with it
-     - test-rsv-two-places, test-rsv-two-ports
-     - fails (known issue)
+     - Age limit on the head step. After 16 cycles without a pick (``step_age_reg``), LF heads whose line folds to one of the step's ports are not offered to either bank (``step_hold_reg``) until the step is picked. The hold is a register and clears at the step's first pick, so a step whose places are already reserved is never held. The step is now picked 24 cycles (one port) and 23 cycles (two ports) after it reaches the head
+     - test-rsv-two-places, test-rsv-two-ports; the checker asserts that no held LF head is picked and that a held step whose places fit, with its banks ready, is picked within three cycles
+     - fixed, passes
    * - P7
      - high
      - The first bank alternates every cycle, so a port that frees a place every fourth cycle (four clusters taking turns on it) always frees it in a cycle where the same bank decides first. A one-bucket step of the other bank waited over 20,000 cycles behind that bank's LF lookups for the port; in the other phase it waited 9 cycles
-     - The age limit of P6 covers steps. For LF lookups, let a bank that was refused for room last cycle decide first
-     - test-rsv-one-place
-     - fails (known issue)
+     - A bank that wanted a lookup and was refused while the other bank picked decides first from the next cycle until it picks (``keep_first_reg``), and the age limit of P6 backs this up for steps. The step is now picked after 13 and 8 cycles in the two phases. The LF variant, LF lookups of both banks on a port that frees a place every fourth cycle, gave one bank no lookup in 4,000 cycles before the change and gives each bank 500 now
+     - test-rsv-one-place, test-rsv-lf-share
+     - fixed, passes
    * - P8
      - medium
      - A port that takes no read holds up the lookups of other ports and the other bank. An LF lane's eight credits are shared by its two bank queues, so the queue held by the port soon takes all of them, and the lane stops. No LF lookup of the other bank for a free port was picked in 4,900 cycles. The step queue also stops once a step for that port reaches its head, as the plan allows. This contradicts the README and the architecture document, which say a busy port never holds up reads for the others
-     - A lane cannot split its credits by bank, because it learns the bank three stages after it accepts. Correct the two documents: a port that takes no read stops every lookup of the cluster within a few cycles, and the traffic resumes without loss when it takes reads again
+     - Not fixed. A lane cannot split its credits by bank, because it learns the bank three stages after it accepts. The architecture document now says that a port that takes no read stops every lookup of the cluster within a few cycles, and that the traffic resumes without loss when it takes reads again. The README still carries the old sentence
      - test-rsv-held-port
-     - fails (known issue)
+     - known weakness, left open (known failure)
    * - P9
      - medium
      - A 12-mer or sample read for a port that takes no read waits in its source's register slice, and every later read of that source waits behind it. A 12-mer read for port 0 and a sample read for port 1 left about 5,010 cycles after port 2 stopped taking reads
-     - A hold register per port and source in the request path, so that a read for a full port leaves the slice. Otherwise correct the same documents as in P8
+     - Not fixed. A hold register per port and source in the request path would let a read for a full port leave the slice, but it is a change to the request path, outside the pick. The architecture document now describes the wait
      - test-rsv-side-held
-     - fails (known issue)
+     - known weakness, left open (known failure)
