@@ -108,11 +108,11 @@ groups (``KN_PORT_FOLD``), so buckets spread evenly over the ports. The
 cluster queues its reads by port itself, and each port takes round-robin
 from the four clusters' streams for it, so a read already queued for a busy
 port never holds up the cluster's queued reads for the other ports. Ahead
-of the queues this does not hold for a port that stops taking reads, as
-the last paragraphs of the occurrence unit's section explain. The occurrence unit
-reserves a place in a port queue for every lookup it picks, against the
-request path's ``port_room``, so a lookup never waits for a port once it is
-picked. Summaries, records and finished walks pass
+of the queues this does not hold for a port that stops taking reads, as the
+section on the occurrence unit explains. The occurrence unit reserves a
+place in a port queue for every lookup it picks, against the request path's
+``port_room``, so a lookup never waits for a port once it is picked.
+Summaries, records and finished walks pass
 register slices at the top, and a summary is held while
 a record of its context is still in the record slice, so the result writer
 never sees a summary ahead of its records. Returns come back on one input
@@ -369,10 +369,9 @@ never held. In ``test-rsv-two-places`` and ``test-rsv-two-ports`` the step is
 picked 24 and 23 cycles after it reaches the head, with LF lookups for its
 ports offered every cycle.
 
-A pick goes in only while the
-bank's two-entry skid buffer can take it, and the skid buffer's output is
-the lookup port of the cache bank, which takes a lookup whenever its own
-credits allow.
+A pick goes in only while the bank's two-entry skid buffer can take it, and
+the skid buffer's output is the lookup port of the cache bank, which takes a
+lookup whenever its own credits allow.
 
 ================================ ==============================================
 Register                         Contents
