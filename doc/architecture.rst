@@ -438,7 +438,7 @@ with ``LF(1000)``, and ``LF(1010)`` for walk 9 crosses to lane 1.
 =================================================== ======== ====== =====================
 Figure                                              Measured Target Make target
 =================================================== ======== ====== =====================
-LF requests taken a cycle, two offered, banks ready 1.66     1.4    ``test-occ-lf-rate``
+LF requests taken a cycle, two offered, banks ready 1.78     1.4    ``test-occ-lf-rate``
 =================================================== ======== ====== =====================
 
 Bucket cache (kn_ocache)
