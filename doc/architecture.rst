@@ -1085,7 +1085,11 @@ removed the output register and parking place behind it. In its measurement
 window the same run then gives 0.1221 positions a cycle, 24.8 DRAM reads a
 position, 0.74 to 0.77 DRAM reads a cycle per port and 1.61 steps a cycle.
 That run reached the test's wall-clock limit of 2,400 s while it drained
-the batch after the window, so its result checks did not finish.
+the batch after the window, so its result checks did not finish. With the
+step age limit and the turn rule added, the window gives 0.1213 positions a
+cycle, 25.2 DRAM reads a position, 0.72 to 0.75 bucket reads a cycle per
+port and 1.65 steps a cycle (``test-top-perf-locate``). That run was stopped
+after its window, so its result checks did not run.
 
 Library
 -------
