@@ -1088,8 +1088,8 @@ That run reached the test's wall-clock limit of 2,400 s while it drained
 the batch after the window, so its result checks did not finish. With the
 step age limit and the turn rule added, the window gives 0.1213 positions a
 cycle, 25.2 DRAM reads a position, 0.72 to 0.75 bucket reads a cycle per
-port and 1.65 steps a cycle (``test-top-perf-locate``). That run was stopped
-after its window, so its result checks did not run.
+port and 1.65 steps a cycle (``test-top-perf-locate``), and the run drains
+the batch and passes its result checks in about 600 s.
 
 Library
 -------
