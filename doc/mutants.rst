@@ -93,9 +93,6 @@ M019   kn_ctx    The list banks are enabled only for  Caught by ``test-ctx-smem`
                  never
 M020   kn_ctx    The 12-mer return queue gets a       Caught by ``test-ctx-full``
                  negative width                       (see below)
-M026   kn_rdec   ``busy`` of the send stage counts    Waived (below)
-                 queued words only while a read's
-                 meta is queued too
 M030   kn_rdec   ``base_second_reg`` resets to 1      Proved equivalent by eqy
                                                       (``dv/mutant_proofs/M030``)
 M037   kn_loc    ``enable_reg`` of a walk bank resets New assertion in the walk bank
@@ -153,9 +150,12 @@ the new place; the other moved rows follow their text, as the script does.
 No row was drawn in their place, because the table still holds 37 rows.
 The epoch table of the result writer was rewritten to keep its room rows
 in RAMs, so M010's line is gone and its row left the table, which now holds
-36 rows. The other rows of the result writer follow their text. The mutant
-run of this release kills 31 rows; the survivors are M003, M005, M018, M026
-and M030, as before.
+36 rows. The other rows of the result writer follow their text. Every unit's
+``busy`` output now comes from a register, so M026's line in the send
+stage of kn_rdec is gone and its row left the table, which now holds 35
+rows; its waiver went with it. M045 follows its text to the reset branch of
+the step state in ``kn_occ.v``. The survivors of the mutant run are M003,
+M005, M018 and M030.
 
 kn_occ's lane file changed with the two LF lanes, so M003 was proved again
 on the RTL as released (``make mutant-proofs PROOF=M003``, the faulted line
@@ -169,19 +169,5 @@ in RTL that this release left unchanged, so their earlier proofs stand.
 Waivers
 -------
 
-The one waiver is for a ``busy`` output that feeds ENGINE_IDLE, where another
-term of the same unit already covers the case the fault drops. No proof can
-hold without the unit's input contract, and eqy cannot take a contract as an
-assumption.
+No row is waived. The one earlier waiver was for M026, whose line is gone.
 
-M026 is equivalent at the ports of kn_rdec under the contract of the host
-read port. The send stage holds a read's words without its meta only until
-the read's last beat arrives, and until then either the fetch stage is busy
-with that read, because its burst is still requested or in flight, or the
-last beat waits in the beat register in front of the decoder, which kn_rdec
-also counts as busy. A probe in a copy of kn_rdec counted the cycles in
-which exactly one of the two queues held an entry while the send stage was
-idle, which are the cycles where the fault changes ``busy``. With the beat
-register in place, ``test-dmardec-directed`` gave 1,713 such cycles and
-``test-dmardec-random`` 409, and the other busy terms of kn_rdec were high
-in every one. A beat that no burst asked for would tell the two apart.
