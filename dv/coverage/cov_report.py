@@ -551,8 +551,14 @@ def main():
     for _, names in BENCH_COUNTS:
         for name, _ in names:
             state = "hit   " if counts[name] else "MISSED"
-            missed_points += not counts[name]
-            report.append(f"  {state} {name:34} {counts[name]:>10}  top-level scoreboard (printed)")
+            note = ""
+            if state == "MISSED" and name in known_misses:
+                state = "KNOWN "
+                note = "  (listed: " + known_misses[name] + ")"
+                known_points += 1
+            missed_points += state == "MISSED"
+            report.append(f"  {state} {name:34} {counts[name]:>10}  top-level scoreboard (printed)"
+                          + note)
     labels_total = len(labels) + sum(len(names) for _, names in BENCH_COUNTS)
     for name in sorted(set(bins) - written):
         errors.append(f"covergroup bin {name} is in the data but in no cover source")

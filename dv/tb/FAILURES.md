@@ -6,6 +6,34 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
+### Lookups for other ports wait behind a held port, SMEM mix (test-top-port-hold-smem)
+
+- Stimulus: `make test-top-port-hold-smem` (seed 112, model seed 960), the
+  same sizes and genome, eight SMEM batches of 24 reads at minimum length 19
+  on four rings. Port 2's ARREADY is held low from cycle 14,557 for 5,000
+  cycles.
+- Expected: the window from cycle 15,556 starts with 41 reads in flight on
+  ports 0, 1 and 3 (16, 9 and 16), so port 1 should take some reads in it.
+- Seen: port 1 takes none, ports 0 and 3 take 5 and 12. From cycle 16,056 to
+  the end of the hold no port takes a read. Before the hold every port took
+  21 to 29 reads a window. After it every port resumes, and every record,
+  completion and counter is right.
+
+### The same at full size (test-top-port-hold-smem-full)
+
+- Stimulus: `make test-top-port-hold-smem-full` (full size, model seed 407),
+  port 3's ARREADY held low from cycle 37,921 for 5,000 cycles.
+- Expected: the window from cycle 38,420 starts with 62 reads in flight on
+  ports 0, 1 and 2, so each of them should take some reads in it.
+- Seen: the first window of the hold still takes 47, 57 and 53 reads on
+  ports 0 to 2, and from cycle 38,420 to the end of the hold no port takes a
+  read. This test passed on the RTL before the pick-time reservations, where
+  the collapse came one window later. After the hold every port resumes,
+  and every record, completion and counter is right. The design review
+  (rows P8 and P9) gives the causes.
+
+## Closed
+
 ### Lookups for other ports wait behind a held port (test-top-port-hold-locate)
 
 - Stimulus: `make test-top-port-hold-locate` (seed 111, model seed 20), small
@@ -24,21 +52,10 @@ from the reference model or from the rule quoted. Rerun a case with
   high. In the four windows before the hold the ports took 18 to 30 reads
   each. Once the hold ends every port resumes, and every record, completion
   and counter is right.
-
-### The same with an SMEM mix (test-top-port-hold-smem)
-
-- Stimulus: `make test-top-port-hold-smem` (seed 112, model seed 960), the
-  same sizes and genome, eight SMEM batches of 24 reads at minimum length 19
-  on four rings. Port 2's ARREADY is held low from cycle 14,557 for 5,000
-  cycles.
-- Expected: the window from cycle 15,556 starts with 41 reads in flight on
-  ports 0, 1 and 3 (16, 9 and 16), so port 1 should take some reads in it.
-- Seen: port 1 takes none, ports 0 and 3 take 5 and 12. From cycle 16,056 to
-  the end of the hold no port takes a read. Before the hold every port took
-  21 to 29 reads a window. After it every port resumes, and every record,
-  completion and counter is right.
-
-## Closed
+- Now: the test passes on the RTL with the pick-time reservations, the step
+  age limit and the turn rule, by its rule of one read a window for each
+  port whose reads are pending. The weakness behind it is still open (design
+  review rows P8 and P9).
 
 ### Locate rate below target (test-top-perf-locate)
 
