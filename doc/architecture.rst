@@ -843,9 +843,11 @@ answered. Finished walks leave through one output buffer, at which the two
 banks' done queues take turns by a register, so the queue pops never wait on
 a pick. A bank with nothing to send passes its turn on the next cycle, which
 leaves half a walk a cycle to each bank, far above the rate at which walks
-finish. Each bank sends its finished walks from an output register behind
-its done queue, and frees a slot only when its walk has left the register,
-so a bank never holds more walks than slots.
+finish. Each bank sends its finished walks straight from the head of its
+done queue. An output register there took the head select off a
+synthesis path of +2.3 ps, but it kept every slot one cycle longer, and the
+locate target run fell from 0.1213 to 0.1189 positions a cycle
+(``make test-top-target-locate``), so the register was taken out again.
 
 Because each bank issues one LF step a cycle whenever it holds one, the
 engine issues two a cycle while both banks hold steps. Its rate is limited

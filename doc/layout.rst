@@ -514,8 +514,10 @@ to a 12-mer request queue entry
 =======================================================  ==========
 
 The 12-mer queue in kn_ctx is now a two-entry skid buffer, which has the
-latency of the FIFO it replaced, and each walk bank sends finished walks from
-an output register, so both ports come from registers. On the RTL with the
+latency of the FIFO it replaced, so its port comes from registers. Each walk
+bank sent its finished walks from an output register for a while too, but
+that cost the locate target about 2% (architecture document, "Locate") and
+was taken out, so the walk bank's path of +2.3 ps stands. On the RTL with the
 occurrence unit's pick-time reservations, synthesis then gave kn_ctx's
 ``m_step_valid`` a budget of 89 ps after its clock, less than a register's
 own delay, and the port, an OR of two registers, missed it by 62.0 ps. The

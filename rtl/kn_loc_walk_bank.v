@@ -347,9 +347,6 @@ module kn_loc_walk_bank #(
   wire [$clog2(SLOTS+1)-1:0] lf_count;
   wire [$clog2(SLOTS+1)-1:0] smp_count;
   wire [$clog2(SLOTS+1)-1:0] done_count;
-  wire done_queue_valid;
-  wire done_queue_ready;
-  wire [DONE_W-1:0] done_queue_data;
   wire [REQ_W-1:0] lf_data;
   wire [REQ_W-1:0] smp_data;
 
@@ -401,31 +398,11 @@ module kn_loc_walk_bank #(
         sa,
         e3_status_reg
       }),
-      .m_valid(done_queue_valid),
-      .m_ready(done_queue_ready),
-      .m_data(done_queue_data),
+      .m_valid(m_done_valid),
+      .m_ready(m_done_ready),
+      .m_data(done_data),
       .count(done_count)
   );
-
-  // Finished walks leave from an output register, because the queue's head
-  // select fans out to every bit of the port. The slot stays taken until its
-  // walk has left the register.
-  reg              done_valid_reg;
-  reg [DONE_W-1:0] done_data_reg;
-
-  assign done_queue_ready = !done_valid_reg || m_done_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) done_valid_reg <= 1'b0;
-    else if (done_queue_ready) done_valid_reg <= done_queue_valid;
-  end
-
-  always @(posedge clk) begin
-    if (done_queue_ready && done_queue_valid) done_data_reg <= done_queue_data;
-  end
-
-  assign m_done_valid = done_valid_reg;
-  assign done_data = done_data_reg;
 
   assign done_pop = m_done_valid && m_done_ready;
 
