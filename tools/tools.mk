@@ -2,7 +2,10 @@
 
 # Simulator
 SIM_RUN := poppy sim
-SIM_FLAGS :=
+# One simulation thread and one build thread a run. Under make -j the spare
+# threads only compete with the other runs: at eight full-size runs at once
+# each took about a third less CPU time this way and about a tenth longer.
+SIM_FLAGS := --build-threads 1 --threads 1
 SIM_DEFINE = +define+$(1)
 SIM_FILELIST = -F $(1)
 SIM_TOP = --top $(1)
