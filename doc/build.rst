@@ -146,31 +146,29 @@ allows. Every test writes its wall and CPU seconds to
 ``build/test/<name>/cpu``, the test summary lists the five slowest tests by
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
-The figures below were measured step by step on the shared eight-core
-machine while other jobs held its load average between 40 and 75, so the
-wall times say little and the CPU times can be high by about a third
-(``test-top-single`` took 34 CPU-seconds at a load of 3 and 41 to 47 at a
-load of 50 to 70). ``make ci`` was not run whole under that load.
+The figures below are the step times that the last CI run before this
+landing printed, from a clean clone with an empty ``HOME`` on the
+eight-core machine, with nothing else running (load about 14 during the
+test step). The CPU time of a step is that of its finished child processes.
 
-==========  ===================  =============================================
-Step        CPU time             Measured with
-==========  ===================  =============================================
-lint        1.5 minutes          ``make lint``
-elab        2 seconds            ``make elab``
-test        not measured whole   single tests, below
-coverage    not measured here    the verification document gives its parts
-targets     41 minutes           ``make test-top-perf-smem`` (17.3 minutes)
-                                 and ``make test-top-perf-locate``
-                                 (23.8 minutes), each run with
-                                 ``TEST_TIMEOUT=7200``, because under the load
-                                 they had reached their 2,400 s limit after
-                                 12 CPU-minutes
-formal      7 minutes            ``make formal FORMAL_JOBS=2``, in which two
-                                 proofs stopped at their 900 s wall-clock
-                                 limit under the load
-mutants     6 minutes            ``make mutants-ci MUTANT_JOBS=1``, of which
-                                 the 12 baselines took about 1 minute
-==========  ===================  =============================================
+==========  =========  =========
+Step        Wall       CPU
+==========  =========  =========
+lint        1:30       1:32
+test        21:05      2:43:51
+elab        0:02       0:01
+coverage    7:38       36:29
+targets     4:16       8:12, beside coverage
+formal      2:34       14:35
+mutants     0:55       3:55
+total       33:44      3:48:35
+==========  =========  =========
+
+The run meets the 45 minutes but not the 3.5 CPU-hours, by about 18
+minutes, so a two-core machine would need about 115 of CI's 120 minutes
+(listed in the README). An earlier run on the same tests, with the
+simulator's default threads, took 4 hours 59 minutes of CPU time, while
+other jobs shared the machine.
 
 Before time 0 a top-level test spends about 8 CPU-seconds on the testbench,
 at small and at full size alike (a run stopped at time 1). The simulator
@@ -184,6 +182,8 @@ a random start a second run from it took 3.4 CPU-seconds against 8.6 for the
 first. It stores nothing, though, for a run with a random two-state start or
 with C sources, and every test but ``test-ocache-xstart`` has one or both.
 The cache would save nothing as the tests stand, so CI does not use it.
+Every run now takes one build thread and one simulation thread, which at
+eight runs at once cut a run's CPU time by about a third (``tools/``).
 Sharing builds would need a random start that the simulator can cache.
 
 ``make test`` starts the full-size tests and the longest small ones first

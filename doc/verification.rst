@@ -1248,37 +1248,37 @@ a wall-clock limit fails tests that are merely slow.
 Figures
 ~~~~~~~
 
-The figures below are those of ``make coverage-report`` over the tests of the
-present list, taken from the one timed run described under "Running time"
-on the RTL of this release. Lines and branches of the shipped RTL, per unit:
+The figures below are those of ``make coverage`` in the last CI run before
+this landing, on the RTL as landed (457 s of wall time and 36 CPU-minutes
+at six jobs). Lines and branches of the shipped RTL, per unit:
 
 ============================  ====================  ====================
 Unit                          Lines                 Branches
 ============================  ====================  ====================
-kn_cluster                    1/1 (100.0%)          2/2 (100.0%)
-kn_cluster_fill               6/6 (100.0%)          16/16 (100.0%)
-kn_cluster_req                25/25 (100.0%)        66/66 (100.0%)
-kn_count_sum                  10/10 (100.0%)        10/10 (100.0%)
-kn_ctx                        202/205 (98.5%)       159/160 (99.4%)
-kn_dma                        63/63 (100.0%)        81/82 (98.8%)
+kn_cluster                    2/2 (100.0%)          4/4 (100.0%)
+kn_cluster_fill               7/7 (100.0%)          18/18 (100.0%)
+kn_cluster_req                9/9 (100.0%)          58/58 (100.0%)
+kn_count_sum                  11/11 (100.0%)        12/12 (100.0%)
+kn_ctx                        206/209 (98.6%)       163/164 (99.4%)
+kn_dma                        64/64 (100.0%)        83/84 (98.8%)
 kn_err                        22/22 (100.0%)        16/16 (100.0%)
 kn_fifo (library)             8/8 (100.0%)          32/32 (100.0%)
 kn_host                       181/182 (99.5%)       76/76 (100.0%)
-kn_kmer                       21/21 (100.0%)        6/6 (100.0%)
-kn_loc_contig                 83/83 (100.0%)        46/46 (100.0%)
-kn_loc_walk                   146/146 (100.0%)      108/108 (100.0%)
-kn_mport                      30/30 (100.0%)        28/28 (100.0%)
-kn_ocache                     86/86 (100.0%)        86/86 (100.0%)
-kn_occ                        229/229 (100.0%)      159/160 (99.4%)
+kn_kmer                       22/22 (100.0%)        8/8 (100.0%)
+kn_loc_contig                 84/84 (100.0%)        48/48 (100.0%)
+kn_loc_walk                   150/150 (100.0%)      116/116 (100.0%)
+kn_mport                      31/31 (100.0%)        30/30 (100.0%)
+kn_ocache                     88/88 (100.0%)        88/88 (100.0%)
+kn_occ                        249/251 (99.2%)       207/210 (98.6%)
 kn_ram_1r1w (library)         8/8 (100.0%)          10/10 (100.0%)
 kn_ram_1rw (library)          8/8 (100.0%)          10/10 (100.0%)
-kn_rdec                       105/105 (100.0%)      142/142 (100.0%)
-kn_ret                        182/182 (100.0%)      296/298 (99.3%)
+kn_rdec                       109/109 (100.0%)      150/150 (100.0%)
+kn_ret                        187/187 (100.0%)      304/306 (99.3%)
 kn_rr_arb (library)           6/6 (100.0%)          6/6 (100.0%)
 kn_skid (library)             11/11 (100.0%)        12/12 (100.0%)
-kn_top                        2/2 (100.0%)          4/4 (100.0%)
+kn_top                        11/11 (100.0%)        6/6 (100.0%)
 ----------------------------  --------------------  --------------------
-Total                         1435/1439 (99.7%)     1371/1376 (99.6%)
+Total                         1474/1480 (99.6%)     1457/1464 (99.5%)
 ============================  ====================  ====================
 
 Verilator counts a line only inside an always or initial block, so
