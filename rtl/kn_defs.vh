@@ -48,6 +48,11 @@
 `define KN_MEM_ID_W 8
 `define KN_PORTS 4
 
+// Places that one cycle's lookup picks can take on one port: a pick of each
+// cache bank and the aged step, each up to two places
+`define KN_PICK_PLACES 6
+`define KN_PICK_PLACES_W 3
+
 // Port of a line: XOR fold of its 34-bit line address in 2-bit groups
 `define KN_PORT_FOLD(line) ( \
     (line[1:0]) ^ (line[3:2]) ^ (line[5:4]) ^ (line[7:6]) ^ \
