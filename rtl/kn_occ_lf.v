@@ -1,44 +1,44 @@
-// LF request side of the occurrence unit: two lanes, pairing and issue queues by bank
+// LF request side of the occurrence unit: two lanes, pairing and ready lists by bank and port
 `include "kn_defs.vh"
 
-// Lane b takes the LF steps of walks with bit 0 = b, one a cycle while its
-// credit allows. A step goes through three stages that find its bucket line,
-// writes the LF table of response lane b, and waits in the issue queue of its
-// lane and cache bank, so a step for a busy bank never holds up the other
-// bank. Two steps taken in one cycle in one bucket are paired: the step of the
-// carrying lane takes both offsets into one lookup and the other step makes
-// none. Its answer crosses to its own lane through a queue of CROSS_DEPTH
-// places, and a pair is formed only while that queue has a place for it.
+// Lane b takes the LF steps of walks with bit 0 = b, one a cycle. A step goes
+// through three stages that find its bucket line, writes the LF table of
+// response lane b, and waits in its lane's ready lists, one list per cache
+// bank and port, so a step for a busy bank or a closed port never holds up
+// another. Two steps taken in one cycle in one bucket are paired before they
+// reach the lists: the step of the carrying lane takes both offsets into one
+// entry and one lookup, and the other step makes none. Its answer crosses to
+// its own lane through a queue of CROSS_DEPTH places, and a pair is formed
+// only while that queue has a place for it.
 module kn_occ_lf #(
     parameter CONTEXTS    = 512,
     parameter CROSS_DEPTH = 16,
     parameter ID_W        = $clog2(CONTEXTS)
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
     input  wire [`KN_ROW_W-`KN_BUCKET_OFS_W-1:0] primary_bucket,
-    input  wire [        `KN_LINE_W-1:0] base_line,
+    input  wire [                 `KN_LINE_W-1:0] base_line,
     // LF steps, lane b for walks with bit 0 = b
-    input  wire [                   1:0] s_lf_valid,
-    output wire [                   1:0] s_lf_ready,
-    input  wire [            2*ID_W-1:0] s_lf_walk,
-    input  wire [       2*`KN_ROW_W-1:0] s_lf_row,
+    input  wire [                            1:0] s_lf_valid,
+    output wire [                            1:0] s_lf_ready,
+    input  wire [                     2*ID_W-1:0] s_lf_walk,
+    input  wire [                2*`KN_ROW_W-1:0] s_lf_row,
     // LF table writes, lane b to response lane b
-    output wire [                   1:0] table_wen,
-    output wire [        2*(ID_W-1)-1:0] table_waddr,
-    output wire [                   1:0] table_primary,
-    output wire [2*`KN_BUCKET_OFS_W-1:0] table_offset,
-    output wire [                   1:0] table_pair,
-    output wire [        2*(ID_W-1)-1:0] table_partner,
-    output wire [2*`KN_BUCKET_OFS_W-1:0] table_partner_offset,
-    // issue queue heads, index 2 * lane + bank
-    output wire [                   3:0] head_valid,
-    output wire [            4*ID_W-1:0] head_walk,
-    output wire [      4*`KN_LINE_W-1:0] head_line,
-    output wire [                   7:0] head_port,
-    input  wire [                   3:0] head_taken,
+    output wire [                            1:0] table_wen,
+    output wire [                 2*(ID_W-1)-1:0] table_waddr,
+    output wire [                            1:0] table_primary,
+    output wire [         2*`KN_BUCKET_OFS_W-1:0] table_offset,
+    output wire [                            1:0] table_pair,
+    output wire [                 2*(ID_W-1)-1:0] table_partner,
+    output wire [         2*`KN_BUCKET_OFS_W-1:0] table_partner_offset,
+    // list heads, index 8 * lane + 4 * bank + port
+    output wire [                           15:0] head_valid,
+    output wire [                    16*ID_W-1:0] head_walk,
+    output wire [              16*`KN_LINE_W-1:0] head_line,
+    input  wire [                           15:0] head_take,
     // crossing answers delivered, by destination lane
-    input  wire [                   1:0] cross_done
+    input  wire [                            1:0] cross_done
 );
 
   localparam ROW_W = `KN_ROW_W;
@@ -50,12 +50,8 @@ module kn_occ_lf #(
   localparam HI_W = ROW_W - LO_W;
   localparam BASE_LO_W = LO_W - OFS_W;
   localparam BASE_HI_W = LINE_W - BASE_LO_W;
-  localparam ISSUE_DEPTH = 8;
-  localparam ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
-  localparam [ISSUE_COUNT_W-1:0] ISSUE_LIMIT = ISSUE_DEPTH;
   localparam CROSS_COUNT_W = $clog2(CROSS_DEPTH + 1);
   localparam [CROSS_COUNT_W-1:0] CROSS_LIMIT = CROSS_DEPTH;
-  localparam ISSUE_W = ID_W + 1 + LINE_W + 2;
 
   wire [BASE_HI_W-1:0] base_high = base_line[LINE_W-1:BASE_LO_W];
 
@@ -63,51 +59,17 @@ module kn_occ_lf #(
   genvar lane;
   genvar queue;
 
-  // Credits
-  //
-  // A lane's credit covers its steps from accept until their lookup is sent.
-  // A paired step is carried by the other lane's lookup and gives its credit
-  // back when that lookup is sent, so a lane can get back up to four in one
-  // cycle. Each issue queue holds only steps of its own lane, so no queue can
-  // overflow. Credits come back a cycle after the pick, from a register, to
-  // keep the port room and the pick off the counter's adder.
-  reg  [                1:0] enable_reg;
-  reg  [2*ISSUE_COUNT_W-1:0] queued_reg;
-  wire [2*ISSUE_COUNT_W-1:0] queued_next;
-  wire [                1:0] take = s_lf_valid & s_lf_ready;
-  wire [                3:0] head_pair;
-  reg  [                3:0] taken_reg;
-  reg  [                3:0] paired_taken_reg;
+  // A walk has at most one LF step here and each lane's lists hold an entry
+  // for every walk of the lane, so the input never waits and its ready is a
+  // register.
+  reg [1:0] enable_reg;
+  wire [1:0] take = s_lf_valid & s_lf_ready;
 
   assign s_lf_ready = enable_reg;
 
-  generate
-    for (lane = 0; lane < 2; lane = lane + 1) begin : g_credit
-      localparam OTHER = 1 - lane;
-      wire [ISSUE_COUNT_W-1:0] released = {{(ISSUE_COUNT_W - 1) {1'b0}}, taken_reg[2*lane]} +
-          {{(ISSUE_COUNT_W - 1) {1'b0}}, taken_reg[2*lane+1]} +
-          {{(ISSUE_COUNT_W - 1) {1'b0}}, paired_taken_reg[2*OTHER]} +
-          {{(ISSUE_COUNT_W - 1) {1'b0}}, paired_taken_reg[2*OTHER+1]};
-      assign queued_next[lane*ISSUE_COUNT_W+:ISSUE_COUNT_W] =
-          queued_reg[lane*ISSUE_COUNT_W+:ISSUE_COUNT_W] +
-          {{(ISSUE_COUNT_W - 1) {1'b0}}, take[lane]} - released;
-    end
-  endgenerate
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      enable_reg <= 2'b00;
-      queued_reg <= {(2 * ISSUE_COUNT_W) {1'b0}};
-      taken_reg <= 4'b0000;
-      paired_taken_reg <= 4'b0000;
-    end else begin
-      taken_reg <= head_taken;
-      paired_taken_reg <= head_taken & head_pair;
-      for (i = 0; i < 2; i = i + 1) begin
-        enable_reg[i] <= (queued_next[i*ISSUE_COUNT_W+:ISSUE_COUNT_W] != ISSUE_LIMIT);
-      end
-      queued_reg <= queued_next;
-    end
+    if (!rst_n) enable_reg <= 2'b00;
+    else enable_reg <= 2'b11;
   end
 
   // Accept
@@ -264,61 +226,51 @@ module kn_occ_lf #(
   assign table_partner = bucket_partner_reg;
   assign table_partner_offset = bucket_partner_offset_reg;
 
-  // Issue queues, one per lane and bank, with their heads in registers to
-  // keep the queue's read select off the lookup ports. The port of the line
-  // is folded on the way in.
-  reg [            3:0] head_valid_reg;
-  reg [ 4*ISSUE_W-1:0] head_data_reg;
-  wire [            3:0] queue_valid;
-  wire [            3:0] queue_pop;
-  wire [ 4*ISSUE_W-1:0] queue_data;
+  // Ready lists, one store per lane with a list per bank and port. The
+  // port of the line is folded on the way in, and the list number carries
+  // it and the bank to the pick.
+  localparam LISTS = 8;
+  localparam LIST_W = 3;
+  localparam ENTRIES = CONTEXTS / 2;
 
   generate
-    for (queue = 0; queue < 4; queue = queue + 1) begin : g_queue
-      localparam LANE = queue / 2;
-      localparam [0:0] BANK = (queue % 2 == 1) ? 1'b1 : 1'b0;
-      wire [LINE_W-1:0] line = bucket_line_reg[LANE*LINE_W+:LINE_W];
-      wire push = bucket_valid_reg[LANE] && (line[0] == BANK);
-      wire queue_ready;
-      wire [ISSUE_COUNT_W-1:0] queue_count;
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lists
+      wire [LINE_W-1:0] line = bucket_line_reg[lane*LINE_W+:LINE_W];
+      wire [1:0] port = `KN_PORT_FOLD(line);
+      wire [LISTS*HIGH_ID_W-1:0] list_id;
+      wire [HIGH_ID_W:0] list_count;
+      wire list_busy;
+      // Bit 0 of the walk is the lane
+      wire unused_lists = &{1'b0, list_count, list_busy, bucket_walk_reg[lane*ID_W]};
 
-      kn_fifo #(
-          .WIDTH(ISSUE_W),
-          .DEPTH(ISSUE_DEPTH)
-      ) u_issue_queue (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .s_valid(push),
-          .s_ready(queue_ready),
-          .s_data ({bucket_walk_reg[LANE*ID_W+:ID_W], bucket_pair_reg[LANE], line, `KN_PORT_FOLD(line)}),
-          .m_valid(queue_valid[queue]),
-          .m_ready(queue_pop[queue]),
-          .m_data (queue_data[queue*ISSUE_W+:ISSUE_W]),
-          .count  (queue_count)
+      kn_ready_lists #(
+          .ENTRIES(ENTRIES),
+          .LISTS  (LISTS),
+          .WIDTH  (LINE_W)
+      ) u_lists (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .push_valid  (bucket_valid_reg[lane]),
+          .push_id     (bucket_walk_reg[lane*ID_W+1+:HIGH_ID_W]),
+          .push_list   ({line[0], port}),
+          .push_data   (line),
+          .head_valid  (head_valid[lane*LISTS+:LISTS]),
+          .head_id     (list_id),
+          .head_data   (head_line[lane*LISTS*LINE_W+:LISTS*LINE_W]),
+          .head_take   (head_take[lane*LISTS+:LISTS]),
+          .head_move   ({LISTS{1'b0}}),
+          .head_move_to({(LISTS * LIST_W) {1'b0}}),
+          .count       (list_count),
+          .busy        (list_busy)
       );
 
-      // The lane credit keeps the queue from filling, so its ready and count are not needed
-      wire unused_queue = &{1'b0, queue_ready, queue_count};
-
-      assign queue_pop[queue] = queue_valid[queue] && (!head_valid_reg[queue] || head_taken[queue]);
-      assign head_walk[queue*ID_W+:ID_W] = head_data_reg[queue*ISSUE_W+LINE_W+3+:ID_W];
-      assign head_pair[queue] = head_data_reg[queue*ISSUE_W+LINE_W+2];
-      assign head_line[queue*LINE_W+:LINE_W] = head_data_reg[queue*ISSUE_W+2+:LINE_W];
-      assign head_port[queue*2+:2] = head_data_reg[queue*ISSUE_W+:2];
+      for (queue = 0; queue < LISTS; queue = queue + 1) begin : g_head
+        localparam [0:0] LANE_BIT = lane;
+        assign head_walk[(lane*LISTS+queue)*ID_W+:ID_W] = {
+          list_id[queue*HIGH_ID_W+:HIGH_ID_W], LANE_BIT
+        };
+      end
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) head_valid_reg <= 4'b0000;
-    else head_valid_reg <= queue_pop | (head_valid_reg & ~head_taken);
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < 4; i = i + 1) begin
-      if (queue_pop[i]) head_data_reg[i*ISSUE_W+:ISSUE_W] <= queue_data[i*ISSUE_W+:ISSUE_W];
-    end
-  end
-
-  assign head_valid = head_valid_reg;
 
 endmodule

@@ -1,60 +1,63 @@
-// Step request side of the occurrence unit: positions, bucket lines and the issue queue
+// Step request side of the occurrence unit: positions, bucket lines and the ready lists
 `include "kn_defs.vh"
 
 // A step goes through three stages that find the rows x-1 and x+s-1, their
 // bucket lines and the sentinel term, then writes its lane's step table and
-// waits in an eight-entry issue queue whose head sits in registers. The stages
-// never stall: a step is taken only while the queue can hold every step in
-// flight, so the ready comes from a register.
+// waits in the ready list of one of its ports until the pick takes it. Every
+// context has at most one step here and the lists hold one entry per
+// context, so the step input never waits for a port and its ready is a
+// register.
 module kn_occ_step #(
     parameter CONTEXTS = 512,
+    parameter AGE      = 32,
     parameter ID_W     = $clog2(CONTEXTS)
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire [       `KN_ROW_W-1:0] primary,
-    input  wire [      `KN_LINE_W-1:0] base_line,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [         `KN_ROW_W-1:0] primary,
+    input  wire [        `KN_LINE_W-1:0] base_line,
+    input  wire [         `KN_PORTS-1:0] port_open,
     // extension steps from the contexts
-    input  wire                        s_step_valid,
-    output wire                        s_step_ready,
-    input  wire [            ID_W-1:0] s_step_ctx,
-    input  wire                        s_step_dir,
-    input  wire [       `KN_SYM_W-1:0] s_step_sym,
-    input  wire [       `KN_IVL_W-1:0] s_step_ivl,
+    input  wire                          s_step_valid,
+    output wire                          s_step_ready,
+    input  wire [              ID_W-1:0] s_step_ctx,
+    input  wire                          s_step_dir,
+    input  wire [         `KN_SYM_W-1:0] s_step_sym,
+    input  wire [         `KN_IVL_W-1:0] s_step_ivl,
     // step table write, to the lane of the context
-    output wire                        table_wen,
-    output wire [            ID_W-1:0] table_id,
-    output wire                        table_two,
-    output wire                        table_dir,
-    output wire [       `KN_SYM_W-1:0] table_sym,
-    output wire                        table_has0,
-    output wire                        table_primary0,
-    output wire [`KN_BUCKET_OFS_W-1:0] table_offset0,
-    output wire                        table_has1,
-    output wire                        table_primary1,
-    output wire [`KN_BUCKET_OFS_W-1:0] table_offset1,
-    output wire                        table_sent,
-    output wire [       `KN_ROW_W-1:0] table_other,
-    // queue head
-    output wire                        head_valid,
-    output wire [            ID_W-1:0] head_id,
-    output wire                        head_two,
-    output wire [      `KN_LINE_W-1:0] head_low_line,
-    output wire [      `KN_LINE_W-1:0] head_high_line,
-    output wire [                 1:0] head_low_port,
-    output wire [                 1:0] head_high_port,
-    input  wire                        head_pop
+    output wire                          table_wen,
+    output wire [              ID_W-1:0] table_id,
+    output wire                          table_two,
+    output wire                          table_dir,
+    output wire [         `KN_SYM_W-1:0] table_sym,
+    output wire                          table_has0,
+    output wire                          table_primary0,
+    output wire [  `KN_BUCKET_OFS_W-1:0] table_offset0,
+    output wire                          table_has1,
+    output wire                          table_primary1,
+    output wire [  `KN_BUCKET_OFS_W-1:0] table_offset1,
+    output wire                          table_sent,
+    output wire [         `KN_ROW_W-1:0] table_other,
+    // list heads, one list per port
+    output wire [         `KN_PORTS-1:0] head_valid,
+    output wire [    `KN_PORTS*ID_W-1:0] head_id,
+    output wire [         `KN_PORTS-1:0] head_two,
+    output wire [`KN_PORTS*`KN_LINE_W-1:0] head_low_line,
+    output wire [`KN_PORTS*`KN_LINE_W-1:0] head_high_line,
+    output wire [       2*`KN_PORTS-1:0] head_low_port,
+    output wire [       2*`KN_PORTS-1:0] head_high_port,
+    output wire [         `KN_PORTS-1:0] head_old,
+    input  wire [         `KN_PORTS-1:0] head_take,
+    input  wire [         `KN_PORTS-1:0] head_move,
+    input  wire [       2*`KN_PORTS-1:0] head_move_to
 );
 
   localparam ROW_W = `KN_ROW_W;
   localparam LINE_W = `KN_LINE_W;
   localparam OFS_W = `KN_BUCKET_OFS_W;
   localparam BUCKET_W = ROW_W - OFS_W;
-  localparam ISSUE_DEPTH = 8;
-  localparam ISSUE_COUNT_W = $clog2(ISSUE_DEPTH + 1);
-  localparam [ISSUE_COUNT_W-1:0] ISSUE_LIMIT = ISSUE_DEPTH;
 
-  // Accept, with a credit for every step in flight ahead of the lookups
+  // Accept
   reg step_enable_reg;
   reg accept_valid_reg;
   reg [ID_W-1:0] accept_id_reg;
@@ -64,11 +67,8 @@ module kn_occ_step #(
   reg [ROW_W-1:0] accept_other_reg;
   reg [ROW_W-1:0] accept_size_reg;
   reg accept_empty_reg;
-  reg [ISSUE_COUNT_W-1:0] step_queued_reg;
 
   wire take_step = s_step_valid && s_step_ready;
-  wire [ISSUE_COUNT_W-1:0] step_queued_next = step_queued_reg +
-      {{(ISSUE_COUNT_W - 1) {1'b0}}, take_step} - {{(ISSUE_COUNT_W - 1) {1'b0}}, head_pop};
 
   assign s_step_ready = step_enable_reg;
 
@@ -76,11 +76,9 @@ module kn_occ_step #(
     if (!rst_n) begin
       step_enable_reg  <= 1'b0;
       accept_valid_reg <= 1'b0;
-      step_queued_reg  <= {ISSUE_COUNT_W{1'b0}};
     end else begin
-      step_enable_reg  <= (step_queued_next != ISSUE_LIMIT);
+      step_enable_reg  <= 1'b1;
       accept_valid_reg <= take_step;
-      step_queued_reg  <= step_queued_next;
     end
   end
 
@@ -300,67 +298,86 @@ module kn_occ_step #(
   assign table_sent = bucket_sent_reg;
   assign table_other = bucket_other_reg;
 
-  // Issue queue. The table is written as a step enters it, so the entry is
-  // in place before any of its lookups can return. The port of each line is
-  // folded here and travels beside it, to keep the fold off the lookup pick.
-  localparam ISSUE_W = ID_W + 1 + 2 * LINE_W + 4;
+  // Ready lists, one per port. The table is written as a step enters its
+  // list, so the entry is in place before any of its lookups can return. The
+  // port of each line is folded here and travels beside it, to keep the fold
+  // off the pick. A two-bucket step joins the list of a port that is closed
+  // while the other is open, else the list of its high line's port.
+  localparam PORTS = `KN_PORTS;
+  localparam LIST_W = 2;
+  localparam STAMP_W = 7;
+  localparam ENTRY_W = 1 + 2 * LINE_W + 4 + STAMP_W;
+  localparam TICK_SHIFT = (AGE >= 32) ? 3 : 0;
+  localparam [STAMP_W-1:0] AGE_LIMIT = (AGE >> TICK_SHIFT) + ((TICK_SHIFT != 0) ? 1 : 0);
 
   wire [1:0] low_port = `KN_PORT_FOLD(bucket_low_line_reg);
   wire [1:0] high_port = `KN_PORT_FOLD(bucket_high_line_reg);
+  wire join_low = two_buckets && !port_open[low_port] && port_open[high_port];
 
-  wire               queue_valid;
-  wire               queue_pop;
-  wire [ISSUE_W-1:0] queue_data;
-  wire               queue_ready;
-  wire [ISSUE_COUNT_W-1:0] queue_count;
+  // Age ticks. A step's stamp is the tick it entered in, and a step counts
+  // as old from AGE cycles on (up to one tick later). The difference wraps
+  // after 2^STAMP_W ticks, so a step that waits that long looks young again
+  // for a few ticks, which only delays its move to the aged slot.
+  localparam [TICK_SHIFT:0] TICK_LAST = (1 << TICK_SHIFT) - 1;
 
-  kn_fifo #(
-      .WIDTH(ISSUE_W),
-      .DEPTH(ISSUE_DEPTH)
-  ) u_issue_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(bucket_valid_reg),
-      .s_ready(queue_ready),
-      .s_data({bucket_id_reg, two_buckets, bucket_low_line_reg, bucket_high_line_reg, low_port, high_port}),
-      .m_valid(queue_valid),
-      .m_ready(queue_pop),
-      .m_data(queue_data),
-      .count(queue_count)
-  );
-
-  // The accept credit keeps the queue from filling, so its ready and count are not needed
-  wire unused_queue = &{1'b0, queue_ready, queue_count};
-
-  // Queue head, in registers to keep the queue's read select off the lookup ports
-  reg head_valid_reg;
-  reg [ID_W-1:0] head_id_reg;
-  reg head_two_reg;
-  reg [LINE_W-1:0] head_low_line_reg;
-  reg [LINE_W-1:0] head_high_line_reg;
-  reg [1:0] head_low_port_reg;
-  reg [1:0] head_high_port_reg;
-
-  assign queue_pop = queue_valid && (!head_valid_reg || head_pop);
+  reg [TICK_SHIFT:0] tick_count_reg;
+  reg [STAMP_W-1:0] tick_reg;
+  wire tick_now = (tick_count_reg == TICK_LAST);
 
   always @(posedge clk) begin
-    if (!rst_n) head_valid_reg <= 1'b0;
-    else head_valid_reg <= queue_pop || (head_valid_reg && !head_pop);
-  end
-
-  always @(posedge clk) begin
-    if (queue_pop) begin
-      {head_id_reg, head_two_reg, head_low_line_reg, head_high_line_reg, head_low_port_reg,
-       head_high_port_reg} <= queue_data;
+    if (!rst_n) begin
+      tick_count_reg <= {(TICK_SHIFT + 1) {1'b0}};
+      tick_reg <= {STAMP_W{1'b0}};
+    end else begin
+      tick_count_reg <= tick_now ? {(TICK_SHIFT + 1) {1'b0}} :
+          tick_count_reg + {{TICK_SHIFT{1'b0}}, 1'b1};
+      if (tick_now) tick_reg <= tick_reg + {{(STAMP_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  assign head_valid = head_valid_reg;
-  assign head_id = head_id_reg;
-  assign head_two = head_two_reg;
-  assign head_low_line = head_low_line_reg;
-  assign head_high_line = head_high_line_reg;
-  assign head_low_port = head_low_port_reg;
-  assign head_high_port = head_high_port_reg;
+  wire [PORTS*ID_W-1:0] list_id;
+  wire [PORTS*ENTRY_W-1:0] list_data;
+  wire [ID_W:0] list_count;
+  wire list_busy;
+  wire unused_lists = &{1'b0, list_count, list_busy};
+
+  kn_ready_lists #(
+      .ENTRIES(CONTEXTS),
+      .LISTS  (PORTS),
+      .WIDTH  (ENTRY_W)
+  ) u_lists (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (bucket_valid_reg),
+      .push_id     (bucket_id_reg),
+      .push_list   (join_low ? low_port : high_port),
+      .push_data   ({
+        two_buckets, bucket_low_line_reg, bucket_high_line_reg, low_port, high_port, tick_reg
+      }),
+      .head_valid  (head_valid),
+      .head_id     (list_id),
+      .head_data   (list_data),
+      .head_take   (head_take),
+      .head_move   (head_move),
+      .head_move_to(head_move_to),
+      .count       (list_count),
+      .busy        (list_busy)
+  );
+
+  genvar list;
+  generate
+    for (list = 0; list < PORTS; list = list + 1) begin : g_head
+      wire [ENTRY_W-1:0] entry = list_data[list*ENTRY_W+:ENTRY_W];
+      wire [STAMP_W-1:0] stamp = entry[STAMP_W-1:0];
+      wire [STAMP_W-1:0] waited = tick_reg - stamp;
+      assign head_id[list*ID_W+:ID_W] = list_id[list*ID_W+:ID_W];
+      assign head_two[list] = entry[ENTRY_W-1];
+      assign head_low_line[list*LINE_W+:LINE_W] = entry[STAMP_W+4+LINE_W+:LINE_W];
+      assign head_high_line[list*LINE_W+:LINE_W] = entry[STAMP_W+4+:LINE_W];
+      assign head_low_port[list*LIST_W+:LIST_W] = entry[STAMP_W+2+:2];
+      assign head_high_port[list*LIST_W+:LIST_W] = entry[STAMP_W+:2];
+      assign head_old[list] = waited >= AGE_LIMIT;
+    end
+  endgenerate
 
 endmodule

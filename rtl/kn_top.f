@@ -30,6 +30,7 @@ kn_occ_update.v
 kn_occ_lane.v
 kn_occ_step.v
 kn_occ_lf.v
+kn_occ_pick.v
 kn_occ.v
 kn_ocache_chain.v
 kn_ocache_mshr.v

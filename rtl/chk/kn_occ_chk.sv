@@ -4,7 +4,10 @@
 module kn_occ_chk #(
     parameter CONTEXTS = 512,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2,
-    parameter LATENCY  = 16
+    parameter LATENCY  = 16,
+    // cycles a ready head waits for its pick, and the aged slot for its sends
+    parameter PICK_BOUND = 72,
+    parameter SLOT_BOUND = 6
 ) (
     input                          clk,
     input                          rst_n,
@@ -24,26 +27,33 @@ module kn_occ_chk #(
     input                          pair_carrier,
     input [2*$clog2(CONTEXTS)-1:0] pair_walk,
     input [       2*`KN_ROW_W-1:0] pair_row,
-    // queues that the credits keep from filling: crossing queues by
-    // destination lane, LF issue queues by 2 * lane + bank
+    // crossing queues by destination lane, which the pairing keeps from filling
     input [                   1:0] cross_push,
     input [                   1:0] cross_ready,
-    input [                   3:0] lf_queue_push,
-    input [                   3:0] lf_queue_ready,
-    input [       8*`KN_PORTS-1:0] port_room,
-    input [       2*`KN_PORTS-1:0] rsv_count,
-    // head step and its age hold, and the banks' picks
-    input                          step_head_valid,
-    input                          step_head_two,
-    input [                   1:0] step_head_low_port,
-    input [                   1:0] step_head_high_port,
-    input                          step_reserved,
-    input [                   1:0] step_here,
-    input [                   1:0] step_grant,
-    input [         `KN_PORTS-1:0] step_hold,
+    input [         `KN_PORTS-1:0] port_open,
+    input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    // list heads and the picks: step lists by port, LF lists by 8 * lane +
+    // 4 * bank + port, the banks' skid buffers and the aged slot
+    input [         `KN_PORTS-1:0] step_head_valid,
+    input [         `KN_PORTS-1:0] step_head_two,
+    input [         `KN_PORTS-1:0] step_head_open,
+    input [         `KN_PORTS-1:0] step_head_other_open,
+    input [         `KN_PORTS-1:0] step_head_high_bank,
+    input [         `KN_PORTS-1:0] step_head_low_bank,
+    input [         `KN_PORTS-1:0] step_head_take,
+    input [         `KN_PORTS-1:0] step_head_move,
+    input [         `KN_PORTS-1:0] slot_load,
+    input [                  15:0] lf_head_valid,
+    input [                  15:0] lf_head_take,
     input [                   1:0] lookup_ready,
-    input [                   3:0] lf_taken,
-    input [                   7:0] lf_head_port,
+    input                          slot_valid,
+    input                          slot_two,
+    input                          slot_holds_all,
+    input                          slot_low_bank,
+    input                          slot_high_bank,
+    input                          slot_low_sent,
+    input                          slot_high_sent,
+    input [                   1:0] slot_send,
     input [                   1:0] m_lk_valid,
     input [                   1:0] m_lk_ready,
     input [      2*`KN_LINE_W-1:0] m_lk_line,
@@ -353,26 +363,22 @@ module kn_occ_chk #(
     else $error("kn_occ_chk: LF fields unknown on lane %0d", lane);
   end
 
-  // Credits keep every crossing and LF issue queue from refusing an entry
+  // The pairing keeps every crossing queue from refusing an answer
   for (genvar lane = 0; lane < 2; lane++) begin : g_cross
     assert property (@(posedge clk) disable iff (!rst_n) cross_push[lane] |-> cross_ready[lane])
     else $error("kn_occ_chk: crossing queue of lane %0d full", lane);
-  end
-
-  for (genvar queue = 0; queue < 4; queue++) begin : g_lf_queue
-    assert property (@(posedge clk) disable iff (!rst_n) lf_queue_push[queue] |-> lf_queue_ready[queue])
-    else $error("kn_occ_chk: LF issue queue %0d full", queue);
   end
 
   // Busy while anything is open, registered so a cycle late
   assert property (@(posedge clk) disable iff (!rst_n) busy == $past(open_count != 0))
   else $error("kn_occ_chk: busy %0d with %0d steps open a cycle before", busy, $past(open_count));
 
-  // Port places. Picks reported in rsv_count were made against the room of
-  // the cycle before, on top of the places reported then, and stop one place
-  // short of the depth. Each pick is sent to the cache exactly once: unsent
-  // counts picks whose lookup the cache has not taken, never goes below
-  // zero, and is zero whenever no request is open.
+  // Port places. Picks reported in rsv_count were taken in the cycle
+  // before, only on ports open then, and at most KN_PICK_PLACES a port. Each
+  // place is sent to the cache exactly once: unsent counts places whose
+  // lookup the cache has not taken, never goes below zero, and is zero
+  // whenever no request is open, so a pair takes one place, and the aged
+  // slot's places are each used by one of its lookups.
 
   wire [`KN_LINE_W-1:0] lookup_line0 = m_lk_line[0+:`KN_LINE_W];
   wire [`KN_LINE_W-1:0] lookup_line1 = m_lk_line[`KN_LINE_W+:`KN_LINE_W];
@@ -381,77 +387,104 @@ module kn_occ_chk #(
   assign lookup_port[1] = `KN_PORT_FOLD(lookup_line1);
 
   for (genvar port = 0; port < `KN_PORTS; port++) begin : g_port
-    wire [7:0] room = port_room[port*8+:8];
-    wire [1:0] picked = rsv_count[2*port+:2];
+    wire [`KN_PICK_PLACES_W-1:0] picked = rsv_count[`KN_PICK_PLACES_W*port+:`KN_PICK_PLACES_W];
     wire [1:0] sent = 2'(m_lk_valid[0] && m_lk_ready[0] && lookup_port[0] == port) +
         2'(m_lk_valid[1] && m_lk_ready[1] && lookup_port[1] == port);
-    logic [7:0] room_before;
-    logic [1:0] picked_before;
+    logic open_before;
     int unsent;
 
     always @(posedge clk) begin
       if (!rst_n) begin
-        room_before <= '0;
-        picked_before <= '0;
+        open_before <= 1'b0;
         unsent <= 0;
       end else begin
-        room_before <= room;
-        picked_before <= picked;
+        open_before <= port_open[port];
         unsent <= unsent + int'(picked) - int'(sent);
       end
     end
 
+    occ_pick_open :
+    assert property (@(posedge clk) disable iff (!rst_n) picked != 0 |-> open_before)
+    else $error("kn_occ_chk: %0d places taken on port %0d while it was closed", picked, port);
+
     occ_pick_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        picked == 0 || room_before[3'(picked_before)+3'(picked)])
-    else $error("kn_occ_chk: %0d picks on port %0d on top of %0d, room %b", picked, port,
-                picked_before, room_before);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(picked) <= `KN_PICK_PLACES)
+    else $error("kn_occ_chk: %0d places taken on port %0d in one cycle", picked, port);
 
     occ_pick_sent_once :
     assert property (@(posedge clk) disable iff (!rst_n) int'(sent) <= unsent + int'(picked))
-    else $error("kn_occ_chk: lookup sent on port %0d with no pick of its own", port);
+    else $error("kn_occ_chk: lookup sent on port %0d with no place of its own", port);
 
     occ_pick_no_leak :
     assert property (@(posedge clk) disable iff (!rst_n)
         open_count == 0 |-> unsent + int'(picked) == 0)
-    else $error("kn_occ_chk: %0d picks on port %0d with no request open", unsent + int'(picked), port);
+    else $error("kn_occ_chk: %0d places on port %0d with no request open", unsent + int'(picked),
+                port);
   end
 
-  // Age hold. While the head step holds the LF picks for its ports, none is
-  // picked, and once the step's places fit and every bank with a half of it
-  // can take a lookup, it is picked within three cycles (the round robin of
-  // its bank may first serve the two LF heads for other ports).
-  for (genvar queue = 0; queue < 4; queue++) begin : g_hold
-    occ_hold_stops_lf :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lf_taken[queue] |-> !step_hold[lf_head_port[queue*2+:2]])
-    else $error("kn_occ_chk: LF head %0d picked for port %0d held by the head step", queue,
-                lf_head_port[queue*2+:2]);
-  end
+  // Pick bound. A list head whose ports are all open is picked within
+  // PICK_BOUND cycles in which the skid buffers of its banks take lookups;
+  // the count starts again when a port closes. A two-port step head whose own
+  // port is open and whose other port is closed moves in the same cycle,
+  // unless the aged slot takes it.
+  for (genvar list = 0; list < `KN_PORTS; list++) begin : g_step_bound
+    wire banks_ready = lookup_ready[step_head_high_bank[list]] &&
+        (!step_head_two[list] || lookup_ready[step_head_low_bank[list]]);
+    int waited;
 
-  logic step_fits;
-  int held_step_cycles;
-
-  always_comb begin
-    step_fits = 1'b1;
-    for (int port = 0; port < `KN_PORTS; port++) begin
-      automatic int need = int'(step_head_high_port == port) +
-          int'(step_head_two && step_head_low_port == port);
-      automatic int sent = int'(rsv_count[2*port+:2]);
-      if (need != 0 && !port_room[port*8+sent+need]) step_fits = 1'b0;
+    always @(posedge clk) begin
+      if (!rst_n || !step_head_valid[list] || !step_head_open[list] || step_head_take[list] ||
+          step_head_move[list])
+        waited <= 0;
+      else if (banks_ready) waited <= waited + 1;
     end
+
+    occ_step_pick_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) waited <= PICK_BOUND)
+    else $error("kn_occ_chk: step list %0d head waits %0d cycles with its ports open", list, waited);
+
+    occ_step_moves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_head_valid[list] && step_head_two[list] && port_open[list] &&
+        !step_head_other_open[list] && !slot_load[list] |-> step_head_move[list])
+    else $error("kn_occ_chk: step list %0d head stays while only its other port is closed", list);
   end
+
+  for (genvar head = 0; head < 16; head++) begin : g_lf_bound
+    localparam int PORT = head % 4;
+    localparam int BANK = (head / 4) % 2;
+    int waited;
+
+    always @(posedge clk) begin
+      if (!rst_n || !lf_head_valid[head] || !port_open[PORT] || lf_head_take[head]) waited <= 0;
+      else if (lookup_ready[BANK]) waited <= waited + 1;
+    end
+
+    occ_lf_pick_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) waited <= PICK_BOUND)
+    else $error("kn_occ_chk: LF list %0d head waits %0d cycles with its port open", head, waited);
+  end
+
+  // The aged slot sends each half within SLOT_BOUND cycles in which its bank
+  // takes lookups, once it holds all its places
+  int slot_waited;
+  wire slot_banks_ready = (slot_high_sent || lookup_ready[slot_high_bank]) &&
+      (!slot_two || slot_low_sent || lookup_ready[slot_low_bank]);
 
   always @(posedge clk) begin
-    if (!rst_n || !(step_head_valid && !step_reserved && step_hold != '0 && step_fits &&
-                    (step_here & ~lookup_ready) == 2'b00) || step_grant != 2'b00)
-      held_step_cycles <= 0;
-    else held_step_cycles <= held_step_cycles + 1;
+    if (!rst_n || !slot_valid || !slot_holds_all || slot_send != 2'b00) slot_waited <= 0;
+    else if (slot_banks_ready) slot_waited <= slot_waited + 1;
   end
 
-  occ_held_step_picked :
-  assert property (@(posedge clk) disable iff (!rst_n) held_step_cycles < 3)
-  else $error("kn_occ_chk: held head step not picked in three cycles with its places free");
+  occ_slot_send_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_waited <= SLOT_BOUND)
+  else $error("kn_occ_chk: aged slot holds its places %0d cycles unsent", slot_waited);
+
+  // Cover the aged slot and a move
+  occ_slot_used :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_load != '0);
+  occ_step_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) step_head_move != '0);
 
   // Nothing is offered or taken in reset
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> m_lk_valid == 2'b00 && !s_step_ready && s_lf_ready == 2'b00 && m_res_valid == 2'b00 &&
@@ -483,28 +516,28 @@ bind kn_occ kn_occ_chk #(
     .pair_row    (u_lf.accept_row_reg),
     .cross_push  ({cross_valid[0], cross_valid[1]}),
     .cross_ready ({g_cross[1].queue_ready, g_cross[0].queue_ready}),
-    .lf_queue_push({
-      u_lf.g_queue[3].push, u_lf.g_queue[2].push, u_lf.g_queue[1].push, u_lf.g_queue[0].push
-    }),
-    .lf_queue_ready({
-      u_lf.g_queue[3].queue_ready,
-      u_lf.g_queue[2].queue_ready,
-      u_lf.g_queue[1].queue_ready,
-      u_lf.g_queue[0].queue_ready
-    }),
-    .port_room   (port_room),
+    .port_open   (port_open),
     .rsv_count   (rsv_count),
     .step_head_valid(step_head_valid),
     .step_head_two(step_head_two),
-    .step_head_low_port(step_head_low_port),
-    .step_head_high_port(step_head_high_port),
-    .step_reserved(step_reserved_reg),
-    .step_here   (step_here),
-    .step_grant  (step_grant),
-    .step_hold   (step_hold_reg),
-    .lookup_ready(lookup_ready),
-    .lf_taken    (lf_head_taken),
-    .lf_head_port(lf_head_port),
+    .step_head_open(u_pick.step_open),
+    .step_head_other_open(u_pick.step_other_open),
+    .step_head_high_bank(u_pick.step_high_bank),
+    .step_head_low_bank(u_pick.step_low_bank),
+    .step_head_take(step_head_take),
+    .step_head_move(step_head_move),
+    .slot_load   (u_pick.slot_load),
+    .lf_head_valid(lf_head_valid),
+    .lf_head_take(lf_head_take),
+    .lookup_ready(u_pick.lookup_ready),
+    .slot_valid  (u_pick.slot_valid_reg),
+    .slot_two    (u_pick.slot_two_reg),
+    .slot_holds_all(u_pick.slot_holds_all),
+    .slot_low_bank(u_pick.slot_low_line_reg[0]),
+    .slot_high_bank(u_pick.slot_high_line_reg[0]),
+    .slot_low_sent(u_pick.slot_low_sent_reg),
+    .slot_high_sent(u_pick.slot_high_sent_reg),
+    .slot_send   (u_pick.slot_send_high | u_pick.slot_send_low),
     .m_lk_valid  (m_lk_valid),
     .m_lk_ready  (m_lk_ready),
     .m_lk_line   (m_lk_line),

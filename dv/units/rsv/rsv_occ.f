@@ -6,6 +6,7 @@
 ../../../rtl/kn_occ_lane.v
 ../../../rtl/kn_occ_step.v
 ../../../rtl/kn_occ_lf.v
+../../../rtl/kn_occ_pick.v
 ../../../rtl/kn_occ.v
 ../../../rtl/chk/kn_occ_chk.sv
 ../../../rtl/chk/kn_occ_props.sv

@@ -38,3 +38,27 @@ test-rsv-creq-edges:
 UNIT_TESTS += test-rsv-lf-share
 test-rsv-lf-share:
 	@$(call SIM_TEST,test-rsv-lf-share,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,97,$(call SIM_DEFINE,RSV_MODE=4))
+
+# Both banks and the aged slot taking places on one port at its limit: the
+# modelled port queue never passes its last place
+UNIT_TESTS += test-rsv-port-limit
+test-rsv-port-limit:
+	@$(call SIM_TEST,test-rsv-port-limit,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,98,$(call SIM_DEFINE,RSV_MODE=5))
+
+# LF pairs of repeat seeds on one port for thousands of cycles: one place
+# and one lookup a pair, and the port's count back to zero
+UNIT_TESTS += test-rsv-lf-pairs
+test-rsv-lf-pairs:
+	@$(call SIM_TEST,test-rsv-lf-pairs,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,99,$(call SIM_DEFINE,RSV_MODE=6))
+
+# Split steps aging on two full ports, then a held port released while a
+# split step waits in the aged slot: every step finishes
+UNIT_TESTS += test-rsv-split-aging
+test-rsv-split-aging:
+	@$(call SIM_TEST,test-rsv-split-aging,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,100,$(call SIM_DEFINE,RSV_MODE=7))
+
+# Port 0 held for 5,000 cycles with split steps waiting on it: LF lookups
+# for the other ports keep their rate
+UNIT_TESTS += test-rsv-held-split
+test-rsv-held-split:
+	@$(call SIM_TEST,test-rsv-held-split,dv/units/rsv/rsv_occ.f,tb_rsv_occ,kn_occ,101,$(call SIM_DEFINE,RSV_MODE=8))

@@ -1,0 +1,366 @@
+// Lookup pick of the occurrence unit: bank picks, places and the aged step slot
+`include "kn_defs.vh"
+
+// Each cache bank picks on its own, round robin among the step list heads
+// whose high line is in the bank and the LF list heads of both lanes for the
+// bank, and only a head whose ports are all open this cycle. A pick takes
+// its places at once, a two-bucket step both of them, and its low half goes
+// later, from a pending register, ahead of that bank's other picks. A step
+// that has waited AGE cycles leaves its list for the one aged slot, which
+// takes each of its places as that port is open and sends the step once it
+// holds them all.
+module kn_occ_pick #(
+    parameter CONTEXTS = 512,
+    parameter SLOT_W   = $clog2(CONTEXTS) + 2,
+    parameter ID_W     = $clog2(CONTEXTS)
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    // ports that this cycle's picks may take places on
+    input  wire [             `KN_PORTS-1:0] port_open,
+    output wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    // step list heads, one list per port
+    input  wire [             `KN_PORTS-1:0] step_valid,
+    input  wire [        `KN_PORTS*ID_W-1:0] step_id,
+    input  wire [             `KN_PORTS-1:0] step_two,
+    input  wire [`KN_PORTS*`KN_LINE_W-1:0] step_low_line,
+    input  wire [`KN_PORTS*`KN_LINE_W-1:0] step_high_line,
+    input  wire [           2*`KN_PORTS-1:0] step_low_port,
+    input  wire [           2*`KN_PORTS-1:0] step_high_port,
+    input  wire [             `KN_PORTS-1:0] step_old,
+    output wire [             `KN_PORTS-1:0] step_take,
+    output wire [             `KN_PORTS-1:0] step_move,
+    output wire [           2*`KN_PORTS-1:0] step_move_to,
+    // LF list heads, index 8 * lane + 4 * bank + port
+    input  wire [                      15:0] lf_valid,
+    input  wire [               16*ID_W-1:0] lf_walk,
+    input  wire [         16*`KN_LINE_W-1:0] lf_line,
+    output wire [                      15:0] lf_take,
+    // bucket lookups, one port per cache bank (bank = line bit 0)
+    output wire [                       1:0] m_lk_valid,
+    input  wire [                       1:0] m_lk_ready,
+    output wire [          2*`KN_LINE_W-1:0] m_lk_line,
+    output wire [              2*SLOT_W-1:0] m_lk_slot
+);
+
+  localparam PORTS = `KN_PORTS;
+  localparam LINE_W = `KN_LINE_W;
+  localparam PLACES_W = `KN_PICK_PLACES_W;
+  localparam HEADS = 12;
+  localparam INDEX_W = 4;
+  localparam LOOKUP_W = LINE_W + SLOT_W;
+
+  genvar bank;
+  genvar list;
+  genvar port;
+
+  // Ports of the step heads
+  wire [PORTS-1:0] step_high_bank;
+  wire [PORTS-1:0] step_low_bank;
+  wire [PORTS-1:0] step_open;
+  wire [PORTS-1:0] step_other_open;
+  wire [2*PORTS-1:0] step_other;
+
+  generate
+    for (list = 0; list < PORTS; list = list + 1) begin : g_step
+      localparam [1:0] OWN = list;
+      wire [1:0] low_port = step_low_port[2*list+:2];
+      wire [1:0] high_port = step_high_port[2*list+:2];
+      assign step_high_bank[list] = step_high_line[list*LINE_W];
+      assign step_low_bank[list] = step_low_line[list*LINE_W];
+      assign step_open[list] = port_open[high_port] && (!step_two[list] || port_open[low_port]);
+      assign step_other[2*list+:2] = (low_port == OWN) ? high_port : low_port;
+      assign step_other_open[list] = port_open[step_other[2*list+:2]];
+    end
+  endgenerate
+
+  // Pending low halves: pending[2 * picker + bank] holds the low half of a
+  // step that bank picker picked, to be sent in bank. A bank picks a
+  // two-bucket step only while its own register for the low half's bank is
+  // free, so no decision depends on the other bank's.
+  reg [3:0] pending_valid_reg;
+  reg [4*ID_W-1:0] pending_id_reg;
+  reg [4*LINE_W-1:0] pending_line_reg;
+
+  // Aged slot
+  reg slot_valid_reg;
+  reg [ID_W-1:0] slot_id_reg;
+  reg slot_two_reg;
+  reg [LINE_W-1:0] slot_low_line_reg;
+  reg [LINE_W-1:0] slot_high_line_reg;
+  reg [1:0] slot_low_port_reg;
+  reg [1:0] slot_high_port_reg;
+  reg slot_low_held_reg;
+  reg slot_high_held_reg;
+  reg slot_low_sent_reg;
+  reg slot_high_sent_reg;
+
+  wire slot_holds_all = slot_high_held_reg && (!slot_two_reg || slot_low_held_reg);
+  wire slot_take_high = slot_valid_reg && !slot_high_held_reg && port_open[slot_high_port_reg];
+  wire slot_take_low = slot_valid_reg && slot_two_reg && !slot_low_held_reg &&
+      port_open[slot_low_port_reg];
+
+  // Bank picks
+  wire [1:0] lookup_ready;
+  wire [1:0] lookup_valid;
+  wire [2*LOOKUP_W-1:0] lookup_data;
+  wire [2*HEADS-1:0] grant;
+  wire [1:0] pending_send_own;
+  wire [1:0] pending_send_cross;
+  wire [1:0] slot_send_high;
+  wire [1:0] slot_send_low;
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      localparam OTHER = 1 - bank;
+      localparam [0:0] BANK_BIT = bank;
+
+      // Sends that need no places: pending low halves, then the aged slot
+      wire own_pending = pending_valid_reg[2*bank+bank];
+      wire cross_pending = pending_valid_reg[2*OTHER+bank];
+      wire high_here = slot_valid_reg && slot_holds_all && !slot_high_sent_reg &&
+          (slot_high_line_reg[0] == BANK_BIT);
+      wire low_here = slot_valid_reg && slot_two_reg && slot_holds_all && !slot_low_sent_reg &&
+          (slot_low_line_reg[0] == BANK_BIT);
+      wire busy_sending = cross_pending || own_pending || high_here || low_here;
+
+      // Heads: step lists 0 to 3, then LF lists of lane 0 and lane 1 by port
+      wire [HEADS-1:0] request;
+      wire [INDEX_W-1:0] index;
+
+      for (list = 0; list < PORTS; list = list + 1) begin : g_step_request
+        assign request[list] = step_valid[list] && (step_high_bank[list] == BANK_BIT) &&
+            step_open[list] &&
+            !(step_two[list] && pending_valid_reg[2*bank+step_low_bank[list]]);
+      end
+      for (port = 0; port < PORTS; port = port + 1) begin : g_lf_request
+        assign request[PORTS+port] = lf_valid[4*bank+port] && port_open[port];
+        assign request[2*PORTS+port] = lf_valid[8+4*bank+port] && port_open[port];
+      end
+
+      // Sends that need no places go first, except that right after one of
+      // them a waiting head goes first. Pending halves and aged steps could
+      // otherwise take every cycle of the bank between them.
+      reg priority_last_reg;
+      wire rr_first = priority_last_reg && (request != {HEADS{1'b0}});
+      wire send_ok = lookup_ready[bank] && !rr_first;
+      wire priority_send = send_ok && busy_sending;
+      wire pick = lookup_ready[bank] && !priority_send;
+
+      assign pending_send_cross[bank] = send_ok && cross_pending;
+      assign pending_send_own[bank] = send_ok && own_pending && !cross_pending;
+      assign slot_send_high[bank] = send_ok && !cross_pending && !own_pending && high_here;
+      assign slot_send_low[bank] = send_ok && !cross_pending && !own_pending && !high_here &&
+          low_here;
+
+      always @(posedge clk) begin
+        if (!rst_n) priority_last_reg <= 1'b0;
+        else if (lookup_ready[bank]) priority_last_reg <= priority_send;
+      end
+
+      wire [HEADS-1:0] choice;
+
+      kn_rr_arb #(
+          .N(HEADS)
+      ) u_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (request & {HEADS{pick}}),
+          .grant      (choice),
+          .grant_index(index),
+          .advance    (1'b1)
+      );
+
+      assign grant[bank*HEADS+:HEADS] = choice;
+
+      // The lookup into the bank's skid buffer
+      wire [1:0] step_list = index[1:0];
+      wire [4*LINE_W-1:0] lane0_line = lf_line[4*bank*LINE_W+:4*LINE_W];
+      wire [4*LINE_W-1:0] lane1_line = lf_line[(8+4*bank)*LINE_W+:4*LINE_W];
+      wire [4*ID_W-1:0] lane0_walk = lf_walk[4*bank*ID_W+:4*ID_W];
+      wire [4*ID_W-1:0] lane1_walk = lf_walk[(8+4*bank)*ID_W+:4*ID_W];
+      wire [LINE_W-1:0] lf_pick_line = index[3] ? lane1_line[index[1:0]*LINE_W+:LINE_W] :
+          lane0_line[index[1:0]*LINE_W+:LINE_W];
+      wire [ID_W-1:0] lf_pick_walk = index[3] ? lane1_walk[index[1:0]*ID_W+:ID_W] :
+          lane0_walk[index[1:0]*ID_W+:ID_W];
+      wire pending_pick = pending_send_cross[bank] || pending_send_own[bank];
+      wire [1:0] pending_index = pending_send_cross[bank] ? 2 * OTHER + bank : 2 * bank + bank;
+      wire slot_pick = slot_send_high[bank] || slot_send_low[bank];
+      wire step_pick = choice[PORTS-1:0] != {PORTS{1'b0}};
+      // Bit 2 of the index only tells lane 0's LF heads from the steps
+      wire unused_index = &{1'b0, index[2]};
+
+      wire [LINE_W-1:0] line = pending_pick ? pending_line_reg[pending_index*LINE_W+:LINE_W] :
+          slot_send_high[bank] ? slot_high_line_reg :
+          slot_send_low[bank] ? slot_low_line_reg :
+          step_pick ? step_high_line[step_list*LINE_W+:LINE_W] : lf_pick_line;
+      wire [SLOT_W-1:0] slot = pending_pick ?
+          {1'b0, pending_id_reg[pending_index*ID_W+:ID_W], 1'b0} :
+          slot_pick ? {1'b0, slot_id_reg, slot_send_high[bank]} :
+          step_pick ? {1'b0, step_id[step_list*ID_W+:ID_W], 1'b1} : {1'b1, lf_pick_walk, 1'b1};
+
+      assign lookup_valid[bank] = pending_pick || slot_pick || (choice != {HEADS{1'b0}});
+      assign lookup_data[bank*LOOKUP_W+:LOOKUP_W] = {line, slot};
+
+      kn_skid #(
+          .WIDTH(LOOKUP_W)
+      ) u_lookup_skid (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(lookup_valid[bank]),
+          .s_ready(lookup_ready[bank]),
+          .s_data (lookup_data[bank*LOOKUP_W+:LOOKUP_W]),
+          .m_valid(m_lk_valid[bank]),
+          .m_ready(m_lk_ready[bank]),
+          .m_data ({m_lk_line[bank*LINE_W+:LINE_W], m_lk_slot[bank*SLOT_W+:SLOT_W]})
+      );
+    end
+  endgenerate
+
+  // Heads picked
+  wire [PORTS-1:0] step_picked = grant[PORTS-1:0] | grant[HEADS+:PORTS];
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_lf_take
+      for (port = 0; port < PORTS; port = port + 1) begin : g_port
+        assign lf_take[4*bank+port] = grant[bank*HEADS+PORTS+port];
+        assign lf_take[8+4*bank+port] = grant[bank*HEADS+2*PORTS+port];
+      end
+    end
+  endgenerate
+
+  // Pending low halves of the steps picked this cycle
+  integer picker;
+  integer target;
+  integer head;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid_reg <= 4'b0000;
+    end else begin
+      for (target = 0; target < 2; target = target + 1) begin
+        if (pending_send_cross[target]) pending_valid_reg[2*(1-target)+target] <= 1'b0;
+        if (pending_send_own[target]) pending_valid_reg[2*target+target] <= 1'b0;
+      end
+      for (picker = 0; picker < 2; picker = picker + 1) begin
+        for (head = 0; head < PORTS; head = head + 1) begin
+          if (grant[picker*HEADS+head] && step_two[head]) begin
+            pending_valid_reg[2*picker+step_low_bank[head]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (picker = 0; picker < 2; picker = picker + 1) begin
+      for (head = 0; head < PORTS; head = head + 1) begin
+        if (grant[picker*HEADS+head]) begin
+          pending_id_reg[(2*picker+step_low_bank[head])*ID_W+:ID_W] <= step_id[head*ID_W+:ID_W];
+          pending_line_reg[(2*picker+step_low_bank[head])*LINE_W+:LINE_W] <=
+              step_low_line[head*LINE_W+:LINE_W];
+        end
+      end
+    end
+  end
+
+  // Aged slot. An old head whose ports are not all open leaves its list
+  // for the slot while the slot is free; the others wait in their lists.
+  wire [PORTS-1:0] slot_request = {PORTS{!slot_valid_reg}} & step_valid & step_old & ~step_open;
+  wire [PORTS-1:0] slot_load;
+  wire [1:0] slot_index;
+
+  kn_rr_arb #(
+      .N(PORTS)
+  ) u_slot_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (slot_request),
+      .grant      (slot_load),
+      .grant_index(slot_index),
+      .advance    (1'b1)
+  );
+
+  wire slot_high_done = slot_high_sent_reg || (|slot_send_high);
+  wire slot_low_done = !slot_two_reg || slot_low_sent_reg || (|slot_send_low);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_reg <= 1'b0;
+      slot_low_held_reg <= 1'b0;
+      slot_high_held_reg <= 1'b0;
+      slot_low_sent_reg <= 1'b0;
+      slot_high_sent_reg <= 1'b0;
+    end else if (!slot_valid_reg) begin
+      slot_valid_reg <= slot_request != {PORTS{1'b0}};
+      slot_low_held_reg <= 1'b0;
+      slot_high_held_reg <= 1'b0;
+      slot_low_sent_reg <= 1'b0;
+      slot_high_sent_reg <= 1'b0;
+    end else begin
+      slot_valid_reg <= !(slot_high_done && slot_low_done);
+      slot_low_held_reg <= slot_low_held_reg || slot_take_low;
+      slot_high_held_reg <= slot_high_held_reg || slot_take_high;
+      slot_low_sent_reg <= slot_low_sent_reg || (|slot_send_low);
+      slot_high_sent_reg <= slot_high_sent_reg || (|slot_send_high);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!slot_valid_reg) begin
+      slot_id_reg <= step_id[slot_index*ID_W+:ID_W];
+      slot_two_reg <= step_two[slot_index];
+      slot_low_line_reg <= step_low_line[slot_index*LINE_W+:LINE_W];
+      slot_high_line_reg <= step_high_line[slot_index*LINE_W+:LINE_W];
+      slot_low_port_reg <= step_low_port[2*slot_index+:2];
+      slot_high_port_reg <= step_high_port[2*slot_index+:2];
+    end
+  end
+
+  // A two-port head whose own port is open and the other closed moves to
+  // the other port's list, so it never stands in the way of its own port
+  assign step_take = step_picked | slot_load;
+  assign step_move = step_valid & step_two & port_open & ~step_other_open & ~slot_load;
+  assign step_move_to = step_other;
+
+  // Places taken this cycle, reported a cycle later
+  reg [PLACES_W*PORTS-1:0] rsv_count_reg;
+  reg [PLACES_W*PORTS-1:0] places;
+
+  always @* begin
+    places = {(PLACES_W * PORTS) {1'b0}};
+    for (head = 0; head < PORTS; head = head + 1) begin
+      if (step_picked[head]) begin
+        places[PLACES_W*step_high_port[2*head+:2]+:PLACES_W] =
+            places[PLACES_W*step_high_port[2*head+:2]+:PLACES_W] + 1'b1;
+        if (step_two[head]) begin
+          places[PLACES_W*step_low_port[2*head+:2]+:PLACES_W] =
+              places[PLACES_W*step_low_port[2*head+:2]+:PLACES_W] + 1'b1;
+        end
+      end
+    end
+    for (picker = 0; picker < 2; picker = picker + 1) begin
+      for (head = 0; head < PORTS; head = head + 1) begin
+        if (grant[picker*HEADS+PORTS+head] || grant[picker*HEADS+2*PORTS+head]) begin
+          places[PLACES_W*head+:PLACES_W] = places[PLACES_W*head+:PLACES_W] + 1'b1;
+        end
+      end
+    end
+    if (slot_take_high) begin
+      places[PLACES_W*slot_high_port_reg+:PLACES_W] =
+          places[PLACES_W*slot_high_port_reg+:PLACES_W] + 1'b1;
+    end
+    if (slot_take_low) begin
+      places[PLACES_W*slot_low_port_reg+:PLACES_W] =
+          places[PLACES_W*slot_low_port_reg+:PLACES_W] + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) rsv_count_reg <= {(PLACES_W * PORTS) {1'b0}};
+    else rsv_count_reg <= places;
+  end
+
+  assign rsv_count = rsv_count_reg;
+
+endmodule
