@@ -1,0 +1,5 @@
+-F ../../../rtl/lib/lib.f
+-F ../../../rtl/chk/lib_chk.f
++incdir+../../../rtl
+../../../rtl/lib/kn_ready_lists.v
+tb_lists.sv
