@@ -115,7 +115,7 @@ module kn_occ_pick #(
       localparam OTHER = 1 - bank;
       localparam [0:0] BANK_BIT = bank;
 
-      // Sends that need no places: pending low halves, then the aged slot
+      // Sends that need no places: pending low halves and the aged slot
       wire own_pending = pending_valid_reg[2*bank+bank];
       wire cross_pending = pending_valid_reg[2*OTHER+bank];
       wire high_here = slot_valid_reg && slot_holds_all && !slot_high_sent_reg &&
@@ -138,20 +138,33 @@ module kn_occ_pick #(
         assign request[2*PORTS+port] = lf_valid[8+4*bank+port] && port_open[port];
       end
 
-      // Sends that need no places go first, except that right after one of
-      // them a waiting head goes first. Pending halves and aged steps could
-      // otherwise take every cycle of the bank between them.
+      // Sends that need no places go first, in turn among themselves, except
+      // that right after one of them a waiting head goes first. Pending
+      // halves and aged steps could otherwise take every cycle of the bank.
       reg priority_last_reg;
       wire rr_first = priority_last_reg && (request != {HEADS{1'b0}});
       wire send_ok = lookup_ready[bank] && !rr_first;
       wire priority_send = send_ok && busy_sending;
       wire pick = lookup_ready[bank] && !priority_send;
+      wire [2:0] send_turn;
+      wire [1:0] send_index;
+      wire unused_send_index = &{1'b0, send_index};
 
-      assign pending_send_cross[bank] = send_ok && cross_pending;
-      assign pending_send_own[bank] = send_ok && own_pending && !cross_pending;
-      assign slot_send_high[bank] = send_ok && !cross_pending && !own_pending && high_here;
-      assign slot_send_low[bank] = send_ok && !cross_pending && !own_pending && !high_here &&
-          low_here;
+      kn_rr_arb #(
+          .N(3)
+      ) u_send_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        ({high_here || low_here, own_pending, cross_pending}),
+          .grant      (send_turn),
+          .grant_index(send_index),
+          .advance    (send_ok)
+      );
+
+      assign pending_send_cross[bank] = send_ok && send_turn[0];
+      assign pending_send_own[bank] = send_ok && send_turn[1];
+      assign slot_send_high[bank] = send_ok && send_turn[2] && high_here;
+      assign slot_send_low[bank] = send_ok && send_turn[2] && !high_here && low_here;
 
       always @(posedge clk) begin
         if (!rst_n) priority_last_reg <= 1'b0;
@@ -255,7 +268,7 @@ module kn_occ_pick #(
   always @(posedge clk) begin
     for (picker = 0; picker < 2; picker = picker + 1) begin
       for (head = 0; head < PORTS; head = head + 1) begin
-        if (grant[picker*HEADS+head]) begin
+        if (grant[picker*HEADS+head] && step_two[head]) begin
           pending_id_reg[(2*picker+step_low_bank[head])*ID_W+:ID_W] <= step_id[head*ID_W+:ID_W];
           pending_line_reg[(2*picker+step_low_bank[head])*LINE_W+:LINE_W] <=
               step_low_line[head*LINE_W+:LINE_W];

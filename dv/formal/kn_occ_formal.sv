@@ -1,11 +1,13 @@
 `include "kn_defs.vh"
 
-// Proof harness of kn_occ: every step and LF request completes exactly once
+// Proof harness of kn_occ: every step and LF request completes exactly once,
+// and every place picked is used by exactly one lookup
 //
 // The harness is the bucket cache. It answers every lookup once, in any order
 // and after any delay, on the lane of the requester's parity, with free data.
 // Each context has one step in flight and each walk one LF request, as the
-// contexts and the walk engine guarantee.
+// contexts and the walk engine guarantee. The open bits of the ports are
+// free. The age limit is two cycles, so the aged slot is reached in depth.
 module kn_occ_formal #(
     parameter CONTEXTS = 4
 ) (
@@ -20,7 +22,7 @@ module kn_occ_formal #(
     input  [    2*$clog2(CONTEXTS)-1:0] s_lf_walk,
     input  [           2*`KN_ROW_W-1:0] s_lf_row,
     input  [                       1:0] m_lk_ready,
-    input  [           8*`KN_PORTS-1:0] port_room,
+    input  [             `KN_PORTS-1:0] port_open,
     input  [                       1:0] s_rsp_valid,
     input  [ 2*($clog2(CONTEXTS)+2)-1:0] s_rsp_slot,
     input  [      2*`KN_MEM_DATA_W-1:0] s_rsp_data,
@@ -69,10 +71,11 @@ module kn_occ_formal #(
   wire [    2*`KN_ROW_W-1:0] m_lf_row;
   wire [ 2*`KN_STATUS_W-1:0] m_lf_status;
   wire                     busy;
-  wire [ 2*`KN_PORTS-1:0] rsv_count;
+  wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count;
 
   kn_occ #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .AGE     (2)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -92,7 +95,7 @@ module kn_occ_formal #(
       .s_lf_row       (s_lf_row),
       .m_lk_valid     (m_lk_valid),
       .m_lk_ready     (m_lk_ready),
-      .port_room      (port_room),
+      .port_open      (port_open),
       .rsv_count      (rsv_count),
       .m_lk_line      (m_lk_line),
       .m_lk_slot      (m_lk_slot),
@@ -163,12 +166,6 @@ module kn_occ_formal #(
       end
     end
 
-    // room for m places on a port means room for fewer; it is free otherwise
-    for (lane = 0; lane < `KN_PORTS; lane = lane + 1) begin
-      for (slot = 1; slot < 8; slot = slot + 1)
-        if (port_room[lane*8+slot]) assume (port_room[lane*8+slot-1]);
-    end
-
     // the cache answers only open lookups, on the lane of the requester's parity
     for (lane = 0; lane < 2; lane = lane + 1) begin
       if (s_rsp_valid[lane]) begin
@@ -215,6 +212,41 @@ module kn_occ_formal #(
           end
         end
       end
+    end
+  end
+
+  // Places: picked and reported in rsv_count, not yet used by a lookup
+  localparam PLACES_W = `KN_PICK_PLACES_W;
+  localparam UNSENT_W = 6;
+
+  wire [`KN_LINE_W-1:0] lookup_line0 = m_lk_line[0+:`KN_LINE_W];
+  wire [`KN_LINE_W-1:0] lookup_line1 = m_lk_line[`KN_LINE_W+:`KN_LINE_W];
+  wire [1:0] lookup_port0 = `KN_PORT_FOLD(lookup_line0);
+  wire [1:0] lookup_port1 = `KN_PORT_FOLD(lookup_line1);
+  reg [UNSENT_W*`KN_PORTS-1:0] unsent_reg;
+  reg [`KN_PORTS-1:0] open_before_reg;
+  reg [UNSENT_W*`KN_PORTS-1:0] unsent_next;
+  reg [UNSENT_W*`KN_PORTS-1:0] sent_now;
+  integer port;
+
+  always @* begin
+    for (port = 0; port < `KN_PORTS; port = port + 1) begin
+      sent_now[port*UNSENT_W+:UNSENT_W] =
+          {{(UNSENT_W - 1) {1'b0}}, lookup_taken[0] && lookup_port0 == port} +
+          {{(UNSENT_W - 1) {1'b0}}, lookup_taken[1] && lookup_port1 == port};
+      unsent_next[port*UNSENT_W+:UNSENT_W] = unsent_reg[port*UNSENT_W+:UNSENT_W] +
+          {{(UNSENT_W - PLACES_W) {1'b0}}, rsv_count[port*PLACES_W+:PLACES_W]} -
+          sent_now[port*UNSENT_W+:UNSENT_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unsent_reg <= {(UNSENT_W * `KN_PORTS) {1'b0}};
+      open_before_reg <= {`KN_PORTS{1'b0}};
+    end else begin
+      unsent_reg <= unsent_next;
+      open_before_reg <= port_open;
     end
   end
 
@@ -274,6 +306,18 @@ module kn_occ_formal #(
 
       // busy is registered: low means nothing was in flight a cycle before
       if (!busy && warm_reg) assert (idle_reg);
+
+      // places: taken only on a port open the cycle before, at most
+      // KN_PICK_PLACES a cycle, each used by one lookup, none left when no
+      // request is open
+      for (port = 0; port < `KN_PORTS; port = port + 1) begin
+        if (rsv_count[port*PLACES_W+:PLACES_W] != 0) assert (open_before_reg[port]);
+        assert (rsv_count[port*PLACES_W+:PLACES_W] <= `KN_PICK_PLACES);
+        assert (sent_now[port*UNSENT_W+:UNSENT_W] <= unsent_reg[port*UNSENT_W+:UNSENT_W] +
+                {{(UNSENT_W - PLACES_W) {1'b0}}, rsv_count[port*PLACES_W+:PLACES_W]});
+        if (step_open_reg == {CONTEXTS{1'b0}} && lf_open_reg == {CONTEXTS{1'b0}})
+          assert (unsent_next[port*UNSENT_W+:UNSENT_W] == {UNSENT_W{1'b0}});
+      end
     end
   end
 
@@ -286,6 +330,11 @@ module kn_occ_formal #(
                               lookup_taken[1] && lookup_slot1[SLOT_W-1]);
       cover_both_banks: cover (lookup_taken == 2'b11);
       cover_two_bucket_step: cover (looked_reg[0] && looked_reg[1]);
+      cover_aged_step: cover (dut.u_pick.slot_load != 0);
+      cover_aged_lookup: cover (lookup_taken != 2'b00 && dut.u_pick.slot_valid_reg &&
+                                dut.u_pick.slot_high_sent_reg);
+      cover_step_moved: cover (dut.u_pick.step_move != 0);
+      cover_lf_pair: cover (dut.u_lf.pair);
     end
   end
 

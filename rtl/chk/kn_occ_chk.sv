@@ -6,7 +6,7 @@ module kn_occ_chk #(
     parameter SLOT_W   = $clog2(CONTEXTS) + 2,
     parameter LATENCY  = 16,
     // cycles a ready head waits for its pick, and the aged slot for its sends
-    parameter PICK_BOUND = 72,
+    parameter PICK_BOUND = 96,
     parameter SLOT_BOUND = 6
 ) (
     input                          clk,
@@ -427,6 +427,10 @@ module kn_occ_chk #(
   // the count starts again when a port closes. A two-port step head whose own
   // port is open and whose other port is closed moves in the same cycle,
   // unless the aged slot takes it.
+  int step_waited_most[`KN_PORTS];
+  int lf_waited_most[16];
+  int slot_waited_most;
+
   for (genvar list = 0; list < `KN_PORTS; list++) begin : g_step_bound
     wire banks_ready = lookup_ready[step_head_high_bank[list]] &&
         (!step_head_two[list] || lookup_ready[step_head_low_bank[list]]);
@@ -437,6 +441,8 @@ module kn_occ_chk #(
           step_head_move[list])
         waited <= 0;
       else if (banks_ready) waited <= waited + 1;
+      if (!rst_n) step_waited_most[list] <= 0;
+      else if (waited > step_waited_most[list]) step_waited_most[list] <= waited;
     end
 
     occ_step_pick_bound :
@@ -458,6 +464,8 @@ module kn_occ_chk #(
     always @(posedge clk) begin
       if (!rst_n || !lf_head_valid[head] || !port_open[PORT] || lf_head_take[head]) waited <= 0;
       else if (lookup_ready[BANK]) waited <= waited + 1;
+      if (!rst_n) lf_waited_most[head] <= 0;
+      else if (waited > lf_waited_most[head]) lf_waited_most[head] <= waited;
     end
 
     occ_lf_pick_bound :
@@ -474,6 +482,18 @@ module kn_occ_chk #(
   always @(posedge clk) begin
     if (!rst_n || !slot_valid || !slot_holds_all || slot_send != 2'b00) slot_waited <= 0;
     else if (slot_banks_ready) slot_waited <= slot_waited + 1;
+    if (!rst_n) slot_waited_most <= 0;
+    else if (slot_waited > slot_waited_most) slot_waited_most <= slot_waited;
+  end
+
+  // The longest waits seen, against the bounds
+  final begin
+    automatic int step_most = 0;
+    automatic int lf_most = 0;
+    foreach (step_waited_most[list]) if (step_waited_most[list] > step_most) step_most = step_waited_most[list];
+    foreach (lf_waited_most[head]) if (lf_waited_most[head] > lf_most) lf_most = lf_waited_most[head];
+    $display("kn_occ_chk %m: longest pick wait %0d cycles for a step head and %0d for an LF head (bound %0d), aged slot send %0d (bound %0d)",
+             step_most, lf_most, PICK_BOUND, slot_waited_most, SLOT_BOUND);
   end
 
   occ_slot_send_bound :

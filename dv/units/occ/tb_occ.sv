@@ -32,15 +32,12 @@ module tb_occ;
   localparam longint ROW_MASK = (64'd1 << 40) - 1;
   localparam longint LINE_MASK = (64'd1 << LINE_W) - 1;
   localparam longint WATCHDOG_CYCLES = 20000;
-  // Requests of one kind that the unit holds until their lookups are sent
-  localparam int CREDITS = 8;
-  // A credit comes back as the lookup enters the two-entry skid buffer of
-  // its bank, before the cache takes it, so up to four lookups of a kind can
-  // wait there with their credits back. Eight is a loose bound.
-  localparam int BUFFERED = 8;
-  // Depth of a port queue, and its places that picks may take
-  localparam int QUEUE_DEPTH = 8;
+  // Depth of a port queue, its places that picks may take, and the count up
+  // to which the request path keeps a port open: the picks of two cycles,
+  // KN_PICK_PLACES each, still fit below the last place
+  localparam int QUEUE_DEPTH = 20;
   localparam int PICK_LIMIT = QUEUE_DEPTH - 1;
+  localparam int OPEN_LIMIT = PICK_LIMIT - 2 * `KN_PICK_PLACES;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -63,8 +60,8 @@ module tb_occ;
   logic [     2*`KN_ROW_W-1:0] s_lf_row;
   wire  [                 1:0] m_lk_valid;
   logic [                 1:0] m_lk_ready = 2'b00;
-  logic [                31:0] port_room = '0;
-  wire  [                 7:0] rsv_count;
+  logic [                 3:0] port_open = '0;
+  wire  [`KN_PICK_PLACES_W*4-1:0] rsv_count;
   wire  [                 1:0] lk_accept;
   wire  [        2*LINE_W-1:0] m_lk_line;
   wire  [        2*SLOT_W-1:0] m_lk_slot;
@@ -101,7 +98,7 @@ module tb_occ;
       .s_lf_ready     (s_lf_ready),
       .s_lf_walk      (s_lf_walk),
       .s_lf_row       (s_lf_row),
-      .port_room      (port_room),
+      .port_open      (port_open),
       .rsv_count      (rsv_count),
       .m_lk_valid     (m_lk_valid),
       .m_lk_ready     (lk_accept),
@@ -423,6 +420,7 @@ module tb_occ;
   int unsent[4] = '{0, 0, 0, 0};
   int seen_used[4] = '{0, 0, 0, 0};
   int seen_rsv[4] = '{0, 0, 0, 0};
+  bit seen_open[4] = '{0, 0, 0, 0};
   place_t places[$];
   longint hold_until[4] = '{0, 0, 0, 0};
   bit hold[4] = '{0, 0, 0, 0};
@@ -438,15 +436,18 @@ module tb_occ;
     return hold[port] || cycle < hold_until[port];
   endfunction
 
-  // Picks reported at this edge, before the lookups taken at it
+  // Picks reported at this edge, before the lookups taken at it. They were
+  // made in the cycle before, only on a port open then.
   function automatic void ports_picks();
     for (int port = 0; port < 4; port++) begin
-      int picked = rsv_count[2*port+:2];
+      int picked = rsv_count[`KN_PICK_PLACES_W*port+:`KN_PICK_PLACES_W];
+      if (picked != 0 && !seen_open[port])
+        fail($sformatf("port %0d: %0d places taken while it was closed", port, picked));
       if (picked != 0 && seen_used[port] + seen_rsv[port] + picked > PICK_LIMIT) begin
         fail($sformatf("port %0d: %0d picks on %0d places held and %0d reserved, limit %0d", port,
                        picked, seen_used[port], seen_rsv[port], PICK_LIMIT));
       end
-      if (picked != 0 && seen_used[port] + seen_rsv[port] + picked == PICK_LIMIT)
+      if (picked != 0 && seen_used[port] + seen_rsv[port] + picked > OPEN_LIMIT)
         count_last_place++;
       unsent[port] += picked;
     end
@@ -463,11 +464,11 @@ module tb_occ;
       end
     end
     for (int port = 0; port < 4; port++) begin
-      int picked = rsv_count[2*port+:2];
+      int picked = rsv_count[`KN_PICK_PLACES_W*port+:`KN_PICK_PLACES_W];
       int side = 0;
       if ((side_fill[port] && port_held_now(port)) ||
           (side_percent > 0 && $urandom_range(99) < side_percent)) begin
-        if (used[port] + seen_rsv_now(port) <= PICK_LIMIT) begin
+        if (port_open[port] || used[port] + seen_rsv_now(port) <= PICK_LIMIT) begin
           side = 1;
           count_side++;
           places.push_back('{port, cycle + $urandom_range(1, 30)});
@@ -475,22 +476,16 @@ module tb_occ;
       end
       seen_used[port] = used[port];
       seen_rsv[port] = picked;
+      seen_open[port] = port_open[port];
       used[port] = used[port] + picked + side - freed[port];
       if (used[port] > QUEUE_DEPTH) fail($sformatf("port %0d queue holds %0d places", port, used[port]));
       if (used[port] < 0) fail($sformatf("port %0d gave back more places than it held", port));
-      port_room[8*port+:8] <= room_bits(used[port]);
+      port_open[port] <= used[port] <= OPEN_LIMIT;
     end
   endfunction
 
-  // Bit m: m more places fit under the pick limit, as kn_cluster_req reports it
-  function automatic logic [7:0] room_bits(input int places);
-    logic [7:0] room;
-    for (int m = 0; m < 8; m++) room[m] = places + m <= PICK_LIMIT;
-    return room;
-  endfunction
-
   function automatic int seen_rsv_now(input int port);
-    return rsv_count[2*port+:2];
+    return rsv_count[`KN_PICK_PLACES_W*port+:`KN_PICK_PLACES_W];
   endfunction
 
   function automatic void ports_clear();
@@ -499,7 +494,8 @@ module tb_occ;
     unsent = '{0, 0, 0, 0};
     seen_used = '{0, 0, 0, 0};
     seen_rsv = '{0, 0, 0, 0};
-    port_room <= {4{room_bits(0)}};
+    seen_open = '{0, 0, 0, 0};
+    port_open <= 4'b1111;
   endfunction
 
   // Hold a port: it frees nothing and side reads take its last place
@@ -560,7 +556,7 @@ module tb_occ;
     places.push_back('{port_of(line), cycle + (quick_responses ? $urandom_range(2, 5) :
                                                $urandom_range(1, 40))});
     for (int port = 0; port < 4; port++) begin
-      if (port != port_of(line) && seen_used[port] + seen_rsv[port] >= PICK_LIMIT)
+      if (port != port_of(line) && seen_used[port] + seen_rsv[port] > OPEN_LIMIT)
         count_past_full++;
     end
     if (room_percent > 0 && $urandom_range(99) < room_percent) begin
@@ -869,20 +865,14 @@ module tb_occ;
       bit valid;
       response_t picked;
 
-      // Each ready must be high exactly while its kind has a free credit
+      // Every requester has a place of its own, so both readies stay high
       if (credit_known) begin
-        if ((pending[0] < CREDITS && s_step_ready !== 1'b1) ||
-            (pending[0] >= CREDITS + BUFFERED && s_step_ready !== 1'b0)) begin
-          fail($sformatf("step ready %0b with %0d steps waiting to issue", s_step_ready, pending[0]
-               ));
-        end
+        if (s_step_ready !== 1'b1) fail("step ready low out of reset");
         for (int lane = 0; lane < 2; lane++) begin
-          if ((lf_high[lane] < CREDITS && s_lf_ready[lane] !== 1'b1) ||
-              (lf_low[lane] >= CREDITS + BUFFERED && s_lf_ready[lane] !== 1'b0)) begin
-            fail($sformatf("LF ready %0b on lane %0d with %0d to %0d LF steps waiting to issue",
-                           s_lf_ready[lane], lane, lf_low[lane], lf_high[lane]));
+          if (s_lf_ready[lane] !== 1'b1) begin
+            fail($sformatf("LF ready low on lane %0d out of reset", lane));
+            count_lf_full[lane]++;
           end
-          if (!s_lf_ready[lane]) count_lf_full[lane]++;
         end
       end
 
@@ -918,7 +908,9 @@ module tb_occ;
         if (m_lk_slot[SLOT_W-1] != m_lk_slot[2*SLOT_W-1]) count_mixed_banks++;
         if (m_lk_slot[SLOT_W-1] && m_lk_slot[2*SLOT_W-1]) count_lf_both_banks++;
       end
-      if ($countones(dut.alone[2:0]) > 1 || $countones(dut.alone[5:3]) > 1) count_contended++;
+      if ($countones(dut.u_pick.g_bank[0].request) > 1 ||
+          $countones(dut.u_pick.g_bank[1].request) > 1)
+        count_contended++;
       ports_picks();
       for (int bank = 0; bank < 2; bank++)
       if (m_lk_valid[bank] && lk_accept[bank]) take_lookup(bank);
@@ -1347,7 +1339,7 @@ module tb_occ;
     side_percent = 10;
     add_random(random_jobs / 4);
     drain("random, ports filling after lookups");
-    $display("lookups taken while another port was full: %0d, picks of a last place: %0d, side reads: %0d",
+    $display("lookups taken while another port was full: %0d, picks past the open limit: %0d, side reads: %0d",
              count_past_full, count_last_place, count_side);
     if (CONTEXTS >= 64 && (count_past_full == 0 || count_last_place == 0))
       fail("no port filled up");
@@ -1382,7 +1374,7 @@ module tb_occ;
     $display("LF: both lanes taken in one cycle %0d, in one bucket %0d, paired %0d (%0d with errors), not paired %0d",
              count_lf_both_taken, count_lf_same_bucket, count_lf_paired, count_lf_pair_errors,
              count_lf_pair_refused);
-    $display("LF lane credit exhausted in %0d and %0d cycles, LF lookups on both banks %0d",
+    $display("LF ready low in %0d and %0d cycles, LF lookups on both banks %0d",
              count_lf_full[0], count_lf_full[1], count_lf_both_banks);
     if (count_lf_both_taken == 0 || count_lf_same_bucket == 0 || count_lf_paired == 0 ||
         count_lf_pair_errors == 0 || count_lf_both_banks == 0) begin
@@ -1390,8 +1382,6 @@ module tb_occ;
     end
     // With few walks a lane never holds all its credits or fills a crossing queue
     if (CONTEXTS >= 64 && count_lf_pair_refused == 0) fail("no pair found the crossing queue full");
-    if (CONTEXTS >= 64 && (count_lf_full[0] == 0 || count_lf_full[1] == 0))
-      fail("an LF lane never used all its credits");
     $display("two-bucket %0d, same bank %0d, x-1 = -1 %0d, halves back-to-back %0d, far apart %0d",
              count_two, count_same_bank, count_low_none, count_back_to_back, count_far_apart);
     $display("both lanes in one cycle %0d, error responses %0d, LF %0d, counts across 2^32 %0d",
@@ -1529,7 +1519,19 @@ module tb_occ;
   function automatic void preload(input int port, input int count);
     for (int n = 0; n < count; n++) places.push_back('{port, cycle});
     used[port] += count;
-    port_room[8*port+:8] <= room_bits(used[port]);
+    port_open[port] <= used[port] <= OPEN_LIMIT;
+  endfunction
+
+  // A held port gives back one of its places, so it opens for one cycle
+  function automatic void free_one(input int port);
+    for (int index = 0; index < places.size(); index++) begin
+      if (places[index].port == port) begin
+        places.delete(index);
+        used[port]--;
+        return;
+      end
+    end
+    fail($sformatf("port %0d has no place to give back", port));
   endfunction
 
   // Two rows x - 1 and x + s - 1 in different buckets of one region, whose
@@ -1551,10 +1553,10 @@ module tb_occ;
     return 1'b0;
   endfunction
 
-  // Two-bucket steps across two ports with one place left each, while both
-  // LF lanes go for those places. A step is picked whole or not at all, and
-  // while it waits at the head of the step queue, an LF lookup for a third
-  // port still goes within a few cycles.
+  // Two-bucket steps across two ports that open for one cycle, while both LF
+  // lanes go for those ports. A step is picked whole or not at all, and
+  // while it waits in its list, an LF lookup for a third port still goes
+  // within a few cycles.
   task automatic split_step_last_places();
     localparam int ROUNDS = 24;
     localparam int LOOKUP_LIMIT = 12;
@@ -1593,8 +1595,8 @@ module tb_occ;
       hold[port_a] = 1'b1;
       hold[port_b] = 1'b1;
       @(negedge clk);
-      preload(port_a, PICK_LIMIT - 1);
-      preload(port_b, PICK_LIMIT - 1);
+      preload(port_a, OPEN_LIMIT + 1);
+      preload(port_b, OPEN_LIMIT + 1);
       repeat (2) @(negedge clk);
       step_jobs.push_back(step_job(low + 1, high - low, random_other(), $urandom_range(3),
                                    1'b0));
@@ -1606,7 +1608,14 @@ module tb_occ;
       lane_key[0] = last_opened;
       offer_lf(1, lf_job(lf_b));
       lane_key[1] = last_opened;
-      repeat (40) @(negedge clk);
+      // The picks of a cycle reach the count two cycles later, so a port that
+      // gives back one place is open for two cycles. In odd rounds the two
+      // ports open apart and the step cannot go.
+      repeat (8) @(negedge clk);
+      free_one(port_a);
+      if (round % 2 == 1) repeat (3) @(negedge clk);
+      free_one(port_b);
+      repeat (32) @(negedge clk);
       if (records[step_key].need[0] != records[step_key].need[1])
         fail($sformatf("round %0d: one half of the step went, the other waits", round));
       if (!records[step_key].need[1]) step_first++;
@@ -1633,9 +1642,11 @@ module tb_occ;
     if (step_first == 0 || lanes_first == 0) fail("the step and the LF lanes did not each win");
   endtask
 
-  // Both banks go for a port with one place left, from both LF lanes and the
-  // step: exactly one lookup takes it while the port is held, and the lookups
-  // of both banks for the other ports, from the other two LF queues, go on
+  // Both banks go for a port that gives back one place, from both LF lanes
+  // and the step. The port is open for the two cycles before that cycle's
+  // picks reach its count, so each bank picks in both and all three
+  // lookups go, without passing the last place. The lookups of both banks
+  // for the other ports, from the other two LF lanes' lists, go on.
   task automatic both_banks_last_place();
     localparam int ROUNDS = 16;
     for (int round = 0; round < ROUNDS; round++) begin
@@ -1655,7 +1666,7 @@ module tb_occ;
       end
       hold[port_a] = 1'b1;
       @(negedge clk);
-      preload(port_a, PICK_LIMIT - 1);
+      preload(port_a, OPEN_LIMIT + 1);
       repeat (2) @(negedge clk);
       while (s_lf_valid != 2'b00 || s_step_valid) @(negedge clk);
       offer_lf(0, lf_job(row0));
@@ -1665,7 +1676,9 @@ module tb_occ;
       step_jobs.push_back(step_job(step_row, 2, random_other(), $urandom_range(3), 1'b0));
       start_step();
       keys[2] = last_opened;
-      repeat (30) @(negedge clk);
+      repeat (8) @(negedge clk);
+      free_one(port_a);
+      repeat (22) @(negedge clk);
       while (s_lf_valid != 2'b00) @(negedge clk);
       offer_lf(0, lf_job(other0));
       others[0] = last_opened;
@@ -1674,7 +1687,7 @@ module tb_occ;
       repeat (30) @(negedge clk);
       sent = 0;
       foreach (keys[k]) if (!records[keys[k]].need[1]) sent++;
-      if (sent != 1) fail($sformatf("round %0d: %0d lookups took the last place of port %0d",
+      if (sent != 3) fail($sformatf("round %0d: %0d lookups took places of port %0d in its open cycles",
                                     round, sent, port_a));
       foreach (others[k])
         if (records[others[k]].need[1])
@@ -1697,7 +1710,7 @@ module tb_occ;
       add_random(2000);
       drain("random holds, side reads and backpressure");
     end
-    $display("ports random: %0d cycles, %0d lookups past a full port, %0d last places, %0d side reads",
+    $display("ports random: %0d cycles, %0d lookups past a full port, %0d picks past the open limit, %0d side reads",
              cycle - first_cycle, count_past_full, count_last_place, count_side);
     if (count_past_full == 0 || count_last_place == 0 || count_side == 0)
       fail("no port filled up");
