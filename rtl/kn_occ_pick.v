@@ -47,12 +47,36 @@ module kn_occ_pick #(
   localparam LINE_W = `KN_LINE_W;
   localparam PLACES_W = `KN_PICK_PLACES_W;
   localparam HEADS = 12;
-  localparam INDEX_W = 4;
   localparam LOOKUP_W = LINE_W + SLOT_W;
+
+  // Bit i is set when a bit below i is set: a prefix OR shifted by one, so
+  // the bits above the lowest set bit
+  function automatic [2*HEADS-1:0] earlier_doubled;
+    input [2*HEADS-1:0] bits;
+    reg [2*HEADS-1:0] below;
+    integer step;
+    begin
+      below = bits;
+      for (step = 1; step < 2 * HEADS; step = step * 2) below = below | (below << step);
+      earlier_doubled = below << 1;
+    end
+  endfunction
+
+  function automatic [HEADS-1:0] earlier_heads;
+    input [HEADS-1:0] bits;
+    reg [HEADS-1:0] below;
+    integer step;
+    begin
+      below = bits;
+      for (step = 1; step < HEADS; step = step * 2) below = below | (below << step);
+      earlier_heads = below << 1;
+    end
+  endfunction
 
   genvar bank;
   genvar list;
   genvar port;
+  genvar low;
 
   // Ports of the step heads
   wire [PORTS-1:0] step_high_bank;
@@ -126,24 +150,53 @@ module kn_occ_pick #(
 
       // Heads: step lists 0 to 3, then LF lists of lane 0 and lane 1 by port
       wire [HEADS-1:0] request;
-      wire [INDEX_W-1:0] index;
+      wire [HEADS-1:0] choice;
 
-      for (list = 0; list < PORTS; list = list + 1) begin : g_step_request
-        assign request[list] = step_valid[list] && (step_high_bank[list] == BANK_BIT) &&
-            step_open[list] &&
-            !(step_two[list] && pending_valid_reg[2*bank+step_low_bank[list]]);
+      // Two-bucket heads take the bank's pending register for their low
+      // half's bank in turn, so one of them never loses it to the others
+      // while it waits for the register to free
+      wire [PORTS-1:0] ready_one;
+      wire [2*PORTS-1:0] ready_two;
+      wire [2*PORTS-1:0] turn_two;
+
+      for (list = 0; list < PORTS; list = list + 1) begin : g_step_ready
+        wire ready = step_valid[list] && (step_high_bank[list] == BANK_BIT) && step_open[list];
+        assign ready_one[list] = ready && !step_two[list];
+        assign ready_two[list] = ready && step_two[list] && !step_low_bank[list];
+        assign ready_two[PORTS+list] = ready && step_two[list] && step_low_bank[list];
       end
+
+      for (low = 0; low < 2; low = low + 1) begin : g_pending_turn
+        wire [1:0] turn_index;
+        wire unused_turn_index = &{1'b0, turn_index};
+
+        kn_rr_arb #(
+            .N(PORTS)
+        ) u_turn_arb (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .req        (ready_two[low*PORTS+:PORTS]),
+            .grant      (turn_two[low*PORTS+:PORTS]),
+            .grant_index(turn_index),
+            .advance    ((choice[PORTS-1:0] & turn_two[low*PORTS+:PORTS]) != {PORTS{1'b0}})
+        );
+      end
+
+      assign request[PORTS-1:0] = ready_one |
+          (turn_two[PORTS-1:0] & {PORTS{!pending_valid_reg[2*bank]}}) |
+          (turn_two[PORTS+:PORTS] & {PORTS{!pending_valid_reg[2*bank+1]}});
       for (port = 0; port < PORTS; port = port + 1) begin : g_lf_request
         assign request[PORTS+port] = lf_valid[4*bank+port] && port_open[port];
         assign request[2*PORTS+port] = lf_valid[8+4*bank+port] && port_open[port];
       end
 
       // Sends that need no places go first, in turn among themselves, except
-      // that right after one of them a waiting head goes first. Pending
-      // halves and aged steps could otherwise take every cycle of the bank.
+      // that the bank's cycle right after one of them goes to the heads.
+      // Pending halves and aged steps could otherwise take every cycle of the
+      // bank. The turn does not look at the heads, to keep the open bits off
+      // this path.
       reg priority_last_reg;
-      wire rr_first = priority_last_reg && (request != {HEADS{1'b0}});
-      wire send_ok = lookup_ready[bank] && !rr_first;
+      wire send_ok = lookup_ready[bank] && !priority_last_reg;
       wire priority_send = send_ok && busy_sending;
       wire pick = lookup_ready[bank] && !priority_send;
       wire [2:0] send_turn;
@@ -171,46 +224,54 @@ module kn_occ_pick #(
         else if (lookup_ready[bank]) priority_last_reg <= priority_send;
       end
 
-      wire [HEADS-1:0] choice;
+      // Round robin over the heads. The requests at or above the pointer
+      // and then all of them are searched as one doubled vector by a
+      // prefix OR, because the open bits arrive late in the cycle.
+      reg [HEADS-1:0] above_reg;
+      wire [HEADS-1:0] offered = request & {HEADS{pick}};
+      wire [2*HEADS-1:0] doubled = {offered, offered & above_reg};
+      wire [2*HEADS-1:0] first = doubled & ~earlier_doubled(doubled);
 
-      kn_rr_arb #(
-          .N(HEADS)
-      ) u_arb (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .req        (request & {HEADS{pick}}),
-          .grant      (choice),
-          .grant_index(index),
-          .advance    (1'b1)
-      );
+      assign choice = first[HEADS-1:0] | first[2*HEADS-1:HEADS];
+
+      always @(posedge clk) begin
+        if (!rst_n) above_reg <= {HEADS{1'b1}};
+        else if (choice != {HEADS{1'b0}}) above_reg <= earlier_heads(choice);
+      end
 
       assign grant[bank*HEADS+:HEADS] = choice;
 
-      // The lookup into the bank's skid buffer
-      wire [1:0] step_list = index[1:0];
-      wire [4*LINE_W-1:0] lane0_line = lf_line[4*bank*LINE_W+:4*LINE_W];
-      wire [4*LINE_W-1:0] lane1_line = lf_line[(8+4*bank)*LINE_W+:4*LINE_W];
-      wire [4*ID_W-1:0] lane0_walk = lf_walk[4*bank*ID_W+:4*ID_W];
-      wire [4*ID_W-1:0] lane1_walk = lf_walk[(8+4*bank)*ID_W+:4*ID_W];
-      wire [LINE_W-1:0] lf_pick_line = index[3] ? lane1_line[index[1:0]*LINE_W+:LINE_W] :
-          lane0_line[index[1:0]*LINE_W+:LINE_W];
-      wire [ID_W-1:0] lf_pick_walk = index[3] ? lane1_walk[index[1:0]*ID_W+:ID_W] :
-          lane0_walk[index[1:0]*ID_W+:ID_W];
+      // The lookup into the bank's skid buffer, an AND-OR over the one-hot
+      // choice
+      reg [LINE_W-1:0] head_line;
+      reg [SLOT_W-1:0] head_slot;
+      integer head;
+
+      always @* begin
+        head_line = {LINE_W{1'b0}};
+        head_slot = {SLOT_W{1'b0}};
+        for (head = 0; head < PORTS; head = head + 1) begin
+          head_line = head_line | ({LINE_W{choice[head]}} & step_high_line[head*LINE_W+:LINE_W]);
+          head_slot = head_slot | ({SLOT_W{choice[head]}} & {1'b0, step_id[head*ID_W+:ID_W], 1'b1});
+          head_line = head_line |
+              ({LINE_W{choice[PORTS+head]}} & lf_line[(4*bank+head)*LINE_W+:LINE_W]) |
+              ({LINE_W{choice[2*PORTS+head]}} & lf_line[(8+4*bank+head)*LINE_W+:LINE_W]);
+          head_slot = head_slot |
+              ({SLOT_W{choice[PORTS+head]}} & {1'b1, lf_walk[(4*bank+head)*ID_W+:ID_W], 1'b1}) |
+              ({SLOT_W{choice[2*PORTS+head]}} & {1'b1, lf_walk[(8+4*bank+head)*ID_W+:ID_W], 1'b1});
+        end
+      end
+
       wire pending_pick = pending_send_cross[bank] || pending_send_own[bank];
       wire [1:0] pending_index = pending_send_cross[bank] ? 2 * OTHER + bank : 2 * bank + bank;
       wire slot_pick = slot_send_high[bank] || slot_send_low[bank];
-      wire step_pick = choice[PORTS-1:0] != {PORTS{1'b0}};
-      // Bit 2 of the index only tells lane 0's LF heads from the steps
-      wire unused_index = &{1'b0, index[2]};
 
       wire [LINE_W-1:0] line = pending_pick ? pending_line_reg[pending_index*LINE_W+:LINE_W] :
           slot_send_high[bank] ? slot_high_line_reg :
-          slot_send_low[bank] ? slot_low_line_reg :
-          step_pick ? step_high_line[step_list*LINE_W+:LINE_W] : lf_pick_line;
+          slot_send_low[bank] ? slot_low_line_reg : head_line;
       wire [SLOT_W-1:0] slot = pending_pick ?
           {1'b0, pending_id_reg[pending_index*ID_W+:ID_W], 1'b0} :
-          slot_pick ? {1'b0, slot_id_reg, slot_send_high[bank]} :
-          step_pick ? {1'b0, step_id[step_list*ID_W+:ID_W], 1'b1} : {1'b1, lf_pick_walk, 1'b1};
+          slot_pick ? {1'b0, slot_id_reg, slot_send_high[bank]} : head_slot;
 
       assign lookup_valid[bank] = pending_pick || slot_pick || (choice != {HEADS{1'b0}});
       assign lookup_data[bank*LOOKUP_W+:LOOKUP_W] = {line, slot};

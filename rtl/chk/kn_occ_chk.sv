@@ -5,9 +5,12 @@ module kn_occ_chk #(
     parameter CONTEXTS = 512,
     parameter SLOT_W   = $clog2(CONTEXTS) + 2,
     parameter LATENCY  = 16,
-    // cycles a ready head waits for its pick, and the aged slot for its sends
-    parameter PICK_BOUND = 96,
-    parameter SLOT_BOUND = 6
+    // cycles a ready head waits for its pick (a two-bucket step head, which
+    // also waits its turn for its low half's pending register, SPLIT_BOUND),
+    // and the aged slot for its sends
+    parameter PICK_BOUND  = 24,
+    parameter SPLIT_BOUND = 120,
+    parameter SLOT_BOUND  = 6
 ) (
     input                          clk,
     input                          rst_n,
@@ -423,11 +426,13 @@ module kn_occ_chk #(
   end
 
   // Pick bound. A list head whose ports are all open is picked within
-  // PICK_BOUND cycles in which the skid buffers of its banks take lookups;
-  // the count starts again when a port closes. A two-port step head whose own
+  // PICK_BOUND cycles in which the skid buffers of its banks take lookups,
+  // or SPLIT_BOUND for a two-bucket step; the count starts again when a port
+  // closes. A two-port step head whose own
   // port is open and whose other port is closed moves in the same cycle,
   // unless the aged slot takes it.
   int step_waited_most[`KN_PORTS];
+  int split_waited_most[`KN_PORTS];
   int lf_waited_most[16];
   int slot_waited_most;
 
@@ -441,12 +446,19 @@ module kn_occ_chk #(
           step_head_move[list])
         waited <= 0;
       else if (banks_ready) waited <= waited + 1;
-      if (!rst_n) step_waited_most[list] <= 0;
-      else if (waited > step_waited_most[list]) step_waited_most[list] <= waited;
+      if (!rst_n) begin
+        step_waited_most[list]  <= 0;
+        split_waited_most[list] <= 0;
+      end else if (step_head_two[list] && waited > split_waited_most[list]) begin
+        split_waited_most[list] <= waited;
+      end else if (!step_head_two[list] && waited > step_waited_most[list]) begin
+        step_waited_most[list] <= waited;
+      end
     end
 
     occ_step_pick_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) waited <= PICK_BOUND)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waited <= (step_head_two[list] ? SPLIT_BOUND : PICK_BOUND))
     else $error("kn_occ_chk: step list %0d head waits %0d cycles with its ports open", list, waited);
 
     occ_step_moves :
@@ -489,11 +501,14 @@ module kn_occ_chk #(
   // The longest waits seen, against the bounds
   final begin
     automatic int step_most = 0;
+    automatic int split_most = 0;
     automatic int lf_most = 0;
     foreach (step_waited_most[list]) if (step_waited_most[list] > step_most) step_most = step_waited_most[list];
+    foreach (split_waited_most[list])
+      if (split_waited_most[list] > split_most) split_most = split_waited_most[list];
     foreach (lf_waited_most[head]) if (lf_waited_most[head] > lf_most) lf_most = lf_waited_most[head];
-    $display("kn_occ_chk %m: longest pick wait %0d cycles for a step head and %0d for an LF head (bound %0d), aged slot send %0d (bound %0d)",
-             step_most, lf_most, PICK_BOUND, slot_waited_most, SLOT_BOUND);
+    $display("kn_occ_chk %m: longest pick wait %0d cycles for a one-bucket step head and %0d for an LF head (bound %0d), %0d for a two-bucket step head (bound %0d), aged slot send %0d (bound %0d)",
+             step_most, lf_most, PICK_BOUND, split_most, SPLIT_BOUND, slot_waited_most, SLOT_BOUND);
   end
 
   occ_slot_send_bound :
