@@ -154,16 +154,21 @@ module kn_occ_pick #(
 
       // Two-bucket heads take the bank's pending register for their low
       // half's bank in turn, so one of them never loses it to the others
-      // while it waits for the register to free
+      // while it waits for the register to free. The turn is worked out from
+      // the heads alone and passes on when its head is picked or its ports
+      // are closed, to keep the open bits off the turn. An old head goes to
+      // the aged slot while the slot is free, and no bank picks it then.
+      wire [PORTS-1:0] here;
       wire [PORTS-1:0] ready_one;
-      wire [2*PORTS-1:0] ready_two;
+      wire [2*PORTS-1:0] wants_two;
       wire [2*PORTS-1:0] turn_two;
 
       for (list = 0; list < PORTS; list = list + 1) begin : g_step_ready
-        wire ready = step_valid[list] && (step_high_bank[list] == BANK_BIT) && step_open[list];
-        assign ready_one[list] = ready && !step_two[list];
-        assign ready_two[list] = ready && step_two[list] && !step_low_bank[list];
-        assign ready_two[PORTS+list] = ready && step_two[list] && step_low_bank[list];
+        assign here[list] = step_valid[list] && (step_high_bank[list] == BANK_BIT) &&
+            !(step_old[list] && !slot_valid_reg);
+        assign ready_one[list] = here[list] && !step_two[list] && step_open[list];
+        assign wants_two[list] = here[list] && step_two[list] && !step_low_bank[list];
+        assign wants_two[PORTS+list] = here[list] && step_two[list] && step_low_bank[list];
       end
 
       for (low = 0; low < 2; low = low + 1) begin : g_pending_turn
@@ -175,16 +180,17 @@ module kn_occ_pick #(
         ) u_turn_arb (
             .clk        (clk),
             .rst_n      (rst_n),
-            .req        (ready_two[low*PORTS+:PORTS]),
+            .req        (wants_two[low*PORTS+:PORTS]),
             .grant      (turn_two[low*PORTS+:PORTS]),
             .grant_index(turn_index),
-            .advance    ((choice[PORTS-1:0] & turn_two[low*PORTS+:PORTS]) != {PORTS{1'b0}})
+            .advance    ((turn_two[low*PORTS+:PORTS] & (choice[PORTS-1:0] | ~step_open)) !=
+                         {PORTS{1'b0}})
         );
       end
 
-      assign request[PORTS-1:0] = ready_one |
-          (turn_two[PORTS-1:0] & {PORTS{!pending_valid_reg[2*bank]}}) |
-          (turn_two[PORTS+:PORTS] & {PORTS{!pending_valid_reg[2*bank+1]}});
+      assign request[PORTS-1:0] = ready_one | (step_open &
+          ((turn_two[PORTS-1:0] & {PORTS{!pending_valid_reg[2*bank]}}) |
+           (turn_two[PORTS+:PORTS] & {PORTS{!pending_valid_reg[2*bank+1]}})));
       for (port = 0; port < PORTS; port = port + 1) begin : g_lf_request
         assign request[PORTS+port] = lf_valid[4*bank+port] && port_open[port];
         assign request[2*PORTS+port] = lf_valid[8+4*bank+port] && port_open[port];
@@ -338,9 +344,9 @@ module kn_occ_pick #(
     end
   end
 
-  // Aged slot. An old head whose ports are not all open leaves its list
-  // for the slot while the slot is free; the others wait in their lists.
-  wire [PORTS-1:0] slot_request = {PORTS{!slot_valid_reg}} & step_valid & step_old & ~step_open;
+  // Aged slot. An old head leaves its list for the slot while the slot is
+  // free; the others wait in their lists, where the banks may pick them.
+  wire [PORTS-1:0] slot_request = {PORTS{!slot_valid_reg}} & step_valid & step_old;
   wire [PORTS-1:0] slot_load;
   wire [1:0] slot_index;
 
