@@ -102,9 +102,9 @@ module kn_occ_pick #(
   // step that bank picker picked, to be sent in bank. A bank picks a
   // two-bucket step only while its own register for the low half's bank is
   // free, so no decision depends on the other bank's.
-  reg [3:0] pending_valid_reg;
-  reg [4*ID_W-1:0] pending_id_reg;
-  reg [4*LINE_W-1:0] pending_line_reg;
+  wire [3:0] pending_valid;
+  wire [4*ID_W-1:0] pending_id;
+  wire [4*LINE_W-1:0] pending_line;
 
   // Aged slot
   reg slot_valid_reg;
@@ -140,8 +140,8 @@ module kn_occ_pick #(
       localparam [0:0] BANK_BIT = bank;
 
       // Sends that need no places: pending low halves and the aged slot
-      wire own_pending = pending_valid_reg[2*bank+bank];
-      wire cross_pending = pending_valid_reg[2*OTHER+bank];
+      wire own_pending = pending_valid[2*bank+bank];
+      wire cross_pending = pending_valid[2*OTHER+bank];
       wire high_here = slot_valid_reg && slot_holds_all && !slot_high_sent_reg &&
           (slot_high_line_reg[0] == BANK_BIT);
       wire low_here = slot_valid_reg && slot_two_reg && slot_holds_all && !slot_low_sent_reg &&
@@ -189,8 +189,8 @@ module kn_occ_pick #(
       end
 
       assign request[PORTS-1:0] = ready_one | (step_open &
-          ((turn_two[PORTS-1:0] & {PORTS{!pending_valid_reg[2*bank]}}) |
-           (turn_two[PORTS+:PORTS] & {PORTS{!pending_valid_reg[2*bank+1]}})));
+          ((turn_two[PORTS-1:0] & {PORTS{!pending_valid[2*bank]}}) |
+           (turn_two[PORTS+:PORTS] & {PORTS{!pending_valid[2*bank+1]}})));
       for (port = 0; port < PORTS; port = port + 1) begin : g_lf_request
         assign request[PORTS+port] = lf_valid[4*bank+port] && port_open[port];
         assign request[2*PORTS+port] = lf_valid[8+4*bank+port] && port_open[port];
@@ -251,32 +251,34 @@ module kn_occ_pick #(
       // choice
       reg [LINE_W-1:0] head_line;
       reg [SLOT_W-1:0] head_slot;
-      integer head;
+      integer entry;
 
       always @* begin
         head_line = {LINE_W{1'b0}};
         head_slot = {SLOT_W{1'b0}};
-        for (head = 0; head < PORTS; head = head + 1) begin
-          head_line = head_line | ({LINE_W{choice[head]}} & step_high_line[head*LINE_W+:LINE_W]);
-          head_slot = head_slot | ({SLOT_W{choice[head]}} & {1'b0, step_id[head*ID_W+:ID_W], 1'b1});
+        for (entry = 0; entry < PORTS; entry = entry + 1) begin
+          head_line = head_line | ({LINE_W{choice[entry]}} & step_high_line[entry*LINE_W+:LINE_W]);
+          head_slot = head_slot | ({SLOT_W{choice[entry]}} & {1'b0, step_id[entry*ID_W+:ID_W], 1'b1});
           head_line = head_line |
-              ({LINE_W{choice[PORTS+head]}} & lf_line[(4*bank+head)*LINE_W+:LINE_W]) |
-              ({LINE_W{choice[2*PORTS+head]}} & lf_line[(8+4*bank+head)*LINE_W+:LINE_W]);
+              ({LINE_W{choice[PORTS+entry]}} & lf_line[(4*bank+entry)*LINE_W+:LINE_W]) |
+              ({LINE_W{choice[2*PORTS+entry]}} & lf_line[(8+4*bank+entry)*LINE_W+:LINE_W]);
           head_slot = head_slot |
-              ({SLOT_W{choice[PORTS+head]}} & {1'b1, lf_walk[(4*bank+head)*ID_W+:ID_W], 1'b1}) |
-              ({SLOT_W{choice[2*PORTS+head]}} & {1'b1, lf_walk[(8+4*bank+head)*ID_W+:ID_W], 1'b1});
+              ({SLOT_W{choice[PORTS+entry]}} & {1'b1, lf_walk[(4*bank+entry)*ID_W+:ID_W], 1'b1}) |
+              ({SLOT_W{choice[2*PORTS+entry]}} & {1'b1, lf_walk[(8+4*bank+entry)*ID_W+:ID_W], 1'b1});
         end
       end
 
       wire pending_pick = pending_send_cross[bank] || pending_send_own[bank];
-      wire [1:0] pending_index = pending_send_cross[bank] ? 2 * OTHER + bank : 2 * bank + bank;
+      localparam [1:0] CROSS_INDEX = 2 * OTHER + bank;
+      localparam [1:0] OWN_INDEX = 3 * bank;
+      wire [1:0] pending_index = pending_send_cross[bank] ? CROSS_INDEX : OWN_INDEX;
       wire slot_pick = slot_send_high[bank] || slot_send_low[bank];
 
-      wire [LINE_W-1:0] line = pending_pick ? pending_line_reg[pending_index*LINE_W+:LINE_W] :
+      wire [LINE_W-1:0] line = pending_pick ? pending_line[pending_index*LINE_W+:LINE_W] :
           slot_send_high[bank] ? slot_high_line_reg :
           slot_send_low[bank] ? slot_low_line_reg : head_line;
       wire [SLOT_W-1:0] slot = pending_pick ?
-          {1'b0, pending_id_reg[pending_index*ID_W+:ID_W], 1'b0} :
+          {1'b0, pending_id[pending_index*ID_W+:ID_W], 1'b0} :
           slot_pick ? {1'b0, slot_id_reg, slot_send_high[bank]} : head_slot;
 
       assign lookup_valid[bank] = pending_pick || slot_pick || (choice != {HEADS{1'b0}});
@@ -309,40 +311,50 @@ module kn_occ_pick #(
     end
   endgenerate
 
-  // Pending low halves of the steps picked this cycle
-  integer picker;
-  integer target;
-  integer head;
+  // Pending low halves of the steps picked this cycle, by picker and the
+  // bank of the low half
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_pending_picker
+      for (low = 0; low < 2; low = low + 1) begin : g_pending_low
+        localparam [0:0] LOW_BIT = low;
+        wire [PORTS-1:0] picked = grant[bank*HEADS+:PORTS] & step_two &
+            (LOW_BIT ? step_low_bank : ~step_low_bank);
+        wire sent = (bank == low) ? pending_send_own[low] : pending_send_cross[low];
+        reg valid_reg;
+        reg [ID_W-1:0] id_reg;
+        reg [LINE_W-1:0] line_reg;
+        reg [ID_W-1:0] id;
+        reg [LINE_W-1:0] line;
+        integer entry;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_valid_reg <= 4'b0000;
-    end else begin
-      for (target = 0; target < 2; target = target + 1) begin
-        if (pending_send_cross[target]) pending_valid_reg[2*(1-target)+target] <= 1'b0;
-        if (pending_send_own[target]) pending_valid_reg[2*target+target] <= 1'b0;
-      end
-      for (picker = 0; picker < 2; picker = picker + 1) begin
-        for (head = 0; head < PORTS; head = head + 1) begin
-          if (grant[picker*HEADS+head] && step_two[head]) begin
-            pending_valid_reg[2*picker+step_low_bank[head]] <= 1'b1;
+        always @* begin
+          id   = {ID_W{1'b0}};
+          line = {LINE_W{1'b0}};
+          for (entry = 0; entry < PORTS; entry = entry + 1) begin
+            id   = id | ({ID_W{picked[entry]}} & step_id[entry*ID_W+:ID_W]);
+            line = line | ({LINE_W{picked[entry]}} & step_low_line[entry*LINE_W+:LINE_W]);
           end
         end
-      end
-    end
-  end
 
-  always @(posedge clk) begin
-    for (picker = 0; picker < 2; picker = picker + 1) begin
-      for (head = 0; head < PORTS; head = head + 1) begin
-        if (grant[picker*HEADS+head] && step_two[head]) begin
-          pending_id_reg[(2*picker+step_low_bank[head])*ID_W+:ID_W] <= step_id[head*ID_W+:ID_W];
-          pending_line_reg[(2*picker+step_low_bank[head])*LINE_W+:LINE_W] <=
-              step_low_line[head*LINE_W+:LINE_W];
+        always @(posedge clk) begin
+          if (!rst_n) valid_reg <= 1'b0;
+          else if (picked != {PORTS{1'b0}}) valid_reg <= 1'b1;
+          else if (sent) valid_reg <= 1'b0;
         end
+
+        always @(posedge clk) begin
+          if (picked != {PORTS{1'b0}}) begin
+            id_reg   <= id;
+            line_reg <= line;
+          end
+        end
+
+        assign pending_valid[2*bank+low] = valid_reg;
+        assign pending_id[(2*bank+low)*ID_W+:ID_W] = id_reg;
+        assign pending_line[(2*bank+low)*LINE_W+:LINE_W] = line_reg;
       end
     end
-  end
+  endgenerate
 
   // Aged slot. An old head leaves its list for the slot while the slot is
   // free; the others wait in their lists, where the banks may pick them.
@@ -403,38 +415,53 @@ module kn_occ_pick #(
   assign step_move = step_valid & step_two & port_open & ~step_other_open & ~slot_load;
   assign step_move_to = step_other;
 
-  // Places taken this cycle, reported a cycle later
-  reg [PLACES_W*PORTS-1:0] rsv_count_reg;
-  reg [PLACES_W*PORTS-1:0] places;
+  // Places taken this cycle, reported a cycle later. At most two come from
+  // each bank and two from the aged slot, so the count fits in PLACES_W.
+  localparam TERMS = 3 * PORTS + 2;
+  localparam TERMS_W = $clog2(TERMS + 1);
 
-  always @* begin
-    places = {(PLACES_W * PORTS) {1'b0}};
-    for (head = 0; head < PORTS; head = head + 1) begin
-      if (step_picked[head]) begin
-        places[PLACES_W*step_high_port[2*head+:2]+:PLACES_W] =
-            places[PLACES_W*step_high_port[2*head+:2]+:PLACES_W] + 1'b1;
-        if (step_two[head]) begin
-          places[PLACES_W*step_low_port[2*head+:2]+:PLACES_W] =
-              places[PLACES_W*step_low_port[2*head+:2]+:PLACES_W] + 1'b1;
-        end
+  function automatic [TERMS_W-1:0] ones;
+    input [TERMS-1:0] bits;
+    integer position;
+    begin
+      ones = {TERMS_W{1'b0}};
+      for (position = 0; position < TERMS; position = position + 1) begin
+        ones = ones + {{(TERMS_W - 1) {1'b0}}, bits[position]};
       end
     end
-    for (picker = 0; picker < 2; picker = picker + 1) begin
-      for (head = 0; head < PORTS; head = head + 1) begin
-        if (grant[picker*HEADS+PORTS+head] || grant[picker*HEADS+2*PORTS+head]) begin
-          places[PLACES_W*head+:PLACES_W] = places[PLACES_W*head+:PLACES_W] + 1'b1;
-        end
+  endfunction
+
+  reg [PLACES_W*PORTS-1:0] rsv_count_reg;
+  wire [PLACES_W*PORTS-1:0] places;
+
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_places
+      localparam [1:0] PORT_BITS = port;
+      wire [PORTS-1:0] high_here;
+      wire [PORTS-1:0] low_here;
+      wire [3:0] lf_here = {
+        grant[HEADS+2*PORTS+port],
+        grant[HEADS+PORTS+port],
+        grant[2*PORTS+port],
+        grant[PORTS+port]
+      };
+      wire [1:0] slot_here = {
+        slot_take_low && (slot_low_port_reg == PORT_BITS),
+        slot_take_high && (slot_high_port_reg == PORT_BITS)
+      };
+
+      for (list = 0; list < PORTS; list = list + 1) begin : g_step_places
+        assign high_here[list] = step_picked[list] && (step_high_port[2*list+:2] == PORT_BITS);
+        assign low_here[list] = step_picked[list] && step_two[list] &&
+            (step_low_port[2*list+:2] == PORT_BITS);
       end
+
+      wire [TERMS_W-1:0] count = ones({high_here, low_here, lf_here, slot_here});
+      wire unused_count = &{1'b0, count[TERMS_W-1:PLACES_W]};
+
+      assign places[PLACES_W*port+:PLACES_W] = count[PLACES_W-1:0];
     end
-    if (slot_take_high) begin
-      places[PLACES_W*slot_high_port_reg+:PLACES_W] =
-          places[PLACES_W*slot_high_port_reg+:PLACES_W] + 1'b1;
-    end
-    if (slot_take_low) begin
-      places[PLACES_W*slot_low_port_reg+:PLACES_W] =
-          places[PLACES_W*slot_low_port_reg+:PLACES_W] + 1'b1;
-    end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) rsv_count_reg <= {(PLACES_W * PORTS) {1'b0}};
