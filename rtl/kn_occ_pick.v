@@ -124,6 +124,12 @@ module kn_occ_pick #(
   wire slot_take_low = slot_valid_reg && slot_two_reg && !slot_low_held_reg &&
       port_open[slot_low_port_reg];
 
+  // Aged slot. An old head leaves its list for the slot while the slot is
+  // free; the others wait in their lists, where the banks may pick them.
+  wire [PORTS-1:0] slot_request = {PORTS{!slot_valid_reg}} & step_valid & step_old;
+  wire [PORTS-1:0] slot_load;
+  wire [1:0] slot_index;
+
   // Bank picks
   wire [1:0] lookup_ready;
   wire [1:0] lookup_valid;
@@ -156,8 +162,8 @@ module kn_occ_pick #(
       // half's bank in turn, so one of them never loses it to the others
       // while it waits for the register to free. The turn is worked out from
       // the heads alone and passes on when its head is picked or its ports
-      // are closed, to keep the open bits off the turn. An old head goes to
-      // the aged slot while the slot is free, and no bank picks it then.
+      // are closed, to keep the open bits off the turn. The head that the
+      // aged slot takes is not offered.
       wire [PORTS-1:0] here;
       wire [PORTS-1:0] ready_one;
       wire [2*PORTS-1:0] wants_two;
@@ -165,7 +171,7 @@ module kn_occ_pick #(
 
       for (list = 0; list < PORTS; list = list + 1) begin : g_step_ready
         assign here[list] = step_valid[list] && (step_high_bank[list] == BANK_BIT) &&
-            !(step_old[list] && !slot_valid_reg);
+            !slot_load[list];
         assign ready_one[list] = here[list] && !step_two[list] && step_open[list];
         assign wants_two[list] = here[list] && step_two[list] && !step_low_bank[list];
         assign wants_two[PORTS+list] = here[list] && step_two[list] && step_low_bank[list];
@@ -355,12 +361,6 @@ module kn_occ_pick #(
       end
     end
   endgenerate
-
-  // Aged slot. An old head leaves its list for the slot while the slot is
-  // free; the others wait in their lists, where the banks may pick them.
-  wire [PORTS-1:0] slot_request = {PORTS{!slot_valid_reg}} & step_valid & step_old;
-  wire [PORTS-1:0] slot_load;
-  wire [1:0] slot_index;
 
   kn_rr_arb #(
       .N(PORTS)
