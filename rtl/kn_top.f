@@ -1,7 +1,6 @@
 // Shipped build: library, units and kn_top (paths relative to this file)
 +incdir+.
 -F lib/lib.f
-lib/kn_ready_lists.v
 // Units and kn_top are listed below this line
 kn_host.v
 kn_err.v

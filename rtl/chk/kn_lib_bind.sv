@@ -57,3 +57,26 @@ bind kn_ram_1r1w kn_ram_chk #(
     .read_enable  (ren),
     .read_address (raddr)
 );
+
+bind kn_ready_lists kn_ready_lists_chk #(
+    .ENTRIES(ENTRIES),
+    .LISTS  (LISTS),
+    .WIDTH  (WIDTH),
+    .ID_W   (ID_W),
+    .LIST_W (LIST_W)
+) lists_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid  (push_valid),
+    .push_id     (push_id),
+    .push_list   (push_list),
+    .push_data   (push_data),
+    .head_valid  (head_valid),
+    .head_id     (head_id),
+    .head_data   (head_data),
+    .head_take   (head_take),
+    .head_move   (head_move),
+    .head_move_to(head_move_to),
+    .count       (count),
+    .busy        (busy)
+);

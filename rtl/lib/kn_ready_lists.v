@@ -2,16 +2,18 @@
 //
 // Each list holds its waiting entries as a bitmap and picks them round robin
 // by id, with a two-level find-first that starts above the id it picked last.
-// A picked id waits in a register of its list for a read of the data RAM, one
-// read a cycle, and a list without a head goes first. The data lands in a
-// three-place queue of flops whose first place is the head, so a list can
-// lose a head every cycle while its reads keep up.
+// A picked id waits in a register of its list for a read of the data RAM,
+// which has READS copies (1 or 2) and so READS reads a cycle, and a list
+// without a head goes first. The data lands in a three-place queue of flops
+// whose first place is the head, so a list can lose a head every cycle while
+// its reads keep up.
 module kn_ready_lists #(
     parameter ENTRIES = 512,
     parameter LISTS   = 4,
     parameter WIDTH   = 74,
     parameter ID_W    = $clog2(ENTRIES),
-    parameter LIST_W  = (LISTS > 1) ? $clog2(LISTS) : 1
+    parameter LIST_W  = (LISTS > 1) ? $clog2(LISTS) : 1,
+    parameter READS   = 1
 ) (
     input                     clk,
     input                     rst_n,
@@ -41,7 +43,7 @@ module kn_ready_lists #(
   localparam [ID_W-1:0] LAST_ID = LAST_ENTRY[ID_W-1:0];
 
   // Lowest set bit, by a prefix OR
-  function [GROUP_SIZE-1:0] first_bit;
+  function automatic [GROUP_SIZE-1:0] first_bit;
     input [GROUP_SIZE-1:0] bits;
     reg [GROUP_SIZE-1:0] below;
     reg [GROUP_SIZE-1:0] earlier;
@@ -55,7 +57,7 @@ module kn_ready_lists #(
     end
   endfunction
 
-  function [GROUPS-1:0] first_group;
+  function automatic [GROUPS-1:0] first_group;
     input [GROUPS-1:0] groups;
     reg [GROUPS-1:0] below;
     reg [GROUPS-1:0] earlier;
@@ -69,7 +71,7 @@ module kn_ready_lists #(
     end
   endfunction
 
-  function [BIT_W-1:0] bit_index;
+  function automatic [BIT_W-1:0] bit_index;
     input [GROUP_SIZE-1:0] onehot;
     integer position;
     begin
@@ -80,7 +82,7 @@ module kn_ready_lists #(
     end
   endfunction
 
-  function [GROUP_W-1:0] group_index;
+  function automatic [GROUP_W-1:0] group_index;
     input [GROUPS-1:0] onehot;
     integer position;
     begin
@@ -115,77 +117,110 @@ module kn_ready_lists #(
 
   assign push_decoded = {{(PADDED - 1) {1'b0}}, 1'b1} << push_id;
 
-  // Data RAM and its read
+  // Data RAM: one copy a read port, every copy written by the push. Each
+  // port grants one list a cycle, lists without a head first, and a list
+  // granted by port 0 is not offered to port 1.
   wire [LISTS-1:0] urgent_request;
   wire [LISTS-1:0] normal_request;
-  wire [LISTS-1:0] urgent_grant;
-  wire [LISTS-1:0] normal_grant;
-  wire [LIST_W-1:0] urgent_index;
-  wire [LIST_W-1:0] normal_index;
-  wire urgent_any = |urgent_request;
-  wire normal_any = |normal_request;
-  wire [LISTS-1:0] read_grant = urgent_any ? urgent_grant : normal_grant;
-  wire [LIST_W-1:0] read_list = urgent_any ? urgent_index : normal_index;
-  wire read_enable = urgent_any || normal_any;
   wire [LISTS*ID_W-1:0] pick_ids;
-  reg [ID_W-1:0] read_address;
-  reg read_valid_reg;
-  reg [LIST_W-1:0] read_list_reg;
-  reg [ID_W-1:0] read_id_reg;
-  wire [WIDTH-1:0] read_data;
-  integer read_source;
+  wire [READS*LISTS-1:0] port_grant;
+  wire [LISTS-1:0] read_grant;
+  wire [READS-1:0] read_valid;
+  wire [READS*LIST_W-1:0] read_list;
+  wire [READS*ID_W-1:0] read_id;
+  wire [READS*WIDTH-1:0] read_data;
 
-  kn_rr_arb #(
-      .N(LISTS)
-  ) urgent_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (urgent_request),
-      .grant      (urgent_grant),
-      .grant_index(urgent_index),
-      .advance    (urgent_any)
-  );
+  genvar port;
+  generate
+    for (port = 0; port < READS; port = port + 1) begin : g_port
+      wire [LISTS-1:0] offered;
+      wire [LISTS-1:0] urgent = urgent_request & offered;
+      wire [LISTS-1:0] normal = normal_request & offered;
+      wire [LISTS-1:0] urgent_grant;
+      wire [LISTS-1:0] normal_grant;
+      wire [LIST_W-1:0] urgent_index;
+      wire [LIST_W-1:0] normal_index;
+      wire urgent_any = |urgent;
+      wire normal_any = |normal;
+      wire [LISTS-1:0] grant = urgent_any ? urgent_grant : normal_grant;
+      wire [LIST_W-1:0] grant_index = urgent_any ? urgent_index : normal_index;
+      wire read_enable = urgent_any || normal_any;
+      reg [ID_W-1:0] read_address;
+      reg read_valid_reg;
+      reg [LIST_W-1:0] read_list_reg;
+      reg [ID_W-1:0] read_id_reg;
+      integer granted;
 
-  kn_rr_arb #(
-      .N(LISTS)
-  ) normal_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (normal_request),
-      .grant      (normal_grant),
-      .grant_index(normal_index),
-      .advance    (normal_any && !urgent_any)
-  );
+      if (port == 0) begin : g_first
+        assign offered = {LISTS{1'b1}};
+      end else begin : g_second
+        assign offered = ~port_grant[LISTS-1:0];
+      end
 
-  always @* begin
-    read_address = {ID_W{1'b0}};
-    for (read_source = 0; read_source < LISTS; read_source = read_source + 1) begin
-      if (read_grant[read_source]) read_address = read_address | pick_ids[read_source*ID_W+:ID_W];
+      kn_rr_arb #(
+          .N(LISTS)
+      ) urgent_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (urgent),
+          .grant      (urgent_grant),
+          .grant_index(urgent_index),
+          .advance    (urgent_any)
+      );
+
+      kn_rr_arb #(
+          .N(LISTS)
+      ) normal_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (normal),
+          .grant      (normal_grant),
+          .grant_index(normal_index),
+          .advance    (normal_any && !urgent_any)
+      );
+
+      always @* begin
+        read_address = {ID_W{1'b0}};
+        for (granted = 0; granted < LISTS; granted = granted + 1) begin
+          if (grant[granted]) read_address = read_address | pick_ids[granted*ID_W+:ID_W];
+        end
+      end
+
+      kn_ram_1r1w #(
+          .WIDTH(WIDTH),
+          .DEPTH(ENTRIES)
+      ) ram (
+          .clk  (clk),
+          .wen  (push_valid),
+          .waddr(push_id),
+          .wdata(push_data),
+          .ren  (read_enable),
+          .raddr(read_address),
+          .rdata(read_data[port*WIDTH+:WIDTH])
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_valid_reg <= 1'b0;
+        end else begin
+          read_valid_reg <= read_enable;
+        end
+        read_list_reg <= grant_index;
+        read_id_reg   <= read_address;
+      end
+
+      assign port_grant[port*LISTS+:LISTS] = grant;
+      assign read_valid[port] = read_valid_reg;
+      assign read_list[port*LIST_W+:LIST_W] = read_list_reg;
+      assign read_id[port*ID_W+:ID_W] = read_id_reg;
     end
-  end
 
-  kn_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(ENTRIES)
-  ) ram (
-      .clk  (clk),
-      .wen  (push_valid),
-      .waddr(push_id),
-      .wdata(push_data),
-      .ren  (read_enable),
-      .raddr(read_address),
-      .rdata(read_data)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_reg <= 1'b0;
-    end else begin
-      read_valid_reg <= read_enable;
+    if (READS > 1) begin : g_two_grants
+      assign read_grant = port_grant[LISTS-1:0] | port_grant[LISTS+:LISTS];
+    end else begin : g_one_grant
+      assign read_grant = port_grant[LISTS-1:0];
     end
-    read_list_reg <= read_list;
-    read_id_reg   <= read_address;
-  end
+  endgenerate
 
   // Entries held
   reg [COUNT_W-1:0] count_reg;
@@ -219,14 +254,14 @@ module kn_ready_lists #(
       localparam [LIST_W-1:0] LIST_INDEX = list;
 
       // Entries of the list, and whether it is empty once its head leaves
-      reg  [COUNT_W-1:0] held_reg;
-      wire [  LISTS-1:0] moves_in = move_here[list*LISTS+:LISTS];
+      reg [COUNT_W-1:0] held_reg;
+      wire [LISTS-1:0] moves_in = move_here[list*LISTS+:LISTS];
       wire               emptied = (held_reg == {COUNT_W{1'b0}}) ||
           ((held_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && depart[list]);
-      reg  [DELTA_W-1:0] arrivals;
+      reg [DELTA_W-1:0] arrivals;
       wire [DELTA_W-1:0] change = arrivals - {{(DELTA_W - 1) {1'b0}}, depart[list]};
       wire [COUNT_W-1:0] held_next = held_reg + {{(COUNT_W - DELTA_W) {change[DELTA_W-1]}}, change};
-      integer            join_index;
+      integer join_index;
 
       // The joins are summed apart, so the count takes one short add
       always @* begin
@@ -311,7 +346,7 @@ module kn_ready_lists #(
 
       always @* begin
         near_bits = {GROUP_SIZE{1'b0}};
-        far_bits = {GROUP_SIZE{1'b0}};
+        far_bits  = {GROUP_SIZE{1'b0}};
         wrap_bits = {GROUP_SIZE{1'b0}};
         for (group = 0; group < GROUPS; group = group + 1) begin
           group_any[group] = |waiting_reg[group*GROUP_SIZE+:GROUP_SIZE];
@@ -375,18 +410,36 @@ module kn_ready_lists #(
       reg [PLACES-1:0] place_valid_reg;
       reg [ID_W-1:0] place_id_reg[0:PLACES-1];
       reg [WIDTH-1:0] place_data_reg[0:PLACES-1];
-      wire arriving_read = read_valid_reg && (read_list_reg == LIST_INDEX);
+      reg arriving_read;
+      reg [ID_W-1:0] read_arrival_id;
+      reg [WIDTH-1:0] read_arrival_data;
+      integer arrival_port;
+
+      always @* begin
+        arriving_read = 1'b0;
+        read_arrival_id = {ID_W{1'b0}};
+        read_arrival_data = {WIDTH{1'b0}};
+        for (arrival_port = 0; arrival_port < READS; arrival_port = arrival_port + 1) begin
+          if (read_valid[arrival_port] && read_list[arrival_port*LIST_W+:LIST_W] == LIST_INDEX)
+          begin
+            arriving_read = 1'b1;
+            read_arrival_id = read_arrival_id | read_id[arrival_port*ID_W+:ID_W];
+            read_arrival_data = read_arrival_data | read_data[arrival_port*WIDTH+:WIDTH];
+          end
+        end
+      end
+
       wire arriving = arriving_read || bypass;
-      wire [ID_W-1:0] arriving_id = arriving_read ? read_id_reg : bypass_id;
-      wire [WIDTH-1:0] arriving_data = arriving_read ? read_data : bypass_data;
+      wire [ID_W-1:0] arriving_id = arriving_read ? read_arrival_id : bypass_id;
+      wire [WIDTH-1:0] arriving_data = arriving_read ? read_arrival_data : bypass_data;
       reg [PLACES-1:0] kept_valid;
       reg [PLACES-1:0] place_fill;
       integer place;
 
       always @* begin
         for (place = 0; place < PLACES; place = place + 1) begin
-          if (place + 1 < PLACES) kept_valid[place] = depart[list] ? place_valid_reg[place+1] :
-              place_valid_reg[place];
+          if (place + 1 < PLACES)
+            kept_valid[place] = depart[list] ? place_valid_reg[place+1] : place_valid_reg[place];
           else kept_valid[place] = !depart[list] && place_valid_reg[place];
         end
         for (place = 0; place < PLACES; place = place + 1) begin
@@ -413,10 +466,9 @@ module kn_ready_lists #(
       end
 
       // Read requests: without a head first, else while the queue has room
-      wire read_in_flight = read_valid_reg && (read_list_reg == LIST_INDEX);
-      assign urgent_request[list] = pick_valid_reg && !place_valid_reg[0] && !read_in_flight;
+      assign urgent_request[list] = pick_valid_reg && !place_valid_reg[0] && !arriving_read;
       assign normal_request[list] = pick_valid_reg && !place_valid_reg[PLACES-1] &&
-          !(place_valid_reg[PLACES-2] && read_in_flight);
+          !(place_valid_reg[PLACES-2] && arriving_read);
 
       assign head_valid[list] = place_valid_reg[0];
       assign head_id[list*ID_W+:ID_W] = place_id_reg[0];

@@ -4,11 +4,18 @@ module tb_lists;
   localparam ENTRIES = `LISTS_ENTRIES;
   localparam LISTS = `LISTS_LISTS;
   localparam WIDTH = `LISTS_WIDTH;
+`ifdef LISTS_READS
+  localparam READS = `LISTS_READS;
+`else
+  localparam READS = 1;
+`endif
   localparam ID_W = $clog2(ENTRIES);
   localparam LIST_W = (LISTS > 1) ? $clog2(LISTS) : 1;
   localparam REFILL = 3;
   localparam REFILL_SHARED = LISTS + 2;
   localparam ORDER_BOUND = ENTRIES + 3;
+  // Entries on the free lists beside a held one, at a push rate of 0.9 a cycle
+  localparam HELD_BACKLOG = 4 * LISTS + 8;
 `ifdef LISTS_CYCLES
   localparam RANDOM_CYCLES = `LISTS_CYCLES;
 `else
@@ -36,7 +43,8 @@ module tb_lists;
   kn_ready_lists #(
       .ENTRIES(ENTRIES),
       .LISTS  (LISTS),
-      .WIDTH  (WIDTH)
+      .WIDTH  (WIDTH),
+      .READS  (READS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -55,35 +63,36 @@ module tb_lists;
   );
 
   // Model: where every id is, its data, and the departures of its list when it joined
-  bit               held           [ENTRIES];
-  int               list_of        [ENTRIES];
-  logic [WIDTH-1:0] data_of        [ENTRIES];
-  int               stamp_of       [ENTRIES];
-  bit               headed         [ENTRIES];
-  int               departures     [  LISTS];
-  int               list_count     [  LISTS];
-  int               gap            [  LISTS];
-  bit               shared         [  LISTS];
-  int               max_gap        [  LISTS];
-  int               max_shared_gap [  LISTS];
-  int               expect_head    [  LISTS];
-  int               max_passed;
-  int               total;
-  int               free_ids       [      $];
-  int               errors;
-  int               cycles;
-  int               bypasses;
-  int               takes_done;
-  int               moves_done;
+  bit held[ENTRIES];
+  int list_of[ENTRIES];
+  logic [WIDTH-1:0] data_of[ENTRIES];
+  int stamp_of[ENTRIES];
+  bit headed[ENTRIES];
+  int departures[LISTS];
+  int list_count[LISTS];
+  int gap[LISTS];
+  bit shared[LISTS];
+  int max_gap[LISTS];
+  int max_shared_gap[LISTS];
+  int expect_head[LISTS];
+  int max_passed;
+  int total;
+  int free_ids[$];
+  int errors;
+  int cycles;
+  int bypasses;
+  int takes_done;
+  int moves_done;
 
   // Traffic knobs
-  int               push_percent;
-  int               take_percent;
-  int               move_percent;
-  bit   [LISTS-1:0] held_lists;
-  bit   [LISTS-1:0] push_lists;
-  int               focus_list;  // every push and move goes there when not negative
-  int               repush_percent;
+  int push_percent;
+  int take_percent;
+  int move_percent;
+  bit [LISTS-1:0] held_lists;
+  bit [LISTS-1:0] push_lists;
+  int focus_list;  // pushes and moves of other lists go there when not negative
+  int focus_take_percent;
+  int repush_percent;
 
   function automatic int id_of(int list);
     return int'(head_id[list*ID_W+:ID_W]);
@@ -97,7 +106,7 @@ module tb_lists;
   task automatic clear_model();
     free_ids.delete();
     for (int id = 0; id < ENTRIES; id++) begin
-      held[id] = 1'b0;
+      held[id]   = 1'b0;
       headed[id] = 1'b0;
       free_ids.push_back(id);
     end
@@ -171,11 +180,11 @@ module tb_lists;
     int taken_ids[$];
     int left_count[LISTS];
     int move_source[LISTS];
-    head_take = '0;
-    head_move = '0;
+    head_take  = '0;
+    head_move  = '0;
     push_valid = 1'b0;
     for (int list = 0; list < LISTS; list++) begin
-      left_count[list] = list_count[list];
+      left_count[list]  = list_count[list];
       move_source[list] = -1;
     end
 
@@ -185,12 +194,13 @@ module tb_lists;
       int target;
       if (!head_valid[list] || held_lists[list]) continue;
       roll = $urandom_range(99);
-      if (roll < take_percent) begin
+      if (list == focus_list) roll = (roll < focus_take_percent) ? 0 : 100 - move_percent;
+      if (roll < take_percent || (list == focus_list && roll == 0)) begin
         head_take[list] = 1'b1;
         left_count[list]--;
         taken_ids.push_back(id_of(list));
       end else if (roll < take_percent + move_percent) begin
-        target = (focus_list >= 0) ? focus_list : $urandom_range(LISTS - 1);
+        target = (focus_list >= 0 && list != focus_list) ? focus_list : $urandom_range(LISTS - 1);
         head_move[list] = 1'b1;
         head_move_to[list*LIST_W+:LIST_W] = LIST_W'(target);
         left_count[list]--;
@@ -203,7 +213,7 @@ module tb_lists;
       int target;
       id = -1;
       if (taken_ids.size() != 0 && $urandom_range(99) < repush_percent) begin
-        id = taken_ids[$urandom_range(taken_ids.size() - 1)];
+        id = taken_ids[$urandom_range(taken_ids.size()-1)];
       end else if (free_ids.size() != 0) begin
         int index;
         index = $urandom_range(free_ids.size() - 1);
@@ -212,7 +222,8 @@ module tb_lists;
         void'(free_ids.pop_back());
       end
       if (id >= 0) begin
-        do target = (focus_list >= 0) ? focus_list : $urandom_range(LISTS - 1);
+        do
+        target = (focus_list >= 0) ? focus_list : $urandom_range(LISTS - 1);
         while (!push_lists[target]);
         push_valid = 1'b1;
         push_id = ID_W'(id);
@@ -267,8 +278,8 @@ module tb_lists;
         bypasses++;
       end
       left_count[target]++;
-      list_of[id] = target;
-      headed[id] = 1'b0;
+      list_of[id]  = target;
+      headed[id]   = 1'b0;
       stamp_of[id] = departures[target];
       list_count[target]++;
     end
@@ -276,8 +287,8 @@ module tb_lists;
 
   task automatic idle_inputs();
     push_valid = 1'b0;
-    head_take = '0;
-    head_move = '0;
+    head_take  = '0;
+    head_move  = '0;
   endtask
 
   task automatic run(int cycle_count, bit allow_push = 1'b1);
@@ -296,7 +307,72 @@ module tb_lists;
     held_lists = '0;
     push_lists = '1;
     focus_list = -1;
+    focus_take_percent = 50;
     repush_percent = 10;
+  endtask
+
+  // One list is never taken while the others, each with a backlog, take
+  // every head they get and are pushed at 0.9 a cycle
+  task automatic held_stretch(int held_list);
+    int others_taken;
+    int backlog;
+    int start_backlog;
+    int most_backlog;
+    int starved;
+    int window;
+    set_traffic(100, 0, 0);
+    focus_list = held_list;
+    while (list_count[held_list] < ENTRIES / 2) run(1);
+    set_traffic(100, 0, 0);
+    push_lists[held_list] = 1'b0;
+    while (total < ENTRIES / 2 + ENTRIES / 4) run(1);
+    set_traffic(90, 100, 0);
+    held_lists[held_list] = 1'b1;
+    push_lists[held_list] = 1'b0;
+    repush_percent = 0;
+    window = RANDOM_CYCLES / 4;
+    others_taken = takes_done;
+    start_backlog = total - list_count[held_list];
+    most_backlog = 0;
+    starved = 0;
+    repeat (window) begin
+      run(1);
+      backlog = total - list_count[held_list];
+      if (backlog > most_backlog) most_backlog = backlog;
+      for (int list = 0; list < LISTS; list++) begin
+        if (list != held_list && list_count[list] > 0 && !head_valid[list]) starved++;
+      end
+    end
+    others_taken = takes_done - others_taken;
+    $display({"held list %0d: others took %0d in %0d cycles, backlog %0d at the start, ",
+              "at most %0d, %0d cycles of a list without a head"}, held_list, others_taken, window,
+               start_backlog, most_backlog, starved);
+    if (list_count[held_list] < ENTRIES / 2) fail("the held list lost entries");
+    if (most_backlog > start_backlog + HELD_BACKLOG)
+      fail($sformatf("the other lists built a backlog of %0d beside a held list", most_backlog));
+    if (ENTRIES >= 64 && others_taken < window * 85 / 100)
+      fail($sformatf("the other lists took %0d heads in %0d cycles", others_taken, window));
+    drain();
+  endtask
+
+  // Every list has a backlog and takes every head it gets: the store
+  // refills READS heads a cycle
+  task automatic rate_stretch();
+    int taken;
+    int window;
+    set_traffic(100, 0, 0);
+    while (total < ENTRIES * 3 / 4) run(1);
+    set_traffic(100, 100, 0);
+    repush_percent = 100;
+    window = ENTRIES / 4;
+    run(4 * LISTS);
+    taken = takes_done;
+    run(window);
+    taken = takes_done - taken;
+    $display("rate: %0d heads taken in %0d cycles with every list behind", taken, window);
+    if (ENTRIES >= 64 && taken < window * READS * 90 / 100)
+      fail($sformatf("%0d heads taken in %0d cycles, below %0d a cycle", taken, window, READS));
+    drain();
   endtask
 
   // Take everything that is left
@@ -319,6 +395,7 @@ module tb_lists;
     repeat (low_cycles) @(negedge clk);
     clear_model();
     rst_n = 1'b1;
+    drive_inputs(1'b1);
   endtask
 
   initial begin
@@ -348,16 +425,55 @@ module tb_lists;
     end
     drain();
 
-    // Random traffic
-    set_traffic(60, 50, 20);
-    run(RANDOM_CYCLES);
+    // Random traffic, with a list held for long stretches
+    for (int stretch = 0; stretch < 10; stretch++) begin
+      set_traffic($urandom_range(40, 95), $urandom_range(20, 70), $urandom_range(0, 30));
+      if (stretch % 2 == 1) held_lists[$urandom_range(LISTS-1)] = 1'b1;
+      run(RANDOM_CYCLES / 10);
+    end
+    drain();
+
+    // Held list: the others keep their rate
+    for (int held_list = 0; held_list < LISTS; held_list += (LISTS > 2) ? 3 : 1) begin
+      held_stretch(held_list);
+    end
+
+    // Refill rate with every list behind
+    rate_stretch();
+
+    // Full store
+    set_traffic(100, 0, 0);
+    while (total < ENTRIES) run(1);
+    run(3, 1'b0);
+    if (int'(count) != ENTRIES) fail($sformatf("full store shows count %0d", count));
+    set_traffic(100, 40, 40);
+    run(RANDOM_CYCLES / 10);
+    drain();
+
+    // Push, take and move on one list in the same cycles
+    for (int list = 0; list < LISTS; list++) begin
+      set_traffic(80, 0, 60);
+      focus_list = list;
+      focus_take_percent = 50;
+      run(RANDOM_CYCLES / (4 * LISTS));
+    end
+    drain();
+
+    // Reset in mid-traffic, with a push in the first cycle after it
+    for (int round = 0; round < 4; round++) begin
+      set_traffic(70, 40, 20);
+      run($urandom_range(20, 2 * ENTRIES));
+      reset_store($urandom_range(1, 3));
+      run(RANDOM_CYCLES / 20);
+    end
     drain();
 
     $display("cycles %0d takes %0d moves %0d bypasses %0d most departures waited %0d", cycles,
              takes_done, moves_done, bypasses, max_passed);
     for (int list = 0; list < LISTS; list++)
-      $display("list %0d: longest gap alone %0d, shared %0d", list, max_gap[list],
-               max_shared_gap[list]);
+    $display(
+        "list %0d: longest gap alone %0d, shared %0d", list, max_gap[list], max_shared_gap[list]
+    );
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);

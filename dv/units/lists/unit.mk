@@ -18,3 +18,12 @@ test-lists-256x8:
 
 test-lists-1024x4:
 	@$(call SIM_TEST,test-lists-1024x4,dv/units/lists/lists.f,tb_lists,kn_ready_lists,95,$(call LISTS_SIZE,1024,4,34))
+
+# The same with two RAM copies, as for two takes a cycle
+UNIT_TESTS += test-lists-8x4-two-reads test-lists-256x8-two-reads
+
+test-lists-8x4-two-reads:
+	@$(call SIM_TEST,test-lists-8x4-two-reads,dv/units/lists/lists.f,tb_lists,kn_ready_lists,96,$(call LISTS_SIZE,8,4,7) $(call SIM_DEFINE,LISTS_READS=2))
+
+test-lists-256x8-two-reads:
+	@$(call SIM_TEST,test-lists-256x8-two-reads,dv/units/lists/lists.f,tb_lists,kn_ready_lists,97,$(call LISTS_SIZE,256,8,40) $(call SIM_DEFINE,LISTS_READS=2))
