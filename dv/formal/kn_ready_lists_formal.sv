@@ -4,7 +4,8 @@ module kn_ready_lists_formal #(
     parameter LISTS   = 2,
     parameter WIDTH   = 2,
     parameter ID_W    = $clog2(ENTRIES),
-    parameter LIST_W  = (LISTS > 1) ? $clog2(LISTS) : 1
+    parameter LIST_W  = (LISTS > 1) ? $clog2(LISTS) : 1,
+    parameter READS   = 1
 ) (
     input                    clk,
     input                    rst_n,
@@ -33,7 +34,8 @@ module kn_ready_lists_formal #(
   kn_ready_lists #(
       .ENTRIES(ENTRIES),
       .LISTS  (LISTS),
-      .WIDTH  (WIDTH)
+      .WIDTH  (WIDTH),
+      .READS  (READS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -226,12 +228,33 @@ module kn_ready_lists_formal #(
   // inductive: every held id sits in exactly one place of its own list (the
   // waiting bitmap, the pick register, the read in flight or the queue), the
   // RAM and the queue hold its pushed data, and the queue fills from place 0.
-  localparam SOURCES = 6;
+  localparam SOURCES = 5 + READS;
   localparam PLACES_W = $clog2(LISTS * SOURCES * ENTRIES + 1);
   wire [LISTS*SOURCES*ENTRIES-1:0] located;
-  wire read_valid = dut.g_port[0].read_valid_reg;
-  wire [LIST_W-1:0] read_list = dut.g_port[0].read_list_reg;
-  wire [ID_W-1:0] read_id = dut.g_port[0].read_id_reg;
+  wire [READS-1:0] read_valid;
+  wire [READS*LIST_W-1:0] read_list;
+  wire [READS*ID_W-1:0] read_id;
+
+  genvar port;
+  generate
+    for (port = 0; port < READS; port = port + 1) begin : g_port
+      assign read_valid[port] = dut.g_port[port].read_valid_reg;
+      assign read_list[port*LIST_W+:LIST_W] = dut.g_port[port].read_list_reg;
+      assign read_id[port*ID_W+:ID_W] = dut.g_port[port].read_id_reg;
+      integer held_id;
+
+      always @* begin
+        if (rst_n && started_reg) begin
+          if (read_valid[port])
+            assert (dut.g_port[port].ram.g_array.rdata_reg == data_reg[read_id[port*ID_W+:ID_W]]);
+          for (held_id = 0; held_id < ENTRIES; held_id = held_id + 1) begin
+            if (held_reg[held_id])
+              assert (dut.g_port[port].ram.g_array.memory[held_id] == data_reg[held_id]);
+          end
+        end
+      end
+    end
+  endgenerate
 
   genvar state_list;
   generate
@@ -246,19 +269,23 @@ module kn_ready_lists_formal #(
       wire pick_valid = dut.g_list[state_list].pick_valid_reg;
       wire [ID_W-1:0] pick_id = dut.g_list[state_list].pick_id_reg;
       wire [COUNT_W-1:0] list_held = dut.g_list[state_list].held_reg;
-      wire in_flight = read_valid && read_list == state_list;
+      wire [READS-1:0] in_flight;
       reg [PLACES_W-1:0] located_count;
       integer position;
 
       assign located[BASE+:ENTRIES] = dut.g_list[state_list].waiting_reg[ENTRIES-1:0];
       assign located[BASE+ENTRIES+:ENTRIES] = {{(ENTRIES - 1) {1'b0}}, pick_valid} << pick_id;
-      assign located[BASE+2*ENTRIES+:ENTRIES] = {{(ENTRIES - 1) {1'b0}}, in_flight} << read_id;
+      assign located[BASE+2*ENTRIES+:ENTRIES] = {{(ENTRIES - 1) {1'b0}}, place_valid[2]} <<
+          place_id_2;
       assign located[BASE+3*ENTRIES+:ENTRIES] = {{(ENTRIES - 1) {1'b0}}, place_valid[0]} <<
           place_id_0;
       assign located[BASE+4*ENTRIES+:ENTRIES] = {{(ENTRIES - 1) {1'b0}}, place_valid[1]} <<
           place_id_1;
-      assign located[BASE+5*ENTRIES+:ENTRIES] = {{(ENTRIES - 1) {1'b0}}, place_valid[2]} <<
-          place_id_2;
+      for (port = 0; port < READS; port = port + 1) begin : g_flight
+        assign in_flight[port] = read_valid[port] && read_list[port*LIST_W+:LIST_W] == state_list;
+        assign located[BASE+(5+port)*ENTRIES+:ENTRIES] =
+            {{(ENTRIES - 1) {1'b0}}, in_flight[port]} << read_id[port*ID_W+:ID_W];
+      end
 
       always @* begin
         located_count = {PLACES_W{1'b0}};
@@ -267,7 +294,8 @@ module kn_ready_lists_formal #(
         end
         if (rst_n && started_reg) begin
           assert (place_valid[1] ? place_valid[0] : !place_valid[2]);
-          assert (!(in_flight && place_valid[2]));
+          assert (!(in_flight != {READS{1'b0}} && place_valid[2]));
+          assert ((in_flight & (in_flight - 1'b1)) == {READS{1'b0}});
           assert (list_held == list_count_reg[state_list]);
           assert ({{(PLACES_W - COUNT_W) {1'b0}}, list_held} == located_count);
           if (place_valid[1]) assert (place_data_1 == data_reg[place_id_1]);
@@ -283,7 +311,6 @@ module kn_ready_lists_formal #(
   always @* begin
     if (rst_n && started_reg) begin
       assert (dut.count_reg == held_total);
-      if (read_valid) assert (dut.g_port[0].ram.g_array.rdata_reg == data_reg[read_id]);
       for (id = 0; id < ENTRIES; id = id + 1) begin
         places_of_id = {PLACES_W{1'b0}};
         for (list = 0; list < LISTS; list = list + 1) begin
@@ -294,7 +321,6 @@ module kn_ready_lists_formal #(
         end
         assert (places_of_id == {{(PLACES_W - 1) {1'b0}}, held_reg[id]});
         if (held_reg[id]) begin
-          assert (dut.g_port[0].ram.g_array.memory[id] == data_reg[id]);
           for (list = 0; list < LISTS; list = list + 1) begin
             for (source_index = 0; source_index < SOURCES; source_index = source_index + 1) begin
               if (located[(list*SOURCES+source_index)*ENTRIES+id]) assert (list_reg[id] == list);

@@ -344,9 +344,10 @@ module tb_lists;
       end
     end
     others_taken = takes_done - others_taken;
-    $display({"held list %0d: others took %0d in %0d cycles, backlog %0d at the start, ",
-              "at most %0d, %0d cycles of a list without a head"}, held_list, others_taken, window,
-               start_backlog, most_backlog, starved);
+    $display("held list %0d: others took %0d in %0d cycles, backlog %0d then at most %0d",
+             held_list, others_taken, window, start_backlog, most_backlog);
+    $display("held list %0d: %0d cycles of another list with entries and no head", held_list,
+             starved);
     if (list_count[held_list] < ENTRIES / 2) fail("the held list lost entries");
     if (most_backlog > start_backlog + HELD_BACKLOG)
       fail($sformatf("the other lists built a backlog of %0d beside a held list", most_backlog));

@@ -27,3 +27,12 @@ test-lists-8x4-two-reads:
 
 test-lists-256x8-two-reads:
 	@$(call SIM_TEST,test-lists-256x8-two-reads,dv/units/lists/lists.f,tb_lists,kn_ready_lists,97,$(call LISTS_SIZE,256,8,40) $(call SIM_DEFINE,LISTS_READS=2))
+
+# The data RAM from macro tiles, whose models lose the output after a cycle without a read
+UNIT_TESTS += test-lists-512x4-macros test-lists-256x8-two-reads-macros
+
+test-lists-512x4-macros:
+	@$(call SIM_TEST,test-lists-512x4-macros,dv/units/lists/lists_macros.f,tb_lists,kn_ready_lists,98,$(call LISTS_SIZE,512,4,74))
+
+test-lists-256x8-two-reads-macros:
+	@$(call SIM_TEST,test-lists-256x8-two-reads-macros,dv/units/lists/lists_macros.f,tb_lists,kn_ready_lists,99,$(call LISTS_SIZE,256,8,40) $(call SIM_DEFINE,LISTS_READS=2))
