@@ -7,7 +7,7 @@
 // and after any delay, on the lane of the requester's parity, with free data.
 // Each context has one step in flight and each walk one LF request, as the
 // contexts and the walk engine guarantee. The open bits of the ports are
-// free. The age limit is two cycles, so the aged slot is reached in depth.
+// free. The age limit is one cycle, so the aged slot is reached in depth.
 module kn_occ_formal #(
     parameter CONTEXTS = 4
 ) (
@@ -75,7 +75,7 @@ module kn_occ_formal #(
 
   kn_occ #(
       .CONTEXTS(CONTEXTS),
-      .AGE     (2)
+      .AGE     (1)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -329,7 +329,9 @@ module kn_occ_formal #(
       cover_lf_lookup: cover (lookup_taken[0] && lookup_slot0[SLOT_W-1] ||
                               lookup_taken[1] && lookup_slot1[SLOT_W-1]);
       cover_both_banks: cover (lookup_taken == 2'b11);
-      cover_two_bucket_step: cover (looked_reg[0] && looked_reg[1]);
+      // The low half of a two-bucket step goes after its high half
+      cover_two_bucket_step: cover (lookup_taken[0] && !lookup_slot0[SLOT_W-1] && !lookup_slot0[0] ||
+                                    lookup_taken[1] && !lookup_slot1[SLOT_W-1] && !lookup_slot1[0]);
       cover_aged_step: cover (dut.u_pick.slot_load != 0);
       cover_aged_lookup: cover (lookup_taken != 2'b00 && dut.u_pick.slot_valid_reg &&
                                 dut.u_pick.slot_high_sent_reg);
