@@ -38,7 +38,6 @@ module kn_ready_lists #(
   localparam GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam COUNT_W = ID_W + 1;
   localparam PLACES = 3;
-  localparam DELTA_W = $clog2(LISTS + 2) + 1;
   localparam LAST_ENTRY = ENTRIES - 1;
   localparam [ID_W-1:0] LAST_ID = LAST_ENTRY[ID_W-1:0];
 
@@ -258,16 +257,16 @@ module kn_ready_lists #(
       wire [LISTS-1:0] moves_in = move_here[list*LISTS+:LISTS];
       wire               emptied = (held_reg == {COUNT_W{1'b0}}) ||
           ((held_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && depart[list]);
-      reg [DELTA_W-1:0] arrivals;
-      wire [DELTA_W-1:0] change = arrivals - {{(DELTA_W - 1) {1'b0}}, depart[list]};
-      wire [COUNT_W-1:0] held_next = held_reg + {{(COUNT_W - DELTA_W) {change[DELTA_W-1]}}, change};
+      reg [COUNT_W-1:0] arrivals;
+      wire [COUNT_W-1:0] change = arrivals - {{(COUNT_W - 1) {1'b0}}, depart[list]};
+      wire [COUNT_W-1:0] held_next = held_reg + change;
       integer join_index;
 
-      // The joins are summed apart, so the count takes one short add
+      // Joins of the cycle
       always @* begin
-        arrivals = {{(DELTA_W - 1) {1'b0}}, push_here[list]};
+        arrivals = {{(COUNT_W - 1) {1'b0}}, push_here[list]};
         for (join_index = 0; join_index < LISTS; join_index = join_index + 1) begin
-          arrivals = arrivals + {{(DELTA_W - 1) {1'b0}}, moves_in[join_index]};
+          arrivals = arrivals + {{(COUNT_W - 1) {1'b0}}, moves_in[join_index]};
         end
       end
 
