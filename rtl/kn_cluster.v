@@ -2,8 +2,9 @@
 //
 // Line reads leave through kn_cluster_req, one queue per DRAM port, up to two
 // a cycle: the cache banks' reads, which hold a place that kn_occ reserved as
-// it picked their lookups, and the 12-mer and sample reads, which take the
-// place that picks leave free.
+// it picked their lookups while the port was open, and the 12-mer and sample
+// reads, one stream per port from each source, which take the place that
+// picks leave free.
 // Line returns come back through kn_cluster_fill, one fill queue per port,
 // steered by tag kind to the cache, the 12-mer unit or the walk engine.
 `include "kn_defs.vh"
@@ -14,7 +15,7 @@ module kn_cluster #(
     parameter LINES      = 1024,
     parameter MSHRS      = 64,
     parameter FILL_DEPTH = 4,
-    parameter PORT_QUEUE_DEPTH = 8,
+    parameter PORT_QUEUE_DEPTH = 20,
     parameter WALKS      = CONTEXTS,
     parameter CTX_W      = $clog2(CONTEXTS)
 ) (
@@ -144,22 +145,22 @@ module kn_cluster #(
   wire [2*`KN_STATUS_W-1:0] lfret_status;
 
   // line reads, and the places of the port queues
-  wire [8*`KN_PORTS-1:0] port_room;
-  wire [2*`KN_PORTS-1:0] rsv_count;
+  wire [`KN_PORTS-1:0] port_open;
+  wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count;
   wire [1:0] rel_valid;
   wire [3:0] rel_port;
   wire [1:0] cmem_valid;
   wire [1:0] cmem_ready;
   wire [2*`KN_LINE_W-1:0] cmem_line;
   wire [2*`KN_MTAG_W-1:0] cmem_tag;
-  wire kmem_valid;
-  wire kmem_ready;
-  wire [`KN_LINE_W-1:0] kmem_line;
-  wire [`KN_MTAG_W-1:0] kmem_tag;
-  wire smem_valid;
-  wire smem_ready;
-  wire [`KN_LINE_W-1:0] smem_line;
-  wire [`KN_MTAG_W-1:0] smem_tag;
+  wire [`KN_PORTS-1:0] kmem_valid;
+  wire [`KN_PORTS-1:0] kmem_ready;
+  wire [`KN_PORTS*`KN_LINE_W-1:0] kmem_line;
+  wire [`KN_PORTS*`KN_MTAG_W-1:0] kmem_tag;
+  wire [`KN_PORTS-1:0] smem_valid;
+  wire [`KN_PORTS-1:0] smem_ready;
+  wire [`KN_PORTS*`KN_LINE_W-1:0] smem_line;
+  wire [`KN_PORTS*`KN_MTAG_W-1:0] smem_tag;
 
   // line returns
   wire [1:0] cfill_valid;
@@ -290,7 +291,7 @@ module kn_cluster #(
       .s_lf_ready     (lf_ready),
       .s_lf_walk      (lf_walk),
       .s_lf_row       (lf_row),
-      .port_room      (port_room),
+      .port_open      (port_open),
       .rsv_count      (rsv_count),
       .m_lk_valid     (lk_valid),
       .m_lk_ready     (lk_ready),
@@ -397,7 +398,7 @@ module kn_cluster #(
   ) u_req (
       .clk           (clk),
       .rst_n         (rst_n),
-      .port_room     (port_room),
+      .port_open     (port_open),
       .rsv_count     (rsv_count),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),

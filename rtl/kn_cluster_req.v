@@ -3,52 +3,54 @@
 
 // Path 0 and path 1 each put one read a cycle into the queue of its port: the
 // read of cache bank 0 or 1, or a 12-mer or sample read. A cache read always
-// lands in a place that kn_occ reserved when it picked the lookup, so it never
-// waits for a queue. Each port counts its entries plus its reservations, and
-// kn_occ's picks stop one place short of the depth. A 12-mer or sample read
-// takes a path only while the count, with the picks that kn_occ reports a
-// cycle late, leaves that last place free, and a cache bank gives its path to
-// it at most one cycle in two. port_room tells from a register, for m = 0 to
-// 7, whether the count plus m places stays within the depth less one. The 12-mer and sample reads enter through
-// register slices, and every port leaves through one.
+// lands in a place that kn_occ reserved when it picked the lookup. Each port
+// counts its entries plus its reservations and opens to picks, from a
+// register, only while the count leaves room for two cycles of picks below
+// the last place. The 12-mer and sample reads arrive on one stream per port
+// and source, each into a hold register of its own, so a read for a port that
+// takes nothing waits alone while the others go on.
 module kn_cluster_req #(
-    parameter DEPTH = 8
+    parameter DEPTH = 20
 ) (
-    input  wire                               clk,
-    input  wire                               rst_n,
-    // room per port, places kn_occ reserved, and places the banks give back
-    output wire [              8*`KN_PORTS-1:0] port_room,
-    input  wire [              2*`KN_PORTS-1:0] rsv_count,
-    input  wire [                        1:0] rel_valid,
-    input  wire [                      2*2-1:0] rel_port,
+    input  wire                                       clk,
+    input  wire                                       rst_n,
+    // picks allowed per port, places kn_occ picked, places the banks give back
+    output wire [                      `KN_PORTS-1:0] port_open,
+    input  wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0]     rsv_count,
+    input  wire [                                1:0] rel_valid,
+    input  wire [                              2*2-1:0] rel_port,
     // cache bank reads, path b for bank b
-    input  wire [                        1:0] s_cache_valid,
-    output wire [                        1:0] s_cache_ready,
-    input  wire [           2*`KN_LINE_W-1:0] s_cache_line,
-    input  wire [           2*`KN_MTAG_W-1:0] s_cache_tag,
-    // 12-mer reads
-    input  wire                               s_kmer_valid,
-    output wire                               s_kmer_ready,
-    input  wire [             `KN_LINE_W-1:0] s_kmer_line,
-    input  wire [             `KN_MTAG_W-1:0] s_kmer_tag,
-    // sample reads
-    input  wire                               s_sample_valid,
-    output wire                               s_sample_ready,
-    input  wire [             `KN_LINE_W-1:0] s_sample_line,
-    input  wire [             `KN_MTAG_W-1:0] s_sample_tag,
+    input  wire [                                1:0] s_cache_valid,
+    output wire [                                1:0] s_cache_ready,
+    input  wire [                   2*`KN_LINE_W-1:0] s_cache_line,
+    input  wire [                   2*`KN_MTAG_W-1:0] s_cache_tag,
+    // 12-mer reads, stream p for port p
+    input  wire [                      `KN_PORTS-1:0] s_kmer_valid,
+    output wire [                      `KN_PORTS-1:0] s_kmer_ready,
+    input  wire [           `KN_PORTS*`KN_LINE_W-1:0] s_kmer_line,
+    input  wire [           `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
+    // sample reads, stream p for port p
+    input  wire [                      `KN_PORTS-1:0] s_sample_valid,
+    output wire [                      `KN_PORTS-1:0] s_sample_ready,
+    input  wire [           `KN_PORTS*`KN_LINE_W-1:0] s_sample_line,
+    input  wire [           `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
     // one stream per port
-    output wire [              `KN_PORTS-1:0] m_port_valid,
-    input  wire [              `KN_PORTS-1:0] m_port_ready,
-    output wire [  `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
-    output wire [  `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
-    output wire                               busy
+    output wire [                      `KN_PORTS-1:0] m_port_valid,
+    input  wire [                      `KN_PORTS-1:0] m_port_ready,
+    output wire [           `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
+    output wire [           `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
+    output wire                                       busy
 );
 
   localparam PORTS = `KN_PORTS;
+  localparam PICK_W = `KN_PICK_PLACES_W;
+  localparam PICK_PLACES = `KN_PICK_PLACES;
   localparam REQ_W = `KN_LINE_W + `KN_MTAG_W;
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam POINTER_W = $clog2(DEPTH);
   localparam SUM_W = COUNT_W + 2;
+  localparam LEVELS = 1 << PICK_W;
+  localparam SIDES = 2 * PORTS;
   localparam integer LAST_ENTRY = DEPTH - 1;
   localparam [POINTER_W-1:0] LAST = LAST_ENTRY[POINTER_W-1:0];
 
@@ -59,79 +61,100 @@ module kn_cluster_req #(
     end
   endfunction
 
-  // Ports of the four sources
+  // Lowest request at or above the pointer mask, else the lowest of all
+  function [PORTS-1:0] round_robin;
+    input [PORTS-1:0] request;
+    input [PORTS-1:0] mask;
+    reg [PORTS-1:0] upper;
+    begin
+      upper = request & mask;
+      if (upper != {PORTS{1'b0}}) round_robin = upper & (~upper + 1'b1);
+      else round_robin = request & (~request + 1'b1);
+    end
+  endfunction
+
+  function [1:0] port_index;
+    input [PORTS-1:0] one_hot;
+    integer bit_index;
+    begin
+      port_index = 2'd0;
+      for (bit_index = 0; bit_index < PORTS; bit_index = bit_index + 1)
+        if (one_hot[bit_index]) port_index = port_index | bit_index[1:0];
+    end
+  endfunction
+
+  // Ports of the bank reads
   wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
   wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
   wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
   wire [1:0] cache_port1 = `KN_PORT_FOLD(cache_line1);
 
-  // 12-mer and sample reads wait in register slices with their ports worked out
-  wire kmer_valid;
-  wire kmer_go;
-  wire [1:0] kmer_port;
-  wire [`KN_LINE_W-1:0] kmer_line;
-  wire [`KN_MTAG_W-1:0] kmer_tag;
-  wire sample_valid;
-  wire sample_go;
-  wire [1:0] sample_port;
-  wire [`KN_LINE_W-1:0] sample_line;
-  wire [`KN_MTAG_W-1:0] sample_tag;
+  // Side hold registers, 12-mer reads in 0 to 3 and sample reads in 4 to 7.
+  // Ready comes from the hold register alone, so a stream takes a read every
+  // other cycle at most.
+  wire [SIDES-1:0] side_in_valid = {s_sample_valid, s_kmer_valid};
+  wire [SIDES-1:0] side_go;
+  reg [SIDES-1:0] hold_valid_reg;
+  reg [REQ_W-1:0] hold_data_reg[0:SIDES-1];
+  wire [SIDES-1:0] side_take = side_in_valid & ~hold_valid_reg;
 
-  kn_skid #(
-      .WIDTH(2 + REQ_W)
-  ) u_kmer_slice (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_kmer_valid),
-      .s_ready(s_kmer_ready),
-      .s_data ({`KN_PORT_FOLD(s_kmer_line), s_kmer_line, s_kmer_tag}),
-      .m_valid(kmer_valid),
-      .m_ready(kmer_go),
-      .m_data ({kmer_port, kmer_line, kmer_tag})
-  );
+  assign s_kmer_ready   = ~hold_valid_reg[0+:PORTS];
+  assign s_sample_ready = ~hold_valid_reg[PORTS+:PORTS];
 
-  kn_skid #(
-      .WIDTH(2 + REQ_W)
-  ) u_sample_slice (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_sample_valid),
-      .s_ready(s_sample_ready),
-      .s_data ({`KN_PORT_FOLD(s_sample_line), s_sample_line, s_sample_tag}),
-      .m_valid(sample_valid),
-      .m_ready(sample_go),
-      .m_data ({sample_port, sample_line, sample_tag})
-  );
+  always @(posedge clk) begin
+    if (!rst_n) hold_valid_reg <= {SIDES{1'b0}};
+    else hold_valid_reg <= (hold_valid_reg & ~side_go) | side_take;
+  end
 
-  // Room: bit m of a port says the count plus m places stays within the
-  // depth less one. A side read may enter while the places reserved last
-  // cycle, still on their way into the count, leave that last place free.
-  localparam LEVELS = 8;
-  reg [LEVELS*PORTS-1:0] room_reg;
-  wire [PORTS-1:0] room_one;
+  wire [REQ_W-1:0] side_in_data[0:SIDES-1];
+  integer side;
 
   genvar p;
   generate
-    for (p = 0; p < PORTS; p = p + 1) begin : g_room
-      wire [LEVELS-1:0] room = room_reg[p*LEVELS+:LEVELS];
-      assign room_one[p] = room[{1'b0, rsv_count[2*p+:2]}];
+    for (p = 0; p < PORTS; p = p + 1) begin : g_side_in
+      assign side_in_data[p] = {s_kmer_line[p*`KN_LINE_W+:`KN_LINE_W],
+                                s_kmer_tag[p*`KN_MTAG_W+:`KN_MTAG_W]};
+      assign side_in_data[PORTS+p] = {s_sample_line[p*`KN_LINE_W+:`KN_LINE_W],
+                                      s_sample_tag[p*`KN_MTAG_W+:`KN_MTAG_W]};
     end
   endgenerate
 
-  // Side reads: 12-mer and sample, in turn when both wait. Whether a side
-  // read takes a path does not depend on the turn, which only says which of
-  // the two goes, so the banks' readies stay short.
-  reg side_turn_reg;
+  always @(posedge clk) begin
+    for (side = 0; side < SIDES; side = side + 1)
+      if (side_take[side]) hold_data_reg[side] <= side_in_data[side];
+  end
+
+  // Side room: bit r of a port says the count plus r places stays within
+  // the depth less one. With r the places kn_occ picked last cycle, still on
+  // their way into the count, a side read fits whatever this cycle's picks
+  // take, because picks stop below the last place.
+  reg [LEVELS*PORTS-1:0] room_reg;
+  reg [PORTS-1:0] open_reg;
+  wire [PORTS-1:0] side_room;
+  wire [SIDES-1:0] side_ok;
+  wire [PORTS-1:0] port_any;
+  wire [PORTS-1:0] port_sample;
+
+  // Per-port choice between the two sources, in turn when both wait
+  reg [PORTS-1:0] source_turn_reg;
+
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_room
+      wire [LEVELS-1:0] room = room_reg[p*LEVELS+:LEVELS];
+      assign side_room[p] = room[rsv_count[PICK_W*p+:PICK_W]];
+      assign side_ok[p] = hold_valid_reg[p] && side_room[p];
+      assign side_ok[PORTS+p] = hold_valid_reg[PORTS+p] && side_room[p];
+      assign port_any[p] = side_ok[p] || side_ok[PORTS+p];
+      assign port_sample[p] = side_ok[PORTS+p] && (!side_ok[p] || source_turn_reg[p]);
+    end
+  endgenerate
+
+  // How many side reads go depends only on how many ports have one, never
+  // on the turns, so the banks' readies stay short
+  wire any_ok = port_any != {PORTS{1'b0}};
+  wire pair_ok = (port_any & (port_any - 1'b1)) != {PORTS{1'b0}};
+
   reg [1:0] path_turn_reg;
-
-  // Two side reads never share a port in one cycle, because kn_occ may have
-  // picked up to the last place but one in that cycle.
-  wire kmer_ok = kmer_valid && room_one[kmer_port];
-  wire sample_ok = sample_valid && room_one[sample_port];
-  wire pair_ok = kmer_ok && sample_ok && (kmer_port != sample_port);
-  wire any_ok = kmer_ok || sample_ok;
-
-  // A path is open to a side read while its bank has no read or it is the side's turn
   wire [1:0] open = ~s_cache_valid | path_turn_reg;
   wire [1:0] side_path;
   assign side_path[0] = open[0] && any_ok;
@@ -139,31 +162,58 @@ module kn_cluster_req #(
 
   wire two_go = side_path[0] && side_path[1];
   wire one_go = side_path[0] ^ side_path[1];
-  wire kmer_first = !side_turn_reg;
-  wire one_is_kmer = kmer_ok && (!sample_ok || kmer_first);
-
-  assign kmer_go = two_go || (one_go && one_is_kmer);
-  assign sample_go = two_go || (one_go && !one_is_kmer);
   assign s_cache_ready = ~side_path;
 
-  wire side_waiting = (kmer_ok && !kmer_go) || (sample_ok && !sample_go);
+  // Ports of the side reads that go, round-robin from the pointer mask
+  reg [PORTS-1:0] port_mask_reg;
+  wire [PORTS-1:0] first_port = round_robin(port_any, port_mask_reg);
+  wire [PORTS-1:0] second_port = round_robin(port_any & ~first_port, port_mask_reg);
+  wire [PORTS-1:0] grant = two_go ? (first_port | second_port) :
+      one_go ? first_port : {PORTS{1'b0}};
+  wire [PORTS-1:0] last_grant = two_go ? second_port : first_port;
+  wire [PORTS-1:0] mask_next = ~(last_grant | (last_grant - 1'b1));
+
+  assign side_go = {grant & port_sample, grant & ~port_sample};
+
+  wire side_waiting = (side_ok & ~side_go) != {SIDES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      side_turn_reg <= 1'b0;
-      path_turn_reg <= 2'b00;
+      path_turn_reg   <= 2'b00;
+      port_mask_reg   <= {PORTS{1'b1}};
+      source_turn_reg <= {PORTS{1'b0}};
     end else begin
-      if (kmer_first ? (kmer_go && sample_valid) : (sample_go && kmer_valid))
-        side_turn_reg <= !side_turn_reg;
       if (s_cache_valid[0]) path_turn_reg[0] <= side_path[0] ? 1'b0 : side_waiting;
       if (s_cache_valid[1]) path_turn_reg[1] <= side_path[1] ? 1'b0 : side_waiting;
+      if (one_go || two_go) port_mask_reg <= mask_next;
+      source_turn_reg <= source_turn_reg ^ (grant & side_ok[0+:PORTS] & side_ok[PORTS+:PORTS]);
     end
   end
 
-  // The read on each path and its port: with two side reads the one whose
-  // turn it is takes path 0
-  wire path0_kmer = two_go ? kmer_first : one_is_kmer;
-  wire path1_kmer = two_go ? !kmer_first : one_is_kmer;
+  // Side read of each port after the source choice, and the one on each
+  // path: the first port in turn takes path 0 when both paths carry one
+  wire [REQ_W-1:0] port_side_data[0:PORTS-1];
+  reg  [REQ_W-1:0] first_data;
+  reg  [REQ_W-1:0] second_data;
+  integer q;
+
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_side_data
+      assign port_side_data[p] = port_sample[p] ? hold_data_reg[PORTS+p] : hold_data_reg[p];
+    end
+  endgenerate
+
+  always @* begin
+    first_data  = {REQ_W{1'b0}};
+    second_data = {REQ_W{1'b0}};
+    for (q = 0; q < PORTS; q = q + 1) begin
+      first_data  = first_data | ({REQ_W{first_port[q]}} & port_side_data[q]);
+      second_data = second_data | ({REQ_W{second_port[q]}} & port_side_data[q]);
+    end
+  end
+
+  wire [1:0] first_index = port_index(first_port);
+  wire [1:0] second_index = port_index(second_port);
 
   wire [1:0] path_push;
   wire [REQ_W-1:0] path_data[0:1];
@@ -171,12 +221,11 @@ module kn_cluster_req #(
 
   assign path_push[0] = s_cache_valid[0] || side_path[0];
   assign path_push[1] = s_cache_valid[1] || side_path[1];
-  assign path_data[0] = !side_path[0] ? {cache_line0, s_cache_tag[0+:`KN_MTAG_W]} :
-      path0_kmer ? {kmer_line, kmer_tag} : {sample_line, sample_tag};
+  assign path_data[0] = side_path[0] ? first_data : {cache_line0, s_cache_tag[0+:`KN_MTAG_W]};
   assign path_data[1] = !side_path[1] ? {cache_line1, s_cache_tag[`KN_MTAG_W+:`KN_MTAG_W]} :
-      path1_kmer ? {kmer_line, kmer_tag} : {sample_line, sample_tag};
-  assign path_port[0] = !side_path[0] ? cache_port0 : path0_kmer ? kmer_port : sample_port;
-  assign path_port[1] = !side_path[1] ? cache_port1 : path1_kmer ? kmer_port : sample_port;
+      two_go ? second_data : first_data;
+  assign path_port[0] = side_path[0] ? first_index : cache_port0;
+  assign path_port[1] = !side_path[1] ? cache_port1 : two_go ? second_index : first_index;
 
   // Each path's read is written into its queue a cycle later, from a
   // register, so the port compare never reaches the entry enables in the
@@ -224,39 +273,48 @@ module kn_cluster_req #(
       wire [POINTER_W-1:0] second_write = push0 ? step_pointer(write_reg) : write_reg;
 
       // Places: entries plus reservations. At most one side read a cycle
-      // enters a port, and it decides late, so the count and the room are
-      // worked out without it and with it, and it picks one.
-      wire side_here = (kmer_go && (kmer_port == p)) || (sample_go && (sample_port == p));
-      wire [SUM_W-1:0] base_next = {2'b00, used_reg} + {{(SUM_W - 2) {1'b0}}, rsv_count[2*p+:2]} -
+      // enters a port, and it is decided late, so the count, the room and
+      // the open bit are worked out without it and with it.
+      wire side_here = grant[p];
+      wire [SUM_W-1:0] base_next = {2'b00, used_reg} +
+          {{(SUM_W - PICK_W) {1'b0}}, rsv_count[PICK_W*p+:PICK_W]} -
           {{(SUM_W - 1) {1'b0}}, release0} - {{(SUM_W - 1) {1'b0}}, release1} -
           {{(SUM_W - 1) {1'b0}}, pop};
       wire [COUNT_W-1:0] used_next = base_next[COUNT_W-1:0] + {{(COUNT_W - 1) {1'b0}}, side_here};
+      wire [31:0] base_wide = {{(32 - SUM_W) {1'b0}}, base_next};
       wire [LEVELS-1:0] room_next;
       genvar level;
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-        wire room_alone = {{(32 - SUM_W) {1'b0}}, base_next} + level + 1 <= DEPTH;
-        wire room_side = {{(32 - SUM_W) {1'b0}}, base_next} + level + 2 <= DEPTH;
+        wire room_alone = base_wide + level + 1 <= DEPTH;
+        wire room_side = base_wide + level + 2 <= DEPTH;
         assign room_next[level] = side_here ? room_side : room_alone;
       end
+
+      // Open for the next cycle: two cycles of picks, this one's still to
+      // be reported, fit below the last place
+      wire open_alone = base_wide + 2 * PICK_PLACES + 1 <= DEPTH;
+      wire open_side = base_wide + 2 * PICK_PLACES + 2 <= DEPTH;
+      wire open_next = side_here ? open_side : open_alone;
 
       wire [COUNT_W-1:0] entries_next = entries_reg + {{(COUNT_W - 1) {1'b0}}, push0} +
           {{(COUNT_W - 1) {1'b0}}, push1} - {{(COUNT_W - 1) {1'b0}}, pop};
 
-
       always @(posedge clk) begin
         if (!rst_n) begin
-          write_reg    <= {POINTER_W{1'b0}};
-          read_reg     <= {POINTER_W{1'b0}};
-          entries_reg  <= {COUNT_W{1'b0}};
-          used_reg     <= {COUNT_W{1'b0}};
+          write_reg                  <= {POINTER_W{1'b0}};
+          read_reg                   <= {POINTER_W{1'b0}};
+          entries_reg                <= {COUNT_W{1'b0}};
+          used_reg                   <= {COUNT_W{1'b0}};
           room_reg[p*LEVELS+:LEVELS] <= {LEVELS{1'b0}};
+          open_reg[p]                <= 1'b0;
         end else begin
-          if (push0 || push1) write_reg <= (push0 && push1) ? step_pointer(second_write) :
-              step_pointer(write_reg);
+          if (push0 || push1)
+            write_reg <= (push0 && push1) ? step_pointer(second_write) : step_pointer(write_reg);
           if (pop) read_reg <= step_pointer(read_reg);
-          entries_reg <= entries_next;
-          used_reg <= used_next;
+          entries_reg                <= entries_next;
+          used_reg                   <= used_next;
           room_reg[p*LEVELS+:LEVELS] <= room_next;
+          open_reg[p]                <= open_next;
         end
       end
 
@@ -288,7 +346,7 @@ module kn_cluster_req #(
     end
   endgenerate
 
-  assign port_room = room_reg;
+  assign port_open = open_reg;
   assign m_port_valid = out_valid;
 
   // Registered busy
@@ -298,7 +356,7 @@ module kn_cluster_req #(
     if (!rst_n) busy_reg <= 1'b0;
     else
       busy_reg <= (|head_valid) || (|out_valid) || (|used_flat) || (|write_valid_reg) ||
-          kmer_valid || sample_valid;
+          (|hold_valid_reg);
   end
 
   assign busy = busy_reg;

@@ -2,36 +2,43 @@
 `include "kn_defs.vh"
 
 module kn_cluster_req_chk #(
-    parameter DEPTH = 8
+    parameter DEPTH = 20,
+    // Cycles a side read may wait with room for its port
+    parameter SIDE_WAIT_BOUND = 16
 ) (
     input                                    clk,
     input                                    rst_n,
-    input [                 2*`KN_PORTS-1:0] rsv_count,
+    input [                   `KN_PORTS-1:0] port_open,
+    input [ `KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
     input [                             1:0] rel_valid,
     input [                             3:0] rel_port,
     input [                             1:0] s_cache_valid,
     input [                             1:0] s_cache_ready,
     input [                2*`KN_LINE_W-1:0] s_cache_line,
-    input                                    s_kmer_valid,
-    input                                    s_kmer_ready,
-    input [                  `KN_LINE_W-1:0] s_kmer_line,
-    input [                  `KN_MTAG_W-1:0] s_kmer_tag,
-    input                                    s_sample_valid,
-    input                                    s_sample_ready,
-    input [                  `KN_LINE_W-1:0] s_sample_line,
-    input [                  `KN_MTAG_W-1:0] s_sample_tag,
+    input [                   `KN_PORTS-1:0] s_kmer_valid,
+    input [                   `KN_PORTS-1:0] s_kmer_ready,
+    input [        `KN_PORTS*`KN_LINE_W-1:0] s_kmer_line,
+    input [        `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
+    input [                   `KN_PORTS-1:0] s_sample_valid,
+    input [                   `KN_PORTS-1:0] s_sample_ready,
+    input [        `KN_PORTS*`KN_LINE_W-1:0] s_sample_line,
+    input [        `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
     input [                   `KN_PORTS-1:0] m_port_valid,
     input [                   `KN_PORTS-1:0] m_port_ready,
-    input [       `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
-    input [       `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
-    input [                             1:0] side_take,
-    input [                             3:0] side_port,
+    input [        `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
+    input [        `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
+    // side reads held (12-mer in 0 to 3, sample in 4 to 7), their ports'
+    // room for a side read, and those that take a path
+    input [                 2*`KN_PORTS-1:0] side_held,
+    input [                   `KN_PORTS-1:0] side_room,
+    input [                 2*`KN_PORTS-1:0] side_go,
     input [                   `KN_PORTS-1:0] head_take,
     input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used,
     input [`KN_PORTS*$clog2(DEPTH+1)-1:0] entries
 );
 
   localparam PORTS = `KN_PORTS;
+  localparam PICK_W = `KN_PICK_PLACES_W;
   localparam COUNT_W = $clog2(DEPTH + 1);
 
   wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
@@ -39,27 +46,6 @@ module kn_cluster_req_chk #(
   wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
   wire [1:0] cache_port1 = `KN_PORT_FOLD(cache_line1);
   wire [1:0] cache_take = s_cache_valid & s_cache_ready;
-
-  // Input handshakes hold their offers
-  kn_hs_chk #(
-      .WIDTH(`KN_LINE_W + `KN_MTAG_W)
-  ) kmer_handshake (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(s_kmer_valid),
-      .ready(s_kmer_ready),
-      .data ({s_kmer_line, s_kmer_tag})
-  );
-
-  kn_hs_chk #(
-      .WIDTH(`KN_LINE_W + `KN_MTAG_W)
-  ) sample_handshake (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(s_sample_valid),
-      .ready(s_sample_ready),
-      .data ({s_sample_line, s_sample_tag})
-  );
 
   // A cache read waits for a side read at most one cycle in two
   assert property (@(posedge clk) disable iff (!rst_n) s_cache_valid[0] && !s_cache_ready[0] |=>
@@ -71,26 +57,32 @@ module kn_cluster_req_chk #(
   else $error("kn_cluster_req_chk: bank 1 read held back two cycles running");
 
   // At most two reads enter the queues a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) $countones({cache_take, side_take}) <= 2)
+  assert property (@(posedge clk) disable iff (!rst_n) $countones({cache_take, side_go}) <= 2)
   else $error("kn_cluster_req_chk: more than two reads in one cycle");
 
+  // A side read goes only from a hold register and only with room
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (side_go & ~(side_held & {side_room, side_room})) == '0)
+  else $error("kn_cluster_req_chk: a side read went without room");
+
   // Places of every port, counted here from the handshakes alone. A side
-  // read counts as it leaves its input slice.
+  // read counts as it leaves its hold register.
   reg [COUNT_W+1:0] reserved_reg[0:PORTS-1];
   reg [COUNT_W+1:0] entries_reg[0:PORTS-1];
 
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      wire [1:0] reserve = rsv_count[2*p+:2];
+      wire [PICK_W-1:0] reserve = rsv_count[PICK_W*p+:PICK_W];
       wire [1:0] release_count = {1'b0, rel_valid[0] && rel_port[1:0] == p} +
           {1'b0, rel_valid[1] && rel_port[3:2] == p};
       wire [1:0] cache_in = {1'b0, cache_take[0] && cache_port0 == p} +
           {1'b0, cache_take[1] && cache_port1 == p};
-      wire [1:0] side_in = {1'b0, side_take[0] && side_port[1:0] == p} +
-          {1'b0, side_take[1] && side_port[3:2] == p};
+      wire [1:0] side_in = {1'b0, side_go[p]} + {1'b0, side_go[PORTS+p]};
       wire [COUNT_W-1:0] used_port = used[p*COUNT_W+:COUNT_W];
       wire [COUNT_W-1:0] entries_port = entries[p*COUNT_W+:COUNT_W];
+      wire [`KN_LINE_W-1:0] kmer_line = s_kmer_line[p*`KN_LINE_W+:`KN_LINE_W];
+      wire [`KN_LINE_W-1:0] sample_line = s_sample_line[p*`KN_LINE_W+:`KN_LINE_W];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -101,6 +93,35 @@ module kn_cluster_req_chk #(
           entries_reg[p]  <= entries_reg[p] + cache_in + side_in - head_take[p];
         end
       end
+
+      // Side streams hold their offers, and stream p carries lines of port p
+      kn_hs_chk #(
+          .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+      ) kmer_handshake (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(s_kmer_valid[p]),
+          .ready(s_kmer_ready[p]),
+          .data ({kmer_line, s_kmer_tag[p*`KN_MTAG_W+:`KN_MTAG_W]})
+      );
+
+      kn_hs_chk #(
+          .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+      ) sample_handshake (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(s_sample_valid[p]),
+          .ready(s_sample_ready[p]),
+          .data ({sample_line, s_sample_tag[p*`KN_MTAG_W+:`KN_MTAG_W]})
+      );
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       s_kmer_valid[p] |-> `KN_PORT_FOLD(kmer_line) == p)
+      else $error("kn_cluster_req_chk: 12-mer stream %0d offers a line of another port", p);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       s_sample_valid[p] |-> `KN_PORT_FOLD(sample_line) == p)
+      else $error("kn_cluster_req_chk: sample stream %0d offers a line of another port", p);
 
       // No place lost or counted twice
       creq_places_match :
@@ -139,6 +160,41 @@ module kn_cluster_req_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) entries_port <= DEPTH)
       else $error("kn_cluster_req_chk: port %0d queue holds %0d entries", p, entries_port);
 
+      // Open only while two cycles of picks fit below the last place
+      creq_open_headroom :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       port_open[p] |-> used_port + 2 * `KN_PICK_PLACES <= DEPTH - 1)
+      else $error("kn_cluster_req_chk: port %0d open at %0d places", p, used_port);
+
+      // A side read with room waits while another port's read of its source
+      // goes only when both paths carry a read or the other source has its
+      // port's turn, and never longer than the bound
+      for (genvar source = 0; source < 2; source++) begin : g_source
+        localparam int INDEX = source * PORTS + p;
+        localparam int OTHER = (1 - source) * PORTS + p;
+        wire waiting = side_held[INDEX] && side_room[p] && !side_go[INDEX];
+        wire [PORTS-1:0] others_go = side_go[source*PORTS+:PORTS] &
+            ~({{(PORTS - 1) {1'b0}}, 1'b1} << p);
+        int waited;
+
+        creq_side_no_block :
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         waiting && others_go != '0 |->
+                         $countones({cache_take, side_go}) == 2 || side_go[OTHER])
+        else $error("kn_cluster_req_chk: %s read for port %0d waited behind another port",
+                    source ? "sample" : "12-mer", p);
+
+        always @(posedge clk) begin
+          if (!rst_n || !waiting) waited <= 0;
+          else waited <= waited + 1;
+        end
+
+        creq_side_wait :
+        assert property (@(posedge clk) disable iff (!rst_n) waited <= SIDE_WAIT_BOUND)
+        else $error("kn_cluster_req_chk: %s read for port %0d waited %0d cycles with room",
+                    source ? "sample" : "12-mer", p, waited);
+      end
+
       // Every read leaves on the port its line folds to
       wire [`KN_LINE_W-1:0] out_line = m_port_line[p*`KN_LINE_W+:`KN_LINE_W];
 
@@ -165,6 +221,7 @@ bind kn_cluster_req kn_cluster_req_chk #(
 ) chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .port_open     (port_open),
     .rsv_count     (rsv_count),
     .rel_valid     (rel_valid),
     .rel_port      (rel_port),
@@ -183,8 +240,9 @@ bind kn_cluster_req kn_cluster_req_chk #(
     .m_port_ready  (m_port_ready),
     .m_port_line   (m_port_line),
     .m_port_tag    (m_port_tag),
-    .side_take     ({sample_valid && sample_go, kmer_valid && kmer_go}),
-    .side_port     ({sample_port, kmer_port}),
+    .side_held     (hold_valid_reg),
+    .side_room     (side_room),
+    .side_go       (side_go),
     .head_take     (head_take),
     .used          (used_flat),
     .entries       ({g_port[3].entries_reg, g_port[2].entries_reg, g_port[1].entries_reg,

@@ -2,29 +2,29 @@
 
 // Proof properties of kn_cluster_req, as concurrent assertions: each port's
 // count of entries plus reservations stays within the depth and matches the
-// picks reported, given back and used, and no queue overflows
+// picks reported, given back and used, no queue overflows, and the open and
+// room registers follow the count
 module kn_cluster_req_props #(
-    parameter DEPTH = 8
+    parameter DEPTH = 20
 ) (
     input                                 clk,
     input                                 rst_n,
-    input [              8*`KN_PORTS-1:0] port_room,
-    input [              2*`KN_PORTS-1:0] rsv_count,
+    input [                `KN_PORTS-1:0] port_open,
+    input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    input [              8*`KN_PORTS-1:0] side_room,
     input [                          1:0] rel_valid,
     input [                          3:0] rel_port,
     input [                          1:0] s_cache_valid,
     input [                          1:0] s_cache_ready,
     input [             2*`KN_LINE_W-1:0] s_cache_line,
-    input                                 kmer_go,
-    input [                          1:0] kmer_port,
-    input                                 sample_go,
-    input [                          1:0] sample_port,
+    input [              2*`KN_PORTS-1:0] side_go,
     input [                `KN_PORTS-1:0] head_take,
     input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used_flat
 );
 
   localparam PORTS = `KN_PORTS;
   localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam PICK_W = `KN_PICK_PLACES_W;
 
   wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
   wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
@@ -35,7 +35,7 @@ module kn_cluster_req_props #(
   logic [1:0] cache_waiting;
   logic [1:0] warm;
 
-  // The room register is valid from the second cycle after reset
+  // The open and room registers are valid from the second cycle after reset
   always @(posedge clk) begin
     cache_waiting <= {2{rst_n}} & s_cache_valid & ~s_cache_ready;
     warm          <= rst_n ? {warm[0], 1'b1} : 2'b00;
@@ -55,10 +55,10 @@ module kn_cluster_req_props #(
         held   <= 0;
         queued <= 0;
       end else begin
-        held <= held + int'(rsv_count[2*p+:2]) - on_port(rel_valid, rel_port, p) -
+        held <= held + int'(rsv_count[PICK_W*p+:PICK_W]) - on_port(rel_valid, rel_port, p) -
             on_port(s_cache_valid & ~cache_waiting, cache_port, p);
-        queued <= queued + on_port(cache_take, cache_port, p) + int'(kmer_go && kmer_port == p) +
-            int'(sample_go && sample_port == p) - int'(head_take[p]);
+        queued <= queued + on_port(cache_take, cache_port, p) + int'(side_go[p]) +
+            int'(side_go[PORTS+p]) - int'(head_take[p]);
       end
     end
 
@@ -75,10 +75,15 @@ module kn_cluster_req_props #(
     else $error("kn_cluster_req_props: port %0d counts %0d places, expected %0d", p, used,
                 held + on_port(s_cache_valid & cache_waiting, cache_port, p) + queued);
 
+    // Open: two cycles of picks fit below the last place
+    assert property (@(posedge clk) disable iff (!rst_n || !warm[1])
+                     port_open[p] == (int'(used) + 2 * `KN_PICK_PLACES <= DEPTH - 1))
+    else $error("kn_cluster_req_props: port %0d open bit wrong at %0d places", p, used);
+
     // Room bit m: the count plus m places stays within the depth less one
     for (genvar level = 0; level < 8; level++) begin : g_level
       assert property (@(posedge clk) disable iff (!rst_n || !warm[1])
-                       port_room[8*p+level] == (int'(used) + level + 1 <= DEPTH))
+                       side_room[8*p+level] == (int'(used) + level + 1 <= DEPTH))
       else $error("kn_cluster_req_props: port %0d room bit %0d wrong", p, level);
     end
   end
@@ -90,17 +95,15 @@ bind kn_cluster_req kn_cluster_req_props #(
 ) req_props (
     .clk          (clk),
     .rst_n        (rst_n),
-    .port_room    (port_room),
+    .port_open    (port_open),
     .rsv_count    (rsv_count),
+    .side_room    (room_reg),
     .rel_valid    (rel_valid),
     .rel_port     (rel_port),
     .s_cache_valid(s_cache_valid),
     .s_cache_ready(s_cache_ready),
     .s_cache_line (s_cache_line),
-    .kmer_go      (kmer_go),
-    .kmer_port    (kmer_port),
-    .sample_go    (sample_go),
-    .sample_port  (sample_port),
+    .side_go      (side_go),
     .head_take    (head_take),
     .used_flat    (used_flat)
 );

@@ -4,7 +4,8 @@
 module tb_creq;
 
   localparam PORTS = 4;
-  localparam DEPTH = 8;
+  localparam DEPTH = 20;
+  localparam PICK_W = `KN_PICK_PLACES_W;
   localparam LINE_W = `KN_LINE_W;
   localparam TAG_W = `KN_MTAG_W;
   localparam SOURCES = 4;
@@ -14,22 +15,22 @@ module tb_creq;
   always #1 clk = !clk;
 
   // DUT
-  wire [8*PORTS-1:0] port_room;
-  logic [2*PORTS-1:0] rsv_count;
+  wire [PORTS-1:0] port_open;
+  logic [PICK_W*PORTS-1:0] rsv_count;
   logic [1:0] rel_valid;
   logic [3:0] rel_port;
   logic [1:0] s_cache_valid;
   logic [1:0] s_cache_ready;
   logic [2*LINE_W-1:0] s_cache_line;
   logic [2*TAG_W-1:0] s_cache_tag;
-  logic s_kmer_valid;
-  logic s_kmer_ready;
-  logic [LINE_W-1:0] s_kmer_line;
-  logic [TAG_W-1:0] s_kmer_tag;
-  logic s_sample_valid;
-  logic s_sample_ready;
-  logic [LINE_W-1:0] s_sample_line;
-  logic [TAG_W-1:0] s_sample_tag;
+  logic [PORTS-1:0] s_kmer_valid;
+  logic [PORTS-1:0] s_kmer_ready;
+  logic [PORTS*LINE_W-1:0] s_kmer_line;
+  logic [PORTS*TAG_W-1:0] s_kmer_tag;
+  logic [PORTS-1:0] s_sample_valid;
+  logic [PORTS-1:0] s_sample_ready;
+  logic [PORTS*LINE_W-1:0] s_sample_line;
+  logic [PORTS*TAG_W-1:0] s_sample_tag;
   logic [PORTS-1:0] m_port_valid;
   logic [PORTS-1:0] m_port_ready;
   logic [PORTS*LINE_W-1:0] m_port_line;
@@ -41,7 +42,7 @@ module tb_creq;
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .port_room     (port_room),
+      .port_open     (port_open),
       .rsv_count     (rsv_count),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),
@@ -66,6 +67,8 @@ module tb_creq;
 
   // Knobs, set per test
   int lookup_percent = 60;
+  int two_place_percent = 30;
+  int aged_percent = 10;
   int hit_percent = 30;
   int side_percent = 20;
   int ready_percent[PORTS] = '{80, 80, 80, 80};
@@ -94,7 +97,8 @@ module tb_creq;
     return line;
   endfunction
 
-  // Every source aims at target_port while it is set
+  // Every bank lookup aims at target_port while it is set, and side reads
+  // are offered on that port's streams only
   int target_port = -1;
 
   function automatic logic [1:0] pick_port();
@@ -102,14 +106,17 @@ module tb_creq;
     return 2'($urandom_range(PORTS - 1));
   endfunction
 
-  // Cycles a 12-mer or sample read waits from its offer to its take
-  longint side_since[2];
+  // Cycles a 12-mer or sample read waits from its offer to its take, per
+  // source and stream
+  longint side_since[2][PORTS];
   longint side_wait_max = 0;
   longint side_waits = 0;
+  longint side_taken_on[PORTS];
 
-  function automatic void side_taken(input int side);
-    longint waited = cycle - side_since[side];
+  function automatic void side_taken(input int side, input int port);
+    longint waited = cycle - side_since[side][port];
     side_waits++;
+    side_taken_on[port]++;
     if (waited > side_wait_max) side_wait_max = waited;
   endfunction
 
@@ -132,9 +139,11 @@ module tb_creq;
     return read;
   endfunction
 
-  // Cache bank models. A lookup is picked as kn_occ picks it, reserving its
-  // place, then after a few cycles either gives it back (a hit or a merge)
-  // or offers its read.
+  // Requesters modelled as kn_occ picks them: each cache bank and the aged
+  // step slot pick one or two places on a port while it is open, so one
+  // cycle's picks take up to KN_PICK_PLACES places of a port. Each place
+  // then ends after a few cycles in its bank, either given back (a hit or a
+  // merge) or as a read. The aged slot's places end in either bank.
   typedef struct {
     longint due;
     bit     read;
@@ -145,28 +154,25 @@ module tb_creq;
   lookup_t in_flight[2][$];
   read_t offered[2][$];
 
-  // A waiting lookup is picked while the count, the places reported last
-  // cycle and this cycle's earlier picks leave it a place short of the depth.
-  // It gives up after a few cycles so that a held port cannot stop the bank
-  // model. Bank 0 decides first in even cycles, bank 1 in odd ones.
-  logic [1:0] waiting;
-  logic [1:0] waiting_port[2];
-  int waited[2];
-  logic [1:0] picked;
+  // A waiting requester gives up after a few cycles so that a held port
+  // cannot stop the model
+  localparam REQUESTERS = 3;
+  logic [REQUESTERS-1:0] waiting;
+  logic [1:0] waiting_port[REQUESTERS];
+  int waiting_places[REQUESTERS];
+  int waited[REQUESTERS];
+  logic [REQUESTERS-1:0] picked;
+  longint picks_total = 0;
+  int pick_places_max = 0;
 
   always_comb begin
-    int places[PORTS];
-    for (int port = 0; port < PORTS; port++) places[port] = int'(rsv_count[2*port+:2]);
-    picked = '0;
-    for (int turn = 0; turn < 2; turn++) begin
-      automatic int bank = turn ^ int'(cycle[0]);
-      automatic int port = waiting_port[bank];
-      if (waiting[bank] && port_room[8*port+places[port]+1]) begin
-        picked[bank] = 1'b1;
-        places[port]++;
-      end
-    end
+    for (int requester = 0; requester < REQUESTERS; requester++)
+      picked[requester] = waiting[requester] && port_open[waiting_port[requester]];
   end
+
+  function automatic int requester_percent(input int requester);
+    return requester == 2 ? aged_percent : lookup_percent;
+  endfunction
 
   always @(posedge clk) begin : banks
     if (!rst_n) begin
@@ -175,10 +181,35 @@ module tb_creq;
       s_cache_valid <= '0;
       rsv_count <= '0;
     end else begin
-      automatic logic [2*PORTS-1:0] count = '0;
-      for (int bank = 0; bank < 2; bank++)
-        if (picked[bank]) count[2*waiting_port[bank]+:2] += 2'd1;
-      rsv_count <= count;
+      automatic int count[PORTS] = '{0, 0, 0, 0};
+      for (int requester = 0; requester < REQUESTERS; requester++) begin
+        if (picked[requester]) begin
+          count[waiting_port[requester]] += waiting_places[requester];
+          picks_total++;
+          for (int place = 0; place < waiting_places[requester]; place++) begin
+            automatic lookup_t lookup;
+            automatic int bank = requester < 2 ? requester : $urandom_range(1);
+            lookup.due = cycle + 1 + $urandom_range(delay_max);
+            lookup.read = $urandom_range(99) >= hit_percent;
+            lookup.port = waiting_port[requester];
+            lookup.data = new_read(bank, waiting_port[requester]);
+            in_flight[bank].push_back(lookup);
+          end
+        end
+
+        // Next request
+        if (!waiting[requester] || picked[requester] || waited[requester] >= 4) begin
+          waiting[requester] <= offering && $urandom_range(99) < requester_percent(requester);
+          waiting_port[requester] <= pick_port();
+          waiting_places[requester] = $urandom_range(99) < two_place_percent ? 2 : 1;
+          waited[requester] = 0;
+        end else waited[requester]++;
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        rsv_count[PICK_W*port+:PICK_W] <= PICK_W'(count[port]);
+        if (count[port] > pick_places_max) pick_places_max = count[port];
+      end
+
       for (int bank = 0; bank < 2; bank++) begin
         lookup_t lookup;
 
@@ -189,23 +220,7 @@ module tb_creq;
           reads_in[bank]++;
         end
 
-        // Lookup picked, with its reservation
-        if (picked[bank]) begin
-          lookup.due = cycle + 1 + $urandom_range(delay_max);
-          lookup.read = $urandom_range(99) >= hit_percent;
-          lookup.port = waiting_port[bank];
-          lookup.data = new_read(bank, waiting_port[bank]);
-          in_flight[bank].push_back(lookup);
-        end
-
-        // Next lookup
-        if (!waiting[bank] || picked[bank] || waited[bank] >= 4) begin
-          waiting[bank] <= offering && $urandom_range(99) < lookup_percent;
-          waiting_port[bank] <= pick_port();
-          waited[bank] = 0;
-        end else waited[bank]++;
-
-        // Oldest lookup ends: a release, or its read joins the bank's read queue
+        // Oldest place ends: a release, or its read joins the bank's read queue
         rel_valid[bank] <= 1'b0;
         if (in_flight[bank].size() > 0 && in_flight[bank][0].due <= cycle) begin
           lookup = in_flight[bank].pop_front();
@@ -225,42 +240,75 @@ module tb_creq;
     end
   end
 
-  // 12-mer and sample sources, each holding its offer until taken
+  // 12-mer and sample sources, one stream per port each, every stream
+  // holding its offer until taken
+  function automatic bit side_offer(input int port);
+    if (!offering) return 1'b0;
+    if (target_port >= 0 && port != target_port) return 1'b0;
+    return $urandom_range(99) < side_percent;
+  endfunction
+
   always @(posedge clk) begin : sides
     read_t read;
     if (!rst_n) begin
-      s_kmer_valid   <= 1'b0;
-      s_sample_valid <= 1'b0;
+      s_kmer_valid   <= '0;
+      s_sample_valid <= '0;
     end else begin
-      if (s_kmer_valid && s_kmer_ready) begin
-        expected[2][fold(s_kmer_line)].push_back({s_kmer_line, s_kmer_tag});
-        reads_in[2]++;
-        side_taken(0);
-      end
-      if (s_sample_valid && s_sample_ready) begin
-        expected[3][fold(s_sample_line)].push_back({s_sample_line, s_sample_tag});
-        reads_in[3]++;
-        side_taken(1);
-      end
-      if (!s_kmer_valid || s_kmer_ready) begin
-        s_kmer_valid <= 1'b0;
-        if (offering && $urandom_range(99) < side_percent) begin
-          read = new_read(2, pick_port());
-          s_kmer_valid <= 1'b1;
-          s_kmer_line  <= read.line;
-          s_kmer_tag   <= read.tag;
-          side_since[0] = cycle + 1;
+      for (int port = 0; port < PORTS; port++) begin
+        if (s_kmer_valid[port] && s_kmer_ready[port]) begin
+          expected[2][port].push_back({s_kmer_line[port*LINE_W+:LINE_W],
+                                       s_kmer_tag[port*TAG_W+:TAG_W]});
+          reads_in[2]++;
+          side_taken(0, port);
+        end
+        if (s_sample_valid[port] && s_sample_ready[port]) begin
+          expected[3][port].push_back({s_sample_line[port*LINE_W+:LINE_W],
+                                       s_sample_tag[port*TAG_W+:TAG_W]});
+          reads_in[3]++;
+          side_taken(1, port);
+        end
+        if (!s_kmer_valid[port] || s_kmer_ready[port]) begin
+          s_kmer_valid[port] <= 1'b0;
+          if (side_offer(port)) begin
+            read = new_read(2, 2'(port));
+            s_kmer_valid[port] <= 1'b1;
+            s_kmer_line[port*LINE_W+:LINE_W] <= read.line;
+            s_kmer_tag[port*TAG_W+:TAG_W] <= read.tag;
+            side_since[0][port] = cycle + 1;
+          end
+        end
+        if (!s_sample_valid[port] || s_sample_ready[port]) begin
+          s_sample_valid[port] <= 1'b0;
+          if (side_offer(port)) begin
+            read = new_read(3, 2'(port));
+            s_sample_valid[port] <= 1'b1;
+            s_sample_line[port*LINE_W+:LINE_W] <= read.line;
+            s_sample_tag[port*TAG_W+:TAG_W] <= read.tag;
+            side_since[1][port] = cycle + 1;
+          end
         end
       end
-      if (!s_sample_valid || s_sample_ready) begin
-        s_sample_valid <= 1'b0;
-        if (offering && $urandom_range(99) < side_percent) begin
-          read = new_read(3, pick_port());
-          s_sample_valid <= 1'b1;
-          s_sample_line  <= read.line;
-          s_sample_tag   <= read.tag;
-          side_since[1] = cycle + 1;
-        end
+    end
+  end
+
+  // Places and entries of each port as the request path counts them
+  int used_max[PORTS];
+  longint full_cycles[PORTS];
+  longint open_cycles[PORTS];
+
+  always @(posedge clk) begin : counts
+    if (rst_n) begin
+      automatic int used[PORTS] = '{dut.g_port[0].used_reg, dut.g_port[1].used_reg,
+                                    dut.g_port[2].used_reg, dut.g_port[3].used_reg};
+      automatic int entries[PORTS] = '{dut.g_port[0].entries_reg, dut.g_port[1].entries_reg,
+                                       dut.g_port[2].entries_reg, dut.g_port[3].entries_reg};
+      for (int port = 0; port < PORTS; port++) begin
+        if (used[port] > used_max[port]) used_max[port] = used[port];
+        if (used[port] == DEPTH) full_cycles[port]++;
+        if (port_open[port]) open_cycles[port]++;
+        if (used[port] > DEPTH || entries[port] > DEPTH)
+          fail($sformatf("port %0d counts %0d places and %0d entries", port, used[port],
+                         entries[port]));
       end
     end
   end
@@ -305,8 +353,8 @@ module tb_creq;
     offering = 1'b0;
     foreach (ready_percent[port]) ready_percent[port] = 100;
     while ((busy || waiting != '0 || in_flight[0].size() > 0 || in_flight[1].size() > 0 ||
-            offered[0].size() > 0 || offered[1].size() > 0 || s_kmer_valid || s_sample_valid) &&
-           waited < 5000) begin
+            offered[0].size() > 0 || offered[1].size() > 0 || s_kmer_valid != '0 ||
+            s_sample_valid != '0) && waited < 5000) begin
       @(posedge clk);
       waited++;
     end
@@ -317,12 +365,14 @@ module tb_creq;
         fail($sformatf("%0d reads of source %0d never left port %0d",
                        expected[source][port].size(), source, port));
     if (total_in() != total_out()) fail($sformatf("%0d reads in, %0d out", total_in(), total_out()));
-    if (port_room != '1) fail("a port holds places after the drain");
+    if (port_open != '1) fail("a port is not open after the drain");
   endtask
 
   task automatic test_random();
     offering = 1'b1;
     repeat (20000) @(posedge clk);
+    $display("tb_creq: random: most places of one cycle's picks on a port %0d, most places counted %0d %0d %0d %0d",
+             pick_places_max, used_max[0], used_max[1], used_max[2], used_max[3]);
     drain();
   endtask
 
@@ -330,6 +380,8 @@ module tb_creq;
   task automatic test_rate();
     longint start_count;
     lookup_percent = 100;
+    two_place_percent = 0;
+    aged_percent = 0;
     hit_percent = 0;
     side_percent = 0;
     delay_max = 2;
@@ -353,20 +405,27 @@ module tb_creq;
   // Slow ports: queues fill and every source is held back
   task automatic test_full();
     lookup_percent = 90;
+    two_place_percent = 50;
+    aged_percent = 50;
     hit_percent = 10;
     side_percent = 60;
     foreach (ready_percent[port]) ready_percent[port] = 15;
     offering = 1'b1;
     repeat (20000) @(posedge clk);
+    $display("tb_creq: full: cycles at the depth per port %0d %0d %0d %0d",
+             full_cycles[0], full_cycles[1], full_cycles[2], full_cycles[3]);
+    if (full_cycles[0] + full_cycles[1] + full_cycles[2] + full_cycles[3] == 0)
+      fail("no port queue reached its depth");
     drain();
   endtask
 
-  // Port 0 refuses everything for a long stretch; the other ports go on. A
-  // bank lookup for port 0 gives up after five cycles, so each bank puts
-  // about 0.375 reads a cycle into ports 1 to 3. A 12-mer or sample source
-  // whose read is for port 0 waits, because its own stream is in order.
+  // Port 0 refuses everything for a long stretch; the other ports go on,
+  // the side streams of ports 1 to 3 among them. A bank lookup for port 0
+  // gives up after five cycles, so each bank puts about 0.375 reads a cycle
+  // into ports 1 to 3.
   task automatic test_hold();
     longint start_count[PORTS];
+    longint start_side[PORTS];
     ready_percent = '{0, 100, 100, 100};
     lookup_percent = 100;
     hit_percent = 0;
@@ -374,26 +433,36 @@ module tb_creq;
     offering = 1'b1;
     repeat (500) @(posedge clk);
     foreach (start_count[port]) start_count[port] = reads_out[port];
+    foreach (start_side[port]) start_side[port] = side_taken_on[port];
     repeat (10000) @(posedge clk);
     $display("tb_creq: hold: port reads per cycle %0.3f %0.3f %0.3f %0.3f",
              real'(reads_out[0] - start_count[0]) / 10000.0, real'(reads_out[1] - start_count[1]) / 10000.0,
              real'(reads_out[2] - start_count[2]) / 10000.0, real'(reads_out[3] - start_count[3]) / 10000.0);
+    $display("tb_creq: hold: side reads taken per port %0d %0d %0d %0d",
+             side_taken_on[0] - start_side[0], side_taken_on[1] - start_side[1],
+             side_taken_on[2] - start_side[2], side_taken_on[3] - start_side[3]);
     if (reads_out[0] != start_count[0]) fail("port 0 sent reads while it was held");
-    for (int port = 1; port < PORTS; port++)
+    for (int port = 1; port < PORTS; port++) begin
       if (reads_out[port] - start_count[port] < 2000)
         fail($sformatf("port %0d sent below 0.2 reads per cycle while port 0 was held", port));
+      if (side_taken_on[port] - start_side[port] < 1000)
+        fail($sformatf("port %0d took below 0.1 side reads per cycle while port 0 was held", port));
+    end
     drain();
   endtask
 
-  // Both banks and both side sources aim at one port, which takes a read
-  // every other cycle or so: picks keep its count at the last place, and a
-  // 12-mer or sample read still goes within SIDE_WAIT_LIMIT cycles
+  // Both banks, the aged slot and both side sources aim at one port, which
+  // takes a read every other cycle or so: picks keep its count near the
+  // limit of the open bit, and a 12-mer or sample read still goes within
+  // SIDE_WAIT_LIMIT cycles
+  localparam int SIDE_WAIT_LIMIT = 64;
+
   task automatic test_last_place();
-    localparam int SIDE_WAIT_LIMIT = 64;
     target_port = $urandom_range(PORTS - 1);
     ready_percent = '{100, 100, 100, 100};
     ready_percent[target_port] = 50;
     lookup_percent = 100;
+    aged_percent = 50;
     hit_percent = 20;
     side_percent = 10;
     offering = 1'b1;
@@ -403,6 +472,43 @@ module tb_creq;
     if (side_waits < 1000) fail($sformatf("only %0d side reads", side_waits));
     if (reads_in[0] + reads_in[1] < 1000)
       fail($sformatf("only %0d bank reads", reads_in[0] + reads_in[1]));
+    if (side_wait_max > SIDE_WAIT_LIMIT)
+      fail($sformatf("a side read waited %0d cycles, over %0d", side_wait_max, SIDE_WAIT_LIMIT));
+    drain();
+    target_port = -1;
+  endtask
+
+  // Registered headroom: every requester aims at one slow port with two
+  // places a pick, so one cycle's picks take up to KN_PICK_PLACES places,
+  // and both side sources offer on its streams. In the first half the side
+  // reads are light and the picks drive the count up to the open limit and
+  // beyond with two cycles of picks; in the second they are heavy and fill
+  // the queue to its depth. The queue must never overflow, and a side read
+  // must still go within SIDE_WAIT_LIMIT cycles.
+  task automatic test_headroom();
+    longint picks_first;
+    target_port = $urandom_range(PORTS - 1);
+    ready_percent = '{100, 100, 100, 100};
+    ready_percent[target_port] = 30;
+    lookup_percent = 100;
+    aged_percent = 100;
+    two_place_percent = 100;
+    hit_percent = 10;
+    side_percent = 5;
+    offering = 1'b1;
+    repeat (10000) @(posedge clk);
+    picks_first = picks_total;
+    $display("tb_creq: headroom on port %0d, light side reads: %0d picks, most places of one cycle's picks %0d, most places counted %0d",
+             target_port, picks_first, pick_places_max, used_max[target_port]);
+    if (pick_places_max != `KN_PICK_PLACES)
+      fail($sformatf("one cycle's picks took at most %0d places", pick_places_max));
+    side_percent = 60;
+    repeat (10000) @(posedge clk);
+    $display("tb_creq: headroom, heavy side reads: %0d picks, %0d side reads, %0d cycles at the depth, longest side wait %0d cycles",
+             picks_total - picks_first, side_waits, full_cycles[target_port], side_wait_max);
+    if (used_max[target_port] != DEPTH)
+      fail($sformatf("port %0d reached %0d places, never the depth", target_port,
+                     used_max[target_port]));
     if (side_wait_max > SIDE_WAIT_LIMIT)
       fail($sformatf("a side read waited %0d cycles, over %0d", side_wait_max, SIDE_WAIT_LIMIT));
     drain();
@@ -422,6 +528,8 @@ module tb_creq;
     test_hold();
 `elsif TEST_LAST_PLACE
     test_last_place();
+`elsif TEST_HEADROOM
+    test_headroom();
 `else
     test_random();
 `endif

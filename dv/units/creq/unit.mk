@@ -17,3 +17,10 @@ test-creq-hold:
 # and a bound on a side read's wait
 test-creq-last-place:
 	@$(call SIM_TEST,test-creq-last-place,dv/units/creq/creq.f,tb_creq,kn_cluster_req,85,$(call SIM_DEFINE,TEST_LAST_PLACE))
+
+# Every requester and both side sources on one slow port, with one cycle's
+# picks taking the most places: the queue never overflows and a side read's
+# wait stays bounded
+UNIT_TESTS += test-creq-headroom
+test-creq-headroom:
+	@$(call SIM_TEST,test-creq-headroom,dv/units/creq/creq.f,tb_creq,kn_cluster_req,86,$(call SIM_DEFINE,TEST_HEADROOM))
