@@ -90,20 +90,27 @@ module kn_cluster_req #(
   wire [1:0] cache_port1 = `KN_PORT_FOLD(cache_line1);
 
   // Side hold registers, 12-mer reads in 0 to 3 and sample reads in 4 to 7.
-  // Ready comes from the hold register alone, so a stream takes a read every
-  // other cycle at most.
+  // Ready is a register that says the hold register is empty, so a stream
+  // takes a read every other cycle at most.
   wire [SIDES-1:0] side_in_valid = {s_sample_valid, s_kmer_valid};
   wire [SIDES-1:0] side_go;
   reg [SIDES-1:0] hold_valid_reg;
+  reg [SIDES-1:0] side_ready_reg;
   reg [REQ_W-1:0] hold_data_reg[0:SIDES-1];
-  wire [SIDES-1:0] side_take = side_in_valid & ~hold_valid_reg;
+  wire [SIDES-1:0] side_take = side_in_valid & side_ready_reg;
+  wire [SIDES-1:0] hold_valid_next = (hold_valid_reg & ~side_go) | side_take;
 
-  assign s_kmer_ready   = ~hold_valid_reg[0+:PORTS];
-  assign s_sample_ready = ~hold_valid_reg[PORTS+:PORTS];
+  assign s_kmer_ready   = side_ready_reg[0+:PORTS];
+  assign s_sample_ready = side_ready_reg[PORTS+:PORTS];
 
   always @(posedge clk) begin
-    if (!rst_n) hold_valid_reg <= {SIDES{1'b0}};
-    else hold_valid_reg <= (hold_valid_reg & ~side_go) | side_take;
+    if (!rst_n) begin
+      hold_valid_reg <= {SIDES{1'b0}};
+      side_ready_reg <= {SIDES{1'b0}};
+    end else begin
+      hold_valid_reg <= hold_valid_next;
+      side_ready_reg <= ~hold_valid_next;
+    end
   end
 
   wire [REQ_W-1:0] side_in_data[0:SIDES-1];

@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 12
+depth 16
 
 [engines]
 bmc: abc bmc3
