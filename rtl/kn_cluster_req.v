@@ -12,34 +12,34 @@
 module kn_cluster_req #(
     parameter DEPTH = 20
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst_n,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
     // picks allowed per port, places kn_occ picked, places the banks give back
-    output wire [                      `KN_PORTS-1:0] port_open,
-    input  wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0]     rsv_count,
-    input  wire [                                1:0] rel_valid,
-    input  wire [                              2*2-1:0] rel_port,
+    output wire [                  `KN_PORTS-1:0] port_open,
+    input  wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    input  wire [                            1:0] rel_valid,
+    input  wire [                        2*2-1:0] rel_port,
     // cache bank reads, path b for bank b
-    input  wire [                                1:0] s_cache_valid,
-    output wire [                                1:0] s_cache_ready,
-    input  wire [                   2*`KN_LINE_W-1:0] s_cache_line,
-    input  wire [                   2*`KN_MTAG_W-1:0] s_cache_tag,
+    input  wire [                            1:0] s_cache_valid,
+    output wire [                            1:0] s_cache_ready,
+    input  wire [               2*`KN_LINE_W-1:0] s_cache_line,
+    input  wire [               2*`KN_MTAG_W-1:0] s_cache_tag,
     // 12-mer reads, stream p for port p
-    input  wire [                      `KN_PORTS-1:0] s_kmer_valid,
-    output wire [                      `KN_PORTS-1:0] s_kmer_ready,
-    input  wire [           `KN_PORTS*`KN_LINE_W-1:0] s_kmer_line,
-    input  wire [           `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
+    input  wire [                  `KN_PORTS-1:0] s_kmer_valid,
+    output wire [                  `KN_PORTS-1:0] s_kmer_ready,
+    input  wire [       `KN_PORTS*`KN_LINE_W-1:0] s_kmer_line,
+    input  wire [       `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
     // sample reads, stream p for port p
-    input  wire [                      `KN_PORTS-1:0] s_sample_valid,
-    output wire [                      `KN_PORTS-1:0] s_sample_ready,
-    input  wire [           `KN_PORTS*`KN_LINE_W-1:0] s_sample_line,
-    input  wire [           `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
+    input  wire [                  `KN_PORTS-1:0] s_sample_valid,
+    output wire [                  `KN_PORTS-1:0] s_sample_ready,
+    input  wire [       `KN_PORTS*`KN_LINE_W-1:0] s_sample_line,
+    input  wire [       `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
     // one stream per port
-    output wire [                      `KN_PORTS-1:0] m_port_valid,
-    input  wire [                      `KN_PORTS-1:0] m_port_ready,
-    output wire [           `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
-    output wire [           `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
-    output wire                                       busy
+    output wire [                  `KN_PORTS-1:0] m_port_valid,
+    input  wire [                  `KN_PORTS-1:0] m_port_ready,
+    output wire [       `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
+    output wire [       `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
+    output wire                                   busy
 );
 
   localparam PORTS = `KN_PORTS;
@@ -79,7 +79,7 @@ module kn_cluster_req #(
     begin
       port_index = 2'd0;
       for (bit_index = 0; bit_index < PORTS; bit_index = bit_index + 1)
-        if (one_hot[bit_index]) port_index = port_index | bit_index[1:0];
+      if (one_hot[bit_index]) port_index = port_index | bit_index[1:0];
     end
   endfunction
 
@@ -119,16 +119,18 @@ module kn_cluster_req #(
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_side_in
-      assign side_in_data[p] = {s_kmer_line[p*`KN_LINE_W+:`KN_LINE_W],
-                                s_kmer_tag[p*`KN_MTAG_W+:`KN_MTAG_W]};
-      assign side_in_data[PORTS+p] = {s_sample_line[p*`KN_LINE_W+:`KN_LINE_W],
-                                      s_sample_tag[p*`KN_MTAG_W+:`KN_MTAG_W]};
+      assign side_in_data[p] = {
+        s_kmer_line[p*`KN_LINE_W+:`KN_LINE_W], s_kmer_tag[p*`KN_MTAG_W+:`KN_MTAG_W]
+      };
+      assign side_in_data[PORTS+p] = {
+        s_sample_line[p*`KN_LINE_W+:`KN_LINE_W], s_sample_tag[p*`KN_MTAG_W+:`KN_MTAG_W]
+      };
     end
   endgenerate
 
   always @(posedge clk) begin
     for (side = 0; side < SIDES; side = side + 1)
-      if (side_take[side]) hold_data_reg[side] <= side_in_data[side];
+    if (side_take[side]) hold_data_reg[side] <= side_in_data[side];
   end
 
   // Side room: bit r of a port says the count plus r places stays within
@@ -200,8 +202,8 @@ module kn_cluster_req #(
   // Side read of each port after the source choice, and the one on each
   // path: the first port in turn takes path 0 when both paths carry one
   wire [REQ_W-1:0] port_side_data[0:PORTS-1];
-  reg  [REQ_W-1:0] first_data;
-  reg  [REQ_W-1:0] second_data;
+  reg [REQ_W-1:0] first_data;
+  reg [REQ_W-1:0] second_data;
   integer q;
 
   generate

@@ -13,19 +13,19 @@
 module kn_cluster_req_formal #(
     parameter DEPTH = 14
 ) (
-    input                                    clk,
-    input                                    rst_n,
-    input  [`KN_PICK_PLACES_W*`KN_PORTS-1:0] pick_count,
-    input  [                            1:0] rel_valid,
-    input  [                            3:0] rel_port,
-    input  [                            1:0] s_cache_valid,
-    input  [                            3:0] cache_port,
-    input  [               2*`KN_MTAG_W-1:0] s_cache_tag,
-    input  [                  `KN_PORTS-1:0] s_kmer_valid,
-    input  [       `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
-    input  [                  `KN_PORTS-1:0] s_sample_valid,
-    input  [       `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
-    input  [                  `KN_PORTS-1:0] m_port_ready
+    input                                   clk,
+    input                                   rst_n,
+    input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] pick_count,
+    input [                            1:0] rel_valid,
+    input [                            3:0] rel_port,
+    input [                            1:0] s_cache_valid,
+    input [                            3:0] cache_port,
+    input [               2*`KN_MTAG_W-1:0] s_cache_tag,
+    input [                  `KN_PORTS-1:0] s_kmer_valid,
+    input [       `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
+    input [                  `KN_PORTS-1:0] s_sample_valid,
+    input [       `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
+    input [                  `KN_PORTS-1:0] m_port_ready
 );
 
   localparam PORTS = `KN_PORTS;
@@ -40,18 +40,18 @@ module kn_cluster_req_formal #(
   always @(posedge clk) started_reg <= 1'b1;
   always @* assume (rst_n == started_reg);
 
-  wire [               PORTS-1:0] port_open;
-  reg  [        PICK_W*PORTS-1:0] rsv_count_reg;
-  wire [                     1:0] s_cache_ready;
-  wire [               PORTS-1:0] s_kmer_ready;
-  wire [               PORTS-1:0] s_sample_ready;
-  wire [               PORTS-1:0] m_port_valid;
+  wire [           PORTS-1:0] port_open;
+  reg  [    PICK_W*PORTS-1:0] rsv_count_reg;
+  wire [                 1:0] s_cache_ready;
+  wire [           PORTS-1:0] s_kmer_ready;
+  wire [           PORTS-1:0] s_sample_ready;
+  wire [           PORTS-1:0] m_port_valid;
   wire [PORTS*`KN_LINE_W-1:0] m_port_line;
   wire [PORTS*`KN_MTAG_W-1:0] m_port_tag;
-  wire                            busy;
+  wire                        busy;
 
-  wire [`KN_LINE_W-1:0] cache_line0 = {{(`KN_LINE_W - 2) {1'b0}}, cache_port[1:0]};
-  wire [`KN_LINE_W-1:0] cache_line1 = {{(`KN_LINE_W - 2) {1'b0}}, cache_port[3:2]};
+  wire [      `KN_LINE_W-1:0] cache_line0 = {{(`KN_LINE_W - 2) {1'b0}}, cache_port[1:0]};
+  wire [      `KN_LINE_W-1:0] cache_line1 = {{(`KN_LINE_W - 2) {1'b0}}, cache_port[3:2]};
   wire [PORTS*`KN_LINE_W-1:0] side_line;
 
   genvar g;
@@ -92,10 +92,10 @@ module kn_cluster_req_formal #(
   // The unit's own counts and side reads
   wire [COUNT_W-1:0] used[0:PORTS-1];
   wire [COUNT_W-1:0] entries[0:PORTS-1];
-  wire [  PORTS-1:0] head_take = dut.head_take;
-  wire [  SIDES-1:0] side_go = dut.side_go;
-  wire [  SIDES-1:0] side_held = dut.hold_valid_reg;
-  wire [  PORTS-1:0] side_room = dut.side_room;
+  wire [PORTS-1:0] head_take = dut.head_take;
+  wire [SIDES-1:0] side_go = dut.side_go;
+  wire [SIDES-1:0] side_held = dut.hold_valid_reg;
+  wire [PORTS-1:0] side_room = dut.side_room;
 
   assign used[0] = dut.g_port[0].used_reg;
   assign used[1] = dut.g_port[1].used_reg;
@@ -109,19 +109,19 @@ module kn_cluster_req_formal #(
   // Shadow counts: reservations held, and reads that took a path and have
   // not yet left their port queue. A 12-mer or sample read waits in its
   // hold register first and counts once it takes a path.
-  reg  [      HELD_W-1:0] held_reg        [0:PORTS-1];
-  reg  [      HELD_W-1:0] queued_reg      [0:PORTS-1];
-  reg  [             1:0] cache_held_reg;
-  reg  [             3:0] cache_port_reg;
-  reg  [2*`KN_MTAG_W-1:0] cache_tag_reg;
-  reg  [       SIDES-1:0] side_offer_reg;
+  reg  [          HELD_W-1:0] held_reg                                                [0:PORTS-1];
+  reg  [          HELD_W-1:0] queued_reg                                              [0:PORTS-1];
+  reg  [                 1:0] cache_held_reg;
+  reg  [                 3:0] cache_port_reg;
+  reg  [    2*`KN_MTAG_W-1:0] cache_tag_reg;
+  reg  [           SIDES-1:0] side_offer_reg;
   reg  [PORTS*`KN_MTAG_W-1:0] kmer_tag_reg;
   reg  [PORTS*`KN_MTAG_W-1:0] sample_tag_reg;
 
-  wire [             1:0] cache_take = s_cache_valid & s_cache_ready;
-  wire [       SIDES-1:0] side_valid = {s_sample_valid, s_kmer_valid};
-  wire [       SIDES-1:0] side_take = side_valid & {s_sample_ready, s_kmer_ready};
-  wire [       PORTS-1:0] port_take = m_port_valid & m_port_ready;
+  wire [                 1:0] cache_take = s_cache_valid & s_cache_ready;
+  wire [           SIDES-1:0] side_valid = {s_sample_valid, s_kmer_valid};
+  wire [           SIDES-1:0] side_take = side_valid & {s_sample_ready, s_kmer_ready};
+  wire [           PORTS-1:0] port_take = m_port_valid & m_port_ready;
 
   function [1:0] count_on;
     input [1:0] valid;
@@ -147,9 +147,11 @@ module kn_cluster_req_formal #(
   always @* begin
     if (rst_n) begin
       // offers hold until taken
-      if (cache_held_reg[0]) assume (s_cache_valid[0] && cache_port[1:0] == cache_port_reg[1:0] &&
+      if (cache_held_reg[0])
+        assume (s_cache_valid[0] && cache_port[1:0] == cache_port_reg[1:0] &&
                                      s_cache_tag[0+:`KN_MTAG_W] == cache_tag_reg[0+:`KN_MTAG_W]);
-      if (cache_held_reg[1]) assume (s_cache_valid[1] && cache_port[3:2] == cache_port_reg[3:2] &&
+      if (cache_held_reg[1])
+        assume (s_cache_valid[1] && cache_port[3:2] == cache_port_reg[3:2] &&
                                      s_cache_tag[`KN_MTAG_W+:`KN_MTAG_W] ==
                                      cache_tag_reg[`KN_MTAG_W+:`KN_MTAG_W]);
 
@@ -168,8 +170,11 @@ module kn_cluster_req_formal #(
 
         // releases and new cache reads spend only reservations held; a read
         // that waits has spent its own already
-        assume ({1'b0, count_on(rel_valid, rel_port, p)} +
-                {1'b0, count_on(s_cache_valid & ~cache_held_reg, cache_port, p)} <= held_reg[p]);
+        assume ({1'b0, count_on(
+            rel_valid, rel_port, p
+        )} + {1'b0, count_on(
+            s_cache_valid & ~cache_held_reg, cache_port, p
+        )} <= held_reg[p]);
       end
     end
   end
@@ -187,21 +192,25 @@ module kn_cluster_req_formal #(
       end
     end else begin
       for (p = 0; p < PORTS; p = p + 1) begin
-        held_reg[p] <= held_reg[p] + pick_count[PICK_W*p+:PICK_W] -
-            count_on(rel_valid, rel_port, p) - count_on(s_cache_valid & ~cache_held_reg, cache_port, p);
-        queued_reg[p] <= queued_reg[p] + count_on(cache_take, cache_port, p) +
-            side_go[p] + side_go[PORTS+p] - head_take[p];
+        held_reg[p] <= held_reg[p] + pick_count[PICK_W*p+:PICK_W] - count_on(
+            rel_valid, rel_port, p
+        ) - count_on(
+            s_cache_valid & ~cache_held_reg, cache_port, p
+        );
+        queued_reg[p] <= queued_reg[p] + count_on(
+            cache_take, cache_port, p
+        ) + side_go[p] + side_go[PORTS+p] - head_take[p];
       end
     end
   end
 
   // Properties
-  reg [HELD_W+1:0] expected;
-  reg              warm_reg;
-  integer          level;
-  integer          source;
-  integer          other;
-  integer          reads_in;
+  reg     [HELD_W+1:0] expected;
+  reg                  warm_reg;
+  integer              level;
+  integer              source;
+  integer              other;
+  integer              reads_in;
 
   always @(posedge clk) warm_reg <= rst_n;
 
@@ -279,22 +288,21 @@ module kn_cluster_req_formal #(
 
   always @* begin
     if (rst_n) begin
-      cover_reservation: cover (pick_count != {PICK_W * PORTS{1'b0}});
-      cover_most_places: cover (pick_count[PICK_W-1:0] == PICK_PLACES);
-      cover_two_cycles_of_picks:
+      cover_reservation : cover (pick_count != {PICK_W * PORTS{1'b0}});
+      cover_most_places : cover (pick_count[PICK_W-1:0] == PICK_PLACES);
+      cover_two_cycles_of_picks :
       cover (rsv_count_reg[PICK_W-1:0] == PICK_PLACES && pick_count[PICK_W-1:0] == PICK_PLACES);
-      cover_release: cover (rel_valid != 2'b00);
-      cover_consumed: cover (cache_take != 2'b00);
-      cover_side_read: cover (side_take != {SIDES{1'b0}});
-      cover_side_two_ports: cover (side_go[0] && side_go[1]);
-      cover_side_wait_with_room:
-      cover (side_held[0] && side_room[0] && !side_go[0] && side_go[1]);
-      cover_port_full: cover (used[0] == DEPTH);
-      cover_full_by_entries: cover (entries[0] == DEPTH);
-      cover_last_place_side:
+      cover_release : cover (rel_valid != 2'b00);
+      cover_consumed : cover (cache_take != 2'b00);
+      cover_side_read : cover (side_take != {SIDES{1'b0}});
+      cover_side_two_ports : cover (side_go[0] && side_go[1]);
+      cover_side_wait_with_room : cover (side_held[0] && side_room[0] && !side_go[0] && side_go[1]);
+      cover_port_full : cover (used[0] == DEPTH);
+      cover_full_by_entries : cover (entries[0] == DEPTH);
+      cover_last_place_side :
       cover (side_go[0] && used[0] + rsv_count_reg[PICK_W-1:0] == DEPTH - 1);
-      cover_reopen: cover (closed_after_open_reg[0] && port_open[0]);
-      cover_port_read: cover (port_take != {PORTS{1'b0}});
+      cover_reopen : cover (closed_after_open_reg[0] && port_open[0]);
+      cover_port_read : cover (port_take != {PORTS{1'b0}});
     end
   end
 

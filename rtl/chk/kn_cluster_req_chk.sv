@@ -6,35 +6,35 @@ module kn_cluster_req_chk #(
     // Cycles a side read may wait with room for its port
     parameter SIDE_WAIT_BOUND = 16
 ) (
-    input                                    clk,
-    input                                    rst_n,
-    input [                   `KN_PORTS-1:0] port_open,
-    input [ `KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
-    input [                             1:0] rel_valid,
-    input [                             3:0] rel_port,
-    input [                             1:0] s_cache_valid,
-    input [                             1:0] s_cache_ready,
-    input [                2*`KN_LINE_W-1:0] s_cache_line,
-    input [                   `KN_PORTS-1:0] s_kmer_valid,
-    input [                   `KN_PORTS-1:0] s_kmer_ready,
-    input [        `KN_PORTS*`KN_LINE_W-1:0] s_kmer_line,
-    input [        `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
-    input [                   `KN_PORTS-1:0] s_sample_valid,
-    input [                   `KN_PORTS-1:0] s_sample_ready,
-    input [        `KN_PORTS*`KN_LINE_W-1:0] s_sample_line,
-    input [        `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
-    input [                   `KN_PORTS-1:0] m_port_valid,
-    input [                   `KN_PORTS-1:0] m_port_ready,
-    input [        `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
-    input [        `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
+    input                                   clk,
+    input                                   rst_n,
+    input [                  `KN_PORTS-1:0] port_open,
+    input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    input [                            1:0] rel_valid,
+    input [                            3:0] rel_port,
+    input [                            1:0] s_cache_valid,
+    input [                            1:0] s_cache_ready,
+    input [               2*`KN_LINE_W-1:0] s_cache_line,
+    input [                  `KN_PORTS-1:0] s_kmer_valid,
+    input [                  `KN_PORTS-1:0] s_kmer_ready,
+    input [       `KN_PORTS*`KN_LINE_W-1:0] s_kmer_line,
+    input [       `KN_PORTS*`KN_MTAG_W-1:0] s_kmer_tag,
+    input [                  `KN_PORTS-1:0] s_sample_valid,
+    input [                  `KN_PORTS-1:0] s_sample_ready,
+    input [       `KN_PORTS*`KN_LINE_W-1:0] s_sample_line,
+    input [       `KN_PORTS*`KN_MTAG_W-1:0] s_sample_tag,
+    input [                  `KN_PORTS-1:0] m_port_valid,
+    input [                  `KN_PORTS-1:0] m_port_ready,
+    input [       `KN_PORTS*`KN_LINE_W-1:0] m_port_line,
+    input [       `KN_PORTS*`KN_MTAG_W-1:0] m_port_tag,
     // side reads held (12-mer in 0 to 3, sample in 4 to 7), their ports'
     // room for a side read, and those that take a path
-    input [                 2*`KN_PORTS-1:0] side_held,
-    input [                   `KN_PORTS-1:0] side_room,
-    input [                 2*`KN_PORTS-1:0] side_go,
-    input [                   `KN_PORTS-1:0] head_take,
-    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used,
-    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] entries
+    input [                2*`KN_PORTS-1:0] side_held,
+    input [                  `KN_PORTS-1:0] side_room,
+    input [                2*`KN_PORTS-1:0] side_go,
+    input [                  `KN_PORTS-1:0] head_take,
+    input [  `KN_PORTS*$clog2(DEPTH+1)-1:0] used,
+    input [  `KN_PORTS*$clog2(DEPTH+1)-1:0] entries
 );
 
   localparam PORTS = `KN_PORTS;
@@ -68,7 +68,7 @@ module kn_cluster_req_chk #(
   // Places of every port, counted here from the handshakes alone. A side
   // read counts as it leaves its hold register.
   reg [COUNT_W+1:0] reserved_reg[0:PORTS-1];
-  reg [COUNT_W+1:0] entries_reg[0:PORTS-1];
+  reg [COUNT_W+1:0] entries_reg [0:PORTS-1];
 
   genvar p;
   generate
@@ -115,12 +115,14 @@ module kn_cluster_req_chk #(
           .data ({sample_line, s_sample_tag[p*`KN_MTAG_W+:`KN_MTAG_W]})
       );
 
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       s_kmer_valid[p] |-> `KN_PORT_FOLD(kmer_line) == p)
+      assert property (@(posedge clk) disable iff (!rst_n) s_kmer_valid[p] |->
+      `KN_PORT_FOLD(kmer_line)
+      == p)
       else $error("kn_cluster_req_chk: 12-mer stream %0d offers a line of another port", p);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       s_sample_valid[p] |-> `KN_PORT_FOLD(sample_line) == p)
+      assert property (@(posedge clk) disable iff (!rst_n) s_sample_valid[p] |->
+      `KN_PORT_FOLD(sample_line)
+      == p)
       else $error("kn_cluster_req_chk: sample stream %0d offers a line of another port", p);
 
       // No place lost or counted twice
@@ -140,8 +142,13 @@ module kn_cluster_req_chk #(
       // within the depth
       creq_places_bound :
       assert property (@(posedge clk) disable iff (!rst_n) used_port + reserve <= DEPTH)
-      else $error("kn_cluster_req_chk: port %0d holds %0d places and %0d more reserved", p,
-                  used_port, reserve);
+      else
+        $error(
+            "kn_cluster_req_chk: port %0d holds %0d places and %0d more reserved",
+            p,
+            used_port,
+            reserve
+        );
 
       // Every reservation is used by its read or given back, once
       creq_release_once :
@@ -180,9 +187,15 @@ module kn_cluster_req_chk #(
         creq_side_no_block :
         assert property (@(posedge clk) disable iff (!rst_n)
                          waiting && others_go != '0 |->
-                         $countones({cache_take, side_go}) == 2 || side_go[OTHER])
-        else $error("kn_cluster_req_chk: %s read for port %0d waited behind another port",
-                    source ? "sample" : "12-mer", p);
+                         $countones(
+            {cache_take, side_go}
+        ) == 2 || side_go[OTHER])
+        else
+          $error(
+              "kn_cluster_req_chk: %s read for port %0d waited behind another port",
+              source ? "sample" : "12-mer",
+              p
+          );
 
         always @(posedge clk) begin
           if (!rst_n || !waiting) waited <= 0;
@@ -191,15 +204,21 @@ module kn_cluster_req_chk #(
 
         creq_side_wait :
         assert property (@(posedge clk) disable iff (!rst_n) waited <= SIDE_WAIT_BOUND)
-        else $error("kn_cluster_req_chk: %s read for port %0d waited %0d cycles with room",
-                    source ? "sample" : "12-mer", p, waited);
+        else
+          $error(
+              "kn_cluster_req_chk: %s read for port %0d waited %0d cycles with room",
+              source ? "sample" : "12-mer",
+              p,
+              waited
+          );
       end
 
       // Every read leaves on the port its line folds to
       wire [`KN_LINE_W-1:0] out_line = m_port_line[p*`KN_LINE_W+:`KN_LINE_W];
 
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       m_port_valid[p] |-> `KN_PORT_FOLD(out_line) == p)
+      assert property (@(posedge clk) disable iff (!rst_n) m_port_valid[p] |->
+      `KN_PORT_FOLD(out_line)
+      == p)
       else $error("kn_cluster_req_chk: port %0d offers a line of another port", p);
 
       kn_hs_chk #(
@@ -219,32 +238,33 @@ endmodule
 bind kn_cluster_req kn_cluster_req_chk #(
     .DEPTH(DEPTH)
 ) chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .port_open     (port_open),
-    .rsv_count     (rsv_count),
-    .rel_valid     (rel_valid),
-    .rel_port      (rel_port),
-    .s_cache_valid (s_cache_valid),
-    .s_cache_ready (s_cache_ready),
-    .s_cache_line  (s_cache_line),
-    .s_kmer_valid  (s_kmer_valid),
-    .s_kmer_ready  (s_kmer_ready),
-    .s_kmer_line   (s_kmer_line),
-    .s_kmer_tag    (s_kmer_tag),
+    .clk(clk),
+    .rst_n(rst_n),
+    .port_open(port_open),
+    .rsv_count(rsv_count),
+    .rel_valid(rel_valid),
+    .rel_port(rel_port),
+    .s_cache_valid(s_cache_valid),
+    .s_cache_ready(s_cache_ready),
+    .s_cache_line(s_cache_line),
+    .s_kmer_valid(s_kmer_valid),
+    .s_kmer_ready(s_kmer_ready),
+    .s_kmer_line(s_kmer_line),
+    .s_kmer_tag(s_kmer_tag),
     .s_sample_valid(s_sample_valid),
     .s_sample_ready(s_sample_ready),
-    .s_sample_line (s_sample_line),
-    .s_sample_tag  (s_sample_tag),
-    .m_port_valid  (m_port_valid),
-    .m_port_ready  (m_port_ready),
-    .m_port_line   (m_port_line),
-    .m_port_tag    (m_port_tag),
-    .side_held     (hold_valid_reg),
-    .side_room     (side_room),
-    .side_go       (side_go),
-    .head_take     (head_take),
-    .used          (used_flat),
-    .entries       ({g_port[3].entries_reg, g_port[2].entries_reg, g_port[1].entries_reg,
-                     g_port[0].entries_reg})
+    .s_sample_line(s_sample_line),
+    .s_sample_tag(s_sample_tag),
+    .m_port_valid(m_port_valid),
+    .m_port_ready(m_port_ready),
+    .m_port_line(m_port_line),
+    .m_port_tag(m_port_tag),
+    .side_held(hold_valid_reg),
+    .side_room(side_room),
+    .side_go(side_go),
+    .head_take(head_take),
+    .used(used_flat),
+    .entries({
+      g_port[3].entries_reg, g_port[2].entries_reg, g_port[1].entries_reg, g_port[0].entries_reg
+    })
 );

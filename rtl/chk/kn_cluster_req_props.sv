@@ -7,33 +7,33 @@
 module kn_cluster_req_props #(
     parameter DEPTH = 20
 ) (
-    input                                 clk,
-    input                                 rst_n,
-    input [                `KN_PORTS-1:0] port_open,
+    input                                   clk,
+    input                                   rst_n,
+    input [                  `KN_PORTS-1:0] port_open,
     input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
-    input [              8*`KN_PORTS-1:0] side_room,
-    input [                          1:0] rel_valid,
-    input [                          3:0] rel_port,
-    input [                          1:0] s_cache_valid,
-    input [                          1:0] s_cache_ready,
-    input [             2*`KN_LINE_W-1:0] s_cache_line,
-    input [              2*`KN_PORTS-1:0] side_go,
-    input [                `KN_PORTS-1:0] head_take,
-    input [`KN_PORTS*$clog2(DEPTH+1)-1:0] used_flat
+    input [                8*`KN_PORTS-1:0] side_room,
+    input [                            1:0] rel_valid,
+    input [                            3:0] rel_port,
+    input [                            1:0] s_cache_valid,
+    input [                            1:0] s_cache_ready,
+    input [               2*`KN_LINE_W-1:0] s_cache_line,
+    input [                2*`KN_PORTS-1:0] side_go,
+    input [                  `KN_PORTS-1:0] head_take,
+    input [  `KN_PORTS*$clog2(DEPTH+1)-1:0] used_flat
 );
 
   localparam PORTS = `KN_PORTS;
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam PICK_W = `KN_PICK_PLACES_W;
 
-  wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
-  wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
-  wire [           3:0] cache_port = {`KN_PORT_FOLD(cache_line1), `KN_PORT_FOLD(cache_line0)};
-  wire [           1:0] cache_take = s_cache_valid & s_cache_ready;
+  wire  [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
+  wire  [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
+  wire  [           3:0] cache_port = {`KN_PORT_FOLD(cache_line1), `KN_PORT_FOLD(cache_line0)};
+  wire  [           1:0] cache_take = s_cache_valid & s_cache_ready;
 
   // A cache read that waits has already spent its pick
-  logic [1:0] cache_waiting;
-  logic [1:0] warm;
+  logic [           1:0] cache_waiting;
+  logic [           1:0] warm;
 
   // The open and room registers are valid from the second cycle after reset
   always @(posedge clk) begin
@@ -55,10 +55,14 @@ module kn_cluster_req_props #(
         held   <= 0;
         queued <= 0;
       end else begin
-        held <= held + int'(rsv_count[PICK_W*p+:PICK_W]) - on_port(rel_valid, rel_port, p) -
-            on_port(s_cache_valid & ~cache_waiting, cache_port, p);
-        queued <= queued + on_port(cache_take, cache_port, p) + int'(side_go[p]) +
-            int'(side_go[PORTS+p]) - int'(head_take[p]);
+        held <= held + int'(rsv_count[PICK_W*p+:PICK_W]) - on_port(
+            rel_valid, rel_port, p
+        ) - on_port(
+            s_cache_valid & ~cache_waiting, cache_port, p
+        );
+        queued <= queued + on_port(
+            cache_take, cache_port, p
+        ) + int'(side_go[p]) + int'(side_go[PORTS+p]) - int'(head_take[p]);
       end
     end
 
@@ -70,10 +74,18 @@ module kn_cluster_req_props #(
     assert property (@(posedge clk) disable iff (!rst_n) held >= 0)
     else $error("kn_cluster_req_props: port %0d gave back or used more places than it picked", p);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     int'(used) == held + on_port(s_cache_valid & cache_waiting, cache_port, p) + queued)
-    else $error("kn_cluster_req_props: port %0d counts %0d places, expected %0d", p, used,
-                held + on_port(s_cache_valid & cache_waiting, cache_port, p) + queued);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(used) == held + on_port(
+        s_cache_valid & cache_waiting, cache_port, p
+    ) + queued)
+    else
+      $error(
+          "kn_cluster_req_props: port %0d counts %0d places, expected %0d",
+          p,
+          used,
+          held + on_port(
+              s_cache_valid & cache_waiting, cache_port, p
+          ) + queued
+      );
 
     // Open: two cycles of picks fit below the last place
     assert property (@(posedge clk) disable iff (!rst_n || !warm[1])

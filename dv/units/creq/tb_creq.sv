@@ -134,7 +134,7 @@ module tb_creq;
   function automatic read_t new_read(input int source, input logic [1:0] port);
     read_t read;
     read.line = line_of(port);
-    read.tag = {source[1:0], sequence_number[source]};
+    read.tag  = {source[1:0], sequence_number[source]};
     sequence_number[source]++;
     return read;
   endfunction
@@ -145,14 +145,14 @@ module tb_creq;
   // then ends after a few cycles in its bank, either given back (a hit or a
   // merge) or as a read. The aged slot's places end in either bank.
   typedef struct {
-    longint due;
-    bit     read;
-    read_t  data;
+    longint     due;
+    bit         read;
+    read_t      data;
     logic [1:0] port;
   } lookup_t;
 
   lookup_t in_flight[2][$];
-  read_t offered[2][$];
+  read_t   offered  [2][$];
 
   // A waiting requester gives up after a few cycles so that a held port
   // cannot stop the model
@@ -167,7 +167,7 @@ module tb_creq;
 
   always_comb begin
     for (int requester = 0; requester < REQUESTERS; requester++)
-      picked[requester] = waiting[requester] && port_open[waiting_port[requester]];
+    picked[requester] = waiting[requester] && port_open[waiting_port[requester]];
   end
 
   function automatic int requester_percent(input int requester);
@@ -189,7 +189,7 @@ module tb_creq;
           for (int place = 0; place < waiting_places[requester]; place++) begin
             automatic lookup_t lookup;
             automatic int bank = requester < 2 ? requester : $urandom_range(1);
-            lookup.due = cycle + 1 + $urandom_range(delay_max);
+            lookup.due  = cycle + 1 + $urandom_range(delay_max);
             lookup.read = $urandom_range(99) >= hit_percent;
             lookup.port = waiting_port[requester];
             lookup.data = new_read(bank, waiting_port[requester]);
@@ -256,14 +256,14 @@ module tb_creq;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         if (s_kmer_valid[port] && s_kmer_ready[port]) begin
-          expected[2][port].push_back({s_kmer_line[port*LINE_W+:LINE_W],
-                                       s_kmer_tag[port*TAG_W+:TAG_W]});
+          expected[2][port].push_back(
+              {s_kmer_line[port*LINE_W+:LINE_W], s_kmer_tag[port*TAG_W+:TAG_W]});
           reads_in[2]++;
           side_taken(0, port);
         end
         if (s_sample_valid[port] && s_sample_ready[port]) begin
-          expected[3][port].push_back({s_sample_line[port*LINE_W+:LINE_W],
-                                       s_sample_tag[port*TAG_W+:TAG_W]});
+          expected[3][port].push_back(
+              {s_sample_line[port*LINE_W+:LINE_W], s_sample_tag[port*TAG_W+:TAG_W]});
           reads_in[3]++;
           side_taken(1, port);
         end
@@ -298,17 +298,29 @@ module tb_creq;
 
   always @(posedge clk) begin : counts
     if (rst_n) begin
-      automatic int used[PORTS] = '{dut.g_port[0].used_reg, dut.g_port[1].used_reg,
-                                    dut.g_port[2].used_reg, dut.g_port[3].used_reg};
-      automatic int entries[PORTS] = '{dut.g_port[0].entries_reg, dut.g_port[1].entries_reg,
-                                       dut.g_port[2].entries_reg, dut.g_port[3].entries_reg};
+      automatic
+      int
+      used[PORTS] = '{
+          dut.g_port[0].used_reg,
+          dut.g_port[1].used_reg,
+          dut.g_port[2].used_reg,
+          dut.g_port[3].used_reg
+      };
+      automatic
+      int
+      entries[PORTS] = '{
+          dut.g_port[0].entries_reg,
+          dut.g_port[1].entries_reg,
+          dut.g_port[2].entries_reg,
+          dut.g_port[3].entries_reg
+      };
       for (int port = 0; port < PORTS; port++) begin
         if (used[port] > used_max[port]) used_max[port] = used[port];
         if (used[port] == DEPTH) full_cycles[port]++;
         if (port_open[port]) open_cycles[port]++;
         if (used[port] > DEPTH || entries[port] > DEPTH)
-          fail($sformatf("port %0d counts %0d places and %0d entries", port, used[port],
-                         entries[port]));
+          fail($sformatf(
+               "port %0d counts %0d places and %0d entries", port, used[port], entries[port]));
       end
     end
   end
@@ -326,8 +338,13 @@ module tb_creq;
           if (expected[source][port].size() == 0)
             fail($sformatf("port %0d: read %h of source %0d not expected", port, read.tag, source));
           else if (expected[source][port][0] != read)
-            fail($sformatf("port %0d: source %0d read %h, expected %h", port, source, read.tag,
-                           expected[source][port][0].tag));
+            fail($sformatf(
+                 "port %0d: source %0d read %h, expected %h",
+                 port,
+                 source,
+                 read.tag,
+                 expected[source][port][0].tag
+                 ));
           else void'(expected[source][port].pop_front());
         end
         m_port_ready[port] <= $urandom_range(99) < ready_percent[port];
@@ -362,17 +379,23 @@ module tb_creq;
     if (busy) fail("still busy after the drain");
     foreach (expected[source, port])
       if (expected[source][port].size() != 0)
-        fail($sformatf("%0d reads of source %0d never left port %0d",
-                       expected[source][port].size(), source, port));
-    if (total_in() != total_out()) fail($sformatf("%0d reads in, %0d out", total_in(), total_out()));
+        fail($sformatf(
+             "%0d reads of source %0d never left port %0d",
+             expected[source][port].size(),
+             source,
+             port
+             ));
+    if (total_in() != total_out())
+      fail($sformatf("%0d reads in, %0d out", total_in(), total_out()));
     if (port_open != '1) fail("a port is not open after the drain");
   endtask
 
   task automatic test_random();
     offering = 1'b1;
     repeat (20000) @(posedge clk);
-    $display("tb_creq: random: most places of one cycle's picks on a port %0d, most places counted %0d %0d %0d %0d",
-             pick_places_max, used_max[0], used_max[1], used_max[2], used_max[3]);
+    $display(
+        "tb_creq: random: most places of one cycle's picks on a port %0d, most places counted %0d %0d %0d %0d",
+        pick_places_max, used_max[0], used_max[1], used_max[2], used_max[3]);
     drain();
   endtask
 
@@ -394,7 +417,7 @@ module tb_creq;
              real'(total_in() - start_count) / 5000.0);
     if (total_in() - start_count < 7000) fail("below 1.4 reads per cycle");
     side_percent = 50;
-    start_count = total_in();
+    start_count  = total_in();
     repeat (5000) @(posedge clk);
     $display("tb_creq: rate: %0.3f reads per cycle with 12-mer and sample reads",
              real'(total_in() - start_count) / 5000.0);
@@ -412,8 +435,8 @@ module tb_creq;
     foreach (ready_percent[port]) ready_percent[port] = 15;
     offering = 1'b1;
     repeat (20000) @(posedge clk);
-    $display("tb_creq: full: cycles at the depth per port %0d %0d %0d %0d",
-             full_cycles[0], full_cycles[1], full_cycles[2], full_cycles[3]);
+    $display("tb_creq: full: cycles at the depth per port %0d %0d %0d %0d", full_cycles[0],
+             full_cycles[1], full_cycles[2], full_cycles[3]);
     if (full_cycles[0] + full_cycles[1] + full_cycles[2] + full_cycles[3] == 0)
       fail("no port queue reached its depth");
     drain();
@@ -425,7 +448,7 @@ module tb_creq;
   // into ports 1 to 3.
   task automatic test_hold();
     longint start_count[PORTS];
-    longint start_side[PORTS];
+    longint start_side [PORTS];
     ready_percent = '{0, 100, 100, 100};
     lookup_percent = 100;
     hit_percent = 0;
@@ -436,8 +459,10 @@ module tb_creq;
     foreach (start_side[port]) start_side[port] = side_taken_on[port];
     repeat (10000) @(posedge clk);
     $display("tb_creq: hold: port reads per cycle %0.3f %0.3f %0.3f %0.3f",
-             real'(reads_out[0] - start_count[0]) / 10000.0, real'(reads_out[1] - start_count[1]) / 10000.0,
-             real'(reads_out[2] - start_count[2]) / 10000.0, real'(reads_out[3] - start_count[3]) / 10000.0);
+             real'(reads_out[0] - start_count[0]) / 10000.0,
+             real'(reads_out[1] - start_count[1]) / 10000.0,
+             real'(reads_out[2] - start_count[2]) / 10000.0,
+             real'(reads_out[3] - start_count[3]) / 10000.0);
     $display("tb_creq: hold: side reads taken per port %0d %0d %0d %0d",
              side_taken_on[0] - start_side[0], side_taken_on[1] - start_side[1],
              side_taken_on[2] - start_side[2], side_taken_on[3] - start_side[3]);
@@ -498,17 +523,19 @@ module tb_creq;
     offering = 1'b1;
     repeat (10000) @(posedge clk);
     picks_first = picks_total;
-    $display("tb_creq: headroom on port %0d, light side reads: %0d picks, most places of one cycle's picks %0d, most places counted %0d",
-             target_port, picks_first, pick_places_max, used_max[target_port]);
+    $display(
+        "tb_creq: headroom on port %0d, light side reads: %0d picks, most places of one cycle's picks %0d, most places counted %0d",
+        target_port, picks_first, pick_places_max, used_max[target_port]);
     if (pick_places_max != `KN_PICK_PLACES)
       fail($sformatf("one cycle's picks took at most %0d places", pick_places_max));
     side_percent = 60;
     repeat (10000) @(posedge clk);
-    $display("tb_creq: headroom, heavy side reads: %0d picks, %0d side reads, %0d cycles at the depth, longest side wait %0d cycles",
-             picks_total - picks_first, side_waits, full_cycles[target_port], side_wait_max);
+    $display(
+        "tb_creq: headroom, heavy side reads: %0d picks, %0d side reads, %0d cycles at the depth, longest side wait %0d cycles",
+        picks_total - picks_first, side_waits, full_cycles[target_port], side_wait_max);
     if (used_max[target_port] != DEPTH)
-      fail($sformatf("port %0d reached %0d places, never the depth", target_port,
-                     used_max[target_port]));
+      fail($sformatf(
+           "port %0d reached %0d places, never the depth", target_port, used_max[target_port]));
     if (side_wait_max > SIDE_WAIT_LIMIT)
       fail($sformatf("a side read waited %0d cycles, over %0d", side_wait_max, SIDE_WAIT_LIMIT));
     drain();
@@ -535,8 +562,14 @@ module tb_creq;
 `endif
     if (total_in() == 0) fail("no read taken");
     if (errors == 0)
-      $display("TEST PASSED: %0d reads, %0d %0d %0d %0d from banks, 12-mer and sample",
-               total_in(), reads_in[0], reads_in[1], reads_in[2], reads_in[3]);
+      $display(
+          "TEST PASSED: %0d reads, %0d %0d %0d %0d from banks, 12-mer and sample",
+          total_in(),
+          reads_in[0],
+          reads_in[1],
+          reads_in[2],
+          reads_in[3]
+      );
     else begin
       $display("TEST FAILED: %0d errors", errors);
       $error("tb_creq failed");

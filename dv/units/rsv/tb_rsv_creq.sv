@@ -25,27 +25,27 @@ module tb_rsv_creq;
   logic rst_n = 1'b0;
   always #1 clk = !clk;
 
-  wire  [        PORTS-1:0] port_open;
-  logic [ PICK_W*PORTS-1:0] rsv_count = '0;
-  logic [              1:0] rel_valid = '0;
-  logic [              3:0] rel_port = '0;
-  logic [              1:0] s_cache_valid = '0;
-  wire  [              1:0] s_cache_ready;
-  logic [     2*LINE_W-1:0] s_cache_line = '0;
-  logic [      2*TAG_W-1:0] s_cache_tag = '0;
-  logic [        PORTS-1:0] s_kmer_valid = '0;
-  wire  [        PORTS-1:0] s_kmer_ready;
-  logic [ PORTS*LINE_W-1:0] s_kmer_line = '0;
-  logic [  PORTS*TAG_W-1:0] s_kmer_tag = '0;
-  logic [        PORTS-1:0] s_sample_valid = '0;
-  wire  [        PORTS-1:0] s_sample_ready;
-  logic [ PORTS*LINE_W-1:0] s_sample_line = '0;
-  logic [  PORTS*TAG_W-1:0] s_sample_tag = '0;
-  wire  [        PORTS-1:0] m_port_valid;
-  logic [        PORTS-1:0] m_port_ready = '1;
-  wire  [ PORTS*LINE_W-1:0] m_port_line;
-  wire  [  PORTS*TAG_W-1:0] m_port_tag;
-  wire                      busy;
+  wire  [       PORTS-1:0] port_open;
+  logic [PICK_W*PORTS-1:0] rsv_count = '0;
+  logic [             1:0] rel_valid = '0;
+  logic [             3:0] rel_port = '0;
+  logic [             1:0] s_cache_valid = '0;
+  wire  [             1:0] s_cache_ready;
+  logic [    2*LINE_W-1:0] s_cache_line = '0;
+  logic [     2*TAG_W-1:0] s_cache_tag = '0;
+  logic [       PORTS-1:0] s_kmer_valid = '0;
+  wire  [       PORTS-1:0] s_kmer_ready;
+  logic [PORTS*LINE_W-1:0] s_kmer_line = '0;
+  logic [ PORTS*TAG_W-1:0] s_kmer_tag = '0;
+  logic [       PORTS-1:0] s_sample_valid = '0;
+  wire  [       PORTS-1:0] s_sample_ready;
+  logic [PORTS*LINE_W-1:0] s_sample_line = '0;
+  logic [ PORTS*TAG_W-1:0] s_sample_tag = '0;
+  wire  [       PORTS-1:0] m_port_valid;
+  logic [       PORTS-1:0] m_port_ready = '1;
+  wire  [PORTS*LINE_W-1:0] m_port_line;
+  wire  [ PORTS*TAG_W-1:0] m_port_tag;
+  wire                     busy;
 
   kn_cluster_req #(
       .DEPTH(DEPTH)
@@ -160,7 +160,8 @@ module tb_rsv_creq;
       for (int n = 1; n < 2 * DEPTH; n += 2) send_side(1'b1, line_for(2, n));
       begin
         // both streams of port 2 stopped with the port's queue full
-        do @(posedge clk);
+        do
+        @(posedge clk);
         while (!(s_kmer_valid[2] && !s_kmer_ready[2] && s_sample_valid[2] && !s_sample_ready[2] &&
                  dut.g_port[2].used_reg == DEPTH));
         free_sent = cycle;
@@ -180,7 +181,8 @@ module tb_rsv_creq;
     foreach (sent_at[line]) if (!left_at.exists(line)) fail($sformatf("line %0d never left", line));
     if (busy) fail("request path still busy after the hold");
 
-    $display("port 2 full with both its streams stopped %0d cycles into its hold", free_sent - hold_start);
+    $display("port 2 full with both its streams stopped %0d cycles into its hold",
+             free_sent - hold_start);
     if (left_at.exists(free_kmer_line)) begin
       $display("12-mer read for port 0 left %0d cycles into the hold of port 2",
                left_at[free_kmer_line] - hold_start);
@@ -205,10 +207,21 @@ module tb_rsv_creq;
   // Open bit and side room of a port against the places the model counts
   task automatic check_port(input int port, input int places, input string when);
     if (port_open[port] !== (places <= OPEN_LIMIT) ||
-        dut.room_reg[LEVELS*port+:LEVELS] !== room_bits(places))
-      fail($sformatf("port %0d open %b room %b %s, expected %b and %b for %0d places", port,
-                     port_open[port], dut.room_reg[LEVELS*port+:LEVELS], when,
-                     places <= OPEN_LIMIT, room_bits(places), places));
+        dut.room_reg[LEVELS*port+:LEVELS] !== room_bits(
+            places
+        ))
+      fail($sformatf(
+           "port %0d open %b room %b %s, expected %b and %b for %0d places",
+           port,
+           port_open[port],
+           dut.room_reg[LEVELS*port+:LEVELS],
+           when,
+           places <= OPEN_LIMIT,
+           room_bits(
+               places
+           ),
+           places
+           ));
   endtask
 
   // One cycle of picks and releases on port 1, then the state the next
@@ -220,7 +233,7 @@ module tb_rsv_creq;
     if (picks != 0 && !port_open[1]) fail($sformatf("port 1 closed at %0d places", count_model));
     rsv_count <= (PICK_W * PORTS)'(picks) << PICK_W;
     rel_valid <= (releases == 2) ? 2'b11 : (releases == 1) ? 2'b01 : 2'b00;
-    rel_port <= 4'b0101;
+    rel_port  <= 4'b0101;
     @(negedge clk);
     rsv_count <= '0;
     rel_valid <= '0;
