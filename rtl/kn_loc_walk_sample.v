@@ -3,39 +3,40 @@
 
 // A walk at a sampled row r needs the five bytes at SAMPLE_BASE + 5 * (r >> s).
 // The issue side finds the address in three stages, records the entry's byte
-// offset per walk, and sends one aligned line read, or two when the entry
-// straddles a line. The return side takes one line a cycle and never stalls: it
-// picks the walk's bytes out of the line, keeps the first half of a straddling
-// entry until the other arrives, and hands each finished sample to its bank.
+// offset per walk, and stores one line read, or two when the entry straddles
+// a line, on the list of the line's port, so each port sends its reads alone.
+// The return side takes one line a cycle and never stalls: it picks the walk's
+// bytes out of the line, keeps whichever half of a straddling entry comes
+// first until the other arrives, and hands each finished sample to its bank.
 module kn_loc_walk_sample #(
     parameter WALKS  = 512,
     parameter WALK_W = $clog2(WALKS)
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [`KN_MEM_ADDR_W-1:0] cfg_sample_base,
-    input  wire [  `KN_SSHIFT_W-1:0] cfg_sample_shift,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire [      `KN_MEM_ADDR_W-1:0] cfg_sample_base,
+    input  wire [        `KN_SSHIFT_W-1:0] cfg_sample_shift,
     // sample reads wanted, one stream per bank
-    input  wire [               1:0] s_req_valid,
-    output wire [               1:0] s_req_ready,
-    input  wire [  2*(WALK_W-1)-1:0] s_req_walk,
-    input  wire [   2*`KN_ROW_W-1:0] s_req_row,
-    // line reads
-    output wire                      m_mem_valid,
-    input  wire                      m_mem_ready,
-    output wire [    `KN_LINE_W-1:0] m_mem_line,
-    output wire [    `KN_MTAG_W-1:0] m_mem_tag,
+    input  wire [                     1:0] s_req_valid,
+    output wire [                     1:0] s_req_ready,
+    input  wire [        2*(WALK_W-1)-1:0] s_req_walk,
+    input  wire [         2*`KN_ROW_W-1:0] s_req_row,
+    // line reads, one stream per port
+    output wire [           `KN_PORTS-1:0] m_mem_valid,
+    input  wire [           `KN_PORTS-1:0] m_mem_ready,
+    output wire [`KN_PORTS*`KN_LINE_W-1:0] m_mem_line,
+    output wire [`KN_PORTS*`KN_MTAG_W-1:0] m_mem_tag,
     // returned lines, never stalled
-    input  wire                      s_fill_valid,
-    input  wire [    `KN_MTAG_W-1:0] s_fill_tag,
-    input  wire [`KN_MEM_DATA_W-1:0] s_fill_data,
-    input  wire [    `KN_MERR_W-1:0] s_fill_err,
+    input  wire                            s_fill_valid,
+    input  wire [          `KN_MTAG_W-1:0] s_fill_tag,
+    input  wire [      `KN_MEM_DATA_W-1:0] s_fill_data,
+    input  wire [          `KN_MERR_W-1:0] s_fill_err,
     // finished samples
-    output wire                      m_cmp_valid,
-    output wire [        WALK_W-1:0] m_cmp_walk,
-    output wire [  `KN_SAMPLE_W-1:0] m_cmp_value,
-    output wire [  `KN_STATUS_W-1:0] m_cmp_status,
-    output wire                      busy
+    output wire                            m_cmp_valid,
+    output wire [              WALK_W-1:0] m_cmp_walk,
+    output wire [        `KN_SAMPLE_W-1:0] m_cmp_value,
+    output wire [        `KN_STATUS_W-1:0] m_cmp_status,
+    output wire                            busy
 );
 
   localparam ROW_W = `KN_ROW_W;
@@ -64,45 +65,27 @@ module kn_loc_walk_sample #(
 
   // Issue: pick a bank
   //
-  // The three address stages never stall. A request is taken only while the
-  // line queue behind them has room for all in flight, so the ports' ready
-  // never reaches the banks' queues.
-  localparam LINE_DEPTH = 4;
-  localparam HELD_W = $clog2(LINE_DEPTH + 1);
-  localparam [HELD_W-1:0] HELD_LIMIT = LINE_DEPTH[HELD_W-1:0];
-  localparam LINE_ENTRY_W = WALK_W + LINE_W + OFS_W;
+  // The four address stages stall only for the second half of a straddling
+  // entry, and every walk has at most one sample read in the unit, so the
+  // store behind them always has room and the ports' ready never reaches the
+  // banks' queues.
+  localparam PORTS = `KN_PORTS;
+  localparam PORT_W = 2;
+  localparam TAG_W = `KN_MTAG_W;
+  localparam HALF_ID_W = WALK_W + 1;
 
-  wire [1:0] grant;
-  wire grant_index;
-  reg room_reg;
-  reg [HELD_W-1:0] held_reg;
-  wire take = (|s_req_valid) && room_reg;
-  wire line_pop;
-  wire [HELD_W-1:0] held_next = held_reg + {{(HELD_W - 1) {1'b0}}, take} -
-      {{(HELD_W - 1) {1'b0}}, line_pop};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_reg <= {HELD_W{1'b0}};
-      room_reg <= 1'b0;
-    end else begin
-      held_reg <= held_next;
-      room_reg <= (held_next < HELD_LIMIT);
-    end
-  end
-
-  kn_rr_arb #(
-      .N(2)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (s_req_valid),
-      .grant      (grant),
-      .grant_index(grant_index),
-      .advance    (take)
-  );
-
-  assign s_req_ready = grant & {2{room_reg}};
+  // The bank with the turn is a register, so the ready needs no valid. The
+  // turn passes after a take, or at once when only the other bank waits.
+  // The ready has registers of its own, because the stall and the turn also
+  // load every stage.
+  reg turn_reg;
+  reg stall_reg;
+  reg [1:0] ready_reg;
+  wire advance = !stall_reg;
+  wire [1:0] turn = {turn_reg, !turn_reg};
+  wire take = |(s_req_valid & ready_reg);
+  wire other_waits = turn_reg ? s_req_valid[0] : s_req_valid[1];
+  wire turn_next = (other_waits && (take || !(|(s_req_valid & turn)))) ? !turn_reg : turn_reg;
 
   // I1: sample index r >> s
   reg i1_valid_reg;
@@ -121,15 +104,23 @@ module kn_loc_walk_sample #(
   reg [HIGH_W-1:0] i3_times_four_reg;
   reg [HIGH_W-1:0] i3_index_high_reg;
 
+  // I4: one line read a cycle, two cycles for a straddle
+  reg i4_valid_reg;
+  reg [WALK_W-1:0] i4_walk_reg;
+  reg [LINE_W-1:0] i4_line_reg;
+  reg i4_half_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       i1_valid_reg <= 1'b0;
       i2_valid_reg <= 1'b0;
       i3_valid_reg <= 1'b0;
-    end else begin
+      i4_valid_reg <= 1'b0;
+    end else if (advance) begin
       i1_valid_reg <= take;
       i2_valid_reg <= i1_valid_reg;
       i3_valid_reg <= i2_valid_reg;
+      i4_valid_reg <= i3_valid_reg;
     end
   end
 
@@ -141,87 +132,128 @@ module kn_loc_walk_sample #(
       {{(HIGH_W - 2) {1'b0}}, i3_low_reg[LOW_W+1:LOW_W]};
   wire [ADDR_W-1:0] address = {high_sum, i3_low_reg[LOW_W-1:0]};
   wire [OFS_W-1:0] offset = address[OFS_W-1:0];
+  wire i3_straddle = (offset >= STRADDLE_OFS);
+
+  // A straddling entry in I4 holds the stages for one cycle, in which its
+  // second half (line L + 1) goes on
+  wire stall_next = advance && i3_valid_reg && i3_straddle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_reg  <= 1'b0;
+      stall_reg <= 1'b0;
+      ready_reg <= 2'b00;
+    end else begin
+      turn_reg  <= turn_next;
+      stall_reg <= stall_next;
+      ready_reg <= {turn_next, !turn_next} & {2{!stall_next}};
+    end
+  end
+
+  assign s_req_ready = ready_reg;
 
   // Addresses wrap at 2^40, so the index bits above 40 do not matter
   wire unused_index = &{1'b0, i2_index_reg[ADDR_W-1:ADDR_W-2]};
 
   always @(posedge clk) begin
-    i1_walk_reg <= {grant_index ? s_req_walk[BANK_W+:BANK_W] : s_req_walk[0+:BANK_W], grant_index};
-    i1_row_reg <= grant_index ? s_req_row[ROW_W+:ROW_W] : s_req_row[0+:ROW_W];
-    i2_walk_reg <= i1_walk_reg;
-    i2_index_reg <= index;
-    i3_walk_reg <= i2_walk_reg;
-    i3_low_reg <= low_sum;
-    i3_times_four_reg <= index_times_four[ADDR_W-1:LOW_W];
-    i3_index_high_reg <= i2_index_reg[ADDR_W-1:LOW_W];
-  end
-
-  // Line queue
-  wire line_valid;
-  wire [LINE_ENTRY_W-1:0] line_entry;
-  wire line_push_ready;
-  wire [$clog2(LINE_DEPTH+1)-1:0] line_count;
-
-  kn_fifo #(
-      .WIDTH(LINE_ENTRY_W),
-      .DEPTH(LINE_DEPTH)
-  ) u_lines (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(i3_valid_reg),
-      .s_ready(line_push_ready),
-      .s_data ({i3_walk_reg, address[ADDR_W-1:OFS_W], offset}),
-      .m_valid(line_valid),
-      .m_ready(line_pop),
-      .m_data (line_entry),
-      .count  (line_count)
-  );
-
-  // The credit keeps the line queue from filling
-  wire unused_lines = &{1'b0, line_push_ready, line_count};
-
-  // Line read: the second beat of a straddling entry follows the first. A
-  // skid buffer keeps the ports' ready off the line queue.
-  reg out_valid_reg;
-  reg [WALK_W-1:0] out_walk_reg;
-  reg [LINE_W-1:0] out_line_reg;
-  reg out_half_reg;
-  reg out_straddle_reg;
-  wire out_ready;
-
-  wire out_free = !out_valid_reg || (out_ready && (out_half_reg || !out_straddle_reg));
-
-  assign line_pop = out_free && line_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n) out_valid_reg <= 1'b0;
-    else if (out_free) out_valid_reg <= line_valid;
-  end
-
-  always @(posedge clk) begin
-    if (out_free) begin
-      out_walk_reg     <= line_entry[LINE_ENTRY_W-1-:WALK_W];
-      out_line_reg     <= line_entry[OFS_W+:LINE_W];
-      out_half_reg     <= 1'b0;
-      out_straddle_reg <= (line_entry[OFS_W-1:0] >= STRADDLE_OFS);
-    end else if (out_ready) begin
-      out_half_reg <= 1'b1;
-      out_line_reg <= out_line_reg + {{(LINE_W - 1) {1'b0}}, 1'b1};
+    if (advance) begin
+      i1_walk_reg <= {turn_reg ? s_req_walk[BANK_W+:BANK_W] : s_req_walk[0+:BANK_W], turn_reg};
+      i1_row_reg <= turn_reg ? s_req_row[ROW_W+:ROW_W] : s_req_row[0+:ROW_W];
+      i2_walk_reg <= i1_walk_reg;
+      i2_index_reg <= index;
+      i3_walk_reg <= i2_walk_reg;
+      i3_low_reg <= low_sum;
+      i3_times_four_reg <= index_times_four[ADDR_W-1:LOW_W];
+      i3_index_high_reg <= i2_index_reg[ADDR_W-1:LOW_W];
+      i4_walk_reg <= i3_walk_reg;
+      i4_line_reg <= address[ADDR_W-1:OFS_W];
+    end else begin
+      i4_line_reg <= i4_line_reg + {{(LINE_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  kn_skid #(
-      .WIDTH(LINE_W + `KN_MTAG_W)
-  ) u_read (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(out_valid_reg),
-      .s_ready(out_ready),
-      .s_data ({out_line_reg, `KN_MTAG_SAMPLE, {INDEX_PAD{1'b0}}, out_walk_reg, out_half_reg}),
-      .m_valid(m_mem_valid),
-      .m_ready(m_mem_ready),
-      .m_data ({m_mem_line, m_mem_tag})
+  always @(posedge clk) begin
+    if (!rst_n) i4_half_reg <= 1'b0;
+    else i4_half_reg <= stall_reg;
+  end
+
+  // I5: port of the line
+  reg i5_valid_reg;
+  reg [HALF_ID_W-1:0] i5_id_reg;
+  reg [LINE_W-1:0] i5_line_reg;
+  reg [PORT_W-1:0] i5_port_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) i5_valid_reg <= 1'b0;
+    else i5_valid_reg <= i4_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    i5_id_reg   <= {i4_walk_reg, i4_half_reg};
+    i5_line_reg <= i4_line_reg;
+    i5_port_reg <= `KN_PORT_FOLD(i4_line_reg);
+  end
+
+  // Waiting line reads, one list per port, by walk and half
+  wire [PORTS-1:0] head_valid;
+  wire [PORTS*HALF_ID_W-1:0] head_id;
+  wire [PORTS*LINE_W-1:0] head_line;
+  wire [PORTS-1:0] head_take;
+  wire [HALF_ID_W:0] store_count;
+  wire store_busy;
+
+  kn_ready_lists #(
+      .ENTRIES(2 * WALKS),
+      .LISTS  (PORTS),
+      .WIDTH  (LINE_W)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (i5_valid_reg),
+      .push_id     (i5_id_reg),
+      .push_list   (i5_port_reg),
+      .push_data   (i5_line_reg),
+      .head_valid  (head_valid),
+      .head_id     (head_id),
+      .head_data   (head_line),
+      .head_take   (head_take),
+      .head_move   ({PORTS{1'b0}}),
+      .head_move_to({(PORTS * PORT_W) {1'b0}}),
+      .count       (store_count),
+      .busy        (store_busy)
   );
+
+  // The store's busy stands for its count
+  wire unused_store = &{1'b0, store_count};
+
+  // Line reads, a skid buffer per port keeps the ports' ready off the store
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      wire send_ready;
+      wire send = head_valid[port] && send_ready;
+
+      assign head_take[port] = send;
+
+      kn_skid #(
+          .WIDTH(LINE_W + TAG_W)
+      ) u_read (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_valid(send),
+          .s_ready(send_ready),
+          .s_data({
+            head_line[port*LINE_W+:LINE_W],
+            `KN_MTAG_SAMPLE,
+            {INDEX_PAD{1'b0}},
+            head_id[port*HALF_ID_W+:HALF_ID_W]
+          }),
+          .m_valid(m_mem_valid[port]),
+          .m_ready(m_mem_ready[port]),
+          .m_data({m_mem_line[port*LINE_W+:LINE_W], m_mem_tag[port*TAG_W+:TAG_W]})
+      );
+    end
+  endgenerate
 
   // R0: the returned line is registered before the offset lookup, to keep
   // the fill queues' routing off the offset table's read mux
@@ -254,7 +286,7 @@ module kn_loc_walk_sample #(
       .DEPTH(WALKS)
   ) u_offsets (
       .clk  (clk),
-      .wen  (i3_valid_reg),
+      .wen  (i3_valid_reg && advance),
       .waddr(i3_walk_reg),
       .wdata(offset),
       .ren  (r0_valid_reg),
@@ -402,8 +434,9 @@ module kn_loc_walk_sample #(
   assign m_cmp_status = cmp_failed_reg ? `KN_ST_MEM_ERROR : `KN_ST_OK;
 
   // Busy, one cycle late
-  wire busy_next = i1_valid_reg || i2_valid_reg || i3_valid_reg || line_valid || out_valid_reg ||
-      m_mem_valid || r0_valid_reg || r1_valid_reg || r2_valid_reg || r3_valid_reg || cmp_valid_reg;
+  wire busy_next = i1_valid_reg || i2_valid_reg || i3_valid_reg || i4_valid_reg ||
+      i5_valid_reg || store_busy ||
+      (|m_mem_valid) || r0_valid_reg || r1_valid_reg || r2_valid_reg || r3_valid_reg || cmp_valid_reg;
   reg busy_reg;
 
   always @(posedge clk) begin

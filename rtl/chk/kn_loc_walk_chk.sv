@@ -1,4 +1,4 @@
-// Checkers bound to every kn_loc_walk and kn_loc_walk_bank
+// Checkers bound to every kn_loc_walk, kn_loc_walk_bank and kn_loc_walk_sample
 `include "kn_defs.vh"
 
 module kn_loc_walk_chk #(
@@ -6,28 +6,28 @@ module kn_loc_walk_chk #(
     parameter WALKS    = 512,
     parameter ID_W     = $clog2(CONTEXTS)
 ) (
-    input                    clk,
-    input                    rst_n,
-    input                    s_loc_ready,
-    input [             1:0] m_lf_valid,
-    input [             1:0] m_lf_ready,
-    input [      2*ID_W-1:0] m_lf_walk,
-    input [ 2*`KN_ROW_W-1:0] m_lf_row,
-    input [   `KN_ROW_W-1:0] cfg_primary,
-    input [             1:0] s_lfret_valid,
-    input [      2*ID_W-1:0] s_lfret_walk,
-    input                    m_mem_valid,
-    input                    m_mem_ready,
-    input [  `KN_LINE_W-1:0] m_mem_line,
-    input [  `KN_MTAG_W-1:0] m_mem_tag,
-    input                    s_fill_valid,
-    input [  `KN_MTAG_W-1:0] s_fill_tag,
-    input                    m_walk_valid,
-    input                    m_walk_ready,
-    input                    out_valid,
-    input [           104:0] m_walk_data,
-    input [`KN_STATUS_W-1:0] m_walk_status,
-    input                    busy
+    input                            clk,
+    input                            rst_n,
+    input                            s_loc_ready,
+    input [                     1:0] m_lf_valid,
+    input [                     1:0] m_lf_ready,
+    input [              2*ID_W-1:0] m_lf_walk,
+    input [         2*`KN_ROW_W-1:0] m_lf_row,
+    input [           `KN_ROW_W-1:0] cfg_primary,
+    input [                     1:0] s_lfret_valid,
+    input [              2*ID_W-1:0] s_lfret_walk,
+    input [           `KN_PORTS-1:0] m_mem_valid,
+    input [           `KN_PORTS-1:0] m_mem_ready,
+    input [`KN_PORTS*`KN_LINE_W-1:0] m_mem_line,
+    input [`KN_PORTS*`KN_MTAG_W-1:0] m_mem_tag,
+    input                            s_fill_valid,
+    input [          `KN_MTAG_W-1:0] s_fill_tag,
+    input                            m_walk_valid,
+    input                            m_walk_ready,
+    input                            out_valid,
+    input [                   104:0] m_walk_data,
+    input [        `KN_STATUS_W-1:0] m_walk_status,
+    input                            busy
 );
 
   localparam WALK_W = $clog2(WALKS);
@@ -55,15 +55,30 @@ module kn_loc_walk_chk #(
     else $error("kn_loc_walk_chk: LF step of PRIMARY on lane %0d", lane);
   end
 
-  kn_hs_chk #(
-      .WIDTH(`KN_LINE_W + `KN_MTAG_W)
-  ) memory_handshake (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(m_mem_valid),
-      .ready(m_mem_ready),
-      .data ({m_mem_line, m_mem_tag})
-  );
+  // Sample reads: one stream per port, each line on its own port
+  for (genvar port = 0; port < `KN_PORTS; port++) begin : g_port
+    wire [`KN_LINE_W-1:0] line = m_mem_line[port*`KN_LINE_W+:`KN_LINE_W];
+    wire [`KN_MTAG_W-1:0] tag = m_mem_tag[port*`KN_MTAG_W+:`KN_MTAG_W];
+
+    kn_hs_chk #(
+        .WIDTH(`KN_LINE_W + `KN_MTAG_W)
+    ) memory_handshake (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(m_mem_valid[port]),
+        .ready(m_mem_ready[port]),
+        .data ({line, tag})
+    );
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_mem_valid[port] |->
+    `KN_PORT_FOLD(line)
+    == port)
+    else $error("kn_loc_walk_chk: sample line %h on the stream of port %0d", line, port);
+
+    assert property (@(posedge clk) disable iff (!rst_n) m_mem_valid[port] |->
+        tag[`KN_MTAG_KIND] == `KN_MTAG_SAMPLE)
+    else $error("kn_loc_walk_chk: line read on port %0d with a tag kind other than SAMPLE", port);
+  end
 
   kn_hs_chk #(
       .WIDTH(105 + `KN_STATUS_W)
@@ -86,10 +101,6 @@ module kn_loc_walk_chk #(
       !rst_n
   ) && reset_seen |-> !s_loc_ready && !m_lf_valid && !m_mem_valid && !m_walk_valid)
   else $error("kn_loc_walk_chk: valid or ready high in reset");
-
-  assert property (@(posedge clk) disable iff (!rst_n) m_mem_valid |->
-      m_mem_tag[`KN_MTAG_KIND] == `KN_MTAG_SAMPLE)
-  else $error("kn_loc_walk_chk: line read with a tag kind other than SAMPLE");
 
   assert property (@(posedge clk) disable iff (!rst_n) s_fill_valid |->
       s_fill_tag[`KN_MTAG_KIND] == `KN_MTAG_SAMPLE)
@@ -119,11 +130,13 @@ module kn_loc_walk_chk #(
           opened++;
         end
       end
-      if (m_mem_valid && m_mem_ready) begin
-        automatic int walk = int'(m_mem_tag[1+:WALK_W]);
-        assert (!lf_open[walk] && (m_mem_tag[0] || sample_open[walk] == 0))
-        else $error("kn_loc_walk_chk: sample read for walk %0d with a read outstanding", walk);
-        opened++;
+      for (int port = 0; port < `KN_PORTS; port++) begin
+        if (m_mem_valid[port] && m_mem_ready[port]) begin
+          automatic int walk = int'(m_mem_tag[port*`KN_MTAG_W+1+:WALK_W]);
+          assert (!lf_open[walk] && sample_open[walk] < 2)
+          else $error("kn_loc_walk_chk: sample read for walk %0d with a read outstanding", walk);
+          opened++;
+        end
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (s_lfret_valid[lane]) begin
@@ -136,14 +149,17 @@ module kn_loc_walk_chk #(
       end
       if (s_fill_valid) begin
         automatic int walk = int'(s_fill_tag[1+:WALK_W]);
-        assert (sample_open[walk] > 0 || (m_mem_valid && m_mem_ready &&
-                                          m_mem_tag[1+:WALK_W] == s_fill_tag[1+:WALK_W]))
+        assert (sample_open[walk] > 0)
         else $error("kn_loc_walk_chk: sample line for walk %0d with no read", walk);
         closed++;
       end
       for (int walk = 0; walk < WALKS; walk++) begin
         automatic int change = 0;
-        if (m_mem_valid && m_mem_ready && int'(m_mem_tag[1+:WALK_W]) == walk) change++;
+        for (int port = 0; port < `KN_PORTS; port++) begin
+          if (m_mem_valid[port] && m_mem_ready[port] &&
+              int'(m_mem_tag[port*`KN_MTAG_W+1+:WALK_W]) == walk)
+            change++;
+        end
         if (s_fill_valid && int'(s_fill_tag[1+:WALK_W]) == walk) change--;
         if (change != 0) sample_open[walk] <= sample_open[walk] + change;
       end
@@ -216,6 +232,161 @@ module kn_loc_walk_bank_chk #(
 
 endmodule
 
+module kn_loc_walk_sample_chk #(
+    parameter WALKS  = 512,
+    parameter WALK_W = $clog2(WALKS)
+) (
+    input                            clk,
+    input                            rst_n,
+    input [      `KN_MEM_ADDR_W-1:0] base,
+    input [        `KN_SSHIFT_W-1:0] shift,
+    input [                     1:0] s_req_valid,
+    input [                     1:0] s_req_ready,
+    input [        2*(WALK_W-1)-1:0] s_req_walk,
+    input [         2*`KN_ROW_W-1:0] s_req_row,
+    input [           `KN_PORTS-1:0] m_mem_valid,
+    input [           `KN_PORTS-1:0] m_mem_ready,
+    input [`KN_PORTS*`KN_LINE_W-1:0] m_mem_line,
+    input [`KN_PORTS*`KN_MTAG_W-1:0] m_mem_tag,
+    input                            s_fill_valid,
+    input [          `KN_MTAG_W-1:0] s_fill_tag,
+    input                            m_cmp_valid,
+    input [              WALK_W-1:0] m_cmp_walk,
+    input                            push_valid,
+    input [                WALK_W:0] push_id,
+    input [           `KN_PORTS-1:0] head_take,
+    input [`KN_PORTS*(WALK_W+1)-1:0] head_id,
+    input                            stall,
+    input                            busy
+);
+
+  localparam BANK_W = WALK_W - 1;
+  localparam PORTS = `KN_PORTS;
+  localparam LINE_W = `KN_LINE_W;
+  localparam TAG_W = `KN_MTAG_W;
+  localparam longint unsigned ADDR_MASK = (64'd1 << `KN_MEM_ADDR_W) - 1;
+  localparam longint unsigned LINE_MASK = (64'd1 << LINE_W) - 1;
+
+  // One request a cycle, and the stall only for a straddle's second half
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_req_valid & s_req_ready))
+  else $error("kn_loc_walk_sample_chk: two sample requests taken in one cycle");
+
+  // A second half goes into the store right behind its first, two cycles
+  // after the stall it caused
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid && push_id[0] |-> $past(
+      push_valid
+  ) && $past(
+      push_id
+  ) == {push_id[WALK_W:1], 1'b0} && $past(
+      stall, 2
+  ))
+  else $error("kn_loc_walk_sample_chk: second half %0h not right behind its first", push_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n) stall |-> ##2 push_valid && push_id[0])
+  else $error("kn_loc_walk_sample_chk: stall without a second half");
+
+  // Each request from its take to its finished sample: the reads it needs
+  // (half 0 at line L, half 1 at L + 1 for a straddle) each leave exactly
+  // once, each line comes back once, and the sample goes back once
+  bit open[WALKS];
+  bit [1:0] wanted[WALKS];
+  bit [1:0] returned[WALKS];
+  bit [1:0] needed[WALKS];
+  longint unsigned line_of[WALKS];
+  bit stored[2*WALKS];
+  int unsigned unsent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (open[walk]) begin
+        open[walk] <= 1'b0;
+        wanted[walk] <= 2'b00;
+        returned[walk] <= 2'b00;
+      end
+      foreach (stored[id]) stored[id] <= 1'b0;
+      unsent <= 0;
+    end else begin
+      automatic int added = 0;
+      automatic int sent = 0;
+
+      for (int bank = 0; bank < 2; bank++) begin
+        if (s_req_valid[bank] && s_req_ready[bank]) begin
+          automatic int walk = int'({s_req_walk[bank*BANK_W+:BANK_W], bank[0]});
+          automatic longint unsigned row = s_req_row[bank*`KN_ROW_W+:`KN_ROW_W];
+          automatic longint unsigned address = (base + 5 * (row >> shift)) & ADDR_MASK;
+          assert (!open[walk])
+          else $error("kn_loc_walk_sample_chk: second sample request for walk %0d", walk);
+          open[walk] <= 1'b1;
+          wanted[walk] <= ((address & 63) >= 60) ? 2'b11 : 2'b01;
+          needed[walk] <= ((address & 63) >= 60) ? 2'b11 : 2'b01;
+          returned[walk] <= 2'b00;
+          line_of[walk] <= address >> 6;
+          added += ((address & 63) >= 60) ? 2 : 1;
+        end
+      end
+
+      if (push_valid) begin
+        assert (!stored[push_id])
+        else $error("kn_loc_walk_sample_chk: id %0h pushed while held in the store", push_id);
+        stored[push_id] <= 1'b1;
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        if (head_take[port]) stored[head_id[port*(WALK_W+1)+:WALK_W+1]] <= 1'b0;
+      end
+
+      for (int port = 0; port < PORTS; port++) begin
+        if (m_mem_valid[port] && m_mem_ready[port]) begin
+          automatic logic [TAG_W-1:0] tag = m_mem_tag[port*TAG_W+:TAG_W];
+          automatic int walk = int'(tag[1+:WALK_W]);
+          automatic int half = int'(tag[0]);
+          automatic longint unsigned line = m_mem_line[port*LINE_W+:LINE_W];
+          assert (open[walk] && wanted[walk][half])
+          else
+            $error(
+                "kn_loc_walk_sample_chk: sample read of half %0d for walk %0d unasked", half, walk
+            );
+          assert (line == ((line_of[walk] + half) & LINE_MASK))
+          else
+            $error(
+                "kn_loc_walk_sample_chk: half %0d of walk %0d reads line %h, not %h",
+                half,
+                walk,
+                line,
+                (line_of[walk] + half) & LINE_MASK
+            );
+          wanted[walk][half] <= 1'b0;
+          sent++;
+        end
+      end
+
+      if (s_fill_valid) begin
+        automatic int walk = int'(s_fill_tag[1+:WALK_W]);
+        automatic int half = int'(s_fill_tag[0]);
+        assert (open[walk] && !wanted[walk][half] && !returned[walk][half])
+        else
+          $error(
+              "kn_loc_walk_sample_chk: line of half %0d for walk %0d with no read out", half, walk
+          );
+        returned[walk][half] <= 1'b1;
+      end
+
+      if (m_cmp_valid) begin
+        assert (open[m_cmp_walk] && wanted[m_cmp_walk] == 2'b00 &&
+                returned[m_cmp_walk] == needed[m_cmp_walk])
+        else $error("kn_loc_walk_sample_chk: sample of walk %0d without its lines", m_cmp_walk);
+        open[m_cmp_walk] <= 1'b0;
+      end
+
+      unsent <= unsent + added - sent;
+    end
+  end
+
+  // Busy follows the issue side one cycle late
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !busy |-> $past(unsent) == 0)
+  else $error("kn_loc_walk_sample_chk: not busy with sample reads to send");
+
+endmodule
+
 bind kn_loc_walk kn_loc_walk_chk #(
     .CONTEXTS(CONTEXTS),
     .WALKS   (WALKS),
@@ -270,4 +441,32 @@ bind kn_loc_walk_bank kn_loc_walk_bank_chk #(
     .free_push        (free_push),
     .free_push_ready  (free_push_ready),
     .start_ready      (s_start_ready)
+);
+
+bind kn_loc_walk_sample kn_loc_walk_sample_chk #(
+    .WALKS (WALKS),
+    .WALK_W(WALK_W)
+) sample_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .base        (base_reg),
+    .shift       (shift_reg),
+    .s_req_valid (s_req_valid),
+    .s_req_ready (s_req_ready),
+    .s_req_walk  (s_req_walk),
+    .s_req_row   (s_req_row),
+    .m_mem_valid (m_mem_valid),
+    .m_mem_ready (m_mem_ready),
+    .m_mem_line  (m_mem_line),
+    .m_mem_tag   (m_mem_tag),
+    .s_fill_valid(s_fill_valid),
+    .s_fill_tag  (s_fill_tag),
+    .m_cmp_valid (m_cmp_valid),
+    .m_cmp_walk  (m_cmp_walk),
+    .push_valid  (i5_valid_reg),
+    .push_id     (i5_id_reg),
+    .head_take   (head_take),
+    .head_id     (head_id),
+    .stall       (stall_reg),
+    .busy        (busy)
 );

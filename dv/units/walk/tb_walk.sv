@@ -40,54 +40,55 @@ module tb_walk;
   localparam longint LINE_MASK = (64'd1 << 34) - 1;
   localparam int DROP_RING = 5;
   localparam int OPT_HIGH_BASES = 2;
+  localparam int PORTS = `KN_PORTS;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
 
   // DUT
-  logic                       rst_n = 1'b0;
-  logic [ `KN_MEM_ADDR_W-1:0] cfg_sample_base = '0;
-  logic [   `KN_SSHIFT_W-1:0] cfg_sample_shift = '0;
-  logic [      `KN_ROW_W-1:0] cfg_primary = '0;
-  logic [      `KN_ROW_W-1:0] cfg_text_len = '0;
-  logic [      `KN_RINGS-1:0] ring_drop = '0;
-  logic                       s_loc_valid = 1'b0;
-  wire                        s_loc_ready;
-  logic [    `KN_EPOCH_W-1:0] s_loc_epoch;
-  logic [     `KN_RING_W-1:0] s_loc_ring;
-  logic [ `KN_READ_IDX_W-1:0] s_loc_read;
-  logic [      `KN_ROW_W-1:0] s_loc_k;
-  logic [      `KN_ROW_W-1:0] s_loc_s;
-  logic [`KN_LOC_COUNT_W-1:0] s_loc_count;
-  logic                       s_loc_capped;
-  logic [      `KN_LEN_W-1:0] s_loc_len;
-  logic [  `KN_REC_IDX_W-1:0] s_loc_slot;
-  wire  [                1:0] m_lf_valid;
-  logic [                1:0] m_lf_ready = 2'b00;
-  wire  [         2*ID_W-1:0] m_lf_walk;
-  wire  [    2*`KN_ROW_W-1:0] m_lf_row;
-  logic [                1:0] s_lfret_valid = 2'b00;
-  logic [         2*ID_W-1:0] s_lfret_walk;
-  logic [    2*`KN_ROW_W-1:0] s_lfret_row;
-  logic [ 2*`KN_STATUS_W-1:0] s_lfret_status;
-  wire                        m_mem_valid;
-  logic                       m_mem_ready = 1'b0;
-  wire  [     `KN_LINE_W-1:0] m_mem_line;
-  wire  [     `KN_MTAG_W-1:0] m_mem_tag;
-  logic                       s_fill_valid = 1'b0;
-  logic [     `KN_MTAG_W-1:0] s_fill_tag;
-  logic [ `KN_MEM_DATA_W-1:0] s_fill_data;
-  logic [     `KN_MERR_W-1:0] s_fill_err;
-  wire                        m_walk_valid;
-  logic                       m_walk_ready = 1'b0;
-  wire  [    `KN_EPOCH_W-1:0] m_walk_epoch;
-  wire  [ `KN_READ_IDX_W-1:0] m_walk_read;
-  wire  [  `KN_REC_IDX_W-1:0] m_walk_slot;
-  wire  [`KN_LOC_COUNT_W-1:0] m_walk_occ;
-  wire  [      `KN_LEN_W-1:0] m_walk_len;
-  wire  [      `KN_ROW_W-1:0] m_walk_sa;
-  wire  [   `KN_STATUS_W-1:0] m_walk_status;
-  wire                        busy;
+  logic                            rst_n = 1'b0;
+  logic [      `KN_MEM_ADDR_W-1:0] cfg_sample_base = '0;
+  logic [        `KN_SSHIFT_W-1:0] cfg_sample_shift = '0;
+  logic [           `KN_ROW_W-1:0] cfg_primary = '0;
+  logic [           `KN_ROW_W-1:0] cfg_text_len = '0;
+  logic [           `KN_RINGS-1:0] ring_drop = '0;
+  logic                            s_loc_valid = 1'b0;
+  wire                             s_loc_ready;
+  logic [         `KN_EPOCH_W-1:0] s_loc_epoch;
+  logic [          `KN_RING_W-1:0] s_loc_ring;
+  logic [      `KN_READ_IDX_W-1:0] s_loc_read;
+  logic [           `KN_ROW_W-1:0] s_loc_k;
+  logic [           `KN_ROW_W-1:0] s_loc_s;
+  logic [     `KN_LOC_COUNT_W-1:0] s_loc_count;
+  logic                            s_loc_capped;
+  logic [           `KN_LEN_W-1:0] s_loc_len;
+  logic [       `KN_REC_IDX_W-1:0] s_loc_slot;
+  wire  [                     1:0] m_lf_valid;
+  logic [                     1:0] m_lf_ready = 2'b00;
+  wire  [              2*ID_W-1:0] m_lf_walk;
+  wire  [         2*`KN_ROW_W-1:0] m_lf_row;
+  logic [                     1:0] s_lfret_valid = 2'b00;
+  logic [              2*ID_W-1:0] s_lfret_walk;
+  logic [         2*`KN_ROW_W-1:0] s_lfret_row;
+  logic [      2*`KN_STATUS_W-1:0] s_lfret_status;
+  wire  [           `KN_PORTS-1:0] m_mem_valid;
+  logic [           `KN_PORTS-1:0] m_mem_ready = '0;
+  wire  [`KN_PORTS*`KN_LINE_W-1:0] m_mem_line;
+  wire  [`KN_PORTS*`KN_MTAG_W-1:0] m_mem_tag;
+  logic                            s_fill_valid = 1'b0;
+  logic [          `KN_MTAG_W-1:0] s_fill_tag;
+  logic [      `KN_MEM_DATA_W-1:0] s_fill_data;
+  logic [          `KN_MERR_W-1:0] s_fill_err;
+  wire                             m_walk_valid;
+  logic                            m_walk_ready = 1'b0;
+  wire  [         `KN_EPOCH_W-1:0] m_walk_epoch;
+  wire  [      `KN_READ_IDX_W-1:0] m_walk_read;
+  wire  [       `KN_REC_IDX_W-1:0] m_walk_slot;
+  wire  [     `KN_LOC_COUNT_W-1:0] m_walk_occ;
+  wire  [           `KN_LEN_W-1:0] m_walk_len;
+  wire  [           `KN_ROW_W-1:0] m_walk_sa;
+  wire  [        `KN_STATUS_W-1:0] m_walk_status;
+  wire                             busy;
 
   kn_loc_walk #(
       .CONTEXTS(CONTEXTS),
@@ -157,6 +158,12 @@ module tb_walk;
   int item_gap_percent = 30;
   int watchdog = 20000;
   int corrupt_lf = 0;
+  int hold_port = -1;
+  int hold_from = 0;
+  int hold_cycles = 0;
+  int read_bound = 0;
+  int min_free_reads = 0;
+  bit second_first = 1'b0;
   longint step_limit_cut = 0;
 
   int errors = 0;
@@ -483,9 +490,18 @@ module tb_walk;
   // Requests in flight, by walk
   bit lf_open[WALKS];
   int sample_open[WALKS];
-  bit half_allowed[WALKS];
+  bit [1:0] half_sent[WALKS];
+  bit [1:0] half_want[WALKS];
   longint half_line[WALKS];
   int open_walks = 0;
+
+  // Sample requests taken by the engine, for the wait of their reads
+  longint asked_at[WALKS];
+  int count_second_first = 0;
+  int count_free_reads = 0;
+  int count_held_waits = 0;
+  longint longest_free_wait = 0;
+  int count_two_ports = 0;
 
   typedef struct {
     longint due;
@@ -522,8 +538,9 @@ module tb_walk;
     end
     if (row == primary || row > text_len) fail($sformatf("LF step of row %0d", row));
     if (walk % 2 != lane) fail($sformatf("LF step for walk %0d on lane %0d", walk, lane));
-    lf_open[walk] = 1'b1;
-    half_allowed[walk] = 1'b0;
+    lf_open[walk]   = 1'b1;
+    half_sent[walk] = 2'b00;
+    half_want[walk] = 2'b00;
     open_walks++;
     if (open_walks > most_walks) most_walks = open_walks;
     answer.due = cycle + delay();
@@ -543,22 +560,28 @@ module tb_walk;
       fail($sformatf("line read with tag %0h", tag));
       return;
     end
-    if (!half) begin
-      if (lf_open[walk] || sample_open[walk] != 0) begin
-        fail($sformatf("sample read for walk %0d, which has a read outstanding", walk));
-      end
-      half_allowed[walk] = 1'b1;
-      half_line[walk] = line;
+    // The halves of a straddling entry leave on their own ports, in either
+    // order or in one cycle
+    if (lf_open[walk] || !half_want[walk][half] || half_sent[walk][half]) begin
+      fail($sformatf(
+           "sample read of half %0d for walk %0d, which is not asked or already sent", half, walk));
+    end else if (line != ((half_line[walk] + half) & LINE_MASK)) begin
+      fail($sformatf(
+           "half %0d of walk %0d at line %0h, expected %0h",
+           half,
+           walk,
+           line,
+           (half_line[walk] + half) & LINE_MASK
+           ));
+    end
+    if (half_sent[walk] == 2'b00 && sample_open[walk] == 0) begin
       open_walks++;
       if (open_walks > most_walks) most_walks = open_walks;
-    end else begin
-      if (!half_allowed[walk] || line != ((half_line[walk] + 1) & LINE_MASK)) begin
-        fail($sformatf("second half of walk %0d at line %0h without its first", walk, line));
-      end
-      half_allowed[walk] = 1'b0;
+    end
+    half_sent[walk][half] = 1'b1;
+    if (half) begin
       count_straddle++;
       if ((line & 63) == 0) count_page_end++;
-      if (sample_open[walk] == 0) open_walks++;
     end
     sample_open[walk]++;
     fill.due = cycle + delay();
@@ -703,6 +726,12 @@ module tb_walk;
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("corrupt_lf=%d", corrupt_lf));
     void'($value$plusargs("step_limit=%d", step_limit_cut));
+    void'($value$plusargs("hold_port=%d", hold_port));
+    void'($value$plusargs("hold_from=%d", hold_from));
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    void'($value$plusargs("read_bound=%d", read_bound));
+    void'($value$plusargs("min_free_reads=%d", min_free_reads));
+    second_first   = $test$plusargs("second_first");
     random_samples = $test$plusargs("random_samples");
   end
 
@@ -711,7 +740,7 @@ module tb_walk;
 
     if (!rst_n) begin
       // The first reset edge has not cleared the registers yet
-      if (reset_edges > 0 && (s_loc_ready || m_lf_valid != 2'b00 || m_mem_valid || m_walk_valid || busy)) begin
+      if (reset_edges > 0 && (s_loc_ready || m_lf_valid != 2'b00 || m_mem_valid != '0 || m_walk_valid || busy)) begin
         fail("a handshake signal or busy is high in reset");
       end
       reset_edges++;
@@ -756,8 +785,8 @@ module tb_walk;
         if (issued == 2) count_lf_two++;
 
         // LF issue rate while the engine holds LF steps in its queues, in
-        // either bank and in both. Only these figures look inside the engine,
-        // and no expected value does.
+        // either bank and in both. These figures and the rows of the sample
+        // requests are all that the bench reads inside the engine.
         if (dut.lf_valid != 2'b00) queued_run++;
         else queued_run = 0;
         if (queued_run > 3) begin
@@ -772,7 +801,52 @@ module tb_walk;
         end
       end
       if (busy) busy_cycles++;
-      if (m_mem_valid && m_mem_ready) take_read(m_mem_line, m_mem_tag);
+      begin
+        automatic int reads = 0;
+        automatic
+        bit
+        held = hold_port >= 0 && cycle - phase_start >= hold_from &&
+            cycle - phase_start < hold_from + hold_cycles;
+        // A sample request taken from a bank names the row, and the model's
+        // address rule gives the lines its reads must name
+        for (int bank = 0; bank < 2; bank++) begin
+          if (dut.u_sample.s_req_valid[bank] && dut.u_sample.s_req_ready[bank]) begin
+            automatic int walk = {dut.u_sample.s_req_walk[bank*(WALK_W-1)+:WALK_W-1], bank[0]};
+            automatic longint row = dut.u_sample.s_req_row[bank*40+:40];
+            automatic longint address = (sample_base + 5 * (row >> shift)) & ROW_MASK;
+            if (lf_open[walk] || half_want[walk] != half_sent[walk] || sample_open[walk] != 0)
+              fail($sformatf("sample request for walk %0d, which has a read outstanding", walk));
+            asked_at[walk]  = cycle;
+            half_sent[walk] = 2'b00;
+            half_want[walk] = ((address & 63) >= 60) ? 2'b11 : 2'b01;
+            half_line[walk] = address >> 6;
+          end
+        end
+        for (int port = 0; port < PORTS; port++) begin
+          if (m_mem_valid[port] && m_mem_ready[port]) begin
+            automatic int walk = m_mem_tag[port*`KN_MTAG_W+1+:WALK_W];
+            take_read(m_mem_line[port*`KN_LINE_W+:`KN_LINE_W],
+                      m_mem_tag[port*`KN_MTAG_W+:`KN_MTAG_W]);
+            reads++;
+            if (held) begin
+              if (port == hold_port) fail($sformatf("read on the held port %0d", port));
+              count_free_reads++;
+              if (cycle - asked_at[walk] > longest_free_wait)
+                longest_free_wait = cycle - asked_at[walk];
+              if (read_bound > 0 && cycle - asked_at[walk] > read_bound) begin
+                fail($sformatf(
+                     "sample read of walk %0d on free port %0d left %0d cycles after its request",
+                     walk,
+                     port,
+                     cycle - asked_at[walk]
+                     ));
+              end
+            end
+          end
+        end
+        if (held && m_mem_valid[hold_port]) count_held_waits++;
+        if (reads > 1) count_two_ports++;
+      end
       if (m_walk_valid && m_walk_ready) begin
         check_walk();
         last_progress = cycle;
@@ -801,15 +875,32 @@ module tb_walk;
       end
       if (s_lfret_valid == 2'b11) count_both_lanes++;
 
-      // Sample lines, one a cycle
+      // Sample lines, one a cycle. With +second_first the line of half 0
+      // waits while half 1 of the same walk is still to come back.
       begin
         automatic int due[$];
-        foreach (fills[i]) if (fills[i].due <= cycle) due.push_back(i);
+        foreach (fills[i]) begin
+          automatic bit wait_for_other = 1'b0;
+          if (second_first && !fills[i].tag[0] && half_sent[fills[i].tag[1+:WALK_W]][1]) begin
+            foreach (fills[j]) begin
+              if (fills[j].tag[1+:WALK_W] == fills[i].tag[1+:WALK_W] && fills[j].tag[0])
+                wait_for_other = 1'b1;
+            end
+          end
+          if (fills[i].due <= cycle && !wait_for_other) due.push_back(i);
+        end
         if (due.size() > 0) begin
           automatic int pick = due[$urandom_range(due.size()-1)];
           automatic fill_t fill = fills[pick];
           automatic int walk = fill.tag[1+:WALK_W];
           fills.delete(pick);
+          if (fill.tag[0]) begin
+            automatic bit first_back = 1'b0;
+            foreach (fills[j]) begin
+              if (fills[j].tag[1+:WALK_W] == walk && !fills[j].tag[0]) first_back = 1'b1;
+            end
+            if (first_back) count_second_first++;
+          end
           s_fill_valid <= 1'b1;
           s_fill_tag   <= fill.tag;
           s_fill_data  <= fill.data;
@@ -823,8 +914,15 @@ module tb_walk;
         end
       end
 
-      for (int lane = 0; lane < 2; lane++) m_lf_ready[lane] <= $urandom_range(99) < lf_ready_percent;
-      m_mem_ready  <= $urandom_range(99) < mem_ready_percent;
+      for (int lane = 0; lane < 2; lane++)
+      m_lf_ready[lane] <= $urandom_range(99) < lf_ready_percent;
+      for (int port = 0; port < PORTS; port++) begin
+        automatic
+        bit
+        held = port == hold_port && cycle + 1 - phase_start >= hold_from &&
+            cycle + 1 - phase_start < hold_from + hold_cycles;
+        m_mem_ready[port] <= !held && $urandom_range(99) < mem_ready_percent;
+      end
       m_walk_ready <= $urandom_range(99) < walk_ready_percent;
 
       // Phases
@@ -849,6 +947,22 @@ module tb_walk;
                    both_cycles, (both_cycles > 0) ? real'(both_lf) / real'(both_cycles) : 0.0);
           $display("cycles with two LF steps issued %0d", count_lf_two);
           $display("reads outstanding at the end %0d", dut.walk_chk.open_count);
+          $display("half 1 back before half 0 %0d, sample reads on two ports in a cycle %0d",
+                   count_second_first, count_two_ports);
+          if (hold_port >= 0) begin
+            $display(
+                "port %0d held for %0d cycles: %0d reads left on the other ports, the longest %0d cycles after its request, %0d cycles with a held read",
+                hold_port, hold_cycles, count_free_reads, longest_free_wait, count_held_waits);
+            if (count_free_reads < min_free_reads)
+              fail($sformatf(
+                   "only %0d reads left on the free ports while port %0d was held",
+                   count_free_reads,
+                   hold_port
+                   ));
+            if (count_held_waits == 0) fail("no read waited on the held port");
+          end
+          if (second_first && count_second_first == 0)
+            fail("no half 1 came back before its half 0");
           $display("walks ended at the step limit %0d, ended OK with exactly that many steps %0d",
                    count_runaway, count_at_limit);
           if ((corrupt_lf > 0 || step_limit_cut > 0) && count_runaway == 0)
@@ -860,8 +974,10 @@ module tb_walk;
                  ));
           end
           if (min_both_rate > 0 && (both_cycles == 0 || both_lf * 1000 < min_both_rate * both_cycles)) begin
-            fail($sformatf("LF issue rate below %0d per 1000 cycles with steps queued in both banks",
-                           min_both_rate));
+            fail($sformatf(
+                 "LF issue rate below %0d per 1000 cycles with steps queued in both banks",
+                 min_both_rate
+                 ));
           end
           if (min_busy_rate > 0 && count_lf * 1000 < min_busy_rate * busy_cycles) begin
             fail($sformatf("LF issue rate below %0d per 1000 busy cycles", min_busy_rate));
@@ -923,7 +1039,8 @@ module tb_walk;
           foreach (lf_open[walk]) begin
             lf_open[walk] = 1'b0;
             sample_open[walk] = 0;
-            half_allowed[walk] = 1'b0;
+            half_sent[walk] = 2'b00;
+            half_want[walk] = 2'b00;
           end
           open_walks = 0;
           rst_n <= 1'b0;
