@@ -152,22 +152,6 @@ module kn_kmer #(
       .busy        (store_busy)
   );
 
-  // Port of each context's read, for its credit when the interval leaves
-  wire [PORT_W-1:0] fill_port;
-
-  kn_ram_1r1w #(
-      .WIDTH(PORT_W),
-      .DEPTH(CONTEXTS)
-  ) u_ports (
-      .clk  (clk),
-      .wen  (c_valid_reg),
-      .waddr(c_ctx_reg),
-      .wdata(c_port_reg),
-      .ren  (fill_valid_reg),
-      .raddr(fill_ctx_reg),
-      .rdata(fill_port)
-  );
-
   // Per-port credits and line reads. A read takes its port's credit as it
   // leaves the store, and the credit comes back when the context takes the
   // interval.
@@ -275,6 +259,22 @@ module kn_kmer #(
       fill_status = `KN_ST_OK;
     end
   end
+
+  // Port of each context's read, for its credit when the interval leaves
+  wire [PORT_W-1:0] fill_port;
+
+  kn_ram_1r1w #(
+      .WIDTH(PORT_W),
+      .DEPTH(CONTEXTS)
+  ) u_ports (
+      .clk  (clk),
+      .wen  (c_valid_reg),
+      .waddr(c_ctx_reg),
+      .wdata(c_port_reg),
+      .ren  (fill_valid_reg),
+      .raddr(fill_ctx_reg),
+      .rdata(fill_port)
+  );
 
   // F2: the interval and the port of its read
   reg                    checked_valid_reg;

@@ -499,6 +499,7 @@ module tb_walk;
   longint asked_at[WALKS];
   int count_second_first = 0;
   int count_free_reads = 0;
+  int count_late_free_reads = 0;
   int count_held_waits = 0;
   longint longest_free_wait = 0;
   int count_two_ports = 0;
@@ -831,6 +832,7 @@ module tb_walk;
             if (held) begin
               if (port == hold_port) fail($sformatf("read on the held port %0d", port));
               count_free_reads++;
+              if (cycle - phase_start >= hold_from + hold_cycles - 1000) count_late_free_reads++;
               if (cycle - asked_at[walk] > longest_free_wait)
                 longest_free_wait = cycle - asked_at[walk];
               if (read_bound > 0 && cycle - asked_at[walk] > read_bound) begin
@@ -951,8 +953,11 @@ module tb_walk;
                    count_second_first, count_two_ports);
           if (hold_port >= 0) begin
             $display(
-                "port %0d held for %0d cycles: %0d reads left on the other ports, the longest %0d cycles after its request, %0d cycles with a held read",
-                hold_port, hold_cycles, count_free_reads, longest_free_wait, count_held_waits);
+                "port %0d held for %0d cycles a phase: %0d reads left on the other ports (%0d in the last 1,000 cycles of the holds), the longest %0d cycles after its request, %0d cycles with a held read",
+                hold_port, hold_cycles, count_free_reads, count_late_free_reads, longest_free_wait,
+                count_held_waits);
+            if (count_late_free_reads == 0)
+              fail("no read left on the free ports in the last 1,000 cycles of a hold");
             if (count_free_reads < min_free_reads)
               fail($sformatf(
                    "only %0d reads left on the free ports while port %0d was held",

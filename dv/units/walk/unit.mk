@@ -4,7 +4,8 @@ WALK_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_
 WALK_SMALL := $(call SIM_DEFINE,WALK_WALKS=4)
 
 UNIT_TESTS += test-walk-basic test-walk-errors test-walk-small test-walk-full test-walk-drop \
-	test-walk-reset test-walk-samples test-walk-corrupt test-walk-limit test-walk-lf-rate
+	test-walk-reset test-walk-samples test-walk-corrupt test-walk-limit test-walk-lf-rate \
+	test-walk-held-port test-walk-second-half
 
 # Every sample shift, quotient edges, rows around PRIMARY and straddling samples
 test-walk-basic:
@@ -64,3 +65,17 @@ test-walk-lf-rate:
 	@$(call SIM_TEST,test-walk-lf-rate,$(WALK_FILES),tb_walk,kn_loc_walk,10,$(WALK_MODEL) +seed=10 \
 	  +shifts=20 +positions=80000 +max_delay=24 +lf_ready=100 +mem_ready=100 +walk_ready=100 \
 	  +item_gap=0 +min_both_rate=1990 +min_busy_rate=1400)
+
+# Port 1 takes no sample read for 6,000 cycles of every phase while the other
+# ports are always ready: their reads keep leaving, each within 50 cycles of
+# its request
+test-walk-held-port:
+	@$(call SIM_TEST,test-walk-held-port,$(WALK_FILES),tb_walk,kn_loc_walk,11,$(WALK_MODEL) +seed=11 \
+	  +shifts=06 +positions=30000 +max_delay=100 +mem_ready=100 +hold_port=1 +hold_from=1000 \
+	  +hold_cycles=6000 +read_bound=50 +min_free_reads=500 +watchdog=20000)
+
+# Random sample entries, and the line of half 0 of a straddling entry held
+# back until half 1 has come back
+test-walk-second-half:
+	@$(call SIM_TEST,test-walk-second-half,$(WALK_FILES),tb_walk,kn_loc_walk,12,$(WALK_MODEL) +seed=12 \
+	  +shifts=0F +positions=8000 +random_samples +second_first)
