@@ -137,17 +137,17 @@ module kn_kmer_chk #(
 
       for (int port = 0; port < PORTS; port++) begin
         if (m_mem_valid[port] && m_mem_ready[port]) begin
-          automatic int unsigned ctx = m_mem_tag[port*TAG_W+2+:CTX_W];
+          automatic int unsigned ctx = 32'(m_mem_tag[port*TAG_W+2+:CTX_W]);
           assert (state[ctx] == ASKED)
           else $error("kn_kmer_chk: line read for context %0d, which has no lookup waiting", ctx);
           state[ctx]   <= READ;
-          port_of[ctx] <= port;
+          port_of[ctx] <= unsigned'(port);
           flight[port]++;
         end
       end
 
       if (s_fill_valid && s_fill_ready) begin
-        automatic int unsigned ctx = s_fill_tag[2+:CTX_W];
+        automatic int unsigned ctx = 32'(s_fill_tag[2+:CTX_W]);
         assert (state[ctx] == READ)
         else $error("kn_kmer_chk: line return for context %0d, which has no read out", ctx);
         state[ctx] <= FILLED;

@@ -306,13 +306,13 @@ module kn_loc_walk_sample_chk #(
       foreach (stored[id]) stored[id] <= 1'b0;
       unsent <= 0;
     end else begin
-      automatic int added = 0;
-      automatic int sent = 0;
+      automatic int unsigned added = 0;
+      automatic int unsigned sent = 0;
 
       for (int bank = 0; bank < 2; bank++) begin
         if (s_req_valid[bank] && s_req_ready[bank]) begin
           automatic int walk = int'({s_req_walk[bank*BANK_W+:BANK_W], bank[0]});
-          automatic longint unsigned row = s_req_row[bank*`KN_ROW_W+:`KN_ROW_W];
+          automatic longint unsigned row = 64'(s_req_row[bank*`KN_ROW_W+:`KN_ROW_W]);
           automatic longint unsigned address = (base + 5 * (row >> shift)) & ADDR_MASK;
           assert (!open[walk])
           else $error("kn_loc_walk_sample_chk: second sample request for walk %0d", walk);
@@ -338,8 +338,8 @@ module kn_loc_walk_sample_chk #(
         if (m_mem_valid[port] && m_mem_ready[port]) begin
           automatic logic [TAG_W-1:0] tag = m_mem_tag[port*TAG_W+:TAG_W];
           automatic int walk = int'(tag[1+:WALK_W]);
-          automatic int half = int'(tag[0]);
-          automatic longint unsigned line = m_mem_line[port*LINE_W+:LINE_W];
+          automatic int unsigned half = 32'(tag[0]);
+          automatic longint unsigned line = 64'(m_mem_line[port*LINE_W+:LINE_W]);
           assert (open[walk] && wanted[walk][half])
           else
             $error(
