@@ -418,6 +418,23 @@ module tb_kmer;
         if (!s_fill_ready) fail("line return stalled");
       end
 
+      // A lookup for a free port never waits past the bound while the hold
+      // is on, read or not
+      if (read_bound > 0 && port_held_at(cycle)) begin
+        foreach (state[ctx]) begin
+          if (state[ctx] == ASKED && !read_seen[ctx] && cycle - asked_at[ctx] == read_bound + 1) begin
+            automatic int port = fold((base_line + (value_of[ctx] >> 2)) & LINE_MASK);
+            if (port != hold_port && port != slow_port)
+              fail($sformatf(
+                   "read of context %0d for free port %0d still waits %0d cycles after its request",
+                   ctx,
+                   port,
+                   read_bound + 1
+                   ));
+          end
+        end
+      end
+
       if (m_ret_valid && m_ret_ready) check_return();
 
       // Line returns, one a cycle, in random order among those due

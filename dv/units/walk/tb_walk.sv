@@ -553,6 +553,12 @@ module tb_walk;
     count_lf++;
   endfunction
 
+  function automatic int port_of_line(input longint line);
+    int port = 0;
+    for (int group = 0; group < 17; group++) port ^= int'((line >> (2 * group)) & 3);
+    return port;
+  endfunction
+
   function automatic void take_read(input longint line, input logic [`KN_MTAG_W-1:0] tag);
     fill_t fill;
     int walk = tag[1+:WALK_W];
@@ -847,6 +853,26 @@ module tb_walk;
           end
         end
         if (held && m_mem_valid[hold_port]) count_held_waits++;
+
+        // A sample read for a free port never waits past the bound while the
+        // hold is on, sent or not
+        if (held && read_bound > 0) begin
+          for (int walk = 0; walk < WALKS; walk++) begin
+            if (cycle - asked_at[walk] == read_bound + 1) begin
+              for (int half = 0; half < 2; half++) begin
+                if (half_want[walk][half] && !half_sent[walk][half] && port_of_line(
+                        (half_line[walk] + half) & LINE_MASK
+                    ) != hold_port)
+                  fail($sformatf(
+                       "half %0d of walk %0d still waits %0d cycles after its request",
+                       half,
+                       walk,
+                       read_bound + 1
+                       ));
+              end
+            end
+          end
+        end
         if (reads > 1) count_two_ports++;
       end
       if (m_walk_valid && m_walk_ready) begin
