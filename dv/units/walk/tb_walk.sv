@@ -944,12 +944,19 @@ module tb_walk;
 
       for (int lane = 0; lane < 2; lane++)
       m_lf_ready[lane] <= $urandom_range(99) < lf_ready_percent;
-      for (int port = 0; port < PORTS; port++) begin
-        automatic
-        bit
-        held = port == hold_port && cycle + 1 - phase_start >= hold_from &&
-            cycle + 1 - phase_start < hold_from + hold_cycles;
-        m_mem_ready[port] <= !held && $urandom_range(99) < mem_ready_percent;
+      // One draw a cycle for all four ports, one byte each, so the bench
+      // draws as many numbers as with one stream and a seed gives the same
+      // items as before
+      begin
+        automatic int unsigned roll = $urandom();
+        for (int port = 0; port < PORTS; port++) begin
+          automatic
+          bit
+          held = port == hold_port && cycle + 1 - phase_start >= hold_from &&
+              cycle + 1 - phase_start < hold_from + hold_cycles;
+          automatic int unsigned share = ((roll >> (8 * port)) & 255) * 100 / 256;
+          m_mem_ready[port] <= !held && share < mem_ready_percent;
+        end
       end
       m_walk_ready <= $urandom_range(99) < walk_ready_percent;
 
