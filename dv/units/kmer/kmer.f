@@ -2,7 +2,6 @@
 -F ../../../rtl/lib/lib.f
 -F ../../../rtl/chk/lib_chk.f
 +incdir+../../../rtl
-../../../rtl/lib/kn_ready_lists.v
 ../../../rtl/kn_kmer.v
 ../../../rtl/chk/kn_kmer_chk.sv
 tb_kmer.sv

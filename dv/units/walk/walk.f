@@ -2,7 +2,6 @@
 -F ../../../rtl/lib/lib.f
 -F ../../../rtl/chk/lib_chk.f
 +incdir+../../../rtl
-../../../rtl/lib/kn_ready_lists.v
 ../../../rtl/kn_loc_walk_expand.v
 ../../../rtl/kn_loc_walk_bank.v
 ../../../rtl/kn_loc_walk_sample.v
