@@ -266,9 +266,8 @@ module tb_probe_locate;
   localparam TAGS = 1 << `KN_MTAG_W;
   localparam SLOT_W = 11;
   localparam FILL_DEPTH = 4;
-  localparam PORT_QUEUE_DEPTH = 8;
+  localparam PORT_QUEUE_DEPTH = 20;
   localparam REQ_DEPTH = 4;
-  localparam OCC_QUEUED_W = 4;
 
   // Stages of an LF step
   localparam S_LF_QUEUE = 0;
@@ -542,8 +541,8 @@ module tb_probe_locate;
         if (in_window) begin
           lf_skid_full[c] += |(`KN_PROBE_CLUSTER(c).lf_valid & ~`KN_PROBE_CLUSTER(c).lf_ready);
           occ_refused[c] += !(&`KN_PROBE_CLUSTER(c).lf_ready);
-          occ_queued_sum[c] += `KN_PROBE_CLUSTER(c).u_occ.u_lf.queued_reg[0+:OCC_QUEUED_W] +
-              `KN_PROBE_CLUSTER(c).u_occ.u_lf.queued_reg[OCC_QUEUED_W+:OCC_QUEUED_W];
+          occ_queued_sum[c] += `KN_PROBE_CLUSTER(c).u_occ.u_lf.g_lists[0].list_count +
+              `KN_PROBE_CLUSTER(c).u_occ.u_lf.g_lists[1].list_count;
           direct_sum[c] += `KN_PROBE_CLUSTER(c).u_ocache.direct_outstanding_reg;
           fills_taken[c] += $countones(`KN_PROBE_CLUSTER(c).cfill_valid & `KN_PROBE_CLUSTER(c).cfill_ready);
           fill_refused[c] += $countones(`KN_PROBE_CLUSTER(c).cfill_valid & ~`KN_PROBE_CLUSTER(c).cfill_ready);
@@ -569,7 +568,7 @@ module tb_probe_locate;
           if (in_window) begin
             port_queue_full[c][p] += (`KN_PROBE_CLUSTER(c).u_req.g_port[p].used_reg == PORT_QUEUE_DEPTH);
             port_queue_sum[c][p] += `KN_PROBE_CLUSTER(c).u_req.g_port[p].used_reg;
-            no_room[c][p] += !`KN_PROBE_CLUSTER(c).u_req.port_room[p*8];
+            no_room[c][p] += !`KN_PROBE_CLUSTER(c).u_req.port_open[p];
             cluster_stalled[c][p] += `KN_PROBE_CLUSTER(c).m_port_valid[p] &&
                 !`KN_PROBE_CLUSTER(c).m_port_ready[p];
             fill_queue_full[c][p] += (`KN_PROBE_CLUSTER(c).u_fill.g_queue[p].count == FILL_DEPTH);
@@ -663,7 +662,7 @@ module tb_probe_locate;
         $display("probe-locate:   cluster %0d bank read held for a side read %.3f %.3f, fill buffer full %.3f %.3f",
                  c, ratio(cache_read_held[c][0], cycles), ratio(cache_read_held[c][1], cycles),
                  ratio(fill_buffer_full[c][0], cycles), ratio(fill_buffer_full[c][1], cycles));
-        $display("probe-locate:   cluster %0d port streams stalled %s, no room to reserve %s", c, row4(
+        $display("probe-locate:   cluster %0d port streams stalled %s, port closed to picks %s", c, row4(
                  ratio(cluster_stalled[c][0], cycles), ratio(cluster_stalled[c][1], cycles),
                  ratio(cluster_stalled[c][2], cycles), ratio(cluster_stalled[c][3], cycles),
                  "%.3f"), row4(

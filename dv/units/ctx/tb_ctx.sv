@@ -8,7 +8,7 @@ module tb_ctx;
   parameter CREDITS = 32;
 `else
   parameter CONTEXTS = 4;
-  parameter CREDITS = 1;
+  parameter CREDITS = 4;
 `endif
   localparam CTX_W = $clog2(CONTEXTS);
 
@@ -101,11 +101,27 @@ module tb_ctx;
   logic [`KN_RECORD_W-1:0] m_rec_data;
   logic ctx_busy;
 
-  // Line reads
+  // Line reads, one stream per port, seen by the bench as one stream in
+  // which the lowest port with a read goes first
   logic m_mem_valid;
   logic m_mem_ready = 1'b0;
   logic [`KN_LINE_W-1:0] m_mem_line;
   logic [`KN_MTAG_W-1:0] m_mem_tag;
+  logic [`KN_PORTS-1:0] kmem_valid;
+  logic [`KN_PORTS-1:0] kmem_ready;
+  logic [`KN_PORTS*`KN_LINE_W-1:0] kmem_line;
+  logic [`KN_PORTS*`KN_MTAG_W-1:0] kmem_tag;
+  int mem_port;
+
+  always_comb begin
+    mem_port = 0;
+    for (int port = `KN_PORTS - 1; port >= 0; port--) if (kmem_valid[port]) mem_port = port;
+  end
+
+  assign m_mem_valid = |kmem_valid;
+  assign kmem_ready  = m_mem_ready ? (`KN_PORTS'(1) << mem_port) : '0;
+  assign m_mem_line  = kmem_line[mem_port*`KN_LINE_W+:`KN_LINE_W];
+  assign m_mem_tag   = kmem_tag[mem_port*`KN_MTAG_W+:`KN_MTAG_W];
   logic s_fill_valid = 1'b0;
   logic s_fill_ready;
   logic [`KN_MTAG_W-1:0] s_fill_tag;
@@ -180,10 +196,10 @@ module tb_ctx;
       .s_req_ready  (kmer_ready),
       .s_req_ctx    (kmer_ctx),
       .s_req_value  (kmer_value),
-      .m_mem_valid  (m_mem_valid),
-      .m_mem_ready  (m_mem_ready),
-      .m_mem_line   (m_mem_line),
-      .m_mem_tag    (m_mem_tag),
+      .m_mem_valid  (kmem_valid),
+      .m_mem_ready  (kmem_ready),
+      .m_mem_line   (kmem_line),
+      .m_mem_tag    (kmem_tag),
       .s_fill_valid (s_fill_valid),
       .s_fill_ready (s_fill_ready),
       .s_fill_tag   (s_fill_tag),
