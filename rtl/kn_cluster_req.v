@@ -333,16 +333,21 @@ module kn_cluster_req #(
       end
 
       assign head_valid[p] = entries_reg != {COUNT_W{1'b0}};
-      // With a depth that is not a power of two, a pointer past the last
-      // entry reads entry 0, so the read is defined in every state and the
-      // netlist can be proved equal to the RTL without a reset
-      if (DEPTH == (1 << POINTER_W)) begin : g_read
-        assign head_data[p*REQ_W+:REQ_W] = entry_reg[read_reg];
-      end else begin : g_read_guarded
-        wire [POINTER_W-1:0] read_index = (read_reg > LAST) ? {POINTER_W{1'b0}} : read_reg;
+      // Head read as an AND-OR select over the entries, so that a depth
+      // that is not a power of two leaves no index past the last entry and
+      // the read is defined in every state
+      reg [REQ_W-1:0] head_select;
+      integer entry;
 
-        assign head_data[p*REQ_W+:REQ_W] = entry_reg[read_index];
+      always @* begin
+        head_select = {REQ_W{1'b0}};
+        for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+          head_select = head_select |
+              ({REQ_W{read_reg == entry[POINTER_W-1:0]}} & entry_reg[entry]);
+        end
       end
+
+      assign head_data[p*REQ_W+:REQ_W] = head_select;
       assign used_flat[p*COUNT_W+:COUNT_W] = used_reg;
 
       wire out_ready;
