@@ -1,13 +1,15 @@
 // One bucket-cache bank: tag pipeline, data array, MSHRs and the fill target walker
 //
-// Lookups and fills share one in-order pipeline of four stages. The tag stage
-// reads the set's tag row and valid bits, and a fill sets its valid bit there
-// and writes its tag row back in the compare stage, where a lookup picks its
-// hit way and is compared with every MSHR. The data stage reads the data
-// array for a hit or writes it for a fill, merges or allocates a miss and
-// closes a filled MSHR, and the last stage queues hits by lane. A closed MSHR
-// hands its chain of targets to the walker, which answers one a cycle from
-// the fill buffer beside the pipeline, so targets never take a lookup slot.
+// Lookups and fills share one in-order pipeline of four stages, and a slot
+// carries a fill, a lookup or both, the fill first. The tag stage reads the
+// lookup's tag row and valid bits, and the fill reads its own row from a copy
+// of the tag file, sets its valid bit and writes the row back in the compare
+// stage, where the lookup picks its hit way and is compared with every MSHR.
+// The data stage reads the data array for a hit or writes it for a fill,
+// merges or allocates a miss and closes a filled MSHR, and the last stage
+// queues hits by lane. A closed MSHR hands its chain of targets to the
+// walker, which answers one a cycle from the fill buffer beside the
+// pipeline, so targets never take a lookup slot.
 // A search miss leaves the last RESERVE free MSHRs to walk misses, because
 // the walks of one seed ask for the same lines and only an MSHR merges them.
 // Every lookup arrives with a place already reserved in the queue of its
@@ -72,9 +74,11 @@ module kn_ocache_bank #(
   localparam MSHR_W = (BANK_MSHRS > 1) ? $clog2(BANK_MSHRS) : 1;
   localparam FREE_W = $clog2(BANK_MSHRS + 1);
 
-  // Fill buffer entries, hit queue and request queue depths
-  localparam FILLS = 4;
-  localparam FILL_W = 2;
+  // Fill buffer entries, queued line writes, hit queue and request queue depths
+  localparam FILLS = 8;
+  localparam FILL_W = 3;
+  localparam WRITES = 4;
+  localparam WRITE_COUNT_W = $clog2(WRITES + 1);
   localparam HIT_DEPTH = 4;
   localparam REQ_DEPTH = 4;
   localparam HIT_COUNT_W = $clog2(HIT_DEPTH + 1);
@@ -90,8 +94,11 @@ module kn_ocache_bank #(
 
   integer i;
 
-  // Fill buffer
+  // Fill buffer. An entry is free again once its line is written, or needs
+  // no write, and its last target has left.
   reg [ FILLS-1:0] fill_used_reg;
+  reg [ FILLS-1:0] fill_written_reg;
+  reg [ FILLS-1:0] fill_answered_reg;
   reg [DATA_W-1:0] fill_data_reg   [0:FILLS-1];
   reg [ ERR_W-1:0] fill_err_reg    [0:FILLS-1];
   reg [MSHR_W-1:0] fill_mshr_reg   [0:FILLS-1];
@@ -130,7 +137,8 @@ module kn_ocache_bank #(
   wire [FILL_W-1:0] inject_index;
   wire [ KEY_W-1:0] inject_key;
   wire              inject_good;
-  wire [       2:0] inject_count;
+  wire [       3:0] inject_count;
+  wire              p0_fill;
 
   kn_fifo #(
       .WIDTH(FILL_W + KEY_W + 1),
@@ -142,33 +150,44 @@ module kn_ocache_bank #(
       .s_ready(inject_ready),
       .s_data ({fill_free_index, fill_key, s_fill_err == `KN_MERR_OK}),
       .m_valid(inject_valid),
-      .m_ready(inject_valid),
+      .m_ready(p0_fill),
       .m_data ({inject_index, inject_key, inject_good}),
       .count  (inject_count)
   );
 
-  // Pipeline registers
-  reg                    p1_valid_reg;
-  reg                    p1_fill_reg;
+  // Pipeline registers. A slot holds a lookup, a fill or both, and its fill
+  // comes first in pipeline order.
+  reg                    p1_lookup_reg;
   reg  [      SET_W-1:0] p1_set_reg;
   reg  [      TAG_W-1:0] p1_tag_reg;
   reg  [     SLOT_W-1:0] p1_slot_reg;
   reg  [            1:0] p1_port_reg;
-  reg  [     FILL_W-1:0] p1_fill_index_reg;
-  reg  [            1:0] p1_way_reg;
   reg  [       WAYS-1:0] p1_ways_valid_reg;
+  reg                    p1_fill_reg;
+  reg                    p1_fill_good_reg;
+  reg  [      SET_W-1:0] p1_fill_set_reg;
+  reg  [      TAG_W-1:0] p1_fill_tag_reg;
+  reg  [     FILL_W-1:0] p1_fill_index_reg;
+  reg  [     MSHR_W-1:0] p1_close_index_reg;
+  reg  [            1:0] p1_way_reg;
+  reg                    p1_same_set_reg;
+  reg                    p1_same_tag_reg;
 
-  reg                    p2_valid_reg;
-  reg                    p2_fill_reg;
+  reg                    p2_lookup_reg;
   reg                    p2_hit_reg;
   reg  [      SET_W-1:0] p2_set_reg;
   reg  [      TAG_W-1:0] p2_tag_reg;
   reg  [     SLOT_W-1:0] p2_slot_reg;
   reg  [            1:0] p2_port_reg;
-  reg  [     FILL_W-1:0] p2_fill_index_reg;
   reg  [            1:0] p2_way_reg;
+  reg                    p2_fill_reg;
+  reg                    p2_fill_good_reg;
+  reg  [      SET_W-1:0] p2_fill_set_reg;
+  reg  [            1:0] p2_fill_way_reg;
+  reg  [     FILL_W-1:0] p2_fill_index_reg;
   reg  [     MSHR_W-1:0] p2_close_index_reg;
   reg  [      ERR_W-1:0] p2_fill_err_reg;
+  reg  [WAYS*TAG_W-1:0] p2_row_reg;
 
   reg                    p3_hit_reg;
   reg  [     SLOT_W-1:0] p3_slot_reg;
@@ -178,8 +197,8 @@ module kn_ocache_bank #(
   // enters. Ready asks for room on both lanes to stay independent of the slot.
   wire [HIT_COUNT_W-1:0] hit_count                                [0:1];
   wire [REQ_COUNT_W-1:0] req_count;
-  wire                   p1_lookup = p1_valid_reg && !p1_fill_reg;
-  wire                   p2_lookup = p2_valid_reg && !p2_fill_reg;
+  wire                   p1_lookup = p1_lookup_reg;
+  wire                   p2_lookup = p2_lookup_reg;
   wire [            1:0] hit_room;
 
   genvar lane;
@@ -196,17 +215,26 @@ module kn_ocache_bank #(
   wire [3:0] req_reserved = {1'b0, req_count} + {3'd0, p1_lookup} + {3'd0, p2_lookup};
   wire       credit_ok = (&hit_room) && (req_reserved < REQ_LIMIT);
 
-  // Input register. A lookup waits here for a fill or a credit, with its
+  // Write room: every good fill in the pipeline may still need a place in
+  // the write queue. While none is left, neither fills nor lookups enter,
+  // so that a cycle without a hit reaches the data stage and a write drains.
+  wire [WRITE_COUNT_W-1:0] write_count;
+  wire [WRITE_COUNT_W:0] write_claims = {1'b0, write_count} +
+      {{WRITE_COUNT_W{1'b0}}, p1_fill_reg && p1_fill_good_reg} +
+      {{WRITE_COUNT_W{1'b0}}, p2_fill_reg && p2_fill_good_reg};
+  localparam [WRITE_COUNT_W:0] WRITE_LIMIT = WRITES;
+  wire write_room = write_claims < WRITE_LIMIT;
+
+  // Input register. A lookup waits here for a credit or write room, with its
   // port already folded for the release.
   reg                  in_valid_reg;
   reg [     KEY_W-1:0] in_key_reg;
   reg [    SLOT_W-1:0] in_slot_reg;
   reg [           1:0] in_port_reg;
 
-  // Tag stage: a waiting fill takes the slot
-  wire p0_fill = inject_valid;
-  wire p0_lookup = in_valid_reg && !p0_fill && credit_ok;
-  wire p0_valid = p0_fill || p0_lookup;
+  // Tag stage: a waiting fill and the held lookup enter together
+  assign p0_fill = inject_valid && write_room;
+  wire p0_lookup = in_valid_reg && credit_ok && write_room;
 
   assign s_lk_ready = !in_valid_reg || p0_lookup;
 
@@ -226,19 +254,16 @@ module kn_ocache_bank #(
     end
   end
 
-  wire [KEY_W-1:0] p0_key = p0_fill ? inject_key : in_key_reg;
-  wire [SET_W-1:0] p0_set = p0_key[SET_W-1:0];
-  wire [TAG_W-1:0] p0_tag = p0_key[KEY_W-1:SET_W];
+  wire [SET_W-1:0] p0_set = in_key_reg[SET_W-1:0];
+  wire [TAG_W-1:0] p0_tag = in_key_reg[KEY_W-1:SET_W];
+  wire [SET_W-1:0] fill_set = inject_key[SET_W-1:0];
+  wire [TAG_W-1:0] fill_tag = inject_key[KEY_W-1:SET_W];
   wire             p0_fill_good = p0_fill && inject_good;
 
   // Valid bits and victim pointers in flops
   reg  [ WAYS-1:0] way_valid_reg                                             [0:SETS-1];
   reg  [      1:0] victim_next_reg                                           [0:SETS-1];
   wire [ WAYS-1:0] p0_ways_valid = way_valid_reg[p0_set];
-
-  // Victim choice and valid update use the fill's own set, so that the
-  // lookup port's line stays off these paths
-  wire [SET_W-1:0] fill_set = inject_key[SET_W-1:0];
   wire [ WAYS-1:0] fill_ways_valid = way_valid_reg[fill_set];
 
   // Victim: the lowest invalid way, else the set's round-robin pointer
@@ -268,54 +293,80 @@ module kn_ocache_bank #(
   end
 
   // Tag file: one row holds the four ways of a set. The macros have no write
-  // mask, so a fill reads the row at the tag stage and writes it back with
-  // its way replaced one stage later. An operation right behind it read the
-  // row before that write, so the compare stage takes the row from the fill
-  // one stage ahead when the sets match.
-  wire [WAYS*TAG_W-1:0] tag_rdata;
-  wire [WAYS*TAG_W-1:0] tag_row;
-  reg  [WAYS*TAG_W-1:0] tag_row_new;
-  reg                   p1_fill_good_reg;
-  reg                   p2_fill_good_reg;
-  reg  [WAYS*TAG_W-1:0] p2_row_reg;
+  // mask, so a fill reads its row at the tag stage and writes it back with
+  // its way replaced one stage later. The lookup and the fill of a slot read
+  // two copies of the file, which every fill writes. An operation right
+  // behind a fill read its row before that write, so the compare stage takes
+  // the row from the fill one stage ahead when the sets match.
+  wire [WAYS*TAG_W-1:0] lookup_rdata;
+  wire [WAYS*TAG_W-1:0] fill_rdata;
+  wire [WAYS*TAG_W-1:0] lookup_row;
+  wire [WAYS*TAG_W-1:0] fill_row;
+  reg  [WAYS*TAG_W-1:0] fill_row_new;
+  wire                  tag_write = p1_fill_reg && p1_fill_good_reg;
+  wire                  ahead_good = p2_fill_reg && p2_fill_good_reg;
 
   kn_ram_1r1w #(
       .WIDTH(WAYS * TAG_W),
       .DEPTH(SETS)
   ) tags (
       .clk  (clk),
-      .wen  (p1_valid_reg && p1_fill_good_reg),
-      .waddr(p1_set_reg),
-      .wdata(tag_row_new),
-      .ren  (p0_valid),
+      .wen  (tag_write),
+      .waddr(p1_fill_set_reg),
+      .wdata(fill_row_new),
+      .ren  (p0_lookup),
       .raddr(p0_set),
-      .rdata(tag_rdata)
+      .rdata(lookup_rdata)
   );
 
-  assign tag_row = (p2_valid_reg && p2_fill_good_reg && (p2_set_reg == p1_set_reg)) ? p2_row_reg :
-      tag_rdata;
+  kn_ram_1r1w #(
+      .WIDTH(WAYS * TAG_W),
+      .DEPTH(SETS)
+  ) fill_tags (
+      .clk  (clk),
+      .wen  (tag_write),
+      .waddr(p1_fill_set_reg),
+      .wdata(fill_row_new),
+      .ren  (p0_fill),
+      .raddr(fill_set),
+      .rdata(fill_rdata)
+  );
+
+  assign lookup_row = (ahead_good && (p2_fill_set_reg == p1_set_reg)) ? p2_row_reg : lookup_rdata;
+  assign fill_row = (ahead_good && (p2_fill_set_reg == p1_fill_set_reg)) ? p2_row_reg : fill_rdata;
 
   always @* begin
-    tag_row_new = tag_row;
-    tag_row_new[p1_way_reg*TAG_W+:TAG_W] = p1_tag_reg;
+    fill_row_new = fill_row;
+    fill_row_new[p1_way_reg*TAG_W+:TAG_W] = p1_fill_tag_reg;
   end
+
+  // A lookup that shares its slot with a good fill of its set sees the
+  // fill's tag in the victim way, which the compare stage takes from the
+  // tag stage's own compare
+  wire p0_same_set = p0_fill_good && (fill_set == p0_set);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      p1_valid_reg <= 1'b0;
+      p1_lookup_reg <= 1'b0;
+      p1_fill_reg   <= 1'b0;
     end else begin
-      p1_valid_reg <= p0_valid;
+      p1_lookup_reg <= p0_lookup;
+      p1_fill_reg   <= p0_fill;
     end
-    p1_fill_reg       <= p0_fill;
-    p1_fill_good_reg  <= p0_fill_good;
-    p1_set_reg        <= p0_set;
-    p1_tag_reg        <= p0_tag;
-    p1_slot_reg       <= in_slot_reg;
-    p1_port_reg       <= in_port_reg;
-    p1_fill_index_reg <= inject_index;
-    p1_way_reg        <= p0_victim;
+    p1_set_reg         <= p0_set;
+    p1_tag_reg         <= p0_tag;
+    p1_slot_reg        <= in_slot_reg;
+    p1_port_reg        <= in_port_reg;
     // A lookup in the cycle of an invalidate already sees the cache empty
-    p1_ways_valid_reg <= invalidate ? {WAYS{1'b0}} : p0_ways_valid;
+    p1_ways_valid_reg  <= invalidate ? {WAYS{1'b0}} : p0_ways_valid;
+    p1_fill_good_reg   <= p0_fill_good;
+    p1_fill_set_reg    <= fill_set;
+    p1_fill_tag_reg    <= fill_tag;
+    p1_fill_index_reg  <= inject_index;
+    p1_close_index_reg <= fill_mshr_reg[inject_index];
+    p1_way_reg         <= p0_victim;
+    p1_same_set_reg    <= p0_fill && p0_same_set && !invalidate;
+    p1_same_tag_reg    <= fill_tag == p0_tag;
   end
 
   // Compare stage
@@ -324,48 +375,71 @@ module kn_ocache_bank #(
   always @* begin
     p1_hit_way = 2'd0;
     for (i = 0; i < WAYS; i = i + 1) begin
-      p1_hit_ways[i] = p1_ways_valid_reg[i] && (tag_row[i*TAG_W+:TAG_W] == p1_tag_reg);
+      if (p1_same_set_reg && (p1_way_reg == i[1:0]))
+        p1_hit_ways[i] = p1_same_tag_reg;
+      else
+        p1_hit_ways[i] = p1_ways_valid_reg[i] && (lookup_row[i*TAG_W+:TAG_W] == p1_tag_reg);
       if (p1_hit_ways[i]) p1_hit_way = i[1:0];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      p2_valid_reg <= 1'b0;
+      p2_lookup_reg <= 1'b0;
+      p2_fill_reg   <= 1'b0;
     end else begin
-      p2_valid_reg <= p1_valid_reg;
+      p2_lookup_reg <= p1_lookup_reg;
+      p2_fill_reg   <= p1_fill_reg;
     end
-    p2_fill_reg        <= p1_fill_reg;
-    p2_fill_good_reg   <= p1_fill_good_reg;
-    p2_row_reg         <= tag_row_new;
-    p2_hit_reg         <= !p1_fill_reg && (|p1_hit_ways);
+    p2_hit_reg         <= |p1_hit_ways;
     p2_set_reg         <= p1_set_reg;
     p2_tag_reg         <= p1_tag_reg;
     p2_slot_reg        <= p1_slot_reg;
     p2_port_reg        <= p1_port_reg;
+    p2_way_reg         <= p1_hit_way;
+    p2_fill_good_reg   <= p1_fill_good_reg;
+    p2_fill_set_reg    <= p1_fill_set_reg;
+    p2_fill_way_reg    <= p1_way_reg;
     p2_fill_index_reg  <= p1_fill_index_reg;
-    p2_way_reg         <= p1_fill_reg ? p1_way_reg : p1_hit_way;
-    p2_close_index_reg <= fill_mshr_reg[p1_fill_index_reg];
+    p2_close_index_reg <= p1_close_index_reg;
     p2_fill_err_reg    <= fill_err_reg[p1_fill_index_reg];
+    p2_row_reg         <= fill_row_new;
   end
 
-  // Data stage: the one data port reads for a hit and writes for a fill
-  wire              p2_read = p2_valid_reg && p2_hit_reg;
+  // Data stage: the one data port reads for a hit and writes a fill's line,
+  // now or from the write queue
+  wire              p2_read = p2_lookup && p2_hit_reg;
   wire              p2_miss = p2_lookup && !p2_hit_reg;
-  wire              p2_close = p2_valid_reg && p2_fill_reg;
-  wire              p2_write = p2_close && p2_fill_good_reg;
+  wire              p2_close = p2_fill_reg;
+  wire              p2_fill_write = p2_close && p2_fill_good_reg;
+  wire              p2_write;
+  wire [FILL_W-1:0] write_index;
+  wire [FILL_W-1:0] forward_index;
   wire [DATA_W-1:0] data_rdata;
 
-  kn_ram_1rw #(
-      .WIDTH(DATA_W),
-      .DEPTH(SETS * WAYS)
+  kn_ocache_data #(
+      .SET_W (SET_W),
+      .DEPTH (SETS * WAYS),
+      .FILL_W(FILL_W),
+      .DATA_W(DATA_W),
+      .WRITES(WRITES)
   ) data_array (
-      .clk  (clk),
-      .en   (p2_read || p2_write),
-      .we   (p2_write),
-      .addr ({p2_set_reg, p2_way_reg}),
-      .wdata(fill_data_reg[p2_fill_index_reg]),
-      .rdata(data_rdata)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_valid   (p2_read),
+      .read_set     (p2_set_reg),
+      .read_way     (p2_way_reg),
+      .fill_valid   (p2_fill_write),
+      .fill_set     (p2_fill_set_reg),
+      .fill_way     (p2_fill_way_reg),
+      .fill_index   (p2_fill_index_reg),
+      .write_valid  (p2_write),
+      .write_index  (write_index),
+      .write_data   (fill_data_reg[write_index]),
+      .write_count  (write_count),
+      .forward_index(forward_index),
+      .forward_data (fill_data_reg[forward_index]),
+      .read_data    (data_rdata)
   );
 
   // Misses
@@ -393,6 +467,8 @@ module kn_ocache_bank #(
       .fill_mshr     (fill_mshr),
       .fill_key      (fill_key),
       .p1_key        (p1_key),
+      .p1_close      (p1_fill_reg),
+      .p1_close_index(p1_close_index_reg),
       .p2_miss       (p2_miss),
       .p2_walk       (p2_walk),
       .p2_key        (p2_key),
@@ -457,7 +533,7 @@ module kn_ocache_bank #(
   wire [CHAIN_W-1:0] chain_in = {close_head, close_tail, p2_fill_index_reg, p2_fill_err_reg};
   wire chain_valid;
   wire chain_ready;
-  wire [2:0] chain_count;
+  wire [3:0] chain_count;
   wire chain_pop;
   wire chain_take = chain_valid && chain_pop;
   wire [SLOT_W-1:0] chain_head;
@@ -546,14 +622,39 @@ module kn_ocache_bank #(
   assign m_target_data = fill_data_reg[target_fill_index];
   wire walk_done = m_target_valid && m_target_ready && target_last;
 
-  // A buffer entry is free once its last target has left
+  // A buffer entry is free once its line is written, or needs no write, and
+  // its last target has left, in either order
+  reg [FILLS-1:0] written_now;
+  reg [FILLS-1:0] answered_now;
+
+  always @* begin
+    for (i = 0; i < FILLS; i = i + 1) begin
+      written_now[i] = fill_written_reg[i] || (p2_write && (write_index == i[FILL_W-1:0])) ||
+          (p2_close && !p2_fill_good_reg && (p2_fill_index_reg == i[FILL_W-1:0]));
+      answered_now[i] = fill_answered_reg[i] ||
+          (walk_done && (target_fill_index == i[FILL_W-1:0]));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_used_reg <= {FILLS{1'b0}};
     end else begin
       for (i = 0; i < FILLS; i = i + 1) begin
         if (fill_accept && (fill_free_index == i[FILL_W-1:0])) fill_used_reg[i] <= 1'b1;
-        else if (walk_done && (target_fill_index == i[FILL_W-1:0])) fill_used_reg[i] <= 1'b0;
+        else if (written_now[i] && answered_now[i]) fill_used_reg[i] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < FILLS; i = i + 1) begin
+      if (fill_accept && (fill_free_index == i[FILL_W-1:0])) begin
+        fill_written_reg[i]  <= 1'b0;
+        fill_answered_reg[i] <= 1'b0;
+      end else begin
+        fill_written_reg[i]  <= written_now[i];
+        fill_answered_reg[i] <= answered_now[i];
       end
     end
   end
@@ -571,7 +672,8 @@ module kn_ocache_bank #(
   always @(posedge clk) begin
     if (!rst_n) busy_reg <= 1'b0;
     else
-      busy_reg <= in_valid_reg || p1_valid_reg || p2_valid_reg || p3_hit_reg || (|mshr_valid) ||
+      busy_reg <= in_valid_reg || p1_lookup_reg || p1_fill_reg || p2_lookup_reg || p2_fill_reg ||
+          p3_hit_reg || (|mshr_valid) ||
           (|fill_used_reg) || (|m_hit_valid) || rel_valid_reg ||
           (req_count != {REQ_COUNT_W{1'b0}});
   end

@@ -18,8 +18,10 @@ module kn_ocache_mshr #(
     // line of a returning MSHR read
     input  wire [          MSHR_W-1:0] fill_mshr,
     output wire [           KEY_W-1:0] fill_key,
-    // compare stage
+    // compare stage, and the fill of the same slot
     input  wire [           KEY_W-1:0] p1_key,
+    input  wire                        p1_close,
+    input  wire [          MSHR_W-1:0] p1_close_index,
     // data stage
     input  wire                        p2_miss,
     input  wire                        p2_walk,
@@ -122,17 +124,20 @@ module kn_ocache_mshr #(
     end
   end
 
-  // The compare for the operation in the compare stage. The one ahead of it
+  // The compare for the lookup in the compare stage. The slot ahead of it
   // updates the MSHRs in this cycle, so its allocation of the same line and
   // its closing of an MSHR are folded in, and the registered match equals a
-  // search of the MSHRs as they stand one cycle later.
+  // search of the MSHRs as they stand one cycle later. The fill of the
+  // lookup's own slot closes its MSHR ahead of the lookup, so that MSHR never
+  // matches either.
   wire same_line_ahead = p2_allocate && (p2_key == p1_key);
   reg [BANK_MSHRS-1:0] p1_match;
 
   always @* begin
     for (i = 0; i < BANK_MSHRS; i = i + 1) begin
       p1_match[i] = (valid_reg[i] && (key_reg[i] == p1_key) &&
-                     !(p2_close && (p2_close_index == i[MSHR_W-1:0]))) ||
+                     !(p2_close && (p2_close_index == i[MSHR_W-1:0])) &&
+                     !(p1_close && (p1_close_index == i[MSHR_W-1:0]))) ||
           (same_line_ahead && (free_index == i[MSHR_W-1:0]));
     end
   end

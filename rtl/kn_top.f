@@ -32,6 +32,7 @@ kn_occ_step.v
 kn_occ_lf.v
 kn_occ.v
 kn_ocache_chain.v
+kn_ocache_data.v
 kn_ocache_mshr.v
 kn_ocache_bank.v
 kn_ocache.v

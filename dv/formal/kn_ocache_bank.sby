@@ -15,7 +15,7 @@ smt: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I . --top kn_ocache_bank_formal kn_fifo.v kn_skid.v kn_ram_1rw.v kn_ram_1r1w.v kn_ocache_chain.v kn_ocache_mshr.v kn_ocache_bank.v kn_ocache_bank_formal.sv
+read_slang -I . --top kn_ocache_bank_formal kn_fifo.v kn_skid.v kn_ram_1rw.v kn_ram_1r1w.v kn_ocache_chain.v kn_ocache_data.v kn_ocache_mshr.v kn_ocache_bank.v kn_ocache_bank_formal.sv
 prep
 memory_map
 opt -fast
@@ -31,6 +31,7 @@ setundef -undriven -anyseq
 ../../rtl/lib/kn_ram_1rw.v
 ../../rtl/lib/kn_ram_1r1w.v
 ../../rtl/kn_ocache_chain.v
+../../rtl/kn_ocache_data.v
 ../../rtl/kn_ocache_mshr.v
 ../../rtl/kn_ocache_bank.v
 kn_ocache_bank_formal.sv

@@ -33,6 +33,7 @@ module kn_ocache_bank_chk #(
     input                        p2_direct,
     input                        p2_merge,
     input                        p2_close,
+    input [                 5:0] p2_close_index,
     input [           KEY_W-1:0] p2_key,
     // MSHRs
     input [      BANK_MSHRS-1:0] mshr_valid,
@@ -133,8 +134,17 @@ module kn_ocache_bank_chk #(
     return 1'b0;
   endfunction
 
+  // A lookup comes after the fill of its own slot, so the MSHR that the fill
+  // closes in this cycle is already gone for it
+  logic [BANK_MSHRS-1:0] mshr_open;
+
+  always_comb begin
+    mshr_open = mshr_valid;
+    if (p2_close) mshr_open[p2_close_index] = 1'b0;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) p2_allocate |-> !key_in_mshrs(
-      p2_key, mshr_valid, mshr_keys
+      p2_key, mshr_open, mshr_keys
   ))
   else $error("kn_ocache_bank_chk: second MSHR for line key %h", p2_key);
 
@@ -148,7 +158,7 @@ module kn_ocache_bank_chk #(
   endfunction
 
   assert property (@(posedge clk) disable iff (!rst_n) p2_miss |-> p2_match == mshrs_of_key(
-      p2_key, mshr_valid, mshr_keys
+      p2_key, mshr_open, mshr_keys
   ))
   else
     $error(
@@ -171,7 +181,7 @@ module kn_ocache_bank_chk #(
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    p2_direct |-> (&mshr_valid || (!p2_walk && !search_room)) &&
-                   !key_in_mshrs(p2_key, mshr_valid, mshr_keys))
+                   !key_in_mshrs(p2_key, mshr_open, mshr_keys))
   else $error("kn_ocache_bank_chk: direct read with an MSHR it may take or one holding the line");
 
   assert property (@(posedge clk) disable iff (!rst_n) p2_allocate && !p2_walk |-> search_room)

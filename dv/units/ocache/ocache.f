@@ -2,6 +2,7 @@
 -F ../../../rtl/chk/lib_chk.f
 +incdir+../../../rtl
 ../../../rtl/kn_ocache_chain.v
+../../../rtl/kn_ocache_data.v
 ../../../rtl/kn_ocache_mshr.v
 ../../../rtl/kn_ocache_bank.v
 ../../../rtl/kn_ocache.v

@@ -317,6 +317,33 @@ module tb;
     end
   end
 
+  // Paired slots: a fill beside a lookup, a fill write queued behind a hit,
+  // a hit taking its line from a queued write or from the fill of its own
+  // slot, and a lookup beside a fill of its own set
+  longint paired_slots = 0;
+  longint writes_queued = 0;
+  longint hits_forwarded = 0;
+  longint hits_forwarded_own = 0;
+  longint same_set_pairs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      paired_slots <= paired_slots + (dut.g_bank[0].bank.p0_fill && dut.g_bank[0].bank.p0_lookup) +
+          (dut.g_bank[1].bank.p0_fill && dut.g_bank[1].bank.p0_lookup);
+      writes_queued <= writes_queued + dut.g_bank[0].bank.data_array.push +
+          dut.g_bank[1].bank.data_array.push;
+      hits_forwarded <= hits_forwarded + (dut.g_bank[0].bank.p2_read && dut.g_bank[0].bank.data_array.forward) +
+          (dut.g_bank[1].bank.p2_read && dut.g_bank[1].bank.data_array.forward);
+      hits_forwarded_own <= hits_forwarded_own +
+          (dut.g_bank[0].bank.p2_read && dut.g_bank[0].bank.p2_fill_write &&
+           dut.g_bank[0].bank.data_array.fill_addr == dut.g_bank[0].bank.data_array.read_addr) +
+          (dut.g_bank[1].bank.p2_read && dut.g_bank[1].bank.p2_fill_write &&
+           dut.g_bank[1].bank.data_array.fill_addr == dut.g_bank[1].bank.data_array.read_addr);
+      same_set_pairs <= same_set_pairs + (dut.g_bank[0].bank.p1_lookup_reg && dut.g_bank[0].bank.p1_same_set_reg) +
+          (dut.g_bank[1].bank.p1_lookup_reg && dut.g_bank[1].bank.p1_same_set_reg);
+    end
+  end
+
   function automatic int pick_free_slot();
     int slot;
     int range = SLOTS;
@@ -1220,6 +1247,8 @@ module tb;
     $display("fill rate: %.2f returns a cycle with MSHR returns only, %.2f with %0d MSHR and %0d direct reads",
              mshr_rate, mixed_rate, mshr_reads, direct_reads);
 `ifdef OCACHE_FULL
+    if (mshr_rate < 1.4)
+      fail($sformatf("fill rate: %.2f returns a cycle with MSHR returns only, below 1.4", mshr_rate));
     if (mixed_rate < 1.4) fail($sformatf("fill rate: %.2f returns a cycle, below 1.4", mixed_rate));
 `endif
     $display("fill rate: passed");
@@ -1272,7 +1301,7 @@ module tb;
         tag_range = 12;
         set_base = $urandom_range(SETS - 1);
         set_range = 1;
-        issue_rate = '{90, 90};
+        issue_rate = '{75, 75};
         latency_min = 1;
         latency_max = 20;
         slverr_rate = 20;
@@ -1340,28 +1369,34 @@ module tb;
   endtask
 
   // Miss rate: lookups of lines that are never cached yet, so that the
-  // cache alone limits the line reads issued per cycle. Line returns come
-  // one a cycle at most, which bounds the rate over a long run, so at full
-  // size the issue rate of the two banks is measured first with the returns
-  // held, over a window short enough for the free slots, and must be
-  // at least 1.4. The run with returns flowing must reach 0.75.
+  // cache alone limits the line reads issued per cycle. At full size the
+  // issue rate of the two banks is measured first with the returns held,
+  // over a window short enough for the free slots. Then the returns flow,
+  // most misses take an MSHR and every MSHR read comes back as a fill
+  // beside the lookups. Both must reach 1.4 at full size, and the flowing
+  // run 0.75, the port rate of the requirements, at the small sizes.
   task automatic miss_window(input int cycles, output real rate);
     longint start_reads;
+    longint start_mshr;
     longint start_cycle;
     longint port_start[PORTS];
     start_reads = mshr_reads + direct_reads;
+    start_mshr  = mshr_reads;
     start_cycle = cycle;
     port_start  = reads_on_port;
     wait_cycles(cycles);
     rate = real'(mshr_reads + direct_reads - start_reads) / real'(cycle - start_cycle);
-    $display("miss rate: per port %0d %0d %0d %0d reads in %0d cycles",
+    $display("miss rate: per port %0d %0d %0d %0d reads in %0d cycles, %0d of them MSHR reads",
              reads_on_port[0] - port_start[0], reads_on_port[1] - port_start[1],
              reads_on_port[2] - port_start[2], reads_on_port[3] - port_start[3],
-             cycle - start_cycle);
+             cycle - start_cycle, mshr_reads - start_mshr);
   endtask
 
   task automatic test_miss_rate();
     real rate;
+    real mshr_share;
+    longint start_mshr;
+    longint start_direct;
     new_index(0);
     tag_range = 1 << 20;
     set_base = 0;
@@ -1388,6 +1423,29 @@ module tb;
     latency_max = 40;
     $display("miss rate: %0.2f line reads per cycle", rate);
     if (rate < 0.75) fail($sformatf("line reads %0.2f per cycle, below 0.75", rate));
+`ifdef OCACHE_FULL
+    if (rate < 1.4) fail($sformatf("line reads %0.2f per cycle with fills returning, below 1.4", rate));
+    // With a short memory latency and lookups offered 75% of cycles, which
+    // the two return inputs can carry, the MSHRs free up before they run
+    // out, so nearly every miss allocates one and is filled
+    latency_min = 1;
+    latency_max = 6;
+    mem_ready_rate = 100;
+    issue_rate = '{75, 75};
+    wait_cycles(400);
+    start_mshr = mshr_reads;
+    start_direct = direct_reads;
+    miss_window(3000, rate);
+    drain();
+    mshr_share = real'(mshr_reads - start_mshr) /
+        real'(mshr_reads - start_mshr + direct_reads - start_direct);
+    $display("miss rate, short latency: %0.2f line reads per cycle, %0.3f of them MSHR reads", rate,
+             mshr_share);
+    if (rate < 1.4) fail($sformatf("line reads %0.2f per cycle at short latency, below 1.4", rate));
+    mem_ready_rate = 80;
+    latency_min = 1;
+    latency_max = 40;
+`endif
   endtask
 
   // One port's queue held full: lookups for the other ports, hits and fills
@@ -1571,6 +1629,8 @@ module tb;
              mshr_reads, direct_reads);
     $display("hit events %0d, expected between %0d and %0d since the last reset", hit_events,
              hits_certain, hits_possible);
+    $display("paired slots %0d, of one set %0d; fill writes queued %0d; hits forwarded %0d, from their own slot %0d",
+             paired_slots, same_set_pairs, writes_queued, hits_forwarded, hits_forwarded_own);
     if (errors == 0 && lookups != 0 && lookups == responses) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);

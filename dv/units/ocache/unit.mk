@@ -29,10 +29,10 @@ test-ocache-full-random:
 test-ocache-xstart:
 	@$(call SIM_TEST,test-ocache-xstart,$(OCACHE_FILES),tb,,6,+test=all +rounds=2)
 
-# Line reads a cycle with every lookup a miss, at full size (at least 1.4)
+# Line reads a cycle with every lookup a miss, returns held and returns flowing, at full size (each at least 1.4)
 test-ocache-miss-rate:
 	@$(call SIM_TEST,test-ocache-miss-rate,$(OCACHE_FILES),tb,kn_ocache,7,$(OCACHE_FULL) +test=miss_rate)
 
-# Line returns a cycle on the two fill inputs, mostly direct (at least 1.4), and the paired cases
+# Line returns a cycle on the two fill inputs, MSHR returns only and mostly direct (each at least 1.4), and the paired cases
 test-ocache-fill-rate:
 	@$(call SIM_TEST,test-ocache-fill-rate,$(OCACHE_FILES),tb,kn_ocache,8,$(OCACHE_FULL) +test=fill_rate)
