@@ -89,10 +89,11 @@ module kn_ocache #(
       assign fill_err[b] = (err != `KN_MERR_OK) ? err :
           reserved_set ? `KN_MERR_FORMAT : `KN_MERR_OK;
 
-      // Any other kind is not ours. It is taken and dropped so that the
-      // input never blocks on it.
-      assign s_fill_ready[b] = rst_n && (fill_to_mshr[b] ? bank_fill_ready[b] :
-          fill_to_direct[b] ? direct_ready[b] : 1'b1);
+      // Ready asks for room in both the bank's fill buffer and the lane's
+      // direct buffer, so that it does not wait for the tag's kind: a path
+      // from s_fill_tag to s_fill_ready would cross both port budgets in one
+      // cycle. Any other kind is not ours and is taken and dropped.
+      assign s_fill_ready[b] = rst_n && bank_fill_ready[b] && direct_ready[b];
     end
   endgenerate
 

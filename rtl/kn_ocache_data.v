@@ -13,26 +13,26 @@ module kn_ocache_data #(
     parameter DATA_W = 512,
     parameter WRITES = 4
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                        clk,
+    input  wire                        rst_n,
     // data stage
-    input  wire                          read_valid,
-    input  wire [           SET_W-1:0]   read_set,
-    input  wire [                 1:0]   read_way,
-    input  wire                          fill_valid,
-    input  wire [           SET_W-1:0]   fill_set,
-    input  wire [                 1:0]   fill_way,
-    input  wire [          FILL_W-1:0]   fill_index,
+    input  wire                        read_valid,
+    input  wire [           SET_W-1:0] read_set,
+    input  wire [                 1:0] read_way,
+    input  wire                        fill_valid,
+    input  wire [           SET_W-1:0] fill_set,
+    input  wire [                 1:0] fill_way,
+    input  wire [          FILL_W-1:0] fill_index,
     // the fill-buffer line of the write
-    output wire                          write_valid,
-    output wire [          FILL_W-1:0]   write_index,
-    input  wire [          DATA_W-1:0]   write_data,
+    output wire                        write_valid,
+    output wire [          FILL_W-1:0] write_index,
+    input  wire [          DATA_W-1:0] write_data,
     // writes queued
-    output wire [$clog2(WRITES+1)-1:0]   write_count,
+    output wire [$clog2(WRITES+1)-1:0] write_count,
     // hit data in the output stage, from the array or the fill buffer
-    output wire [          FILL_W-1:0]   forward_index,
-    input  wire [          DATA_W-1:0]   forward_data,
-    output wire [          DATA_W-1:0]   read_data
+    output wire [          FILL_W-1:0] forward_index,
+    input  wire [          DATA_W-1:0] forward_data,
+    output wire [          DATA_W-1:0] read_data
 );
 
   localparam COUNT_W = $clog2(WRITES + 1);
@@ -40,25 +40,25 @@ module kn_ocache_data #(
   localparam RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam [COUNT_W-1:0] ONE = 1;
 
-  integer i;
+  integer               i;
 
   // Write queue, oldest in entry 0
-  reg  [COUNT_W-1:0] count_reg;
-  reg  [ ADDR_W-1:0] queue_addr_reg [0:WRITES-1];
-  reg  [ FILL_W-1:0] queue_index_reg[0:WRITES-1];
+  reg     [COUNT_W-1:0] count_reg;
+  reg     [ ADDR_W-1:0] queue_addr_reg                                    [0:WRITES-1];
+  reg     [ FILL_W-1:0] queue_index_reg                                   [0:WRITES-1];
 
-  wire               queued = count_reg != {COUNT_W{1'b0}};
-  wire               port_free = !read_valid;
-  wire               write_queued = port_free && queued;
-  wire               write_direct = port_free && !queued && fill_valid;
-  wire               push = fill_valid && !write_direct;
-  wire [ADDR_W-1:0] fill_addr = {fill_set, fill_way};
+  wire                  queued = count_reg != {COUNT_W{1'b0}};
+  wire                  port_free = !read_valid;
+  wire                  write_queued = port_free && queued;
+  wire                  write_direct = port_free && !queued && fill_valid;
+  wire                  push = fill_valid && !write_direct;
+  wire    [ ADDR_W-1:0] fill_addr = {fill_set, fill_way};
 
   assign write_valid = write_queued || write_direct;
   assign write_index = queued ? queue_index_reg[0] : fill_index;
   assign write_count = count_reg;
 
-  wire [ADDR_W-1:0] write_addr = queued ? queue_addr_reg[0] : fill_addr;
+  wire [ ADDR_W-1:0] write_addr = queued ? queue_addr_reg[0] : fill_addr;
 
   // The slot after the pop is where a push lands
   wire [COUNT_W-1:0] push_at = write_queued ? count_reg - ONE : count_reg;
@@ -88,7 +88,7 @@ module kn_ocache_data #(
   // latest queued entry
   wire [ADDR_W-1:0] read_addr = {read_set, read_way};
   reg               forward;
-  reg [FILL_W-1:0]  forward_from;
+  reg  [FILL_W-1:0] forward_from;
 
   always @* begin
     forward = 1'b0;
