@@ -1,23 +1,31 @@
--- Bucket-cache bank as built: fill targets answered by a walker beside the
--- pipeline, hit queues per lane with credits, delayed next-pointer writes,
--- search misses that leave the last RESERVE free MSHRs to walk misses, and a
--- reserved place in a port queue for every lookup
+-- Bucket-cache bank as built: a fill beside a lookup in one pipeline slot,
+-- line writes queued behind hits, fill targets answered by a walker beside
+-- the pipeline, hit queues per lane with credits, delayed next-pointer
+-- writes, search misses that leave the last RESERVE free MSHRs to walk
+-- misses, and a place in a port queue taken for every lookup at the pick
 
 const
   SLOT_COUNT: 3;
   LINE_COUNT: 2;
   WAY_COUNT: 1;
   FILL_COUNT: 2;
+  WRITE_COUNT: 2;
   HIT_DEPTH: 1;
   REQ_DEPTH: 2;
   -- lanes on which the other bank may compete, 0 to 2
-  OTHER_LANES: 2;
+  OTHER_LANES: 0;
   -- the highest slots are walks; a search miss allocates only while more
   -- than RESERVE MSHRs are free
   WALK_SLOTS: 1;
   RESERVE: 1;
   -- 1 lets m_mem_ready fall in any cycle; 0 keeps it high
-  MEM_STALLS: 1;
+  MEM_STALLS: 0;
+  -- 1 lets the port queues hold their reads in any cycle; 0 sends one a cycle
+  SEND_STALLS: 0;
+  -- port queue places, and the headroom of the registered open bit (the
+  -- most places one cycle's picks can take on one port)
+  PORT_DEPTH: 3;
+  HEADROOM: 1;
 
 type
   slot_t: 0..SLOT_COUNT - 1;
@@ -35,14 +43,16 @@ type
   hit_count_t: 0..HIT_DEPTH;
   hit_index_t: 0..HIT_DEPTH - 1;
   fill_count_t: 0..FILL_COUNT;
+  write_count_t: 0..WRITE_COUNT;
+  write_index_t: 0..WRITE_COUNT - 1;
   req_count_t: 0..REQ_DEPTH;
   req_index_t: 0..REQ_DEPTH - 1;
-  held_t: 0..REQ_DEPTH + 3;
+  held_t: 0..REQ_DEPTH + 4;
+  entries_t: 0..PORT_DEPTH;
   -- lane sources in priority order: hit queue, walker, direct buffer, other bank
   source_t: 0..3;
 
   slot_state_t: enum { SLOT_IDLE, SLOT_WAITING };
-  kind_t: enum { OP_NONE, OP_LOOKUP, OP_FILL };
 
   slot_rec: record
     state: slot_state_t;
@@ -50,25 +60,30 @@ type
     direct: boolean;
   end;
 
+  -- a slot of the pipeline: a fill, a lookup or both, the fill first
   p1_rec: record
-    kind: kind_t;
+    lookup: boolean;
     slot: slot_t;
     line: line_t;
-    fill: fill_t;
-    good: boolean;
-    row: array [way_t] of line_t;
     ways_valid: array [way_t] of boolean;
+    row: array [way_t] of line_t;
+    fill: boolean;
+    entry: fill_t;
+    fill_line: line_t;
+    good: boolean;
     victim: way_t;
   end;
 
   p2_rec: record
-    kind: kind_t;
+    lookup: boolean;
     slot: slot_t;
     line: line_t;
-    fill: fill_t;
-    good: boolean;
     hit: boolean;
     way: way_t;
+    fill: boolean;
+    entry: fill_t;
+    good: boolean;
+    victim: way_t;
     row: array [way_t] of line_t;
   end;
 
@@ -88,6 +103,13 @@ type
     used: boolean;
     line: line_t;
     good: boolean;
+    written: boolean;
+    answered: boolean;
+  end;
+
+  write_rec: record
+    entry: fill_t;
+    way: way_t;
   end;
 
   -- a line read waiting for m_mem: the MSHR's, or a slot's direct read
@@ -106,6 +128,10 @@ var
   -- the tags as the pipeline has decided them, for the duplicate check
   shadow_tag: array [way_t] of line_t;
 
+  in_valid: boolean;
+  in_slot: slot_t;
+  in_line: line_t;
+
   p1: p1_rec;
   p2: p2_rec;
   p3_valid: boolean;
@@ -113,6 +139,9 @@ var
 
   hit_count: array [lane_t] of hit_count_t;
   hit_queue: array [lane_t] of array [hit_index_t] of hit_rec;
+
+  write_count: write_count_t;
+  write_queue: array [write_index_t] of write_rec;
 
   mshr_valid: boolean;
   mshr_line: line_t;
@@ -127,8 +156,11 @@ var
   -- the pointer RAM's output, held between reads
   ram_slot: slot_t;
 
-  -- reservations held in the port queues, and the request queue
+  -- port queues: places reserved by the lookups, reads queued, and the
+  -- registered open bit
   held: array [port_t] of held_t;
+  entries: array [port_t] of entries_t;
+  open: array [port_t] of boolean;
   rel_valid: boolean;
   rel_port: port_t;
   req_count: req_count_t;
@@ -163,6 +195,38 @@ begin
   return s >= SLOT_COUNT - WALK_SLOTS | 1 > RESERVE;
 end;
 
+-- The held lookup enters the tag stage with its credits and write room, so
+-- the input register takes a pick when it is empty or its lookup enters
+function write_room(): boolean;
+begin
+  return write_count + (p1.fill & p1.good ? 1 : 0) + (p2.fill & p2.good ? 1 : 0) < WRITE_COUNT;
+end;
+
+function credit_ok(): boolean;
+var
+  reserved: array [lane_t] of 0..HIT_DEPTH + 3;
+begin
+  for l: lane_t do
+    reserved[l] := hit_count[l];
+  end;
+  if p1.lookup then
+    reserved[lane_of(p1.slot)] := reserved[lane_of(p1.slot)] + 1;
+  end;
+  if p2.lookup then
+    reserved[lane_of(p2.slot)] := reserved[lane_of(p2.slot)] + 1;
+  end;
+  if p3_valid then
+    reserved[lane_of(p3.slot)] := reserved[lane_of(p3.slot)] + 1;
+  end;
+  return reserved[0] < HIT_DEPTH & reserved[1] < HIT_DEPTH
+    & req_count + (p1.lookup ? 1 : 0) + (p2.lookup ? 1 : 0) < REQ_DEPTH;
+end;
+
+function lookup_ready(): boolean;
+begin
+  return !in_valid | (credit_ok() & write_room());
+end;
+
 procedure answer(s: slot_t; l: lane_t; d: line_t; good: boolean);
 begin
   assert lane_of(s) = l "answer on the wrong lane";
@@ -174,27 +238,31 @@ begin
   undefine slot[s].line;
 end;
 
--- A lookup that finds no room in its port queue does not enter, which to
--- the bank is the same as no lookup offered, so room is not a choice here
--- and only the places taken are counted.
+-- Each firing is one cycle. The parameters are the cycle's choices: the
+-- lookup picked (a slot, or none), the line returned, the other bank on the
+-- lanes, m_mem_ready, and whether the ports send a queued read on.
 ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: other_t;
-        mem_ready: boolean do
+        mem_ready: boolean; send: boolean do
   rule "clock"
-    (pick = SLOT_COUNT | slot[pick].state = SLOT_IDLE)
-    & (pick != SLOT_COUNT | pick_line = 0)
+    (pick != SLOT_COUNT | pick_line = 0)
     & (ret != SLOT_COUNT + 1 | ret_good)
     & other <= OTHER_LANES
     & (req_count > 0 | !mem_ready)
     & (MEM_STALLS = 1 | mem_ready = (req_count > 0))
+    & (!send | exists p: port_t do entries[p] > 0 end)
+    & (SEND_STALLS = 1 | send = (exists p: port_t do entries[p] > 0 end))
+    & (pick = SLOT_COUNT | (lookup_ready() & open[pick_line] & slot[pick].state = SLOT_IDLE))
   ==>
   var
-    credit_ok: boolean;
-    reserved: array [lane_t] of 0..HIT_DEPTH + 3;
+    enter_fill: boolean;
+    enter_lookup: boolean;
     ram_before: array [way_t] of line_t;
+    valid_before: array [way_t] of boolean;
     free_entry: fill_t;
     any_free: boolean;
     inject_before: fill_count_t;
     direct_before: boolean;
+    mshr_before: boolean;
     request: array [source_t] of boolean;
     grant: array [lane_t] of source_t;
     granted: array [lane_t] of boolean;
@@ -203,8 +271,6 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     walk_follow: boolean;
     walk_load: boolean;
     walk_granted: boolean;
-    free_walk_fill: boolean;
-    freed_fill: fill_t;
     new_p1: p1_rec;
     new_p2: p2_rec;
     new_p3_valid: boolean;
@@ -212,6 +278,8 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     row: array [way_t] of line_t;
     hit: boolean;
     hit_way: way_t;
+    read_data: line_t;
+    port_busy: boolean;
     merge_write: boolean;
     merge_address: slot_t;
     merge_data: slot_t;
@@ -226,23 +294,14 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
   begin
     -- State as it stands at the start of the cycle
     for l: lane_t do
-      reserved[l] := hit_count[l];
       hit_before[l] := hit_count[l];
     end;
-    if p1.kind = OP_LOOKUP then
-      reserved[lane_of(p1.slot)] := reserved[lane_of(p1.slot)] + 1;
-    end;
-    if p2.kind = OP_LOOKUP then
-      reserved[lane_of(p2.slot)] := reserved[lane_of(p2.slot)] + 1;
-    end;
-    if p3_valid then
-      reserved[lane_of(p3.slot)] := reserved[lane_of(p3.slot)] + 1;
-    end;
     req_before := req_count;
-    credit_ok := reserved[0] < HIT_DEPTH & reserved[1] < HIT_DEPTH
-      & req_count + (p1.kind = OP_LOOKUP ? 1 : 0) + (p2.kind = OP_LOOKUP ? 1 : 0) < REQ_DEPTH;
+    enter_fill := inject_count > 0 & write_room();
+    enter_lookup := in_valid & credit_ok() & write_room();
     for w: way_t do
       ram_before[w] := tag_ram[w];
+      valid_before[w] := way_valid[w];
     end;
     any_free := false;
     for e: fill_t do
@@ -253,7 +312,10 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     end;
     inject_before := inject_count;
     direct_before := direct_valid;
-    -- Released places from last cycle's data stage, and the line read
+    mshr_before := mshr_valid;
+
+    -- Places: last cycle's release, a line read entering its port queue and
+    -- a queued read sent on
     if rel_valid then
       assert held[rel_port] > 0 "place given back that is not held";
       held[rel_port] := held[rel_port] - 1;
@@ -261,6 +323,7 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     if mem_ready then
       assert held[req_queue[0].line] > 0 "line read without a reserved place";
       held[req_queue[0].line] := held[req_queue[0].line] - 1;
+      entries[req_queue[0].line] := entries[req_queue[0].line] + 1;
       if req_queue[0].direct then
         assert !slot[req_queue[0].slot].direct "second direct read for a slot";
         slot[req_queue[0].slot].direct := true;
@@ -277,9 +340,15 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       end;
       req_count := req_count - 1;
     end;
+    if send then
+      for p: port_t do
+        if entries[p] > 0 then
+          entries[p] := entries[p] - 1;
+        end;
+      end;
+    end;
 
     -- Lane switch: round-robin over the sources that ask for the lane
-    free_walk_fill := false;
     walk_granted := false;
     for l: lane_t do
       request[0] := hit_count[l] > 0;
@@ -326,8 +395,7 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     walk_follow := walk_advance & walk_valid & walk_slot != walk_tail;
     walk_load := walk_follow | (walk_advance & !walk_follow & chain_count > 0);
     if walk_valid & walk_granted & walk_slot = walk_tail then
-      free_walk_fill := true;
-      freed_fill := walk_fill;
+      fill_buffer[walk_fill].answered := true;
     end;
     if walk_advance then
       if walk_follow then
@@ -371,26 +439,51 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       hit_count[lane] := hit_count[lane] + 1;
     end;
 
-    -- Data stage
+    -- Data stage. The fill of the slot closes its MSHR first; a hit owns the
+    -- data port and takes its line from the youngest write of its way that
+    -- is not yet in the array.
     new_p3_valid := false;
     undefine new_p3;
     merge_write := false;
     release := false;
-    switch p2.kind
-    case OP_LOOKUP:
+    port_busy := p2.lookup & p2.hit;
+    if p2.fill then
+      assert mshr_valid "fill closes an idle MSHR";
+      assert chain_count < FILL_COUNT "chain queue overflow";
+      chain_queue[chain_count].head := mshr_head;
+      chain_queue[chain_count].tail := mshr_tail;
+      chain_queue[chain_count].fill := p2.entry;
+      chain_queue[chain_count].good := p2.good;
+      chain_count := chain_count + 1;
+      mshr_valid := false;
+      mshr_read := false;
+      undefine mshr_line;
+      undefine mshr_head;
+      undefine mshr_tail;
+    end;
+    if p2.lookup then
       release := true;
       release_port := p2.line;
       if p2.hit then
-        assert data[p2.way] = p2.line "hit reads a line that a fill overwrote";
+        read_data := data[p2.way];
+        for k: write_index_t do
+          if k < write_count & write_queue[k].way = p2.way then
+            read_data := fill_buffer[write_queue[k].entry].line;
+          end;
+        end;
+        if p2.fill & p2.good & p2.victim = p2.way then
+          read_data := fill_buffer[p2.entry].line;
+        end;
+        assert read_data = p2.line "hit reads a line that a fill overwrote";
         new_p3_valid := true;
         new_p3.slot := p2.slot;
-        new_p3.data := data[p2.way];
+        new_p3.data := read_data;
       elsif mshr_valid & mshr_line = p2.line then
         merge_write := true;
         merge_address := p2.slot;
         merge_data := mshr_head;
         mshr_head := p2.slot;
-      elsif !mshr_valid & may_allocate(p2.slot) then
+      elsif !mshr_before & may_allocate(p2.slot) then
         mshr_valid := true;
         mshr_line := p2.line;
         mshr_head := p2.slot;
@@ -409,71 +502,88 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
         req_queue[req_count].slot := p2.slot;
         req_count := req_count + 1;
       end;
-    case OP_FILL:
-      if p2.good then
-        data[p2.way] := fill_buffer[p2.fill].line;
+    end;
+    if !port_busy & write_count > 0 then
+      data[write_queue[0].way] := fill_buffer[write_queue[0].entry].line;
+      fill_buffer[write_queue[0].entry].written := true;
+      for k: write_index_t do
+        if k + 1 < write_count then
+          write_queue[k] := write_queue[k + 1];
+        else
+          undefine write_queue[k];
+        end;
       end;
-      assert mshr_valid "fill closes an idle MSHR";
-      assert chain_count < FILL_COUNT "chain queue overflow";
-      chain_queue[chain_count].head := mshr_head;
-      chain_queue[chain_count].tail := mshr_tail;
-      chain_queue[chain_count].fill := p2.fill;
-      chain_queue[chain_count].good := p2.good;
-      chain_count := chain_count + 1;
-      mshr_valid := false;
-      mshr_read := false;
-      undefine mshr_line;
-      undefine mshr_head;
-      undefine mshr_tail;
-    else
+      write_count := write_count - 1;
+      port_busy := true;
+    end;
+    if p2.fill then
+      if !p2.good then
+        fill_buffer[p2.entry].written := true;
+      elsif !port_busy then
+        data[p2.victim] := fill_buffer[p2.entry].line;
+        fill_buffer[p2.entry].written := true;
+      else
+        assert write_count < WRITE_COUNT "write queue overflow";
+        write_queue[write_count].entry := p2.entry;
+        write_queue[write_count].way := p2.victim;
+        write_count := write_count + 1;
+      end;
     end;
 
-    -- Compare stage: the row comes from the fill one stage ahead when it
-    -- wrote the set in the last cycle
+    -- Compare stage: the row comes from the fill one slot ahead when it
+    -- wrote the set in the last cycle, and a lookup sees the fill of its
+    -- own slot in the victim way
     undefine new_p2;
-    new_p2.kind := p1.kind;
-    if p1.kind != OP_NONE then
+    new_p2.lookup := p1.lookup;
+    new_p2.fill := p1.fill;
+    if p1.lookup | p1.fill then
       for w: way_t do
-        if p2.kind = OP_FILL & p2.good then
+        if p2.fill & p2.good then
           row[w] := p2.row[w];
         else
           row[w] := p1.row[w];
         end;
       end;
-      if p1.kind = OP_LOOKUP then
-        new_p2.slot := p1.slot;
-        new_p2.line := p1.line;
-        hit := false;
-        for w: way_t do
-          if !hit & p1.ways_valid[w] & row[w] = p1.line then
+    end;
+    if p1.lookup then
+      new_p2.slot := p1.slot;
+      new_p2.line := p1.line;
+      hit := false;
+      for w: way_t do
+        if p1.fill & p1.good & p1.victim = w then
+          if !hit & p1.fill_line = p1.line then
             hit := true;
             hit_way := w;
           end;
+        elsif !hit & p1.ways_valid[w] & row[w] = p1.line then
+          hit := true;
+          hit_way := w;
         end;
-        new_p2.hit := hit;
-        if hit then
-          new_p2.way := hit_way;
-        end;
-      else
-        new_p2.fill := p1.fill;
-        new_p2.good := p1.good;
-        new_p2.hit := false;
-        new_p2.way := p1.victim;
-        if p1.good then
-          row[p1.victim] := p1.line;
-          for w: way_t do
-            tag_ram[w] := row[w];
-            new_p2.row[w] := row[w];
-          end;
+      end;
+      new_p2.hit := hit;
+      if hit then
+        new_p2.way := hit_way;
+      end;
+    end;
+    if p1.fill then
+      new_p2.entry := p1.entry;
+      new_p2.good := p1.good;
+      new_p2.victim := p1.victim;
+      if p1.good then
+        row[p1.victim] := p1.fill_line;
+        for w: way_t do
+          tag_ram[w] := row[w];
+          new_p2.row[w] := row[w];
         end;
       end;
     end;
 
-    -- Tag stage: a waiting fill takes the slot, else the offered lookup
-    -- enters and takes a place in its port queue
+    -- Tag stage: a waiting fill and the held lookup enter together, while
+    -- every good fill in the pipeline still has a place in the write queue
     undefine new_p1;
-    new_p1.kind := OP_NONE;
-    if inject_before > 0 then
+    new_p1.lookup := false;
+    new_p1.fill := false;
+    if enter_fill then
       f := inject_queue[0];
       for k: fill_t do
         if k + 1 < inject_count then
@@ -493,15 +603,11 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       if !found then
         victim := 0;
       end;
-      new_p1.kind := OP_FILL;
-      new_p1.fill := f;
-      new_p1.line := fill_buffer[f].line;
+      new_p1.fill := true;
+      new_p1.entry := f;
+      new_p1.fill_line := fill_buffer[f].line;
       new_p1.good := fill_buffer[f].good;
       new_p1.victim := victim;
-      for w: way_t do
-        new_p1.row[w] := ram_before[w];
-        new_p1.ways_valid[w] := way_valid[w];
-      end;
       if fill_buffer[f].good then
         for w: way_t do
           assert w = victim | !way_valid[w] | shadow_tag[w] != fill_buffer[f].line
@@ -510,18 +616,32 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
         way_valid[victim] := true;
         shadow_tag[victim] := fill_buffer[f].line;
       end;
-    elsif pick != SLOT_COUNT & credit_ok then
-      slot[pick].state := SLOT_WAITING;
-      slot[pick].line := pick_line;
-      new_p1.kind := OP_LOOKUP;
-      new_p1.slot := pick;
-      new_p1.line := pick_line;
-      assert held[new_p1.line] < REQ_DEPTH + 3 "more places held than lookups in flight";
-      held[new_p1.line] := held[new_p1.line] + 1;
+    end;
+    if enter_fill | enter_lookup then
       for w: way_t do
         new_p1.row[w] := ram_before[w];
-        new_p1.ways_valid[w] := way_valid[w];
       end;
+    end;
+    if enter_lookup then
+      new_p1.lookup := true;
+      new_p1.slot := in_slot;
+      new_p1.line := in_line;
+      for w: way_t do
+        new_p1.ways_valid[w] := valid_before[w];
+      end;
+      in_valid := false;
+      undefine in_slot;
+      undefine in_line;
+    end;
+
+    -- Input register: the picked lookup, with its place
+    if pick != SLOT_COUNT then
+      slot[pick].state := SLOT_WAITING;
+      slot[pick].line := pick_line;
+      in_valid := true;
+      in_slot := pick;
+      in_line := pick_line;
+      held[pick_line] := held[pick_line] + 1;
     end;
 
     -- Line returns
@@ -531,6 +651,8 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
         fill_buffer[free_entry].used := true;
         fill_buffer[free_entry].line := mshr_line;
         fill_buffer[free_entry].good := ret_good;
+        fill_buffer[free_entry].written := false;
+        fill_buffer[free_entry].answered := false;
         inject_queue[inject_count] := free_entry;
         inject_count := inject_count + 1;
       end;
@@ -564,20 +686,31 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       undefine rel_port;
     end;
 
-    if free_walk_fill then
-      fill_buffer[freed_fill].used := false;
-      undefine fill_buffer[freed_fill].line;
-      undefine fill_buffer[freed_fill].good;
+    -- A buffer entry is free once written, or not to be written, and answered
+    for e: fill_t do
+      if fill_buffer[e].used & fill_buffer[e].written & fill_buffer[e].answered then
+        undefine fill_buffer[e];
+        fill_buffer[e].used := false;
+      end;
+    end;
+
+    -- Port queues never overflow, and the open bit is registered with the
+    -- headroom of one cycle's picks
+    for p: port_t do
+      assert entries[p] + held[p] <= PORT_DEPTH "port queue overflow";
+      open[p] := entries[p] + held[p] + HEADROOM <= PORT_DEPTH;
     end;
 
     -- Pipeline registers
-    if new_p1.kind = OP_NONE then
+    if !new_p1.lookup & !new_p1.fill then
       undefine new_p1;
-      new_p1.kind := OP_NONE;
+      new_p1.lookup := false;
+      new_p1.fill := false;
     end;
-    if new_p2.kind = OP_NONE then
+    if !new_p2.lookup & !new_p2.fill then
       undefine new_p2;
-      new_p2.kind := OP_NONE;
+      new_p2.lookup := false;
+      new_p2.fill := false;
     end;
     p1 := new_p1;
     p2 := new_p2;
@@ -598,18 +731,24 @@ begin
     data[w] := 0;
     shadow_tag[w] := 0;
   end;
-  p1.kind := OP_NONE;
-  p2.kind := OP_NONE;
+  in_valid := false;
+  p1.lookup := false;
+  p1.fill := false;
+  p2.lookup := false;
+  p2.fill := false;
   p3_valid := false;
   for l: lane_t do
     hit_count[l] := 0;
     lane_pointer[l] := 0;
   end;
+  write_count := 0;
   mshr_valid := false;
   mshr_read := false;
   next_write := false;
   for p: port_t do
     held[p] := 0;
+    entries[p] := 0;
+    open[p] := true;
   end;
   rel_valid := false;
   req_count := 0;
@@ -625,25 +764,28 @@ end;
 invariant "a valid way holds the tag the pipeline gave it"
   forall w: way_t do
     !way_valid[w] | tag_ram[w] = shadow_tag[w]
-    | (p1.kind = OP_FILL & p1.good & p1.victim = w)
+    | (p1.fill & p1.good & p1.victim = w)
   end;
 
 invariant "every buffer entry in use belongs to a fill on its way"
   forall e: fill_t do
     !fill_buffer[e].used
     | (exists k: fill_t do k < inject_count & inject_queue[k] = e end)
-    | (p1.kind = OP_FILL & p1.fill = e)
-    | (p2.kind = OP_FILL & p2.fill = e)
+    | (p1.fill & p1.entry = e)
+    | (p2.fill & p2.entry = e)
     | (exists k: fill_t do k < chain_count & chain_queue[k].fill = e end)
     | (walk_valid & walk_fill = e)
+    | (exists k: write_index_t do k < write_count & write_queue[k].entry = e end)
   end;
 
--- Every place held is one of a lookup in the pipeline, a release on its
--- way, or a read in the request queue, so each is used or given back once
+-- Every place held is one of a lookup in the input register or the
+-- pipeline, a release on its way, or a read in the request queue, so each
+-- is used or given back once
 invariant "places held match the lookups that hold them"
   forall p: port_t do
-    held[p] = (p1.kind = OP_LOOKUP & p1.line = p ? 1 : 0)
-      + (p2.kind = OP_LOOKUP & p2.line = p ? 1 : 0)
+    held[p] = (in_valid & in_line = p ? 1 : 0)
+      + (p1.lookup & p1.line = p ? 1 : 0)
+      + (p2.lookup & p2.line = p ? 1 : 0)
       + (rel_valid & rel_port = p ? 1 : 0)
       + (req_count > 0 & req_queue[0].line = p ? 1 : 0)
       + (req_count > 1 & req_queue[1].line = p ? 1 : 0)
@@ -651,7 +793,8 @@ invariant "places held match the lookups that hold them"
 
 liveness "everything drains"
   (forall s: slot_t do slot[s].state = SLOT_IDLE end)
-  & p1.kind = OP_NONE & p2.kind = OP_NONE & !p3_valid
+  & !in_valid & !p1.lookup & !p1.fill & !p2.lookup & !p2.fill & !p3_valid
   & hit_count[0] = 0 & hit_count[1] = 0 & !mshr_valid & !walk_valid & !direct_valid
-  & inject_count = 0 & chain_count = 0 & req_count = 0
-  & held[0] = 0 & held[1] = 0;
+  & inject_count = 0 & chain_count = 0 & req_count = 0 & write_count = 0
+  & (forall e: fill_t do !fill_buffer[e].used end)
+  & (forall p: port_t do held[p] = 0 & entries[p] = 0 end);
