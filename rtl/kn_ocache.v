@@ -92,7 +92,8 @@ module kn_ocache #(
       // Ready asks for room in both the bank's fill buffer and the lane's
       // direct buffer, so that it does not wait for the tag's kind: a path
       // from s_fill_tag to s_fill_ready would cross both port budgets in one
-      // cycle. Any other kind is not ours and is taken and dropped.
+      // cycle. Each buffer therefore takes a return only with the other's
+      // room too. Any other kind is not ours and is taken and dropped.
       assign s_fill_ready[b] = rst_n && bank_fill_ready[b] && direct_ready[b];
     end
   endgenerate
@@ -128,7 +129,7 @@ module kn_ocache #(
           .s_lk_ready    (bank_lk_ready[b]),
           .s_lk_line     (s_lk_line[b*`KN_LINE_W+:`KN_LINE_W]),
           .s_lk_slot     (s_lk_slot[b*SLOT_W+:SLOT_W]),
-          .s_fill_valid  (s_fill_valid[b] && fill_to_mshr[b]),
+          .s_fill_valid  (s_fill_valid[b] && fill_to_mshr[b] && direct_ready[b]),
           .s_fill_ready  (bank_fill_ready[b]),
           .s_fill_mshr   ({1'b0, fill_index[b][INDEX_W-1:1]}),
           .s_fill_data   (s_fill_data[b*DATA_W+:DATA_W]),
@@ -177,7 +178,7 @@ module kn_ocache #(
       ) direct_buffer (
           .clk    (clk),
           .rst_n  (rst_n),
-          .s_valid(s_fill_valid[l] && fill_to_direct[l]),
+          .s_valid(s_fill_valid[l] && fill_to_direct[l] && bank_fill_ready[l]),
           .s_ready(direct_ready[l]),
           .s_data ({fill_index[l][SLOT_W-1:0], s_fill_data[l*DATA_W+:DATA_W], fill_err[l]}),
           .m_valid(direct_valid[l]),

@@ -1631,6 +1631,11 @@ module tb;
              hits_certain, hits_possible);
     $display("paired slots %0d, of one set %0d; fill writes queued %0d; hits forwarded %0d, from their own slot %0d",
              paired_slots, same_set_pairs, writes_queued, hits_forwarded, hits_forwarded_own);
+    // The random and directed traffic must reach every case of a shared slot
+    if ((test_name == "all" || test_name == "random") &&
+        (paired_slots == 0 || same_set_pairs == 0 || writes_queued == 0 || hits_forwarded_own == 0 ||
+         hits_forwarded == hits_forwarded_own))
+      fail("a case of a fill sharing its slot with a lookup was never reached");
     if (errors == 0 && lookups != 0 && lookups == responses) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);
