@@ -3,17 +3,18 @@ Miss-path models
 
 The miss path of the bucket cache is a protocol: lookups, MSHRs with chained
 targets, direct reads, the memory port's ARIDs, fills, errors and abort all
-meet on the same lines and slots. We check it in two small Murphi models. ``dv/murphi/kn_miss.m`` follows the messages
+meet on the same lines and slots. We check it in three small Murphi models. ``dv/murphi/kn_miss.m`` follows the messages
 between requesters, one cache set, its MSHRs and the port. ``dv/murphi/kn_bank.m``
 follows one cache bank's pipeline cycle by cycle, with the lane switch and the
-partial buffers behind it. Both run at the smallest sizes where requests
-collide, and both are checked exhaustively.
+partial buffers behind it, as the plan has it. ``dv/murphi/kn_ocache_bank.m``
+follows the bank as built. All three run at the smallest sizes where requests
+collide, and all are checked exhaustively.
 
 ``make model`` generates each verifier with rumur, compiles it with
 ``-O2 -mcx16`` and runs it. It prints one line per run and fails on any
-error, on a deadlock, or on a run longer than five minutes. It is not part of
-CI. Each model runs at two sizes; the second sets one constant of the model
-to another value.
+error, on a deadlock, or on a run longer than five minutes (``MODEL_TIMEOUT``,
+in seconds). It is not part of CI. The first two models run at two sizes;
+the second sets one constant of the model to another value.
 
 ================= ======================================== ========== ====== ========
 Run               Size                                     States     Time   Result
@@ -22,9 +23,14 @@ kn_miss           two ARIDs                                1,388,632  34 s   no 
 kn_miss-one-id    one ARID (``ID_COUNT`` 1)                691,864    16 s   no error
 kn_bank           contexts 0 and 1, one per lane           2,065,326  77 s   no error
 kn_bank-one-lane  contexts 0 and 2, both on lane 0         1,061,846  39 s   no error
+kn_ocache_bank    three slots, one set of one way, two     126,096    686 s  no error
+                  ports of three places
 ================= ======================================== ========== ====== ========
 
-The figures are from ``make model`` with two verifier threads. Idle fields are
+The figures are from ``make model`` with two verifier threads. The
+kn_ocache_bank run was made with ``MODEL_TIMEOUT=1500`` on a machine loaded
+about three times over, so its time is not comparable with the others, and
+under the default limit of five minutes it fails there. Idle fields are
 undefined in every model, so a free slot or MSHR has one state.
 
 Message model (kn_miss)
@@ -112,6 +118,58 @@ reset. It was cut down from three contexts (two on one lane, one on the
 other), which had not finished after five minutes (27.6 million states); the
 two runs at two contexts cover the crossing switch and the shared lane
 separately.
+
+Bank model as built (kn_ocache_bank)
+------------------------------------
+
+The model follows the bank of the bucket cache document cycle by cycle: the
+input register, the four stages with the slot that carries a fill, a lookup
+or both (the fill first), the tag-row forwarding from the slot ahead and from
+the fill of the lookup's own slot, the valid bits, the write queue of the
+single data port with its forwarding to hits, the fill buffer whose entries
+free once written and answered, the inject and chain queues, the walker with
+its delayed next-pointer write and the RAM output it holds, the hit queues
+with their credits, the request queue with its credit, the registered
+release, the direct buffer, and the lane switch with round-robin pointers.
+
+Places are taken as ``kn_occ`` takes them: a lookup is picked only while the
+registered open bit of its line's port is set, and it takes its place as it
+is handed to the bank. The open bit is set when the reads queued on the port
+and the places reserved on it leave ``HEADROOM`` places free, the most that
+one cycle's picks can take on one port. A place ends in one release (a hit
+or a merge, a cycle after the data stage) or is consumed when the lookup's
+read enters its port queue, and a port queue sends one read a cycle.
+
+It has three requester slots (two on lane 0, the last of them a walk), two
+lines in one set of one way, each line on its own port, one MSHR, two
+fill-buffer entries, two write-queue entries, one entry per hit queue, two in
+the request queue and three places per port with a headroom of one. The
+memory returns any outstanding read in any cycle, good or failed. Its
+``RESERVE`` is 1, so the two search slots never allocate the one MSHR and only
+merge into the walk's.
+
+It checks that every answer reaches a waiting slot on its lane with the line
+it asked for, that a hit reads the line it hit (from the array or the fill
+buffer), that no fill meets its own tag, that the tag file matches the tags
+the pipeline decided, that no queue overflows, the write queue included,
+that no port queue holds more reads and places than it has, that the places
+held on each port are exactly the lookups in the input register and the
+pipeline, the release on its way and the reads in the request queue, that
+every line read finds a place held, that every fill-buffer entry in use
+belongs to a fill on its way, and that everything drains from every state.
+
+The run is cut down to finish. With ``m_mem_ready`` free to fall in any
+cycle, the port queues free to hold their reads and the other bank competing
+for both lanes, it had not finished after five minutes (80,000 states
+explored, the queue still growing). The run kept sets ``MEM_STALLS`` and
+``SEND_STALLS`` to 0, so that ``m_mem_ready`` stays high and each port queue
+sends a read every cycle, and ``OTHER_LANES`` to 0, so that the other bank
+never takes a lane. It also leaves out the other bank's and the step slot's
+picks on the same ports (the headroom is one place), invalidate, reset, more
+than one MSHR, set or way, and the error classes (a failed line is one
+kind). With one way, every fill and lookup that share a slot are in one set,
+and a queued write always has the way of the next hit, so a hit of another
+way while a write waits is only reached in the simulations.
 
 Rules for the specification
 ---------------------------

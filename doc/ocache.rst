@@ -33,43 +33,70 @@ two line-return inputs, a direct-read buffer per lane and the lane switch.
 Bank pipeline
 -------------
 
-A bank runs one operation a cycle through four stages, in order. An operation
-is a lookup or a fill. A fill that is waiting always wins the tag stage, and
-the lookup port's ``s_lk_ready`` is low in that cycle.
+A bank runs one slot a cycle through four stages, in order. A slot carries a
+lookup, a fill, or both, and when it carries both the fill comes first in
+pipeline order. A fill therefore does not cost a lookup its cycle, and a bank
+whose every lookup misses and allocates can take a lookup and a fill in the
+same cycle.
 
 ======== ========================================================================
 Stage    Work
 ======== ========================================================================
 Tag      Lookup: read the set's tag row and valid bits. Fill: choose the victim
          (the lowest invalid way, else the set's round-robin pointer), set its
-         valid bit, read the tag row
+         valid bit, read its set's row from the second copy of the tag file
 Compare  Lookup: compare the four tags, pick the hit way. Fill: write the tag
-         row back with the victim's tag replaced
-Data     Hit: read the data array. Fill: write the line into the data array,
-         close the MSHR and pass its chain to the walker. Miss: merge into
-         the MSHR of the line, else allocate one if the reserve allows, else
-         send a direct read
+         row back, into both copies, with the victim's tag replaced
+Data     Hit: read the data array. Fill: close the MSHR, pass its chain to
+         the walker, and write the line into the data array, or queue the
+         write when the port is taken. Miss: merge into the MSHR of the line,
+         else allocate one if the reserve allows, else send a direct read
 Output   Hit: the line goes into the hit queue of its lane
 ======== ========================================================================
 
 The tag macros have no write mask, so a fill rewrites the whole row of its set
-one stage after reading it. An operation right behind the fill read the row
-before that write, so the compare stage takes the row from the fill one stage
-ahead when both are in the same set. With that forwarding, every operation sees
-tags, valid bits and MSHRs in pipeline order. A hit that entered before a fill
-reads the old line, because it reaches the data stage, where the fill writes,
-at least a cycle earlier. A lookup after the fill sees the new tag and hits. A
-miss ahead of the fill reaches the data stage first and joins the chain before
-the fill closes the MSHR. No lookup after the fill can join that chain, because
-it either hits or, after a failed line, finds no MSHR and allocates a new one
-or goes direct.
+one stage after reading it. The lookup and the fill of one slot read two
+copies of the tag file, which every fill writes, so neither waits for the
+other. An operation right behind the fill read its row before that write, so
+the compare stage takes the row from the fill one stage ahead when the sets
+match. A lookup that shares its slot with a good fill of its own set sees the
+fill's tag in the victim way. Its tag stage compares the two tags and the
+compare stage uses that result for the victim way, so a lookup of the
+evicted line misses and a lookup of the filled line hits. With that
+forwarding, every operation sees tags, valid bits and MSHRs in pipeline
+order. A hit that entered before a fill reads the old line, because it
+reaches the data stage before the fill's line can be written. A lookup after
+the fill sees the new tag and hits. A miss ahead of the fill reaches the
+data stage first and joins the chain before the fill closes the MSHR. No
+lookup after the fill can join that chain, because it either hits or, after
+a failed line, finds no MSHR and allocates a new one or goes direct. The
+MSHR search of a lookup leaves out the MSHR that the fill of its own slot
+closes.
 
 The data array of a bank is one single-port RAM of ``LINES/2`` entries of 512
-bits, addressed by set and way (four 256x256 macros at full size). The data
-stage issues at most one access a cycle, a read for a hit or a write for a
-fill. The tag file is one 1R1W RAM of ``LINES/8`` rows of four tags, and the
-valid bits are flops, cleared together by ``invalidate``. A lookup in the cycle
-of ``invalidate`` already misses.
+bits, addressed by set and way (four 256x256 macros at full size). A hit in
+the data stage always gets the port. A fill whose slot holds a hit, or that
+finds earlier writes still waiting, puts its write into a four-entry write
+queue, which writes in order in the cycles without a hit. A later hit of a
+way whose write is still queued, or that the fill of its own slot writes,
+takes the line from the fill buffer instead of the array, from the youngest
+such write (the read in the output stage selects between the array and the
+fill-buffer entry). A fill enters the tag stage only while the write queue
+has a place for it and for every good fill ahead of it in the pipeline, and
+a lookup waits under the same condition, so that while the queue is full a
+cycle without a hit reaches the data stage and a write drains.
+
+For example, in cycle 10 a lookup of line 0x0102 enters beside the fill of
+line 0x2340, and the fill takes way 2 of set 0x20. In cycle 12 the lookup
+hits way 1 of its set and reads the array, so the fill's line goes into the
+write queue, and a lookup of 0x2340 in cycle 11 hits way 2 in cycle 13 and
+takes the line from the fill buffer, because that hit takes the port in
+cycle 13 too. The queued write goes into the array in the next cycle whose
+data stage holds no hit.
+
+The tag file is one 1R1W RAM of ``LINES/8`` rows of four tags per copy, and
+the valid bits are flops, cleared together by ``invalidate``. A lookup in the
+cycle of ``invalidate`` already misses.
 
 Misses and MSHRs
 ----------------
@@ -100,6 +127,37 @@ For example, three contexts asking for line 0x1234 at full size make one DRAM
 read. The first allocates a free MSHR of bank 0, say number 4 (tag 0x0004), the
 second and third merge, and the chain runs from the third back to the first.
 
+Walk misses with no MSHR free
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk miss that finds no MSHR free is read directly. We measured it again
+against waiting for an MSHR with ``make test-top-target-locate`` (window
+cycles 120,254 to 170,347, counts summed over the eight banks with
+``+ocache_stats``). The waiting copy was a scratch build of the same RTL in
+which such a walk gives its place back and waits holding only its slot. A
+place that a hit or merge on the same port gives back, while an MSHR is
+free, passes to the oldest waiting walk of that port, which then enters the
+tag stage ahead of the input register and holds that place like any lookup,
+so no waiting walk holds a place. Its wait list was written for the
+measurement only, and a walk could wait for ever on a port that gives no
+place back, which the unit testbench's drain reached.
+
+========================== =============== ===============
+Figure                     Direct read     Waiting walk
+========================== =============== ===============
+Positions a cycle          0.1365          0.1299
+DRAM reads a position      23.7            21.4
+Walk merges                136,345         123,110
+Walk direct reads          19,679          758
+Walk hits                  19,619          42,277
+Search direct reads        109,555         101,490
+========================== =============== ===============
+
+Waiting saves 10% of the DRAM reads, but the walks that wait hold their
+slots longer and the engine locates 5% fewer positions, so the direct read
+is kept. Both runs were made on the RTL with the fills sharing their slots,
+before ``s_fill_ready`` asked for room in both buffers.
+
 Line reads and port queue places
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -111,9 +169,9 @@ already holds its place, and the bank never looks at the port queues. The
 place is later used by the line read of the lookup, or given back when the
 lookup leaves without a read (a hit or a merge). A fill needs no place. The
 bank folds the port of each lookup into its input register on the way in,
-for the release. A lookup waits in the input register only for a fill that
-takes the tag stage or for the credits below, and the hits, misses and fills
-inside the bank never wait for a port queue.
+for the release. A lookup waits in the input register only for the credits
+below or for write-queue room, and the hits, misses and fills inside the
+bank never wait for a port queue.
 
 =============== ====== ======== ==================================================
 Port            Width  Dir      Meaning
@@ -151,17 +209,21 @@ Path                            Waits on
 =============================== ===============================================
 Lookup (``s_lk_ready``)         the input register: empty, or its lookup
                                 entering the tag stage
-Tag stage entry                 a waiting fill, hit-queue and request-queue
-                                room
+Tag stage entry                 hit-queue and request-queue room, and a
+                                place in the write queue for every good fill
+                                in the pipeline
 Line read (``m_mem[b]``)        ``m_mem_ready[b]`` only
-Line return (``s_fill_ready``)  a free entry in its bank's fill buffer, or
-                                room in its lane's direct buffer
-Fill into the pipeline          nothing
+Line return (``s_fill_ready``)  a free entry in its bank's fill buffer and
+                                room in its lane's direct buffer, whatever
+                                the return's kind
+Fill into the pipeline          a place in the write queue
 Walker and direct answers       the lane switch only
 Answers (``m_rsp``)             never stalled
 =============================== ===============================================
 
 The return path therefore drains without waiting for any lookup or request.
+A fill waits for the write queue only while hits hold the data port, and the
+queue empties once lookups stop entering.
 
 Sizes
 -----
@@ -171,8 +233,9 @@ Item                      Value            Note
 ========================= ================ ======================================
 Hit queue                 4 per lane, bank 523 bits an entry, flops
 Request queue             4 per bank       line and tag, one stream per bank
-Fill buffer               4 per bank       512-bit line, error, line address
-Chain queue               4 per bank       head, tail, fill-buffer entry, error
+Fill buffer               8 per bank       512-bit line, error, line address
+Chain queue               8 per bank       head, tail, fill-buffer entry, error
+Write queue               4 per bank       set, way, fill-buffer entry
 Direct buffer             4 per lane       slot, line, error, flops
 ========================= ================ ======================================
 
@@ -196,61 +259,20 @@ The bank model
 --------------
 
 The cycle-by-cycle bank model (Miss-path models, "Bank model") follows the
-plan's bank, and the RTL differs from it in four places. The tag compare, MSHR
+plan's bank, and the RTL differs from it in five places. The tag compare, MSHR
 search and fill tag write are spread over three stages instead of one, with
 every tag access in the tag and compare stages and every MSHR access in the
-data stage, so the order of operations is the model's. Fill targets are
-answered by the walker beside the pipeline instead of taking a pipeline slot
-each. Direct returns are answered from their own buffer instead of passing
-the bank. A lane conflict leaves the losing answer in its queue instead of
-holding the whole bank, and the credits keep the queues from overflowing.
+data stage, so the order of operations is the model's. A fill shares its
+slot with a lookup instead of taking the slot alone, and its line write may
+wait in a queue behind hits. Fill targets are answered by the walker beside
+the pipeline instead of taking a pipeline slot each. Direct returns are
+answered from their own buffer instead of passing the bank. A lane conflict
+leaves the losing answer in its queue instead of holding the whole bank, and
+the credits keep the queues from overflowing.
 
-``dv/murphi/kn_ocache_bank.m`` models the bank as built, cycle by
-cycle: the four stages with the tag-row forwarding, the valid bits, the
-delayed next-pointer write, the RAM output that the walker holds, the fill
-buffer, inject and chain queues, the walker, the hit queues with their
-credits, the request queue with its credit, the places held in the port
-queues with the registered release, the direct buffer, and the lane switch
-with round-robin pointers and the other bank competing on either lane in any
-cycle. It has three requester slots (two on lane 0, the last of them a walk),
-two lines in one set of one way, each line on its own port, one MSHR, two
-fill-buffer entries, one entry per hit queue and two in the request queue. The
-memory returns any outstanding read in any cycle, good or failed. Its
-``RESERVE`` is 1, so the two search slots never allocate the one MSHR and only
-merge into the walk's, and a direct read and an MSHR read of one line are
-often in flight together. The model reserves a place as a lookup enters the
-bank, where the RTL has ``kn_occ`` reserve it at the pick, before the bank's
-input register. A lookup for a port without room is therefore not taken in
-the model, which the bank cannot tell from no lookup at all, and the places
-the model counts start one step later than those the RTL's checkers count
-from the lookup handshake. Room is not a separate choice in the model, which
-has no input register and one shared direct buffer. The bank's fill protocol is unchanged by the two return
-inputs, but the per-lane direct buffers and the input register are not in
-the model, and it was not run again after they were added.
-
-It checks that every answer reaches a waiting slot on its lane with the line
-it asked for, that a hit never reads a way that a later fill overwrote, that
-no fill meets its own tag, that the tag file matches the tags the pipeline
-decided, that queues never overflow, that the places held on each port are
-exactly the lookups in the compare and data stages, the release on its way
-and the reads in the request queue (so each place is used by one read or
-given back once), that every line read finds a place held, and that
-everything drains from every state with no place held.
-
-``make model-kn_ocache_bank`` ran it with rumur (``-O2 -mcx16``, two threads),
-with ``m_mem_ready`` free to fall in any cycle: 88,289 states in 100 s, no
-error. A copy with ``MEM_STALLS`` set to 0, so that ``m_mem_ready`` stays
-high, was run by hand with the same options and gave 74,557 states in 170 s on
-a busier machine, no error. Two copies of the model run by hand, one that also
-gives back the place of an allocating miss and one that never takes a release
-back, each ended in a counterexample within a second (the held places no
-longer match). It leaves out the free-MSHR counter, which
-needs more than one MSHR, and invalidate, reset, more than one MSHR or way, a
-second bank's reservations, and the error classes (a failed line is one
-kind). Before the reservations were added, a model without the request queue
-found a counterexample with the forwarding removed, the credits removed, or
-the fill's data write dropped, and with the reserve in place the forwarding
-alone was checked again.
+``dv/murphi/kn_ocache_bank.m`` models the bank as built, cycle by cycle, and
+the miss-path models document gives what it holds, what it checks and what
+it leaves out ("Bank model as built").
 
 Verification
 ------------
@@ -362,29 +384,42 @@ one answers (Miss-path models, "Counterexamples"):
 
 The hit-only case measures the lookup rate of the two banks with random lanes.
 It must reach 1.5 lookups a cycle, the rate the locate mix needs, and
-``make test-ocache-full`` gave 1.69. The rest of the two-lookup peak is lost
+``make test-ocache-full`` gave 1.68. The rest of the two-lookup peak is lost
 when both lanes' queues of a bank fill while the other lane is idle.
 
 The miss-only case looks up lines that are never cached. At full size it first
 offers a lookup to each bank every cycle with the line returns held, over 400
 cycles, which the free slots last for, and the two banks must issue at least
-1.4 line reads a cycle. ``make test-ocache-miss-rate`` gave 2.00. The
-case then runs 3,000 cycles with 10 to 30 cycles of memory latency and must
-reach 0.75 reads a cycle, the port rate of the requirements. The same test
-gave 1.00 at full size and ``make test-ocache-small`` gave 1.10. At this
-latency MSHRs free up quickly, so about 80% of the misses allocate one, and
-each MSHR return takes its bank's tag stage for a cycle, so a bank whose
-every lookup misses looks up one line every two cycles. With one return
-input the same case gave 1.58, but only because returns were held to one a
-cycle while the reads in flight were still building up.
+1.4 line reads a cycle. ``make test-ocache-miss-rate`` gave 1.99. The case
+then runs 3,000 cycles with 10 to 30 cycles of memory latency, which must
+reach 1.4 at full size and 0.75, the port rate of the requirements, at every
+size. It gave 1.99 at full size, where 24% of the reads are MSHR reads
+because the two return inputs, one return a cycle each, hold the reads back
+and the MSHRs run out. ``make test-ocache-small`` gave 1.10 with its two
+MSHRs. A last window at full size offers lookups on 75% of cycles with 1 to
+6 cycles of latency, so that the MSHRs free up in time and nearly every miss
+allocates one and is filled beside the lookups. It must reach 1.4 and gave
+1.48, about the rate offered, with 98.5% of the reads MSHR reads. Before a fill
+could share its slot with a lookup, each MSHR return took its bank's tag
+stage for a cycle, and the 10-to-30-cycle window gave 1.00.
 
 The return-rate case (``make test-ocache-fill-rate``) holds a burst of reads
 at the memory and releases it at once. With only MSHR returns (48 lines) the
-two inputs take 1.12 returns a cycle, because a fill-buffer entry stays busy
-for about six cycles, from its arrival until its last target has left, and a
-bank has four. With 48 MSHR and 464 direct returns, close to the locate mix,
-they take 1.95, and the case must reach 1.4. The same run gives the paired
-and backpressure cases above.
+two inputs take 1.66 returns a cycle, and with 48 MSHR and 464 direct
+returns, close to the locate mix, 1.96. Both must reach 1.4. A fill-buffer
+entry stays busy from its arrival until its line is written and its last
+target has left, about six cycles, and each bank has eight. With four
+entries the MSHR returns reached 1.12. The same run gives the paired and
+backpressure cases above.
+
+Every test prints how many slots held a fill and a lookup together, how many
+of those were in one set, how many fill writes were queued, and how many
+hits took their line from the fill buffer, in all and from the fill of their
+own slot, and a test of all cases or of random traffic fails when one of
+these is never reached. ``make test-ocache-full-random`` gave 40,200 paired
+slots, 18,003 of them in one set, 14,532 queued writes and 2,600 hits from
+the fill buffer, 1,661 of them from their own slot, with every answer
+checked against the line contents.
 
 Synthesis
 ---------
@@ -395,21 +430,26 @@ slow corner, with the arrays over 4,096 bits in macros.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Worst setup slack (netlist)     -329 ps at 2,083 ps, wires by fan-out
-                                alone and no buffers (does not gate)
-Slack with estimated layout     +272 ps
-Area                            53,071 um2
-Macros                          8 fakeram7_256x256 (data), 36 fakeregfile_128x64
-                                (4 tag files, 32 for the next pointers)
-Cells                           99,091, of which 25,961 registers
+Slack with estimated layout     +5.4 ps at 2,083 ps
+Worst setup slack (netlist)     -1,080 ps, wires by fan-out alone and no
+                                buffers (does not gate)
+Area                            58,547 um2
+Macros                          8 fakeram7_256x256 (data), 80
+                                fakeregfile_64x64 (two tag files a bank and
+                                the next pointers)
+Cells                           117,049, of which 31,123 registers
 =============================== ==============================================
 
 With the estimated layout the path nearest the limit runs from
-``invalidate`` to the valid bits. The netlist figure comes from a bank's
-``s_lk_ready``, whose hit-queue credit drives 33 loads unbuffered. The
-direct-read counter counts sends and returns a cycle
-late, because with two returns a cycle its adder behind the request queue's
-tag select came within 35 ps. Each bank folds the port into its input
-register, because synthesis maps the fold as a row of full adders. Small changes move these figures by
-about 80 ps. The direct buffers are FIFOs because, as skid buffers, their
-entry enables hung on the lane grant.
+``s_fill_valid[0]`` to the entries of bank 0's inject FIFO, through the
+FIFO's write enables. The netlist figure comes from a bank's
+``s_lk_ready``, whose hit-queue credit drives 34 loads unbuffered.
+``s_fill_ready`` asks for room in both buffers of its input, because with a
+select on the return's kind the path from ``s_fill_tag`` to ``s_fill_ready``
+missed the clock by 99 ps, with no limit of its own among the port-to-port
+paths. The direct-read counter counts sends and returns a cycle late,
+because with two returns a cycle its adder behind the request queue's tag
+select came within 35 ps. Each bank folds the port into its input register,
+because synthesis maps the fold as a row of full adders. Small changes move
+these figures by about 80 ps. The direct buffers are FIFOs because, as skid
+buffers, their entry enables hung on the lane grant.
