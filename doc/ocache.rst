@@ -430,19 +430,18 @@ slow corner, with the arrays over 4,096 bits in macros.
 =============================== ==============================================
 Figure                          Value
 =============================== ==============================================
-Slack with estimated layout     +5.4 ps at 2,083 ps
-Worst setup slack (netlist)     -1,080 ps, wires by fan-out alone and no
+Slack with estimated layout     +20.2 ps at 2,083 ps
+Worst setup slack (netlist)     -1,109 ps, wires by fan-out alone and no
                                 buffers (does not gate)
-Area                            58,547 um2
+Area                            58,549 um2
 Macros                          8 fakeram7_256x256 (data), 80
                                 fakeregfile_64x64 (two tag files a bank and
                                 the next pointers)
-Cells                           117,049, of which 31,123 registers
+Cells                           117,272, of which 31,123 registers
 =============================== ==============================================
 
 With the estimated layout the path nearest the limit runs from
-``s_fill_valid[0]`` to the entries of bank 0's inject FIFO, through the
-FIFO's write enables. The netlist figure comes from a bank's
+``s_fill_valid[1]`` to bank 1's fill-buffer use flags. The netlist figure comes from a bank's
 ``s_lk_ready``, whose hit-queue credit drives 34 loads unbuffered.
 ``s_fill_ready`` asks for room in both buffers of its input, because with a
 select on the return's kind the path from ``s_fill_tag`` to ``s_fill_ready``
