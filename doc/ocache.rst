@@ -156,7 +156,9 @@ Search direct reads        109,555         101,490
 Waiting saves 10% of the DRAM reads, but the walks that wait hold their
 slots longer and the engine locates 5% fewer positions, so the direct read
 is kept. Both runs were made on the RTL with the fills sharing their slots,
-before ``s_fill_ready`` asked for room in both buffers.
+before ``s_fill_ready`` asked for room in both buffers. With that change
+the same target run gives 0.1338 positions a cycle and 24.4 DRAM reads a
+position, so a return refused for the other buffer's sake costs about 2%.
 
 Line reads and port queue places
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
