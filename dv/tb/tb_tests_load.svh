@@ -14,6 +14,14 @@
   localparam int PENDING_PORT = 24;
   localparam int PENDING_ANY = 8;
 
+  // The release tests also ask, from PENDING_PORT reads in flight on the ports not held,
+  // for half as many reads on those ports in the window. Each of those reads returns inside
+  // the window, and three in four of the next misses go to a free port, so a cluster that
+  // goes on with its other work takes about three quarters. The rules above pass a cluster
+  // whose reads on the free ports stop within one window, because the window after it
+  // starts with none in flight.
+  localparam int FOLLOW_PERCENT = 50;
+
   typedef struct {
     longint start;
     int handshakes[4];
@@ -34,6 +42,13 @@
   // the hold is set)
   longint hold_set_cycle;
   longint held_port_reads;
+
+  // A released port's first read, and its reads in the RELEASE_BOUND cycles after the
+  // release. Marked by hold_port_low, -1 where no port was released.
+  localparam longint RELEASE_BOUND = 1000;
+  longint release_mark[4] = '{-1, -1, -1, -1};
+  longint release_first[4];
+  int release_reads[4];
 
   // Host write addresses with the cycle of their AW handshake
   bit aw_log_on;
@@ -62,6 +77,10 @@
           window_now.handshakes[p]++;
           if (p == dram_ar_hold_port && dram_ar_hold_pct == 100 && cycle > hold_set_cycle + 1)
             held_port_reads++;
+          if (release_mark[p] >= 0 && cycle > release_mark[p]) begin
+            if (release_first[p] < 0) release_first[p] = cycle;
+            if (cycle <= release_mark[p] + RELEASE_BOUND) release_reads[p]++;
+          end
         end
         if (mem_rvalid[p] && mem_rready[p]) begin
           port_inflight[p]--;
@@ -161,77 +180,89 @@
                      positions_total));
   endtask
 
-  // One port's ARREADY held low for a stretch in the middle of a locate-heavy or an SMEM
-  // mix. AR handshakes are counted per port in windows of 500 cycles before, during and
-  // after the hold.
-  task automatic test_port_hold();
-    string mix = "locate";
-    int hold_port = 0;
-    longint hold_cycles = 5000;
-    longint warm_reads = 1500;
-    int batches_per_ring = 1;
-    int reads_per_batch = 8;
-    int rings = 4;
-    int cap = 16;
-    int id;
-    longint hold_begin;
-    longint hold_end;
+  // Held ports
+
+  // Each hold of a test, in order: its port, first and last cycle, the reads the port took
+  // with ARREADY low, and whether a read waited on it at the release
+  int hold_ports[$];
+  longint hold_begins[$];
+  longint hold_ends[$];
+  longint hold_held_reads[$];
+  bit hold_release_waiting[$];
+
+  task automatic holds_clear();
+    hold_ports.delete();
+    hold_begins.delete();
+    hold_ends.delete();
+    hold_held_reads.delete();
+    hold_release_waiting.delete();
+  endtask
+
+  // Hold a port's ARREADY low for a number of cycles, then release it and mark the release
+  // for the monitor
+  task automatic hold_port_low(int port, longint cycles);
+    hold_begins.push_back(cycle);
+    hold_set_cycle = cycle;
+    held_port_reads = 0;
+    dram_ar_hold_port = port;
+    dram_ar_hold_pct = 100;
+    repeat (cycles) @(posedge clk);
+    hold_ends.push_back(cycle);
+    hold_ports.push_back(port);
+    hold_held_reads.push_back(held_port_reads);
+    hold_release_waiting.push_back(mem_arvalid[port]);
+    dram_ar_hold_pct = 0;
+    dram_ar_hold_port = -1;
+    release_mark[port] = cycle;
+    release_first[port] = -1;
+    release_reads[port] = 0;
+  endtask
+
+  function automatic bit window_in_hold(port_window_t window, int k);
+    return window.start + 2 >= hold_begins[k] && window.start + PORT_WINDOW <= hold_ends[k] + 2;
+  endfunction
+
+  function automatic string window_phase(port_window_t window);
+    if (window.start + PORT_WINDOW <= hold_begins[0] + 2) return "before";
+    foreach (hold_ports[k])
+      if (window_in_hold(window, k))
+        return (hold_ports.size() > 1) ? $sformatf("hold %0d", k + 1) : "hold";
+    if (window.start + 2 >= hold_ends[$]) return "after";
+    for (int k = 0; k + 1 < hold_ports.size(); k++)
+      if (window.start + 2 >= hold_ends[k] && window.start + PORT_WINDOW <= hold_begins[k+1] + 2)
+        return "between";
+    return "edge";
+  endfunction
+
+  function automatic void print_port_windows();
+    foreach (port_windows[w]) begin
+      port_window_t window = port_windows[w];
+      $display("cover: port window at %0d (%s): AR handshakes %0d %0d %0d %0d, ARVALID cycles %0d %0d %0d %0d, in flight at start %0d %0d %0d %0d",
+               window.start, window_phase(window), window.handshakes[0], window.handshakes[1],
+               window.handshakes[2], window.handshakes[3], window.arvalid[0], window.arvalid[1],
+               window.arvalid[2], window.arvalid[3], window.inflight[0], window.inflight[1],
+               window.inflight[2], window.inflight[3]);
+    end
+  endfunction
+
+  // The windows inside hold k against the rules of the test plan, with the reads each other
+  // port took in them beside its mean a window before the first hold
+  function automatic void judge_hold(int k, bit follow = 0);
+    int hold_port = hold_ports[k];
+    longint hold_cycles = hold_ends[k] - hold_begins[k];
     longint hold_total[4];
     int hold_min[4];
     longint before_total[4];
-    int before_windows;
-    int hold_windows;
-    int held_waiting;
-    void'($value$plusargs("hold_mix=%s", mix));
-    void'($value$plusargs("hold_port=%d", hold_port));
-    void'($value$plusargs("hold_cycles=%d", hold_cycles));
-    void'($value$plusargs("warm_reads=%d", warm_reads));
-    void'($value$plusargs("hold_batches=%d", batches_per_ring));
-    void'($value$plusargs("hold_reads=%d", reads_per_batch));
-    void'($value$plusargs("hold_rings=%d", rings));
-    void'($value$plusargs("hold_cap=%d", cap));
-    start_engine(rings);
-    for (int b = 0; b < batches_per_ring; b++)
-      for (int q = 0; q < rings; q++) begin
-        if (mix == "smem" || b % 4 == 3)
-          post(id, q, kn_model_batch_make(index, JOB_SMEM, reads_per_batch, $urandom,
-                                          READS_NO_N), 19);
-        else
-          post(id, q, kn_model_batch_make(index, JOB_LOCATE, reads_per_batch, $urandom,
-                                          READS_REPEATS), 19, cap);
-      end
-
-    // Reference windows, then the hold
-    wait_dram_reads(warm_reads, 400000, "the hold");
-    windows_begin();
-    repeat (4 * PORT_WINDOW) @(posedge clk);
-    hold_begin = cycle;
-    hold_set_cycle = cycle;
-    held_port_reads = 0;
-    dram_ar_hold_port = hold_port;
-    dram_ar_hold_pct = 100;
-    repeat (hold_cycles) @(posedge clk);
-    hold_end = cycle;
-    dram_ar_hold_pct = 0;
-    dram_ar_hold_port = -1;
-    if (pending_total() == 0) fail("the work ran out before the hold ended");
-    repeat (4 * PORT_WINDOW) @(posedge clk);
-    window_watch = 0;
-
-    // Windows: before, during and after the hold
+    int before_windows = 0;
+    int hold_windows = 0;
+    int held_waiting = 0;
     foreach (hold_total[p]) begin
       hold_total[p] = 0;
       before_total[p] = 0;
       hold_min[p] = 1 << 30;
     end
-    before_windows = 0;
-    hold_windows = 0;
-    held_waiting = 0;
     foreach (port_windows[w]) begin
       port_window_t window = port_windows[w];
-      bit in_hold = window.start + 2 >= hold_begin && window.start + PORT_WINDOW <= hold_end + 2;
-      string phase = (window.start + PORT_WINDOW <= hold_begin + 2) ? "before" :
-          in_hold ? "hold" : (window.start + 2 >= hold_end) ? "after" : "edge";
       int inflight_others = 0;
       int handshakes_others = 0;
       for (int p = 0; p < 4; p++)
@@ -239,16 +270,11 @@
           inflight_others += window.inflight[p];
           handshakes_others += window.handshakes[p];
         end
-      $display("cover: port window at %0d (%s): AR handshakes %0d %0d %0d %0d, ARVALID cycles %0d %0d %0d %0d, in flight at start %0d %0d %0d %0d",
-               window.start, phase, window.handshakes[0], window.handshakes[1],
-               window.handshakes[2], window.handshakes[3], window.arvalid[0], window.arvalid[1],
-               window.arvalid[2], window.arvalid[3], window.inflight[0], window.inflight[1],
-               window.inflight[2], window.inflight[3]);
-      if (phase == "before") begin
+      if (window_phase(window) == "before") begin
         before_windows++;
         foreach (before_total[p]) before_total[p] += window.handshakes[p];
       end
-      if (!in_hold) continue;
+      if (!window_in_hold(window, k)) continue;
       hold_windows++;
       held_waiting += (window.arvalid[hold_port] > 0);
       for (int p = 0; p < 4; p++) begin
@@ -265,9 +291,14 @@
         fail($sformatf("no port took a read in the window at %0d while port %0d was held (%0d %s)",
                        window.start, hold_port, inflight_others,
                        "reads in flight on the others at its start"));
+      if (follow && inflight_others >= PENDING_PORT &&
+          100 * handshakes_others < FOLLOW_PERCENT * inflight_others)
+        fail($sformatf("the ports not held took %0d reads in the window at %0d while port %0d was held, %s %0d",
+                       handshakes_others, window.start, hold_port,
+                       "fewer than half the reads in flight on them at its start,", inflight_others));
     end
     $display("cover: port %0d ARREADY held low from cycle %0d for %0d cycles, %0d full windows",
-             hold_port, hold_begin, hold_end - hold_begin, hold_windows);
+             hold_port, hold_begins[k], hold_cycles, hold_windows);
     for (int p = 0; p < 4; p++)
       if (p != hold_port)
         $display("cover: port %0d took %0d reads during the hold (fewest in a window %0d), %0d a window before it",
@@ -276,10 +307,145 @@
     if (hold_windows < hold_cycles / PORT_WINDOW - 1)
       fail($sformatf("only %0d windows inside the hold", hold_windows));
     if (held_waiting == 0) fail($sformatf("no read waited on port %0d during its hold", hold_port));
-    if (held_port_reads != 0)
+    if (hold_held_reads[k] != 0)
       fail($sformatf("port %0d took %0d reads while its ARREADY was held low", hold_port,
-                     held_port_reads));
+                     hold_held_reads[k]));
+  endfunction
 
+  // A released port must take a read within RELEASE_BOUND cycles. A read must wait on it at
+  // the release, or the release tests nothing.
+  function automatic void judge_release(int k);
+    int port = hold_ports[k];
+    longint first = release_first[port];
+    $display("cover: port %0d released at cycle %0d with a read waiting %0d, first read %0d cycles later, %0d reads in the %0d cycles after the release",
+             port, hold_ends[k], hold_release_waiting[k], (first < 0) ? -1 : first - hold_ends[k],
+             release_reads[port], RELEASE_BOUND);
+    if (!hold_release_waiting[k])
+      fail($sformatf("no read waited on port %0d at its release at cycle %0d", port, hold_ends[k]));
+    else if (first < 0 || first - hold_ends[k] > RELEASE_BOUND)
+      fail($sformatf("port %0d took no read within %0d cycles of its release at cycle %0d with a read waiting",
+                     port, RELEASE_BOUND, hold_ends[k]));
+  endfunction
+
+  // Batches of the hold tests. The locate-heavy mix gives one SMEM batch in four, and the
+  // mixed one alternates SMEM and locate batches over the rings.
+  task automatic post_hold_batches(string mix, int rings, int batches_per_ring,
+                                   int reads_per_batch, int locate_reads, int cap);
+    int id;
+    for (int b = 0; b < batches_per_ring; b++)
+      for (int q = 0; q < rings; q++) begin
+        bit smem = (mix == "smem") || (mix == "mixed" ? (b + q) % 2 == 0 : b % 4 == 3);
+        if (smem)
+          post(id, q, kn_model_batch_make(index, JOB_SMEM, reads_per_batch, $urandom,
+                                          READS_NO_N), 19);
+        else
+          post(id, q, kn_model_batch_make(index, JOB_LOCATE, locate_reads, $urandom,
+                                          READS_REPEATS), 19, cap);
+      end
+  endtask
+
+  // One port's ARREADY held low for a stretch in the middle of a locate-heavy or an SMEM
+  // mix. AR handshakes are counted per port in windows of 500 cycles before, during and
+  // after the hold.
+  task automatic test_port_hold();
+    string mix = "locate";
+    int hold_port = 0;
+    longint hold_cycles = 5000;
+    longint warm_reads = 1500;
+    int batches_per_ring = 1;
+    int reads_per_batch = 8;
+    int rings = 4;
+    int cap = 16;
+    void'($value$plusargs("hold_mix=%s", mix));
+    void'($value$plusargs("hold_port=%d", hold_port));
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    void'($value$plusargs("warm_reads=%d", warm_reads));
+    void'($value$plusargs("hold_batches=%d", batches_per_ring));
+    void'($value$plusargs("hold_reads=%d", reads_per_batch));
+    void'($value$plusargs("hold_rings=%d", rings));
+    void'($value$plusargs("hold_cap=%d", cap));
+    start_engine(rings);
+    post_hold_batches(mix, rings, batches_per_ring, reads_per_batch, reads_per_batch, cap);
+
+    // Reference windows, then the hold
+    wait_dram_reads(warm_reads, 400000, "the hold");
+    holds_clear();
+    windows_begin();
+    repeat (4 * PORT_WINDOW) @(posedge clk);
+    hold_port_low(hold_port, hold_cycles);
+    if (pending_total() == 0) fail("the work ran out before the hold ended");
+    repeat (4 * PORT_WINDOW) @(posedge clk);
+    window_watch = 0;
+
+    print_port_windows();
+    judge_hold(0);
+    wait_batches();
+    check_load_counters(0);
+  endtask
+
+  // Two holds on an SMEM and locate mix: a second port is held while the first one's
+  // backlog still drains. Each hold is judged as in test_port_hold and by FOLLOW_PERCENT, and
+  // each released port must take reads again.
+  task automatic test_port_hold_release();
+    string mix = "mixed";
+    int first_port = 2;
+    int second_port = 0;
+    longint first_cycles = 5000;
+    longint second_cycles = 3000;
+    longint gap = 1000;
+    longint warm_reads = 1500;
+    int batches_per_ring = 1;
+    int reads_per_batch = 8;
+    int locate_reads;
+    int rings = 4;
+    int cap = 16;
+    bit drain_waiting;
+    int drain_inflight;
+    void'($value$plusargs("hold_mix=%s", mix));
+    void'($value$plusargs("hold_port=%d", first_port));
+    void'($value$plusargs("hold_port2=%d", second_port));
+    void'($value$plusargs("hold_cycles=%d", first_cycles));
+    void'($value$plusargs("hold2_cycles=%d", second_cycles));
+    void'($value$plusargs("hold_gap=%d", gap));
+    void'($value$plusargs("warm_reads=%d", warm_reads));
+    void'($value$plusargs("hold_batches=%d", batches_per_ring));
+    void'($value$plusargs("hold_reads=%d", reads_per_batch));
+    locate_reads = reads_per_batch;
+    void'($value$plusargs("hold_locate_reads=%d", locate_reads));
+    void'($value$plusargs("hold_rings=%d", rings));
+    void'($value$plusargs("hold_cap=%d", cap));
+    if (first_port == second_port) begin
+      fail("the two holds must be on different ports");
+      return;
+    end
+    start_engine(rings);
+    post_hold_batches(mix, rings, batches_per_ring, reads_per_batch, locate_reads, cap);
+
+    // Reference windows, the first hold, a gap while its backlog drains, the second hold
+    wait_dram_reads(warm_reads, 400000, "the first hold");
+    holds_clear();
+    windows_begin();
+    repeat (4 * PORT_WINDOW) @(posedge clk);
+    hold_port_low(first_port, first_cycles);
+    if (pending_total() == 0) fail("the work ran out before the first hold ended");
+    repeat (gap) @(posedge clk);
+    drain_waiting = mem_arvalid[first_port];
+    drain_inflight = port_inflight[first_port];
+    $display("cover: second hold starts %0d cycles after the first release, port %0d has %0d reads in flight, a read waiting %0d and took %0d reads since its release",
+             gap, first_port, drain_inflight, drain_waiting, release_reads[first_port]);
+    if (!drain_waiting && drain_inflight == 0)
+      fail($sformatf("port %0d had no read waiting or in flight when the second hold began",
+                     first_port));
+    hold_port_low(second_port, second_cycles);
+    if (pending_total() == 0) fail("the work ran out before the second hold ended");
+    repeat (4 * PORT_WINDOW) @(posedge clk);
+    window_watch = 0;
+
+    print_port_windows();
+    judge_hold(0, 1);
+    judge_hold(1, 1);
+    judge_release(0);
+    judge_release(1);
     wait_batches();
     check_load_counters(0);
   endtask
@@ -724,6 +890,7 @@
     handled = 1;
     case (name)
       "port_hold": test_port_hold();
+      "port_hold_release": test_port_hold_release();
       "locate_abort_inflight": test_locate_abort_inflight();
       "locate_slverr_ports": test_locate_slverr_ports();
       "reset_load": test_reset_load();

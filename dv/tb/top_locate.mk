@@ -133,6 +133,25 @@ test-top-port-hold-smem-full:
 	@$(call TOP_TEST,test-top-port-hold-smem-full,114,port_hold,$(PORT_HOLD) +hold_mix=smem \
 	  +hold_port=3 +hold_rings=16 +hold_reads=16 +warm_reads=20000)
 
+# Two holds in turn on an SMEM and locate mix: the second port is held 1,000 cycles after the
+# first one's release, while its backlog still drains, and each released port must take reads
+# again. At full size the locate batches are half the size of the SMEM ones.
+PORT_HOLD_RELEASE := +hold_mix=mixed +hold2_cycles=3000 +hold_gap=1000
+
+TOP_TESTS += test-top-port-hold-release test-top-port-hold-release-full
+TESTS_FIRST += test-top-port-hold-release-full
+
+test-top-port-hold-release:
+	@$(call TOP_TEST,test-top-port-hold-release,123,port_hold_release,$(PORT_HOLD_SMALL) \
+	  $(PORT_HOLD_RELEASE) +hold_port=2 +hold_port2=0)
+
+test-top-port-hold-release-full: TEST_TIMEOUT = 1800
+
+test-top-port-hold-release-full:
+	@$(call TOP_TEST,test-top-port-hold-release-full,124,port_hold_release,$(PORT_HOLD) \
+	  $(PORT_HOLD_RELEASE) +hold_port=0 +hold_port2=3 +hold_rings=16 +hold_reads=16 \
+	  +hold_locate_reads=8 +warm_reads=20000)
+
 # Abort and SLVERR with reads in flight on every port, reset with a port held, and a write
 # error among the positions of a large cap
 TOP_TESTS += test-top-locate-abort-inflight test-top-locate-slverr-ports \
