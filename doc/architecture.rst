@@ -154,10 +154,13 @@ groups (``KN_PORT_FOLD``), so buckets spread evenly over the ports. The
 cluster queues its reads by port itself, and each port takes round-robin
 from the four clusters' streams for it, so a read already queued for a busy
 port never holds up the cluster's queued reads for the other ports. Ahead
-of the queues this does not hold for a port that stops taking reads, as the
-section on the occurrence unit explains. The occurrence unit reserves a
-place in a port queue for every lookup it picks, against the request path's
-``port_room``, so a lookup never waits for a port once it is picked.
+of the queues the same holds: every requester (a context or a walk) has at
+most one step, LF step or side read waiting for issue, and every structure
+that holds such work keeps a place for each requester it serves and is
+picked per port, so a port that stops taking reads stops only the work that
+needs it. The occurrence unit reserves a place in a port queue for every
+lookup it picks, while the request path's ``port_open`` says the port has
+room, so a lookup never waits for a port once it is picked.
 Summaries, records and finished walks pass
 register slices at the top, and a summary is held while
 a record of its context is still in the record slice, so the result writer
@@ -175,63 +178,63 @@ shows a cycle in which both look idle.
 Request path (kn_cluster_req)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The request path keeps one queue per port (``PORT_QUEUE_DEPTH``, default 8)
+The request path keeps one queue per port (``PORT_QUEUE_DEPTH``, default 20)
 and takes up to two reads a cycle on two paths. Path 0 carries the reads of
 cache bank 0 and path 1 those of bank 1. The 12-mer and sample reads share
 both paths: a side read takes a path that has no bank read, or one whose
-bank read lost the last turn, so a bank read waits at most one cycle in
-two. Both reads of a cycle can go to one port queue.
+bank read lost the last turn, so a bank read waits at most one cycle in two.
 
 Each port counts its places as queue entries plus reservations. The
-occurrence unit reserves a place as it picks a lookup and reports the places
-of each cycle's picks in ``rsv_count`` one cycle later, and they join the
-count in the next cycle. The read the lookup may make later (MSHR or DIRECT)
-then always lands in a place of its own, and a lookup that ends without a
-read (a hit or a merge) gives its place back through its bank's
-``rel_valid``. ``port_room`` is a register of eight bits per port: bit ``m``
-is set while the count plus ``m`` places stays within ``DEPTH - 1``.
+occurrence unit reports the places of each cycle's picks in ``rsv_count`` a
+cycle later (0 to ``KN_PICK_PLACES``, 6), and they join the count in the
+next cycle. ``port_open`` is a register per port, set for the next cycle
+while that cycle's count plus 2 x ``KN_PICK_PLACES`` stays within
+``DEPTH - 1``. The two cycles cover the picks of the cycle that reads the
+bit and those of the cycle before, which are not counted yet. With 20 places
+a port is open up to a count of 7, and picks never take the last place. The
+read that a lookup may make later (MSHR or DIRECT) then always lands in a
+place of its own, and a lookup that ends without a read (a hit or a merge)
+gives its place back through its bank's ``rel_valid``.
 
-Picks stop one place short of the depth, and the last place belongs to the
-12-mer and sample reads. A side read takes a path only while bit ``r`` of
-its port's ``port_room`` is set, where ``r`` is the port's ``rsv_count``,
-the places picked in the cycle before that are not in the count yet. The
-picks of the current cycle can fill the port up to ``DEPTH - 1`` at most, so
-a side read admitted this way always fits. For the same reason two side
-reads never enter one port in the same cycle. For example, with ``DEPTH`` 8, a port that counts 5 places
-while ``rsv_count`` reports 1 has ``port_room`` bits 0 to 2 set. kn_occ may
-pick one more lookup for it, reaching 7, and a side read for it enters in
-the same cycle, reaching 8. In the next cycle neither can enter until the
-port sends a read on. Lookups can therefore never hold a side read back for
-longer than the port takes to send one read, and the side read's wait is
-bounded by that and by the turns of the paths and of the two side sources
-(``test-creq-last-place`` measures at most 6 cycles with the port ready half
-the time). The reverse is not true: side reads that alone keep a port busy
-take every place it frees, and the lookups for that port wait.
+A side read enters port ``p`` only while the count plus ``rsv_count``
+stays within ``DEPTH - 1``, which always holds while the port is open, and
+at most one side read enters a port in a cycle. For example, a port that
+counts 7 places is open. The occurrence unit picks 6 places in each of two
+cycles, and a 12-mer read enters in the second cycle, when ``rsv_count``
+shows 6. The count is then 14 and then 20, and the port is closed from the
+second cycle on.
 
-The 12-mer and sample reads enter through register slices that also work
-out their ports, and whether a side read takes a path does not depend on
-which of the two has the turn, so a bank's ready comes from registers and
-the bank's own valid. A read is written into its port queue a cycle after
-its handshake, from a register, while its place counts from the handshake
-on. Every port queue leaves through a skid buffer, so ``m_port_valid``,
-``m_port_line``, ``m_port_tag`` and the ready seen inside the cluster are
-registers, and ``kn_mport``'s arbiter never reaches the queue pointers. Two
-direct reads can leave in one cycle while the direct-read counter takes one
-event a cycle from a cluster, so a second event waits in a backlog count
-that drains one a cycle.
+The 12-mer unit and the walk engine drive one stream per port. Each stream
+ends in a hold register of its own, whose ready is a register, so a stream
+takes at most one read every two cycles. Ports with a held read that fits
+are served round robin, and on each port the two sources take turns. How
+many side reads go depends only on how many ports have one, so a bank's
+ready depends only on registers, ``rsv_count`` and its own valid. A side
+read for a port that takes no reads waits alone (``test-rsv-side-held``).
+Side reads that alone keep a port busy can take every place above the open
+limit, and the lookups for that port then wait (``test-creq-full``).
 
-============== ===== ========================================================
-Port           Dir   Meaning
-============== ===== ========================================================
-port_room      out   per port, 8 bits: bit ``m`` set while the count plus
-                     ``m`` places is at most ``DEPTH - 1``
-rsv_count      in    per port, 2 bits: places kn_occ picked the cycle before
-rel_valid/port in    per bank: a held place is given back without a read
-s_cache_*      in    per bank: a line read, always into a held place
-s_kmer_*       in    12-mer reads, into the last place only
-s_sample_*     in    sample reads, into the last place only
-m_port_*       out   per port: the line-read stream to ``kn_mport``
-============== ===== ========================================================
+A read is written into its port queue a cycle after its handshake, from a
+register, while its place counts from the handshake on. Every port queue
+leaves through a skid buffer, so ``m_port_valid``, ``m_port_line``,
+``m_port_tag`` and the ready seen inside the cluster are registers, and
+``kn_mport``'s arbiter never reaches the queue pointers. Two direct reads can
+leave in one cycle while the direct-read counter takes one event a cycle
+from a cluster, so a second event waits in a backlog count that drains one
+a cycle.
+
+====================== ===== ==================================================
+Port                   Dir   Meaning
+====================== ===== ==================================================
+port_open              out   per port: this cycle's picks may take up to
+                             ``KN_PICK_PLACES`` places
+rsv_count              in    per port, 3 bits: places picked the cycle before
+rel_valid/port         in    per bank: a held place is given back without a
+                             read
+s_cache_*              in    per bank: a line read, always into a held place
+s_kmer_*, s_sample_*   in    per port: side reads of lines of that port
+m_port_*               out   per port: the line-read stream to ``kn_mport``
+====================== ===== ==================================================
 
 Fill path (kn_cluster_fill)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,9 +327,22 @@ A context is freed the moment its read's summary is accepted.
 A request names a context and the 24-bit value of twelve bases, first base
 most significant. The entry lies at ``cfg_kmer_base + 16 * value``, so the
 line address is that byte address divided by 64 and the entry is slot
-``value[1:0]`` of the line. The unit holds at most ``CREDITS`` lookups in
-flight and has as many return-queue entries, so a return never waits. A
-return carries ``{s, l, k}`` and a status: MEM_ERROR on SLVERR, FORMAT_ERROR
+``value[1:0]`` of the line.
+
+The unit takes one lookup a cycle. Its ready is a register, because a
+context has at most one lookup in the unit and the store always has its
+place. Two stages work out the line and its port, and the read then waits
+in a ready store of ``CONTEXTS`` entries, indexed by context, on the list of
+its line's port. Each list head leaves through a skid buffer of its own onto
+that port's stream, so a port that takes nothing holds up only the lookups
+that need it. The return queue has ``CREDITS`` entries (32), and each port
+owns a quarter of them: a read takes one of its port's credits when it
+leaves the store, and the credit comes back when the context takes the
+interval. A line return therefore never waits, and a port whose reads never
+come back can fill only its own quarter. ``CREDITS`` must be a multiple of
+four. Because this ready never falls, the 12-mer queue in ``kn_ctx_issue``
+drains every cycle and never holds a request for one port ahead of another.
+A return carries ``{s, l, k}`` and a status: MEM_ERROR on SLVERR, FORMAT_ERROR
 when the entry's reserved byte is not zero, OK otherwise.
 
 Occurrence unit (kn_occ)
@@ -361,60 +377,59 @@ engine ends the walk there). The unit reads the bucket of ``r`` and returns
 ``walk[0]``.
 
 Steps and LF requests enter through separate request paths, and every stage
-behind them runs without stalls, so each ready comes from a register. A step
-(``kn_occ_step``) takes three stages to find both rows, their lines and the
-sentinel term, writes the step table of its lane and waits in an eight-entry
-issue queue. LF requests arrive on two lanes, lane ``b`` from walk bank
-``b``, and each lane (``kn_occ_lf``) can take one a cycle. An LF request takes
-three lighter stages to find its line, writes the LF table of response lane
-``b`` and waits in one of four eight-entry issue queues, picked by its lane
-and the cache bank of its line. A request for a busy bank therefore never
-holds up one for the other bank. Each request path has eight credits, held
-from the accept until the lookup leaves for the cache port.
+behind them runs without stalls. A step (``kn_occ_step``) takes three stages
+to find both rows, their lines and the sentinel term, writes the step table
+of its lane and then waits in a ready store (``kn_ready_lists``) with one
+list per port. A context has at most one step in the unit and the store has
+an entry for each context, so the step ready is a register that never looks
+at a port. A one-bucket step joins the list of its line's port. A two-bucket
+step joins the list of a port that is closed while its other port is open,
+or else its high line's port. LF requests arrive on two lanes, lane ``b``
+from walk bank ``b``, and each lane (``kn_occ_lf``) takes one a cycle. An LF
+request takes three lighter stages to find its line, writes the LF table of
+response lane ``b`` and joins the lane's own store, which has one list per
+cache bank and port. Its ready is a register too.
 
-Each cache bank takes one lookup a cycle from three requesters: the head
-step, which offers its one or two lookups of that bank in either order, and
-the LF queue head of each lane for that bank. Every head carries the port of
-its line (``KN_PORT_FOLD``), worked out before the issue queue and kept in a
-register beside the line. A requester is picked only when its places fit
-the room of its ports, and the pick reserves them in that cycle. The room of
-a port comes from ``port_room`` of the request path, shifted by the places
-that this unit picked in the cycle before (``rsv_count``), which the request
-path has not counted yet. Picks stop at ``DEPTH - 1``, one place short of
-the queue's depth.
+Each cache bank takes one lookup a cycle (``kn_occ_pick``). A bank picks
+round robin among the four step heads whose high line lies in the bank and
+the eight LF heads of both lanes for the bank, and it offers a head only
+while every port that the head needs places on is open. The request path
+drives ``port_open`` from a register: a port is open while its count leaves
+room for two cycles of picks at ``KN_PICK_PLACES`` (6) each, the picks of
+this cycle and those of the last cycle, which the count has not reached yet.
+Six covers the worst cycle on one port: a two-bucket step with both lines
+on that port from each bank, and the aged slot below. The pick takes its
+places at once and reports them a cycle later on ``rsv_count`` (three bits a
+port). The banks therefore never look at each other, and no decision of one
+bank waits for the other's.
 
-The two banks decide in turn within the cycle. The first picks round-robin
-among its requesters that fit, and the second picks round-robin among its
-requesters that fit the room the first one left, so each port gets one
-admission decision a cycle over everything the unit picks and two picks
-never take one last place. A requester whose port lacks room is passed over
-and the bank picks another one in that cycle.
+A two-bucket step is picked whole by its high line's bank, which takes the
+places of both halves. Its low half then waits in that bank's pending
+register for the low line's bank, which sends it without looking at room.
+Sends that need no place (pending halves and the aged slot's halves) go in
+turn ahead of the heads, but the cycle after such a send goes to the heads,
+and two-bucket heads take each pending register in turn. A two-port head
+whose own port is open while its other port is closed moves to the other
+port's list, so a split step always waits in the list of a port that cannot
+take it and holds up nothing behind it.
 
-The bank that decides first alternates from cycle to cycle, except that a
-bank that wanted a lookup and was refused while the other bank picked goes
-first from the next cycle until it picks. Plain alternation is not enough
-when a port frees places at an even period. With four clusters taking turns
-on a port, it frees a place every fourth cycle, always in a cycle where the
-same bank decides first, and the other bank's lookups for that port would
-never get one (``test-rsv-lf-share``).
+A step that has waited ``AGE`` cycles (32 to 40, counted in ticks of eight)
+leaves its list for the cluster's one aged slot when the slot is free. The
+slot takes each of its step's places as that port opens, ahead of the picks
+(the headroom covers both), holds them, and sends the step once it holds
+them all. Its places are the only ones not taken by a pick, and they are
+consumed by the step's reads. While the slot is taken, other old steps wait
+in their lists. For example, with port 0 held, steps split between ports 0
+and 2 wait in port 0's list without holding places. Only the slot may hold
+a place on port 2, and the lookups for port 2 go on.
 
-A two-bucket step is picked whole. Its first pick, by either bank, reserves
-the places of both halves (two on one port when both lines fold to it), and
-the halves are then sent as their banks pick them, which they may do without
-room. A step whose ports lack room waits at the head of the step queue,
-while the LF lanes and the other bank go on.
-
-Because LF lookups need one place each, they take every place as it frees,
-and a step that needs two places, or one on each of two ports that free
-them in different cycles, could wait for as long as the LF traffic lasts.
-The unit therefore counts the cycles that the head step waits without a
-pick. After 16 (``AGE_LIMIT``), LF heads whose line folds to one of the
-step's ports are not offered to either bank until the step is picked, so
-the step takes the next places that free. The count and the hold clear when
-the step is first picked, and a step whose places are already reserved is
-never held. In ``test-rsv-two-places`` and ``test-rsv-two-ports`` the step is
-picked 24 and 23 cycles after it reaches the head, with LF lookups for its
-ports offered every cycle.
+Every place ends in exactly one release (``rel_valid`` after a hit or a
+merge) or one consumption (its read enters the port queue). Nothing in the
+unit is in order across ports and no credit is shared between ports, so a
+port that takes no reads stops only the lookups that need it. The head of a
+list is picked within a bound while its ports stay open and its banks take
+lookups (the interface specification, "Held DRAM port"), and the unit's
+checker asserts it in every test that binds it.
 
 A pick goes in only while the bank's two-entry skid buffer can take it, and
 the skid buffer's output is the lookup port of the cache bank, which takes a
@@ -423,41 +438,24 @@ lookup whenever its own credits allow.
 ================================ ==============================================
 Register                         Contents
 ================================ ==============================================
-``first_reg``                    bank that decides first this cycle
-``keep_first_reg``               the first bank was refused while the other
-                                 picked, and keeps the first turn
-``mask_reg`` (per bank)          round-robin pointer as a mask
-``step_age_reg``                 cycles the head step has waited, up to 16
-``step_hold_reg``                per port: LF picks held for the head step
-``step_reserved_reg``            the head step's places are reserved
-``step_low_done_reg``, ``_high``  the head step's halves already sent
+``above_reg`` (per bank)         round-robin pointer of the bank's heads
+``valid_reg``, ``id_reg``,       pending low half picked by one bank, to be
+``line_reg`` (per bank pair)     sent in the other or the same bank
+``priority_last_reg``            the bank's last cycle was a send without
+                                 places
+``slot_*_reg``                   aged slot: step, places held, halves sent
+``tick_reg``                     age ticks of eight cycles
 ``rsv_count_reg``                places picked per port, driving ``rsv_count``
 ================================ ==============================================
 
-For example, with ``DEPTH`` 8, port 1 counts 5 places and port 3 counts 6,
-and nothing was picked in the cycle before. The head step needs line 40
-(bank 0, port 1) and line 45 (bank 1, port 3), and the LF head of lane 1 for
-bank 1 needs a line of port 3. Bank 1 decides first and picks the LF step,
-taking port 3's last place for picks. Bank 0 then finds no place for the
-step's half on port 3, so it passes the step over and picks the LF head of
-lane 0 for bank 0 if that fits. The step waits at the head until port 3 has
-room again, and then reserves both places in one cycle
-(``test-occ-last-places``). If LF lookups for port 3 keep taking its places
-as they free, the LF picks for ports 1 and 3 stop once the step has waited
-16 cycles, and the step goes with the next place that port 3 frees.
-
-A port that takes no reads at all holds up more than its own lookups. The
-step queue is in order, so it stops once a step for that port reaches its
-head. An LF lane's eight credits are shared by its two bank issue queues,
-and the queue that holds a lookup for the port soon takes all of them, so
-the lane stops taking LF requests for the other bank as well
-(``test-rsv-held-port``). The lane cannot split its credits by bank because
-it learns the bank three stages after it takes a request. In the request
-path, a 12-mer or sample read for the port waits in its source's register
-slice and holds back that source's later reads for every port
-(``test-rsv-side-held``). Within a few cycles every lookup of the cluster
-waits. Nothing is lost, and the traffic resumes once the port takes reads
-again. Both tests are listed as known failures.
+For example, with ``DEPTH`` 20, port 1 counts 6 places and port 3 counts 9.
+Port 1 is open (6 + 12 is at most 19) and port 3 is closed. The step head of
+port 1's list needs line 40 (bank 0, port 1) and line 45 (bank 1, port 3),
+so it is not offered and moves to port 3's list, where it waits behind
+nothing that port 1 could take. LF heads for port 1 go on in both banks. When
+port 3's count falls to 7 it opens, and the step is picked with both places
+in one cycle if port 1 is still open, or goes through the aged slot after
+32 to 40 cycles if the two ports keep missing each other.
 
 Paired LF requests
 ^^^^^^^^^^^^^^^^^^
@@ -474,8 +472,8 @@ that lane has no answer of its own, because answers are never stalled. A
 pair is formed only while the crossing queue has a place for it, and the
 two requests otherwise go as separate lookups. A turn bit names the carrier
 and flips after each pair, so both response lanes carry about as many.
-The partner's credit comes back when the carrier's lookup is picked. An LF
-lane's credits come back one cycle after the pick, from a register.
+The pair is one entry of the carrier's store, with one place and one
+release or consumption, and the partner needs no place of its own.
 
 For example, walks 6 and 9 offer rows 1,000 and 1,010 in one cycle. Both lie
 in bucket 7, at offsets 104 and 114. If the turn bit names lane 0, the
@@ -485,7 +483,7 @@ with ``LF(1000)``, and ``LF(1010)`` for walk 9 crosses to lane 1.
 =================================================== ======== ====== =====================
 Figure                                              Measured Target Make target
 =================================================== ======== ====== =====================
-LF requests taken a cycle, two offered, banks ready 1.78     1.4    ``test-occ-lf-rate``
+LF requests taken a cycle, two offered, banks ready 2.000    1.4    ``test-occ-lf-rate``
 =================================================== ======== ====== =====================
 
 Bucket cache (kn_ocache)
@@ -494,8 +492,12 @@ Bucket cache (kn_ocache)
 Two banks interleaved on line bit 0, each taking one lookup a cycle, each a
 single in-order pipeline: a fill enters at the tag stage like a lookup, writes
 its tag there and its data one stage later, so a hit that passed the tag stage
-before the fill reads the old data and one after it sees the new tag. A fill
-takes the slot of a lookup for that cycle. Tags are four-way set associative
+before the fill reads the old data and one after it sees the new tag. A slot
+of the pipeline carries a fill, a lookup or both, the fill first, and the
+fill reads its set's row from a second copy of the tag file, so a fill costs
+no lookup its cycle. A fill's line write waits in a four-entry queue while
+hits hold the single data port, and a hit of a way with a write pending
+takes the line from the fill buffer. Tags are four-way set associative
 in 1R1W files; valid bits are flops that ``invalidate`` clears in one cycle.
 The data array of a bank is single-port (256x256 macros).
 
@@ -507,10 +509,11 @@ that it may take: a walk lookup may take any free MSHR, while a search
 lookup allocates only while more than ``RESERVE`` (default ``MSHRS/8``, 8 of
 a bank's 32) are free, so the last ones stay for walks, whose groups share
 lines. Merges are always allowed. A walk miss that finds no MSHR free is read
-directly too. Letting it wait for an MSHR instead, holding only its walk slot,
-was built and measured on the locate mix, and it gave fewer positions a cycle
-(0.0903 against 0.0919 with ``make test-top-perf-locate``), so it was not
-kept. Direct reads never fill, so a line in flight has at most one MSHR and a
+directly too. Letting it wait for an MSHR instead, holding only its walk slot
+and no place, was measured again on the build with shared fill slots
+(``make test-top-target-locate``): 0.1299 positions a cycle and 21.4 DRAM
+reads a position, against 0.1365 and 23.7 for direct reads, so direct reads
+stay. The bucket cache document gives merges and direct reads of both. Direct reads never fill, so a line in flight has at most one MSHR and a
 fill never meets its own tag in the set. A line whose reserved bits are not
 zero, or whose read ended in SLVERR, is never filled, and every target gets an
 error response.
@@ -533,7 +536,8 @@ four stages (tag, compare, data, output); the tag macros have no write mask,
 so a fill rewrites its set's tag row in the compare stage and the compare
 stage forwards that row to the operation behind it. The targets of a
 returned line are answered by a walker beside the pipeline, one a cycle, from
-a small fill buffer, so they never take lookup slots, and hits wait in a hit
+an eight-entry fill buffer per bank, whose entry is freed once its line is
+written and its last target has answered, so they never take lookup slots, and hits wait in a hit
 queue per lane that a lookup reserves before it enters. The lane switch
 therefore never has to stall a bank: it chooses round-robin among the hit
 queues, the walkers and the lane's own direct buffer. The cache takes up to
@@ -834,7 +838,14 @@ of the free list.
 
 A sampled row reads its sample through ``kn_loc_walk_sample``, which turns
 the entry's byte address into one or two line reads (two when the five
-bytes straddle a line) and joins the halves per walk. A walk at ``PRIMARY``
+bytes straddle a line) and joins the halves per walk. The sample unit takes
+one request a cycle, the banks taking turns by a register. An entry that
+straddles a line holds the address stages for one cycle, so that its two
+line reads (``L`` and ``L + 1``, which may fold to different ports) enter a
+ready store of 2 x ``WALKS`` entries (id ``{walk, half}``) one after the
+other. Each port's list head leaves on that port's own sample stream, so a
+held port holds up only the samples that need it. The halves may come back
+in either order: the first is kept and the second joins it. A walk at ``PRIMARY``
 ends with SA equal to its step count, and any other row asks ``kn_occ`` for
 an LF step. A walk that has taken ``TEXT_LEN`` steps without ending can only
 be on a corrupt index and ends with FORMAT_ERROR. A walk of a dropped ring

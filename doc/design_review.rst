@@ -214,8 +214,8 @@ build. The state is that of the last runs before this release.
      - high
      - 110,295 of 136,702 reads were direct and chaining barely acted; 64 MSHRs of 300 cycles carry at most 0.21 reads a cycle, so widening alone adds no sharing
      - Both walk-miss policies were built and measured on the locate mix: direct reads 0.0919 and 0.0964 positions a cycle (one and two read streams), waiting for an MSHR 0.0903 and 0.0926; direct reads kept. Most direct reads turned out to be search misses, not walk misses
-     - test-top-perf-locate with +ocache_stats (both policies, the cache document gives the figures)
-     - measured; not repeated on the final build (known issue)
+     - test-top-perf-locate with +ocache_stats (both policies, the cache document gives the figures); measured again with test-top-target-locate and +ocache_stats on the build whose fills share their tag-stage slot: direct reads 0.1365 positions a cycle and 23.7 DRAM reads a position, waiting for an MSHR (holding the walk slot and no place) 0.1299 and 21.4
+     - measured again; direct reads kept
    * - L3
      - medium
      - Walks woken by one fill offer LF(r) and LF(r+1) on both lanes in one cycle; one waits, and with no MSHR free both read the line
@@ -410,23 +410,70 @@ once the port takes reads, and their fixes lie outside the pick.
      - high
      - A two-bucket step whose halves need two places on one port, or one place on each of two ports, waits at the head of the step queue while LF lookups take every single place those ports free. With the port freeing a place every second cycle the step was not picked in 20,000 cycles, and every search step behind it waited too
      - Age limit on the head step. After 16 cycles without a pick (``step_age_reg``), LF heads whose line folds to one of the step's ports are not offered to either bank (``step_hold_reg``) until the step is picked. The hold is a register and clears at the step's first pick, so a step whose places are already reserved is never held. The step is now picked 24 cycles (one port) and 23 cycles (two ports) after it reaches the head
-     - test-rsv-two-places, test-rsv-two-ports; the checker asserts that no held LF head is picked and that a held step whose places fit, with its banks ready, is picked within three cycles
-     - fixed, passes
+     - test-rsv-two-places, test-rsv-two-ports; since the port-independence change the age limit is replaced by the aged slot (H3, H4), and the checker asserts the pick bounds of every head instead
+     - fixed, passes (superseded by the aged slot)
    * - P7
      - high
      - The first bank alternates every cycle, so a port that frees a place every fourth cycle (four clusters taking turns on it) always frees it in a cycle where the same bank decides first. A one-bucket step of the other bank waited over 20,000 cycles behind that bank's LF lookups for the port; in the other phase it waited 9 cycles
      - A bank that wanted a lookup and was refused while the other bank picked decides first from the next cycle until it picks (``keep_first_reg``), and the age limit of P6 backs this up for steps. The step is now picked after 13 and 8 cycles in the two phases. The LF variant, LF lookups of both banks on a port that frees a place every fourth cycle, gave one bank no lookup in 4,000 cycles before the change and gives each bank 500 now
-     - test-rsv-one-place, test-rsv-lf-share
-     - fixed, passes
+     - test-rsv-one-place, test-rsv-lf-share; since the port-independence change each bank picks on its own against registered open bits (H1), so there are no turns to lose
+     - fixed, passes (superseded by independent bank picks)
    * - P8
      - medium
      - A port that takes no read holds up the lookups of other ports and the other bank. An LF lane's eight credits are shared by its two bank queues, so the queue held by the port soon takes all of them, and the lane stops. No LF lookup of the other bank for a free port was picked in 4,900 cycles. The step queue also stops once a step for that port reaches its head, as the plan allows. This contradicts the README and the architecture document, which say a busy port never holds up reads for the others
-     - Not fixed. A lane cannot split its credits by bank, because it learns the bank three stages after it accepts. The architecture document now says that a port that takes no read stops every lookup of the cluster within a few cycles, and that the traffic resumes without loss when it takes reads again. The README still carries the old sentence
-     - test-rsv-held-port
-     - known weakness, left open (known failure)
+     - Fixed by the port-independence change. LF steps wait in one ready store per lane with a list per bank and port, and the lane's ready is a register that takes no credit, so a held port stops only the lookups that need it
+     - test-rsv-held-port (4,900 bank 1 lookups for a free port in the last 4,900 cycles of the hold), test-rsv-held-split, test-top-port-hold-smem and -smem-full
+     - fixed, passes
    * - P9
      - medium
      - A 12-mer or sample read for a port that takes no read waits in its source's register slice, and every later read of that source waits behind it. A 12-mer read for port 0 and a sample read for port 1 left about 5,010 cycles after port 2 stopped taking reads
-     - Not fixed. A hold register per port and source in the request path would let a read for a full port leave the slice, but it is a change to the request path, outside the pick. The architecture document now describes the wait
-     - test-rsv-side-held
-     - known weakness, left open (known failure)
+     - Fixed by the port-independence change. The 12-mer unit and the sample unit keep their reads in per-port ready stores and drive one stream per port, the 12-mer unit splits its credits by port, and the request path ends each stream in a hold register of its own, served round robin by port
+     - test-rsv-side-held (both reads for free ports leave 31 cycles into the hold, bound 50), test-kmer-held-port, test-walk-held-port, test-top-port-hold-locate
+     - fixed, passes
+
+Review of port independence
+---------------------------
+
+The held-port tests showed that one DRAM port whose ARREADY stays low stops
+every lookup of a cluster within a few hundred cycles (P8, P9, and the search
+step waiting at the head of its queue). The plan was changed so that every
+requester's step, LF step or side read waits in storage with a place for each
+requester and is picked per port, with no credit, queue or slice shared in
+order between ports. One reviewer worked cases through that change and the
+reservation rules beside it, and found the four faults below in the plan as
+first written. Each was fixed in the plan before the RTL was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 25 25 27 12
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+     - State
+   * - H1
+     - high
+     - With four port heads per picker, a step taking port 2's last place makes LF lane 0 fall back to its port 3 head, which decides port 3's last place against lane 1, and only then may a 12-mer read be admitted against that cycle's picks: three chained selects on a path that met 480 MHz by a few picoseconds, then a unit boundary
+     - A port is open to picks from a register (``port_open``) while its count leaves room for two cycles of picks at ``KN_PICK_PLACES`` (6) each; port queues deepened to 20; each bank picks on its own; one side read per port per cycle, only while the count with the last cycle's picks leaves a place
+     - make synth UNIT=kn_occ (+6.5 ps by the layout estimate, worst path from an LF pick into the ready store) and UNIT=kn_cluster_req (+6.8 ps); test-rsv-port-limit (both banks and the aged slot on one port at its limit, 241 cycles with all three taking places, no overflow); test-creq-headroom (six places a cycle and both side sources on one port, count reaches 20, no overflow); creq_open_headroom, creq_queue_no_overflow and the creq-places proof
+     - fixed, passes
+   * - H2
+     - high
+     - Walks at rows r and r+1 on the two lanes step into one bucket on port 3 in one cycle; admission counts two places, the pair makes one lookup and one release, so port 3's count creeps up by one per pair until it stays closed with nothing queued, and the cluster hangs
+     - Pairs are formed before the issue store; a pair is one entry of the carrier's store, one place and one release or consumption
+     - test-rsv-lf-pairs (2,998 pairs at a read a cycle and 156 with the port at its limit; places equal lookups and the count returns to zero); occ_pick_sent_once and occ_pick_no_leak in every test; the occ-lookup proof (each place used by exactly one lookup)
+     - fixed, passes
+   * - H3
+     - high
+     - Aged step S (ports 1 and 2) holds the one-place picks of both ports, then moves to the tail of port 2's list behind one-bucket steps T1 to Tk; when port 2 is released, T1 is held by S, so S never reaches the head and both ports stay closed for good, also with two full ports and no held one
+     - An aged step leaves the port lists for the cluster's one aged slot, which never moves and is served ahead of the picks
+     - test-rsv-split-aging (400 split steps on two full ports, 293 through the slot; with port 3 full and held a split step reached the slot after 46 cycles, and after the release every step finished within 67 cycles); test-top-port-hold-release and -release-full (two holds in turn, every result checked after them)
+     - fixed, passes
+   * - H4
+     - high
+     - Port 0 held for 5,000 cycles: about 20 contexts wait with a step split between port 0 and port j; each, after AGE cycles, holds every one-place pick of port j, so within about a thousand cycles every free port is held too
+     - The aged slot holds no other work: it takes the places its step needs as each port has room, ahead of other picks, and is the one exception to the rule that only a pick holds a reservation
+     - test-rsv-held-split (port 0 held 5,000 cycles with 20 split steps waiting, LF lookups for ports 1 to 3 at 2.000 a cycle, as before the hold); test-top-port-hold-smem and -smem-full with their criteria unchanged; the pick-bound assertions of the occurrence unit's checker in every test that binds it
+     - fixed, passes

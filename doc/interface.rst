@@ -591,6 +591,33 @@ before a reset arrives after it. A register access in the first cycle after
 reset completes normally. An orderly stop disables the rings and waits for
 ENGINE_IDLE before reset.
 
+Held DRAM port
+--------------
+
+A DRAM port whose ``arready`` stays low, for thousands of cycles if need be,
+stops only the work that needs it. Every context and every walk has at most
+one request waiting for issue, and requests wait per port, so reads for the
+other ports go on. Because reads spread evenly over the ports, each context
+and walk comes to wait on the held port within a few of its own steps, and
+the engine's read rate on the other ports falls as that happens. Nothing is
+lost, and every result is exact after the port takes reads again.
+
+Inside a cluster, a request that is ready at the head of its port's list is
+picked within the bounds below, counted over the cycles in which every port
+it needs has room for picks and every cache bank it needs takes lookups. The
+count starts again when one of its ports has no room. A search step that has
+waited 32 to 40 cycles may leave its list for the cluster's one aged-step
+slot, which takes the places the step needs as each port has room.
+
+=========================================== ==========
+Head                                        Bound
+=========================================== ==========
+LF step, or search step of one bucket       24 cycles
+Search step of two buckets                  120 cycles
+Each half of the aged step, once it holds   6 cycles
+its places
+=========================================== ==========
+
 Shared resources
 ----------------
 

@@ -1,7 +1,7 @@
 Library modules
 ===============
 
-Every unit builds its queues, arbiters and memories from five library modules
+Every unit builds its queues, arbiters and memories from six library modules
 in ``rtl/lib/``. They share one clock ``clk`` and, where they hold control
 state, the synchronous active-low reset ``rst_n``. While ``rst_n`` is low every
 valid and ready output of the library is low. The RAM wrappers have no reset,
@@ -114,23 +114,68 @@ The simulation models of the macros are in ``rtl/lib/macros/``. They are
 stricter than the macros' own views: the output is unknown after any cycle
 without a read. ``make test`` runs the library tests with these models too.
 
+kn_ready_lists
+--------------
+
+``kn_ready_lists #(ENTRIES, LISTS, WIDTH, ID_W, LIST_W, READS)`` holds one
+entry per requester and keeps every entry on one of ``LISTS`` ready lists,
+one per port or per bank and port. A unit pushes an entry with its data
+(``push_valid``, ``push_id``, ``push_list``, ``push_data``), each port takes
+the head of its own list (``head_take``), and a head can move to another
+list with its data kept (``head_move``, ``head_move_to``). A list whose port
+stops taking reads keeps its entries while the other lists go on at their
+own rate. The heads (``head_valid``, ``head_id``, ``head_data``), ``count``
+and ``busy`` are registers.
+
+Each list holds its waiting entries in a bitmap of ``ENTRIES`` bits and
+picks them round robin by id, with a two-level find-first in groups of 32
+that starts above the id it picked last. A picked id is read from a
+``kn_ram_1r1w``, one read a cycle for each RAM copy (``READS``, 1 or 2), and
+lists without a head are served first. The data lands in three places of
+flops per list, the first of which is the head, so a list can lose its head
+every cycle while its reads keep up. A push always writes the RAM, while a
+move only sets a bit in its new list.
+
+=========================================== =================================
+Event                                       Result
+=========================================== =================================
+A push or move into a list that is empty    Head in the next cycle; the push
+once this cycle's head leaves               goes first, then the move from
+                                            the lowest-numbered list
+A head leaves and entries remain            New head within 3 cycles while no
+                                            other list lacks a head, within
+                                            ``LISTS + 2`` otherwise
+Several lists waiting                       ``READS`` heads refilled a cycle
+An entry waits                              Head after at most
+                                            ``ENTRIES + 3`` departures of its
+                                            list
+=========================================== =================================
+
+A push must not name an id that is held, except one taken in the same
+cycle. ``head_take`` and ``head_move`` come only with ``head_valid``, and
+never both for one list.
+
 Checkers
 --------
 
 Every instance of a library module carries a bound checker
 (``rtl/chk/kn_lib_bind.sv``):
 
-=============  ===========================================================
-Checker        What it asserts
-=============  ===========================================================
-kn_fifo_chk    ``count`` never exceeds ``DEPTH`` and follows pushes and
-               pops, no ready while full, no valid while empty, the output
-               holds its offer, and entries leave in the order they came
-kn_skid_chk    Both sides hold valid and data stable until ready
-kn_rr_arb_chk  The grant is one-hot, within ``req``, nonzero when ``req``
-               is nonzero, and matches ``grant_index``
-kn_ram_chk     No unknown address with an enable high
-=============  ===========================================================
+==================  ===========================================================
+Checker             What it asserts
+==================  ===========================================================
+kn_fifo_chk         ``count`` never exceeds ``DEPTH`` and follows pushes and
+                    pops, no ready while full, no valid while empty, the output
+                    holds its offer, and entries leave in the order they came
+kn_skid_chk         Both sides hold valid and data stable until ready
+kn_rr_arb_chk       The grant is one-hot, within ``req``, nonzero when ``req``
+                    is nonzero, and matches ``grant_index``
+kn_ram_chk          No unknown address with an enable high
+kn_ready_lists_chk  Pushes only of ids not held, departures only of heads, every
+                    head held on its own list with its pushed data and on no
+                    other, ``count`` equal to the entries held, and the refill
+                    and order bounds above
+==================  ===========================================================
 
 ``kn_hs_chk #(WIDTH)`` (ports ``clk``, ``rst_n``, ``valid``, ``ready``,
 ``data``) checks the same handshake rule on any interface, and units bind it
