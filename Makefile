@@ -107,10 +107,12 @@ synth:
 model: $(MODEL_TARGETS)
 	@$(if $(MODEL_TARGETS),echo "model: done",echo "model: no models found (dv/murphi/model.mk)"; exit 1)
 
-# Mutants: draw a unit's share, or run every row of the passing units
+# Mutants: draw a unit's share (EXTRA= more rows, FILE= from one file), or run every row of
+# the passing units
 mutants:
 	@test -n "$(UNIT)" || { echo "mutants: give UNIT=kn_<unit>"; exit 1; }
-	@python3 $(ROOT)/scripts/mutants.py draw --unit $(UNIT) $(if $(TEST),--test $(TEST))
+	@python3 $(ROOT)/scripts/mutants.py draw --unit $(UNIT) $(if $(TEST),--test $(TEST)) \
+	  $(if $(EXTRA),--extra $(EXTRA)) $(if $(FILE),--file $(FILE))
 
 mutants-ci:
 	@python3 $(ROOT)/scripts/mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \

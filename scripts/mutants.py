@@ -233,9 +233,18 @@ def test_for_file(path, unit, tests):
     return ""
 
 
-def draw(unit_name, test_override):
+def draw(unit_name, test_override, extra=0, only_file=""):
+    """Draw the unit's share of rows, plus extra rows for a unit whose RTL has
+    changed since its share was drawn. With only_file the rows come from that
+    file alone, which may lie in a wrapper or in the library."""
     unit = unit_name[len("kn_"):] if unit_name.startswith("kn_") else unit_name
     files = unit_files()
+    if only_file:
+        path = ROOT / only_file
+        if not path.exists():
+            sys.exit(f"mutants: no RTL file {only_file}")
+        files.setdefault(unit, [])
+        files[unit] = [path]
     if unit not in files:
         sys.exit(f"mutants: no RTL file rtl/kn_{unit}.v")
     rows = read_table()
@@ -243,9 +252,9 @@ def draw(unit_name, test_override):
     unit_lines = sum(len(code_lines(p, True)) for p in files[unit])
     share = max(MINIMUM_SHARE, round(TOTAL_MUTANTS * unit_lines / total_lines))
     existing = [row for row in rows if row["unit"] == f"kn_{unit}"]
-    missing = share - len(existing)
+    missing = extra if only_file else max(0, share - len(existing)) + extra
     print(f"mutants: kn_{unit} has {unit_lines} of {total_lines} code lines, share {share}, "
-          f"{len(existing)} drawn")
+          f"{len(existing)} drawn, {missing} to draw")
     if missing <= 0:
         return 0
 
@@ -436,6 +445,10 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--unit", required=True)
     draw_parser.add_argument("--test", default="")
+    draw_parser.add_argument("--extra", type=int, default=0,
+                             help="rows beyond the share, for RTL changed since it was drawn")
+    draw_parser.add_argument("--file", default="",
+                             help="draw only from this RTL file (with --extra)")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=900)
@@ -445,7 +458,7 @@ def main():
     commands.add_parser("prune")
     arguments = parser.parse_args()
     if arguments.command == "draw":
-        return draw(arguments.unit, arguments.test)
+        return draw(arguments.unit, arguments.test, arguments.extra, arguments.file)
     if arguments.command == "run":
         return run(arguments.jobs, arguments.timeout, arguments.unit, arguments.baseline)
     return prune()
