@@ -1,26 +1,34 @@
 [tasks]
-bmc
-cover
+bmc order
+cover order
 settled deep
 settled_cover deep
+epoch unit
+epoch_cover unit
 
 [options]
 bmc: mode bmc
 cover: mode cover
 settled: mode bmc
 settled_cover: mode cover
-~deep: depth 16
+epoch: mode bmc
+epoch_cover: mode cover
+order: depth 16
 deep: depth 20
+unit: depth 15
 
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices
 settled: abc bmc3
 settled_cover: smtbmc yices
+epoch: abc bmc3
+epoch_cover: smtbmc yices
 
 [script]
-~deep: read_slang -I . --top kn_ret_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_ret_out.v kn_ret_cpl.v kn_ret_room.v kn_ret_place.v kn_ret_pos.v kn_ret_loc.v kn_ret_epoch.v kn_ret_report.v kn_ret.v kn_ret_formal.sv
+order: read_slang -I . --top kn_ret_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_ret_out.v kn_ret_cpl.v kn_ret_room.v kn_ret_place.v kn_ret_pos.v kn_ret_loc.v kn_ret_epoch.v kn_ret_report.v kn_ret.v kn_ret_formal.sv
 deep: read_slang -I . -G EPOCHS=2 -G MAX_READS=1 -G LATE_COVERS=1 --top kn_ret_formal kn_fifo.v kn_skid.v kn_rr_arb.v kn_ram_1rw.v kn_ram_1r1w.v kn_ret_out.v kn_ret_cpl.v kn_ret_room.v kn_ret_place.v kn_ret_pos.v kn_ret_loc.v kn_ret_epoch.v kn_ret_report.v kn_ret.v kn_ret_formal.sv
+unit: read_slang -I . --top kn_ret_epoch_formal kn_fifo.v kn_ram_1r1w.v kn_ret_epoch.v kn_ret_formal.sv
 prep
 memory_map
 opt -fast

@@ -440,3 +440,367 @@ module kn_ret_formal #(
   endgenerate
 
 endmodule
+
+// Proof harness of kn_ret_epoch: the settled bits with reserved slots and
+// dropped positions
+//
+// The harness stands in for the rest of the result writer. Each batch has up
+// to MAX_READS reads, and while one of its summaries is still to be placed a
+// record may reserve one or two slots, which the harness writes into the
+// epoch's room row as stage C does. Every reserved slot later comes back
+// once as a position, written or dropped, and every summary and written
+// position is a write that gets one response.
+module kn_ret_epoch_formal #(
+    parameter EPOCHS    = 2,
+    parameter EW        = 1,
+    parameter MAX_READS = 3,
+    parameter MAX_SLOTS = 4
+) (
+    input                  clk,
+    input                  rst_n,
+    input                  alloc_fire,
+    input [        EW-1:0] alloc_epoch,
+    input [`KN_RING_W-1:0] alloc_ring,
+    input                  retire_fire,
+    input [        EW-1:0] retire_epoch,
+    input                  setup_valid,
+    input [        EW-1:0] setup_epoch,
+    input [           1:0] setup_reads,
+    input                  place_summary,
+    input [        EW-1:0] place_epoch,
+    input                  place_ok,
+    input                  reserve_valid,
+    input [        EW-1:0] reserve_epoch,
+    input                  reserve_two,
+    input                  pos_valid,
+    input [        EW-1:0] pos_epoch,
+    input                  pos_dropped,
+    input                  ack_data,
+    input [        EW-1:0] ack_epoch,
+    input                  ack_error,
+    input [ `KN_RINGS-1:0] ring_drop,
+    input                  query_valid,
+    input [        EW-1:0] query_epoch
+);
+
+  localparam DROP_DEPTH = 8;
+  localparam N_W = 4;
+  localparam REMAIN_W = `KN_READ_CNT_W;
+  localparam REC_W = `KN_REC_IDX_W;
+  localparam ACK_LAG = 2;
+  localparam SETUP_LAG = 5;
+
+  // Start pipeline: the room row is written four cycles after the setup
+  reg          start1_valid_reg;
+  reg          start2_valid_reg;
+  reg          start3_valid_reg;
+  reg          start4_valid_reg;
+  reg [EW-1:0] start1_epoch_reg;
+  reg [EW-1:0] start2_epoch_reg;
+  reg [EW-1:0] start3_epoch_reg;
+  reg [EW-1:0] start4_epoch_reg;
+  reg [   1:0] start1_reads_reg;
+  reg [   1:0] start2_reads_reg;
+  reg [   1:0] start3_reads_reg;
+  reg [   1:0] start4_reads_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start1_valid_reg <= 1'b0;
+      start2_valid_reg <= 1'b0;
+      start3_valid_reg <= 1'b0;
+      start4_valid_reg <= 1'b0;
+    end else begin
+      start1_valid_reg <= setup_valid;
+      start2_valid_reg <= start1_valid_reg;
+      start3_valid_reg <= start2_valid_reg;
+      start4_valid_reg <= start3_valid_reg;
+    end
+    start1_epoch_reg <= setup_epoch;
+    start2_epoch_reg <= start1_epoch_reg;
+    start3_epoch_reg <= start2_epoch_reg;
+    start4_epoch_reg <= start3_epoch_reg;
+    start1_reads_reg <= setup_reads;
+    start2_reads_reg <= start1_reads_reg;
+    start3_reads_reg <= start2_reads_reg;
+    start4_reads_reg <= start3_reads_reg;
+  end
+
+  // Room rows and their count read port, data a cycle later with the row as
+  // it was before a write in the cycle of the read
+  wire              count_valid;
+  wire    [ EW-1:0] count_epoch;
+  reg     [    1:0] row_reads_reg                             [0:EPOCHS-1];
+  reg     [N_W-1:0] row_taken_reg                             [0:EPOCHS-1];
+  reg     [    1:0] count_reads_reg;
+  reg     [N_W-1:0] count_taken_reg;
+  wire    [N_W-1:0] reserve_slots = reserve_two ? 4'd2 : 4'd1;
+  integer           e;
+
+  always @(posedge clk) begin
+    if (count_valid) begin
+      count_reads_reg <= row_reads_reg[count_epoch];
+      count_taken_reg <= row_taken_reg[count_epoch];
+    end
+    if (start4_valid_reg) begin
+      row_reads_reg[start4_epoch_reg] <= start4_reads_reg;
+      row_taken_reg[start4_epoch_reg] <= {N_W{1'b0}};
+    end else if (reserve_valid) begin
+      row_taken_reg[reserve_epoch] <= row_taken_reg[reserve_epoch] + reserve_slots;
+    end
+  end
+
+  // Unit under proof
+  wire [$clog2(DROP_DEPTH+1)-1:0] drops_queued;
+  wire                            drop_stalled;
+  wire [   EPOCHS*`KN_RING_W-1:0] epoch_ring;
+  wire [              EPOCHS-1:0] epoch_drop;
+  wire [              EPOCHS-1:0] allocated;
+  wire [              EPOCHS-1:0] settled;
+  wire [          `KN_RING_W-1:0] ack_ring;
+  wire                            ack_first_error;
+  wire [          `KN_RING_W-1:0] place_ring;
+  wire [          `KN_RING_W-1:0] pos_ring;
+  wire                            query_error;
+  wire [            REMAIN_W-1:0] query_ok;
+
+  kn_ret_epoch #(
+      .EPOCHS    (EPOCHS),
+      .EW        (EW),
+      .DROP_DEPTH(DROP_DEPTH)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_fire     (alloc_fire),
+      .alloc_epoch    (alloc_epoch),
+      .alloc_ring     (alloc_ring),
+      .retire_fire    (retire_fire),
+      .retire_epoch   (retire_epoch),
+      .setup_valid    (setup_valid),
+      .setup_epoch    (setup_epoch),
+      .start_valid    (start4_valid_reg),
+      .start_epoch    (start4_epoch_reg),
+      .start_empty    (start4_reads_reg == 2'd0),
+      .place_summary  (place_summary),
+      .place_epoch    (place_epoch),
+      .place_status   (place_ok ? `KN_ST_OK : `KN_ST_MEM_ERROR),
+      .pos_valid      (pos_valid),
+      .pos_epoch      (pos_epoch),
+      .pos_dropped    (pos_dropped),
+      .drops_queued   (drops_queued),
+      .drop_stalled   (drop_stalled),
+      .ack_data       (ack_data),
+      .ack_epoch      (ack_epoch),
+      .ack_error      (ack_error),
+      .count_valid    (count_valid),
+      .count_epoch    (count_epoch),
+      .count_reads    ({{(REMAIN_W - 2) {1'b0}}, count_reads_reg}),
+      .count_records  ({{(REC_W - N_W) {1'b0}}, count_taken_reg}),
+      .ring_drop      (ring_drop),
+      .epoch_ring     (epoch_ring),
+      .epoch_drop     (epoch_drop),
+      .allocated      (allocated),
+      .settled        (settled),
+      .ack_ring       (ack_ring),
+      .ack_first_error(ack_first_error),
+      .place_ring     (place_ring),
+      .pos_ring       (pos_ring),
+      .query_valid    (query_valid),
+      .query_epoch    (query_epoch),
+      .query_error    (query_error),
+      .query_ok       (query_ok)
+  );
+
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) started_reg <= 1'b1;
+  always @* assume (rst_n == started_reg);
+
+  // Batch bookkeeping, per epoch
+  reg [    EPOCHS-1:0] open_reg;
+  reg [    EPOCHS-1:0] setup_reg;
+  reg [    EPOCHS-1:0] row_reg;
+  reg [       N_W-1:0] reads_reg      [0:EPOCHS-1];
+  reg [       N_W-1:0] placed_reg     [0:EPOCHS-1];
+  reg [       N_W-1:0] ok_reg         [0:EPOCHS-1];
+  reg [       N_W-1:0] taken_reg      [0:EPOCHS-1];
+  reg [       N_W-1:0] returned_reg   [0:EPOCHS-1];
+  reg [       N_W-1:0] writes_reg     [0:EPOCHS-1];
+  reg [       N_W-1:0] acks_reg       [0:EPOCHS-1];
+  reg [       N_W-1:0] drops_reg      [0:EPOCHS-1];
+  reg [       N_W-1:0] queued_reg     [0:EPOCHS-1];
+  reg [           2:0] count_age_reg  [0:EPOCHS-1];
+  reg [           2:0] setup_age_reg  [0:EPOCHS-1];
+  reg [`KN_RING_W-1:0] ring_of_reg    [0:EPOCHS-1];
+  reg [    EPOCHS-1:0] ring_set_reg;
+  reg [    EPOCHS-1:0] reused_reg;
+  reg                  drop_only1_reg;
+  reg                  drop_only2_reg;
+
+  always @(posedge clk) begin
+    drop_only1_reg <= count_valid && !ack_data;
+    drop_only2_reg <= drop_only1_reg;
+  end
+
+  wire              take_drop = dut.take_drop;
+  wire [    EW-1:0] take_epoch = dut.drop_epoch;
+  wire [   N_W-1:0] owed                        [0:EPOCHS-1];
+  wire [   N_W-1:0] done                        [0:EPOCHS-1];
+  wire [EPOCHS-1:0] finished;
+  wire [EPOCHS-1:0] quiet;
+
+  genvar g;
+  generate
+    for (g = 0; g < EPOCHS; g = g + 1) begin : g_sum
+      assign owed[g] = reads_reg[g] + taken_reg[g];
+      assign done[g] = acks_reg[g] + drops_reg[g];
+      assign finished[g] = row_reg[g] && placed_reg[g] == reads_reg[g] &&
+          returned_reg[g] == taken_reg[g] && writes_reg[g] == 0 && queued_reg[g] == 0;
+      assign quiet[g] = setup_age_reg[g] >= SETUP_LAG && count_age_reg[g] >= ACK_LAG &&
+          queued_reg[g] == 0;
+    end
+  endgenerate
+
+  // Input contract, as the rest of the result writer keeps it
+  always @* begin
+    if (alloc_fire) assume (!open_reg[alloc_epoch] && alloc_epoch < EPOCHS);
+    if (retire_fire) assume (open_reg[retire_epoch] && settled[retire_epoch]);
+    if (setup_valid) begin
+      assume (open_reg[setup_epoch] && !setup_reg[setup_epoch]);
+      assume (setup_reads <= MAX_READS);
+    end
+
+    // one item a cycle leaves placement; a record of a batch comes before
+    // the summary of its read, so it finds a summary still to be placed
+    assume (!(place_summary && reserve_valid));
+    if (place_summary)
+      assume (row_reg[place_epoch] && placed_reg[place_epoch] != reads_reg[place_epoch]);
+    if (reserve_valid) begin
+      assume (row_reg[reserve_epoch] && placed_reg[reserve_epoch] != reads_reg[reserve_epoch]);
+      assume (taken_reg[reserve_epoch] + reserve_slots <= MAX_SLOTS);
+      assume (!start4_valid_reg);
+    end
+
+    // each reserved slot comes back once, the drop queue never overflows
+    if (pos_valid) assume (row_reg[pos_epoch] && returned_reg[pos_epoch] != taken_reg[pos_epoch]);
+    if (pos_valid && pos_dropped) assume (drops_queued < DROP_DEPTH);
+
+    // one response for each write made
+    if (ack_data) assume (writes_reg[ack_epoch] != 0);
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < EPOCHS; e = e + 1) begin
+      if (!rst_n) begin
+        open_reg[e]      <= 1'b0;
+        setup_reg[e]     <= 1'b0;
+        row_reg[e]       <= 1'b0;
+        ring_set_reg[e]  <= 1'b0;
+        reused_reg[e]    <= 1'b0;
+        writes_reg[e]    <= {N_W{1'b0}};
+        queued_reg[e]    <= {N_W{1'b0}};
+        count_age_reg[e] <= 3'd7;
+        setup_age_reg[e] <= 3'd0;
+      end else if (alloc_fire && alloc_epoch == e) begin
+        open_reg[e]      <= 1'b1;
+        setup_reg[e]     <= 1'b0;
+        row_reg[e]       <= 1'b0;
+        ring_set_reg[e]  <= 1'b0;
+        ring_of_reg[e]   <= alloc_ring;
+        setup_age_reg[e] <= 3'd0;
+      end else begin
+        if (retire_fire && retire_epoch == e) begin
+          open_reg[e]   <= 1'b0;
+          reused_reg[e] <= 1'b1;
+        end
+        ring_set_reg[e] <= open_reg[e];
+        if (setup_valid && setup_epoch == e) begin
+          setup_reg[e]     <= 1'b1;
+          reads_reg[e]     <= {2'b00, setup_reads};
+          placed_reg[e]    <= {N_W{1'b0}};
+          ok_reg[e]        <= {N_W{1'b0}};
+          taken_reg[e]     <= {N_W{1'b0}};
+          returned_reg[e]  <= {N_W{1'b0}};
+          acks_reg[e]      <= {N_W{1'b0}};
+          drops_reg[e]     <= {N_W{1'b0}};
+          setup_age_reg[e] <= 3'd1;
+        end else begin
+          if (setup_age_reg[e] != 3'd0 && setup_age_reg[e] != 3'd7)
+            setup_age_reg[e] <= setup_age_reg[e] + 1'b1;
+          if (place_summary && place_epoch == e) begin
+            placed_reg[e] <= placed_reg[e] + 1'b1;
+            if (place_ok) ok_reg[e] <= ok_reg[e] + 1'b1;
+          end
+          if (reserve_valid && reserve_epoch == e) taken_reg[e] <= taken_reg[e] + reserve_slots;
+          if (pos_valid && pos_epoch == e) returned_reg[e] <= returned_reg[e] + 1'b1;
+          if (ack_data && ack_epoch == e) acks_reg[e] <= acks_reg[e] + 1'b1;
+          if (pos_valid && pos_dropped && pos_epoch == e) drops_reg[e] <= drops_reg[e] + 1'b1;
+        end
+        if (start4_valid_reg && start4_epoch_reg == e) row_reg[e] <= 1'b1;
+        writes_reg[e] <= writes_reg[e] +
+            (((place_summary && place_epoch == e) ? 1'b1 : 1'b0) +
+             ((pos_valid && !pos_dropped && pos_epoch == e) ? 1'b1 : 1'b0)) -
+            ((ack_data && ack_epoch == e) ? 1'b1 : 1'b0);
+        queued_reg[e] <= queued_reg[e] + ((pos_valid && pos_dropped && pos_epoch == e) ? 1'b1 : 1'b0) -
+            ((take_drop && take_epoch == e) ? 1'b1 : 1'b0);
+        if (count_valid && count_epoch == e) count_age_reg[e] <= 3'd0;
+        else if (count_age_reg[e] != 3'd7) count_age_reg[e] <= count_age_reg[e] + 1'b1;
+      end
+    end
+  end
+
+  // A completion record reads its epoch's OK count a cycle after the query
+  reg          query1_valid_reg;
+  reg [EW-1:0] query1_epoch_reg;
+
+  always @(posedge clk) begin
+    query1_valid_reg <= rst_n && query_valid && open_reg[query_epoch] && settled[query_epoch];
+    query1_epoch_reg <= query_epoch;
+  end
+
+  always @* begin
+    if (rst_n) begin
+      assert (allocated == open_reg);
+      for (e = 0; e < EPOCHS; e = e + 1) begin
+        // a settled epoch has nothing left: every read placed and answered,
+        // every slot back, no dropped position waiting
+        if (open_reg[e] && settled[e]) begin
+          assert (finished[e]);
+          assert (owed[e] == done[e]);
+        end
+
+        // and settles once nothing of it is in flight
+        if (open_reg[e] && setup_reg[e] && quiet[e]) assert (settled[e] == finished[e]);
+
+        // the ring set at allocation
+        if (open_reg[e] && ring_set_reg[e])
+          assert (epoch_ring[e*`KN_RING_W+:`KN_RING_W] == ring_of_reg[e]);
+      end
+      if (query1_valid_reg)
+        assert (query_ok == {{(REMAIN_W - N_W) {1'b0}}, ok_reg[query1_epoch_reg]});
+    end
+  end
+
+  // Key events: releases of batches with reads, reserved slots and dropped
+  // positions, and the update hazards of the design review
+  always @* begin
+    if (rst_n) begin
+      cover_released_with_reads : cover (retire_fire && reads_reg[retire_epoch] != 0);
+      cover_released_with_slots : cover (retire_fire && taken_reg[retire_epoch] != 0);
+      cover_released_with_drop : cover (retire_fire && drops_reg[retire_epoch] != 0);
+      cover_released_all :
+      cover (retire_fire && reads_reg[retire_epoch] >= 2 &&
+                                 taken_reg[retire_epoch] >= 2 && drops_reg[retire_epoch] != 0 &&
+                                 acks_reg[retire_epoch] > reads_reg[retire_epoch]);
+      cover_settled_by_drop :
+      cover (dut.c2_valid_reg && dut.c2_done_reg == dut.c2_owed_reg && drop_only2_reg);
+      cover_forward_near : cover (dut.c1_valid_reg && dut.c1_near_reg);
+      cover_forward_next : cover (dut.c1_valid_reg && dut.c1_next_reg && !dut.c1_near_reg);
+      cover_read_beside_row_write :
+      cover (count_valid && reserve_valid && count_epoch == reserve_epoch);
+      cover_ack_and_drop : cover (dut.c1_valid_reg && dut.c1_step_reg == 2'd2);
+      cover_set_up_again : cover (setup_valid && reused_reg[setup_epoch]);
+    end
+  end
+
+endmodule
