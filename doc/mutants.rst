@@ -33,8 +33,9 @@ Settling survivors
 ------------------
 
 A mutant that survives is settled in one of three ways. We add a test case
-that fails on it, or name an existing test that does. Or eqy proves that the
-unit with the fault behaves exactly like the design at its ports. Or, where
+that fails on it, or name an existing test that does. Or a check shows that
+the unit with the fault is the design: its elaborated netlist is the same,
+or eqy proves that it behaves exactly like the design at its ports. Or, where
 no proof can be made, we waive it with a reason. The whole table may hold at
 most two waivers.
 
@@ -43,32 +44,52 @@ Equivalence proofs
 
 ``make mutant-proofs`` runs every proof in ``dv/mutant_proofs/``, and
 ``PROOF=M005`` runs one. For each row it copies ``rtl/`` twice under
-``build/survivors/proofs/<id>/``, as gold and as gate, applies the row to the
-gate copy, and runs eqy with ``dv/mutant_proofs/<id>/<id>.eqy``. The row is
-found by its text. If that text has moved to another line, the proof says so
-and goes on, and if it is gone the proof fails.
+``build/survivors/proofs/<id>/``, as gold and as gate, and applies the row to
+the gate copy. The row is found by its text. If that text has moved to
+another line, the proof says so and goes on, and if it is gone the proof
+fails. A row's folder holds a netlist script (``<id>.ys``), an eqy config
+(``<id>.eqy``), or both, and each one present must pass.
+
+The netlist check is used where a fault only changes the width of a zero
+constant. The script reads the unit with ``read_slang`` at its shipped
+parameters, and each copy is then run through ``proc`` and ``opt``, stripped
+of its source positions and written as RTLIL. The row passes when the two
+files are the same, byte for byte. A check that fails to elaborate or gives
+an empty netlist fails. As a check of the method, the M018 script was also
+run on a copy whose ``fresh_reg`` resets to 1, and the two netlists differed
+in exactly that constant.
 
 eqy cuts both designs at the nets that carry the same name in both and proves
 each piece by SAT induction. A proof passes only when eqy finishes and every
-piece is proved, so an unknown piece or a time-out fails it. The proofs run
-at the units' shipped sizes. RAMs are mapped to registers before the proof,
-so that each word is matched like any other register. The list banks of
-kn_ctx are too deep for that, and there eqy keeps the RAMs and matches their
-ports. Registers of the gold design start unknown, so the proof covers what
-the design does from its first reset on.
+piece is proved, so an unknown piece or a time-out fails it. RAMs are mapped
+to registers before the proof, so that each word is matched like any other
+register. Registers of the gold design start unknown, so the proof covers
+what the design does from its first reset on.
 
-Most survivors change only how a constant is widened, and the two netlists
-are the same once elaborated. M003 and M030 are different, because the fault
-changes what a register holds in cycles where nothing reads it. For M003 the
-config leaves the read register of the partial buffer unmatched, together
-with the valid and two-bucket flags of the stage that uses it. The piece that
-computes the join then holds that whole stretch of pipeline, and the
-induction sees that a second half always follows a read in both designs.
-M030 leaves ``base_second_reg`` unmatched together with ``base_valid_reg``,
-which is loaded in the same cycle. As a check of the method, the M003 config
-was also run at eight contexts with the read enable changed to
-``count_valid_reg && !count_two_reg``, a real fault. eqy could not prove the
-three join pieces of the first lane, and the run was stopped there.
+M003 and M030 need eqy, because the fault changes what a register holds in
+cycles where nothing reads it. For M003 the config leaves the read register
+of the partial buffer unmatched, together with the valid and two-bucket flags
+of the stage that uses it. The piece that computes the join then holds that
+whole stretch of pipeline, and the induction sees that a second half always
+follows a read in both designs. M030 leaves ``base_second_reg`` unmatched
+together with ``base_valid_reg``, which is loaded in the same cycle. As a
+check of the method, the M003 config was run on the lane with the read
+enable changed to ``count_valid_reg && !count_two_reg``, a real fault. eqy
+could not prove the three join pieces (``join_err``, ``join_high`` and
+``join_low``), and the run was stopped there.
+
+The M003 proof takes the lane (kn_occ_lane) alone, at 8 contexts rather than
+512. kn_occ reaches the lane only through its ports, and the proof leaves
+every lane input free, so a lane that is equivalent at its ports gives a unit
+that is equivalent at its own. At 512 contexts each lane's partial buffer
+maps to 256 words of flops, and the piece that holds the join took 3.5 GB
+and 20 minutes on its own, so the proof of the whole unit did not fit a
+shared machine. Run on the whole unit at 8 contexts, eqy was still cutting
+it after 8 minutes, with more than 4,000 pieces written, and the run was
+stopped there. Within the lane the
+number of contexts sets only the depth of the partial buffer, the pending
+bits and the step tables and the width of their index. The read enable, the
+bypass and the join that the fault touches are the same logic at every size.
 
 Survivors
 ---------
@@ -78,15 +99,15 @@ The outcome of every mutant that has survived its catching test:
 ====== ========= ==================================== ================================
 Row    Unit      Fault                                Outcome and evidence
 ====== ========= ==================================== ================================
-M003   kn_occ    The partial buffer is read for every Proved equivalent by eqy
-                 counted line, not only for lines of  (``make mutant-proofs``,
-                 two-bucket steps                     ``dv/mutant_proofs/M003``)
-M005   kn_host   30 zero bits instead of 2 fill the   Proved equivalent by eqy
+M003   kn_occ    The partial buffer is read for every Lane proved equivalent by eqy
+                 counted line, not only for lines of  at 8 contexts
+                 two-bucket steps                     (``dv/mutant_proofs/M003``)
+M005   kn_host   30 zero bits instead of 2 fill the   Same netlist as the design
                  16-bit ``merge16`` argument          (``dv/mutant_proofs/M005``)
 M008   kn_ret    ``live_reg`` resets to 1, so the     New test: the mid-traffic reset
                  setup and summary inputs are ready   phase of ``test-hostret-ret``
                  while reset is held
-M018   kn_ctx    A zero narrower than ``fresh_reg``   Proved equivalent by eqy
+M018   kn_ctx    A zero narrower than ``fresh_reg``   Same netlist as the design
                  resets it                            (``dv/mutant_proofs/M018``)
 M019   kn_ctx    The list banks are enabled only for  Caught by ``test-ctx-smem``
                  a read and a write at once, so       (count jobs never use the list)
@@ -163,8 +184,30 @@ now at 566 of ``kn_occ_lane.v``). eqy cut the unit into 14,951 partitions
 and proved every one. The run was taken in three parts: the kernel stopped
 the solver on the partial-buffer join of lane 1 when the shared machine ran
 out of memory, and eqy's continue mode then ran that partition again
-(3.5 GB, 20 minutes) and kept the others' results. M005, M018 and M030 lie
-in RTL that this release left unchanged, so their earlier proofs stand.
+(3.5 GB, 20 minutes) and kept the others' results.
+
+The four survivors were settled again on the RTL of this release, each by a
+check that ends on its own. The times were taken on a shared machine:
+
+====== ================================== ========== ========
+Row    Check                              Wall (s)   CPU (s)
+====== ================================== ========== ========
+M003   eqy on the lane at 8 contexts,     1,203      555
+       3,672 partitions, all proved
+M005   same netlist (964 cells)           44         6
+M018   same netlist (1,340 cells)         32         10
+M030   eqy on ``kn_rdec_fetch``           842        411
+====== ================================== ========== ========
+
+M018's eqy proof of the whole context unit ran out of its hour on this RTL,
+and M005's had proved 989 of its 4,380 pieces after 15 minutes on the
+loaded machine when it was stopped, so both now use the netlist check. In M018 the reset value of ``fresh_reg`` (``CTX_W + 1``
+bits) becomes a zero of ``CTX_W - 1`` bits. An assignment widens a narrower
+value with zeros, so the register still resets to all zeros, and the
+elaborated netlists are the same as long as ``CTX_W`` is at least 2. In M005
+the zero fill grows to 30 bits and the argument to 44 bits, and
+``merge16`` keeps its low 16 bits, the same 2 zeros and 14 index bits as
+before.
 
 Waivers
 -------
