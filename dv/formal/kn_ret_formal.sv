@@ -454,7 +454,8 @@ module kn_ret_epoch_formal #(
     parameter EPOCHS    = 2,
     parameter EW        = 1,
     parameter MAX_READS = 3,
-    parameter MAX_SLOTS = 4
+    parameter MAX_SLOTS = 4,
+    parameter REUSE     = 0
 ) (
     input                  clk,
     input                  rst_n,
@@ -634,6 +635,7 @@ module kn_ret_epoch_formal #(
   reg [`KN_RING_W-1:0] ring_of_reg    [0:EPOCHS-1];
   reg [    EPOCHS-1:0] ring_set_reg;
   reg [    EPOCHS-1:0] reused_reg;
+  reg [    EPOCHS-1:0] recount_reg;
   reg                  drop_only1_reg;
   reg                  drop_only2_reg;
 
@@ -697,6 +699,7 @@ module kn_ret_epoch_formal #(
         row_reg[e]       <= 1'b0;
         ring_set_reg[e]  <= 1'b0;
         reused_reg[e]    <= 1'b0;
+        recount_reg[e]   <= 1'b0;
         writes_reg[e]    <= {N_W{1'b0}};
         queued_reg[e]    <= {N_W{1'b0}};
         count_age_reg[e] <= 3'd7;
@@ -724,6 +727,7 @@ module kn_ret_epoch_formal #(
           acks_reg[e]      <= {N_W{1'b0}};
           drops_reg[e]     <= {N_W{1'b0}};
           setup_age_reg[e] <= 3'd1;
+          recount_reg[e]   <= reused_reg[e] && acks_reg[e] != 0;
         end else begin
           if (setup_age_reg[e] != 3'd0 && setup_age_reg[e] != 3'd7)
             setup_age_reg[e] <= setup_age_reg[e] + 1'b1;
@@ -782,25 +786,42 @@ module kn_ret_epoch_formal #(
   end
 
   // Key events: releases of batches with reads, reserved slots and dropped
-  // positions, and the update hazards of the design review
-  always @* begin
-    if (rst_n) begin
-      cover_released_with_reads : cover (retire_fire && reads_reg[retire_epoch] != 0);
-      cover_released_with_slots : cover (retire_fire && taken_reg[retire_epoch] != 0);
-      cover_released_with_drop : cover (retire_fire && drops_reg[retire_epoch] != 0);
-      cover_released_all :
-      cover (retire_fire && reads_reg[retire_epoch] >= 2 &&
-                                 taken_reg[retire_epoch] >= 2 && drops_reg[retire_epoch] != 0 &&
-                                 acks_reg[retire_epoch] > reads_reg[retire_epoch]);
-      cover_settled_by_drop :
-      cover (dut.c2_valid_reg && dut.c2_done_reg == dut.c2_owed_reg && drop_only2_reg);
-      cover_forward_near : cover (dut.c1_valid_reg && dut.c1_near_reg);
-      cover_forward_next : cover (dut.c1_valid_reg && dut.c1_next_reg && !dut.c1_near_reg);
-      cover_read_beside_row_write :
-      cover (count_valid && reserve_valid && count_epoch == reserve_epoch);
-      cover_ack_and_drop : cover (dut.c1_valid_reg && dut.c1_step_reg == 2'd2);
-      cover_set_up_again : cover (setup_valid && reused_reg[setup_epoch]);
+  // positions, and the update hazards of the design review. The reuse task
+  // follows a small batch into the next batch of its epoch number, whose
+  // first update must not start from the count of the one before.
+  generate
+    if (!REUSE) begin : g_batch_covers
+      always @* begin
+        if (rst_n) begin
+          cover_released_with_reads : cover (retire_fire && reads_reg[retire_epoch] != 0);
+          cover_released_with_slots : cover (retire_fire && taken_reg[retire_epoch] != 0);
+          cover_released_with_drop : cover (retire_fire && drops_reg[retire_epoch] != 0);
+          cover_released_all :
+          cover (retire_fire && reads_reg[retire_epoch] >= 2 && taken_reg[retire_epoch] >= 2 &&
+                 drops_reg[retire_epoch] != 0 && acks_reg[retire_epoch] > reads_reg[retire_epoch]);
+          cover_settled_by_drop :
+          cover (dut.c2_valid_reg && dut.c2_done_reg == dut.c2_owed_reg && drop_only2_reg);
+          cover_forward_near : cover (dut.c1_valid_reg && dut.c1_near_reg);
+          cover_forward_next : cover (dut.c1_valid_reg && dut.c1_next_reg && !dut.c1_near_reg);
+          cover_read_beside_row_write :
+          cover (count_valid && reserve_valid && count_epoch == reserve_epoch);
+          cover_ack_and_drop : cover (dut.c1_valid_reg && dut.c1_step_reg == 2'd2);
+          cover_set_up_again : cover (setup_valid && reused_reg[setup_epoch]);
+        end
+      end
+    end else begin : g_reuse_covers
+      always @* begin
+        if (rst_n) begin
+          cover_set_up_after_count :
+          cover (setup_valid && reused_reg[setup_epoch] && acks_reg[setup_epoch] != 0);
+          cover_recount_settled :
+          cover (dut.c2_valid_reg && dut.c2_done_reg == dut.c2_owed_reg &&
+                 recount_reg[dut.c2_epoch_reg] && reads_reg[dut.c2_epoch_reg] != 0);
+          cover_recount_released :
+          cover (retire_fire && recount_reg[retire_epoch] && reads_reg[retire_epoch] != 0);
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule
