@@ -11,6 +11,9 @@ SIM_FILELIST = -F $(1)
 SIM_TOP = --top $(1)
 SIM_SEED = --seed $(1)
 
+# C library of DPI functions, given without its .so suffix
+SIM_DPI_LIB = -sv_lib $(basename $(1))
+
 # Random start state for the instances of one module, drawn from the seed
 SIM_TWO_STATE = $(if $(1),--two-state=random:$(2) --two-state-module $(1))
 
