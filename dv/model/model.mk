@@ -7,6 +7,7 @@ REFMODEL_HEADERS := $(addprefix $(REFMODEL_DIR)/,kn_model.h kn_model_int.h)
 REFMODEL_CC ?= cc
 REFMODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -Werror
 REFMODEL_GROUPS := index search smem
+REFMODEL_LIB := $(REFMODEL_BUILD)/libkn_model.so
 
 export KN_MODEL_CACHE ?= $(REFMODEL_BUILD)/cache
 
@@ -19,9 +20,9 @@ $(addprefix test-model-,$(REFMODEL_GROUPS)): test-model-%:
 	  '$(REFMODEL_CC) $(REFMODEL_CFLAGS) -o model_test $(REFMODEL_DIR)/model_test.c \
 	  $(REFMODEL_SOURCES) && ./model_test $*'
 
-$(REFMODEL_BUILD)/libkn_model.so: $(REFMODEL_SOURCES) $(REFMODEL_HEADERS)
+$(REFMODEL_LIB): $(REFMODEL_SOURCES) $(REFMODEL_HEADERS)
 	@mkdir -p $(REFMODEL_BUILD)
 	$(REFMODEL_CC) $(REFMODEL_CFLAGS) -fPIC -shared -o $@ $(REFMODEL_SOURCES)
 
 .PHONY: model-lib $(addprefix test-model-,$(REFMODEL_GROUPS))
-model-lib: $(REFMODEL_BUILD)/libkn_model.so
+model-lib: $(REFMODEL_LIB)

@@ -66,3 +66,8 @@ test-top-perf-smem-ar10:
 test-top-perf-locate-ar10:
 	@$(call TOP_TEST,test-top-perf-locate-ar10,54,perf_locate,$(PERF_GENOME) +warmup=100000 \
 	  +window=50000 +ar_hold_port=0 +ar_hold_pct=10)
+
+# Every top-level run and probe loads the model library
+ifndef KN_COVERAGE
+$(TOP_TESTS) $(TOP_TESTS_LONG) $(TARGET_TESTS) probe-locate probe-smem: $(REFMODEL_LIB)
+endif
