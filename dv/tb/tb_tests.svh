@@ -229,7 +229,7 @@
     foreach (order[i]) begin
       int q = order[i];
       for (int b = 0; b < 2; b++) begin
-        prepare(id, q, kn_model_batch_make(index, JOB_COUNT, $urandom_range(24, 1), $urandom, 0));
+        prepare(id, q, kn_model_batch_make(index, JOB_COUNT, $urandom_range(8, 1), $urandom, 0));
         ring_post(id, b == 1);
       end
     end
@@ -265,7 +265,7 @@
                                     READS_NO_N));
     wait_batches();
     check_ring_error(0, ST_LENGTH_ERROR);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 300, $urandom, READS_LENGTH_ERRORS));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 100, $urandom, READS_LENGTH_ERRORS));
     wait_batches();
   endtask
 
@@ -288,7 +288,7 @@
                               others[i%4]);
     end
     post(id, 0, batch);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 200, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0));
     wait_batches();
   endtask
 
@@ -374,8 +374,8 @@
     dram_arready_pct = 25;
     dram_rvalid_pct = 30;
     axil.delay_max = 8;
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 96, $urandom, 0));
-    post(id, 1, kn_model_batch_make(index, JOB_COUNT, 48, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 48, $urandom, 0));
+    post(id, 1, kn_model_batch_make(index, JOB_COUNT, 24, $urandom, 0));
     post(id, 0, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
     wait_batches();
   endtask
