@@ -65,10 +65,10 @@ test-top-backpressure:
 	@$(call TOP_TEST,test-top-backpressure,11,backpressure,$(TOP_SMALL))
 
 test-top-random-s1:
-	@$(call TOP_TEST,test-top-random-s1,12,random,$(TOP_SMALL))
+	@$(call TOP_TEST,test-top-random-s1,12,random,$(TOP_SMALL) +rounds=2)
 
 test-top-random-s2:
-	@$(call TOP_TEST,test-top-random-s2,13,random,$(TOP_SMALL) +genome=50000)
+	@$(call TOP_TEST,test-top-random-s2,13,random,$(TOP_SMALL) +genome=50000 +rounds=2)
 
 test-top-random-full:
 	@$(call TOP_TEST,test-top-random-full,14,random,+rounds=2)
