@@ -69,5 +69,6 @@ test-top-perf-locate-ar10:
 
 # Every top-level run and probe loads the model library
 ifndef KN_COVERAGE
-$(TOP_TESTS) $(TOP_TESTS_LONG) $(TARGET_TESTS) probe-locate probe-smem: $(REFMODEL_LIB)
+$(filter-out test-model-%,$(TOP_TESTS)) $(TOP_TESTS_LONG) $(TARGET_TESTS) probe-locate probe-smem: \
+  $(REFMODEL_LIB)
 endif
