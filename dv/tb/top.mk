@@ -1,7 +1,11 @@
 # Top-level tests
 
 TOP_TB_LIST := dv/tb/tb.f
-TOP_TB_MODEL := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_search.c kn_dpi.c)
+TOP_TB_SOURCES := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_search.c kn_dpi.c)
+
+# The reference model is built once as a library, since the simulator would compile its
+# sources again in every run. Coverage builds take the sources.
+TOP_TB_MODEL := $(if $(KN_COVERAGE),$(TOP_TB_SOURCES),$(call SIM_DPI_LIB,$(REFMODEL_LIB)))
 TOP_SMALL := $(call SIM_DEFINE,TB_SMALL)
 
 # Test name, seed, testbench test, extra words
@@ -61,10 +65,10 @@ test-top-backpressure:
 	@$(call TOP_TEST,test-top-backpressure,11,backpressure,$(TOP_SMALL))
 
 test-top-random-s1:
-	@$(call TOP_TEST,test-top-random-s1,12,random,$(TOP_SMALL))
+	@$(call TOP_TEST,test-top-random-s1,12,random,$(TOP_SMALL) +rounds=2)
 
 test-top-random-s2:
-	@$(call TOP_TEST,test-top-random-s2,13,random,$(TOP_SMALL) +genome=50000)
+	@$(call TOP_TEST,test-top-random-s2,13,random,$(TOP_SMALL) +genome=50000 +rounds=2)
 
 test-top-random-full:
 	@$(call TOP_TEST,test-top-random-full,14,random,+rounds=2)
