@@ -281,6 +281,12 @@ test-top-port-hold-locate       One DRAM port's ARREADY held low for 5,000 cycle
 test-top-port-hold-smem         The same with an SMEM mix
 test-top-port-hold-locate-full  The locate-heavy hold at full size, 16 rings
 test-top-port-hold-smem-full    The SMEM hold at full size, 16 rings
+test-top-port-hold-release      Two holds in turn on an SMEM and locate mix at the
+                                sizes of test-top-port-hold-smem: port 2 for 5,000
+                                cycles, then port 0 for 3,000 from 1,000 cycles after
+                                port 2's release. Described below
+test-top-port-hold-release-     The same at full size, 16 rings, ports 0 and 3
+full
 test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
 inflight                        every port has at least three quarters of its reads
                                 in flight (64 contexts and walk slots a cluster, 8
@@ -418,11 +424,9 @@ none. ``make test-top-locate-rready`` (seed 95) gave 607 such cycles (221,
 Held DRAM port
 ~~~~~~~~~~~~~~
 
-The ``test-top-port-hold-*`` tests measure the architecture's claim that a read
-for a busy port never holds up the reads for the other ports (document
-"Kennet-FMI architecture", section "Cluster"). The interface specification
-makes no such promise, so a failure here is a failure against the
-architecture document. Each test posts its batches, waits for 1,500 DRAM
+The ``test-top-port-hold-*`` tests measure the claim that a DRAM port whose
+ARREADY stays low stops only the work that needs it (the interface
+specification, "Held DRAM port"). Each test posts its batches, waits for 1,500 DRAM
 reads (20,000 at full size), counts four windows of 500 cycles for
 reference, holds one port's ARREADY low for 5,000 cycles and counts four
 windows after the hold. The locate-heavy mix posts locate batches of the
@@ -454,31 +458,39 @@ are not judged. Work must remain when the hold ends. Every record is then
 checked as usual, and at the end counters 0, 1, 5 and 7 must equal the
 descriptors, reads, AR handshakes and OK positions that the testbench saw.
 
-On the RTL of this release both small tests fail, and they are listed as
-known failures. In ``make test-top-port-hold-locate`` (seed 111) the ports
-took 18 to 30 reads a window before the hold, with all 16 reads of every
-port in flight. During the 5,000 cycles of port 0's hold, ports 1, 2 and 3
-took 64, 24 and 39 reads, all in the first 1,500 cycles. The third window of
-the hold started with 24 reads in flight on the other ports, and ports 2 and
-3 took none in it. From then to the end of the hold no port took a read or
-had one in flight. In ``make test-top-port-hold-smem`` (seed 112), with
-port 2 held, ports 0, 1 and 3 took 62, 43 and 61 reads, port 1 none in a
-window that started with 41 in flight, and no port took a read in the last
-3,500 cycles of the hold. After each hold every port took 20 to 34 reads a
-window again, and every record and counter was right.
+``test-top-port-hold-release`` holds two ports in turn. Its batches alternate
+between SMEM and locate over the rings, and the second port is held 1,000
+cycles after the first one's release, while the first port still has reads
+waiting or in flight. Each hold is judged by the rules above and by one more.
+In a window that starts with 24 or more reads in flight on the free ports,
+those ports must take at least half as many reads. Each of those reads
+returns inside the window and frees a context or walk whose next miss lands
+on a free port three times in four, so a cluster that goes on with its other
+work takes about three quarters of that number. The rules of one read a
+window cannot see a cluster whose free ports stop within one window, because
+the next window starts with nothing in flight. A read must wait on each held
+port at its release, and the port must take a read within 1,000 cycles of
+it. Every record and counters 0, 1, 5 and 7 are then checked as above. The
+full-size test holds port 0 and then port 3, with 16 SMEM or 8 locate reads
+a batch on 16 rings.
 
-At full size the rule passes, but the ports fall silent in the same way.
-In ``make test-top-port-hold-smem-full`` (seed 114, port 3 held) the ports
-took 61 to 85 reads a window before the hold. The second window of the hold
-started with 51 reads in flight on the other ports, and they took 1, 1 and 3
-reads in it, then none for the last 4,000 cycles of the hold, with 2,048
-contexts. Ports 0, 1 and 2 took 41, 52 and 50 reads during the hold. The
-rule asks only for one read a window, so a collapse within one window
-passes it. ``make test-top-port-hold-locate-full`` (seed 113, port 1 held)
-is alike: 28 to 50 reads a window before the hold, 54 reads in flight on the
-other ports at the start of the second window of the hold and 10, 10 and 12
-reads taken in it, then one read in the third window and none for the last
-3,500 cycles. Ports 0, 2 and 3 took 35, 45 and 49 reads during the hold.
+Before the port-independence change every lookup of a cluster stopped
+within a few hundred cycles of the hold. In ``make
+test-top-port-hold-smem`` (seed 112) no port took a read from about 1,000
+cycles into port 2's hold, ``-smem-full`` took no read in a window that
+started with 62 in flight, and both release tests failed the rule above (in
+``make test-top-port-hold-release``, seed 123, the window from cycle 15,136
+started with 35 reads in flight on ports 0, 1 and 3, which took 12, and none
+from 15,636 to the release). The two small and two full-size tests of one
+hold then passed the window rules only where the collapse fitted in one
+window. With the change all six tests pass. In ``-release`` the free ports
+took 148, 154 and 83 reads in port 2's hold and 70, 148 and 74 in port 0's,
+every judged window took at least 0.89 times the reads in flight at its
+start, and each released port took a read in the next cycle. In
+``-smem-full`` ports 0, 1 and 2 took 153, 141 and 148 reads during port 3's
+hold, against 41, 52 and 50 before. The free ports still go quiet 2,000 to
+3,000 cycles into a hold, as contexts and walks come to wait on the held
+port, and those late windows are not judged.
 
 The load tests take the following, measured on the shared machine at a load
 average of 40 to 60 on eight cores, so an idle machine runs them several
@@ -491,6 +503,8 @@ test-top-port-hold-locate       505,037    820
 test-top-port-hold-smem         529,740    594
 test-top-port-hold-locate-full  335,766    824
 test-top-port-hold-smem-full    368,293    648
+test-top-port-hold-release      592,709    280
+test-top-port-hold-release-full 344,321    300
 test-top-locate-abort-inflight  172,087    237
 test-top-locate-slverr-ports    270,799    480
 test-top-locate-reset-hold      110,098    267

@@ -6,6 +6,10 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
+None.
+
+## Closed
+
 ### Lookups for other ports wait behind a held port, SMEM mix (test-top-port-hold-smem)
 
 - Stimulus: `make test-top-port-hold-smem` (seed 112, model seed 960), the
@@ -18,6 +22,8 @@ from the reference model or from the rule quoted. Rerun a case with
   the end of the hold no port takes a read. Before the hold every port took
   21 to 29 reads a window. After it every port resumes, and every record,
   completion and counter is right.
+- Fixed: see the full-size case below. With port 2 held, ports 0, 1 and 3
+  took 230, 160 and 171 reads during the hold, and the test passes.
 
 ### The same at full size (test-top-port-hold-smem-full)
 
@@ -31,8 +37,10 @@ from the reference model or from the rule quoted. Rerun a case with
   the collapse came one window later. After the hold every port resumes,
   and every record, completion and counter is right. The design review
   (rows P8 and P9) gives the causes.
+- Fixed: every issue structure between the requesters and the port queues now
+  keeps a place for each context or walk and is picked per port. During the
+  hold, ports 0, 1 and 2 took 153, 141 and 148 reads, and the test passes.
 
-## Closed
 
 ### Lookups for other ports wait behind a held port (test-top-port-hold-locate)
 
