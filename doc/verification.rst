@@ -884,9 +884,11 @@ architecture document gives each interface:
 Results
 ~~~~~~~
 
-The figures below come from runs of ``make formal`` targets on this commit,
-on a machine shared with other jobs (load average 50 to 80 on 8 cores), so
-wall times were 10 to 20 times the CPU time. CPU is the user and system time
+The figures below come from runs of ``make formal`` targets on a machine
+shared with other jobs (load average 50 to 80 on 8 cores for the older rows,
+17 to 33 for the ready-list, epoch-table, occ-lookup and creq-places rows,
+which ran on the RTL of this landing), so wall times were up to 20 times the
+CPU time. CPU is the user and system time
 of the proof and every step under it, which is close to what the proof takes
 on an idle core. Each line's assertions also run in the simulations named
 beside it, because the checker is bound to every instance of the module.
@@ -906,15 +908,26 @@ mport-cover       cover   15    pass     115      9
 ret-order         bounded 16    pass     848      60      ``test-hostret-ret*`` and the top-level tests
 ret-order-cover   cover   16    pass     378      34
 ret-settled       bounded 20    pass     1995     132     as ``ret-order``
-ret-settled-cover cover   20    known    1018     79
-occ-lookup        bounded 13    pass     2457     163     ``test-occ-*`` and the top-level tests
-occ-lookup-cover  cover   13    pass     280      33
+ret-settled-cover cover   20    known    70       66
+ret-epoch         bounded 15    pass     7        6       ``test-hostret-ret*`` (``kn_ret_epoch_chk``)
+ret-epoch-cover   cover   15    pass     8        7
+ret-reuse         bounded 23    pass     101      80      as ``ret-epoch``
+ret-reuse-cover   cover   23    pass     152      148
+occ-lookup        bounded 10    pass     170      147     ``test-occ-*``, ``test-rsv-*`` and the top-level tests
+occ-lookup-cover  cover   10    pass     67
 occ-lane          bounded 14    pass     256      18      as ``occ-lookup``
 occ-lane-cover    cover   14    pass     217      20
 occ-update        full          pass     155      12      as ``occ-lookup``
 occ-update-cover  cover   6     pass     23       1
-creq-places       bounded 12    pass     266      16      ``test-creq-*`` and the top-level tests
-creq-places-cover cover   12    pass     68       6
+creq-places       bounded 16    pass     253      59      ``test-creq-*`` and the top-level tests
+creq-places-cover cover   16    pass     35       11
+ready-lists       full    3     pass     134      30      ``test-lists-*`` and every test
+ready-lists-two-  full    3     pass     172      41      as ``ready-lists``
+reads
+ready-lists-      bounded 16    pass     125      65      as ``ready-lists``
+bounds
+ready-lists-      cover   16    pass     20       4
+bounds-cover
 walk-bank         bounded 13    pass     296      10      ``test-walk-*`` and the top-level tests
 walk-bank-cover   cover   13    pass     78       4
 ocache-bank       bounded 13    pass     1410     102     ``test-ocache-*`` and the top-level tests
@@ -935,18 +948,31 @@ ret-order         epoch settled (8), result write (13), completion record
 ret-settled       the same four at the same cycles, an epoch with a read
                   settled (18) and an epoch released (18); the release of an
                   epoch with a read is not reached within 20 (listed as a
-                  known failure)
-occ-lookup        step lookup, LF lookup and lookups on both banks in one
-                  cycle (8), both halves of a two-bucket step (9)
+                  known failure after runs to cycles 23 and 24)
+ret-epoch         count read beside its own row write (8), epoch set up
+                  again (9), response and drop counted together (10),
+                  release with reads (11), release with slots and with a
+                  drop (12), release with two reads, two slots, a drop and a
+                  written position (14)
+ret-reuse         set up again after a batch with count updates (13), that
+                  batch settled (21) and released (22)
+occ-lookup        LF pair (3), aged step (6), both banks, LF lookup and a
+                  step moved to its other port's list (7), step lookup (8),
+                  the aged step's lookup and a two-bucket step's low half
+                  (9)
 occ-lane          two halves of one step on consecutive cycles (3), LF result
                   (7), partner result (7), one-bucket step result, error
                   result, and a step and an LF result together (10),
                   two-bucket step result (11)
 occ-update        result, failed result, results on consecutive cycles (4)
-creq-places       pick, three picks on one port, side read (2), pick used by
-                  its read, pick given back, last place taken by a side
-                  read (3), full port (4), read sent on a port (6), queue
-                  full of entries (9)
+creq-places       most places, reservation, side read (2), consumed,
+                  release, side reads on two ports, two cycles of six picks
+                  (3), last place taken by a side read, side read waiting
+                  with room (4), port full and port reopened (5), port read
+                  (6), queue full of entries (12)
+ready-lists       take, move, bypass, refill, reset with entries held, push,
+                  take and move on one list, three departures in a row and
+                  a full store, all by cycle 6
 walk-bank         LF step, sample read, walk record, the followed walk's
                   record and all slots busy (6), a slot reused (7)
 ocache-bank       MSHR allocated (4), line read and merge (5), direct read
