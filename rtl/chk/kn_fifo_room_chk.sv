@@ -68,3 +68,47 @@ bind kn_ret_cpl kn_fifo_room_chk #(
     .rst_n(rst_n),
     .count(free_list_count)
 );
+
+// Retries of the context pipeline, one queue per parity. The contexts of a
+// parity are picked only in every other cycle and retry a fixed number of
+// cycles after their pick, so their retries arrive in every other cycle at
+// most. While all but one of them wait in the queue, the last is in the
+// pipeline and no other event of the parity is pending, so the head leaves
+// at the parity's next cycle and the queue never holds every context.
+bind kn_ctx_event kn_fifo_room_chk #(
+    .DEPTH(CONTEXTS / 2)
+) retry_queue_0_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(g_queue[0].retry_queue_count)
+);
+
+bind kn_ctx_event kn_fifo_room_chk #(
+    .DEPTH(CONTEXTS / 2)
+) retry_queue_1_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(g_queue[1].retry_queue_count)
+);
+
+// Finished sample reads of a walk bank. A walk with its sample in the FIFO
+// has no LF step open, so while every slot's walk is there no LF answer
+// comes and the head leaves at once. The FIFO never holds all SLOTS walks.
+bind kn_loc_walk_bank kn_fifo_room_chk #(
+    .DEPTH(SLOTS)
+) finished_samples_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(cmp_count)
+);
+
+// Walk fields of the contig stage. A walk is admitted in every other cycle
+// at most and leaves the FIFO a fixed 42 cycles later at 16,384 contigs (48
+// at 65,536), so the FIFO holds 24 walks at most, fewer than its DEPTH of 32.
+bind kn_loc_contig kn_fifo_room_chk #(
+    .DEPTH(DEPTH)
+) meta_fifo_room (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .count(meta_count)
+);
