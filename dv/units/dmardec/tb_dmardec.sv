@@ -1416,6 +1416,21 @@ module tb_dmardec;
     if (status_count[`KN_ST_ABORTED] - aborted_before < 10)
       fail($sformatf(
            "only %0d reads of ring 13 aborted", status_count[`KN_ST_ABORTED] - aborted_before));
+
+    // Summaries held while ring 15's 528 zero lengths are walked, so the walk
+    // stops at its third summary. The table's 33 beats come as bursts of 16,
+    // 16 and 1, and the last one fits the credit of the beat that the walk
+    // holds, so the length buffer fills behind it.
+    sum_ready_pct = 0;
+    lengths = {};
+    for (int i = 0; i < 528; i++) lengths.push_back(0);
+    post(15, make_batch(15, 0, lengths, 0, 0), 0);
+    doorbell(15);
+    ring_enable[15] = 1'b1;
+    repeat (3000) @(posedge clk);
+    sum_ready_pct = 80;
+    drain(100000);
+    if (setup_count[15] != 1) fail($sformatf("ring 15 set up %0d descriptors", setup_count[15]));
     final_checks();
   endtask
 
