@@ -2795,6 +2795,41 @@ module tb_ret;
     foreach (resumed[i]) check_area(resumed[i]);
   endtask
 
+  // Completions of six rings drain while host writes are held off, so they
+  // queue for the write port up to the queue's depth of four
+  task automatic phase_completion_queue;
+    int index[6];
+    int earlier[6];
+    int waited = 0;
+    $display("phase: completions of six rings queued behind held writes");
+    wait_until_quiet();
+    ack_delay_max = 300;
+    for (int q = 0; q < 6; q++) begin
+      cfg_cpl_size[q] = 3;
+      auto_consume[q] = 1;
+      earlier[q] = completions[q];
+      allocate(q, index[q], 1, `KN_JOB_COUNT);
+      setup(index[q]);
+    end
+    for (int q = 0; q < 6; q++) post_summary(index[q], 0, `KN_ST_OK);
+    wait_summaries();
+    while (acks.size() < 6 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    write_ready_percent = 0;
+    repeat (800) @(posedge clk);
+    check("completions queued with writes held off", dut.out.cpl_count, 4);
+    write_ready_percent = 70;
+    ack_delay_max = 40;
+    wait_until_quiet();
+    for (int q = 0; q < 6; q++) begin
+      check($sformatf("ring %0d completions after the held writes", q), completions[q],
+            earlier[q] + 1);
+      check_area(index[q]);
+    end
+  endtask
+
   initial begin
     for (int q = 0; q < 16; q++) begin
       cfg_cpl_base[q] = 64'h0000_0010_0000_0000 + 64'h1_0000 * q + 64'h20;
@@ -2838,6 +2873,7 @@ module tb_ret;
     phase_drops_full();
     phase_every_epoch_open();
     phase_reset_counts();
+    phase_completion_queue();
 
     check("settled bits compared with the bench's count", settled_seen > 0, 1'b1);
     $display("count reads beside their own row write: %0d, settles beside another row write: %0d",
