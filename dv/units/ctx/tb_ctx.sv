@@ -6,6 +6,9 @@ module tb_ctx;
 `ifdef CTX_FULL_SIZE
   parameter CONTEXTS = 512;
   parameter CREDITS = 32;
+`elsif CTX_MID_SIZE
+  parameter CONTEXTS = 16;
+  parameter CREDITS = 16;
 `else
   parameter CONTEXTS = 4;
   parameter CREDITS = 1;

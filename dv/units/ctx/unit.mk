@@ -2,11 +2,12 @@
 CTX_FILES := dv/units/ctx/ctx.f
 CTX_MODEL := $(ROOT)/dv/units/ctx/ctx_model.c
 CTX_FULL := $(call SIM_DEFINE,CTX_FULL_SIZE)
+CTX_MID := $(call SIM_DEFINE,CTX_MID_SIZE)
 CTX_MIX := +smem=40 +locate=30
 
 UNIT_TESTS += test-ctx-count test-ctx-errors test-ctx-reset test-ctx-full test-ctx-full-reset \
 	test-ctx-kmer-start test-ctx-smem test-ctx-smem-errors test-ctx-smem-full \
-	test-ctx-smem-homopolymer test-ctx-abort
+	test-ctx-smem-homopolymer test-ctx-abort test-ctx-mid
 
 # Four contexts: full, parking on every request kind, lengths 1 to 320
 test-ctx-count:
@@ -67,3 +68,10 @@ test-ctx-abort:
 	@$(call SIM_TEST,test-ctx-abort,$(CTX_FILES),tb_ctx,kn_ctx,11,$(CTX_MODEL) $(CTX_FULL) +seed=11 \
 	  +reads=1500 $(CTX_MIX) +start_gap=0 +max_delay=200 +step_error_rate=300 +line_error_rate=20 \
 	  +abort_at=20000 +expect_full=1 +watchdog=4000000)
+
+# Sixteen contexts with a 12-mer credit each, 12- to 14-base reads back to back
+# and short response delays, so that more events arrive than the pipeline
+# takes and starts and 12-mer returns queue up at the event pick
+test-ctx-mid:
+	@$(call SIM_TEST,test-ctx-mid,$(CTX_FILES),tb_ctx,kn_ctx,12,$(CTX_MODEL) $(CTX_MID) +seed=12 \
+	  +reads=800 +start_gap=0 +max_delay=20 +short=100 +expect_full=1)
