@@ -1238,6 +1238,42 @@
     wait_idle();
   endtask
 
+  // The first half of locate_rready alone: one read's walks in one cluster, with the DRAM
+  // returns gated into bursts. It is the coverage run's test of dram_rready_low.
+  task automatic test_locate_rready_one();
+    string reads[$];
+    longint low_total;
+    longint k;
+    longint l;
+    longint s;
+    int id;
+    start_engine(1);
+    dram_r_gate_period = 1000;
+    dram_r_gate_open = 200;
+    dram_rvalid_pct = 100;
+    dram_arready_pct = 100;
+    foreach (dram_rready_low[p]) dram_rready_low[p] = 0;
+
+    for (int attempt = 0; attempt < 50 && s < 2 * WALKS; attempt++) begin
+      reads.delete();
+      reads.push_back(random_genome_read(4));
+      pattern_interval(reads[0], k, l, s);
+    end
+    $display("cover: single read %s, s = %0d, cap %0d", reads[0], s, WALKS);
+    if (s < WALKS) fail("no 4-base read occurs often enough to fill the walk slots");
+    post(id, 0, directed_batch(JOB_LOCATE, reads), 4, WALKS);
+    wait_batches();
+
+    low_total = 0;
+    foreach (dram_rready_low[p]) low_total += dram_rready_low[p];
+    $display("cover: DRAM RREADY low with RVALID per port %0d %0d %0d %0d, %0d cycles in all",
+             dram_rready_low[0], dram_rready_low[1], dram_rready_low[2], dram_rready_low[3],
+             low_total);
+    if (low_total == 0) fail("the engine never held DRAM RREADY low");
+    dram_r_gate_period = 0;
+    wait_idle();
+  endtask
+
   // Locate test names; handled is 0 for a name that is not one of them
   task automatic run_locate_test(string name, output bit handled);
     handled = 1;
@@ -1262,6 +1298,7 @@
       "locate_meet": test_locate_meet();
       "locate_walks_full": test_locate_walks_full();
       "locate_rready": test_locate_rready();
+      "locate_rready_one": test_locate_rready_one();
       default: handled = 0;
     endcase
   endtask

@@ -105,6 +105,10 @@ test-top-locate-walks-full:
 test-top-locate-rready:
 	@$(call TOP_TEST,test-top-locate-rready,95,locate_rready,$(LOCATE_WIDE))
 
+# The first half of test-top-locate-rready, for make coverage only, as make test runs the whole
+test-top-locate-rready-one:
+	@$(call TOP_TEST,test-top-locate-rready-one,96,locate_rready_one,$(LOCATE_WIDE))
+
 # One port's ARREADY held low for 5,000 cycles in the middle of a locate-heavy and an SMEM
 # mix. A 400 kb genome keeps the bucket reads missing in the cache, and at the small sizes
 # 64 contexts and walk slots a cluster keep every port's IDs in use before the hold.
