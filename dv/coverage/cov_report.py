@@ -154,6 +154,27 @@ def load_exclusions(path, root, errors):
     return excluded, rows, never_full
 
 
+def load_fifo_misses(path, errors):
+    """FIFO instances that no listed test fills, each with its written reason:
+    an instance pattern below the top level (as in the exclusions) and the reason."""
+    rows = []
+    if not os.path.exists(path):
+        errors.append(f"{path} is missing")
+        return rows
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 2 or not fields[0].strip() or not fields[1].strip():
+                errors.append(f"{path}:{number}: need an instance pattern and a reason, tab separated")
+                continue
+            text = fields[0].strip()
+            rows.append((text, instance_pattern(text), fields[1].strip(), number))
+    return rows
+
+
 def cover_labels(root):
     """Labels of the cover properties and covergroup bins written in the cover sources."""
     import glob
@@ -251,14 +272,15 @@ def fifo_points(data, errors):
     return found
 
 
-def judge_fifos(top_data, unit_data, never_full, out, errors):
+def judge_fifos(top_data, unit_data, never_full, listed_rows, out, errors):
     """Judge fifo_full_each per FIFO instance of the top level. An instance counts
     as filled when a top-level run fills it, or when a unit bench fills the FIFO
     at the same place below the unit (BENCH_PLACES). Every other instance must
-    match a never-full row. Returns (missed count, note)."""
+    match a never-full row or a row of the unfilled list. Returns (missed count,
+    listed count, note)."""
     if not top_data:
         errors.append(f"{FIFO_POINT}: no top-level run to count the instances in")
-        return 1, "no top-level run"
+        return 1, 0, "no top-level run"
     hits = defaultdict(int)
     first = {}
     for test, data in top_data:
@@ -294,8 +316,23 @@ def judge_fifos(top_data, unit_data, never_full, out, errors):
             if hits[instance] or instance in by_unit:
                 where = first.get(instance) or by_unit[instance]
                 errors.append(f"{instance} filled in {where}, but row {number} says it never fills")
+    listed = {}
+    for text, pattern, reason, number in listed_rows:
+        matched = [instance for instance in hits if pattern.match("." + instance)]
+        if not matched:
+            errors.append(f"unfilled FIFO row {number} ({text}) matches no FIFO instance")
+        for instance in matched:
+            if instance in owner:
+                errors.append(f"{instance} is listed unfilled (row {number}) and never full "
+                              f"(exclusion row {owner[instance]})")
+            elif hits[instance] or instance in by_unit:
+                where = first.get(instance) or by_unit[instance]
+                errors.append(f"{instance} filled in {where}, but unfilled row {number} lists it")
+            else:
+                listed.setdefault(instance, number)
     cold = sorted(instance for instance in hits
-                  if not hits[instance] and instance not in by_unit and instance not in owner)
+                  if not hits[instance] and instance not in by_unit and instance not in owner
+                  and instance not in listed)
     with open(os.path.join(out, "fifos.txt"), "w") as handle:
         for instance in sorted(hits):
             if hits[instance]:
@@ -304,15 +341,18 @@ def judge_fifos(top_data, unit_data, never_full, out, errors):
                 state = f"filled in the unit bench of {by_unit[instance]}"
             elif instance in owner:
                 state = f"never full (exclusion row {owner[instance]})"
+            elif instance in listed:
+                state = f"not filled, listed (unfilled row {listed[instance]})"
             else:
                 state = "MISSED"
             handle.write(f"{instance:72} {state}\n")
     top_filled = len([instance for instance in hits if hits[instance]])
     note = (f"{len(hits)} instances: {top_filled} filled at the top level, {len(by_unit)} only in "
-            f"unit benches, {len([i for i in hits if i in owner])} never full by design")
+            f"unit benches, {len([i for i in hits if i in owner])} never full by design, "
+            f"{len(listed)} listed unfilled")
     if cold:
         note += f", {len(cold)} missed: " + ", ".join(cold[:4]) + (", ..." if len(cold) > 4 else "")
-    return len(cold), note
+    return len(cold), len(listed), note
 
 
 def read_known_misses(path, errors):
@@ -339,6 +379,7 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--fifo-misses", required=True)
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
     root = os.path.realpath(args.root)
@@ -399,6 +440,7 @@ def main():
     units = unit_names(shipped)
 
     excluded, exclusion_rows, never_full = load_exclusions(args.exclusions, root, errors)
+    fifo_misses = load_fifo_misses(args.fifo_misses, errors)
     exclusion_used = defaultdict(int)
 
     # Line and branch points, merged over parameter sets and instances
@@ -529,8 +571,14 @@ def main():
         elif hits == 0:
             state, note = "MISSED", ""
         elif label == FIFO_POINT:
-            missed, note = judge_fifos(top_data, unit_data, never_full, args.out, errors)
+            missed, unfilled, note = judge_fifos(top_data, unit_data, never_full, fifo_misses,
+                                                 args.out, errors)
             state = "MISSED" if missed else "hit   "
+            if not missed and unfilled:
+                # Every instance is worked out, but some are only listed with their reason
+                state = "KNOWN "
+                note += f"; listed in {os.path.relpath(args.fifo_misses, root)}"
+                known_points += 1
         elif label.endswith("_each") and any("*" in hier for hier in user_hiers[label]):
             state, note = "MISSED", "instances summed by Verilator, so a hit in each is not shown"
         elif label.endswith("_each") and 0 in user_hiers[label].values():

@@ -28,7 +28,7 @@ status=$?
 cat "$folder/summary.txt"
 /usr/bin/time -a -o "$folder/time.txt" -f '%e %U %S' \
   python3 "$here/cov_report.py" --root "$root" --runs "$folder/test" --out "$folder/report" \
-  --exclusions "$here/exclusions.tsv" "$@" || status=1
+  --exclusions "$here/exclusions.tsv" --fifo-misses "$here/fifo_misses.tsv" "$@" || status=1
 
 # Cost: the sum of both timed steps
 read -r wall user system < <(awk '/^[0-9.]+ [0-9.]+ [0-9.]+$/ { w += $1; u += $2; s += $3 }

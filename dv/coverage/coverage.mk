@@ -18,23 +18,27 @@ COV_RUN_CPU ?= 900
 COV_RUN_TIMEOUT ?= 7200
 COV_TIMEOUT ?= 10800
 COV_EXCLUSIONS := $(COV_DIR)/exclusions.tsv
+COV_FIFO_MISSES := $(COV_DIR)/fifo_misses.tsv
 
-# Top-level tests of make coverage, all with TB_SMALL, so they share one build
+# Top-level tests of make coverage. All but the last take TB_SMALL, so they
+# share one build. test-top-locate-rready-one, with 64 walk slots a cluster,
+# is the only one that drops DRAM RREADY and is not part of make test.
 COV_TOP_TESTS := \
 	test-top-cover-stall \
 	test-top-cover-epochs \
 	test-top-reset \
 	test-top-locate-cap \
 	test-top-locate-palindrome \
-	test-top-smem
+	test-top-smem \
+	test-top-locate-rready-one
 
 # Unit tests of make coverage: one build of each bench, and of its tests those
 # that reach a line, branch, cover point or FIFO fill that no other listed test
 # reaches. The occurrence bench goes first, as its build is the largest.
 COV_UNIT_TESTS := \
 	test-occ-4-seed \
-	test-ctx-count test-ctx-errors test-ctx-reset test-ctx-kmer-start \
-	test-walk-drop test-walk-limit test-walk-samples \
+	test-ctx-count test-ctx-errors test-ctx-reset test-ctx-kmer-start test-ctx-mid \
+	test-walk-drop test-walk-limit test-walk-samples test-walk-small \
 	test-ocache-xstart \
 	test-hostret-ret test-hostret-ret-abort-many test-hostret-regs-strobes \
 	test-dmardec-directed test-dmardec-random-s3 \
@@ -43,9 +47,11 @@ COV_UNIT_TESTS := \
 	test-creq-random \
 	test-lib-ram-macros
 
-# Run order: the first top-level test starts the top-level build at once, the
-# unit tests run while it compiles, then the other top-level tests
-COV_TESTS ?= $(firstword $(COV_TOP_TESTS)) $(COV_UNIT_TESTS) $(wordlist 2,99,$(COV_TOP_TESTS))
+# Run order: the first top-level test starts the top-level build at once, and
+# the RREADY test its own, the unit tests run while they compile, then the
+# other top-level tests
+COV_TESTS ?= $(firstword $(COV_TOP_TESTS)) $(lastword $(COV_TOP_TESTS)) $(COV_UNIT_TESTS) \
+	$(filter-out $(firstword $(COV_TOP_TESTS)) $(lastword $(COV_TOP_TESTS)),$(COV_TOP_TESTS))
 
 # Every test: the top-level tests are built in four hash groups per define set
 COV_ALL_TESTS := $(filter-out test-model-%,$(TOP_TESTS) $(UNIT_TESTS))
@@ -69,7 +75,7 @@ endif
 .PHONY: coverage coverage-all coverage-report
 
 coverage:
-	@$(COV_DIR)/cov_run.sh $(ROOT) $(COV_BUILD) $(COV_JOBS) "$(filter $(TOP_TESTS),$(COV_TESTS))" $(COV_TESTS)
+	@$(COV_DIR)/cov_run.sh $(ROOT) $(COV_BUILD) $(COV_JOBS) "$(filter $(TOP_TESTS) $(COV_TOP_TESTS),$(COV_TESTS))" $(COV_TESTS)
 
 coverage-all:
 	@$(COV_DIR)/cov_run.sh $(ROOT) $(COV_BUILD) $(COV_JOBS) "" $(COV_ALL_TESTS)
@@ -77,4 +83,5 @@ coverage-all:
 # Report again from the runs already in build/coverage
 coverage-report:
 	@python3 $(COV_DIR)/cov_report.py --root $(ROOT) --runs $(COV_BUILD)/test \
-	  --out $(COV_BUILD)/report --exclusions $(COV_EXCLUSIONS) $(COV_TESTS)
+	  --out $(COV_BUILD)/report --exclusions $(COV_EXCLUSIONS) --fifo-misses $(COV_FIFO_MISSES) \
+	  $(COV_TESTS)
