@@ -36,8 +36,10 @@ bind kn_mport kn_fifo_room_chk #(
     .count(returned_count)
 );
 
-// Fills of a cache bank. The tag stage takes a waiting fill in every cycle,
-// so the inject FIFO holds one fill at most.
+// Fills of a cache bank. Every fill holds one of the FILLS fill-buffer
+// entries, and the tag stage takes a waiting fill in every cycle with room in
+// the line-write queue, so while fills wait here the queue's claims hold at
+// least four entries and the FIFO never holds all FILLS.
 bind kn_ocache_bank kn_fifo_room_chk #(
     .DEPTH(FILLS)
 ) inject_fifo_room (
