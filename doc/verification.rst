@@ -1162,6 +1162,11 @@ tb_mport (``TEST_EXHAUST``)    test-mport-exhaust                           all_
 tb_contig                      test-contig-random                           kn_loc_contig,
                                                                             seed_crosses_*
 tb_creq                        test-creq-random                             kn_cluster_req
+tb_ctx (``CTX_MID_SIZE``)      test-ctx-mid                                 the context start
+                                                                            queue, 12-mer return
+                                                                            and request queues
+tb_walk (``WALK_WALKS=4``)     test-walk-small                              walk bank done and
+                                                                            LF queues
 tb_lib_ram (with macros)       test-lib-ram-macros                          the macro tiling of
                                                                             the RAM wrappers
 ============================== ============================================ =====================
@@ -1217,8 +1222,22 @@ Instance                         Why its producer cannot fill it
                                  whenever it has room, so two of the TOKENS
                                  read IDs are in it before the list holds the
                                  rest
-``*.bank.inject_fifo``           The tag stage takes a waiting fill in every
-                                 cycle, so the FIFO holds one fill at most
+``*.bank.inject_fifo``           Every fill holds one of the FILLS fill-buffer
+                                 entries, and the tag stage takes a waiting
+                                 fill in every cycle with room in the
+                                 line-write queue, so while fills wait here
+                                 the queue's claims hold at least four entries
+``*.event_pick.*.retry_queue``   A parity's contexts are picked only in that
+                                 parity's cycles and retry six cycles later,
+                                 so while all but one wait here no other event
+                                 of the parity is pending and the head leaves
+                                 at once
+``*.u_bank.u_finished_samples``  A walk has one request open, so while every
+                                 slot's sample waits here no LF answer comes
+                                 and the head leaves
+``*.u_contig.meta_fifo``         A walk enters every other cycle at most and
+                                 stays 42 cycles (48 at 65,536 contigs), so
+                                 24 at most wait here
 ``*.bank.chain_fifo``            A closed chain keeps its fill-buffer entry (one
                                  of FILLS) until its last target leaves, and
                                  the walker takes the head chain whenever it
@@ -1248,6 +1267,17 @@ with ``*`` for any text (``*.u_ctx.free_queue`` takes the queue of every
 cluster), and the reason. It must match one instance at least, and the run
 fails if a matched instance was filled. The paths are instance names, which
 the RTL keeps when code moves.
+
+FIFOs that can fill but that no listed test fills are listed in
+``dv/coverage/fifo_misses.tsv`` with the reason and the number of instances
+each row takes, and the point is then reported as a known miss. The run
+fails when an instance is neither filled, asserted nor listed, when a row
+matches no instance, or when a listed instance was filled.
+``test-top-locate-rready-one`` is in the list to drop DRAM RREADY
+(``dram_rready_low``) and fill the four fill queues of the cluster that walks
+its read. It is the first half of ``test-top-locate-rready``, at 64 contexts
+and walk slots a cluster, so it has a build of its own, and its rule is not
+in ``TOP_TESTS``, because ``make test`` runs the whole test.
 
 Builds
 ~~~~~~
