@@ -186,6 +186,14 @@ Every run now takes one build thread and one simulation thread, which at
 eight runs at once cut a run's CPU time by about a third (``tools/``).
 Sharing builds would need a random start that the simulator can cache.
 
+The top-level tests load the reference model as a library that make builds
+once, where the simulator used to compile its sources in every run, which
+saves 2 to 9 CPU-seconds a run. Most of a top-level run's cost that does not
+grow with its cycles is paid after time 0, about 16 CPU-seconds at the small
+sizes and 44 at full size, so a smaller genome does not reduce it. Under load
+a run takes more CPU time than alone (61 against 79 CPU-seconds for
+``test-top-single-full``).
+
 ``make test`` starts the full-size tests and the longest small ones first
 (``TESTS_FIRST`` in ``dv/tb/top.mk``), so that none of them starts late and
 stretches the end of the step. No test is left out of a run to save time.

@@ -19,6 +19,17 @@ A row's catching test is the first test of the file's own part where one
 exists (``test-walk-*`` for ``kn_loc_walk.v``), else the first test of the
 unit.
 
+A unit whose RTL changed after its share was drawn gets more rows with
+``EXTRA=<n>``, and ``FILE=<path>`` draws them from one file only, which may
+be a library module or a file of a wrapper unit, with the catching test
+given by ``TEST=``. Rows M046 to M059 were drawn this way from the files
+that the per-port issue and the cache's shared fill slots changed
+(``kn_occ_pick``, ``kn_occ_step``, ``kn_occ_lf``, ``kn_cluster_req``,
+``kn_kmer``, ``kn_loc_walk_sample``, ``kn_ocache_bank``,
+``kn_ocache_data`` and ``kn_ready_lists``), two from each file with more
+than one and half of them from control lines. ``kn_cluster`` and ``kn_lib``
+joined ``dv/mutant_units.txt`` for them.
+
 An operator is never applied to a size. The draw skips parameter and
 localparam declarations and the parameter lists of instances, and on every
 other line it leaves alone replication counts (the pad width of a zero
