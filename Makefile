@@ -88,8 +88,12 @@ elab:
 	done; echo "elab: passed"
 
 # Every unit and top-level test, in parallel under make -j
+# The model library is built ahead of the tests, because a top-level test
+# that waits for it is otherwise started after every test that does not, and
+# the longest tests would then run last.
 test:
 	@rm -rf $(addprefix $(BUILD)/test/,$(addsuffix /result,$(ALL_TESTS)))
+	@-$(MAKE) --no-print-directory $(REFMODEL_LIB)
 	@-$(MAKE) --no-print-directory -k $(TEST_ORDER)
 	@$(ROOT)/scripts/test_summary.sh $(BUILD)/test $(ALL_TESTS)
 
