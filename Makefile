@@ -18,7 +18,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD := $(ROOT)/build
 UNIT ?=
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 MUTANT_JOBS ?= 2
 MUTANT_TIMEOUT ?= 600
 MUTANT_BASELINE ?=

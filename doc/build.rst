@@ -82,7 +82,7 @@ mutants     ``make mutants-ci`` with ``CI_JOBS`` rows at a time
 
 Every test of the test and targets steps counts as one check, and every
 other step counts as one. A test fails when it reaches its wall-clock limit
-(``TEST_TIMEOUT``, 900 s, 1,800 s for the target runs and 2,400 s for the whole performance runs). A test
+(``TEST_TIMEOUT``, 1,800 s, and 2,400 s for the whole performance runs). A test
 listed in ``dv/known_failures.txt`` is reported as known and does not fail
 the run, and mutant survivors are listed but do not fail it either. At the
 end the run prints each step's wall and CPU time and the totals, then
@@ -202,9 +202,12 @@ On a machine with two cores each test has a core to itself, so its wall
 time is about its CPU time, and the slowest test must stay well under its
 limit. The slowest tests measured are the two performance runs (17.3
 CPU-minutes for SMEM and 23.8 for locate, against 2,400 s),
-``test-top-counters-full`` (499 CPU-seconds, against 900 s), and
+``test-top-counters-full`` (499 CPU-seconds), and
 ``test-top-full-batch-full`` and ``test-top-random-full`` (197 each). The
-other full-size tests were not timed one by one. On such a machine the 3.5
+default limit is 1,800 s, because on a loaded eight-core machine a test of
+about 460 CPU-seconds (``test-top-abort`` on the RTL with the ready stores)
+took 1,189 s of wall time. The other full-size tests were not timed one by
+one. On such a machine the 3.5
 CPU-hours come to about 105 minutes of the 120 that CI allows.
 
 File lists
