@@ -783,8 +783,11 @@ occ-lookup       ``kn_occ`` with 4 contexts. Each lookup belongs to an open
                  result per request, on its parity lane, after its lookups
                  were answered) are stated here too, but no result is
                  reachable within the depth, so they are proved on the
-                 lane instead. With ``busy`` low, nothing was in flight a
-                 cycle before
+                 lane instead. Places are taken only on ports open the cycle
+                 before, at most ``KN_PICK_PLACES`` a cycle a port, each
+                 place is used by exactly one lookup (a pair's included), and
+                 none is left when no request is open. With ``busy`` low,
+                 nothing was in flight a cycle before
 occ-lane         ``kn_occ_lane`` with 4 contexts, with its update stages.
                  Every step written into the lane's table gets exactly one
                  result, only after each line it owes came back (half 1 for
@@ -805,15 +808,38 @@ occ-update       ``kn_occ_update``, a full proof. Each joined step leaves
                  and new start equal the plain 40-bit sums, and so does the
                  opposite start where it adds at most one size (symbols G
                  and T); a failed step returns zero
-creq-places      ``kn_cluster_req`` with 4-place queues. Each port's count
+creq-places      ``kn_cluster_req`` with 14-place queues. Each port's count
                  of entries plus reservations stays within 0 and the depth,
                  and the queue's entries never exceed it, so no queue
                  overflows. The count equals, exactly, the picks reported on
                  ``rsv_count`` and not yet given back or used, plus the cache
                  reads waiting, plus the reads in the queue, so every pick is
                  counted once and leaves once, by a release or by its read.
-                 Bit m of ``port_room`` is high exactly when the count plus m
-                 places stays within the depth less one
+                 ``port_open`` is high exactly when the count plus
+                 2 x ``KN_PICK_PLACES`` stays within the depth less one, and
+                 bit m of the side room exactly when the count plus m does. A
+                 side read enters a port alone, and only while the count
+                 plus ``rsv_count`` stays within the depth less one, and a
+                 side read with room waits while another of its source goes
+                 only when both paths carry a read or the other source has
+                 its port's turn
+ready-lists      ``kn_ready_lists`` with 4 entries, 2 lists and 2 data bits
+                 (one and two read copies), by k-induction: nothing is lost
+                 or duplicated, a head carries the data pushed for its id,
+                 and the count equals the entries held. The bounded
+                 ``-bounds`` task adds the refill, order and bypass bounds of
+                 the library document
+ret-epoch        ``kn_ret_epoch`` with 2 epochs, driven as the result writer
+                 drives it: up to 3 reads a batch, records that reserve one
+                 or two slots while a summary of their batch is still to be
+                 placed, each slot returned once as a written or dropped
+                 position, one response a write. A settled epoch has reads
+                 plus slots equal to responses plus dropped positions, a
+                 quiet epoch is settled exactly when that holds, and a
+                 completion record's OK count equals the summaries placed
+                 OK. ``ret-reuse`` takes one read and one slot a batch, so
+                 that it reaches the next batch of an epoch number whose
+                 count was updated
 walk-bank        ``kn_loc_walk_bank`` with 4 slots. A walk never has a
                  second LF step or sample read out while one is unanswered.
                  Walks in flight never outnumber the slots, so no slot is
@@ -853,8 +879,8 @@ architecture document gives each interface:
 - ``kn_occ``: each context has one step and each walk one LF request in
   flight, requests hold until taken, the index registers do not change, and
   the cache answers every lookup once, in any order, on the lane of the
-  requester's parity, with free data and error. ``port_room`` is free but
-  for its shape (room for m places means room for fewer).
+  requester's parity, with free data and error. The open bits are free, and
+  the age limit is one cycle.
 - ``kn_occ_lane``: a table entry is written only while it is free, and a
   pair names a partner walk that has no partner result owed; the cache
   returns each line that an entry owes once, in any order, from the cycle
@@ -862,9 +888,9 @@ architecture document gives each interface:
   bucket that holds it carries code 0. ``PRIMARY`` and C are free
   constants.
 - ``kn_occ_update``: every input is free in every cycle.
-- ``kn_cluster_req``: the harness picks up to three places a port a cycle
-  while ``port_room``, read at the picks of the cycle before plus the new
-  ones, allows them, and reports them a cycle later, as ``kn_occ`` does. A
+- ``kn_cluster_req``: the harness picks up to ``KN_PICK_PLACES`` places a
+  port a cycle, only while ``port_open`` is set, and reports them a cycle
+  later, as ``kn_occ`` does. A side stream carries lines of its own port. A
   release or a new cache read spends a pick held on its port; offers hold
   until taken. Lines take four values, one a port.
 - ``kn_loc_walk_bank``: new walks hold until taken; each LF step and sample
