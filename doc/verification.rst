@@ -888,6 +888,14 @@ architecture document gives each interface:
   bucket that holds it carries code 0. ``PRIMARY`` and C are free
   constants.
 - ``kn_occ_update``: every input is free in every cycle.
+- ``kn_ret_epoch``: allocation of a free epoch, release of a settled one, one
+  setup per allocation with its room row written four cycles later; one
+  placed item a cycle, summaries and reservations only after the room row;
+  no reservation in the cycle of a room-row setup; a count read returns the
+  row as it was before a write in that cycle; drops only while the drop
+  queue has room; write errors, ring drops and lookups free. A reset is held
+  in the first cycle only, so no proof covers a reset in the middle of a
+  batch.
 - ``kn_cluster_req``: the harness picks up to ``KN_PICK_PLACES`` places a
   port a cycle, only while ``port_open`` is set, and reports them a cycle
   later, as ``kn_occ`` does. A side stream carries lines of its own port. A
