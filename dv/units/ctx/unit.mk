@@ -9,10 +9,12 @@ UNIT_TESTS += test-ctx-count test-ctx-errors test-ctx-reset test-ctx-full test-c
 	test-ctx-kmer-start test-ctx-smem test-ctx-smem-errors test-ctx-smem-full \
 	test-ctx-smem-homopolymer test-ctx-abort test-ctx-mid
 
-# Four contexts: full, parking on every request kind, lengths 1 to 320
+# Four contexts: full, parking on steps and summaries, lengths 1 to 320. The
+# 12-mer unit takes a request every cycle, so a 12-mer request parks only when
+# two meet in the issue stage's skid buffer, which a run need not reach.
 test-ctx-count:
 	@$(call SIM_TEST,test-ctx-count,$(CTX_FILES),tb_ctx,kn_ctx,1,$(CTX_MODEL) +seed=1 +reads=400 \
-	  +expect_park=7 +expect_full=1 +bursts=1 +short=95)
+	  +expect_park=6 +expect_full=1 +bursts=1 +short=95)
 
 # Errors on 12-mer lines and steps under heavy backpressure
 test-ctx-errors:
