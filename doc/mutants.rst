@@ -220,6 +220,38 @@ the zero fill grows to 30 bits and the argument to 44 bits, and
 ``merge16`` keeps its low 16 bits, the same 2 zeros and 14 index bits as
 before.
 
+Rows of the changed units
+-------------------------
+
+Rows M046 to M059 were drawn from the files of the per-port issue and the
+cache's shared fill slots and run once on this RTL, outside CI, with
+``scripts/mutants.py run --unit <unit>`` in a clone. M051, M052, M053 and
+M058 are killed, and so are M021 and M022 of the 12-mer unit, whose lines
+moved. M022 now names ``test-kmer-random``, because ``test-ctx-kmer-start``
+passes with it on this RTL. M046, M048, M049 and M054 to M057 are killed as
+well, and the old rows of the changed units (M031, M035, M040) still are.
+M045's line, the reset of the old step state in ``kn_occ.v``, is gone, so
+its row left the table, which now holds 48 rows. Three rows survive and are
+not settled:
+
+- M047 (``kn_occ_pick``) resets the aged slot's "low place held" bit to 1.
+  The bit is cleared whenever a step enters the slot and is read only while
+  the slot holds a step (``slot_high_held_reg`` resets to 0), so by reading
+  the code the fault changes nothing at the ports. No proof was run.
+
+- M050 (``kn_cluster_req``) updates path 0's turn register only in cycles
+  without a bank read. The turn can then stay with the side reads while
+  bank reads wait, or with the bank, so the rule that a bank read waits at
+  most one cycle in two is broken, but no test drives side reads on path 0
+  against a steady bank stream and no assertion states the rule. A checker
+  assertion of that rule and a bench phase that drives it would settle it.
+- M059 (``kn_ready_lists``) asks for a list's third read-ahead place only
+  once its second place is empty. Data, order and every stated bound are
+  unchanged, and both rate phases still take a head a cycle (a phase of one
+  list alone, tried on a copy, gave 128 heads in 128 cycles with the fault
+  too), so only a burst of three takes from a list whose reads wait behind
+  other lists' urgent reads can tell it apart, and no test drives that.
+
 Waivers
 -------
 
