@@ -166,7 +166,11 @@ total       33:44      3:48:35
 
 The run meets the 45 minutes but not the 3.5 CPU-hours, by about 18
 minutes, so a two-core machine would need about 115 of CI's 120 minutes
-(listed in the README). An earlier run on the same tests, with the
+(listed in the README). On the RTL with the ready stores, which is about 30%
+larger, and with 25 more tests, the test step took 66 minutes of wall time
+and 4 hours 58 minutes of CPU time while other jobs held the load average
+near 20, and ``make coverage`` 80 CPU-minutes at five jobs, so the budget
+is missed by far more (listed in the README). An earlier run on the same tests, with the
 simulator's default threads, took 4 hours 59 minutes of CPU time, while
 other jobs shared the machine.
 
