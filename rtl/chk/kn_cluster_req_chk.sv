@@ -56,6 +56,37 @@ module kn_cluster_req_chk #(
                    !(s_cache_valid[1] && !s_cache_ready[1]))
   else $error("kn_cluster_req_chk: bank 1 read held back two cycles running");
 
+  // Turn of each path. A bank read that goes while a side read with room
+  // waits hands the turn to the side reads, and the turn comes back once a
+  // side read takes the path. It changes only in cycles with a bank read.
+  wire [PORTS-1:0] port_ready = side_held[0+:PORTS] | side_held[PORTS+:PORTS];
+  wire [PORTS-1:0] port_served = side_go[0+:PORTS] | side_go[PORTS+:PORTS];
+  wire side_passed_over = (side_held & {side_room, side_room} & ~side_go) != '0;
+  wire port_passed_over = (port_ready & side_room & ~port_served) != '0;
+  reg [1:0] side_turn_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) side_turn_reg <= 2'b00;
+    else
+      for (int path = 0; path < 2; path++)
+      if (s_cache_valid[path]) side_turn_reg[path] <= s_cache_ready[path] && side_passed_over;
+  end
+
+  // A bank read goes on a path that owes its turn only when no port with a
+  // side read that has room is passed over in that cycle, so the side reads
+  // share both paths
+  for (genvar path = 0; path < 2; path++) begin : g_path
+    creq_turn_passes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cache_take[path] && side_turn_reg[path] |-> !port_passed_over)
+    else
+      $error(
+          "kn_cluster_req_chk: bank %0d read took path %0d while a side read held the turn",
+          path,
+          path
+      );
+  end
+
   // At most two reads enter the queues a cycle
   assert property (@(posedge clk) disable iff (!rst_n) $countones({cache_take, side_go}) <= 2)
   else $error("kn_cluster_req_chk: more than two reads in one cycle");
