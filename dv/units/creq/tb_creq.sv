@@ -101,9 +101,16 @@ module tb_creq;
   // are offered on that port's streams only
   int target_port = -1;
 
+  // Otherwise bank lookups aim at the ports of bank_ports and side reads are
+  // offered on the streams of side_ports
+  logic [PORTS-1:0] bank_ports = '1;
+  logic [PORTS-1:0] side_ports = '1;
+
   function automatic logic [1:0] pick_port();
+    logic [1:0] port;
     if (target_port >= 0) return 2'(target_port);
-    return 2'($urandom_range(PORTS - 1));
+    do port = 2'($urandom_range(PORTS - 1)); while (!bank_ports[port]);
+    return port;
   endfunction
 
   // Cycles a 12-mer or sample read waits from its offer to its take, per
@@ -245,6 +252,7 @@ module tb_creq;
   function automatic bit side_offer(input int port);
     if (!offering) return 1'b0;
     if (target_port >= 0 && port != target_port) return 1'b0;
+    if (!side_ports[port]) return 1'b0;
     return $urandom_range(99) < side_percent;
   endfunction
 
@@ -321,6 +329,29 @@ module tb_creq;
         if (used[port] > DEPTH || entries[port] > DEPTH)
           fail($sformatf(
                "port %0d counts %0d places and %0d entries", port, used[port], entries[port]));
+      end
+    end
+  end
+
+  // Each path's bank reads: cycles offered and taken, and the longest run of
+  // cycles a bank read was held back. Side reads per path are read from the
+  // request path's own choice.
+  longint bank_offered[2];
+  longint bank_taken[2];
+  longint side_on_path[2];
+  int bank_held[2];
+  int bank_wait_max[2];
+
+  always @(posedge clk) begin : paths
+    if (rst_n) begin
+      for (int path = 0; path < 2; path++) begin
+        if (s_cache_valid[path]) bank_offered[path]++;
+        if (s_cache_valid[path] && s_cache_ready[path]) bank_taken[path]++;
+        if (dut.side_path[path]) side_on_path[path]++;
+        if (s_cache_valid[path] && !s_cache_ready[path]) begin
+          bank_held[path]++;
+          if (bank_held[path] > bank_wait_max[path]) bank_wait_max[path] = bank_held[path];
+        end else bank_held[path] = 0;
       end
     end
   end
@@ -542,6 +573,81 @@ module tb_creq;
     target_port = -1;
   endtask
 
+  // Steady bank reads on both paths against 12-mer and sample reads. A bank
+  // read is held back at most one cycle in two, so it takes at least half of
+  // the cycles it is offered in. With side reads on one port only one side
+  // read goes a cycle, and it must still reach both paths. With side reads
+  // on every port a side read waits for each path in every cycle, so each
+  // path passes its turn at every bank read and the bank takes half of its
+  // cycles. TURN_MARGIN allows for cycles in which no side read has room.
+  localparam int TURN_CYCLES = 5000;
+  localparam real TURN_MARGIN = 0.01;
+  localparam real STEADY_SHARE = 0.9;
+
+  task automatic turn_phase(input string name, input logic [PORTS-1:0] sides,
+                            input logic [PORTS-1:0] banks, input bit every_port);
+    longint offered_start[2];
+    longint taken_start[2];
+    longint side_start[2];
+    longint offered;
+    longint taken;
+    longint side;
+    real share;
+    side_ports = sides;
+    bank_ports = banks;
+    offering   = 1'b1;
+    repeat (500) @(posedge clk);
+    for (int path = 0; path < 2; path++) begin
+      offered_start[path] = bank_offered[path];
+      taken_start[path] = bank_taken[path];
+      side_start[path] = side_on_path[path];
+      bank_wait_max[path] = 0;
+    end
+    repeat (TURN_CYCLES) @(posedge clk);
+
+    for (int path = 0; path < 2; path++) begin
+      offered = bank_offered[path] - offered_start[path];
+      taken = bank_taken[path] - taken_start[path];
+      side = side_on_path[path] - side_start[path];
+      share = offered > 0 ? real'(taken) / real'(offered) : 0.0;
+      $display(
+          "tb_creq: turn, %s: path %0d bank reads offered %0d, taken %0d (%0.3f), side reads %0d, longest bank wait %0d",
+          name, path, offered, taken, share, side, bank_wait_max[path]);
+      if (real'(offered) < STEADY_SHARE * TURN_CYCLES)
+        fail($sformatf(
+             "bank %0d offered reads in only %0d of %0d cycles", path, offered, TURN_CYCLES));
+      if (bank_wait_max[path] > 1)
+        fail($sformatf("bank %0d read held back %0d cycles running", path, bank_wait_max[path]));
+      if (2 * taken + 1 < offered)
+        fail($sformatf("bank %0d took %0d of %0d cycles, below half", path, taken, offered));
+      if (side == 0) fail($sformatf("no side read took path %0d", path));
+      if (every_port && share > 0.5 + TURN_MARGIN)
+        fail($sformatf(
+             "bank %0d took %0.3f of its cycles, so path %0d kept its turn from waiting side reads",
+             path,
+             share,
+             path
+             ));
+    end
+  endtask
+
+  task automatic test_turn();
+    lookup_percent = 100;
+    two_place_percent = 100;
+    aged_percent = 0;
+    hit_percent = 0;
+    side_percent = 100;
+    delay_max = 2;
+    foreach (ready_percent[port]) ready_percent[port] = 100;
+
+    // Bank reads kept off port 0 so that its queue drains at the side rate
+    turn_phase("side reads on port 0", 4'b0001, 4'b1110, 1'b0);
+    turn_phase("side reads on every port", 4'b1111, 4'b1111, 1'b1);
+    drain();
+    side_ports = '1;
+    bank_ports = '1;
+  endtask
+
   initial begin
     foreach (sequence_number[source]) sequence_number[source] = $urandom();
     repeat (5) @(posedge clk);
@@ -557,6 +663,8 @@ module tb_creq;
     test_last_place();
 `elsif TEST_HEADROOM
     test_headroom();
+`elsif TEST_TURN
+    test_turn();
 `else
     test_random();
 `endif

@@ -24,3 +24,10 @@ test-creq-last-place:
 UNIT_TESTS += test-creq-headroom
 test-creq-headroom:
 	@$(call SIM_TEST,test-creq-headroom,dv/units/creq/creq.f,tb_creq,kn_cluster_req,86,$(call SIM_DEFINE,TEST_HEADROOM))
+
+# Steady bank reads on both paths against 12-mer and sample reads that always
+# wait: the paths pass their turn, so each bank read is held back at most one
+# cycle in two and the side reads take both paths
+UNIT_TESTS += test-creq-turn
+test-creq-turn:
+	@$(call SIM_TEST,test-creq-turn,dv/units/creq/creq.f,tb_creq,kn_cluster_req,87,$(call SIM_DEFINE,TEST_TURN))
