@@ -1,12 +1,19 @@
 # make pnr: synthesis, layout, report check and equivalence of each unit
 #
-# make pnr runs every unit of flow/units.mk in turn and fails if any fails.
-# make pnr UNIT=kn_err runs one. pnr-check and pnr-equiv redo the last two
-# steps of one unit on its earlier layout.
+# make pnr runs every unit of flow/units.mk, PNR_JOBS at a time with
+# NUM_CORES threads each, and fails if any fails. make pnr UNIT=kn_err runs
+# one. pnr-check and pnr-equiv redo the last two steps of one unit on its
+# earlier layout.
 
 include $(ROOT)/flow/units.mk
 
 NUM_CORES ?= 3
+PNR_JOBS ?= 1
+
+# The longest layouts start first when several units run at once
+PNR_LONG := kn_cluster kn_occ_lane kn_ret kn_ocache_bank
+PNR_ORDER := $(foreach unit,$(PNR_LONG),$(filter $(unit),$(PNR_UNITS))) \
+  $(filter-out $(PNR_LONG),$(PNR_UNITS))
 PNR_BUILD := $(BUILD)/pnr
 PNR_FLOW_RESULTS = $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base
 PNR_FLOW_REPORTS = $(PNR_BUILD)/$(1)/flow/reports/asap7/$(1)/base
@@ -15,9 +22,8 @@ PNR_FLOW_LOGS = $(PNR_BUILD)/$(1)/flow/logs/asap7/$(1)/base
 .PHONY: pnr pnr-unit pnr-synth pnr-layout pnr-check pnr-equiv
 
 pnr:
-	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
-	done; \
+	@status=0; printf '%s\n' $(or $(UNIT),$(PNR_ORDER)) | \
+	  xargs -P $(PNR_JOBS) -I '{}' $(MAKE) --no-print-directory pnr-unit UNIT='{}' || status=1; \
 	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  cat $(PNR_BUILD)/$$unit/result.txt 2> /dev/null || echo "$$unit: no result"; \
 	done; \
