@@ -41,11 +41,12 @@ PNR_UTILIZATION_kn_dma := 3
 PNR_UTILIZATION_kn_host := 1.4
 PNR_UTILIZATION_kn_rdec := 8
 
-# kn_occ (50k cells) goes as its three sub-units, each at full size.
+# kn_occ goes as its four sub-units, each at full size.
 # kn_cluster_fill (45k) is laid out at full size inside kn_cluster below.
-PNR_UNITS += kn_occ_step kn_occ_lf kn_occ_lane kn_cluster_req
+PNR_UNITS += kn_occ_step kn_occ_lf kn_occ_pick kn_occ_lane kn_cluster_req
 PNR_PARAMETERS_kn_occ_step :=
 PNR_PARAMETERS_kn_occ_lf :=
+PNR_PARAMETERS_kn_occ_pick :=
 PNR_PARAMETERS_kn_occ_lane :=
 PNR_PARAMETERS_kn_cluster_req :=
 
@@ -96,8 +97,8 @@ PNR_INSERTION_WC_kn_err := 75
 PNR_INSERTION_BC_kn_err := 41
 PNR_INSERTION_WC_kn_count_sum := 70
 PNR_INSERTION_BC_kn_count_sum := 38
-PNR_INSERTION_WC_kn_kmer := 128
-PNR_INSERTION_BC_kn_kmer := 76
+PNR_INSERTION_WC_kn_kmer := 246
+PNR_INSERTION_BC_kn_kmer := 145
 PNR_INSERTION_WC_kn_dma := 319
 PNR_INSERTION_BC_kn_dma := 206
 PNR_INSERTION_WC_kn_host := 419
@@ -112,10 +113,12 @@ PNR_INSERTION_WC_kn_ret_pos := 165
 PNR_INSERTION_BC_kn_ret_pos := 89
 PNR_INSERTION_WC_kn_ret := 309
 PNR_INSERTION_BC_kn_ret := 184
-PNR_INSERTION_WC_kn_occ_step := 101
-PNR_INSERTION_BC_kn_occ_step := 62
-PNR_INSERTION_WC_kn_occ_lf := 112
-PNR_INSERTION_BC_kn_occ_lf := 72
+PNR_INSERTION_WC_kn_occ_step := 182
+PNR_INSERTION_BC_kn_occ_step := 114
+PNR_INSERTION_WC_kn_occ_lf := 196
+PNR_INSERTION_BC_kn_occ_lf := 118
+PNR_INSERTION_WC_kn_occ_pick := 92
+PNR_INSERTION_BC_kn_occ_pick := 51
 PNR_INSERTION_WC_kn_cluster_req := 125
 PNR_INSERTION_BC_kn_cluster_req := 79
 PNR_INSERTION_WC_kn_mport := 198
@@ -130,8 +133,8 @@ PNR_INSERTION_WC_kn_ret_loc := 141
 PNR_INSERTION_BC_kn_ret_loc := 84
 PNR_INSERTION_WC_kn_loc_walk_bank := 324
 PNR_INSERTION_BC_kn_loc_walk_bank := 178
-PNR_INSERTION_WC_kn_loc_walk_sample := 166
-PNR_INSERTION_BC_kn_loc_walk_sample := 103
+PNR_INSERTION_WC_kn_loc_walk_sample := 225
+PNR_INSERTION_BC_kn_loc_walk_sample := 143
 PNR_INSERTION_WC_kn_cluster := 510
 PNR_INSERTION_BC_kn_cluster := 289
 PNR_INSERTION_WC_kn_ret_epoch := 157

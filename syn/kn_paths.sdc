@@ -67,6 +67,12 @@ switch -- $design {
     # each position is compared with the PRIMARY register
     through $through_long primary {table_primary0 table_primary1}
   }
+  kn_occ_pick {
+    # the bank picks take list heads in the cycle they are offered
+    through $through_long {port_open step_valid step_id step_two step_low_line step_high_line
+      step_low_port step_high_port step_old lf_valid lf_walk lf_line m_lk_ready} \
+      {step_take step_move step_move_to lf_take}
+  }
   kn_rdec {
     # a length beat needs room for its burst as well
     through $through_short s_rdata_last s_rdata_ready
