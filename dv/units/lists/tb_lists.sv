@@ -376,6 +376,71 @@ module tb_lists;
     drain();
   endtask
 
+  // Every list is topped up, gives one head and is left quiet, so its reads
+  // fill all three places. Then every list takes each head it gets, and the
+  // reads after the first cycles are urgent ones of all lists at once.
+  task automatic burst_stretch();
+    int level;
+    int quiet;
+    int rounds;
+    int window;
+    int start_takes  [LISTS];
+    int early_takes;
+    int early_ready;
+    int window_takes;
+    int window_start;
+    level = (ENTRIES / LISTS < 16) ? ENTRIES / LISTS : 16;
+    quiet = 3 * LISTS + 4;
+    rounds = 16;
+    window = 3 + 2 * LISTS;
+    early_takes = 0;
+    early_ready = 0;
+    window_takes = 0;
+    for (int round = 0; round < rounds; round++) begin
+
+      // Top up every list
+      for (int list = 0; list < LISTS; list++) begin
+        while (list_count[list] < level && free_ids.size() != 0) begin
+          set_traffic(100, 0, 0);
+          focus_list = list;
+          repush_percent = 0;
+          run(1);
+        end
+      end
+
+      // One head from every list, then quiet
+      set_traffic(0, 0, 0);
+      run(quiet, 1'b0);
+      set_traffic(0, 100, 0);
+      run(1, 1'b0);
+      set_traffic(0, 0, 0);
+      run(quiet, 1'b0);
+      @(negedge clk);
+      cycles++;
+      check_outputs();
+      for (int list = 0; list < LISTS; list++) begin
+        if (list_count[list] > 0 && !head_valid[list])
+          fail($sformatf("list %0d has no head after %0d quiet cycles", list, quiet));
+        early_ready += (list_count[list] < 3) ? list_count[list] : 3;
+        start_takes[list] = departures[list];
+      end
+
+      // Burst: every list takes whatever head it has
+      set_traffic(0, 100, 0);
+      window_start = takes_done;
+      drive_inputs(1'b0);
+      run(2, 1'b0);
+      for (int list = 0; list < LISTS; list++) begin
+        early_takes += departures[list] - start_takes[list];
+      end
+      run(window - 3, 1'b0);
+      window_takes += takes_done - window_start;
+    end
+    $display("burst: %0d heads in the first 3 cycles of %0d held, %0d heads in %0d cycles",
+             early_takes, early_ready, window_takes, rounds * window);
+    drain();
+  endtask
+
   // Take everything that is left
   task automatic drain();
     int limit;
@@ -468,6 +533,9 @@ module tb_lists;
       run(RANDOM_CYCLES / 20);
     end
     drain();
+
+    // Bursts of takes from quiet lists
+    burst_stretch();
 
     $display("cycles %0d takes %0d moves %0d bypasses %0d most departures waited %0d", cycles,
              takes_done, moves_done, bypasses, max_passed);
