@@ -133,7 +133,9 @@ that starts above the id it picked last. A picked id is read from a
 ``kn_ram_1r1w``, one read a cycle for each RAM copy (``READS``, 1 or 2), and
 lists without a head are served first. The data lands in three places of
 flops per list, the first of which is the head, so a list can lose its head
-every cycle while its reads keep up. A push always writes the RAM, while a
+every cycle while its reads keep up. A list with a free place and entries
+left asks for a read ahead whenever the RAM has no urgent read, so a quiet
+list fills all three places. A push always writes the RAM, while a
 move only sets a bit in its new list.
 
 =========================================== =================================
@@ -149,6 +151,9 @@ Several lists waiting                       ``READS`` heads refilled a cycle
 An entry waits                              Head after at most
                                             ``ENTRIES + 3`` departures of its
                                             list
+A list holds three or more entries and has  All three places hold entries,
+given no head for ``3 * LISTS`` cycles      so three heads can leave in the
+                                            next three cycles
 =========================================== =================================
 
 A push must not name an id that is held, except one taken in the same

@@ -438,6 +438,9 @@ module tb_lists;
     end
     $display("burst: %0d heads in the first 3 cycles of %0d held, %0d heads in %0d cycles",
              early_takes, early_ready, window_takes, rounds * window);
+    if (early_takes != early_ready)
+      fail($sformatf("bursts took %0d heads in their first 3 cycles, %0d were held", early_takes,
+                     early_ready));
     drain();
   endtask
 
