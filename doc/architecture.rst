@@ -181,8 +181,10 @@ Request path (kn_cluster_req)
 The request path keeps one queue per port (``PORT_QUEUE_DEPTH``, default 20)
 and takes up to two reads a cycle on two paths. Path 0 carries the reads of
 cache bank 0 and path 1 those of bank 1. The 12-mer and sample reads share
-both paths: a side read takes a path that has no bank read, or one whose
-bank read lost the last turn, so a bank read waits at most one cycle in two.
+both paths. A side read takes a path that has no bank read, or one whose
+bank read went while a side read waited, and the turn comes back to the bank
+once a side read has taken the path, so a bank read waits at most one cycle
+in two.
 
 Each port counts its places as queue entries plus reservations. The
 occurrence unit reports the places of each cycle's picks in ``rsv_count`` a

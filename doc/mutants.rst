@@ -240,17 +240,25 @@ not settled:
   the code the fault changes nothing at the ports. No proof was run.
 
 - M050 (``kn_cluster_req``) updates path 0's turn register only in cycles
-  without a bank read. The turn can then stay with the side reads while
-  bank reads wait, or with the bank, so the rule that a bank read waits at
-  most one cycle in two is broken, but no test drives side reads on path 0
-  against a steady bank stream and no assertion states the rule. A checker
-  assertion of that rule and a bench phase that drives it would settle it.
+  without a bank read. The register is then only ever written with 0, so
+  path 0 keeps its turn for bank 0, bank 0's reads never wait, and side
+  reads reach path 0 only in cycles without a bank read. The bound on a bank
+  read's wait still holds, which is why no test failed before.
+  ``test-creq-turn`` drives steady bank reads on both paths against side
+  reads that always wait, and fails on this row in two ways: bank 0 takes
+  every cycle it offers instead of half of them, and the request path
+  checker's ``creq_turn_passes`` assertion (the turn passes to a waiting
+  side read) fires. With that assertion every ``test-creq-*`` test also
+  fails on the row. ``make mutants-ci UNIT=kn_cluster`` reports it killed.
 - M059 (``kn_ready_lists``) asks for a list's third read-ahead place only
-  once its second place is empty. Data, order and every stated bound are
-  unchanged, and both rate phases still take a head a cycle (a phase of one
-  list alone, tried on a copy, gave 128 heads in 128 cycles with the fault
-  too), so only a burst of three takes from a list whose reads wait behind
-  other lists' urgent reads can tell it apart, and no test drives that.
+  once its second place is empty, so a list that has given one head holds
+  two heads however long the RAM is idle. The library document now states
+  that a quiet list fills all three places, and the lists bench's burst
+  phase checks it: every list is topped up, gives one head and stays quiet
+  for ``3 * LISTS + 4`` cycles, then takes a head every cycle. With the
+  fault ``test-lists-512x4`` took 141 of the 192 held heads in the bursts'
+  first three cycles, against all 192 without it, and fails. ``make
+  mutants-ci UNIT=kn_lib`` reports it killed.
 
 Waivers
 -------
