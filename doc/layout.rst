@@ -133,6 +133,8 @@ kn_cluster_req      ``rsv_count``                         ``s_cache_ready``     
 kn_loc_walk_sample  ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
 kn_occ_step         ``primary``                           ``table_primary0``,                35 %   Each position is compared with PRIMARY
                                                           ``table_primary1``
+kn_occ_pick         List heads, ``port_open``,            ``step_take``, ``step_move``,      35 %   The bank picks take list heads when offered
+                    ``m_lk_ready``                        ``step_move_to``, ``lf_take``
 kn_rdec             ``s_rdata_last``                      ``s_rdata_ready``                  20 %   A length beat needs room for its burst too
 kn_rdec_check       ``m_ep_ready``                        ``fault_valid``                    20 %   A fault is reported once the epoch setup is taken
 kn_rdec_fetch       ``s_rdata_*``                         ``m_beat_*``                       20 %   Read data beats pass to the sender unregistered

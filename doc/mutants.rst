@@ -102,39 +102,59 @@ number of contexts sets only the depth of the partial buffer, the pending
 bits and the step tables and the width of their index. The read enable, the
 bypass and the join that the fault touches are the same logic at every size.
 
+M047 leaves ``slot_low_held_reg`` unmatched together with ``slot_valid_reg``
+and ``slot_holds_all``. The last is not gated by the valid flag, so a piece
+cut at it would take ``slot_high_held_reg`` as a free input and differ.
+Induction cannot close the pieces that read the bit, because a full slot
+with the two bits apart can wait on a closed low port for any number of
+cycles, so M047 uses PDR, which works from the initial state and ends with
+a proof or a trace. As a check of the method, the config was run on a copy
+in which a step entering the slot sets the bit, a real fault, and the five
+pieces that hold the bit all failed. The proof takes the pick alone at the
+unit's own 512 contexts. kn_occ holds one pick and reaches it only through
+its ports, and every input is free in the proof, so the unit is equivalent
+when the pick is.
+
 Survivors
 ---------
 
 The outcome of every mutant that has survived its catching test:
 
-====== ========= ==================================== ================================
-Row    Unit      Fault                                Outcome and evidence
-====== ========= ==================================== ================================
-M003   kn_occ    The partial buffer is read for every Lane proved equivalent by eqy
-                 counted line, not only for lines of  at 8 contexts
-                 two-bucket steps                     (``dv/mutant_proofs/M003``)
-M005   kn_host   30 zero bits instead of 2 fill the   Same netlist as the design
-                 16-bit ``merge16`` argument          (``dv/mutant_proofs/M005``)
-M008   kn_ret    ``live_reg`` resets to 1, so the     New test: the mid-traffic reset
-                 setup and summary inputs are ready   phase of ``test-hostret-ret``
-                 while reset is held
-M018   kn_ctx    A zero narrower than ``fresh_reg``   Same netlist as the design
-                 resets it                            (``dv/mutant_proofs/M018``)
-M019   kn_ctx    The list banks are enabled only for  Caught by ``test-ctx-smem``
-                 a read and a write at once, so       (count jobs never use the list)
-                 never
-M020   kn_ctx    The 12-mer return queue gets a       Caught by ``test-ctx-full``
-                 negative width                       (see below)
-M030   kn_rdec   ``base_second_reg`` resets to 1      Proved equivalent by eqy
-                                                      (``dv/mutant_proofs/M030``)
-M037   kn_loc    ``enable_reg`` of a walk bank resets New assertion in the walk bank
-                 to 1, so the bank is ready to start  checker, caught by
-                 a walk while in reset                ``test-walk-basic``
-M038   kn_loc    A reverse seed is flagged as         New case in
-                 crossing only when both its first    ``test-contig-random``
-                 and its last base fall outside the
-                 text
-====== ========= ==================================== ================================
+====== ========== ==================================== ================================
+Row    Unit       Fault                                Outcome and evidence
+====== ========== ==================================== ================================
+M003   kn_occ     The partial buffer is read for every Lane proved equivalent by eqy
+                  counted line, not only for lines of  at 8 contexts
+                  two-bucket steps                     (``dv/mutant_proofs/M003``)
+M005   kn_host    30 zero bits instead of 2 fill the   Same netlist as the design
+                  16-bit ``merge16`` argument          (``dv/mutant_proofs/M005``)
+M008   kn_ret     ``live_reg`` resets to 1, so the     New test: the mid-traffic reset
+                  setup and summary inputs are ready   phase of ``test-hostret-ret``
+                  while reset is held
+M018   kn_ctx     A zero narrower than ``fresh_reg``   Same netlist as the design
+                  resets it                            (``dv/mutant_proofs/M018``)
+M019   kn_ctx     The list banks are enabled only for  Caught by ``test-ctx-smem``
+                  a read and a write at once, so       (count jobs never use the list)
+                  never
+M020   kn_ctx     The 12-mer return queue gets a       Caught by ``test-ctx-full``
+                  negative width                       (see below)
+M030   kn_rdec    ``base_second_reg`` resets to 1      Proved equivalent by eqy
+                                                       (``dv/mutant_proofs/M030``)
+M037   kn_loc     ``enable_reg`` of a walk bank resets New assertion in the walk bank
+                  to 1, so the bank is ready to start  checker, caught by
+                  a walk while in reset                ``test-walk-basic``
+M038   kn_loc     A reverse seed is flagged as         New case in
+                  crossing only when both its first    ``test-contig-random``
+                  and its last base fall outside the
+                  text
+M047   kn_occ     ``slot_low_held_reg`` of the aged    Pick proved equivalent by eqy
+                  slot resets to 1                     (``dv/mutant_proofs/M047``)
+M050   kn_cluster Path 0's turn register is updated    New test ``test-creq-turn`` and
+                  only without a bank read             the ``creq_turn_passes``
+                                                       assertion
+M059   kn_lib     A ready list reads its third place   New burst phase of the lists
+                  ahead only once the second is empty  bench, ``test-lists-512x4``
+====== ========== ==================================== ================================
 
 The reset phase of ``test-hostret-ret`` follows the rule that no port accepts
 a transfer while the logic behind it is in reset. It holds reset for twelve
@@ -208,6 +228,8 @@ M003   eqy on the lane at 8 contexts,     1,203      555
 M005   same netlist (964 cells)           44         6
 M018   same netlist (1,340 cells)         32         10
 M030   eqy on ``kn_rdec_fetch``           842        411
+M047   eqy (PDR) on ``kn_occ_pick``,      662        921
+       1,481 partitions, all proved
 ====== ================================== ========== ========
 
 M018's eqy proof of the whole context unit ran out of its hour on this RTL,
@@ -231,14 +253,14 @@ moved. M022 now names ``test-kmer-random``, because ``test-ctx-kmer-start``
 passes with it on this RTL. M046, M048, M049 and M054 to M057 are killed as
 well, and the old rows of the changed units (M031, M035, M040) still are.
 M045's line, the reset of the old step state in ``kn_occ.v``, is gone, so
-its row left the table, which now holds 48 rows. Three rows survive and are
-not settled:
+its row left the table, which now holds 48 rows. Three rows survived the
+first run, and each is now settled:
 
 - M047 (``kn_occ_pick``) resets the aged slot's "low place held" bit to 1.
-  The bit is cleared whenever a step enters the slot and is read only while
-  the slot holds a step (``slot_high_held_reg`` resets to 0), so by reading
-  the code the fault changes nothing at the ports. No proof was run.
-
+  Reset also clears the slot's valid flag, and every cycle with the slot
+  empty clears the held bits, so the faulted value is gone one cycle after
+  reset, before a step can enter the slot. eqy proves the pick equivalent
+  at its ports (``make mutant-proofs PROOF=M047``, above).
 - M050 (``kn_cluster_req``) updates path 0's turn register only in cycles
   without a bank read. The register is then only ever written with 0, so
   path 0 keeps its turn for bank 0, bank 0's reads never wait, and side
