@@ -153,15 +153,24 @@ module kn_loc_walk_chk #(
         else $error("kn_loc_walk_chk: sample line for walk %0d with no read", walk);
         closed++;
       end
-      for (int walk = 0; walk < WALKS; walk++) begin
-        automatic int change = 0;
-        for (int port = 0; port < `KN_PORTS; port++) begin
-          if (m_mem_valid[port] && m_mem_ready[port] &&
-              int'(m_mem_tag[port*`KN_MTAG_W+1+:WALK_W]) == walk)
-            change++;
+      // Only the walks of this cycle's reads and line change their count.
+      // Each is given its whole change, so a walk named twice gets the same
+      // value twice.
+      for (int port = 0; port <= `KN_PORTS; port++) begin
+        automatic bit named = (port == `KN_PORTS) ? s_fill_valid :
+            m_mem_valid[port] && m_mem_ready[port];
+        automatic int walk = (port == `KN_PORTS) ? int'(s_fill_tag[1+:WALK_W]) :
+            int'(m_mem_tag[port*`KN_MTAG_W+1+:WALK_W]);
+        if (named) begin
+          automatic int change = 0;
+          for (int other = 0; other < `KN_PORTS; other++) begin
+            if (m_mem_valid[other] && m_mem_ready[other] &&
+                int'(m_mem_tag[other*`KN_MTAG_W+1+:WALK_W]) == walk)
+              change++;
+          end
+          if (s_fill_valid && int'(s_fill_tag[1+:WALK_W]) == walk) change--;
+          if (change != 0) sample_open[walk] <= sample_open[walk] + change;
         end
-        if (s_fill_valid && int'(s_fill_tag[1+:WALK_W]) == walk) change--;
-        if (change != 0) sample_open[walk] <= sample_open[walk] + change;
       end
       open_count <= open_count + opened - closed;
     end
