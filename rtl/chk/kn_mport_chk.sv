@@ -83,10 +83,19 @@ module kn_mport_chk #(
   // Reads outstanding per ID: never above two, and an R beat only for an ID
   // that has one
   int issued[PORT_IDS];
+  int ids_open;
+
+  // Only the IDs of this cycle's AR and R change. An unknown handshake or ID
+  // takes the loop over every ID, which the counts' X handling needs.
+  function automatic int issued_next(input int id);
+    return issued[id] + ((ar_take && m_axi_arid == id) ? 1 : 0) -
+        ((r_take && m_axi_rid == id) ? 1 : 0);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (issued[id]) issued[id] <= 0;
+      ids_open <= 0;
     end else begin
       if (ar_take && m_axi_arid < PORT_IDS) begin
         assert (issued[m_axi_arid] < 2 || (r_take && m_axi_rid == m_axi_arid))
@@ -98,16 +107,37 @@ module kn_mport_chk #(
         assert (m_axi_rlast)
         else $error("kn_mport_chk: R beat without RLAST");
       end
-      for (int id = 0; id < PORT_IDS; id++) begin
-        issued[id] <= issued[id] + ((ar_take && m_axi_arid == id) ? 1 : 0) -
-            ((r_take && m_axi_rid == id) ? 1 : 0);
+      if ($isunknown({ar_take, r_take}) || (ar_take && $isunknown(m_axi_arid)) ||
+          (r_take && $isunknown(m_axi_rid))) begin
+        automatic int open = 0;
+        for (int id = 0; id < PORT_IDS; id++) begin
+          automatic int next = issued_next(id);
+          issued[id] <= next;
+          if (next != 0) open++;
+        end
+        ids_open <= open;
+      end else if (ar_take || r_take) begin
+        automatic int open = ids_open;
+        automatic int ar_index = int'(m_axi_arid);
+        automatic int r_index = int'(m_axi_rid);
+        if (ar_take && ar_index < PORT_IDS) begin
+          automatic int next = issued_next(ar_index);
+          issued[ar_index] <= next;
+          open += int'(next != 0) - int'(issued[ar_index] != 0);
+        end
+        if (r_take && r_index < PORT_IDS && !(ar_take && ar_index == r_index)) begin
+          automatic int next = issued_next(r_index);
+          issued[r_index] <= next;
+          open += int'(next != 0) - int'(issued[r_index] != 0);
+        end
+        ids_open <= open;
       end
     end
   end
 
   // Every ID comes back: when the port is idle no read is outstanding
   always @(posedge clk) begin
-    if (rst_n && !busy) begin
+    if (rst_n && !busy && ids_open != 0) begin
       for (int id = 0; id < PORT_IDS; id++) begin
         assert (issued[id] == 0)
         else $error("kn_mport_chk: idle with ID %0d outstanding", id);

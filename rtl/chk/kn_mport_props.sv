@@ -113,8 +113,16 @@ module kn_mport_props #(
         if (r_take && r_id == ar_id) open_read[ar_id][0] <= taken[taken_head[1:0]];
         else open_read[ar_id][open_count[ar_id][0]] <= taken[taken_head[1:0]];
       end
-      for (int id = 0; id < PORT_IDS; id++) begin
-        open_count[id] <= open_count[id] + 2'(ar_take && ar_id == id) - 2'(r_take && r_id == id);
+      // Only the IDs of this cycle's AR and R change, unless a handshake or
+      // ID is unknown
+      if ($isunknown({ar_take, r_take}) || (ar_take && $isunknown(ar_id)) ||
+          (r_take && $isunknown(r_id))) begin
+        for (int id = 0; id < PORT_IDS; id++) begin
+          open_count[id] <= open_count[id] + 2'(ar_take && ar_id == id) - 2'(r_take && r_id == id);
+        end
+      end else begin
+        if (ar_take) open_count[ar_id] <= open_count[ar_id] + 2'd1 - 2'(r_take && r_id == ar_id);
+        if (r_take && !(ar_take && ar_id == r_id)) open_count[r_id] <= open_count[r_id] - 2'd1;
       end
       open_total <= open_total + 16'(ar_take) - 16'(r_take);
       if (any_answer) beat_head <= beat_head + 1'b1;
