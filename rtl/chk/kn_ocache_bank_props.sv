@@ -71,9 +71,14 @@ module kn_ocache_bank_props #(
   logic places_free;
   logic one_mshr_per_line;
 
+  // Each sum has its own block, so the pair search runs only when the MSHRs
+  // change and not on every slot change
   always_comb begin
     free_mshrs = 0;
     for (int m = 0; m < BANK_MSHRS; m++) free_mshrs += !mshr_valid[m];
+  end
+
+  always_comb begin
     one_mshr_per_line = 1'b1;
     for (int m = 0; m < BANK_MSHRS; m++) begin
       for (int n = m + 1; n < BANK_MSHRS; n++) begin
@@ -82,23 +87,40 @@ module kn_ocache_bank_props #(
           one_mshr_per_line = 1'b0;
       end
     end
-    slots_idle = 1'b1;
-    for (int s = 0; s < SLOTS; s++) if (slot_state[s] != IDLE) slots_idle = 1'b0;
-    places_free = held[0] == 0 && held[1] == 0 && held[2] == 0 && held[3] == 0;
   end
+
+  always_comb places_free = held[0] == 0 && held[1] == 0 && held[2] == 0 && held[3] == 0;
+
+  // Slots not idle, counted as they are written. An unknown state counts as
+  // idle, as in a search of every slot. The states are written in place,
+  // which only the sampled assertions read.
+  int slots_owed;
+  assign slots_idle = slots_owed == 0;
+
+  function automatic int owed(input slot_state_t state);
+    return int'((state != IDLE) === 1'b1);
+  endfunction
+
+  task automatic set_slot(input logic [SLOT_W-1:0] slot, input slot_state_t state);
+    if (!$isunknown(slot)) begin
+      slots_owed += owed(state) - owed(slot_state[slot]);
+      slot_state[slot] = state;
+    end
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (slot_state[s]) slot_state[s] <= IDLE;
+      foreach (slot_state[s]) slot_state[s] = IDLE;
+      slots_owed = 0;
       foreach (held[p]) held[p] <= 0;
       read_out <= '0;
     end else begin
-      if (lookup) slot_state[s_lk_slot] <= PENDING;
-      if (p2_merge || p2_allocate) slot_state[p2_slot] <= TARGET;
-      if (hit[0]) slot_state[hit_slot_0] <= IDLE;
-      if (hit[1]) slot_state[hit_slot_1] <= IDLE;
-      if (target) slot_state[m_target_slot] <= IDLE;
-      if (read_direct) slot_state[direct_slot] <= IDLE;
+      if (lookup) set_slot(s_lk_slot, PENDING);
+      if (p2_merge || p2_allocate) set_slot(p2_slot, TARGET);
+      if (hit[0]) set_slot(hit_slot_0, IDLE);
+      if (hit[1]) set_slot(hit_slot_1, IDLE);
+      if (target) set_slot(m_target_slot, IDLE);
+      if (read_direct) set_slot(direct_slot, IDLE);
       if (read_mshr) read_out[read_number] <= 1'b1;
       for (int m = 0; m < BANK_MSHRS; m++) if (!mshr_valid[m]) read_out[m] <= 1'b0;
       foreach (held[p]) begin
