@@ -67,11 +67,10 @@ module kn_top_chk #(
 
   // Every line read reaches the port its line folds to
   for (genvar q = 0; q < `KN_PORTS * CLUSTERS; q++) begin : g_queue
-    logic [1:0] fold;
-    always_comb begin
-      fold = '0;
-      for (int i = 0; i < `KN_LINE_W / 2; i++) fold ^= port_line[q*`KN_LINE_W+2*i+:2];
-    end
+    // The XOR of the line's bit pairs, as two masked reductions
+    localparam logic [`KN_LINE_W-1:0] EVEN = {(`KN_LINE_W / 2) {2'b01}};
+    wire [`KN_LINE_W-1:0] line = port_line[q*`KN_LINE_W+:`KN_LINE_W];
+    wire [1:0] fold = {^(line & (EVEN << 1)), ^(line & EVEN)};
 
     assert property (@(posedge clk) disable iff (!rst_n) port_request[q] |-> fold == q / CLUSTERS)
     else
