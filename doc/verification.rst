@@ -105,6 +105,31 @@ DRAM attributes                 ARLEN 0, ARSIZE 6, INCR, 64-byte aligned, at mos
 No response without a request   Host B and R per ID, DRAM R per ID, AXI-Lite B and R
 =============================== ==================================================
 
+Checker cost
+~~~~~~~~~~~~
+
+The bound checkers in ``rtl/chk/`` take most of the simulation time of the
+top-level tests, so their models are kept incremental. In the memory port,
+cache bank, walk and top-level checkers, a count kept per ID, walk or slot
+is updated only for the entries that the cycle's handshakes name, and a
+search over every entry runs only when a running count says it can fail or
+when a handshake or index is unknown. When a checker was recoded this way, a
+fault was planted in a copy of the RTL, or forced in a copy of a unit bench,
+and run against the old and the new checker. Both gave the same errors at
+the same times. With bit 0 of the memory port's ARID tied low,
+``test-mport-random`` reports "third read issued on ID 0" (``kn_mport_chk``)
+and "ARID 0 issued with two reads open" (``kn_mport_props``) at time 41, and
+without the port's outstanding count in ``busy`` it reports "idle with ID 0
+outstanding" at time 21. With bit 3 of cache bank 0's hit slot forced high,
+``test-ocache-small`` reports a hit for a slot not waiting
+(``kn_ocache_bank_props``) at time 1135, and without the hit queues in the
+bank's ``busy`` it reports the bank idle with an answer owed at time 215.
+With the k-mer unit's port fold inverted in bit 0, ``test-top-single``
+reports a line read offered to the wrong port (``kn_top_chk``) at time 3311.
+With bit 1 of the walk unit's line return tag forced high,
+``test-walk-basic`` reports sample lines for walks with no read
+(``kn_loc_walk_chk``) from time 5005.
+
 Tests
 -----
 
