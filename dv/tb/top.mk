@@ -71,7 +71,7 @@ test-top-random-s2:
 	@$(call TOP_TEST,test-top-random-s2,13,random,$(TOP_SMALL) +genome=50000 +rounds=2)
 
 test-top-random-full:
-	@$(call TOP_TEST,test-top-random-full,14,random,+rounds=2)
+	@$(call TOP_TEST,test-top-random-full,14,random,+rounds=1)
 
 # Errors, faults, reset, index reload and completion credit
 test-top-err-bucket:

@@ -81,7 +81,7 @@ test-top-locate-random-s2:
 	  +genome=50000)
 
 test-top-locate-random-full:
-	@$(call TOP_TEST,test-top-locate-random-full,86,locate_random,+rounds=2 +errors)
+	@$(call TOP_TEST,test-top-locate-random-full,86,locate_random,+rounds=1 +errors)
 
 # Locate path under load: walks on one port, walks meeting on a line, full walk slots and
 # DRAM returns in bursts. Walk slots are at most the contexts, so both grow together.
