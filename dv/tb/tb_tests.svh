@@ -1123,6 +1123,8 @@
     int kmer_done;
     int hits[4];
     int smem_hits;
+    int batches_per_ring = 8;
+    void'($value$plusargs("load_batches=%d", batches_per_ring));
     start_engine(4);
     large_batches[0] = kn_model_batch_make(index, JOB_COUNT, 96, $urandom, READS_NO_N | READS_EXACT);
     large_batches[1] = kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0);
@@ -1156,7 +1158,7 @@
     if (!kmer_done) fail("no read to pick a 12-mer line");
 
     // Small batches around the large ones, so that many epochs are open on every ring
-    for (int b = 0; b < 8; b++)
+    for (int b = 0; b < batches_per_ring; b++)
       for (int q = 0; q < 4; q++) begin
         int job = (q < 2) ? JOB_COUNT : JOB_SMEM;
         if (b == 2) post(id, q, large_batches[q], (q < 2) ? 0 : (q == 2) ? 19 : 25);

@@ -651,6 +651,8 @@
     longint lines[$];
     int read_hits;
     int position_hits;
+    int batches_per_ring = 6;
+    void'($value$plusargs("load_batches=%d", batches_per_ring));
     start_engine(4);
     for (int q = 0; q < 4; q++) begin
       large_batches[q] = kn_model_batch_make(index, JOB_LOCATE, 24, $urandom,
@@ -692,7 +694,7 @@
     end
 
     // Small batches around the large ones, so that many epochs are open on every ring
-    for (int b = 0; b < 6; b++)
+    for (int b = 0; b < batches_per_ring; b++)
       for (int q = 0; q < 4; q++) begin
         if (b == 2) post(id, q, large_batches[q], 19, 30);
         else post(id, q, kn_model_batch_make(index, JOB_LOCATE, $urandom_range(8, 1), $urandom, 0),

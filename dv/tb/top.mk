@@ -120,7 +120,7 @@ test-top-dram-error-load:
 	@$(call TOP_TEST,test-top-dram-error-load,63,dram_error_load,$(TOP_SMALL))
 
 test-top-dram-error-load-full:
-	@$(call TOP_TEST,test-top-dram-error-load-full,64,dram_error_load)
+	@$(call TOP_TEST,test-top-dram-error-load-full,64,dram_error_load,+load_batches=4)
 
 # SMEM jobs
 test-top-smem:

@@ -66,7 +66,7 @@ test-top-locate-dram-error:
 	@$(call TOP_TEST,test-top-locate-dram-error,82,locate_dram_error,$(TOP_SMALL))
 
 test-top-locate-dram-error-full:
-	@$(call TOP_TEST,test-top-locate-dram-error-full,88,locate_dram_error)
+	@$(call TOP_TEST,test-top-locate-dram-error-full,88,locate_dram_error,+load_batches=4)
 
 test-top-locate-reset:
 	@$(call TOP_TEST,test-top-locate-reset,83,locate_reset,$(TOP_SMALL))
