@@ -138,8 +138,9 @@ test-top-bucket-edge            Reads whose steps count at bucket offsets 0 and 
 test-top-backpressure           Host channels ready 20 to 30% of cycles, responses
                                 delayed up to 200 cycles, DRAM ARREADY 25% and RVALID
                                 30%
-test-top-random-s1/-s2          Random count batches on four rings
-test-top-random-full            The same at full size
+test-top-random-s1/-s2          Random count batches on four rings, two rounds of six
+                                batches of 1 to 40 reads
+test-top-random-full            One round of the same at full size
 test-top-err-bucket             SLVERR on a bucket line: MEM_ERROR for exactly the
                                 reads that reach it, error code and interrupt, then a
                                 rerun (the line is never cached)
@@ -208,12 +209,15 @@ reload                          own table over the stale entries, then one conti
 test-top-locate-abort           A ring aborted with locate epochs open; ``-full`` at
                                 full size
 test-top-locate-dram-error      SLVERR on search and walk bucket lines, a sample
-                                line and a 12-mer line with many epochs open;
-                                ``-full`` at full size
+                                line and a 12-mer line while four rings run six
+                                batches each; ``-full`` at full size with four
+                                batches a ring
 test-top-locate-reset           Reset after 40 sample reads, a register access in
                                 the first cycle after it, then locate again
 test-top-locate-random-s1/s2    Random locate batches with host backpressure, DRAM
-                                reordering and SLVERR (s1); ``-full`` at full size
+                                reordering and SLVERR (s1), two rounds of six
+                                batches; ``-full`` one round at full size, with
+                                SLVERR
 test-top-locate-one-port        Repeat seeds whose walks lean on one DRAM port, at
                                 8 IDs a port, 2 MSHRs, 128 walk slots a cluster
                                 and 64 cache lines (design review L1), then again
@@ -247,7 +251,7 @@ test-top-dram-error-load        SLVERR on three bucket lines and a 12-mer line w
                                 error interrupt and the others stay clean, ENGINE_IDLE
                                 returns, and the large batches run again without
                                 errors
-test-top-dram-error-load-full   The same at full size
+test-top-dram-error-load-full   The same at full size with four batches a ring
 test-top-cover-epochs           Batches on all 16 rings while every DRAM return is
                                 held, until every epoch is open. Ring 5 is aborted
                                 then, and in a second round the 12-mer line of the
