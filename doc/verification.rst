@@ -168,7 +168,8 @@ test-top-reset                  Reset in mid-traffic with the bus models reset t
 test-top-reset-strict           The same with the first cycle of reset checked
 test-top-index-regs             Index, contig and ring registers refused with SLVERR
                                 while busy; index rewritten while idle; a second index,
-                                then the first again (design review R8)
+                                then the first again (design review R8). Count
+                                batches of 32 reads, 16 after the rewrite
 test-top-cpl-credit             Ring 0 with two completion slots whose host reads no
                                 completions, while ring 1 completes ten batches; then
                                 ring 0's host catches up

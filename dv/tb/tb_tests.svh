@@ -690,9 +690,11 @@
     int id;
     logic [31:0] status;
     chandle first_index;
+    int reads = 128;
+    void'($value$plusargs("index_reads=%d", reads));
     start_engine(1);
     first_index = index;
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads, $urandom, 0));
     repeat (200) @(posedge clk);
     axil.read(`KN_REG_STATUS, status);
     if (status[0]) fail("ENGINE_IDLE set with a batch running");
@@ -708,17 +710,17 @@
 
     // Same index rewritten while idle, then run again
     program_index(index);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads / 2, $urandom, 0));
     wait_batches();
     wait_idle();
 
     // A second index, then back to the first; every cached line must go
     build_index(model_seed + 7919, genome_length * 3 / 4, sample_shift);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads, $urandom, 0));
     wait_batches();
     wait_idle();
     program_index(first_index);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads, $urandom, 0));
     wait_batches();
   endtask
 

@@ -102,7 +102,7 @@ test-top-reset-strict:
 	@$(call TOP_TEST,test-top-reset-strict,28,reset,$(TOP_SMALL) +strict_reset)
 
 test-top-index-regs:
-	@$(call TOP_TEST,test-top-index-regs,29,index_regs,$(TOP_SMALL))
+	@$(call TOP_TEST,test-top-index-regs,29,index_regs,$(TOP_SMALL) +index_reads=32)
 
 test-top-cpl-credit:
 	@$(call TOP_TEST,test-top-cpl-credit,30,cpl_credit,$(TOP_SMALL))
