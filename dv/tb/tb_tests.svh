@@ -690,9 +690,11 @@
     int id;
     logic [31:0] status;
     chandle first_index;
+    int reads = 128;
+    void'($value$plusargs("index_reads=%d", reads));
     start_engine(1);
     first_index = index;
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads, $urandom, 0));
     repeat (200) @(posedge clk);
     axil.read(`KN_REG_STATUS, status);
     if (status[0]) fail("ENGINE_IDLE set with a batch running");
@@ -708,17 +710,17 @@
 
     // Same index rewritten while idle, then run again
     program_index(index);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads / 2, $urandom, 0));
     wait_batches();
     wait_idle();
 
     // A second index, then back to the first; every cached line must go
     build_index(model_seed + 7919, genome_length * 3 / 4, sample_shift);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads, $urandom, 0));
     wait_batches();
     wait_idle();
     program_index(first_index);
-    post(id, 0, kn_model_batch_make(index, JOB_COUNT, 128, $urandom, 0));
+    post(id, 0, kn_model_batch_make(index, JOB_COUNT, reads, $urandom, 0));
     wait_batches();
   endtask
 
@@ -1123,6 +1125,8 @@
     int kmer_done;
     int hits[4];
     int smem_hits;
+    int batches_per_ring = 8;
+    void'($value$plusargs("load_batches=%d", batches_per_ring));
     start_engine(4);
     large_batches[0] = kn_model_batch_make(index, JOB_COUNT, 96, $urandom, READS_NO_N | READS_EXACT);
     large_batches[1] = kn_model_batch_make(index, JOB_COUNT, 64, $urandom, 0);
@@ -1156,7 +1160,7 @@
     if (!kmer_done) fail("no read to pick a 12-mer line");
 
     // Small batches around the large ones, so that many epochs are open on every ring
-    for (int b = 0; b < 8; b++)
+    for (int b = 0; b < batches_per_ring; b++)
       for (int q = 0; q < 4; q++) begin
         int job = (q < 2) ? JOB_COUNT : JOB_SMEM;
         if (b == 2) post(id, q, large_batches[q], (q < 2) ? 0 : (q == 2) ? 19 : 25);

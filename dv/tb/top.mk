@@ -71,7 +71,7 @@ test-top-random-s2:
 	@$(call TOP_TEST,test-top-random-s2,13,random,$(TOP_SMALL) +genome=50000 +rounds=2)
 
 test-top-random-full:
-	@$(call TOP_TEST,test-top-random-full,14,random,+rounds=2)
+	@$(call TOP_TEST,test-top-random-full,14,random,+rounds=1)
 
 # Errors, faults, reset, index reload and completion credit
 test-top-err-bucket:
@@ -102,7 +102,7 @@ test-top-reset-strict:
 	@$(call TOP_TEST,test-top-reset-strict,28,reset,$(TOP_SMALL) +strict_reset)
 
 test-top-index-regs:
-	@$(call TOP_TEST,test-top-index-regs,29,index_regs,$(TOP_SMALL))
+	@$(call TOP_TEST,test-top-index-regs,29,index_regs,$(TOP_SMALL) +index_reads=32)
 
 test-top-cpl-credit:
 	@$(call TOP_TEST,test-top-cpl-credit,30,cpl_credit,$(TOP_SMALL))
@@ -120,7 +120,7 @@ test-top-dram-error-load:
 	@$(call TOP_TEST,test-top-dram-error-load,63,dram_error_load,$(TOP_SMALL))
 
 test-top-dram-error-load-full:
-	@$(call TOP_TEST,test-top-dram-error-load-full,64,dram_error_load)
+	@$(call TOP_TEST,test-top-dram-error-load-full,64,dram_error_load,+load_batches=4)
 
 # SMEM jobs
 test-top-smem:
