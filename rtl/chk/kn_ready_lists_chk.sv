@@ -28,10 +28,10 @@ module kn_ready_lists_chk #(
   localparam REFILL_SHARED = LISTS + 2;
   // Departures of its list that a waiting entry may see before it is head
   localparam ORDER_BOUND = ENTRIES + 3;
+  localparam NONE = -1;
 
   wire [LISTS-1:0] depart = head_take | head_move;
 
-  // For the model's block only: assertions take sampled slices instead
   function automatic int id_of(int list);
     return int'(head_id[list*ID_W+:ID_W]);
   endfunction
@@ -40,219 +40,282 @@ module kn_ready_lists_chk #(
     return int'(head_move_to[list*LIST_W+:LIST_W]);
   endfunction
 
-  // Model of the store: where every id is and the data it was pushed with.
-  // The tables by id are written with blocking assignments, since the
-  // assertions read their sampled values and this block reads them at once.
+  // Model of the store: where every id is, the data it was pushed with and
+  // its list's departures when it joined. Only the clocked block below
+  // touches it, and that block checks an edge before it updates the model,
+  // so the checks read what the previous edge left, as sampled values would.
   logic [ENTRIES-1:0] held;
+  logic [ENTRIES-1:0] headed;
   int                 list_of          [ENTRIES];
   logic [  WIDTH-1:0] data_of          [ENTRIES];
-  int                 serial_of        [ENTRIES];
   int                 stamp_of         [ENTRIES];
-  logic [ENTRIES-1:0] headed;
   int                 list_count       [  LISTS];
   int                 departures       [  LISTS];
   int                 total;
-  int                 serial;
   int                 gap              [  LISTS];
   logic [  LISTS-1:0] shared;
   int                 oldest_wait      [  LISTS];
+  logic               bounds_open;
   bit                 was_reset = 1'b0;
 
-  // Entries of each list in the order they joined, with a serial to tell a
-  // stale place from a new join of the same id
-  typedef struct {
-    int id;
-    int serial;
-  } join_t;
-  join_t joined[LISTS][$];
+  // Entries of each list that have not been head yet, in the order they
+  // joined. An entry leaves its chain as soon as it is taken, shown as a
+  // head or joins again, so the first of a chain is the oldest waiting one.
+  logic [ENTRIES-1:0] linked;
+  int                 next_of          [ENTRIES];
+  int                 previous_of      [ENTRIES];
+  int                 first_of         [  LISTS];
+  int                 last_of          [  LISTS];
 
-  logic taken_now;
-  always_comb begin
-    taken_now = 1'b0;
+  function automatic void unlink(int id);
+    if (id >= ENTRIES || !linked[id]) return;
+    linked[id] = 1'b0;
+    if (previous_of[id] == NONE) first_of[list_of[id]] = next_of[id];
+    else next_of[previous_of[id]] = next_of[id];
+    if (next_of[id] == NONE) last_of[list_of[id]] = previous_of[id];
+    else previous_of[next_of[id]] = previous_of[id];
+  endfunction
+
+  // A push to an unknown list or one past LISTS leaves the entry out of every chain
+  function automatic void join_list(int id, int list, logic known_list);
+    if (id >= ENTRIES) return;
+    unlink(id);
+    list_of[id] = list;
+    if (!known_list || list >= LISTS) return;
+    stamp_of[id] = departures[list];
+    linked[id] = 1'b1;
+    next_of[id] = NONE;
+    previous_of[id] = last_of[list];
+    if (last_of[list] == NONE) first_of[list] = id;
+    else next_of[last_of[list]] = id;
+    last_of[list] = id;
+  endfunction
+
+  function automatic void clear_model();
+    held = '0;
+    headed = '0;
+    linked = '0;
+    total = 0;
+    shared = '0;
+    bounds_open = 1'b0;
     for (int list = 0; list < LISTS; list++) begin
-      if (head_take[list] && head_id[list*ID_W+:ID_W] == push_id) taken_now = 1'b1;
+      list_count[list] = 0;
+      departures[list] = 0;
+      gap[list] = 0;
+      oldest_wait[list] = 0;
+      first_of[list] = NONE;
+      last_of[list] = NONE;
     end
-  end
+  endfunction
 
-  always @(posedge clk) begin
-    was_reset <= !rst_n;
-    if (!rst_n) begin
-      held   <= '0;
-      headed <= '0;
-      total  <= 0;
-      serial <= 0;
-      shared <= '0;
+  // Checks of one edge on the model as the previous edge left it
+  task automatic check_edge(
+      input logic seen_push_valid, input logic [ID_W-1:0] seen_push_id,
+      input logic [LIST_W-1:0] seen_push_list, input logic [LISTS-1:0] seen_head_valid,
+      input logic [LISTS*ID_W-1:0] seen_head_id, input logic [LISTS*WIDTH-1:0] seen_head_data,
+      input logic [LISTS-1:0] seen_take, input logic [LISTS-1:0] seen_move,
+      input logic [LISTS*LIST_W-1:0] seen_move_to, input logic [ID_W:0] seen_count,
+      input logic seen_busy);
+    // Caller: only new ids, and departures only of heads, one kind at a time
+    if (seen_push_valid) begin
+      logic taken_now = 1'b0;
       for (int list = 0; list < LISTS; list++) begin
-        list_count[list] <= 0;
-        departures[list] <= 0;
-        gap[list] <= 0;
-        oldest_wait[list] <= 0;
-        joined[list].delete();
+        if (seen_take[list] && seen_head_id[list*ID_W+:ID_W] == seen_push_id) taken_now = 1'b1;
       end
-    end else begin
-      automatic int next_count[LISTS];
-      automatic int next_departures[LISTS];
-      automatic int next_serial = serial;
-      automatic int next_total = total;
-      automatic logic [ENTRIES-1:0] next_held = held;
-      automatic logic [ENTRIES-1:0] next_headed = headed;
-
-      for (int list = 0; list < LISTS; list++) begin
-        next_count[list] = list_count[list];
-        next_departures[list] = departures[list] + (depart[list] ? 1 : 0);
-        if (head_valid[list]) next_headed[id_of(list)] = 1'b1;
-      end
-
-      // Departures, then joins
-      for (int list = 0; list < LISTS; list++) begin
-        if (depart[list]) next_count[list]--;
-        if (head_take[list]) begin
-          next_held[id_of(list)] = 1'b0;
-          next_total--;
-        end
-      end
-      if (push_valid) begin
-        next_held[push_id] = 1'b1;
-        next_headed[push_id] = 1'b0;
-        list_of[push_id] = int'(push_list);
-        data_of[push_id] = push_data;
-        serial_of[push_id] = next_serial;
-        stamp_of[push_id] = next_departures[push_list];
-        joined[push_list].push_back('{int'(push_id), next_serial});
-        next_serial++;
-        next_count[push_list]++;
-        next_total++;
-      end
-      for (int list = 0; list < LISTS; list++) begin
-        if (head_move[list] && target_of(list) < LISTS) begin
-          next_headed[id_of(list)] = 1'b0;
-          list_of[id_of(list)] = target_of(list);
-          serial_of[id_of(list)] = next_serial;
-          stamp_of[id_of(list)] = next_departures[target_of(list)];
-          joined[target_of(list)].push_back('{id_of(list), next_serial});
-          next_serial++;
-          next_count[target_of(list)]++;
-        end
-      end
-
-      // Refill gaps, and whether another list was without a head as well
-      for (int list = 0; list < LISTS; list++) begin
-        automatic logic others = 1'b0;
-        for (int other = 0; other < LISTS; other++) begin
-          if (other != list && list_count[other] > 0 && !head_valid[other]) others = 1'b1;
-        end
-        if (list_count[list] > 0 && !head_valid[list]) begin
-          gap[list] <= gap[list] + 1;
-          shared[list] <= shared[list] || others;
-        end else begin
-          gap[list] <= 0;
-          shared[list] <= 1'b0;
-        end
-      end
-
-      // Oldest entry of each list that has not been head yet
-      for (int list = 0; list < LISTS; list++) begin
-        while (joined[list].size() != 0 &&
-               (!next_held[joined[list][0].id] || next_headed[joined[list][0].id] ||
-                serial_of[joined[list][0].id] != joined[list][0].serial)) begin
-          void'(joined[list].pop_front());
-        end
-        oldest_wait[list] <= (joined[list].size() == 0) ? 0 :
-            next_departures[list] - stamp_of[joined[list][0].id];
-      end
-
-      held   <= next_held;
-      headed <= next_headed;
-      total  <= next_total;
-      serial <= next_serial;
-      for (int list = 0; list < LISTS; list++) begin
-        list_count[list] <= next_count[list];
-        departures[list] <= next_departures[list];
-      end
+      assert (int'(seen_push_id) < ENTRIES && int'(seen_push_list) < LISTS &&
+              (!held[seen_push_id] || taken_now))
+      else $error("kn_ready_lists_chk: push of id %0d, which is held", seen_push_id);
     end
-  end
 
-  // Nothing held after a reset cycle
-  assert property (@(posedge clk) !rst_n && was_reset |-> head_valid == '0 && count == '0 && !busy)
-  else $error("kn_ready_lists_chk: head or count left after reset");
+    assert (((seen_take | seen_move) & ~seen_head_valid) == '0)
+    else $error("kn_ready_lists_chk: take or move without a head");
 
-  // Caller: only new ids, and departures only of heads, one kind at a time
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |->
-                   int'(push_id) < ENTRIES && int'(push_list) < LISTS &&
-                   (!held[push_id] || taken_now))
-  else $error("kn_ready_lists_chk: push of id %0d, which is held", $sampled(push_id));
+    assert ((seen_take & seen_move) == '0)
+    else $error("kn_ready_lists_chk: take and move of one head");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (depart & ~head_valid) == '0)
-  else $error("kn_ready_lists_chk: take or move without a head");
+    // Count of entries, heads and waiting ones
+    assert (int'(seen_count) == total && seen_busy == (total != 0))
+    else $error("kn_ready_lists_chk: count %0d with %0d entries held", seen_count, total);
 
-  assert property (@(posedge clk) disable iff (!rst_n) (head_take & head_move) == '0)
-  else $error("kn_ready_lists_chk: take and move of one head");
+    // Every list's check holds trivially without a head, a move or an open bound
+    if (seen_head_valid == '0 && seen_move == '0 && !bounds_open) return;
 
-  // Count of entries, heads and waiting ones
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == total && busy == (total != 0))
-  else
-    $error("kn_ready_lists_chk: count %0d with %0d entries held", $sampled(count), $sampled(total));
+    for (int checked = 0; checked < LISTS; checked++) begin
+      automatic logic [ID_W-1:0] list_head = seen_head_id[checked*ID_W+:ID_W];
 
-  genvar checked;
-  generate
-    for (checked = 0; checked < LISTS; checked = checked + 1) begin : g_list
-      wire [  ID_W-1:0] list_head = head_id[checked*ID_W+:ID_W];
-      wire [LIST_W-1:0] list_target = head_move_to[checked*LIST_W+:LIST_W];
+      if (seen_move[checked]) begin
+        assert (int'(seen_move_to[checked*LIST_W+:LIST_W]) < LISTS)
+        else $error("kn_ready_lists_chk: list %0d moves its head to no list", checked);
+      end
 
-      assert property (@(posedge clk) disable iff (!rst_n) head_move[checked] |->
-                       int'(list_target) < LISTS)
-      else $error("kn_ready_lists_chk: list %0d moves its head to no list", checked);
-
-      // A head is held, on this checked, with its pushed data, and on no other checked
-      assert property (@(posedge clk) disable iff (!rst_n) head_valid[checked] |->
-                       held[list_head] && list_of[list_head] == checked &&
-                       head_data[checked*WIDTH+:WIDTH] == data_of[list_head])
-      else
-        $error(
-            "kn_ready_lists_chk: list %0d shows id %0d, not held there or with other data",
-            checked,
-            $sampled(
-                list_head
-            )
-        );
-
-      for (genvar other = checked + 1; other < LISTS; other = other + 1) begin : g_other
-        assert property (@(posedge clk) disable iff (!rst_n) head_valid[checked] &&
-                         head_valid[other] |-> list_head != head_id[other*ID_W+:ID_W])
+      // A head is held, on this list, with its pushed data, and on no other list
+      if (seen_head_valid[checked]) begin
+        assert (held[list_head] && list_of[list_head] == checked &&
+                seen_head_data[checked*WIDTH+:WIDTH] == data_of[list_head])
         else
           $error(
-              "kn_ready_lists_chk: id %0d heads lists %0d and %0d",
-              $sampled(
-                  list_head
-              ),
+              "kn_ready_lists_chk: list %0d shows id %0d, not held there or with other data",
               checked,
-              other
+              list_head
           );
+
+        for (int other = checked + 1; other < LISTS; other++) begin
+          if (seen_head_valid[other]) begin
+            assert (list_head != seen_head_id[other*ID_W+:ID_W])
+            else
+              $error(
+                  "kn_ready_lists_chk: id %0d heads lists %0d and %0d", list_head, checked, other
+              );
+          end
+        end
       end
 
       // Refill and order bounds
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       gap[checked] < (shared[checked] ? REFILL_SHARED : REFILL))
+      assert (gap[checked] < (shared[checked] ? REFILL_SHARED : REFILL))
       else
-        $error(
-            "kn_ready_lists_chk: list %0d without a head for %0d cycles",
-            checked,
-            $sampled(
-                gap[checked]
-            )
-        );
+        $error("kn_ready_lists_chk: list %0d without a head for %0d cycles", checked, gap[checked]);
 
-      assert property (@(posedge clk) disable iff (!rst_n) oldest_wait[checked] <= ORDER_BOUND)
+      assert (oldest_wait[checked] <= ORDER_BOUND)
       else
         $error(
             "kn_ready_lists_chk: an entry of list %0d waited %0d departures",
             checked,
-            $sampled(
-                oldest_wait[checked]
-            )
+            oldest_wait[checked]
         );
-
     end
-  endgenerate
+  endtask
+
+  // Model update of one edge: departures, then joins
+  function automatic void update_model();
+    logic [LISTS-1:0] waiting;
+    logic [LISTS-1:0] others;
+
+    // Lists with entries and no head, before this edge's joins
+    for (int list = 0; list < LISTS; list++) begin
+      waiting[list] = list_count[list] > 0 && !head_valid[list];
+    end
+    if (!push_valid && depart == '0 && head_valid == '0 && waiting == '0 && !bounds_open) return;
+
+    bounds_open = 1'b0;
+    for (int list = 0; list < LISTS; list++) begin
+      if (waiting[list]) begin
+        gap[list]++;
+        others = waiting;
+        others[list] = 1'b0;
+        shared[list] = shared[list] || others != '0;
+      end else begin
+        gap[list] = 0;
+        shared[list] = 1'b0;
+      end
+      if (depart[list]) departures[list]++;
+    end
+
+    for (int list = 0; list < LISTS; list++) begin
+      if (head_valid[list]) headed[id_of(list)] = 1'b1;
+    end
+
+    for (int list = 0; list < LISTS; list++) begin
+      if (depart[list]) list_count[list]--;
+      if (head_take[list]) begin
+        held[id_of(list)] = 1'b0;
+        total--;
+      end
+    end
+
+    if (push_valid) begin
+      held[push_id]   = 1'b1;
+      headed[push_id] = 1'b0;
+      if (!$isunknown(push_id)) begin
+        join_list(int'(push_id), int'(push_list), !$isunknown(push_list));
+        if (int'(push_id) < ENTRIES) data_of[push_id] = push_data;
+      end
+      list_count[push_list]++;
+      total++;
+    end
+
+    for (int list = 0; list < LISTS; list++) begin
+      if (head_move[list] && target_of(list) < LISTS) begin
+        headed[id_of(list)] = 1'b0;
+        join_list(id_of(list), target_of(list), 1'b1);
+        list_count[target_of(list)]++;
+      end
+    end
+
+    // Entries shown, taken or moved this edge that no longer wait
+    for (int list = 0; list < LISTS; list++) begin
+      if (head_valid[list] || depart[list]) begin
+        if (id_of(list) < ENTRIES && !(held[id_of(list)] && !headed[id_of(list)]))
+          unlink(id_of(list));
+      end
+    end
+    if (push_valid && !$isunknown(
+            push_id
+        ) && int'(push_id) < ENTRIES && !(held[push_id] && !headed[push_id]))
+      unlink(int'(push_id));
+
+    for (int list = 0; list < LISTS; list++) begin
+      oldest_wait[list] = (first_of[list] == NONE) ? 0 :
+          departures[list] - stamp_of[first_of[list]];
+      if (gap[list] != 0 || shared[list] || oldest_wait[list] != 0) bounds_open = 1'b1;
+    end
+  endfunction
+
+  // We clear the model at the first edge after a reset edge, not at the reset
+  // edge, and keep the ports seen at every reset edge. The edge at which rst_n
+  // rises must still be checked, against the model the edge before left,
+  // because a check disabled by a low rst_n reads rst_n after that edge.
+  bit                      clear_pending = 1'b0;
+  time                     reset_edge;
+  logic                    release_push_valid;
+  logic [        ID_W-1:0] release_push_id;
+  logic [      LIST_W-1:0] release_push_list;
+  logic [       LISTS-1:0] release_head_valid;
+  logic [  LISTS*ID_W-1:0] release_head_id;
+  logic [ LISTS*WIDTH-1:0] release_head_data;
+  logic [       LISTS-1:0] release_take;
+  logic [       LISTS-1:0] release_move;
+  logic [LISTS*LIST_W-1:0] release_move_to;
+  logic [          ID_W:0] release_count;
+  logic                    release_busy;
+
+  always @(posedge clk) begin
+    // Nothing held after a reset cycle
+    if (!rst_n && was_reset) begin
+      assert (head_valid == '0 && count == '0 && !busy)
+      else $error("kn_ready_lists_chk: head or count left after reset");
+    end
+    was_reset <= !rst_n;
+
+    if (clear_pending) clear_model();
+    clear_pending = !rst_n;
+
+    if (!rst_n) begin
+      reset_edge = $time;
+      release_push_valid = push_valid;
+      release_push_id = push_id;
+      release_push_list = push_list;
+      release_head_valid = head_valid;
+      release_head_id = head_id;
+      release_head_data = head_data;
+      release_take = head_take;
+      release_move = head_move;
+      release_move_to = head_move_to;
+      release_count = count;
+      release_busy = busy;
+    end else begin
+      check_edge(push_valid, push_id, push_list, head_valid, head_id, head_data, head_take,
+                 head_move, head_move_to, count, busy);
+      update_model();
+    end
+  end
+
+  // Reset released by the clock edge itself
+  always @(posedge rst_n) begin
+    if (clear_pending && reset_edge == $time) begin
+      check_edge(release_push_valid, release_push_id, release_push_list, release_head_valid,
+                 release_head_id, release_head_data, release_take, release_move, release_move_to,
+                 release_count, release_busy);
+    end
+  end
 
 endmodule
