@@ -56,6 +56,7 @@ module kn_ready_lists_chk #(
   logic [  LISTS-1:0] shared;
   int                 oldest_wait      [  LISTS];
   logic               bounds_open;
+  logic               lists_empty;
   bit                 was_reset = 1'b0;
 
   // Entries of each list that have not been head yet, in the order they
@@ -98,6 +99,7 @@ module kn_ready_lists_chk #(
     total = 0;
     shared = '0;
     bounds_open = 1'b0;
+    lists_empty = 1'b1;
     for (int list = 0; list < LISTS; list++) begin
       list_count[list] = 0;
       departures[list] = 0;
@@ -253,10 +255,12 @@ module kn_ready_lists_chk #(
         ) && int'(push_id) < ENTRIES && !(held[push_id] && !headed[push_id]))
       unlink(int'(push_id));
 
+    lists_empty = 1'b1;
     for (int list = 0; list < LISTS; list++) begin
       oldest_wait[list] = (first_of[list] == NONE) ? 0 :
           departures[list] - stamp_of[first_of[list]];
       if (gap[list] != 0 || shared[list] || oldest_wait[list] != 0) bounds_open = 1'b1;
+      if (list_count[list] != 0) lists_empty = 1'b0;
     end
   endfunction
 
@@ -264,19 +268,19 @@ module kn_ready_lists_chk #(
   // edge, and keep the ports seen at every reset edge. The edge at which rst_n
   // rises must still be checked, against the model the edge before left,
   // because a check disabled by a low rst_n reads rst_n after that edge.
-  bit                      clear_pending = 1'b0;
-  time                     reset_edge;
-  logic                    release_push_valid;
-  logic [        ID_W-1:0] release_push_id;
-  logic [      LIST_W-1:0] release_push_list;
-  logic [       LISTS-1:0] release_head_valid;
-  logic [  LISTS*ID_W-1:0] release_head_id;
-  logic [ LISTS*WIDTH-1:0] release_head_data;
-  logic [       LISTS-1:0] release_take;
-  logic [       LISTS-1:0] release_move;
+  bit clear_pending = 1'b0;
+  time reset_edge;
+  logic release_push_valid;
+  logic [ID_W-1:0] release_push_id;
+  logic [LIST_W-1:0] release_push_list;
+  logic [LISTS-1:0] release_head_valid;
+  logic [LISTS*ID_W-1:0] release_head_id;
+  logic [LISTS*WIDTH-1:0] release_head_data;
+  logic [LISTS-1:0] release_take;
+  logic [LISTS-1:0] release_move;
   logic [LISTS*LIST_W-1:0] release_move_to;
-  logic [          ID_W:0] release_count;
-  logic                    release_busy;
+  logic [ID_W:0] release_count;
+  logic release_busy;
 
   always @(posedge clk) begin
     // Nothing held after a reset cycle
@@ -302,7 +306,11 @@ module kn_ready_lists_chk #(
       release_move_to = head_move_to;
       release_count = count;
       release_busy = busy;
-    end else begin
+    end else if (push_valid !== 1'b0 || head_valid !== '0 || head_take !== '0 ||
+                 head_move !== '0 || count !== '0 || busy !== 1'b0 || total != 0 ||
+                 lists_empty !== 1'b1 || bounds_open !== 1'b0) begin
+      // An empty store with quiet ports passes every check and leaves the
+      // model as it is. Unknown values are never quiet, so they are checked.
       check_edge(push_valid, push_id, push_list, head_valid, head_id, head_data, head_take,
                  head_move, head_move_to, count, busy);
       update_model();
