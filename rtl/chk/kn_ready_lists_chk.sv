@@ -189,7 +189,9 @@ module kn_ready_lists_chk #(
 
   // Model update of one edge: departures, then joins
   function automatic void update_model();
-    logic [LISTS-1:0] waiting;
+    // Two-state, so a list with an unknown head_valid is not waiting and
+    // never makes shared unknown
+    bit   [LISTS-1:0] waiting;
     logic [LISTS-1:0] others;
 
     // Lists with entries and no head, before this edge's joins
@@ -209,7 +211,9 @@ module kn_ready_lists_chk #(
         gap[list] = 0;
         shared[list] = 1'b0;
       end
-      if (depart[list]) departures[list]++;
+      // An unknown departure gives an unknown sum, which an int holds as 0
+      if ($isunknown(depart[list])) departures[list] = 0;
+      else if (depart[list]) departures[list]++;
     end
 
     for (int list = 0; list < LISTS; list++) begin
