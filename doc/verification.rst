@@ -130,6 +130,21 @@ With bit 1 of the walk unit's line return tag forced high,
 ``test-walk-basic`` reports sample lines for walks with no read
 (``kn_loc_walk_chk``) from time 5005.
 
+The ready store's checker (``kn_ready_lists_chk``, bound to every ready
+store) uses clocked immediate checks and skips an edge only where the store
+is empty and every port is quiet, compared with ``!==`` so that an unknown is
+never quiet. On the top-level tests it works on fewer than 0.3% of its
+edges. Its faults were forced on the ports in a copy of the lists bench (8
+entries, 4 lists, seed 92), among them a busy flag or a count on an empty
+store, a head shown for a free entry, unknown takes and moves in a
+four-state run, a take and a move of one head, a head held low for three
+cycles, head data changed and a push of a held entry. Every plant gave the
+same messages at the same edges with the old and the new checker. Note that
+the checker reads the ports at the edge itself, so a port driven by a
+blocking assignment on the rising edge would be seen one edge early. Every
+driver of the product and the benches changes on another edge or by a
+nonblocking assignment.
+
 Tests
 -----
 
