@@ -65,14 +65,40 @@ if [ "$file_list" = "$root/dv/tb/tb.f" ]; then
 fi
 
 # The model code of the top-level bench at -O1, because its runs take
-# minutes. The unit benches run for seconds, so they are built at -O0 to
-# save compiler time. Run-once code is never optimized.
+# minutes. The unit benches run for seconds, so their own code is built at
+# -O0 to save compiler time. The runtime library is compiled once and shared
+# by every build, so it takes -O1 in both. Run-once code is never optimized.
 if [ -n "$group" ]; then
   optimize=${COV_OPTIMIZE:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
 else
-  optimize=${COV_UNIT_OPTIMIZE:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
+  optimize=${COV_UNIT_OPTIMIZE:-OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1}
 fi
 read -r -a optimize <<< "$optimize"
+
+# Runtime objects of one build, from the shared folder, compiled there first
+# if no build has yet compiled them with the same command
+share_runtime() {
+  local obj=$1 top=$2
+  shift 2
+  local objects object command key shared
+  objects=$(make -s --no-print-directory -C "$obj" -f "V$top.mk" "$@" --eval 'kn-runtime-objects: ; @echo $(VK_GLOBAL_OBJS)' \
+    kn-runtime-objects) || return 1
+  mkdir -p "$folder/build/runtime"
+  for object in $objects; do
+    command=$(make -s --no-print-directory -C "$obj" -f "V$top.mk" "$@" -n -B "$object") || return 1
+    key=$(printf '%s\n' "$command" | md5sum | cut -c1-12)
+    shared=$folder/build/runtime/$key
+    (
+      flock 7
+      if [ ! -f "$shared/$object" ]; then
+        mkdir -p "$shared.tmp" && cd "$shared.tmp" && echo "$command" && eval "$command" &&
+          mv "$object" "$shared.$object" || exit 1
+        mkdir -p "$shared" && mv "$shared.$object" "$shared/$object" && rm -rf "$shared.tmp"
+      fi
+    ) 7> "$shared.lock" || return 1
+    cp "$shared/$object" "$obj/$object" || return 1
+  done
+}
 
 # One build per file list, top, defines, C sources and test group
 key=$(printf '%s\n' "$file_list" "$top" "${defines[@]}" "${c_sources[@]}" "${size_file[@]}" "$group" |
@@ -96,12 +122,19 @@ mkdir -p "$folder/build"
     sleep 2
   done
   rm -rf "$build"
-  mkdir -p "$build/c"
+  mkdir -p "$build"
   objects=()
+  # C sources of the bench, compiled once for every build that names them
+  mkdir -p "$folder/build/c"
   for source in "${c_sources[@]}"; do
-    object=$build/c/$(basename "$source" .c).o
-    if ! cc -std=gnu99 -O2 -fPIC -I"$($verilator --getenv VERILATOR_ROOT)/include" \
-      -c -o "$object" "$source" >> "$build/build.log" 2>&1; then
+    source_key=$(md5sum < "$source" | cut -c1-12)
+    object=$folder/build/c/$(basename "$source" .c)-$source_key.o
+    if ! (
+      flock 7
+      [ -f "$object" ] && exit 0
+      cc -std=gnu99 -O2 -fPIC -I"$($verilator --getenv VERILATOR_ROOT)/include" \
+        -c -o "$object.tmp" "$source" && mv "$object.tmp" "$object"
+    ) 7> "$object.lock" >> "$build/build.log" 2>&1; then
       touch "$build/failed"
       exit 1
     fi
@@ -142,6 +175,13 @@ mkdir -p "$folder/build"
       echo "VM_CLASSES_SLOW += $initial"
     } >> "$build/obj/V${top}_classes.mk"
   fi
+  # The Verilator runtime library is compiled once for every build with the
+  # same compile line, and copied in, which leaves it newer than the makefile
+  if ! share_runtime "$build/obj" "$top" "${optimize[@]}" >> "$build/build.log" 2>&1; then
+    touch "$build/failed"
+    exit 1
+  fi
+
   # The initial-block files go first, largest first, because the largest alone
   # takes most of a top-level build's wall time
   first=()
