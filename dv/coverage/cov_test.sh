@@ -75,6 +75,16 @@ else
 fi
 read -r -a optimize <<< "$optimize"
 
+# The top-level model's fast-path code goes to clang where it is installed,
+# because at -O1 clang compiles it in about a third of the time g++ takes.
+# At -O0 g++ is the faster one by far on the testbench's initial blocks, so
+# they, the run-once code and the unit benches stay with the default
+# compiler. COV_TOP_CXX set empty keeps the default compiler throughout.
+fast_cxx=
+if [ -n "$group" ]; then
+  fast_cxx=${COV_TOP_CXX-$(compgen -c clang++ | sort -uV | tail -n 1)}
+fi
+
 # Runtime objects of one build, from the shared folder, compiled there first
 # if no build has yet compiled them with the same command
 share_runtime() {
@@ -182,6 +192,17 @@ mkdir -p "$folder/build"
     exit 1
   fi
 
+  # Fast-path objects and their precompiled header by the other compiler, with
+  # its own coroutine and warning flags
+  fast_make=()
+  if [ -n "$fast_cxx" ]; then
+    {
+      echo "\$(VK_OBJS_FAST) \$(VK_PCH_H).fast.gch: override CXX := $fast_cxx"
+      echo "\$(VK_OBJS_FAST) \$(VK_PCH_H).fast.gch: override CPPFLAGS := \$(filter-out -fcoroutines \$(CFG_CXXFLAGS_NO_UNUSED),\$(CPPFLAGS)) -std=gnu++20 -faligned-new -Wno-everything"
+    } > "$build/obj/fast_cxx.mk"
+    fast_make=(-f fast_cxx.mk)
+  fi
+
   # The initial-block files go first, largest first, because the largest alone
   # takes most of a top-level build's wall time
   first=()
@@ -189,7 +210,7 @@ mkdir -p "$folder/build"
     read -r -a first <<< "$(cd "$build/obj" && ls -S $(printf '%s.cpp ' $initial) | sed 's/\.cpp$/.o/' | tr '\n' ' ')"
   fi
   TIMEFORMAT='compile: %R s wall, %U s user, %S s system'
-  if { time make -C "$build/obj" -f "V$top.mk" -j "$compile_jobs" "${optimize[@]}" "${first[@]}" default \
+  if { time make -C "$build/obj" -f "V$top.mk" -j "$compile_jobs" "${optimize[@]}" "${fast_make[@]}" "${first[@]}" default \
     >> "$build/build.log" 2>&1; } \
     2>> "$build/build.log"; then
     touch "$build/ok"
