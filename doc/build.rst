@@ -172,7 +172,11 @@ and 4 hours 58 minutes of CPU time while other jobs held the load average
 near 20, and ``make coverage`` 80 CPU-minutes at five jobs, so the budget
 is missed by far more (listed in the README). An earlier run on the same tests, with the
 simulator's default threads, took 4 hours 59 minutes of CPU time, while
-other jobs shared the machine.
+other jobs shared the machine. Since then the coverage builds share the
+simulator's runtime library and compile the top-level model's fast path
+with clang, which took ``make coverage COV_JOBS=4`` from 48 to 40
+CPU-minutes on the same tree and list, with the load average between 18 and
+44 (Top-level verification, "Coverage").
 
 Before time 0 a top-level test spends about 8 CPU-seconds on the testbench,
 at small and at full size alike (a run stopped at time 1). The simulator

@@ -1334,8 +1334,19 @@ the tests per define set instead. More measures keep a build short:
   therefore writes each file list out with absolute paths first.
 - ``cov_test.sh`` moves every file that holds a testbench initial block to
   the run-once class list, which is compiled at -O0, while the model is
-  compiled at -O1. The unit benches are compiled at -O0 throughout, since
-  their runs take seconds.
+  compiled at -O1. The unit benches are compiled at -O0, since their runs
+  take seconds.
+- The top-level model's fast-path code (the classes compiled at -O1) goes
+  to clang where it is installed, because clang compiles it faster than
+  g++. The run-once code stays with g++, which is the faster of the two at
+  -O0 on the initial blocks.
+  ``check_tools.sh`` prints which compiler took the fast path, and
+  ``COV_TOP_CXX`` names another one (set empty, g++ builds everything).
+  CI installs clang, and without it the build is the same, only slower.
+- Verilator's runtime library (``verilated.cpp`` and the rest) is compiled
+  at -O1 once for every build with the same compile line, in
+  ``build/coverage/build/runtime/``, and copied into each build. The C
+  sources of the unit benches are compiled once in the same way.
 - At most ``COV_BUILD_SLOTS`` builds (3) run at once, each with
   ``COV_COMPILE_JOBS`` compiler jobs (3), whatever the number of make jobs
   (``COV_JOBS``, 8).
@@ -1482,7 +1493,35 @@ CPU-minutes). The top-level runs are the next largest part:
 ``-cover-epochs`` 94. On an idle machine the longest chain would be the
 top-level build, about 13 CPU-minutes over three compiler jobs, followed by
 ``test-top-cover-stall``, which we estimate at about 10 minutes of wall time
-at -j8. Neither the present list nor an idle machine was timed.
+at -j8. An idle machine was not timed.
+
+The shared runtime library and clang were measured on the present list
+with ``make coverage COV_JOBS=4``, once on the tree before them and once
+after, both runs side by side on the shared machine (load average between
+18 and 44). GNU time gave 2,909 CPU-seconds (48 CPU-minutes) before and
+2,423 (40 CPU-minutes) after, and the two reports were the same to the last
+hit count. The build logs split the cost as follows (the remainder is the
+runs, the report and, after the change, the one compile of the runtime
+library):
+
+==============================  =================  =================
+Part (CPU-seconds)              Before             After
+==============================  =================  =================
+Top-level builds (2)            1,084              899
+Unit bench builds (14)          686                478
+Runs and the rest               1,139              1,046
+Whole run                       2,909              2,423
+==============================  =================  =================
+
+Of a top-level build, Verilator takes about 55 CPU-seconds and the compiler
+the rest. The compiler time fell from 502 and 472 CPU-seconds to 401 and
+383, so most of a top-level build is now the testbench's initial-block file
+(about 17 MB of C++ with six dispatch arms), which g++ compiles at -O0 in one
+job. ``test-top-locate-rready-one`` keeps its own build, because its 64
+contexts and walk slots a cluster change the RTL, and the other listed
+top-level tests would cover different sizes in that build. Its run took
+about 90 CPU-seconds against 8 to 9 CPU-minutes for its build, so building it
+at -O0 was considered but not measured.
 
 Verilator-only failures
 ~~~~~~~~~~~~~~~~~~~~~~~
