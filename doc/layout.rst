@@ -37,8 +37,8 @@ Target                     Step
 
 ``pnr-check`` and ``pnr-equiv`` can be rerun alone on an earlier layout.
 ``NUM_CORES`` sets the threads of the flow (3 by default). ``make pnr`` is
-not part of CI, because the units together take well over an hour on a
-shared machine, and kn_cluster alone takes hours.
+not part of CI, because the units together take most of an hour at four
+threads, and the flow's stage databases of one run take about 35 GB.
 
 Constraints
 -----------
@@ -90,10 +90,12 @@ Each unit's routed insertion delay, to its latest register at each corner,
 is written beside the unit in ``flow/units.mk`` (``PNR_INSERTION_WC_<unit>``
 and ``PNR_INSERTION_BC_<unit>``). These are the figures that the top-level
 tree has to be balanced against. A layout whose tree is more than 25 ps
-away from either figure fails its check. The figures were read from each
-unit's first routed layout under these constraints (the check prints the
+away from either figure fails its check. The figures were read from a
+routed layout of each unit under these constraints (the check prints the
 routed value), and since the constraints do not depend on them, no second
-run is needed to set them.
+run is needed to set them. The figures of kn_ctx and kn_ret were measured
+again on the release RTL, when their trees came out 41 ps and 34 ps away
+from figures taken on older RTL.
 
 Paths from an input straight to an output cross two boundaries within one
 cycle, so they cannot fit the shares above. Each gets its own
@@ -208,61 +210,68 @@ that ends without an answer fails.
 Results
 -------
 
-The figures below are from ``make pnr UNIT=<unit>`` under the constraints
-above, one unit at a time, on the RTL of the commit given for each run.
-Slack is the routed worst slack after extraction, in picoseconds, and the
-total negative slack of every passing unit was zero. The tree columns give
-the routed insertion delay to the latest register at WC and BC, which lies
-within 25 ps of the unit's figure in ``flow/units.mk``, and the hold buffers
-are those that the flow added. Every signal net of these layouts was routed, the
-router left no DRC violation, and every routed netlist was proved equal to
-its RTL.
+The figures below are from one call of ``make pnr PNR_JOBS=2 NUM_CORES=2``
+over the 27 units of ``flow/units.mk``, on the release commit d559a34, which
+took 37 minutes on the eight-core machine with the CI run beside it.
+Every unit passed. Slack is the routed worst slack after extraction, in
+picoseconds, and the total negative slack of every unit was zero. The tree
+columns give the routed insertion delay to the latest register at WC and BC,
+which lies within 25 ps of the unit's figure in ``flow/units.mk``, and the
+hold buffers are those that the flow added. Every signal net of these
+layouts was routed, the router left no DRC violation, and every routed
+netlist was proved equal to its RTL. ``scripts/pnr_table.py`` prints the
+table from the reports of the run.
 
-==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
-Unit                Size                            Cells   Setup  Setup  Hold  Hold  Tree  Tree  Hold     RTL
-                                                            WC     BC     WC    BC    WC    BC    buffers
-==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
-kn_err              Full                             1,258    295    396    30    19    75    41       80  b5b4689
-kn_count_sum        Full                               414    663    754    33    19    73    40       24  9136a88
-kn_kmer             Full                             2,725    157    607    34    21   152    83      136  9136a88
-kn_mport            Full                            13,208    217    421    32    17   198   122    1,058  9136a88
-kn_dma              Full                            23,967     67    495    33    18   319   206    2,791  b5b4689
-kn_host             Full                            25,159    184    589    26    10   419   259    3,314  b5b4689
-kn_loc_contig       CONTIGS=1024 DEPTH=8            36,066    348    602    22    16   205   124      736  9136a88
-kn_ctx              CONTEXTS=128 LIST_DEPTH=16      40,675    113    489    31    16   472   267    2,837  9136a88
-kn_rdec             Full                            45,393    194    523    28    21   402   249    1,750  c03011a
-kn_occ_step         Full                             5,609    139    599    33    20   101    62      210  9136a88
-kn_occ_lf           Full                             7,653    186    617    33    19   112    72      308  9136a88
-kn_occ_lane         Full                            14,865    227    643    35    13   375   225    1,205  9136a88
-kn_cluster_req      Full                             8,464    206    376    37    18   125    79      363  9136a88
-kn_ocache_bank      LINES=512                       39,947    349    599    34    17   274   167      794  9136a88
-kn_loc_walk_expand  Full                            10,691    586    735    35    18   138    85      635  9136a88
-kn_loc_walk_sample  Full                            19,391    262    412    25    16   166   103    1,252  9136a88
-kn_loc_walk_bank    Full                            14,914    227    640    15    16   324   178      456  9136a88
-kn_ret_epoch        Full                            27,311    147    531    27    20   157    99      291  9136a88
-kn_ret_place        Full                            36,414    128    501    27    16   474   279    3,058  b5b4689
-kn_ret_cpl          Full                            26,133     92    484    39    21   398   242    1,115  9136a88
-kn_ret_out          Full                            29,639    405    715    30    19   186   117      434  9136a88
-kn_ret_loc          Full                            10,026    598    721    35    18   141    84      438  9136a88
-kn_ret_pos          Full                             3,494    150    443    28    19   165    89      396  9136a88
-kn_ret_report       Full                               866    570    757    32    21    75    40       25  c03011a
-kn_ret              CLUSTERS=1 CONTEXTS=4 EPOCHS=8  67,444     75    551    18    14   309   184    1,334  c03011a
-==================  ==============================  ======  =====  =====  ====  ====  ====  ====  =======  =======
+==================  ===================================================  =======  =====  =====  ====  ====  ====  ====  =======
+Unit                Size                                                 Cells    Setup  Setup  Hold  Hold  Tree  Tree  Hold
+                                                                                  WC     BC     WC    BC    WC    BC    buffers
+==================  ===================================================  =======  =====  =====  ====  ====  ====  ====  =======
+kn_err              Full                                                   1,258    295    396    30    19    75    41       80
+kn_count_sum        Full                                                     414    663    754    33    19    73    40       24
+kn_kmer             Full                                                  25,139    300    678    34    17   246   145      323
+kn_mport            Full                                                  13,208    217    421    32    17   198   122    1,058
+kn_dma              Full                                                  24,018     65    519    18    13   326   196    1,581
+kn_host             Full                                                  25,159    184    589    26    10   419   259    3,314
+kn_loc_contig       CONTIGS=1024 DEPTH=8                                  36,066    348    602    22    16   205   124      736
+kn_ctx              CONTEXTS=128 LIST_DEPTH=16                            40,636    187    524    21    17   513   287    3,444
+kn_rdec             Full                                                  45,393    194    523    28    21   402   249    1,750
+kn_occ_step         Full                                                  27,731    121    529    28    19   182   114      205
+kn_occ_lf           Full                                                  36,254    273    660    38    18   196   118      586
+kn_occ_pick         Full                                                   3,703     75    467    44    23    92    51      102
+kn_occ_lane         Full                                                  14,865    227    643    35    13   375   225    1,205
+kn_cluster_req      Full                                                  17,812    139    391    29    20   146    92      801
+kn_ocache_bank      LINES=512                                             48,223    294    561    27    18   280   175      467
+kn_loc_walk_expand  Full                                                  10,691    586    735    35    18   138    85      635
+kn_loc_walk_sample  Full                                                  50,531    610    726    30    17   225   143    1,262
+kn_loc_walk_bank    Full                                                  14,619    222    621    50    22   327   192      695
+kn_ret_epoch        Full                                                  27,311    147    531    27    20   157    99      291
+kn_ret_place        Full                                                  36,291    139    502    31    18   460   275    2,921
+kn_ret_cpl          Full                                                  26,133     92    484    39    21   398   242    1,115
+kn_ret_out          Full                                                  29,639    405    715    30    19   186   117      434
+kn_ret_loc          Full                                                  10,026    598    721    35    18   141    84      438
+kn_ret_pos          Full                                                   3,494    150    443    28    19   165    89      396
+kn_ret_report       Full                                                     866    570    757    32    21    75    40       25
+kn_ret              CLUSTERS=1 CONTEXTS=4 EPOCHS=8                        68,054     83    541    20    16   275   169      971
+kn_cluster          CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16  328,913    211    557    45    17   546   340   14,669
+==================  ===================================================  =======  =====  =====  ====  ====  ====  ====  =======
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
-and hold cells. The RTL column names the last commit that changed the RTL
-before the run. Runs on b5b4689 are on the RTL before the busy registers,
-and kn_err and kn_host did not change with them. kn_count_sum
-and kn_kmer were laid out again on the newer RTL and met the tree figures of
-their first layouts, within 3 ps and 24 ps at WC. kn_ret_place and kn_ret were proved
-equal to the RTL of the commit that they were synthesized from, because the
-RTL changed while they ran. A check against the newer RTL fails there on the
-new registers, as it should.
+and hold cells. kn_occ is laid out as its four sub-units, kn_occ_step,
+kn_occ_lf, kn_occ_pick and kn_occ_lane, and the logic of ``kn_occ.v`` that
+joins them is inside the kn_cluster layout. kn_occ_pick has its own
+input-to-output limits (see Constraints).
+
+A first call on the commit before, with the same RTL, passed 25 units and
+failed kn_ctx and kn_ret on the tree check alone. Their trees reached
+513 ps and 275 ps at WC against figures of 472 ps and 309 ps, which had been
+measured on older RTL, and every other figure held. The two figures were
+measured again from that run and the whole list was laid out again, with the
+same routed figures.
 
 The first layouts of kn_dma and kn_ret_place missed setup on their
 input-to-output paths, by 5 ps and 38 ps, because those paths lost the
-clock tree from their share (see Constraints). The rows above are their
-second layouts, after that fix.
+clock tree from their share (see Constraints). That fix stands in the
+layouts above.
 
 kn_ret_place now passes. It missed hold in both attempts of the previous
 round (by 152 ps at WC and 103 ps at BC, with 6,880 endpoints to repair, at
@@ -284,33 +293,19 @@ would cancel on its common part.
 kn_rdec is laid out whole at full size, with its three sub-units and the
 logic of ``kn_rdec.v`` that joins them, in place of the three sub-unit
 layouts of the previous round. kn_ret is laid out whole at the netlist
-test's sizes, where it still has 67,444 cells, so that the logic of
+test's sizes, where it still has 68,054 cells, so that the logic of
 ``kn_ret.v`` (setup stages, write response registers and the busy flag) is
 inside a layout. Its sub-units stay laid out at full size, because the whole
 unit has 131,114 cells there.
 
-kn_dma and kn_ret_place were laid out on the RTL before the busy registers,
-which they have since gained, and kn_err and kn_host have not changed since.
-Every unit of ``flow/units.mk`` now has a tree figure.
-
 kn_cluster is laid out whole at the reduced size that ``flow/units.mk``
-gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``), on the RTL
-with the memory-path changes, at three threads:
-
-==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
-Unit        Cells    Setup  Setup  Hold  Hold  Tree  Tree  Hold     RTL
-                     WC     BC     WC    BC    WC    BC    buffers
-==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
-kn_cluster  273,254    253    563    23    17   510   289   10,391  9136a88
-==========  =======  =====  =====  ====  ====  ====  ====  =======  =======
-
-The run took 49 minutes and peaked at 4.8 GB. After clock tree synthesis
-6,968 endpoints missed hold, and the flow added 3,664 hold buffers there and
-6,727 after global routing, against about 65,600 in the previous round, when
-a register loaded straight from ``cfg_text_len`` missed hold by 474 ps. The
-layout holds kn_cluster_fill at full size and the logic of ``kn_occ.v``,
-``kn_ocache.v`` and ``kn_loc_walk.v`` that the sub-unit layouts leave out,
-and its routed netlist was proved equal to its RTL.
+gives (``CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16``). Its flow
+took 13 minutes at two threads and peaked at 5.7 GB. The layout holds
+kn_cluster_fill at full size and the logic of ``kn_occ.v``, ``kn_ocache.v``
+and ``kn_loc_walk.v`` that the sub-unit layouts leave out. An earlier layout
+of kn_cluster, before the memory-path changes, needed about 65,600 hold
+buffers while a register loaded straight from ``cfg_text_len`` missed hold
+by 474 ps, against 14,669 now.
 
 Previous round
 ~~~~~~~~~~~~~~
@@ -473,14 +468,14 @@ Synthesis of the whole design
 -----------------------------
 
 ``make synth`` still synthesizes and times kn_top at full size, which took
-20 minutes and 5.1 GB on the shared machine. On the RTL of this release it
-has 1,729,517 cells, 447,072 of them registers, in
-1,538,201 um2. The layout estimate meets the clock with 2.8 ps to
-spare on its worst path, a port budget of kn_ctx (below), and with 39 ps
-for the whole design. The netlist's own worst slack, with ideal wires and no
-buffering, is -1,856.3 ps, in kn_mport's free list. The synthesizer's figures
-move by tens of picoseconds between near-identical netlists, so a small
-change can move the margin by as much.
+151 s of wall time at four threads and 7.9 GB on the release commit. It has
+2,253,685 cells, 545,656 of them registers, in 1,655,485 um2. The layout
+estimate meets the clock with 0.7 ps to spare on its worst path, a list's
+last-entry register in the 12-mer unit's ready store, and with 10 ps for the
+whole design, from a context unit's list bank into its issue stage. The
+netlist's own worst slack, with ideal wires and no buffering, is
+-1,856.3 ps. The synthesizer's figures move by tens of picoseconds between
+near-identical netlists, so a small change can move the margin by as much.
 
 Synthesis builds large repeated modules apart and gives each of their ports
 a time budget. An output driven by a register typically has to settle about
@@ -575,11 +570,12 @@ These paths are timed only by ``make synth`` of the whole design.
 kn_cluster_fill is not laid out on its own. It is laid out at full size
 inside the kn_cluster layout and proved equal to its RTL there. Laid out
 alone at three entries a fill queue, its equivalence check ended without an
-answer in the previous round (see below), so it stays out of the list.
+answer in the previous round (see "Previous round"), so it stays out of the
+list.
 
 Units that are split for layout leave out the logic of their own top file:
-``kn_occ.v`` (the issue picks with their port reservations, the crossing
-queues, the local index copies and the busy count), ``kn_ocache.v`` (the
+``kn_occ.v`` (the crossing queues, the local index copies and the busy
+count, since the picks are laid out as kn_occ_pick), ``kn_ocache.v`` (the
 direct buffers and the lane switch) and
 ``kn_loc_walk.v`` (the bank choice, the round-robin over the done queues and
 the output buffer). All three are inside the kn_cluster layout. ``kn_ret.v``
@@ -606,14 +602,16 @@ Parameter       Full size  Netlist test
 ``CONTIGS``        16,384           256
 ==============  =========  ============
 
-At these sizes the netlist has 472,737 cells, 142,306 of them registers
-(``make netlist-synth``). At the sizes of the small top-level tests, with
+At these sizes the netlist has 524,352 cells, 154,691 of them registers,
+on the release RTL (``make netlist-synth``). At the sizes of the small top-level tests, with
 four clusters and the full cache, list and contig sizes, it had 1,146,127.
 Most of the cut comes from the single cluster. Much of what remains is set
 by the design rather than by a parameter, such as the 512-bit line buffers
 and pipeline registers of the cache, the fill path and the occurrence unit.
 ``make netlist-units`` synthesizes the same netlist with each unit kept as a
-module of its own and counts its cells (all instances together):
+module of its own and counts its cells (all instances together). It was not
+run again on the release RTL, so the counts below are from an earlier RTL,
+before the ready stores:
 
 =====================  =========  =======
 Unit                   Instances    Cells
@@ -661,23 +659,22 @@ completion interrupt, ``CPL_PROD``, the completion record and all eight
 summary entries against the model.
 
 Both simulators run the netlist without specify paths and timing checks.
-Icarus Verilog needs about 6.5 GB of memory to compile the netlist.
+Icarus Verilog needs about 7 GB of memory for the netlist.
 
 =============================  ================================================
 Test                           Result
 =============================  ================================================
-``test-netlist-count-rtl``     Passed in 5 s, with the completion interrupt
-                               at cycle 2,413.
-``test-netlist-count``         Passed in 36 s. No control output was unknown
-                               after reset, and the completion interrupt came
-                               at cycle 2,413, as in the RTL.
-``test-netlist-count-icarus``  Passed in 1,378 s, of which compiling took
-                               about 2.5 minutes, with the completion
-                               interrupt at cycle 2,413. The machine was
-                               shared with other jobs, and the run took about
-                               18 minutes of processor time.
+``test-netlist-count-rtl``     Passed in 1 s, with the completion interrupt
+                               at cycle 2,311.
+``test-netlist-count``         Passed in 10 s (16 CPU-seconds). No control
+                               output was unknown after reset, and the
+                               completion interrupt came at cycle 2,311, as
+                               in the RTL.
+``test-netlist-count-icarus``  Passed in 809 s of wall and 807 s of CPU
+                               time, with the completion interrupt at cycle
+                               2,311.
 =============================  ================================================
 
-The figures are from one run of ``make netlist``, which took 28 minutes in
-all. None of these tests is part of ``make test``, because the synthesis of
+The figures are from one run of ``make netlist`` on the release commit,
+which took 14.5 minutes in all and peaked at 7.4 GB. None of these tests is part of ``make test``, because the synthesis of
 the netlist alone takes over two minutes.
