@@ -1,8 +1,9 @@
 Building and testing
 ====================
 
-Everything runs from the top Makefile. The commands of the simulator and of
-synthesis are kept in ``tools/``, whose README gives the versions and which
+Everything runs from the top Makefile. The commands of the simulator,
+synthesis, the router, the equivalence checker and the elaboration check are
+kept in ``tools/``, whose README gives the versions and which
 tool runs each step. Build outputs go to ``build/``, which is never committed.
 
 =====================================  =====================================
@@ -146,61 +147,64 @@ allows. Every test writes its wall and CPU seconds to
 ``build/test/<name>/cpu``, the test summary lists the five slowest tests by
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
-The figures below are the step times that the last CI run before this
-landing printed, from a clean clone with an empty ``HOME`` on the
-eight-core machine, with nothing else running (load about 14 during the
-test step). The CPU time of a step is that of its finished child processes.
+The figures below are the step times of the release run, ``.ci/run`` from a
+clean clone of d559a34 with an empty ``HOME`` and ``CI_JOBS=4``, on the
+eight-core machine while ``make pnr`` used four more threads beside it. The
+CPU time of a step is that of its finished child processes. With four jobs
+the target runs go last instead of beside coverage.
 
 ==========  =========  =========
 Step        Wall       CPU
 ==========  =========  =========
-lint        1:30       1:32
-test        21:05      2:43:51
+lint        1:44       1:45
+test        20:43      1:38:25
 elab        0:02       0:01
-coverage    7:38       36:29
-targets     4:16       8:12, beside coverage
-formal      2:34       14:35
-mutants     0:55       3:55
-total       33:44      3:48:35
+coverage    8:03       35:26
+formal      3:09       12:00
+mutants     1:20       5:13
+targets     1:53       4:38
+total       36:54      2:37:28
 ==========  =========  =========
 
-The run meets the 45 minutes but not the 3.5 CPU-hours, by about 18
-minutes, so a two-core machine would need about 115 of CI's 120 minutes
-(listed in the README). On the RTL with the ready stores, which is about 30%
-larger, and with 25 more tests, the test step took 66 minutes of wall time
-and 4 hours 58 minutes of CPU time while other jobs held the load average
-near 20, and ``make coverage`` 80 CPU-minutes at five jobs, so the budget
-is missed by far more (listed in the README). An earlier run on the same tests, with the
-simulator's default threads, took 4 hours 59 minutes of CPU time, while
-other jobs shared the machine. Since then the coverage builds share the
-simulator's runtime library and compile the top-level model's fast path
-with clang, which took ``make coverage COV_JOBS=4`` from 48 to 40
-CPU-minutes on the same tree and list, with the load average between 18 and
-44 (Top-level verification, "Coverage").
+The run meets both limits. The first run on the commit before, with the
+same RTL and tests, took 37:05 of wall time and 2:37:58 of CPU time. Three changes cut the cost
+of the run. The bound checkers keep incremental models (the verification
+document, "Checker cost"): the ready store's checker works only on the edges
+where its store is not empty and quiet, and the memory port, cache bank and
+walk checkers update only the entries that a cycle names. Five full-size
+tests take shorter stimulus with the same checks (one round of random
+batches, four batches a ring in the DRAM error tests and smaller batches in
+the index register test), which saved about 260 CPU-seconds. The coverage
+builds share the simulator's runtime library and the benches' C sources,
+and clang, where it is installed, compiles the top-level model's fast path
+(``.ci/run`` installs it), which cut ``make coverage`` from 48 to 40
+CPU-minutes in a paired run at four jobs.
+
+How much of the whole cut comes from these changes was not measured on an
+idle machine. ``make -j8 test`` on the tree before them took 8,311
+CPU-seconds while other runs held the load average between 30 and 45, and
+the release run's test step took 5,903 CPU-seconds at a load of
+about 10. A test's CPU time grows with the machine's load, and an
+earlier run of nearly the same tests at a load near 20 had taken 4 hours 58
+minutes, so figures from different days and loads do not compare closely.
 
 Before time 0 a top-level test spends about 8 CPU-seconds on the testbench,
-at small and at full size alike (a run stopped at time 1). The simulator
-also runs seven threads beside the simulation, which are busy early in a run
-and idle later. In ``test-top-counters-full`` they took 4.8 of its 8.3
-CPU-minutes, and in ``test-top-perf-smem`` 3.3 of the 9.3 it had used when
-they were read. A run from the simulator's cache shows how much of a test is
-build. The cache keeps built benches in a folder, where a run with another
-seed or other plusargs finds them, and on the occurrence unit's bench without
-a random start a second run from it took 3.4 CPU-seconds against 8.6 for the
-first. It stores nothing, though, for a run with a random two-state start or
-with C sources, and every test but ``test-ocache-xstart`` has one or both.
-The cache would save nothing as the tests stand, so CI does not use it.
-Every run now takes one build thread and one simulation thread, which at
-eight runs at once cut a run's CPU time by about a third (``tools/``).
-Sharing builds would need a random start that the simulator can cache.
+at small and at full size alike (a run stopped at time 1). A run from the
+simulator's cache shows how much of a test is build. The cache keeps built
+benches in a folder, where a run with another seed or other plusargs finds
+them, and on the occurrence unit's bench without a random start a second run
+from it took 3.4 CPU-seconds against 8.6 for the first. It stores nothing,
+though, for a run with a random two-state start or with C sources, and every
+test but ``test-ocache-xstart`` has one or both. The cache would save nothing
+as the tests stand, so CI does not use it. Every run takes one build thread
+and one simulation thread, which at eight runs at once cut a run's CPU time
+by about a third (``tools/``).
 
 The top-level tests load the reference model as a library that make builds
 once, where the simulator used to compile its sources in every run, which
 saves 2 to 9 CPU-seconds a run. Most of a top-level run's cost that does not
-grow with its cycles is paid after time 0, about 16 CPU-seconds at the small
-sizes and 44 at full size, so a smaller genome does not reduce it. Under load
-a run takes more CPU time than alone (61 against 79 CPU-seconds for
-``test-top-single-full``).
+grow with its cycles is paid after time 0, so a smaller genome does not
+reduce it.
 
 ``make test`` starts the full-size tests and the longest small ones first
 (``TESTS_FIRST`` in ``dv/tb/top.mk``), so that none of them starts late and
@@ -208,15 +212,13 @@ stretches the end of the step. No test is left out of a run to save time.
 
 On a machine with two cores each test has a core to itself, so its wall
 time is about its CPU time, and the slowest test must stay well under its
-limit. The slowest tests measured are the two performance runs (17.3
-CPU-minutes for SMEM and 23.8 for locate, against 2,400 s),
-``test-top-counters-full`` (499 CPU-seconds), and
-``test-top-full-batch-full`` and ``test-top-random-full`` (197 each). The
-default limit is 1,800 s, because on a loaded eight-core machine a test of
-about 460 CPU-seconds (``test-top-abort`` on the RTL with the ready stores)
-took 1,189 s of wall time. The other full-size tests were not timed one by
-one. On such a machine the 3.5
-CPU-hours come to about 105 minutes of the 120 that CI allows.
+limit. In the release run the slowest were ``test-top-smem-list`` (212 CPU-seconds),
+``test-top-port-hold-release`` (172), ``test-top-abort`` (168),
+``test-top-port-hold-locate`` (164) and ``test-top-port-hold-smem`` (153),
+and the target runs took 68 and 146. The default limit is
+1,800 s, because on a loaded eight-core machine a test of about 460
+CPU-seconds (``test-top-abort`` on the RTL with the ready stores) once took
+1,189 s of wall time.
 
 File lists
 ----------
