@@ -398,14 +398,14 @@ once the port takes reads, and their fixes lie outside the pick.
      - high
      - A unit's outputs were held only 20 ps past the edge while the receiving unit assumed 40 ps on its inputs, against an ideal clock, so two units that passed their layouts alone could miss hold at their boundary by about 60 ps plus skew, and units with wide registered inputs needed thousands of hold buffers against a clock tree 120 to 450 ps deep
      - Outputs hold until 40 ps after the edge and inputs count on at most 15 ps (40 less a 25 ps skew allowance). Ports are timed from the unit's own clock tree at each corner, and each unit's routed insertion delay must stay within 25 ps of its figure in the flow's unit list
-     - make pnr UNIT=<unit> for every unit of the layout document, with scripts/check_pnr.sh reading the insertion delay at both corners and the constraint values; kn_ret_place now meets hold
-     - passes (each unit on the RTL its row in the layout document names)
+     - make pnr over every unit of the layout list in one call, with scripts/check_pnr.sh reading the insertion delay at both corners and the constraint values; kn_ret_place now meets hold
+     - passes (every unit on the release RTL, in one call)
    * - P5
      - high
      - Inputs and outputs each left the other side 30% of the period, so each side could spend 70%, and a 1.3 ns output path into a 1.3 ns input path passed both layouts and missed the clock by about 0.5 ns
      - 40% of the period after the last register, 10% for the wire and 50% before the first register add up to the period. Every path from an input to an output has its own limit with its reason, listed in the layout document. Synthesis of a unit uses the same budgets
      - make pnr per unit and make synth UNIT=<unit> with the same budgets; make synth of the whole design times every path between units
-     - passes per unit; make synth of the whole design not run with these budgets (known issue)
+     - passes per unit, and make synth of the whole design meets its gate with these budgets
    * - P6
      - high
      - A two-bucket step whose halves need two places on one port, or one place on each of two ports, waits at the head of the step queue while LF lookups take every single place those ports free. With the port freeing a place every second cycle the step was not picked in 20,000 cycles, and every search step behind it waited too

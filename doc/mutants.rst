@@ -23,7 +23,7 @@ A unit whose RTL changed after its share was drawn gets more rows with
 ``EXTRA=<n>``, and ``FILE=<path>`` draws them from one file only, which may
 be a library module or a file of a wrapper unit, with the catching test
 given by ``TEST=``. Rows M046 to M059 were drawn this way from the files
-that the per-port issue and the cache's shared fill slots changed
+that the per-port read path and the cache's shared fill slots changed
 (``kn_occ_pick``, ``kn_occ_step``, ``kn_occ_lf``, ``kn_cluster_req``,
 ``kn_kmer``, ``kn_loc_walk_sample``, ``kn_ocache_bank``,
 ``kn_ocache_data`` and ``kn_ready_lists``), two from each file with more
@@ -207,7 +207,7 @@ in RAMs, so M010's line is gone and its row left the table, which now holds
 stage of kn_rdec is gone and its row left the table, which now holds 35
 rows; its waiver went with it. M045 follows its text to the reset branch of
 the step state in ``kn_occ.v``. The survivors of the mutant run are M003,
-M005, M018 and M030.
+M005, M018, M030 and M047, and each is settled as equivalent.
 
 kn_occ's lane file changed with the two LF lanes, so M003 was proved again
 on the RTL as released (``make mutant-proofs PROOF=M003``, the faulted line
@@ -217,7 +217,7 @@ the solver on the partial-buffer join of lane 1 when the shared machine ran
 out of memory, and eqy's continue mode then ran that partition again
 (3.5 GB, 20 minutes) and kept the others' results.
 
-The four survivors were settled again on the RTL of this release, each by a
+The five survivors were settled on the RTL of this release, each by a
 check that ends on its own. The times were taken on a shared machine:
 
 ====== ================================== ========== ========
@@ -245,9 +245,10 @@ before.
 Rows of the changed units
 -------------------------
 
-Rows M046 to M059 were drawn from the files of the per-port issue and the
-cache's shared fill slots and run once on this RTL, outside CI, with
-``scripts/mutants.py run --unit <unit>`` in a clone. M051, M052, M053 and
+Rows M046 to M059 were drawn from the files of the per-port read path and
+the cache's shared fill slots. They were first run on this RTL with
+``scripts/mutants.py run --unit <unit>`` in a clone, and now run with the
+rest of the table in ``make mutants-ci``, which kills 43 of the 48 rows. M051, M052, M053 and
 M058 are killed, and so are M021 and M022 of the 12-mer unit, whose lines
 moved. M022 now names ``test-kmer-random``, because ``test-ctx-kmer-start``
 passes with it on this RTL. M046, M048, M049 and M054 to M057 are killed as

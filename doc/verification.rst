@@ -150,9 +150,9 @@ Tests
 
 The CI tests use a 20 to 50 kb genome. Most run at small sizes (4 contexts,
 8 IDs per port, 2 MSHRs, 8 epochs, 4 walk slots) to reach full queues and ID
-and MSHR exhaustion. The ``-full`` tests use the default sizes. Each takes 3
-to about 200 s in the simulator, and with the unit tests the whole ``make
-test`` runs in about six minutes on eight cores.
+and MSHR exhaustion. The ``-full`` tests use the default sizes. Each takes a few
+CPU-seconds to about 4.5 CPU-minutes in the simulator, and the build
+document, "Run time", gives the time of the whole step.
 
 =============================== =======================================================
 Test                            What it covers
@@ -722,10 +722,11 @@ is most likely to miss: order, exclusive ownership of an ID, an epoch or a
 queue place, nothing lost or duplicated, and progress within a stated number
 of cycles. Each proof has a harness in ``dv/formal/`` that instantiates the
 module, drives its inputs only as its interface contract allows, and states
-the properties as immediate assertions. The same properties are written again
-as concurrent assertions in ``rtl/chk/kn_*_props.sv``, which are bound to every
-instance in simulation, so each one is also checked in every test that builds
-the module. Most harnesses use ports only. Where a property is about a count
+the properties as immediate assertions. The same properties are checked again
+in simulation by the bound checkers in ``rtl/chk/``, as concurrent assertions
+in the ``kn_*_props.sv`` files and as clocked immediate checks in the ready
+store's checker (``kn_ready_lists_chk``). They are bound to every instance,
+so each one is also checked in every test that builds the module. Most harnesses use ports only. Where a property is about a count
 or a bit that never reaches a port, the harness reads it by its name in the
 RTL, the same name that its bound checker uses: the cache bank's MSHR view and
 data-stage decision (``mshr_valid``, ``mshr_keys``, ``p2_merge``,
@@ -963,54 +964,51 @@ architecture document gives each interface:
 Results
 ~~~~~~~
 
-The figures below come from runs of ``make formal`` targets on a machine
-shared with other jobs (load average 50 to 80 on 8 cores for the older rows,
-17 to 33 for the ready-list, epoch-table, occ-lookup and creq-places rows,
-which ran on the RTL of this landing), so wall times were up to 20 times the
-CPU time. CPU is the user and system time
-of the proof and every step under it, which is close to what the proof takes
-on an idle core. Each line's assertions also run in the simulations named
-beside it, because the checker is bound to every instance of the module.
+The figures below come from the formal step of the release CI run (``make
+formal`` with four proofs at a time). CPU is the user and system time of the
+proof and every step under it. Each line's assertions also run in the
+simulations named beside it, because the checker is bound to every instance
+of the module.
 
 ================= ======= ===== ======== ======== ======= ==========================================
 Proof             Mode    Depth Result   Wall (s) CPU (s) Simulation with the same assertions
 ================= ======= ===== ======== ======== ======= ==========================================
-fifo-flops-3      full          pass     103      6       ``test-lib-fifo`` and every other test
-fifo-flops-4      full          pass     91       5       as ``fifo-flops-3``
-fifo-ram          full          timeout  903              ``test-lib-fifo``, ``test-lib-fifo-macros``
-fifo-ram-head     full          pass     49               as ``fifo-ram``
-skid              full          pass     19       1       ``test-lib-skid`` and every other test
-rr-arb-3          full          pass     2                ``test-lib-arb`` and every other test
-rr-arb-4          full          pass     1        0       as ``rr-arb-3``
-mport             bounded 15    timeout  902              ``test-mport-*`` and the top-level tests
-mport-cover       cover   15    pass     115      9
-ret-order         bounded 16    pass     848      60      ``test-hostret-ret*`` and the top-level tests
-ret-order-cover   cover   16    pass     378      34
-ret-settled       bounded 20    pass     1995     132     as ``ret-order``
-ret-settled-cover cover   20    known    70       66
-ret-epoch         bounded 15    pass     7        6       ``test-hostret-ret*`` (``kn_ret_epoch_chk``)
-ret-epoch-cover   cover   15    pass     8        7
-ret-reuse         bounded 23    pass     101      80      as ``ret-epoch``
-ret-reuse-cover   cover   23    pass     152      148
-occ-lookup        bounded 10    pass     170      147     ``test-occ-*``, ``test-rsv-*`` and the top-level tests
-occ-lookup-cover  cover   10    pass     67
-occ-lane          bounded 14    pass     256      18      as ``occ-lookup``
-occ-lane-cover    cover   14    pass     217      20
-occ-update        full          pass     155      12      as ``occ-lookup``
-occ-update-cover  cover   6     pass     23       1
-creq-places       bounded 16    pass     253      59      ``test-creq-*`` and the top-level tests
-creq-places-cover cover   16    pass     35       11
-ready-lists       full    3     pass     134      30      ``test-lists-*`` and every test
-ready-lists-two-  full    3     pass     172      41      as ``ready-lists``
+fifo-flops-3      full          pass     4        4       ``test-lib-fifo`` and every other test
+fifo-flops-4      full          pass     3        3       as ``fifo-flops-3``
+fifo-ram          full          pass     80       79      ``test-lib-fifo``, ``test-lib-fifo-macros``
+fifo-ram-head     full          pass     21       22      as ``fifo-ram``
+skid              full          pass     1        1       ``test-lib-skid`` and every other test
+rr-arb-3          full          pass     0        1       ``test-lib-arb`` and every other test
+rr-arb-4          full          pass     1        1       as ``rr-arb-3``
+mport             bounded 15    pass     37       37      ``test-mport-*`` and the top-level tests
+mport-cover       cover   15    pass     4        4
+ret-order         bounded 16    pass     25       27      ``test-hostret-ret*`` and the top-level tests
+ret-order-cover   cover   16    pass     19       19
+ret-settled       bounded 20    pass     58       59      as ``ret-order``
+ret-settled-cover cover   20    known    36       39
+ret-epoch         bounded 15    pass     4        3       ``test-hostret-ret*`` (``kn_ret_epoch_chk``)
+ret-epoch-cover   cover   15    pass     4        4
+ret-reuse         bounded 23    pass     32       32      as ``ret-epoch``
+ret-reuse-cover   cover   23    pass     67       66
+occ-lookup        bounded 10    pass     84       88      ``test-occ-*``, ``test-rsv-*`` and the top-level tests
+occ-lookup-cover  cover   10    pass     40       40
+occ-lane          bounded 14    pass     8        8       as ``occ-lookup``
+occ-lane-cover    cover   14    pass     9        10
+occ-update        full          pass     7        6       as ``occ-lookup``
+occ-update-cover  cover   6     pass     1        1
+creq-places       bounded 16    pass     28       28      ``test-creq-*`` and the top-level tests
+creq-places-cover cover   16    pass     5        5
+ready-lists       full    3     pass     14       14      ``test-lists-*`` and every test
+ready-lists-two-  full    3     pass     16       17      as ``ready-lists``
 reads
-ready-lists-      bounded 16    pass     125      65      as ``ready-lists``
+ready-lists-      bounded 16    pass     30       30      as ``ready-lists``
 bounds
-ready-lists-      cover   16    pass     20       4
+ready-lists-      cover   16    pass     2        2
 bounds-cover
-walk-bank         bounded 13    pass     296      10      ``test-walk-*`` and the top-level tests
-walk-bank-cover   cover   13    pass     78       4
-ocache-bank       bounded 13    pass     1410     102     ``test-ocache-*`` and the top-level tests
-ocache-bank-cover cover   13    pass     224      20
+walk-bank         bounded 13    pass     4        5       ``test-walk-*`` and the top-level tests
+walk-bank-cover   cover   13    pass     3        3
+ocache-bank       bounded 13    pass     48       49      ``test-ocache-*`` and the top-level tests
+ocache-bank-cover cover   13    pass     15       15
 ================= ======= ===== ======== ======== ======= ==========================================
 
 The first cycle at which each cover can be reached, with the reset cycle as
@@ -1058,27 +1056,14 @@ ocache-bank       MSHR allocated (4), line read and merge (5), direct read
                   and fill (6), hit and target answer (12)
 ================= ========================================================
 
-``ret-order`` and ``ret-settled-cover`` ran on the result writer before its
-drop wait limit was added. That limit acts only on a dropped position, which
-their harness never drives, and they were not run again.
+The harness of ``ret-order`` and ``ret-settled-cover`` never drives a
+dropped position, so the result writer's drop wait limit, which acts only on
+one, is not exercised there.
 
-``fifo-ram`` and ``mport`` ran out of their 900 seconds in the first run on
-this commit, under the load described above, and were not run again; their
-RTL and assertions are unchanged since they last passed, in 126 and 86
-seconds on a machine with a load average of about 20.
-
-The proofs were run one target at a time, at most three at once, at a low
-priority on the shared machine, which is why wall times were 10 to 20 times
-the CPU times. A whole ``make formal`` run was not finished on this commit:
-it was started twice and stopped to give the machine to the new and changed
-proofs. The CPU times measured add up to 731 seconds over 21
-tasks. The CPU times of the other four were not measured on this commit
-(``fifo-ram``, ``fifo-ram-head``, ``rr-arb-3`` and ``mport``); their wall
-times in the earlier run add up to about 240 seconds. So a whole run takes
-about 1,000 CPU seconds, and with one job a core on 8 idle cores about
-3 minutes of wall time, bounded below by the longest single task
-(``occ-lookup``, 163 CPU seconds). That is an estimate from these figures,
-not a timed run.
+A whole ``make formal`` run passes every task but the listed known failure
+in about three minutes of wall time at four jobs, bounded below by the
+longest task (``fifo-ram``), and the build document, "Run time", gives its
+CPU time.
 
 ``fifo-ram-head`` once failed. A FIFO of more than 4,096 bits sent a push to
 its RAM while the RAM read of an earlier entry was in flight, even with room
@@ -1133,7 +1118,7 @@ bounds do not reach:
   3 minutes on a loaded machine), so it is checked by the tests, with counts
   that cross 2^32.
 - ``creq-places``: a full port, a last place taken by a side read and the
-  queue filled by entries, with 4-place queues, not the shipped 8.
+  queue filled by entries, with 14-place queues, not the shipped 20.
 - ``walk-bank``: a few walks and slot reuse.
 - ``ocache-bank``: a first allocation, merges into it, its line read,
   return and fill, and the first hit and target answer after it. At depth 12,
@@ -1186,11 +1171,12 @@ Test list
 ~~~~~~~~~
 
 CI gives ``make coverage`` about 50 CPU-minutes and 12 minutes of wall time
-on eight cores. A top-level build costs about 14 CPU-minutes and a top-level
-run about one and a half, so the list is chosen for what each test reaches
-and not for completeness. Every top-level test in it uses ``TB_SMALL``, so
-they share one build, and each unit bench is built once and shared by every
-listed test with the same defines.
+on eight cores. A top-level build costs about 7 to 8 CPU-minutes and a
+top-level run about one and a half, so the list is chosen for what each test
+reaches and not for completeness. Every listed top-level test but
+``test-top-locate-rready-one`` uses ``TB_SMALL``, so they share one build,
+and each unit bench is built once and shared by every listed test with the
+same defines.
 
 Every top-level test is in the list for a cover point or a path that no
 other listed test reaches:
@@ -1408,37 +1394,38 @@ a wall-clock limit fails tests that are merely slow.
 Figures
 ~~~~~~~
 
-The figures below are those of ``make coverage`` in the last CI run before
-this landing, on the RTL as landed (457 s of wall time and 36 CPU-minutes
-at six jobs). Lines and branches of the shipped RTL, per unit:
+The figures below are those of ``make coverage`` in the release CI run
+(482 s of wall time and 35 CPU-minutes at four jobs). Lines and branches of
+the shipped RTL, per unit:
 
 ============================  ====================  ====================
 Unit                          Lines                 Branches
 ============================  ====================  ====================
 kn_cluster                    2/2 (100.0%)          4/4 (100.0%)
 kn_cluster_fill               7/7 (100.0%)          18/18 (100.0%)
-kn_cluster_req                9/9 (100.0%)          58/58 (100.0%)
+kn_cluster_req                31/31 (100.0%)        68/68 (100.0%)
 kn_count_sum                  11/11 (100.0%)        12/12 (100.0%)
 kn_ctx                        206/209 (98.6%)       163/164 (99.4%)
 kn_dma                        64/64 (100.0%)        83/84 (98.8%)
 kn_err                        22/22 (100.0%)        16/16 (100.0%)
 kn_fifo (library)             8/8 (100.0%)          32/32 (100.0%)
 kn_host                       181/182 (99.5%)       76/76 (100.0%)
-kn_kmer                       22/22 (100.0%)        8/8 (100.0%)
+kn_kmer                       37/37 (100.0%)        14/14 (100.0%)
 kn_loc_contig                 84/84 (100.0%)        48/48 (100.0%)
-kn_loc_walk                   150/150 (100.0%)      116/116 (100.0%)
+kn_loc_walk                   145/145 (100.0%)      122/122 (100.0%)
 kn_mport                      31/31 (100.0%)        30/30 (100.0%)
-kn_ocache                     88/88 (100.0%)        88/88 (100.0%)
-kn_occ                        249/251 (99.2%)       207/210 (98.6%)
+kn_ocache                     111/111 (100.0%)      106/106 (100.0%)
+kn_occ                        270/270 (100.0%)      157/158 (99.4%)
 kn_ram_1r1w (library)         8/8 (100.0%)          10/10 (100.0%)
 kn_ram_1rw (library)          8/8 (100.0%)          10/10 (100.0%)
 kn_rdec                       109/109 (100.0%)      150/150 (100.0%)
+kn_ready_lists (library)      95/95 (100.0%)        58/58 (100.0%)
 kn_ret                        187/187 (100.0%)      304/306 (99.3%)
 kn_rr_arb (library)           6/6 (100.0%)          6/6 (100.0%)
 kn_skid (library)             11/11 (100.0%)        12/12 (100.0%)
 kn_top                        11/11 (100.0%)        6/6 (100.0%)
 ----------------------------  --------------------  --------------------
-Total                         1474/1480 (99.6%)     1457/1464 (99.5%)
+Total                         1645/1649 (99.8%)     1505/1510 (99.7%)
 ============================  ====================  ====================
 
 Verilator counts a line only inside an always or initial block, so
@@ -1451,94 +1438,59 @@ Cover points, with their hits summed over the runs:
 ==============================  ========  ============
 Cover point                     State             Hits
 ==============================  ========  ============
-fifo_full_each                  missed       3,811,081
-seed_crosses_contig_start       hit             14,662
-seed_crosses_strand_end         hit              5,717
-walk_two_lf_steps               hit             33,700
-sample_straddles_line           hit              1,341
-sample_straddles_page           hit                 23
-all_ids_taken                   hit             21,886
-all_mshrs_taken                 hit          5,376,956
-sentinel_row                    hit              4,959
-bucket_offset_0                 hit             15,600
-bucket_offset_127               hit             10,399
-occ_count_carry_32              hit              1,431
-abort_many_epochs               hit                  2
-dram_error_many_epochs          hit                 43
-status_cg.code.ok               hit             33,386
-status_cg.code.n_in_pattern     hit                 66
+fifo_full_each                  known        3,554,413
+seed_crosses_contig_start       hit              9,471
+seed_crosses_strand_end         hit              5,764
+walk_two_lf_steps               hit             36,602
+sample_straddles_line           hit              1,986
+sample_straddles_page           hit                 33
+sample_second_half_first        hit                946
+sample_port_passes_held         hit              2,552
+all_ids_taken                   hit             30,381
+all_mshrs_taken                 hit          5,581,814
+sentinel_row                    hit              4,971
+bucket_offset_0                 hit             15,554
+bucket_offset_127               hit             10,373
+occ_count_carry_32              hit              1,569
+abort_many_epochs               hit                  6
+dram_error_many_epochs          hit                 45
+status_cg.code.ok               hit             36,637
+status_cg.code.n_in_pattern     hit                 87
 status_cg.code.length_error     hit                 18
-status_cg.code.mem_error        hit                 92
+status_cg.code.mem_error        hit                108
 status_cg.code.format_error     hit                  2
 status_cg.code.host_error       hit                  1
-status_cg.code.aborted          hit                 14
+status_cg.code.aborted          hit                 16
 status_cg.code.desc_fault       hit                  6
-status_cg.code.write_error      hit                  4
-status_cg.code.ring_fault       hit                  4
+status_cg.code.write_error      hit                  6
+status_cg.code.ring_fault       hit                  6
 result_area_overflow            hit                 16
 reset_traffic_then_access       hit                  1
 smem_cg.kind.palindrome         hit                 13
 smem_cg.kind.end_at_n           hit                 40
-smem_cg.kind.end_at_read_end    hit                320
+smem_cg.kind.end_at_read_end    hit                321
 smem_cg.kind.cap_exact          hit                  1
-dram_id_two_reads_open          hit              5,633
-dram_rready_low                 missed               0
-host_rready_or_bready_low       hit            572,086
-host_burst_to_4k                hit                 35
+dram_id_two_reads_open          hit              5,862
+dram_rready_low                 hit                145
+host_rready_or_bready_low       hit            583,615
+host_burst_to_4k                hit                 33
 ==============================  ========  ============
 
-Two cover points are missed. ``dram_rready_low`` (the engine holds DRAM
-RREADY low while RVALID is high) is reached by ``test-top-locate-rready``,
-which is not in the list and was not run under Verilator. ``fifo_full_each``
-is not met yet. Of the 228 instances of the top level, 25 are filled by the
-top-level runs, 57 only in the unit benches and 25 are asserted never full,
-and 121 are missed (``build/coverage/report/fifos.txt``). Five FIFOs of the
-top level were shown never to fill and carry assertions (the table above). A run of
-``test-top-cover-stall`` in the simulator, with a probe of each instance's
-largest occupancy that is not part of the project, filled 22 of the 228
-instances, and most of the others never held more than one or two entries:
-the context unit's issue, kret, start and retry queues, the 12-mer queues,
-the cache banks' request and hit FIFOs and direct buffers, the occurrence
-unit's crossing and issue queues, the walk banks' queues, the port response
-FIFOs and most of the result writer's queues. Whether each of those can
-fill, or is held back by its producer, has not been worked out, so ``make
-coverage`` fails on this point today.
+One cover point is a listed known miss. ``fifo_full_each`` asks that every
+FIFO instance of the small top level be filled. Of its 196 instances 36 are
+filled by the top-level runs, 71 only in the unit benches and 42 are
+asserted never full, and the other 47 can fill but no listed test fills
+them. Each of those is listed with its reason in
+``dv/coverage/fifo_misses.tsv`` (``build/coverage/report/fifos.txt`` gives
+every instance). ``dram_rready_low`` (the engine holds DRAM RREADY low while
+RVALID is high) is reached by ``test-top-locate-rready-one``.
 
 Running time
 ~~~~~~~~~~~~
 
-``make coverage`` was timed once, at -j8 on the shared eight-core machine,
-while other jobs held the load average between 36 and 76, so its wall time
-says little about an idle machine. That run had the first, longer list: 14
-top-level tests in one build and 41 unit tests in 17 bench builds. The eight
-top-level tests named under "Test list" were stopped once the unit data
-showed that they added nothing, after about 1.6 CPU-minutes in all. The cost
-of each part comes from the build logs and from each run's own CPU time:
-
-==============================  =========================  =======================
-Part                            Measured                   Present list
-==============================  =========================  =======================
-Top-level build                 14.4 CPU-minutes (14       6 arms, not measured
-                                dispatch arms; Verilator   separately, at most the
-                                1.1, compiler 13.3)        same
-Unit bench builds               17 builds, 18.7            12 builds, 15.9
-                                CPU-minutes                CPU-minutes
-Unit runs                       41 runs, 12.1 CPU-minutes  20 runs, 3.8
-                                                           CPU-minutes
-Top-level runs                  14 runs begun, 6 ran to    6 runs, 19.1
-                                the end, 19.1 CPU-minutes  CPU-minutes
-==============================  =========================  =======================
-
-GNU time gave 6,414 seconds of wall time and 66 CPU-minutes for the whole
-run. For the present list the parts add up to about 53 CPU-minutes, about 3
-over the 50 that CI allows, and most of it is the two kinds of build (30
-CPU-minutes). The top-level runs are the next largest part:
-``test-top-cover-stall`` took 284 CPU-seconds, ``-locate-cap`` 276,
-``-reset`` 220, ``-smem`` 175, ``-locate-palindrome`` 99 and
-``-cover-epochs`` 94. On an idle machine the longest chain would be the
-top-level build, about 13 CPU-minutes over three compiler jobs, followed by
-``test-top-cover-stall``, which we estimate at about 10 minutes of wall time
-at -j8. An idle machine was not timed.
+In the release CI run ``make coverage`` took 482 s of wall time and 35
+CPU-minutes at four jobs, inside the 50 CPU-minutes that CI gives it. Most of
+it is the two top-level builds and the unit bench builds.
 
 The shared runtime library and clang were measured on the present list
 with ``make coverage COV_JOBS=4``, once on the tree before them and once
@@ -1588,44 +1540,9 @@ still set.
 Status
 ------
 
-Every run below was taken on the RTL of this release:
-
-======================== =============================================== ========
-Run                      Measured                                        Target
-======================== =============================================== ========
-test-top-perf-smem       0.935 to 0.957 bucket reads per cycle per port  0.75
-test-top-perf-smem       3.47 extension steps per cycle                  1.5
-test-top-perf-count      0.944 to 0.953 bucket reads per cycle per port, (none)
-                         3.63 extension steps per cycle
-test-top-perf-smem-200k  0.629 to 0.645 bucket reads per cycle per port  0.75
-test-top-perf-locate     0.1206 located positions per cycle              0.12
-======================== =============================================== ========
-
-The locate run makes 23.9 DRAM reads a position (46.4 lookups, 19.1 direct
-reads and 1.06 sample reads), with a hit rate of 0.094. Two earlier builds
-gave 0.1189 and 0.1212 positions a cycle, so the figure moves by about 2%
-with small changes of the lookup path, and its margin over the target is
-thin. The runs with port 0's ARREADY held low on 10% of cycles (design
-review T7) were taken on the same RTL. Port 0's ARREADY was low on 10.1% of
-the window's cycles in both.
-
-========================== ============================================= ========
-Run                        Measured                                      Target
-========================== ============================================= ========
-test-top-perf-smem-ar10    0.877 to 0.894 bucket reads per cycle per     (none)
-                           port (port 0 0.894), 3.25 extension steps
-                           per cycle
-test-top-perf-locate-ar10  0.1196 located positions per cycle, 0.694 to  (none)
-                           0.727 DRAM reads per cycle per port, 23.8
-                           DRAM reads a position, hit rate 0.074,
-                           0.80 of DRAM reads direct
-========================== ============================================= ========
-
-Against the runs without the hold, the SMEM ports lose about 0.06 reads a
-cycle, and port 0 is not the slowest, because its backlog issues on the 90%
-of cycles that it is ready. The queue model of the review predicted a drop
-from 0.749 to 0.681 on every port; here every port stays above 0.87. The
-locate run falls from 0.1206 to 0.1196 positions a cycle.
+The measured throughput figures, each with the make target that measured
+it, are in the README ("Measured results"). The three targets are checked by
+``make targets`` in every CI run.
 
 The model counts no steps for a fragment shorter than the minimum length,
 which the specification lets the engine search, and none for a read that
@@ -1637,5 +1554,6 @@ unit's testbench (``test-hostret-regs``), which presets a counter near a
 carry.
 
 The known failures are listed in ``dv/known_failures.txt``, and each design
-failure is written up with its stimulus in ``dv/tb/FAILURES.md``. The
+failure is written up with its stimulus in the testbench's failure log
+("Top-level test failures"). The
 coverage figures are in the section above.
