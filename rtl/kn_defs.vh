@@ -104,6 +104,13 @@
 `define KN_CAP_W 10
 `define KN_TAG_W 64
 
+// Re-seeding: length 0 (off) or 1 to 320, width 1 to 65,535, and the
+// minimum interval size m of a search, up to width + 1
+`define KN_RESEED_LEN_W 9
+`define KN_RESEED_WIDTH_W 16
+`define KN_MIN_SIZE_W 17
+`define KN_RESEED_DEPTH 4
+
 // Job types
 `define KN_JOB_W 2
 `define KN_JOB_COUNT 2'd0
@@ -121,7 +128,8 @@
 `define KN_DESC_LEN_ADDR 191:128
 `define KN_DESC_RES_ADDR 255:192
 `define KN_DESC_RES_SIZE 287:256
-`define KN_DESC_RSVD1 319:288
+`define KN_DESC_RESEED_LEN 303:288
+`define KN_DESC_RESEED_WIDTH 319:304
 `define KN_DESC_TAG 383:320
 `define KN_DESC_RSVD2 511:384
 
@@ -143,6 +151,7 @@
 `define KN_FLAG_LIST_OVERFLOW 0
 `define KN_FLAG_RESULT_OVERFLOW 1
 `define KN_FLAG_CAPPED 2
+`define KN_FLAG_RESEED_OVERFLOW 3
 
 // Result area entries
 `define KN_SUMMARY_BYTES 16
@@ -169,6 +178,8 @@
 `define KN_SREC_END 175:160
 `define KN_SREC_POSITIONS 191:176
 `define KN_SREC_FLAGS 199:192
+`define KN_SREC_FLAG_CAPPED 2
+`define KN_SREC_FLAG_RESEED 3
 
 // Position record fields
 `define KN_POS_OFFSET 39:0
@@ -259,7 +270,7 @@
 
 // Register values
 `define KN_ID_VALUE 32'h4B464D49
-`define KN_VERSION_VALUE 32'h0001_0000
+`define KN_VERSION_VALUE 32'h0001_0100
 
 // AXI response codes
 `define KN_RESP_OKAY 2'b00

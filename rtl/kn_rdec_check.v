@@ -144,7 +144,7 @@ module kn_rdec_check #(
       desc_epoch_reg <= s_desc_epoch;
       desc_error_reg <= s_desc_error;
       desc_reserved_reg  <= (s_desc_data[`KN_DESC_RSVD0] != 0) ||
-          (s_desc_data[`KN_DESC_RSVD1] != 0) || (s_desc_data[`KN_DESC_RSVD2] != 0);
+          ({s_desc_data[`KN_DESC_RESEED_WIDTH], s_desc_data[`KN_DESC_RESEED_LEN]} != 0) || (s_desc_data[`KN_DESC_RSVD2] != 0);
       desc_type_reg <= s_desc_data[`KN_DESC_TYPE];
       desc_minlen_reg <= s_desc_data[`KN_DESC_MINLEN];
       desc_count_reg <= s_desc_data[`KN_DESC_COUNT];

@@ -15,7 +15,7 @@
 #define KN_REG_PARAM1 0x001Cu
 
 #define KN_ID_VALUE 0x4B464D49u
-#define KN_VERSION_VALUE 0x00010000u
+#define KN_VERSION_VALUE 0x00010100u
 
 #define KN_CONTROL_COUNTER_CLEAR (1u << 0)
 #define KN_STATUS_ENGINE_IDLE (1u << 0)
@@ -144,11 +144,20 @@
 #define KN_MAX_LEN 320u
 #define KN_READ_STRIDE 320u
 #define KN_MAX_CAP 1023u
+#define KN_MAX_RESEED_WIDTH 65535u
+#define KN_RESEED_DEPTH 4u
+
+/* BWA-MEM's second round at its defaults for a minimum length of 19 */
+#define KN_RESEED_LEN_DEFAULT 28u
+#define KN_RESEED_WIDTH_DEFAULT 10u
 
 /* Summary and record flags */
 #define KN_FLAG_LIST_OVERFLOW (1u << 0)
 #define KN_FLAG_RESULT_OVERFLOW (1u << 1)
 #define KN_FLAG_CAPPED (1u << 2)
+#define KN_FLAG_RESEED_OVERFLOW (1u << 3)
+#define KN_REC_FLAG_CAPPED (1u << 2)
+#define KN_REC_FLAG_RESEED (1u << 3)
 #define KN_POS_FLAG_BOUNDARY (1u << 0)
 
 #define KN_REC_TYPE_SMEM 0x01u
@@ -182,7 +191,8 @@ struct kn_desc {
     uint64_t len_addr;
     uint64_t res_addr;
     uint32_t res_size;
-    uint32_t reserved1;
+    uint16_t reseed_len;
+    uint16_t reseed_width;
     uint64_t tag;
     uint8_t reserved2[16];
 };

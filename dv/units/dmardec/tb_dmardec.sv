@@ -657,7 +657,7 @@ module tb_dmardec;
     int count = d[`KN_DESC_COUNT];
     int cap = d[`KN_DESC_CAP];
     logic [64:0] res_end;
-    if (d[`KN_DESC_RSVD0] != 0 || d[`KN_DESC_RSVD1] != 0 || d[`KN_DESC_RSVD2] != 0) return 1;
+    if (d[`KN_DESC_RSVD0] != 0 || d[`KN_DESC_RESEED_LEN] != 0 || d[`KN_DESC_RESEED_WIDTH] != 0 || d[`KN_DESC_RSVD2] != 0) return 1;
     if (job > 2) return 1;
     if (count == 0 || count > 4096) return 1;
     if (job != 0 && (minlen < 1 || minlen > 320)) return 1;
