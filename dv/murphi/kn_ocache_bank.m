@@ -39,7 +39,9 @@ type
   -- returns: a slot's direct read, the MSHR read, or nothing
   ret_t: 0..SLOT_COUNT + 1;
   -- the other bank takes nothing, lane 0 or lane 1
-  other_t: 0..2;
+  other_t: 0..OTHER_LANES;
+  mem_stall_t: 0..MEM_STALLS;
+  send_stall_t: 0..SEND_STALLS;
   hit_count_t: 0..HIT_DEPTH;
   hit_index_t: 0..HIT_DEPTH - 1;
   fill_count_t: 0..FILL_COUNT;
@@ -227,33 +229,55 @@ begin
   return !in_valid | (credit_ok() & write_room());
 end;
 
-procedure answer(s: slot_t; l: lane_t; d: line_t; good: boolean);
+function carries_line(s: slot_t; d: line_t): boolean;
+begin
+  return slot[s].state != SLOT_WAITING | d = slot[s].line;
+end;
+
+procedure answer(s: slot_t; l: lane_t);
 begin
   assert lane_of(s) = l "answer on the wrong lane";
   assert slot[s].state = SLOT_WAITING "answer for a slot that does not wait";
-  if good then
-    assert d = slot[s].line "answer carries the wrong line";
-  end;
   slot[s].state := SLOT_IDLE;
   undefine slot[s].line;
 end;
 
+function free_entry_exists(): boolean;
+begin
+  return exists e: fill_t do !fill_buffer[e].used end;
+end;
+
+-- A return is offered only where it takes effect: the MSHR read or a direct
+-- read is out, or enters its port queue in this cycle
+function return_takes(ret: ret_t; mem_ready: boolean): boolean;
+begin
+  if ret = SLOT_COUNT then
+    return free_entry_exists()
+      & (mshr_read | (mem_ready & !req_queue[0].direct));
+  elsif ret < SLOT_COUNT then
+    return !direct_valid
+      & (slot[ret].direct | (mem_ready & req_queue[0].direct & req_queue[0].slot = ret));
+  else
+    return true;
+  end;
+end;
+
 -- Each firing is one cycle. The parameters are the cycle's choices: the
 -- lookup picked (a slot, or none), the line returned, the other bank on the
--- lanes, m_mem_ready, and whether the ports send a queued read on.
+-- lanes, and stalls of m_mem_ready and of the port queues.
 ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: other_t;
-        mem_ready: boolean; send: boolean do
+        mem_stall: mem_stall_t; send_stall: send_stall_t do
   rule "clock"
     (pick != SLOT_COUNT | pick_line = 0)
     & (ret != SLOT_COUNT + 1 | ret_good)
-    & other <= OTHER_LANES
-    & (req_count > 0 | !mem_ready)
-    & (MEM_STALLS = 1 | mem_ready = (req_count > 0))
-    & (!send | exists p: port_t do entries[p] > 0 end)
-    & (SEND_STALLS = 1 | send = (exists p: port_t do entries[p] > 0 end))
+    & (mem_stall = 0 | req_count > 0)
+    & (send_stall = 0 | exists p: port_t do entries[p] > 0 end)
+    & return_takes(ret, req_count > 0 & mem_stall = 0)
     & (pick = SLOT_COUNT | (lookup_ready() & open[pick_line] & slot[pick].state = SLOT_IDLE))
   ==>
   var
+    mem_ready: boolean;
+    send: boolean;
     enter_fill: boolean;
     enter_lookup: boolean;
     ram_before: array [way_t] of line_t;
@@ -293,6 +317,8 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     release_port: port_t;
   begin
     -- State as it stands at the start of the cycle
+    mem_ready := req_count > 0 & mem_stall = 0;
+    send := send_stall = 0 & exists p: port_t do entries[p] > 0 end;
     for l: lane_t do
       hit_before[l] := hit_count[l];
     end;
@@ -365,9 +391,15 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       end;
       if granted[l] then
         lane_pointer[l] := (grant[l] + 1) % 4;
+        -- Without the other bank, its turn is the hit queue's
+        if OTHER_LANES = 0 & lane_pointer[l] = 3 then
+          lane_pointer[l] := 0;
+        end;
         switch grant[l]
         case 0:
-          answer(hit_queue[l][0].slot, l, hit_queue[l][0].data, true);
+          assert carries_line(hit_queue[l][0].slot, hit_queue[l][0].data)
+            "answer carries the wrong line";
+          answer(hit_queue[l][0].slot, l);
           for k: hit_index_t do
             if k + 1 < hit_count[l] then
               hit_queue[l][k] := hit_queue[l][k + 1];
@@ -377,10 +409,14 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
           end;
           hit_count[l] := hit_count[l] - 1;
         case 1:
-          answer(walk_slot, l, fill_buffer[walk_fill].line, walk_good);
+          assert !walk_good | carries_line(walk_slot, fill_buffer[walk_fill].line)
+            "answer carries the wrong line";
+          answer(walk_slot, l);
           walk_granted := true;
         case 2:
-          answer(direct_slot, l, direct_line, direct_good);
+          assert !direct_good | carries_line(direct_slot, direct_line)
+            "answer carries the wrong line";
+          answer(direct_slot, l);
           direct_valid := false;
           undefine direct_slot;
           undefine direct_line;
@@ -536,14 +572,10 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     undefine new_p2;
     new_p2.lookup := p1.lookup;
     new_p2.fill := p1.fill;
-    if p1.lookup | p1.fill then
-      for w: way_t do
-        if p2.fill & p2.good then
-          row[w] := p2.row[w];
-        else
-          row[w] := p1.row[w];
-        end;
-      end;
+    if p2.fill & p2.good then
+      row := p2.row;
+    else
+      row := p1.row;
     end;
     if p1.lookup then
       new_p2.slot := p1.slot;
@@ -568,8 +600,8 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
     if p1.fill then
       new_p2.entry := p1.entry;
       new_p2.good := p1.good;
-      new_p2.victim := p1.victim;
       if p1.good then
+        new_p2.victim := p1.victim;
         row[p1.victim] := p1.fill_line;
         for w: way_t do
           tag_ram[w] := row[w];
@@ -605,10 +637,10 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       end;
       new_p1.fill := true;
       new_p1.entry := f;
-      new_p1.fill_line := fill_buffer[f].line;
       new_p1.good := fill_buffer[f].good;
-      new_p1.victim := victim;
       if fill_buffer[f].good then
+        new_p1.fill_line := fill_buffer[f].line;
+        new_p1.victim := victim;
         for w: way_t do
           assert w = victim | !way_valid[w] | shadow_tag[w] != fill_buffer[f].line
             "fill meets its own tag in the set";
@@ -617,8 +649,11 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
         shadow_tag[victim] := fill_buffer[f].line;
       end;
     end;
-    if enter_fill | enter_lookup then
-      for w: way_t do
+    -- Only the tags that the compare stage reads: valid ways for the
+    -- lookup, the ways a good fill keeps
+    for w: way_t do
+      if (enter_lookup & valid_before[w] & !(new_p1.fill & new_p1.good & new_p1.victim = w))
+         | (new_p1.fill & new_p1.good & new_p1.victim != w) then
         new_p1.row[w] := ram_before[w];
       end;
     end;
@@ -649,7 +684,9 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
       if mshr_read & any_free then
         mshr_read := false;
         fill_buffer[free_entry].used := true;
-        fill_buffer[free_entry].line := mshr_line;
+        if ret_good then
+          fill_buffer[free_entry].line := mshr_line;
+        end;
         fill_buffer[free_entry].good := ret_good;
         fill_buffer[free_entry].written := false;
         fill_buffer[free_entry].answered := false;
@@ -661,7 +698,9 @@ ruleset pick: pick_t; pick_line: line_t; ret: ret_t; ret_good: boolean; other: o
         slot[ret].direct := false;
         direct_valid := true;
         direct_slot := ret;
-        direct_line := slot[ret].line;
+        if ret_good then
+          direct_line := slot[ret].line;
+        end;
         direct_good := ret_good;
       end;
     end;
