@@ -6,15 +6,19 @@ MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 
 # Each run: a model, and optionally one constant set to another value
-MODEL_RUNS := kn_miss kn_miss-one-id kn_bank kn_bank-one-lane kn_ocache_bank
+MODEL_RUNS := kn_miss kn_miss-one-id kn_bank kn_bank-one-lane kn_ocache_bank \
+	kn_ocache_bank-mem-stalls kn_ocache_bank-other-bank
 MODEL_SET_kn_miss-one-id := ID_COUNT 1
 MODEL_SET_kn_bank-one-lane := CONTEXT_STRIDE 2
+MODEL_SET_kn_ocache_bank-mem-stalls := MEM_STALLS 1
+MODEL_SET_kn_ocache_bank-other-bank := OTHER_LANES 2
 MODEL_TARGETS := $(addprefix model-,$(MODEL_RUNS))
 
 .PHONY: $(MODEL_TARGETS) model-variants
 
 # Generate the verifier, compile it, run it under the time limit
 $(MODEL_TARGETS): model-%:
+	@command -v rumur > /dev/null || { echo "model $*: FAILED, rumur is not installed (apt package rumur)"; exit 1; }
 	@mkdir -p $(MODEL_BUILD)
 	@cd $(MODEL_BUILD) && run=$*; source=$(MODEL_DIR)/$${run%%-*}.m; \
 	set -- $(MODEL_SET_$*); \
@@ -39,6 +43,7 @@ $(MODEL_TARGETS): model-%:
 
 # Deliberately broken copies of the models; each must end in a counterexample
 model-variants:
+	@command -v rumur > /dev/null || { echo "model-variants: FAILED, rumur is not installed (apt package rumur)"; exit 1; }
 	@mkdir -p $(MODEL_BUILD)/variants
 	@python3 $(MODEL_DIR)/variants.py write $(MODEL_BUILD)/variants
 	@cd $(MODEL_BUILD)/variants && failed=0; \
