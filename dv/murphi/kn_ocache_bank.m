@@ -10,7 +10,9 @@ const
   WAY_COUNT: 1;
   FILL_COUNT: 2;
   WRITE_COUNT: 2;
-  HIT_DEPTH: 1;
+  -- A lookup enters only with a credit on both lanes, so with one entry
+  -- per hit queue no two lookups would ever share the pipeline
+  HIT_DEPTH: 2;
   REQ_DEPTH: 2;
   -- lanes on which the other bank may compete, 0 to 2
   OTHER_LANES: 0;

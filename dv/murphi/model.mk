@@ -7,9 +7,10 @@ MODEL_TIMEOUT ?= 300
 
 # Each run: a model, and optionally one constant set to another value
 MODEL_RUNS := kn_miss kn_miss-one-id kn_bank kn_bank-one-lane kn_ocache_bank \
-	kn_ocache_bank-mem-stalls kn_ocache_bank-other-bank
+	kn_ocache_bank-one-hit kn_ocache_bank-mem-stalls kn_ocache_bank-other-bank
 MODEL_SET_kn_miss-one-id := ID_COUNT 1
 MODEL_SET_kn_bank-one-lane := CONTEXT_STRIDE 2
+MODEL_SET_kn_ocache_bank-one-hit := HIT_DEPTH 1
 MODEL_SET_kn_ocache_bank-mem-stalls := MEM_STALLS 1
 MODEL_SET_kn_ocache_bank-other-bank := OTHER_LANES 2
 MODEL_TARGETS := $(addprefix model-,$(MODEL_RUNS))
