@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Write the deliberately broken model variants and say which must fail.
 
-Each variant is a copy of kn_miss.m or kn_bank.m with one rule of the
-specification changed. make model-variants runs every copy and expects each to
+Each variant is a copy of kn_miss.m, kn_bank.m or kn_ocache_bank.m with one
+rule of the specification or one forwarding path of the bank changed. make model-variants runs every copy and expects each to
 end in a counterexample. These are test bugs, never part of the models.
 """
 import sys
@@ -138,6 +138,40 @@ VARIANTS = {
              "        next_tag_op.line := fill.line;\n"
              "        next_tag_op.way := victim;\n"
              "        way_data[victim] := fill.line;\n"),
+        ],
+    ),
+    "ocache_no_row_forward": (
+        "kn_ocache_bank.m",
+        "the compare stage ignores the tag row that the fill one slot ahead wrote",
+        [
+            ("    if p2.fill & p2.good then\n      row := p2.row;\n",
+             "    if false then\n      row := p2.row;\n"),
+        ],
+    ),
+    "ocache_no_write_forward": (
+        "kn_ocache_bank.m",
+        "a hit reads the array while a write of its way is still queued",
+        [
+            ("          if k < write_count & write_queue[k].way = p2.way then\n",
+             "          if false then\n"),
+        ],
+    ),
+    "ocache_no_hit_credit": (
+        "kn_ocache_bank.m",
+        "a lookup enters without a hit-queue credit, with one entry per hit queue",
+        [
+            ("  HIT_DEPTH: 2;\n", "  HIT_DEPTH: 1;\n"),
+            ("  return reserved[0] < HIT_DEPTH & reserved[1] < HIT_DEPTH\n    & req_count",
+             "  return req_count"),
+        ],
+    ),
+    "ocache_no_request_credit": (
+        "kn_ocache_bank.m",
+        "a lookup enters without a request-queue credit, with m_mem_ready free to fall",
+        [
+            ("  MEM_STALLS: 0;\n", "  MEM_STALLS: 1;\n"),
+            ("    & req_count + (p1.lookup ? 1 : 0) + (p2.lookup ? 1 : 0) < REQ_DEPTH;\n",
+             ";\n"),
         ],
     ),
 }
