@@ -32,6 +32,13 @@ Command                                What it does
 ``make mutants-ci``                    Runs the mutants of the units listed
                                        in ``dv/mutant_units.txt``.
 ``make model``                         Runs the Murphi models (not in CI).
+                                       Needs rumur, from the apt package
+                                       ``rumur``, which ``.ci/run`` does
+                                       not install.
+``make model-variants``                Runs the deliberately broken copies
+                                       of the Murphi models, each of which
+                                       must end in a counterexample (not in
+                                       CI).
 ``make mutant-proofs``                 Runs the eqy proofs of the mutant
                                        survivors that are equivalent (not in
                                        CI, about 40 minutes).
