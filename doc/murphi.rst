@@ -12,26 +12,46 @@ collide, and all are checked exhaustively.
 
 ``make model`` generates each verifier with rumur, compiles it with
 ``-O2 -mcx16`` and runs it. It prints one line per run and fails on any
-error, on a deadlock, or on a run longer than five minutes (``MODEL_TIMEOUT``,
-in seconds). It is not part of CI. The first two models run at two sizes;
-the second sets one constant of the model to another value.
+error, on a deadlock, on a run longer than five minutes (``MODEL_TIMEOUT``,
+in seconds) or when rumur is not installed. It is not part of CI. The
+message model and the bank model run at two sizes and the bank model as
+built at four. Each further run sets one constant of its model to another
+value, and each run has its own target, ``make model-<run>``.
 
-================= ======================================== ========== ====== ========
-Run               Size                                     States     Time   Result
-================= ======================================== ========== ====== ========
-kn_miss           two ARIDs                                1,388,632  34 s   no error
-kn_miss-one-id    one ARID (``ID_COUNT`` 1)                691,864    16 s   no error
-kn_bank           contexts 0 and 1, one per lane           2,065,326  77 s   no error
-kn_bank-one-lane  contexts 0 and 2, both on lane 0         1,061,846  39 s   no error
-kn_ocache_bank    three slots, one set of one way, two     126,096    686 s  no error
-                  ports of three places
-================= ======================================== ========== ====== ========
+=================================== ================================== ========== ====== ========
+Make target                         Size                               States     Time   Result
+=================================== ================================== ========== ====== ========
+``model-kn_miss``                   two ARIDs                          1,388,632  29 s   no error
+``model-kn_miss-one-id``            one ARID (``ID_COUNT`` 1)          691,864    12 s   no error
+``model-kn_bank``                   contexts 0 and 1, one per lane     2,065,326  66 s   no error
+``model-kn_bank-one-lane``          contexts 0 and 2, both on lane 0   1,061,846  33 s   no error
+``model-kn_ocache_bank``            three slots, one set of one way,   117,936    10 s   no error
+                                    two ports of three places, two
+                                    hit-queue entries a lane
+``model-kn_ocache_bank-one-hit``    one hit-queue entry a lane         81,788     7 s    no error
+                                    (``HIT_DEPTH`` 1)
+``model-kn_ocache_bank-mem-stalls`` ``m_mem_ready`` free to fall       125,838    14 s   no error
+                                    (``MEM_STALLS`` 1)
+``model-kn_ocache_bank-other-bank`` the other bank on both lanes       232,889    53 s   no error
+                                    (``OTHER_LANES`` 2)
+=================================== ================================== ========== ====== ========
 
-The figures are from ``make model`` with two verifier threads. The
-kn_ocache_bank run was made with ``MODEL_TIMEOUT=1500`` on a machine loaded
-about three times over, so its time is not comparable with the others, and
-under the default limit of five minutes it fails there. Idle fields are
-undefined in every model, so a free slot or MSHR has one state.
+The figures are from one ``make model`` with two verifier threads
+(``MODEL_THREADS=2``), while other jobs held the load average of the
+eight-core machine between 2 and 7. Idle fields are undefined in every
+model, so a free slot or MSHR has one state.
+
+Most of a run's time can go into rumur's final liveness pass. It runs on
+one thread and, pass after pass, fires every enabled rule of each state
+whose drain is not yet shown, so a rule parameter whose choice changes
+nothing costs far more than the states suggest. The bank model as built
+therefore offers a line return only where a read of that kind is out or
+enters its port queue in the same cycle, and its stall and other-bank
+parameters range only over what their constants allow. Without the other
+bank, the switch pointer's turn for that bank is the hit queue's turn, so
+the model folds the two. Before these changes ``make model-kn_ocache_bank``
+took 57 s for 126,096 states at a load average of 0.4, with one hit-queue
+entry a lane, and 686 s on a machine loaded about three times over.
 
 Message model (kn_miss)
 -----------------------
@@ -142,34 +162,63 @@ read enters its port queue, and a port queue sends one read a cycle.
 
 It has three requester slots (two on lane 0, the last of them a walk), two
 lines in one set of one way, each line on its own port, one MSHR, two
-fill-buffer entries, two write-queue entries, one entry per hit queue, two in
-the request queue and three places per port with a headroom of one. The
+fill-buffer entries, two write-queue entries, two entries per hit queue, two
+in the request queue and three places per port with a headroom of one. The
 memory returns any outstanding read in any cycle, good or failed. Its
 ``RESERVE`` is 1, so the two search slots never allocate the one MSHR and only
 merge into the walk's.
 
-It checks that every answer reaches a waiting slot on its lane with the line
-it asked for, that a hit reads the line it hit (from the array or the fill
-buffer), that no fill meets its own tag, that the tag file matches the tags
-the pipeline decided, that no queue overflows, the write queue included,
-that no port queue holds more reads and places than it has, that the places
-held on each port are exactly the lookups in the input register and the
-pipeline, the release on its way and the reads in the request queue, that
-every line read finds a place held, that every fill-buffer entry in use
-belongs to a fill on its way, and that everything drains from every state.
+A lookup enters the tag stage only with a hit-queue credit on both lanes.
+With one entry per hit queue, no two lookups would ever be in the pipeline
+together, and a hit would never find a write of its way still queued. The
+main run therefore has two entries per hit queue. A lane has only two slots,
+so a queue of two can't overflow, and the hit-queue credit is exercised by
+the run with one entry (``kn_ocache_bank-one-hit``).
 
-The run is cut down to finish. With ``m_mem_ready`` free to fall in any
-cycle, the port queues free to hold their reads and the other bank competing
-for both lanes, it had not finished after five minutes (80,000 states
-explored, the queue still growing). The run kept sets ``MEM_STALLS`` and
-``SEND_STALLS`` to 0, so that ``m_mem_ready`` stays high and each port queue
-sends a read every cycle, and ``OTHER_LANES`` to 0, so that the other bank
-never takes a lane. It also leaves out the other bank's and the step slot's
-picks on the same ports (the headroom is one place), invalidate, reset, more
-than one MSHR, set or way, and the error classes (a failed line is one
-kind). With one way, every fill and lookup that share a slot are in one set,
-and a queued write always has the way of the next hit, so a hit of another
-way while a write waits is only reached in the simulations.
+It checks that every answer reaches a waiting slot on its lane with the line
+it asked for, that a hit reads the line it hit (from the array, the write
+queue or the fill of its own slot), that no fill meets its own tag, that the
+tag file matches the tags the pipeline decided, that no queue overflows, the
+write queue included, that no port queue holds more reads and places than it
+has, that the places held on each port are exactly the lookups in the input
+register and the pipeline, the release on its way and the reads in the
+request queue, that every line read finds a place held, that every
+fill-buffer entry in use belongs to a fill on its way, and that everything
+drains from every state.
+
+The sizes against the RTL:
+
+============================== ===================== ======================
+Resource                       RTL                   Model
+============================== ===================== ======================
+Requester slots                ``2^SLOT_W``          3
+Sets and ways                  ``LINES/8`` and 4     1 and 1
+MSHRs per bank                 ``MSHRS/2`` (32)      1
+Fill-buffer entries            8                     2
+Write-queue entries            4                     2
+Hit-queue entries per lane     4                     2 (1 in ``-one-hit``)
+Request-queue entries          4                     2
+Places per port                20                    3, headroom 1
+Direct buffer                  4 entries per lane    1 entry
+============================== ===================== ======================
+
+The uncut model lets ``m_mem_ready`` fall, the port queues hold their reads
+and the other bank take either lane, in any cycle and all in one run. The
+runs split that up. ``kn_ocache_bank-mem-stalls`` lets ``m_mem_ready`` fall
+in any cycle, and ``kn_ocache_bank-other-bank`` lets the other bank take
+either lane in any cycle. The other runs keep ``m_mem_ready`` high and never
+let the other bank take a lane. Compared with the uncut model, every run
+keeps the port queues sending a read every cycle (``SEND_STALLS`` 0),
+because port-queue stalls alone multiply the states several times over and
+that run would not keep within five minutes on a loaded machine, and no run
+combines two of the three stalls.
+
+Compared with the RTL, every run also leaves out the other bank's and the
+step slot's picks on the same ports (the headroom is one place), invalidate,
+reset, more than one MSHR, set or way, and the error classes (a failed line
+is one kind). With one way, every fill and lookup that share a slot are in
+one set, and a queued write always has the way of the next hit, so a hit of
+another way while a write waits is only reached in the simulations.
 
 Rules for the specification
 ---------------------------
@@ -226,6 +275,15 @@ While the rules were chosen, each model was also run with one rule changed.
 ``make model-variants`` writes these deliberately broken copies into the
 build folder (``dv/murphi/variants.py`` holds the edits), runs them, and fails
 unless every one ends in a counterexample. Each counterexample becomes a test.
+These are deliberate test bugs in copies of the models, never in the models
+themselves.
+
+The last four variants break the bank model as built instead of a rule. Each
+removes a forwarding path or a credit of the bank, and two of them also set
+the constant under which the credit matters (one hit-queue entry, or
+``m_mem_ready`` free to fall). Their cases are already driven by the
+directed tests of ``test-ocache-small``, named in the table. The RTL was not
+run with these faults.
 
 .. list-table::
    :header-rows: 1
@@ -274,3 +332,25 @@ unless every one ends in a counterexample. Each counterexample becomes a test.
        meets its own tag
      - kn_ocache test: with every MSHR taken, a miss goes direct, does not
        fill, and a later lookup of the line misses
+   * - ``ocache_no_row_forward`` (the compare stage does not take the row of
+       the fill one slot ahead)
+     - A lookup of line 0 right behind the fill of line 1 into the only way
+       compares the old tag, hits, and reads line 1
+     - Same-set test: lookups of every way of a set in the cycles around the
+       fill that evicts one of them
+   * - ``ocache_no_write_forward`` (a hit reads the array while a write of
+       its way is queued)
+     - The fill of line 1 shares its slot with a hit on line 1, so its write
+       is queued; the next lookup of line 1 hits and reads the old line
+     - Random traffic of ``+test=all``, which fails unless some hit takes its
+       line from a queued write
+   * - ``ocache_no_hit_credit`` (one hit-queue entry, no hit credit)
+     - Two hits of lane 0 back to back, and the second reaches the output
+       stage while the first still holds the one-entry queue
+     - One-lane test: both banks answer slots of one lane for 200 lookups
+   * - ``ocache_no_request_credit`` (``m_mem_ready`` free to fall, no
+       request credit)
+     - Three lookups enter back to back and miss while ``m_mem_ready`` is
+       low, and the last finds the request queue full
+     - ``m_mem_ready`` test: one bank's ready held low while ten of its lines
+       miss
