@@ -181,7 +181,9 @@ Offset  Size   Field
 0x10    8      Length table address, 32-byte aligned
 0x18    8      Result area address, 32-byte aligned
 0x20    4      Result area size in bytes, a multiple of 32
-0x24    4      Reserved, zero
+0x24    2      Re-seed length: 0 (off) or 1 to 320 (SMEM and locate; zero for count)
+0x26    2      Re-seed width: 1 to 65,535 when the re-seed length is not zero,
+               zero otherwise
 0x28    8      Tag, returned in the completion record
 0x30    16     Reserved, zero
 ======= ====== ===================================================================
@@ -197,8 +199,10 @@ A descriptor is faulty, and its batch completes with DESC_FAULT and
 dispatches nothing, when any of these holds: a reserved field is not zero, the
 job type is above 2, the read count is 0 or above 4,096, the minimum length of
 an SMEM or locate job is outside 1 to 320, the cap of a locate job is outside
-1 to 1,023, a count job has a nonzero minimum length or cap, an SMEM job has a
-nonzero cap, an address is not 32-byte aligned, the result size is not a
+1 to 1,023, a count job has a nonzero minimum length, cap, re-seed length or
+re-seed width, an SMEM job has a nonzero cap, the re-seed length of an SMEM
+or locate job is above 320, exactly one of the re-seed length and the
+re-seed width is zero, an address is not 32-byte aligned, the result size is not a
 multiple of 32 or is smaller than the summary table, or the result area
 ``[address, address + size)`` is not inside the ring's result window
 ``[WIN_BASE, WIN_LIMIT)``.
@@ -230,7 +234,8 @@ Offset  Size   Field
 0x00    2      Number of SMEM records written for the read
 0x02    4      Number of position records reserved for the read
 0x06    8      Reserved, zero
-0x0E    1      Flags: bit 0 LIST_OVERFLOW, bit 1 RESULT_OVERFLOW, bit 2 CAPPED
+0x0E    1      Flags: bit 0 LIST_OVERFLOW, bit 1 RESULT_OVERFLOW, bit 2 CAPPED,
+               bit 3 RESEED_OVERFLOW
 0x0F    1      Status
 ======= ====== ============================================================
 
@@ -249,7 +254,7 @@ Offset  Size   Field
 0x12    2      Match start in the read (first base)
 0x14    2      Match end in the read (one past the last base)
 0x16    2      Number of position records that follow (locate; 0 for SMEM)
-0x18    1      Flags: bit 2 CAPPED
+0x18    1      Flags: bit 2 CAPPED, bit 3 RESEED (found by a re-seed search)
 0x19    7      Reserved, zero
 ======= ====== ============================================================
 
@@ -330,7 +335,7 @@ Global registers
 Address Name            Type Description
 ======= =============== ==== ===================================================
 0x0000  ID              RO   0x4B464D49
-0x0004  VERSION         RO   0x00010000
+0x0004  VERSION         RO   0x00010100 (release 1.1, with re-seeding)
 0x0008  CONTROL         RW   Bit 0 COUNTER_CLEAR: writing 1 clears every counter
 0x000C  STATUS          RO   Bit 0 ENGINE_IDLE
 0x0010  IRQ_STATUS      W1C  Bits 15:0 completion of ring q, bits 31:16 error or
@@ -496,7 +501,75 @@ its batch completes only after it.
 
 Records of one read come in search order: anchors in increasing position,
 and within an anchor in the order the backward pass emits them (decreasing
-start). The order of records between reads is free.
+start). With re-seeding on, the records of an anchor's re-seed searches
+follow that anchor's records (see below). The order of records between reads
+is free.
+
+Re-seeding
+~~~~~~~~~~
+
+A descriptor with a nonzero re-seed length turns on BWA-MEM's second round
+for its batch. Every long and rare SMEM of the first round is searched again
+from its middle, asking for matches that occur more often than it does. With
+both fields zero the batch runs exactly as without re-seeding. BWA-MEM's
+defaults for a minimum length of 19 are a re-seed length of 28 and a width
+of 10.
+
+Every search takes a minimum interval size m. The first round uses m = 1,
+which is the search described above. With m above 1 three rules change:
+
+- the forward pass pushes the interval whenever its size changes, as before,
+  and stops after that push at the first extension whose size is below m;
+- a backward candidate dies when its extended size is below m;
+- the 12-mer start also needs the 12-mer's size to be at least m.
+
+The containment test (a match is emitted only if its start is below the last
+emitted start) looks at the outputs of the same search only. It is cleared
+at the start of every first-round anchor and of every re-seed search, as
+BWA-MEM clears its output at each call of ``bwt_smem1a``.
+
+A first-round SMEM ``[b, e)`` with size s qualifies when it is reported (e - b
+is at least the minimum length), e - b is at least the re-seed length, and
+s is at most the re-seed width. Each qualifying SMEM gets one re-seed search
+from anchor ``floor((b + e) / 2)`` with m = s + 1, over the fragment of its
+source. The re-seed search is one anchor's forward and backward pass; its
+outputs are kept when they reach the minimum length, their SMEM records
+carry the RESEED flag, and they are never re-seeded themselves. A re-seed
+search whose list overflows sets LIST_OVERFLOW as in the first round.
+
+The context records each qualifying SMEM (its middle and its size) as the
+backward pass emits it, in a pending store of four entries. When the
+first-round anchor's backward pass ends, the context runs one re-seed search
+for each pending entry in the order they were recorded, and then goes on
+with the next first-round anchor. A qualifying SMEM that finds the store
+full (the fifth of one anchor) is still written, but not re-seeded, and the
+read's summary carries RESEED_OVERFLOW. A qualifying SMEM is re-seeded
+whether or not its record fits in the result area; on a locate job the
+records of re-seed searches are placed and located like every other SMEM
+record, under the same reservation and RESULT_OVERFLOW rules.
+
+As a multiset, the SMEM records of a read with none of LIST_OVERFLOW,
+RESULT_OVERFLOW and RESEED_OVERFLOW equal the output of BWA-MEM's first two
+rounds in ``mem_collect_intv`` with ``min_seed_len`` the minimum length,
+``split_len`` the re-seed length and ``split_width`` the re-seed width,
+filtered by the minimum length. BWA-MEM's third round (``max_mem_intv``) is
+not run. For example, take a 150-base read that matches the reference once,
+whose bases 60 to 89 also occur twice elsewhere, with minimum length 19,
+re-seed length 28 and width 10. The first round reports ``[0, 150)`` with
+size 1, which qualifies; its re-seed search from anchor 75 with m = 2
+reports ``[60, 90)`` with size 3, flagged RESEED, right after ``[0, 150)``.
+
+An error, an abort or a ring fault in a re-seed search ends the read exactly
+as in the first round, and the pending entries end with the context.
+
+A re-seed search from anchor x makes at most ``fragment end - x`` forward
+steps and 64 steps per base of its backward pass, like a first-round anchor,
+so at most about 20,800 steps for a 320-base read. A read has at most one
+re-seed search per first-round SMEM record, and first-round SMEMs have
+distinct starts, so a 320-base read makes at most about
+41,000 + 320 x 20,800, about 6.7 million, steps in all. In practice a re-seed
+search costs about as much as one first-round anchor, but it usually starts
+from the one-base interval and its early steps read two buckets.
 
 Locate
 ~~~~~~
