@@ -14,68 +14,71 @@
 `include "kn_defs.vh"
 
 module kn_ctx #(
-    parameter CONTEXTS   = 512,
-    parameter LIST_DEPTH = 64,
-    parameter CTX_W      = $clog2(CONTEXTS)
+    parameter CONTEXTS     = 512,
+    parameter LIST_DEPTH   = 64,
+    parameter RESEED_DEPTH = `KN_RESEED_DEPTH,
+    parameter CTX_W        = $clog2(CONTEXTS)
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire [      4*`KN_ROW_W-1:0] cfg_c_count,
-    input  wire [        `KN_ROW_W-1:0] cfg_text_len,
-    input  wire [        `KN_RINGS-1:0] ring_drop,
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [       4*`KN_ROW_W-1:0] cfg_c_count,
+    input  wire [         `KN_ROW_W-1:0] cfg_text_len,
+    input  wire [         `KN_RINGS-1:0] ring_drop,
     // read start stream, one word of 32 bases a beat
-    input  wire                         s_start_valid,
-    output wire                         s_start_ready,
-    input  wire [        `KN_JOB_W-1:0] s_start_job,
-    input  wire [      `KN_EPOCH_W-1:0] s_start_epoch,
-    input  wire [       `KN_RING_W-1:0] s_start_ring,
-    input  wire [   `KN_READ_IDX_W-1:0] s_start_read,
-    input  wire [        `KN_LEN_W-1:0] s_start_len,
-    input  wire [     `KN_MINLEN_W-1:0] s_start_minlen,
-    input  wire [        `KN_CAP_W-1:0] s_start_cap,
-    input  wire [   `KN_WORD_IDX_W-1:0] s_start_word,
-    input  wire                         s_start_last,
-    input  wire [       `KN_WORD_W-1:0] s_start_bases,
-    input  wire [   `KN_WORD_BASES-1:0] s_start_nmask,
-    output wire [              CTX_W:0] free_count,
+    input  wire                          s_start_valid,
+    output wire                          s_start_ready,
+    input  wire [         `KN_JOB_W-1:0] s_start_job,
+    input  wire [       `KN_EPOCH_W-1:0] s_start_epoch,
+    input  wire [        `KN_RING_W-1:0] s_start_ring,
+    input  wire [    `KN_READ_IDX_W-1:0] s_start_read,
+    input  wire [         `KN_LEN_W-1:0] s_start_len,
+    input  wire [      `KN_MINLEN_W-1:0] s_start_minlen,
+    input  wire [         `KN_CAP_W-1:0] s_start_cap,
+    input  wire [  `KN_RESEED_LEN_W-1:0] s_start_reseed_len,
+    input  wire [`KN_RESEED_WIDTH_W-1:0] s_start_reseed_width,
+    input  wire [    `KN_WORD_IDX_W-1:0] s_start_word,
+    input  wire                          s_start_last,
+    input  wire [        `KN_WORD_W-1:0] s_start_bases,
+    input  wire [    `KN_WORD_BASES-1:0] s_start_nmask,
+    output wire [               CTX_W:0] free_count,
     // 12-mer lookups
-    output wire                         m_kmer_valid,
-    input  wire                         m_kmer_ready,
-    output wire [            CTX_W-1:0] m_kmer_ctx,
-    output wire [       `KN_KMER_W-1:0] m_kmer_value,
-    input  wire                         s_kret_valid,
-    output wire                         s_kret_ready,
-    input  wire [            CTX_W-1:0] s_kret_ctx,
-    input  wire [        `KN_IVL_W-1:0] s_kret_ivl,
-    input  wire [     `KN_STATUS_W-1:0] s_kret_status,
+    output wire                          m_kmer_valid,
+    input  wire                          m_kmer_ready,
+    output wire [             CTX_W-1:0] m_kmer_ctx,
+    output wire [        `KN_KMER_W-1:0] m_kmer_value,
+    input  wire                          s_kret_valid,
+    output wire                          s_kret_ready,
+    input  wire [             CTX_W-1:0] s_kret_ctx,
+    input  wire [         `KN_IVL_W-1:0] s_kret_ivl,
+    input  wire [      `KN_STATUS_W-1:0] s_kret_status,
     // extension steps
-    output wire                         m_step_valid,
-    input  wire                         m_step_ready,
-    output wire [            CTX_W-1:0] m_step_ctx,
-    output wire                         m_step_dir,
-    output wire [        `KN_SYM_W-1:0] m_step_sym,
-    output wire [        `KN_IVL_W-1:0] m_step_ivl,
+    output wire                          m_step_valid,
+    input  wire                          m_step_ready,
+    output wire [             CTX_W-1:0] m_step_ctx,
+    output wire                          m_step_dir,
+    output wire [         `KN_SYM_W-1:0] m_step_sym,
+    output wire [         `KN_IVL_W-1:0] m_step_ivl,
     // step results, one lane per context parity, never stalled
-    input  wire [                  1:0] s_res_valid,
-    input  wire [          2*CTX_W-1:0] s_res_ctx,
-    input  wire [      2*`KN_IVL_W-1:0] s_res_ivl,
-    input  wire [   2*`KN_STATUS_W-1:0] s_res_status,
+    input  wire [                   1:0] s_res_valid,
+    input  wire [           2*CTX_W-1:0] s_res_ctx,
+    input  wire [       2*`KN_IVL_W-1:0] s_res_ivl,
+    input  wire [    2*`KN_STATUS_W-1:0] s_res_status,
     // read summaries
-    output wire                         m_sum_valid,
-    input  wire                         m_sum_ready,
-    output wire [      `KN_EPOCH_W-1:0] m_sum_epoch,
-    output wire [   `KN_READ_IDX_W-1:0] m_sum_read,
-    output wire [     `KN_STATUS_W-1:0] m_sum_status,
-    output wire [       `KN_FLAG_W-1:0] m_sum_flags,
-    output wire [`KN_SUM_PAYLOAD_W-1:0] m_sum_payload,
-    output wire [ $clog2(CONTEXTS)-1:0] m_sum_ctx,
+    output wire                          m_sum_valid,
+    input  wire                          m_sum_ready,
+    output wire [       `KN_EPOCH_W-1:0] m_sum_epoch,
+    output wire [    `KN_READ_IDX_W-1:0] m_sum_read,
+    output wire [      `KN_STATUS_W-1:0] m_sum_status,
+    output wire [        `KN_FLAG_W-1:0] m_sum_flags,
+    output wire [ `KN_SUM_PAYLOAD_W-1:0] m_sum_payload,
+    output wire [  $clog2(CONTEXTS)-1:0] m_sum_ctx,
     // SMEM records
-    output wire                         m_rec_valid,
-    input  wire                         m_rec_ready,
-    output wire [      `KN_EPOCH_W-1:0] m_rec_epoch,
-    output wire [     `KN_RECORD_W-1:0] m_rec_data,
-    output wire [ $clog2(CONTEXTS)-1:0] m_rec_ctx,
-    output wire                         busy
+    output wire                          m_rec_valid,
+    input  wire                          m_rec_ready,
+    output wire [       `KN_EPOCH_W-1:0] m_rec_epoch,
+    output wire [      `KN_RECORD_W-1:0] m_rec_data,
+    output wire [  $clog2(CONTEXTS)-1:0] m_rec_ctx,
+    output wire                          busy
 );
 
   localparam HALF = CONTEXTS / 2;
@@ -87,16 +90,22 @@ module kn_ctx #(
 
   // Read fields that a context keeps for its whole life
   localparam INFO_W = `KN_JOB_W + `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + `KN_LEN_W +
-      `KN_MINLEN_W + `KN_CAP_W;
+      `KN_MINLEN_W + `KN_CAP_W + `KN_RESEED_LEN_W + `KN_RESEED_WIDTH_W;
   localparam START_W = `KN_KMER_W + INFO_W + CTX_W;
   localparam INFO_RING = `KN_JOB_W + `KN_EPOCH_W;
   localparam PREP_W = 3 + 3 * `KN_SYM_W + `KN_KMER_W + 1 + `KN_SYM_W + 1 + `KN_SYM_W + 5 + 3 + 3 + 16 +
-      1 + 3 + 1 + LIST_W * 2 + 1 + 3 * `KN_LEN_W + 3 * LIST_W;
+      1 + 3 + 1 + LIST_W * 2 + 1 + 3 * `KN_LEN_W + 3 * LIST_W + 1 + `KN_LEN_W + `KN_RESEED_WIDTH_W +
+      2 * `KN_MIN_SIZE_W;
 
-  // Context state, laid out by kn_ctx_decide
+  // Context state, laid out by kn_ctx_decide; the re-seed fields and the
+  // pending store sit above the first round's fields
+  localparam PENDING_COUNT_W = $clog2(RESEED_DEPTH + 1);
+  localparam PENDING_ENTRY_W = `KN_LEN_W + `KN_RESEED_WIDTH_W;
+  localparam RESEED_STATE_W = 3 + `KN_MIN_SIZE_W + `KN_LEN_W + PENDING_COUNT_W +
+      RESEED_DEPTH * PENDING_ENTRY_W;
   localparam STATE_W = INFO_W + 3 + 3 + `KN_LEN_W + 1 + `KN_SYM_W + `KN_KMER_W + `KN_STATUS_W +
       `KN_IVL_W + (LIST_W + 1) + 4 * `KN_LEN_W + 3 * LIST_W + 1 + `KN_ROW_W + 1 + `KN_LEN_W +
-      `KN_IVL_W + `KN_LEN_W + `KN_LEN_W + 16 + 3;
+      `KN_IVL_W + `KN_LEN_W + `KN_LEN_W + 16 + 3 + RESEED_STATE_W;
 
   // Event kinds
   localparam [1:0] EVENT_KRET = 2'd0;
@@ -208,7 +217,15 @@ module kn_ctx #(
   wire [START_W-1:0] start_head;
   wire [2:0] start_queue_count;
   wire [INFO_W-1:0] beat_info = {
-    s_start_cap, s_start_minlen, s_start_len, s_start_read, s_start_ring, s_start_epoch, s_start_job
+    s_start_reseed_width,
+    s_start_reseed_len,
+    s_start_cap,
+    s_start_minlen,
+    s_start_len,
+    s_start_read,
+    s_start_ring,
+    s_start_epoch,
+    s_start_job
   };
 
   kn_fifo #(
@@ -561,11 +578,12 @@ module kn_ctx #(
   wire [4*`KN_IVL_W-1:0] one_base;
 
   kn_ctx_prep #(
-      .LIST_DEPTH(LIST_DEPTH),
-      .LIST_W    (LIST_W),
-      .INFO_W    (INFO_W),
-      .STATE_W   (STATE_W),
-      .PREP_W    (PREP_W)
+      .LIST_DEPTH  (LIST_DEPTH),
+      .LIST_W      (LIST_W),
+      .RESEED_DEPTH(RESEED_DEPTH),
+      .INFO_W      (INFO_W),
+      .STATE_W     (STATE_W),
+      .PREP_W      (PREP_W)
   ) prep (
       .clk(clk),
       .cfg_c_count(cfg_c_count),
@@ -592,11 +610,12 @@ module kn_ctx #(
   );
 
   kn_ctx_decide #(
-      .LIST_DEPTH(LIST_DEPTH),
-      .LIST_W    (LIST_W),
-      .INFO_W    (INFO_W),
-      .STATE_W   (STATE_W),
-      .PREP_W    (PREP_W)
+      .LIST_DEPTH  (LIST_DEPTH),
+      .LIST_W      (LIST_W),
+      .RESEED_DEPTH(RESEED_DEPTH),
+      .INFO_W      (INFO_W),
+      .STATE_W     (STATE_W),
+      .PREP_W      (PREP_W)
   ) decide (
       .valid           (s4_valid_reg),
       .state           (s4_state_reg),
@@ -611,25 +630,34 @@ module kn_ctx #(
       .record_ready    (record_ready),
       .records_drained (records_drained),
       .next_state      (state_write_word),
-      .held_state      (state_word_reg),
       .issue_kmer      (issue_kmer),
       .issue_step      (issue_step),
       .issue_summary   (issue_summary),
       .issue_record    (issue_record),
       .self_event      (self_event),
-      .epoch           (epoch),
-      .read_index      (read_index),
-      .kmer_value      (kmer_value),
-      .step_dir        (step_dir),
-      .step_sym        (step_sym),
-      .step_ivl        (step_ivl),
-      .summary_status  (summary_status),
-      .summary_flags   (summary_flags),
-      .summary_payload (summary_payload),
-      .record_data     (record_data),
       .list_write      (list_write),
       .list_write_index(list_write_index),
       .list_write_entry(list_write_entry)
+  );
+
+  // Request payloads, from the registered new state
+  kn_ctx_payload #(
+      .LIST_W      (LIST_W),
+      .RESEED_DEPTH(RESEED_DEPTH),
+      .INFO_W      (INFO_W),
+      .STATE_W     (STATE_W)
+  ) payload (
+      .held_state     (state_word_reg),
+      .epoch          (epoch),
+      .read_index     (read_index),
+      .kmer_value     (kmer_value),
+      .step_dir       (step_dir),
+      .step_sym       (step_sym),
+      .step_ivl       (step_ivl),
+      .summary_status (summary_status),
+      .summary_flags  (summary_flags),
+      .summary_payload(summary_payload),
+      .record_data    (record_data)
   );
 
   assign state_write = s4_valid_reg;

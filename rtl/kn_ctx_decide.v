@@ -3,17 +3,19 @@
 // We take the state of an event's context, its response, the list entry it
 // read and the values kn_ctx_prep formed a cycle earlier, and return the new
 // state, at most one request, and whether the context must schedule its own
-// next event. The request's payload is formed a cycle later from the
-// registered new state. A request whose queue is full is kept in the state
-// and retried later.
+// next event. kn_ctx_payload forms the request's payload a cycle later from
+// the registered new state. A request whose queue is full is kept in the
+// state and retried later. Qualifying first-round SMEMs wait in a small
+// pending store, and each gets a re-seed search once its anchor is done.
 `include "kn_defs.vh"
 
 module kn_ctx_decide #(
-    parameter LIST_DEPTH = 64,
-    parameter LIST_W     = $clog2(LIST_DEPTH),
-    parameter INFO_W     = 53,
-    parameter STATE_W    = 492,
-    parameter PREP_W     = 129
+    parameter LIST_DEPTH   = 64,
+    parameter LIST_W       = $clog2(LIST_DEPTH),
+    parameter RESEED_DEPTH = `KN_RESEED_DEPTH,
+    parameter INFO_W       = 78,
+    parameter STATE_W      = 649,
+    parameter PREP_W       = 189
 ) (
     input  wire                           valid,
     input  wire [            STATE_W-1:0] state,
@@ -28,23 +30,11 @@ module kn_ctx_decide #(
     input  wire                           record_ready,
     input  wire                           records_drained,
     output wire [            STATE_W-1:0] next_state,
-    // request payloads, from the new state once it is registered
-    input  wire [            STATE_W-1:0] held_state,
     output wire                           issue_kmer,
     output wire                           issue_step,
     output wire                           issue_summary,
     output wire                           issue_record,
     output wire                           self_event,
-    output wire [        `KN_EPOCH_W-1:0] epoch,
-    output wire [     `KN_READ_IDX_W-1:0] read_index,
-    output wire [         `KN_KMER_W-1:0] kmer_value,
-    output wire                           step_dir,
-    output wire [          `KN_SYM_W-1:0] step_sym,
-    output wire [          `KN_IVL_W-1:0] step_ivl,
-    output wire [       `KN_STATUS_W-1:0] summary_status,
-    output wire [         `KN_FLAG_W-1:0] summary_flags,
-    output wire [  `KN_SUM_PAYLOAD_W-1:0] summary_payload,
-    output wire [       `KN_RECORD_W-1:0] record_data,
     output reg                            list_write,
     output reg  [             LIST_W-1:0] list_write_index,
     output reg  [`KN_LEN_W+`KN_IVL_W-1:0] list_write_entry
@@ -53,6 +43,15 @@ module kn_ctx_decide #(
   localparam POS_W = `KN_LEN_W;
   localparam ROW_W = `KN_ROW_W;
   localparam IVL_W = `KN_IVL_W;
+
+  // Pending store: the count's width, and entries of a middle and a size
+  localparam SIZE_W = `KN_RESEED_WIDTH_W;
+  localparam MIN_W = `KN_MIN_SIZE_W;
+  localparam STORE_W = $clog2(RESEED_DEPTH + 1);
+  localparam ENTRY_W = POS_W + SIZE_W;
+  localparam PENDING_W = RESEED_DEPTH * ENTRY_W;
+  localparam [STORE_W-1:0] STORE_FULL = RESEED_DEPTH;
+  localparam [MIN_W-1:0] FIRST_MINIMUM = 1;
 
   // Requests a context can hold while parked
   localparam [2:0] ACTION_NONE = 3'd0;
@@ -80,6 +79,13 @@ module kn_ctx_decide #(
   localparam INFO_CAP = INFO_MINLEN + `KN_MINLEN_W;
 
   // State layout, most significant field first
+  wire [   PENDING_W-1:0] o_pending;
+  wire [     STORE_W-1:0] o_pending_count;
+  wire [       POS_W-1:0] o_resume;
+  wire [       MIN_W-1:0] o_minimum_size;
+  wire                    o_reseed;
+  wire                    o_record_reseed;
+  wire                    o_reseed_overflow;
   wire                    o_capped;
   wire                    o_overflow;
   wire                    o_no_seed;
@@ -109,7 +115,8 @@ module kn_ctx_decide #(
   wire [             2:0] o_action;
   wire [      INFO_W-1:0] o_info;
 
-  assign {o_capped, o_overflow, o_no_seed, o_records, o_record_start, o_cand_end, o_cand,
+  assign {o_pending, o_pending_count, o_resume, o_minimum_size, o_reseed, o_record_reseed,
+          o_reseed_overflow, o_capped, o_overflow, o_no_seed, o_records, o_record_start, o_cand_end, o_cand,
           o_last_start, o_emitted, o_survivor_size, o_survivors, o_low, o_write_index,
           o_read_index, o_next_anchor, o_back, o_fragment, o_anchor, o_count, o_ivl, o_status,
           o_kmer, o_symbol, o_more, o_position, o_phase, o_action, o_info} = state;
@@ -118,7 +125,6 @@ module kn_ctx_decide #(
   wire [   INFO_W-1:0] info = o_info;
   wire [`KN_JOB_W-1:0] job = info[`KN_JOB_W-1:0];
   wire [    POS_W-1:0] length = info[INFO_LEN+:POS_W];
-  wire [    POS_W-1:0] minimum = info[INFO_MINLEN+:POS_W];
   wire [`KN_CAP_W-1:0] cap = info[INFO_CAP+:`KN_CAP_W];
   wire                 is_locate = (job == `KN_JOB_LOCATE);
 
@@ -150,7 +156,7 @@ module kn_ctx_decide #(
   wire                  anchor_next_end;
   wire                  kmer_end;
   wire                  position_next_end;
-  wire                  size_zero;
+  wire                  size_below;
   wire                  size_changed;
   wire                  survivor_changed;
   wire                  list_long;
@@ -167,12 +173,18 @@ module kn_ctx_decide #(
   wire [    LIST_W-1:0] write_less;
   wire [    LIST_W-1:0] write_plus;
   wire                  cand_capped;
+  wire                  pending_qualifies;
+  wire [     POS_W-1:0] pending_middle;
+  wire [    SIZE_W-1:0] pending_size;
+  wire [     MIN_W-1:0] pending_minimum;
+  wire [     MIN_W-1:0] head_minimum;
 
   assign {is_start, parked_retry, failed, here_n, next_n, kmer_next_n, here_base, next_base, kmer_next_base, prep_kmer, kmer_clean,
           last_base, last_base_empty, count_base, anchor_end, kmer_fits, anchor_next_end,
-          kmer_end, position_next_end, size_zero, size_changed, survivor_changed, list_long,
+          kmer_end, position_next_end, size_below, size_changed, survivor_changed, list_long,
           cand_long, back_before_last, records_next, count_full, count_last, count_plus, anchor_low,
-          back_less, back_low, read_less, write_less, write_plus, cand_capped} = prep;
+          back_less, back_low, read_less, write_less, write_plus, cand_capped, pending_qualifies,
+          pending_middle, pending_size, pending_minimum, head_minimum} = prep;
 
   // Decision
   reg  [             2:0] action;
@@ -202,6 +214,13 @@ module kn_ctx_decide #(
   reg                     n_no_seed;
   reg                     n_overflow;
   reg                     n_capped;
+  reg                     n_reseed_overflow;
+  reg                     n_record_reseed;
+  reg                     n_reseed;
+  reg  [       MIN_W-1:0] n_minimum_size;
+  reg  [       POS_W-1:0] n_resume;
+  reg  [     STORE_W-1:0] n_pending_count;
+  reg  [   PENDING_W-1:0] n_pending;
   reg                     n_count_full;
   reg  [       POS_W-1:0] n_anchor_low;
   reg  [      LIST_W-1:0] n_count_index;
@@ -248,13 +267,48 @@ module kn_ctx_decide #(
     end
   endtask
 
-  // Backward pass over: the next anchor is the end of the longest forward match
+  // Backward pass over. Pending SMEMs are searched again first, oldest first,
+  // and the first round then goes on at the end of its longest forward match.
+  // A re-seed anchor lies inside its SMEM, so it is never an N and keeps the
+  // fragment.
   task next_anchor;
     begin
-      n_phase    = PHASE_ANCHOR;
-      n_anchor   = n_next_anchor;
-      n_position = n_next_anchor;
-      n_no_seed  = 1'b0;
+      n_phase   = PHASE_ANCHOR;
+      n_no_seed = 1'b0;
+      if (n_pending_count != {STORE_W{1'b0}}) begin
+        if (!o_reseed) n_resume = n_next_anchor;
+        n_anchor        = n_pending[POS_W-1:0];
+        n_position      = n_pending[POS_W-1:0];
+        n_minimum_size  = (o_pending_count == {STORE_W{1'b0}}) ? pending_minimum : head_minimum;
+        n_reseed        = 1'b1;
+        n_pending       = n_pending >> ENTRY_W;
+        n_pending_count = n_pending_count - 1'b1;
+      end else if (o_reseed) begin
+        n_anchor       = o_resume;
+        n_position     = o_resume;
+        n_minimum_size = FIRST_MINIMUM;
+        n_reseed       = 1'b0;
+      end else begin
+        n_anchor   = n_next_anchor;
+        n_position = n_next_anchor;
+      end
+    end
+  endtask
+
+  // A qualifying first-round SMEM joins the pending store, or overflows it
+  task record_pending;
+    integer slot;
+    begin
+      if (o_pending_count == STORE_FULL) begin
+        n_reseed_overflow = 1'b1;
+      end else begin
+        for (slot = 0; slot < RESEED_DEPTH; slot = slot + 1) begin
+          if (o_pending_count == slot[STORE_W-1:0]) begin
+            n_pending[slot*ENTRY_W+:ENTRY_W] = {pending_size, pending_middle};
+          end
+        end
+        n_pending_count = o_pending_count + 1'b1;
+      end
     end
   endtask
 
@@ -272,9 +326,11 @@ module kn_ctx_decide #(
         n_last_start   = start;
         n_record_start = start;
         if (long_enough) begin
-          action    = ACTION_REC;
-          n_records = records;
+          action          = ACTION_REC;
+          n_records       = records;
+          n_record_reseed = o_reseed;
           if (capped) n_capped = 1'b1;
+          if (pending_qualifies) record_pending;
         end
       end
     end
@@ -289,42 +345,49 @@ module kn_ctx_decide #(
   endtask
 
   always @* begin
-    action           = ACTION_NONE;
-    push_failed      = 1'b0;
-    list_write       = 1'b0;
-    list_write_index = {LIST_W{1'b0}};
-    list_write_entry = {(POS_W + IVL_W) {1'b0}};
-    n_phase          = o_phase;
-    n_position       = o_position;
-    n_more           = o_more;
-    n_symbol         = o_symbol;
-    n_kmer           = o_kmer;
-    n_status         = o_status;
-    n_ivl            = o_ivl;
-    n_count          = o_count;
-    n_anchor         = o_anchor;
-    n_fragment       = o_fragment;
-    n_back           = o_back;
-    n_next_anchor    = o_next_anchor;
-    n_read_index     = o_read_index;
-    n_write_index    = o_write_index;
-    n_low            = o_low;
-    n_survivors      = o_survivors;
-    n_survivor_size  = o_survivor_size;
-    n_emitted        = o_emitted;
-    n_last_start     = o_last_start;
-    n_cand           = o_cand;
-    n_cand_end       = o_cand_end;
-    n_record_start   = o_record_start;
-    n_records        = o_records;
-    n_no_seed        = o_no_seed;
-    n_overflow       = o_overflow;
-    n_capped         = o_capped;
-    n_count_full     = count_full;
-    n_anchor_low     = anchor_low;
-    n_count_index    = o_count[LIST_W-1:0];
-    n_count_last     = count_last;
-    n_count_plus     = count_plus;
+    action            = ACTION_NONE;
+    push_failed       = 1'b0;
+    list_write        = 1'b0;
+    list_write_index  = {LIST_W{1'b0}};
+    list_write_entry  = {(POS_W + IVL_W) {1'b0}};
+    n_phase           = o_phase;
+    n_position        = o_position;
+    n_more            = o_more;
+    n_symbol          = o_symbol;
+    n_kmer            = o_kmer;
+    n_status          = o_status;
+    n_ivl             = o_ivl;
+    n_count           = o_count;
+    n_anchor          = o_anchor;
+    n_fragment        = o_fragment;
+    n_back            = o_back;
+    n_next_anchor     = o_next_anchor;
+    n_read_index      = o_read_index;
+    n_write_index     = o_write_index;
+    n_low             = o_low;
+    n_survivors       = o_survivors;
+    n_survivor_size   = o_survivor_size;
+    n_emitted         = o_emitted;
+    n_last_start      = o_last_start;
+    n_cand            = o_cand;
+    n_cand_end        = o_cand_end;
+    n_record_start    = o_record_start;
+    n_records         = o_records;
+    n_no_seed         = o_no_seed;
+    n_overflow        = o_overflow;
+    n_capped          = o_capped;
+    n_reseed_overflow = o_reseed_overflow;
+    n_record_reseed   = o_record_reseed;
+    n_reseed          = o_reseed;
+    n_minimum_size    = o_minimum_size;
+    n_resume          = o_resume;
+    n_pending_count   = o_pending_count;
+    n_pending         = o_pending;
+    n_count_full      = count_full;
+    n_anchor_low      = anchor_low;
+    n_count_index     = o_count[LIST_W-1:0];
+    n_count_last      = count_last;
+    n_count_plus      = count_plus;
 
     if (parked_retry) begin
       // A parked request goes out again as it was
@@ -353,7 +416,7 @@ module kn_ctx_decide #(
       end else begin
         n_status = response_status;
         n_ivl    = response_ivl;
-        if (!response_ok || size_zero) begin
+        if (!response_ok || size_below) begin
           n_ivl  = {IVL_W{1'b0}};
           action = ACTION_SUM;
         end else if (!o_more) begin
@@ -406,7 +469,7 @@ module kn_ctx_decide #(
         end
 
         PHASE_KMER: begin
-          if (size_zero) begin
+          if (size_below) begin
             n_phase   = PHASE_ANCHOR;
             n_no_seed = 1'b1;
           end else begin
@@ -425,7 +488,7 @@ module kn_ctx_decide #(
 
         PHASE_FORWARD: begin
           if (size_changed) push_forward(o_position, o_ivl);
-          if (push_failed || size_zero) begin
+          if (push_failed || size_below) begin
             start_backward;
           end else begin
             n_ivl      = response_ivl;
@@ -466,7 +529,7 @@ module kn_ctx_decide #(
         end
 
         PHASE_BACK: begin
-          if (size_zero) begin
+          if (size_below) begin
             if (!o_survivors) begin
               match(o_emitted, back_before_last, o_back, cand_long, is_locate && cand_capped,
                     records_next);
@@ -526,6 +589,13 @@ module kn_ctx_decide #(
   assign self_event = valid && !(issued_kmer || issued_step || issued_summary);
 
   assign next_state = {
+    n_pending,
+    n_pending_count,
+    n_resume,
+    n_minimum_size,
+    n_reseed,
+    n_record_reseed,
+    n_reseed_overflow,
     n_capped,
     n_overflow,
     n_no_seed,
@@ -554,86 +624,6 @@ module kn_ctx_decide #(
     n_phase,
     kept_action,
     info
-  };
-
-  // Request payloads, all taken from the new state a cycle after the decision
-  wire                    h_capped;
-  wire                    h_overflow;
-  wire                    h_no_seed;
-  wire [            15:0] h_records;
-  wire [       POS_W-1:0] h_record_start;
-  wire [       POS_W-1:0] h_cand_end;
-  wire [       IVL_W-1:0] h_cand;
-  wire [       POS_W-1:0] h_last_start;
-  wire                    h_emitted;
-  wire [       ROW_W-1:0] h_survivor_size;
-  wire                    h_survivors;
-  wire [      LIST_W-1:0] h_low;
-  wire [      LIST_W-1:0] h_write_index;
-  wire [      LIST_W-1:0] h_read_index;
-  wire [       POS_W-1:0] h_next_anchor;
-  wire [       POS_W-1:0] h_back;
-  wire [       POS_W-1:0] h_fragment;
-  wire [       POS_W-1:0] h_anchor;
-  wire [        LIST_W:0] h_count;
-  wire [       IVL_W-1:0] h_ivl;
-  wire [`KN_STATUS_W-1:0] h_status;
-  wire [  `KN_KMER_W-1:0] h_kmer;
-  wire [   `KN_SYM_W-1:0] h_symbol;
-  wire                    h_more;
-  wire [       POS_W-1:0] h_position;
-  wire [             2:0] h_phase;
-  wire [             2:0] h_action;
-  wire [      INFO_W-1:0] h_info;
-
-  assign {h_capped, h_overflow, h_no_seed, h_records, h_record_start, h_cand_end, h_cand,
-          h_last_start, h_emitted, h_survivor_size, h_survivors, h_low, h_write_index,
-          h_read_index, h_next_anchor, h_back, h_fragment, h_anchor, h_count, h_ivl, h_status,
-          h_kmer, h_symbol, h_more, h_position, h_phase, h_action, h_info} = held_state;
-
-  wire [`KN_JOB_W-1:0] h_job = h_info[`KN_JOB_W-1:0];
-  wire [`KN_CAP_W-1:0] h_cap = h_info[INFO_CAP+:`KN_CAP_W];
-
-  assign epoch = h_info[INFO_EPOCH+:`KN_EPOCH_W];
-  assign read_index = h_info[INFO_READ+:`KN_READ_IDX_W];
-  assign kmer_value = h_kmer;
-  assign step_dir = (h_phase == PHASE_FORWARD);
-  assign step_sym = h_symbol;
-  assign step_ivl = (h_phase == PHASE_BACK) ? h_cand : h_ivl;
-
-  assign summary_status = h_status;
-  assign summary_flags = (h_job == `KN_JOB_COUNT) ? {`KN_FLAG_W{1'b0}} :
-      {{(`KN_FLAG_W - 3) {1'b0}}, h_capped, 1'b0, h_overflow};
-  assign summary_payload = (h_job == `KN_JOB_COUNT) ? h_ivl :
-      {{(`KN_SUM_PAYLOAD_W - 16) {1'b0}}, h_records};
-
-  // SMEM record; locate jobs add the position count and CAPPED
-  wire                 record_capped = (h_job == `KN_JOB_LOCATE) &&
-      (h_cand[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, h_cap});
-  wire [         15:0] record_positions = (h_job != `KN_JOB_LOCATE) ? 16'd0 :
-      {{(16 - `KN_CAP_W) {1'b0}}, record_capped ? h_cap : h_cand[2*ROW_W+:`KN_CAP_W]};
-
-  // Only some read fields and the payload's fields of the held state are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = &{1'b0, minimum, h_info, h_no_seed, h_last_start, h_emitted, h_survivor_size,
-      h_survivors, h_low, h_write_index, h_read_index, h_next_anchor, h_back, h_fragment,
-      h_anchor, h_count, h_more, h_position, h_action};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign record_data = {
-    56'd0,
-    5'd0,
-    record_capped,
-    2'd0,
-    record_positions,
-    {(16 - POS_W) {1'b0}},
-    h_cand_end,
-    {(16 - POS_W) {1'b0}},
-    h_record_start,
-    {(16 - `KN_READ_IDX_W) {1'b0}},
-    read_index,
-    `KN_REC_TYPE_SMEM,
-    h_cand
   };
 
 endmodule

@@ -3,17 +3,20 @@
 // Stage 1 of the context pipeline asks us which read word and list entry an
 // event needs. At stage 3 we fold a start event's read fields into the state
 // and reduce the 64-base window, the list entry and the response to the few
-// flags, bases and sums that kn_ctx_decide takes a cycle later. We also keep
-// the one-base intervals of the C registers and build the parked ABORTED
-// summary that replaces the state of a read on a dropped ring.
+// flags, bases and sums that kn_ctx_decide takes a cycle later, among them
+// the size test against the search's minimum interval size and the re-seed
+// test of an SMEM the backward pass may emit. We also keep the one-base
+// intervals of the C registers and build the parked ABORTED summary that
+// replaces the state of a read on a dropped ring.
 `include "kn_defs.vh"
 
 module kn_ctx_prep #(
-    parameter LIST_DEPTH = 64,
-    parameter LIST_W     = $clog2(LIST_DEPTH),
-    parameter INFO_W     = 53,
-    parameter STATE_W    = 492,
-    parameter PREP_W     = 129
+    parameter LIST_DEPTH   = 64,
+    parameter LIST_W       = $clog2(LIST_DEPTH),
+    parameter RESEED_DEPTH = `KN_RESEED_DEPTH,
+    parameter INFO_W       = 78,
+    parameter STATE_W      = 649,
+    parameter PREP_W       = 189
 ) (
     input  wire                           clk,
     input  wire [        4*`KN_ROW_W-1:0] cfg_c_count,
@@ -45,6 +48,10 @@ module kn_ctx_prep #(
   localparam POS_W = `KN_LEN_W;
   localparam ROW_W = `KN_ROW_W;
   localparam IVL_W = `KN_IVL_W;
+  localparam SIZE_W = `KN_RESEED_WIDTH_W;
+  localparam MIN_W = `KN_MIN_SIZE_W;
+  localparam STORE_W = $clog2(RESEED_DEPTH + 1);
+  localparam PENDING_W = RESEED_DEPTH * (POS_W + SIZE_W);
 
   // Event kinds
   localparam [1:0] EVENT_STEP = 2'd1;
@@ -69,6 +76,8 @@ module kn_ctx_prep #(
   localparam INFO_LEN = INFO_READ + `KN_READ_IDX_W;
   localparam INFO_MINLEN = INFO_LEN + POS_W;
   localparam INFO_CAP = INFO_MINLEN + `KN_MINLEN_W;
+  localparam INFO_RESEED_LEN = INFO_CAP + `KN_CAP_W;
+  localparam INFO_RESEED_WIDTH = INFO_RESEED_LEN + `KN_RESEED_LEN_W;
 
   // State fields, at the offsets kn_ctx_decide packs them
   localparam STATE_PHASE = INFO_W + 3;
@@ -87,6 +96,9 @@ module kn_ctx_prep #(
   localparam STATE_CAND_END = STATE_CAND + IVL_W;
   localparam STATE_RECORDS = STATE_CAND_END + 2 * POS_W;
   localparam STATE_NO_SEED = STATE_RECORDS + 16;
+  localparam STATE_RESEED = STATE_NO_SEED + 5;
+  localparam STATE_MINIMUM_SIZE = STATE_RESEED + 1;
+  localparam STATE_PENDING = STATE_MINIMUM_SIZE + MIN_W + POS_W + STORE_W;
 
   // One-base intervals from the C registers. The registers change only while
   // the engine is idle, so we take a local copy and form each 40-bit sum over
@@ -192,6 +204,9 @@ module kn_ctx_prep #(
       PHASE_ANCHOR;
 
   assign s3_state = s3_start ? {
+    {(PENDING_W + STORE_W + POS_W) {1'b0}},
+    {{(MIN_W - 1) {1'b0}}, 1'b1},
+    3'b000,
     3'b000,
     16'd0,
     s3_stored_state[STATE_RECORDS-1:STATE_BACK],
@@ -228,6 +243,12 @@ module kn_ctx_prep #(
   wire    [           POS_W-1:0] q_list_end = s3_list_entry[POS_W+IVL_W-1:IVL_W];
   wire    [           POS_W-1:0] q_last_position = q_length - 1'b1;
   wire    [           POS_W-1:0] q_step_position = q_length - 9'd2;
+  wire                           q_reseed = s3_state[STATE_RESEED];
+  wire    [           MIN_W-1:0] q_minimum_size = s3_state[STATE_MINIMUM_SIZE+:MIN_W];
+  wire    [          SIZE_W-1:0] q_head_size = s3_state[STATE_PENDING+POS_W+:SIZE_W];
+  wire    [`KN_RESEED_LEN_W-1:0] q_reseed_len = s3_state[INFO_RESEED_LEN+:`KN_RESEED_LEN_W];
+  wire    [          SIZE_W-1:0] q_reseed_width = s3_state[INFO_RESEED_WIDTH+:SIZE_W];
+  wire    [                 2:0] q_phase = s3_state[STATE_PHASE+:3];
   wire    [                 5:0] q_here = {1'b0, q_position[4:0]};
 
   // Twelve bases from the position, first base most significant
@@ -244,6 +265,24 @@ module kn_ctx_prep #(
 
   wire [`KN_SYM_W-1:0] q_last_base = base_of(s3_window_bases, {1'b0, q_last_position[4:0]});
   wire [`KN_SYM_W-1:0] q_here_base = base_of(s3_window_bases, q_here);
+
+  // A search stops or a candidate dies below the minimum interval size, which
+  // is 1 in the first round and in count jobs. The size has 40 bits and the
+  // minimum 17, so the upper bits only need to be zero.
+  wire size_below = (q_size[ROW_W-1:MIN_W] != {(ROW_W - MIN_W) {1'b0}}) ? 1'b0 :
+      (q_size[MIN_W-1:0] < q_minimum_size);
+
+  // Re-seed test of the SMEM the backward pass may emit: the list entry at
+  // the read start or an N, the candidate otherwise. The minimum length is
+  // tested in the decision, since only a reported SMEM qualifies.
+  wire [POS_W-1:0] pending_end = (q_phase == PHASE_BACK_NEXT) ? q_list_end : q_cand_end;
+  wire [ROW_W-1:0] pending_row_size = (q_phase == PHASE_BACK_NEXT) ? s3_list_entry[`KN_IVL_S] :
+      q_cand_size;
+  wire [POS_W:0] pending_sum = {1'b0, q_back} + {1'b0, pending_end};
+  wire pending_qualifies = !q_reseed && (q_reseed_len != {`KN_RESEED_LEN_W{1'b0}}) &&
+      ({1'b0, pending_end} >= {1'b0, q_back} + {1'b0, q_reseed_len}) &&
+      (pending_row_size[ROW_W-1:SIZE_W] == {(ROW_W - SIZE_W) {1'b0}}) &&
+      (pending_row_size[SIZE_W-1:0] <= q_reseed_width);
 
   // The order here is the order kn_ctx_decide unpacks
   assign s3_prep = {
@@ -267,7 +306,7 @@ module kn_ctx_prep #(
     q_anchor + 1'b1 == q_length,
     q_anchor + KMER_LENGTH == q_length,
     q_position + 1'b1 == q_length,
-    q_size == {ROW_W{1'b0}},
+    size_below,
     q_size != q_ivl_size,
     q_size != q_survivor_size,
     {1'b0, q_list_end} >= {1'b0, q_back} + {1'b0, q_minimum},
@@ -283,7 +322,12 @@ module kn_ctx_prep #(
     q_read_index - 1'b1,
     q_write_index - 1'b1,
     q_write_index + 1'b1,
-    q_cand_size > q_limit
+    q_cand_size > q_limit,
+    pending_qualifies,
+    pending_sum[POS_W:1],
+    pending_row_size[SIZE_W-1:0],
+    {1'b0, pending_row_size[SIZE_W-1:0]} + 1'b1,
+    {1'b0, q_head_size} + 1'b1
   };
 
   // Stage 1 reads a few state fields only; windows are wider than the fields taken
@@ -291,7 +335,7 @@ module kn_ctx_prep #(
   wire unused = &{1'b0, s1_state, s1_position[4:0],
       seed_nmask[2*`KN_WORD_BASES-1:`KN_KMER_LEN+1], seed_window[2*`KN_WORD_W-1:2*`KN_KMER_LEN],
       q_last_position[POS_W-1:5], q_step_position[POS_W-1:5], s3_response_ivl[2*ROW_W-1:0],
-      s3_list_entry[IVL_W-1:0]};
+      s3_list_entry[2*ROW_W-1:0], pending_sum[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

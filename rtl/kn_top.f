@@ -24,6 +24,7 @@ kn_ctx_event.v
 kn_ctx_read.v
 kn_ctx_prep.v
 kn_ctx_decide.v
+kn_ctx_payload.v
 kn_ctx_issue.v
 kn_ctx.v
 kn_occ_update.v

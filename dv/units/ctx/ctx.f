@@ -5,6 +5,7 @@
 ../../../rtl/kn_ctx_read.v
 ../../../rtl/kn_ctx_prep.v
 ../../../rtl/kn_ctx_decide.v
+../../../rtl/kn_ctx_payload.v
 ../../../rtl/kn_ctx_issue.v
 ../../../rtl/kn_ctx.v
 ../../../rtl/kn_kmer.v
