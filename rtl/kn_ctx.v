@@ -565,16 +565,6 @@ module kn_ctx #(
   wire issue_summary;
   wire issue_record;
   wire issue_holding;
-  wire [`KN_EPOCH_W-1:0] epoch;
-  wire [`KN_READ_IDX_W-1:0] read_index;
-  wire [`KN_KMER_W-1:0] kmer_value;
-  wire step_dir;
-  wire [`KN_SYM_W-1:0] step_sym;
-  wire [`KN_IVL_W-1:0] step_ivl;
-  wire [`KN_STATUS_W-1:0] summary_status;
-  wire [`KN_FLAG_W-1:0] summary_flags;
-  wire [`KN_SUM_PAYLOAD_W-1:0] summary_payload;
-  wire [`KN_RECORD_W-1:0] record_data;
   wire [4*`KN_IVL_W-1:0] one_base;
 
   kn_ctx_prep #(
@@ -640,26 +630,6 @@ module kn_ctx #(
       .list_write_entry(list_write_entry)
   );
 
-  // Request payloads, from the registered new state
-  kn_ctx_payload #(
-      .LIST_W      (LIST_W),
-      .RESEED_DEPTH(RESEED_DEPTH),
-      .INFO_W      (INFO_W),
-      .STATE_W     (STATE_W)
-  ) payload (
-      .held_state     (state_word_reg),
-      .epoch          (epoch),
-      .read_index     (read_index),
-      .kmer_value     (kmer_value),
-      .step_dir       (step_dir),
-      .step_sym       (step_sym),
-      .step_ivl       (step_ivl),
-      .summary_status (summary_status),
-      .summary_flags  (summary_flags),
-      .summary_payload(summary_payload),
-      .record_data    (record_data)
-  );
-
   assign state_write = s4_valid_reg;
   // List writes are registered like the state write
   always @(posedge clk) begin
@@ -675,7 +645,11 @@ module kn_ctx #(
 
   // Requests out, from the registered new state
   kn_ctx_issue #(
-      .CTX_W(CTX_W)
+      .CTX_W       (CTX_W),
+      .LIST_W      (LIST_W),
+      .RESEED_DEPTH(RESEED_DEPTH),
+      .INFO_W      (INFO_W),
+      .STATE_W     (STATE_W)
   ) issue (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -690,16 +664,7 @@ module kn_ctx #(
       .records_drained(records_drained),
       .holding        (issue_holding),
       .ctx            (state_ctx_reg),
-      .kmer_value     (kmer_value),
-      .step_dir       (step_dir),
-      .step_sym       (step_sym),
-      .step_ivl       (step_ivl),
-      .epoch          (epoch),
-      .read_index     (read_index),
-      .summary_status (summary_status),
-      .summary_flags  (summary_flags),
-      .summary_payload(summary_payload),
-      .record_data    (record_data),
+      .held_state     (state_word_reg),
       .m_kmer_valid   (m_kmer_valid),
       .m_kmer_ready   (m_kmer_ready),
       .m_kmer_ctx     (m_kmer_ctx),

@@ -1,15 +1,19 @@
 // Request queues of the context pipeline: 12-mer lookups, steps, summaries and records
 //
 // A request enters its queue one cycle after the decision, with its payload
-// taken from the registered new state, so the decision drives a few flops and
-// not the enables and data of every queue entry. A queue counts as ready only
+// taken from the registered new state by kn_ctx_payload, so the decision
+// drives a few flops and not the enables and data of every queue entry. A queue counts as ready only
 // while it has room for the request on its way as well. Steps have a third
 // place, their output register, so that they can still leave one a cycle
 // while the port stalls now and then.
 `include "kn_defs.vh"
 
 module kn_ctx_issue #(
-    parameter CTX_W = 9
+    parameter CTX_W        = 9,
+    parameter LIST_W       = 6,
+    parameter RESEED_DEPTH = `KN_RESEED_DEPTH,
+    parameter INFO_W       = 78,
+    parameter STATE_W      = 649
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -24,18 +28,9 @@ module kn_ctx_issue #(
     output wire                         record_ready,
     output wire                         records_drained,
     output wire                         holding,
-    // payloads, a cycle after the decision
+    // registered new state, a cycle after the decision
     input  wire [            CTX_W-1:0] ctx,
-    input  wire [       `KN_KMER_W-1:0] kmer_value,
-    input  wire                         step_dir,
-    input  wire [        `KN_SYM_W-1:0] step_sym,
-    input  wire [        `KN_IVL_W-1:0] step_ivl,
-    input  wire [      `KN_EPOCH_W-1:0] epoch,
-    input  wire [   `KN_READ_IDX_W-1:0] read_index,
-    input  wire [     `KN_STATUS_W-1:0] summary_status,
-    input  wire [       `KN_FLAG_W-1:0] summary_flags,
-    input  wire [`KN_SUM_PAYLOAD_W-1:0] summary_payload,
-    input  wire [     `KN_RECORD_W-1:0] record_data,
+    input  wire [          STATE_W-1:0] held_state,
     // requests out
     output wire                         m_kmer_valid,
     input  wire                         m_kmer_ready,
@@ -61,6 +56,37 @@ module kn_ctx_issue #(
     output wire [     `KN_RECORD_W-1:0] m_rec_data,
     output wire [            CTX_W-1:0] m_rec_ctx
 );
+
+  // Payloads
+  wire [      `KN_EPOCH_W-1:0] epoch;
+  wire [   `KN_READ_IDX_W-1:0] read_index;
+  wire [       `KN_KMER_W-1:0] kmer_value;
+  wire                         step_dir;
+  wire [        `KN_SYM_W-1:0] step_sym;
+  wire [        `KN_IVL_W-1:0] step_ivl;
+  wire [     `KN_STATUS_W-1:0] summary_status;
+  wire [       `KN_FLAG_W-1:0] summary_flags;
+  wire [`KN_SUM_PAYLOAD_W-1:0] summary_payload;
+  wire [     `KN_RECORD_W-1:0] record_data;
+
+  kn_ctx_payload #(
+      .LIST_W      (LIST_W),
+      .RESEED_DEPTH(RESEED_DEPTH),
+      .INFO_W      (INFO_W),
+      .STATE_W     (STATE_W)
+  ) payload (
+      .held_state     (held_state),
+      .epoch          (epoch),
+      .read_index     (read_index),
+      .kmer_value     (kmer_value),
+      .step_dir       (step_dir),
+      .step_sym       (step_sym),
+      .step_ivl       (step_ivl),
+      .summary_status (summary_status),
+      .summary_flags  (summary_flags),
+      .summary_payload(summary_payload),
+      .record_data    (record_data)
+  );
 
   localparam KMER_REQUEST_W = CTX_W + `KN_KMER_W;
   localparam STEP_REQUEST_W = CTX_W + 1 + `KN_SYM_W + `KN_IVL_W;
