@@ -1,7 +1,12 @@
 // Checker bound to every kn_ctx
+`include "kn_defs.vh"
+
 module kn_ctx_chk #(
-    parameter CONTEXTS = 512,
-    parameter CTX_W    = $clog2(CONTEXTS)
+    parameter CONTEXTS     = 512,
+    parameter RESEED_DEPTH = 4,
+    parameter CTX_W        = $clog2(CONTEXTS),
+    parameter STORE_W      = $clog2(RESEED_DEPTH + 1),
+    parameter ENTRY_W      = 25
 ) (
     input                     clk,
     input                     rst_n,
@@ -46,7 +51,18 @@ module kn_ctx_chk #(
     input                     list_write_parity,
     input                     event_valid,
     input                     event_parity,
-    input                     parity
+    input                     parity,
+    // state writes, for the pending store
+    input                     state_write,
+    input [        CTX_W-1:0] state_ctx,
+    input [              2:0] state_phase,
+    input [              7:0] state_status,
+    input [              8:0] state_anchor,
+    input                     state_reseed,
+    input [             16:0] state_minimum_size,
+    input [      STORE_W-1:0] state_pending_count,
+    input [      ENTRY_W-1:0] state_pending_head,
+    input [              7:0] released_status
 );
 
   // Handshakes, the start stream included
@@ -186,7 +202,10 @@ module kn_ctx_chk #(
       end
       if (release_ctx) begin
         assert (in_use[released_ctx] && !outstanding[released_ctx])
-        else $error("kn_ctx_chk: context %0d freed while not in use or with a request out", released_ctx);
+        else
+          $error(
+              "kn_ctx_chk: context %0d freed while not in use or with a request out", released_ctx
+          );
         next[released_ctx] = 1'b0;
       end
       if (allocate) begin
@@ -236,53 +255,159 @@ module kn_ctx_chk #(
     end
   end
 
+  // Pending store. Every entry leaves it by starting a re-seed search from its
+  // middle with a minimum size one above its own, or with its read when that
+  // read ends with a status other than OK.
+  localparam [2:0] PHASE_ANCHOR = 3'd1;
+  localparam [STORE_W-1:0] STORE_FULL = RESEED_DEPTH;
+
+  logic [STORE_W-1:0] stored_count [CONTEXTS];
+  logic [ENTRY_W-1:0] stored_head  [CONTEXTS];
+  logic               stored_reseed[CONTEXTS];
+  logic [        2:0] stored_phase [CONTEXTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int context_index = 0; context_index < CONTEXTS; context_index++) begin
+        stored_count[context_index]  <= '0;
+        stored_reseed[context_index] <= 1'b0;
+        stored_phase[context_index]  <= 3'd0;
+      end
+    end else begin
+      if (state_write) begin
+        logic [STORE_W-1:0] old_count;
+        logic [ENTRY_W-1:0] old_head;
+        logic search_start;
+        old_count = stored_count[state_ctx];
+        old_head = stored_head[state_ctx];
+        search_start = state_phase == PHASE_ANCHOR && state_reseed &&
+            !(stored_phase[state_ctx] == PHASE_ANCHOR && stored_reseed[state_ctx]);
+
+        assert (state_pending_count <= STORE_FULL)
+        else
+          $error("kn_ctx_chk: context %0d holds %0d pending SMEMs", state_ctx, state_pending_count);
+
+        if (state_pending_count > old_count) begin
+          assert (state_pending_count == old_count + 1'b1 && !state_reseed && !stored_reseed[state_ctx])
+          else
+            $error(
+                "kn_ctx_chk: context %0d pending SMEMs from %0d to %0d, re-seed search %0b",
+                state_ctx,
+                old_count,
+                state_pending_count,
+                state_reseed
+            );
+        end
+
+        if (search_start && old_count != '0) begin
+          assert (state_anchor == old_head[8:0] &&
+                  state_minimum_size == {1'b0, old_head[ENTRY_W-1:9]} + 1'b1 &&
+                  (state_pending_count == old_count || state_pending_count == old_count - 1'b1))
+          else
+            $error(
+                "kn_ctx_chk: context %0d re-seed at %0d with minimum size %0d, pending head %0d size %0d",
+                state_ctx,
+                state_anchor,
+                state_minimum_size,
+                old_head[8:0],
+                old_head[ENTRY_W-1:9]
+            );
+        end
+
+        if (state_pending_count < old_count && !search_start) begin
+          assert (state_status != `KN_ST_OK)
+          else
+            $error(
+                "kn_ctx_chk: context %0d dropped %0d pending SMEMs without a re-seed search",
+                state_ctx,
+                old_count - state_pending_count
+            );
+        end
+
+        stored_count[state_ctx]  <= state_pending_count;
+        stored_head[state_ctx]   <= state_pending_head;
+        stored_reseed[state_ctx] <= state_reseed;
+        stored_phase[state_ctx]  <= state_phase;
+      end
+
+      // An OK summary leaves nothing to search. The summary is the context's
+      // last state write, so the stored copy is the final one.
+      if (release_ctx) begin
+        assert (released_status != `KN_ST_OK || (stored_count[released_ctx] == '0 && !stored_reseed[released_ctx]))
+        else
+          $error(
+              "kn_ctx_chk: context %0d ends OK with %0d pending SMEMs, re-seed search %0b",
+              released_ctx,
+              stored_count[released_ctx],
+              stored_reseed[released_ctx]
+          );
+        stored_count[released_ctx]  <= '0;
+        stored_reseed[released_ctx] <= 1'b0;
+        stored_phase[released_ctx]  <= 3'd0;
+      end
+    end
+  end
+
 endmodule
 
 bind kn_ctx kn_ctx_chk #(
-    .CONTEXTS(CONTEXTS),
-    .CTX_W   (CTX_W)
+    .CONTEXTS    (CONTEXTS),
+    .RESEED_DEPTH(RESEED_DEPTH),
+    .CTX_W       (CTX_W),
+    .STORE_W     (PENDING_COUNT_W),
+    .ENTRY_W     (PENDING_ENTRY_W)
 ) ctx_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_start_valid    (s_start_valid),
-    .s_start_ready    (s_start_ready),
-    .s_start_bases    (s_start_bases),
-    .s_start_last     (s_start_last),
-    .free_count       (free_count),
-    .m_kmer_valid     (m_kmer_valid),
-    .m_kmer_ready     (m_kmer_ready),
-    .m_kmer_ctx       (m_kmer_ctx),
-    .m_kmer_value     (m_kmer_value),
-    .s_kret_valid     (s_kret_valid),
-    .s_kret_ready     (s_kret_ready),
-    .s_kret_ctx       (s_kret_ctx),
-    .m_step_valid     (m_step_valid),
-    .m_step_ready     (m_step_ready),
-    .m_step_data      ({m_step_ctx, m_step_dir, m_step_sym, m_step_ivl}),
-    .m_step_ctx       (m_step_ctx),
-    .s_res_valid      (s_res_valid),
-    .s_res_ctx        (s_res_ctx),
-    .m_sum_valid      (m_sum_valid),
-    .m_sum_ready      (m_sum_ready),
-    .m_sum_data       ({m_sum_epoch, m_sum_read, m_sum_status, m_sum_flags, m_sum_payload}),
-    .m_rec_valid      (m_rec_valid),
-    .m_rec_ready      (m_rec_ready),
-    .m_rec_data       ({m_rec_epoch, m_rec_data}),
-    .allocate         (allocate),
-    .allocate_ctx     (beat_ctx),
-    .release_ctx      (summary_done),
-    .released_ctx     (summary_ctx),
-    .start_push       (start_beat && s_start_last),
-    .start_push_ctx   (beat_ctx),
-    .kret_push        (s_kret_valid && s_kret_ready),
-    .retry_push       (retry_push),
-    .retire           (s4_valid_reg),
-    .retire_ctx       (s4_ctx_reg),
-    .list_read        (s2_valid_reg && s2_list_read_reg),
-    .list_read_parity (s2_ctx_reg[0]),
-    .list_write       (list_write_reg),
-    .list_write_parity(list_write_ctx_reg[0]),
-    .event_valid      (event_valid),
-    .event_parity     (event_ctx[0]),
-    .parity           (parity)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_start_valid      (s_start_valid),
+    .s_start_ready      (s_start_ready),
+    .s_start_bases      (s_start_bases),
+    .s_start_last       (s_start_last),
+    .free_count         (free_count),
+    .m_kmer_valid       (m_kmer_valid),
+    .m_kmer_ready       (m_kmer_ready),
+    .m_kmer_ctx         (m_kmer_ctx),
+    .m_kmer_value       (m_kmer_value),
+    .s_kret_valid       (s_kret_valid),
+    .s_kret_ready       (s_kret_ready),
+    .s_kret_ctx         (s_kret_ctx),
+    .m_step_valid       (m_step_valid),
+    .m_step_ready       (m_step_ready),
+    .m_step_data        ({m_step_ctx, m_step_dir, m_step_sym, m_step_ivl}),
+    .m_step_ctx         (m_step_ctx),
+    .s_res_valid        (s_res_valid),
+    .s_res_ctx          (s_res_ctx),
+    .m_sum_valid        (m_sum_valid),
+    .m_sum_ready        (m_sum_ready),
+    .m_sum_data         ({m_sum_epoch, m_sum_read, m_sum_status, m_sum_flags, m_sum_payload}),
+    .m_rec_valid        (m_rec_valid),
+    .m_rec_ready        (m_rec_ready),
+    .m_rec_data         ({m_rec_epoch, m_rec_data}),
+    .allocate           (allocate),
+    .allocate_ctx       (beat_ctx),
+    .release_ctx        (summary_done),
+    .released_ctx       (summary_ctx),
+    .start_push         (start_beat && s_start_last),
+    .start_push_ctx     (beat_ctx),
+    .kret_push          (s_kret_valid && s_kret_ready),
+    .retry_push         (retry_push),
+    .retire             (s4_valid_reg),
+    .retire_ctx         (s4_ctx_reg),
+    .list_read          (s2_valid_reg && s2_list_read_reg),
+    .list_read_parity   (s2_ctx_reg[0]),
+    .list_write         (list_write_reg),
+    .list_write_parity  (list_write_ctx_reg[0]),
+    .event_valid        (event_valid),
+    .event_parity       (event_ctx[0]),
+    .parity             (parity),
+    .state_write        (state_write_reg),
+    .state_ctx          (state_ctx_reg),
+    .state_phase        (issue.payload.h_phase),
+    .state_status       (issue.payload.h_status),
+    .state_anchor       (issue.payload.h_anchor),
+    .state_reseed       (issue.payload.h_reseed),
+    .state_minimum_size (issue.payload.h_minimum_size),
+    .state_pending_count(issue.payload.h_pending_count),
+    .state_pending_head (issue.payload.h_pending[PENDING_ENTRY_W-1:0]),
+    .released_status    (m_sum_status)
 );
