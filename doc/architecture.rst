@@ -265,7 +265,8 @@ A read arrives as one beat per word of 32 bases. Word ``w`` carries bases
 codes A=0, C=1, G=2, T=3, and bit ``j`` of ``nmask`` is 1 when that base is N
 (its code is then 0). Beats are sent for words 0 to ``ceil(len/32)-1`` in
 order, with ``last`` on the final one. The job, epoch, ring, read index,
-length, minimum length and cap hold for all beats of a read. The cluster
+length, minimum length, cap, re-seed length and re-seed width hold for all
+beats of a read. The cluster
 allocates a context on the first beat and holds ``ready`` low while it has
 none free; ``free_count`` reports its free contexts so that ``kn_rdec`` can
 balance the clusters. Bases past the length in the last word are zero.
@@ -294,7 +295,8 @@ result and list banks, the state RAM and the stages), ``kn_ctx_event`` (the
 step-return and retry queues and the registered pick), ``kn_ctx_read`` (the
 read store), ``kn_ctx_prep`` (the decision's inputs and the one-base
 intervals), ``kn_ctx_decide`` (the decision) and ``kn_ctx_issue`` (the
-request queues). The 12-mer request queue is a two-entry skid buffer, so its
+request queues, with ``kn_ctx_payload`` inside it unpacking each request's
+payload from the registered new state). The 12-mer request queue is a two-entry skid buffer, so its
 port comes from a register with the latency of a FIFO. The pipeline has six stages. S0 picks an event, one arbiter per parity,
 and registers the pick. A read stage addresses the state and result RAMs. S1
 finds the read word and list entry the event needs and S2 reads them. S3
@@ -322,6 +324,57 @@ summary is accepted. Every event kind takes this path, so a context stops at
 its next event, after its one outstanding request has answered.
 
 A context is freed the moment its read's summary is accepted.
+
+Re-seeding
+^^^^^^^^^^
+
+Re-seeding lives entirely in the context state, so the pipeline, the
+queues and the step path are the same as for the first round. A context
+keeps the read's re-seed length and width with its other read fields, and
+adds the search's minimum interval size m, a round bit (first round or
+re-seed), the anchor at which the first round resumes, the flag of the
+record being emitted, the RESEED_OVERFLOW flag and the pending store. The
+store is a shift queue of ``RESEED_DEPTH`` entries (4 by default) with a
+count, and each entry holds the middle of a qualifying SMEM (9 bits) and its
+size (16 bits). A start event clears all of it and sets m to 1. These fields
+take the state word from 492 to 649 bits a context.
+
+Every stop and death test of the SMEM passes and of the count job is one
+comparison of the response size with m. S3 forms it and registers it in place
+of the old zero test, so S4 sees one bit as before. The size has 40 bits and
+m at most 65,536, so S3 tests the upper 23 bits for zero and compares the low
+17. With m = 1 it is the zero test, which is why the count job and the first
+round behave exactly as in release 1.0. A 12-mer return below m sends the
+anchor back to a one-base start, as an absent 12-mer does.
+
+S3 also prepares the re-seed test of the SMEM that the event may emit: the
+list entry when the backward pass reaches the read start or an N, the
+candidate otherwise. The SMEM qualifies when the read has re-seeding on, the
+round is the first, its length reaches the re-seed length and its size is at
+most the width. S3 passes the qualifying bit, the middle ``(start + end) / 2``,
+the size, the size plus one, and the head entry's size plus one. When S4
+emits a reported SMEM with the qualifying bit set, it appends the entry to the
+store, or sets RESEED_OVERFLOW when the store is full.
+
+When a backward pass ends, S4 takes the head of the store, if there is one.
+The anchor becomes the entry's middle, m its size plus one and the round
+re-seed; on the first entry after a first-round anchor the next first-round
+anchor is saved. The context then goes through the anchor phase as every
+anchor does, which also clears the containment test. When the store is empty
+at the end of a re-seed search, the first round resumes at the saved anchor
+with m = 1. A re-seed anchor lies inside its SMEM, so it is never an N and the
+fragment start stays as it is. An emission and the end of the pass can fall
+in one event, and the entry is then appended and taken at once. The read ends only from the anchor phase of the first round,
+which is reached only with an empty store.
+
+Records carry RESEED from the record flag, which S4 sets with the record
+from the round bit, since the round may change in the same event. The
+summary carries RESEED_OVERFLOW in flag bit 3 for SMEM and locate jobs. An
+error, an abort or a reset drops the store with the context. The bound
+checker follows the store through the state writes: the count never exceeds
+``RESEED_DEPTH``, every entry that leaves starts a re-seed search at its
+middle with its size plus one, and a summary with status OK finds the store
+empty and the first round current.
 
 12-mer unit (kn_kmer)
 ~~~~~~~~~~~~~~~~~~~~~
