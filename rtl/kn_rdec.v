@@ -58,6 +58,8 @@ module kn_rdec #(
     output wire [                `KN_LEN_W-1:0] m_start_len,
     output wire [             `KN_MINLEN_W-1:0] m_start_minlen,
     output wire [                `KN_CAP_W-1:0] m_start_cap,
+    output wire [         `KN_RESEED_LEN_W-1:0] m_start_reseed_len,
+    output wire [       `KN_RESEED_WIDTH_W-1:0] m_start_reseed_width,
     output wire [           `KN_WORD_IDX_W-1:0] m_start_word,
     output wire                                 m_start_last,
     output wire [               `KN_WORD_W-1:0] m_start_bases,
@@ -81,7 +83,8 @@ module kn_rdec #(
   localparam EPOCH_W = `KN_EPOCH_W;
   localparam READ_W = `KN_READ_IDX_W;
   localparam STATUS_W = `KN_STATUS_W;
-  localparam INFO_W = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W;
+  localparam INFO_W = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W +
+      `KN_RESEED_LEN_W + `KN_RESEED_WIDTH_W;
   localparam BATCH_W = INFO_W + `KN_READ_CNT_W + 2 * `KN_HOST_ADDR_W;
   localparam READ_INFO_W = INFO_W + READ_W + `KN_LEN_W;
   localparam SUM_W = EPOCH_W + RING_W + READ_W + STATUS_W;
@@ -211,33 +214,35 @@ module kn_rdec #(
       .READ_INFO_W(READ_INFO_W),
       .SUM_W      (SUM_W)
   ) send (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ring_drop     (ring_drop),
-      .s_beat_valid  (decode_valid),
-      .s_beat_ready  (decode_ready),
-      .s_beat_data   (decode_data),
-      .s_beat_error  (decode_error),
-      .s_beat_last   (decode_last),
-      .s_beat_read   (decode_read),
-      .cluster_free  (cluster_free),
-      .m_start_valid (m_start_valid),
-      .m_start_ready (m_start_ready),
-      .m_start_job   (m_start_job),
-      .m_start_epoch (m_start_epoch),
-      .m_start_ring  (m_start_ring),
-      .m_start_read  (m_start_read),
-      .m_start_len   (m_start_len),
-      .m_start_minlen(m_start_minlen),
-      .m_start_cap   (m_start_cap),
-      .m_start_word  (m_start_word),
-      .m_start_last  (m_start_last),
-      .m_start_bases (m_start_bases),
-      .m_start_nmask (m_start_nmask),
-      .m_sum_valid   (send_sum_valid),
-      .m_sum_ready   (send_sum_ready),
-      .m_sum_data    (send_sum),
-      .busy          (send_busy)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ring_drop           (ring_drop),
+      .s_beat_valid        (decode_valid),
+      .s_beat_ready        (decode_ready),
+      .s_beat_data         (decode_data),
+      .s_beat_error        (decode_error),
+      .s_beat_last         (decode_last),
+      .s_beat_read         (decode_read),
+      .cluster_free        (cluster_free),
+      .m_start_valid       (m_start_valid),
+      .m_start_ready       (m_start_ready),
+      .m_start_job         (m_start_job),
+      .m_start_epoch       (m_start_epoch),
+      .m_start_ring        (m_start_ring),
+      .m_start_read        (m_start_read),
+      .m_start_len         (m_start_len),
+      .m_start_minlen      (m_start_minlen),
+      .m_start_cap         (m_start_cap),
+      .m_start_reseed_len  (m_start_reseed_len),
+      .m_start_reseed_width(m_start_reseed_width),
+      .m_start_word        (m_start_word),
+      .m_start_last        (m_start_last),
+      .m_start_bases       (m_start_bases),
+      .m_start_nmask       (m_start_nmask),
+      .m_sum_valid         (send_sum_valid),
+      .m_sum_ready         (send_sum_ready),
+      .m_sum_data          (send_sum),
+      .busy                (send_busy)
   );
 
   // Summaries from the two stages take turns into one queue. A summary waits

@@ -2,7 +2,8 @@
 `include "kn_defs.vh"
 
 module kn_rdec_check #(
-    parameter INFO_W  = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W,
+    parameter INFO_W  = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W +
+        `KN_RESEED_LEN_W + `KN_RESEED_WIDTH_W,
     parameter BATCH_W = INFO_W + `KN_READ_CNT_W + 2 * `KN_HOST_ADDR_W
 ) (
     input  wire                                 clk,
@@ -29,7 +30,8 @@ module kn_rdec_check #(
     output wire [          `KN_HOST_ADDR_W-1:0] m_ep_res_addr,
     output wire [                         31:0] m_ep_res_size,
     output wire [             `KN_STATUS_W-1:0] m_ep_status,
-    // good batches: {epoch, ring, job, minlen, cap, count, read address, length address}
+    // good batches: {epoch, ring, job, minlen, cap, re-seed length, re-seed width, count,
+    // read address, length address}
     output wire                                 m_batch_valid,
     input  wire                                 m_batch_ready,
     output wire [                  BATCH_W-1:0] m_batch_data,
@@ -45,6 +47,8 @@ module kn_rdec_check #(
   localparam JOB_W = `KN_JOB_W;
   localparam MINLEN_W = `KN_MINLEN_W;
   localparam CAP_W = `KN_CAP_W;
+  localparam RESEED_LEN_W = `KN_RESEED_LEN_W;
+  localparam RESEED_WIDTH_W = `KN_RESEED_WIDTH_W;
   localparam COUNT_W = `KN_READ_CNT_W;
   localparam BATCH_DEPTH = 4;
 
@@ -71,6 +75,8 @@ module kn_rdec_check #(
   reg [15:0] desc_minlen_reg;
   reg [15:0] desc_count_reg;
   reg [15:0] desc_cap_reg;
+  reg [15:0] desc_reseed_len_reg;
+  reg [15:0] desc_reseed_width_reg;
   reg [ADDR_W-1:0] desc_read_addr_reg;
   reg [ADDR_W-1:0] desc_len_addr_reg;
   reg [ADDR_W-1:0] desc_res_addr_reg;
@@ -100,16 +106,22 @@ module kn_rdec_check #(
 
   assign s_desc_ready = live_reg && (desc_state_reg == DESC_IDLE);
 
+  // Re-seeding is off with both fields zero, else both must be in range
+  wire reseed_on = (desc_reseed_len_reg != 16'd0);
+  wire reseed_bad = (reseed_on != (desc_reseed_width_reg != 16'd0)) ||
+      (desc_reseed_len_reg > MAX_LEN);
+
   // Field rules per job type
   reg fields_bad;
   always @* begin
-    fields_bad = desc_reserved_reg || (desc_type_reg > 8'd2) ||
+    fields_bad = desc_reserved_reg || reseed_bad || (desc_type_reg > 8'd2) ||
         (desc_count_reg == 16'd0) || (desc_count_reg > MAX_READS) ||
         (desc_read_addr_reg[4:0] != 5'd0) || (desc_len_addr_reg[4:0] != 5'd0) ||
         (desc_res_addr_reg[4:0] != 5'd0) || (desc_res_size_reg[4:0] != 5'd0) ||
         ({4'd0, desc_res_size_reg[31:4]} < {16'd0, desc_count_reg});
     case (desc_type_reg)
-      8'd0: if ((desc_minlen_reg != 16'd0) || (desc_cap_reg != 16'd0)) fields_bad = 1'b1;
+      8'd0:
+      if ((desc_minlen_reg != 16'd0) || (desc_cap_reg != 16'd0) || reseed_on) fields_bad = 1'b1;
       8'd1:
       if ((desc_minlen_reg == 16'd0) || (desc_minlen_reg > MAX_LEN) || (desc_cap_reg != 16'd0))
         fields_bad = 1'b1;
@@ -143,12 +155,13 @@ module kn_rdec_check #(
       desc_seq_reg <= s_desc_seq;
       desc_epoch_reg <= s_desc_epoch;
       desc_error_reg <= s_desc_error;
-      desc_reserved_reg  <= (s_desc_data[`KN_DESC_RSVD0] != 0) ||
-          ({s_desc_data[`KN_DESC_RESEED_WIDTH], s_desc_data[`KN_DESC_RESEED_LEN]} != 0) || (s_desc_data[`KN_DESC_RSVD2] != 0);
+      desc_reserved_reg <= (s_desc_data[`KN_DESC_RSVD0] != 0) || (s_desc_data[`KN_DESC_RSVD2] != 0);
       desc_type_reg <= s_desc_data[`KN_DESC_TYPE];
       desc_minlen_reg <= s_desc_data[`KN_DESC_MINLEN];
       desc_count_reg <= s_desc_data[`KN_DESC_COUNT];
       desc_cap_reg <= s_desc_data[`KN_DESC_CAP];
+      desc_reseed_len_reg <= s_desc_data[`KN_DESC_RESEED_LEN];
+      desc_reseed_width_reg <= s_desc_data[`KN_DESC_RESEED_WIDTH];
       desc_read_addr_reg <= s_desc_data[`KN_DESC_READ_ADDR];
       desc_len_addr_reg <= s_desc_data[`KN_DESC_LEN_ADDR];
       desc_res_addr_reg <= s_desc_data[`KN_DESC_RES_ADDR];
@@ -207,7 +220,9 @@ module kn_rdec_check #(
     desc_ring_reg,
     desc_type_reg[JOB_W-1:0],
     desc_minlen_reg[MINLEN_W-1:0],
-    desc_cap_reg[CAP_W-1:0]
+    desc_cap_reg[CAP_W-1:0],
+    desc_reseed_len_reg[RESEED_LEN_W-1:0],
+    desc_reseed_width_reg[RESEED_WIDTH_W-1:0]
   };
 
   // Batches waiting for their length fetch

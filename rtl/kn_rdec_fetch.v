@@ -7,10 +7,11 @@
 `include "kn_defs.vh"
 
 module kn_rdec_fetch #(
-    parameter INFO_W      = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W,
-    parameter BATCH_W     = INFO_W + `KN_READ_CNT_W + 2 * `KN_HOST_ADDR_W,
+    parameter INFO_W      = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W +
+        `KN_RESEED_LEN_W + `KN_RESEED_WIDTH_W,
+    parameter BATCH_W = INFO_W + `KN_READ_CNT_W + 2 * `KN_HOST_ADDR_W,
     parameter READ_INFO_W = INFO_W + `KN_READ_IDX_W + `KN_LEN_W,
-    parameter SUM_W       = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + `KN_STATUS_W
+    parameter SUM_W = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + `KN_STATUS_W
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -47,9 +48,6 @@ module kn_rdec_fetch #(
   localparam ADDR_W = `KN_HOST_ADDR_W;
   localparam DATA_W = `KN_HOST_DATA_W;
   localparam EPOCH_W = `KN_EPOCH_W;
-  localparam JOB_W = `KN_JOB_W;
-  localparam MINLEN_W = `KN_MINLEN_W;
-  localparam CAP_W = `KN_CAP_W;
   localparam COUNT_W = `KN_READ_CNT_W;
   localparam READ_W = `KN_READ_IDX_W;
   localparam LEN_W = `KN_LEN_W;
@@ -374,7 +372,7 @@ module kn_rdec_fetch #(
   wire walk_sum_taken = walk_sum_valid_reg && m_sum_ready;
 
   wire [INFO_W-1:0] walk_info = walk_info_reg;
-  wire [RING_W-1:0] walk_ring = walk_info_reg[CAP_W+MINLEN_W+JOB_W+:RING_W];
+  wire [RING_W-1:0] walk_ring = walk_info_reg[INFO_W-EPOCH_W-1-:RING_W];
   wire [EPOCH_W-1:0] walk_epoch = walk_info_reg[INFO_W-1:INFO_W-EPOCH_W];
   wire [12:0] walk_offset_next = {1'b0, walk_offset_reg} + READ_STRIDE;
   wire [15:0] walk_len = len_cur_data_reg[16*walk_read_reg[3:0]+:16];

@@ -8,11 +8,12 @@
 `include "kn_defs.vh"
 
 module kn_rdec_send #(
-    parameter CLUSTERS    = 4,
-    parameter CTX_W       = 9,
-    parameter INFO_W      = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W,
+    parameter CLUSTERS = 4,
+    parameter CTX_W = 9,
+    parameter INFO_W      = `KN_EPOCH_W + `KN_RING_W + `KN_JOB_W + `KN_MINLEN_W + `KN_CAP_W +
+        `KN_RESEED_LEN_W + `KN_RESEED_WIDTH_W,
     parameter READ_INFO_W = INFO_W + `KN_READ_IDX_W + `KN_LEN_W,
-    parameter SUM_W       = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + `KN_STATUS_W
+    parameter SUM_W = `KN_EPOCH_W + `KN_RING_W + `KN_READ_IDX_W + `KN_STATUS_W
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -35,6 +36,8 @@ module kn_rdec_send #(
     output wire [         `KN_LEN_W-1:0] m_start_len,
     output wire [      `KN_MINLEN_W-1:0] m_start_minlen,
     output wire [         `KN_CAP_W-1:0] m_start_cap,
+    output wire [  `KN_RESEED_LEN_W-1:0] m_start_reseed_len,
+    output wire [`KN_RESEED_WIDTH_W-1:0] m_start_reseed_width,
     output wire [    `KN_WORD_IDX_W-1:0] m_start_word,
     output wire                          m_start_last,
     output wire [        `KN_WORD_W-1:0] m_start_bases,
@@ -49,8 +52,6 @@ module kn_rdec_send #(
   localparam RING_W = `KN_RING_W;
   localparam EPOCH_W = `KN_EPOCH_W;
   localparam JOB_W = `KN_JOB_W;
-  localparam MINLEN_W = `KN_MINLEN_W;
-  localparam CAP_W = `KN_CAP_W;
   localparam READ_W = `KN_READ_IDX_W;
   localparam LEN_W = `KN_LEN_W;
   localparam STATUS_W = `KN_STATUS_W;
@@ -200,8 +201,8 @@ module kn_rdec_send #(
   wire meta_error = meta_entry[1];
   wire meta_has_n = meta_entry[0];
   wire [INFO_W-1:0] meta_info = meta_read[READ_INFO_W-1:READ_W+LEN_W];
-  wire [RING_W-1:0] meta_ring = meta_info[CAP_W+MINLEN_W+JOB_W+:RING_W];
-  wire [JOB_W-1:0] meta_job = meta_info[CAP_W+MINLEN_W+:JOB_W];
+  wire [RING_W-1:0] meta_ring = meta_info[INFO_W-EPOCH_W-1-:RING_W];
+  wire [JOB_W-1:0] meta_job = meta_info[INFO_W-EPOCH_W-RING_W-1-:JOB_W];
   wire [EPOCH_W-1:0] meta_epoch = meta_info[INFO_W-1:INFO_W-EPOCH_W];
   wire [READ_W-1:0] meta_read_index = meta_read[READ_W+LEN_W-1:LEN_W];
   reg [STATUS_W-1:0] meta_status;
@@ -265,7 +266,15 @@ module kn_rdec_send #(
   endgenerate
 
   wire [INFO_W-1:0] send_info = send_read_reg[READ_INFO_W-1:READ_W+LEN_W];
-  assign {m_start_epoch, m_start_ring, m_start_job, m_start_minlen, m_start_cap} = send_info;
+  assign {
+    m_start_epoch,
+    m_start_ring,
+    m_start_job,
+    m_start_minlen,
+    m_start_cap,
+    m_start_reseed_len,
+    m_start_reseed_width
+  } = send_info;
   assign m_start_read = send_read_reg[READ_W+LEN_W-1:LEN_W];
   assign m_start_len = send_read_reg[LEN_W-1:0];
   assign m_start_word = send_word_reg;
@@ -289,6 +298,6 @@ module kn_rdec_send #(
   assign busy = busy_reg;
 
   // Fields a summary does not carry
-  wire unused_bits = &{1'b0, meta_info[CAP_W+MINLEN_W-1:0]};
+  wire unused_bits = &{1'b0, meta_info[INFO_W-EPOCH_W-RING_W-JOB_W-1:0]};
 
 endmodule

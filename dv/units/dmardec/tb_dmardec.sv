@@ -89,6 +89,8 @@ module tb_dmardec;
   logic [11:0] start_read;
   logic [8:0] start_len, start_minlen;
   logic [9:0] start_cap;
+  logic [8:0] start_reseed_len;
+  logic [15:0] start_reseed_width;
   logic [3:0] start_word;
   logic start_last;
   logic [63:0] start_bases;
@@ -185,63 +187,65 @@ module tb_dmardec;
       .CLUSTERS(CLUSTERS),
       .CONTEXTS(CONTEXTS)
   ) rdec (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .win_base      (win_base),
-      .win_limit     (win_limit),
-      .ring_drop     (ring_drop),
-      .s_desc_valid  (desc_valid),
-      .s_desc_ready  (desc_ready),
-      .s_desc_ring   (desc_ring),
-      .s_desc_seq    (desc_seq),
-      .s_desc_epoch  (desc_epoch),
-      .s_desc_data   (desc_data),
-      .s_desc_error  (desc_error),
-      .m_ep_valid    (ep_valid),
-      .m_ep_ready    (ep_ready),
-      .m_ep_epoch    (ep_epoch),
-      .m_ep_ring     (ep_ring),
-      .m_ep_seq      (ep_seq),
-      .m_ep_tag      (ep_tag),
-      .m_ep_job      (ep_job),
-      .m_ep_count    (ep_count),
-      .m_ep_res_addr (ep_res_addr),
-      .m_ep_res_size (ep_res_size),
-      .m_ep_status   (ep_status),
-      .m_rd_valid    (rd_valid),
-      .m_rd_ready    (rd_ready),
-      .m_rd_addr     (rd_addr),
-      .m_rd_beats    (rd_beats),
-      .s_rdata_valid (rdata_valid),
-      .s_rdata_ready (rdata_ready),
-      .s_rdata_data  (rdata_data),
-      .s_rdata_last  (rdata_last),
-      .s_rdata_error (rdata_error),
-      .cluster_free  (cluster_free),
-      .m_start_valid (start_valid),
-      .m_start_ready (start_ready),
-      .m_start_job   (start_job),
-      .m_start_epoch (start_epoch),
-      .m_start_ring  (start_ring),
-      .m_start_read  (start_read),
-      .m_start_len   (start_len),
-      .m_start_minlen(start_minlen),
-      .m_start_cap   (start_cap),
-      .m_start_word  (start_word),
-      .m_start_last  (start_last),
-      .m_start_bases (start_bases),
-      .m_start_nmask (start_nmask),
-      .m_sum_valid   (sum_valid),
-      .m_sum_ready   (sum_ready),
-      .m_sum_epoch   (sum_epoch),
-      .m_sum_read    (sum_read),
-      .m_sum_status  (sum_status),
-      .m_sum_flags   (sum_flags),
-      .m_sum_payload (sum_payload),
-      .m_err_valid   (rdec_err_valid),
-      .m_err_ring    (rdec_err_ring),
-      .m_err_code    (rdec_err_code),
-      .busy          (rdec_busy)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .win_base            (win_base),
+      .win_limit           (win_limit),
+      .ring_drop           (ring_drop),
+      .s_desc_valid        (desc_valid),
+      .s_desc_ready        (desc_ready),
+      .s_desc_ring         (desc_ring),
+      .s_desc_seq          (desc_seq),
+      .s_desc_epoch        (desc_epoch),
+      .s_desc_data         (desc_data),
+      .s_desc_error        (desc_error),
+      .m_ep_valid          (ep_valid),
+      .m_ep_ready          (ep_ready),
+      .m_ep_epoch          (ep_epoch),
+      .m_ep_ring           (ep_ring),
+      .m_ep_seq            (ep_seq),
+      .m_ep_tag            (ep_tag),
+      .m_ep_job            (ep_job),
+      .m_ep_count          (ep_count),
+      .m_ep_res_addr       (ep_res_addr),
+      .m_ep_res_size       (ep_res_size),
+      .m_ep_status         (ep_status),
+      .m_rd_valid          (rd_valid),
+      .m_rd_ready          (rd_ready),
+      .m_rd_addr           (rd_addr),
+      .m_rd_beats          (rd_beats),
+      .s_rdata_valid       (rdata_valid),
+      .s_rdata_ready       (rdata_ready),
+      .s_rdata_data        (rdata_data),
+      .s_rdata_last        (rdata_last),
+      .s_rdata_error       (rdata_error),
+      .cluster_free        (cluster_free),
+      .m_start_valid       (start_valid),
+      .m_start_ready       (start_ready),
+      .m_start_job         (start_job),
+      .m_start_epoch       (start_epoch),
+      .m_start_ring        (start_ring),
+      .m_start_read        (start_read),
+      .m_start_len         (start_len),
+      .m_start_minlen      (start_minlen),
+      .m_start_cap         (start_cap),
+      .m_start_reseed_len  (start_reseed_len),
+      .m_start_reseed_width(start_reseed_width),
+      .m_start_word        (start_word),
+      .m_start_last        (start_last),
+      .m_start_bases       (start_bases),
+      .m_start_nmask       (start_nmask),
+      .m_sum_valid         (sum_valid),
+      .m_sum_ready         (sum_ready),
+      .m_sum_epoch         (sum_epoch),
+      .m_sum_read          (sum_read),
+      .m_sum_status        (sum_status),
+      .m_sum_flags         (sum_flags),
+      .m_sum_payload       (sum_payload),
+      .m_err_valid         (rdec_err_valid),
+      .m_err_ring          (rdec_err_ring),
+      .m_err_code          (rdec_err_code),
+      .busy                (rdec_busy)
   );
 
   // Traffic knobs, in percent or cycles
@@ -255,6 +259,7 @@ module tb_dmardec;
   int ep_ready_pct = 80;
   int sum_ready_pct = 80;
   int start_ready_pct = 80;
+  int reseed_fault_pct = 6;
   bit interleave = 1'b1;
 
   task automatic fail(input string message);
@@ -484,9 +489,11 @@ module tb_dmardec;
 
   // ---------------------------------------------------------------------
   // Descriptors posted by the host, and what each must produce
+  // declared: the outcome a directed case was written for (0 good, 1 DESC_FAULT, -1 none)
   typedef struct {
     logic [511:0] data;
     bit fetch_fault;
+    int declared;
   } posted_t;
   posted_t posted[RINGS][int];
   int posted_count[RINGS];
@@ -502,6 +509,8 @@ module tb_dmardec;
     int len;
     int minlen;
     int cap;
+    int reseed_len;
+    int reseed_width;
     logic [63:0] bases[10];
     logic [31:0] nmask[10];
   } expect_t;
@@ -522,6 +531,7 @@ module tb_dmardec;
   int starts_per_cluster[CLUSTERS];
   int status_count[16];
   int fixed_cluster = -1;
+  int reseed_starts[int];
 
   function automatic longint key(input int epoch, input int read);
     return longint'(epoch) * 8192 + read;
@@ -556,6 +566,7 @@ module tb_dmardec;
     int res_size;
     int minlen;
     int cap;
+    logic [511:0] d;
     string letters = "ACGTacgt";
     string others = "NnRX.-0*";
     count = lengths.size();
@@ -582,7 +593,7 @@ module tb_dmardec;
     res_address = WINDOW_BASE + WINDOW_SPAN * ring + 32 * $urandom_range(1000);
     minlen = (job == 0) ? 0 : $urandom_range(320, 1);
     cap = (job == 2) ? $urandom_range(1023, 1) : 0;
-    return make_descriptor(
+    d = make_descriptor(
         job,
         count,
         minlen,
@@ -595,13 +606,58 @@ module tb_dmardec;
           $urandom(), $urandom()
         }
     );
+    // Re-seeding on for about half of the SMEM and locate batches
+    if (job != 0 && $urandom_range(1)) begin
+      d[`KN_DESC_RESEED_LEN]   = (pick_edge()) ? 320 : $urandom_range(320, 1);
+      d[`KN_DESC_RESEED_WIDTH] = (pick_edge()) ? 16'hffff : $urandom_range(65535, 1);
+    end
+    return d;
   endfunction
 
-  task automatic post(input int ring, input logic [511:0] d, input bit fetch_fault);
+  function automatic bit pick_edge();
+    return $urandom_range(9) == 0;
+  endfunction
+
+  // A bad pair of re-seed fields, for any job
+  function automatic logic [511:0] break_reseed(input logic [511:0] d);
+    case ($urandom_range(
+        4
+    ))
+      0: begin
+        d[`KN_DESC_RESEED_LEN]   = $urandom_range(65535, 321);
+        d[`KN_DESC_RESEED_WIDTH] = $urandom_range(65535, 1);
+      end
+      1: begin
+        d[`KN_DESC_RESEED_LEN]   = $urandom_range(320, 1);
+        d[`KN_DESC_RESEED_WIDTH] = 0;
+      end
+      2: begin
+        d[`KN_DESC_RESEED_LEN]   = 0;
+        d[`KN_DESC_RESEED_WIDTH] = $urandom_range(65535, 1);
+      end
+      3: begin
+        // A length whose low nine bits are zero or in range
+        d[`KN_DESC_RESEED_LEN]   = 16'h0200 * $urandom_range(127, 1) + $urandom_range(320);
+        d[`KN_DESC_RESEED_WIDTH] = $urandom_range(65535, 1);
+      end
+      default: begin
+        d[`KN_DESC_TYPE]         = 0;
+        d[`KN_DESC_MINLEN]       = 0;
+        d[`KN_DESC_CAP]          = 0;
+        d[`KN_DESC_RESEED_LEN]   = $urandom_range(320, 1);
+        d[`KN_DESC_RESEED_WIDTH] = $urandom_range(65535, 1);
+      end
+    endcase
+    return d;
+  endfunction
+
+  task automatic post(input int ring, input logic [511:0] d, input bit fetch_fault,
+                      input int declared = -1);
     int seq = posted_count[ring];
     longint unsigned slot = ring_address[ring] + 64 * (seq % ring_entries[ring]);
     posted[ring][seq].data = d;
     posted[ring][seq].fetch_fault = fetch_fault;
+    posted[ring][seq].declared = declared;
     for (int i = 0; i < 64; i++) memory[slot+i] = d[8*i+:8];
     read_fault.delete(slot >> 5);
     read_fault.delete((slot >> 5) + 1);
@@ -615,7 +671,8 @@ module tb_dmardec;
   endtask
 
   // Post once the ring has room, and ring at once
-  task automatic post_wait(input int ring, input logic [511:0] d, input bit fetch_fault);
+  task automatic post_wait(input int ring, input logic [511:0] d, input bit fetch_fault,
+                           input int declared = -1);
     int waited = 0;
     while (!ring_has_room(
         ring
@@ -623,7 +680,7 @@ module tb_dmardec;
       @(posedge clk);
       waited++;
     end
-    post(ring, d, fetch_fault);
+    post(ring, d, fetch_fault, declared);
     doorbell(ring);
   endtask
 
@@ -656,8 +713,12 @@ module tb_dmardec;
     int minlen = d[`KN_DESC_MINLEN];
     int count = d[`KN_DESC_COUNT];
     int cap = d[`KN_DESC_CAP];
+    int reseed_len = d[`KN_DESC_RESEED_LEN];
+    int reseed_width = d[`KN_DESC_RESEED_WIDTH];
     logic [64:0] res_end;
-    if (d[`KN_DESC_RSVD0] != 0 || d[`KN_DESC_RESEED_LEN] != 0 || d[`KN_DESC_RESEED_WIDTH] != 0 || d[`KN_DESC_RSVD2] != 0) return 1;
+    if (d[`KN_DESC_RSVD0] != 0 || d[`KN_DESC_RSVD2] != 0) return 1;
+    if ((reseed_len == 0) != (reseed_width == 0) || reseed_len > 320) return 1;
+    if (job == 0 && reseed_len != 0) return 1;
     if (job > 2) return 1;
     if (count == 0 || count > 4096) return 1;
     if (job != 0 && (minlen < 1 || minlen > 320)) return 1;
@@ -701,6 +762,14 @@ module tb_dmardec;
       return;
     end
     faulty = descriptor_faulty(ring, d);
+    if (p.declared >= 0 && p.declared != faulty)
+      fail($sformatf(
+           "ring %0d seq %0d: case written as %s, model says %s",
+           ring,
+           seq,
+           p.declared ? "faulty" : "good",
+           faulty ? "faulty" : "good"
+           ));
     if (ep_tag != d[`KN_DESC_TAG] || ep_res_addr != d[`KN_DESC_RES_ADDR] ||
         ep_res_size != d[`KN_DESC_RES_SIZE] || ep_job != d[1:0])
       fail($sformatf("ring %0d seq %0d: setup fields differ from the descriptor", ring, seq));
@@ -739,6 +808,8 @@ module tb_dmardec;
       e.len = len;
       e.minlen = d[`KN_DESC_MINLEN];
       e.cap = d[`KN_DESC_CAP];
+      e.reseed_len = d[`KN_DESC_RESEED_LEN];
+      e.reseed_width = d[`KN_DESC_RESEED_WIDTH];
       for (int w = 0; w < 10; w++) begin
         e.bases[w] = '0;
         e.nmask[w] = '0;
@@ -867,6 +938,21 @@ module tb_dmardec;
                   start_minlen != e.minlen || start_cap != e.cap)
                 fail($sformatf("epoch %0d read %0d: start header differs", start_epoch, start_read
                      ));
+              if (start_reseed_len != e.reseed_len || start_reseed_width != e.reseed_width)
+                fail($sformatf(
+                     "epoch %0d read %0d: re-seed %0d/%0d, expected %0d/%0d",
+                     start_epoch,
+                     start_read,
+                     start_reseed_len,
+                     start_reseed_width,
+                     e.reseed_len,
+                     e.reseed_width
+                     ));
+              begin
+                int pair;
+                pair = e.reseed_len * 65536 + e.reseed_width;
+                reseed_starts[pair] = reseed_starts.exists(pair) ? reseed_starts[pair] + 1 : 1;
+              end
               if (stream_words != (e.len + 31) / 32)
                 fail($sformatf(
                      "epoch %0d read %0d: %0d words for length %0d",
@@ -984,6 +1070,7 @@ module tb_dmardec;
     for (int c = 0; c < CLUSTERS; c++) starts_per_cluster[c] = 0;
     for (int s = 0; s < 16; s++) status_count[s] = 0;
     fixed_cluster = -1;
+    reseed_starts.delete();
   endtask
 
   initial begin
@@ -1007,12 +1094,15 @@ module tb_dmardec;
     int count;
     int job = $urandom_range(2);
     int pick = $urandom_range(99);
+    logic [511:0] d;
     // A few batches outgrow the 512-length buffer
     if (pick < 3) count = $urandom_range(1500, 480);
     else if (pick < 12) count = $urandom_range(300, 33);
     else count = $urandom_range(32, 1);
     for (int i = 0; i < count; i++) lengths.push_back(random_length());
-    post(ring, make_batch(ring, job, lengths, (job == 0) ? 1 : 3, $urandom_range(3) == 0), 1'b0);
+    d = make_batch(ring, job, lengths, (job == 0) ? 1 : 3, $urandom_range(3) == 0);
+    if ($urandom_range(99) < reseed_fault_pct) d = break_reseed(d);
+    post(ring, d, 1'b0);
   endtask
 
   function automatic bit ring_has_room(input int ring);
@@ -1068,6 +1158,12 @@ module tb_dmardec;
     end
   endtask
 
+  function automatic int reseed_started();
+    int total = 0;
+    foreach (reseed_starts[pair]) if (pair != 0) total += reseed_starts[pair];
+    return total;
+  endfunction
+
   task automatic final_checks();
     for (int q = 0; q < RINGS; q++) begin
       if (desc_faults_seen[q] != desc_faults_expected[q])
@@ -1118,6 +1214,12 @@ module tb_dmardec;
              status_count[0], status_count[1], status_count[2], status_count[5], status_count[6]);
     $display("starts per cluster: %0d %0d %0d %0d; writes %0d", starts_per_cluster[0],
              starts_per_cluster[1], starts_per_cluster[2], starts_per_cluster[3], writes_sent);
+    begin
+      int faults = 0;
+      for (int q = 0; q < RINGS; q++) faults += desc_faults_seen[q];
+      $display("descriptor faults %0d; reads started with re-seeding on %0d", faults,
+               reseed_started());
+    end
   endtask
 
   task automatic leave_reset();
@@ -1179,6 +1281,8 @@ module tb_dmardec;
     ring_enable[11:5] = '1;
     start_ready_pct = 5;
     good = make_batch(5, 1, lengths, 0, 0);
+    good[`KN_DESC_RESEED_LEN] = 0;
+    good[`KN_DESC_RESEED_WIDTH] = 0;
     // Ring 5's window starts off a 4 GB line, so that both halves of the
     // base compare matter
     win_base[5*64+:64] = WINDOW_BASE + WINDOW_SPAN * 5 + 64'h8000;
@@ -1187,7 +1291,7 @@ module tb_dmardec;
     d[`KN_DESC_RSVD0] = 8'h01;
     post_wait(5, d, 0);
     d = good;
-    d[295:288] = 8'h80;
+    d[`KN_DESC_RESEED_WIDTH] = 16'h8000;
     post_wait(5, d, 0);
     d = good;
     d[511:504] = 8'h01;
@@ -1434,6 +1538,88 @@ module tb_dmardec;
     final_checks();
   endtask
 
+  // One batch of three reads with the given re-seed fields, posted with the
+  // outcome the case was written for
+  int reseed_reads_expected[int];
+
+  task automatic post_reseed(input int ring, input int job, input int reseed_len,
+                             input int reseed_width, input bit faulty);
+    int lengths[$];
+    logic [511:0] d;
+    lengths = {40, 320, 7};
+    d = make_batch(ring, job, lengths, 0, 0);
+    d[`KN_DESC_RESEED_LEN] = reseed_len;
+    d[`KN_DESC_RESEED_WIDTH] = reseed_width;
+    if (!faulty) begin
+      int pair = reseed_len * 65536 + reseed_width;
+      reseed_reads_expected[pair] = (reseed_reads_expected.exists(pair) ?
+                                     reseed_reads_expected[pair] : 0) + lengths.size();
+    end
+    post_wait(ring, d, 0, faulty);
+  endtask
+
+  // Re-seed fields: every bad combination, the limits, and the start headers
+  // of the good ones
+  task automatic run_reseed();
+    int faults_seen;
+    reseed_reads_expected.delete();
+    ring_enable[3:0] = '1;
+
+    // Bad pairs on SMEM (ring 0) and locate (ring 1)
+    post_reseed(0, 1, 321, 10, 1);
+    post_reseed(1, 2, 321, 10, 1);
+    post_reseed(0, 1, 16'hffff, 10, 1);
+    post_reseed(1, 2, 16'hffff, 16'hffff, 1);
+    post_reseed(0, 1, 512, 10, 1);
+    post_reseed(1, 2, 16'h0214, 28, 1);
+    post_reseed(0, 1, 28, 0, 1);
+    post_reseed(1, 2, 320, 0, 1);
+    post_reseed(0, 1, 0, 10, 1);
+    post_reseed(1, 2, 0, 16'hffff, 1);
+
+    // Count jobs (ring 2) take no re-seed fields at all
+    post_reseed(2, 0, 28, 10, 1);
+    post_reseed(2, 0, 1, 0, 1);
+    post_reseed(2, 0, 0, 1, 1);
+    post_reseed(2, 0, 320, 16'hffff, 1);
+    post_reseed(2, 0, 0, 0, 0);
+
+    // Good pairs, the defaults and the limits
+    post_reseed(0, 1, 28, 10, 0);
+    post_reseed(1, 2, 28, 10, 0);
+    post_reseed(0, 1, 1, 65535, 0);
+    post_reseed(1, 2, 1, 65535, 0);
+    post_reseed(0, 1, 320, 1, 0);
+    post_reseed(1, 2, 320, 1, 0);
+    post_reseed(3, 1, 320, 65535, 0);
+    post_reseed(3, 2, 1, 1, 0);
+    post_reseed(3, 1, 256, 256, 0);
+    post_reseed(3, 1, 0, 0, 0);
+    post_reseed(3, 2, 0, 0, 0);
+    drain(200000);
+
+    faults_seen = 0;
+    for (int q = 0; q < 4; q++) faults_seen += desc_faults_seen[q];
+    if (faults_seen != 14)
+      fail($sformatf("%0d DESC_FAULT events for the 14 bad re-seed pairs", faults_seen));
+    foreach (reseed_reads_expected[pair]) begin
+      int seen = reseed_starts.exists(pair) ? reseed_starts[pair] : 0;
+      if (seen != reseed_reads_expected[pair])
+        fail($sformatf(
+             "re-seed %0d/%0d: %0d reads started, expected %0d",
+             pair / 65536,
+             pair % 65536,
+             seen,
+             reseed_reads_expected[pair]
+             ));
+    end
+    foreach (reseed_starts[pair]) begin
+      if (!reseed_reads_expected.exists(pair))
+        fail($sformatf("reads started with re-seed %0d/%0d", pair / 65536, pair % 65536));
+    end
+    final_checks();
+  endtask
+
   // Random traffic on all rings with random stalls
   task automatic run_random(input int batches, input int reset_after);
     int sent = 0;
@@ -1478,7 +1664,10 @@ module tb_dmardec;
   initial begin
     $display("dmardec test start");
     leave_reset();
-    if ($test$plusargs("random")) begin
+    if ($test$plusargs("reseed_cases")) begin
+      run_reseed();
+    end else if ($test$plusargs("random")) begin
+      if ($test$plusargs("bad_reseed")) reseed_fault_pct = 30;
       run_random(60, 0);
     end else if ($test$plusargs("reset")) begin
       int lengths[$];

@@ -13,3 +13,13 @@ test-dmardec-random-s3:
 
 test-dmardec-reset:
 	@$(call SIM_TEST,test-dmardec-reset,dv/units/dmardec/dmardec.f,tb_dmardec,kn_rdec,4,+reset)
+
+# Re-seed fields: every bad pair, the limits, and the start headers of good batches
+UNIT_TESTS += test-dmardec-reseed-directed test-dmardec-reseed-random
+
+test-dmardec-reseed-directed:
+	@$(call SIM_TEST,test-dmardec-reseed-directed,dv/units/dmardec/dmardec.f,tb_dmardec,kn_rdec,5,+reseed_cases)
+
+# Random traffic with a bad re-seed pair in about a third of the batches
+test-dmardec-reseed-random:
+	@$(call SIM_TEST,test-dmardec-reseed-random,dv/units/dmardec/dmardec.f,tb_dmardec,kn_dma,6,+random +bad_reseed)
