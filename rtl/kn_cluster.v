@@ -10,14 +10,15 @@
 `include "kn_defs.vh"
 
 module kn_cluster #(
-    parameter CONTEXTS   = 512,
-    parameter LIST_DEPTH = 64,
-    parameter LINES      = 1024,
-    parameter MSHRS      = 64,
-    parameter FILL_DEPTH = 4,
+    parameter CONTEXTS         = 512,
+    parameter LIST_DEPTH       = 64,
+    parameter RESEED_DEPTH     = `KN_RESEED_DEPTH,
+    parameter LINES            = 1024,
+    parameter MSHRS            = 64,
+    parameter FILL_DEPTH       = 4,
     parameter PORT_QUEUE_DEPTH = 20,
-    parameter WALKS      = CONTEXTS,
-    parameter CTX_W      = $clog2(CONTEXTS)
+    parameter WALKS            = CONTEXTS,
+    parameter CTX_W            = $clog2(CONTEXTS)
 ) (
     input  wire                                clk,
     input  wire                                rst_n,
@@ -40,6 +41,8 @@ module kn_cluster #(
     input  wire [               `KN_LEN_W-1:0] s_start_len,
     input  wire [            `KN_MINLEN_W-1:0] s_start_minlen,
     input  wire [               `KN_CAP_W-1:0] s_start_cap,
+    input  wire [        `KN_RESEED_LEN_W-1:0] s_start_reseed_len,
+    input  wire [      `KN_RESEED_WIDTH_W-1:0] s_start_reseed_width,
     input  wire [          `KN_WORD_IDX_W-1:0] s_start_word,
     input  wire                                s_start_last,
     input  wire [              `KN_WORD_W-1:0] s_start_bases,
@@ -500,5 +503,9 @@ module kn_cluster #(
 
   assign busy = ctx_busy | kmer_busy | occ_busy | cache_busy | walk_busy | request_busy |
       fill_busy | glue_busy_reg;
+
+  // The re-seed fields and store depth are held here until kn_ctx has ports
+  // for them
+  wire unused_reseed = &{1'b0, s_start_reseed_len, s_start_reseed_width, RESEED_DEPTH != 0};
 
 endmodule
