@@ -57,8 +57,9 @@ kn_err      1     Error capture, ring faults, abort sequencing
 =========== ===== ================================================================
 
 Every size is a parameter of ``kn_top``: ``CLUSTERS`` (4), ``CONTEXTS`` (512),
-``LIST_DEPTH`` (64), ``LINES`` (1024 cache lines of 64 bytes), ``MSHRS`` (64),
-``PORT_IDS`` (256), ``WALKS`` (512), ``EPOCHS`` (128) and ``CONTIGS`` (16384).
+``LIST_DEPTH`` (64), ``RESEED_DEPTH`` (4 pending re-seed searches per context),
+``LINES`` (1024 cache lines of 64 bytes), ``MSHRS`` (64), ``PORT_IDS`` (256),
+``WALKS`` (512), ``EPOCHS`` (128) and ``CONTIGS`` (16384).
 The tests also run small sizes (four contexts, eight IDs, two MSHRs) to reach
 full queues and exhaustion quickly.
 
@@ -265,7 +266,8 @@ A read arrives as one beat per word of 32 bases. Word ``w`` carries bases
 codes A=0, C=1, G=2, T=3, and bit ``j`` of ``nmask`` is 1 when that base is N
 (its code is then 0). Beats are sent for words 0 to ``ceil(len/32)-1`` in
 order, with ``last`` on the final one. The job, epoch, ring, read index,
-length, minimum length and cap hold for all beats of a read. The cluster
+length, minimum length, cap, re-seed length and re-seed width hold for all
+beats of a read. The cluster
 allocates a context on the first beat and holds ``ready`` low while it has
 none free; ``free_count`` reports its free contexts so that ``kn_rdec`` can
 balance the clusters. Bases past the length in the last word are zero.
@@ -613,6 +615,16 @@ before ABORTED and ABORTED before N_IN_PATTERN. The decoder reports DESC_FAULT
 once per faulty descriptor and one event per LENGTH_ERROR or HOST_ERROR read;
 the result writer reports MEM_ERROR and FORMAT_ERROR reads as their summaries
 pass.
+
+The batch fields that a context needs (job, minimum length, cap, re-seed
+length and re-seed width) travel with every read, through the batch, walk,
+burst and read queues of the decoder, and reach the cluster on the start
+stream. A context keeps them in its own state RAM. We chose this over a table
+per epoch in the clusters, which would need flops for 128 epochs, a write
+port in every cluster and one more read in the context pipeline. The
+re-seed length is carried in 9 bits, which is enough only because the
+descriptor check has refused every length above 320. With re-seeding off,
+both re-seed fields are zero on the start stream.
 
 Result writer (kn_ret)
 ~~~~~~~~~~~~~~~~~~~~~~
