@@ -362,7 +362,8 @@ module tb_host;
 
     // Fixed registers
     expect_read(`KN_REG_ID, 32'h4B464D49);
-    expect_read(`KN_REG_VERSION, `KN_VERSION_VALUE);
+    // Release 1.1, with re-seeding; the literal catches a define that drifts
+    expect_read(`KN_REG_VERSION, 32'h0001_0100);
     expect_read(`KN_REG_PARAM0, PARAM0);
     expect_read(`KN_REG_PARAM1, PARAM1);
     expect_read(`KN_REG_STATUS, 32'd1);
