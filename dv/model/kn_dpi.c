@@ -17,6 +17,9 @@ typedef struct {
     uint8_t *data;
     int min_len;
     int cap;
+    int reseed_len;
+    int reseed_width;
+    int params_set;
     int ran;
 
     uint8_t *status;
@@ -26,6 +29,7 @@ typedef struct {
     kn_smem **smem;
     long long *record_count;
     int *steps;
+    int *reseeds;
 
     int cached_read;
     long long cached_count;
@@ -190,6 +194,30 @@ int kn_model_contig_set_count(void *handle, int count)
         return -1;
     index->genome.contig_count = count;
     return 0;
+}
+
+/* Writes bases (ACGT in either case, anything else N) into the forward
+ * reference. The index image is stale until kn_model_index_rebuild. */
+int kn_model_genome_write(void *handle, long long position, const char *bases)
+{
+    kn_index *index = (kn_index *)handle;
+    size_t length;
+    size_t i;
+    if (!index || !bases || position < 0)
+        return -1;
+    length = strlen(bases);
+    if ((uint64_t)position + length > index->fwd_length)
+        return -1;
+    for (i = 0; i < length; i++)
+        index->genome.base[(uint64_t)position + i] = (uint8_t)kn_decode_base((uint8_t)bases[i]);
+    return 0;
+}
+
+int kn_model_index_rebuild(void *handle)
+{
+    if (!handle)
+        return -1;
+    return kn_index_rebuild((kn_index *)handle);
 }
 
 void kn_model_dram_line(void *handle, long long address, kn_bitvec *line)
@@ -594,6 +622,7 @@ static void clear_results(kn_batch *batch)
     free(batch->smem_count);
     free(batch->record_count);
     free(batch->steps);
+    free(batch->reseeds);
     free(batch->cached_records);
     batch->smem = NULL;
     batch->status = NULL;
@@ -602,6 +631,7 @@ static void clear_results(kn_batch *batch)
     batch->smem_count = NULL;
     batch->record_count = NULL;
     batch->steps = NULL;
+    batch->reseeds = NULL;
     batch->cached_records = NULL;
     batch->cached_read = -1;
     batch->ran = 0;
@@ -721,6 +751,8 @@ void kn_model_batch_descriptor(void *handle, long long read_address, long long l
     put(bytes, 0x10, 8, (uint64_t)length_address);
     put(bytes, 0x18, 8, (uint64_t)result_address);
     put(bytes, 0x20, 4, (uint64_t)(uint32_t)result_size);
+    put(bytes, 0x24, 2, (uint64_t)batch->reseed_len);
+    put(bytes, 0x26, 2, (uint64_t)batch->reseed_width);
     put(bytes, 0x28, 8, (uint64_t)tag);
     pack(bytes, 64, descriptor);
 }
@@ -738,6 +770,7 @@ static void run_read(kn_batch *batch, int read, kn_smem_result *scratch)
     batch->flags[read] = 0;
     batch->record_count[read] = 0;
     batch->steps[read] = 0;
+    batch->reseeds[read] = 0;
     if (length < 1 || length > KN_MAX_LEN) {
         batch->status[read] = KN_ST_LENGTH_ERROR;
         return;
@@ -751,9 +784,11 @@ static void run_read(kn_batch *batch, int read, kn_smem_result *scratch)
         return;
     }
 
-    kn_smem_search(index, codes, length, batch->min_len, 1, scratch);
+    kn_smem_reseed(index, codes, length, batch->min_len, batch->reseed_len, batch->reseed_width, 1,
+                   scratch);
     batch->smem_count[read] = scratch->smem_count;
     batch->steps[read] = scratch->steps;
+    batch->reseeds[read] = scratch->reseeds;
     if (scratch->smem_count) {
         batch->smem[read] = malloc(sizeof(kn_smem) * (size_t)scratch->smem_count);
         if (!batch->smem[read])
@@ -762,6 +797,8 @@ static void run_read(kn_batch *batch, int read, kn_smem_result *scratch)
     }
     if (scratch->list_overflow)
         batch->flags[read] |= KN_FLAG_LIST_OVERFLOW;
+    if (scratch->reseed_overflow)
+        batch->flags[read] |= KN_FLAG_RESEED_OVERFLOW;
     batch->record_count[read] = scratch->smem_count;
     if (batch->job == KN_JOB_LOCATE) {
         for (i = 0; i < scratch->smem_count; i++) {
@@ -774,17 +811,12 @@ static void run_read(kn_batch *batch, int read, kn_smem_result *scratch)
     }
 }
 
-void kn_model_batch_params(void *handle, int min_len, int cap)
+static void run_batch(kn_batch *batch)
 {
-    kn_batch *batch = (kn_batch *)handle;
     kn_smem_result *scratch;
     int i;
 
-    if (!batch)
-        return;
     clear_results(batch);
-    batch->min_len = min_len;
-    batch->cap = cap;
     batch->status = calloc((size_t)batch->count, 1);
     batch->flags = calloc((size_t)batch->count, 1);
     batch->intv = calloc((size_t)batch->count, sizeof(kn_intv));
@@ -792,18 +824,44 @@ void kn_model_batch_params(void *handle, int min_len, int cap)
     batch->smem = calloc((size_t)batch->count, sizeof(kn_smem *));
     batch->record_count = calloc((size_t)batch->count, sizeof(long long));
     batch->steps = calloc((size_t)batch->count, sizeof(int));
+    batch->reseeds = calloc((size_t)batch->count, sizeof(int));
     scratch = malloc(sizeof(kn_smem_result));
     if (!batch->status || !batch->flags || !batch->intv || !batch->smem_count || !batch->smem ||
-        !batch->record_count || !batch->steps || !scratch)
+        !batch->record_count || !batch->steps || !batch->reseeds || !scratch)
         abort();
-    if (batch->job != KN_JOB_COUNT && (min_len < 1 || min_len > KN_MAX_LEN))
-        fprintf(stderr, "kn_model: minimum length %d is outside 1 to 320\n", min_len);
-    if (batch->job == KN_JOB_LOCATE && (cap < 1 || cap > 1023))
-        fprintf(stderr, "kn_model: locate cap %d is outside 1 to 1023\n", cap);
     for (i = 0; i < batch->count; i++)
         run_read(batch, i, scratch);
     free(scratch);
     batch->ran = 1;
+}
+
+void kn_model_batch_params(void *handle, int min_len, int cap)
+{
+    kn_batch *batch = (kn_batch *)handle;
+
+    if (!batch)
+        return;
+    batch->min_len = min_len;
+    batch->cap = cap;
+    batch->params_set = 1;
+    if (batch->job != KN_JOB_COUNT && (min_len < 1 || min_len > KN_MAX_LEN))
+        fprintf(stderr, "kn_model: minimum length %d is outside 1 to 320\n", min_len);
+    if (batch->job == KN_JOB_LOCATE && (cap < 1 || cap > 1023))
+        fprintf(stderr, "kn_model: locate cap %d is outside 1 to 1023\n", cap);
+    run_batch(batch);
+}
+
+/* The fields are kept as given, so a test can build a faulty descriptor. The
+ * results are computed again at the next expect call. */
+void kn_model_batch_reseed(void *handle, int reseed_len, int reseed_width)
+{
+    kn_batch *batch = (kn_batch *)handle;
+
+    if (!batch)
+        return;
+    batch->reseed_len = reseed_len & 0xFFFF;
+    batch->reseed_width = reseed_width & 0xFFFF;
+    clear_results(batch);
 }
 
 static kn_batch *ran_batch(void *handle, int read)
@@ -811,6 +869,8 @@ static kn_batch *ran_batch(void *handle, int read)
     kn_batch *batch = (kn_batch *)handle;
     if (!valid_read(batch, read))
         return NULL;
+    if (!batch->ran && batch->params_set)
+        run_batch(batch);
     if (!batch->ran) {
         fprintf(stderr, "kn_model: kn_model_batch_params must run before the expect calls\n");
         return NULL;
@@ -846,6 +906,18 @@ int kn_model_expect_steps(void *handle, int read)
 {
     kn_batch *batch = ran_batch(handle, read);
     return batch ? batch->steps[read] : -1;
+}
+
+int kn_model_expect_reseeds(void *handle, int read)
+{
+    kn_batch *batch = ran_batch(handle, read);
+    return batch ? batch->reseeds[read] : -1;
+}
+
+int kn_model_expect_reseed_overflow(void *handle, int read)
+{
+    kn_batch *batch = ran_batch(handle, read);
+    return batch ? (batch->flags[read] & KN_FLAG_RESEED_OVERFLOW) != 0 : -1;
 }
 
 long long kn_model_expect_total_records(void *handle)
@@ -943,7 +1015,9 @@ static void build_records(kn_batch *batch, int read)
         put(record, 0x14, 2, (uint64_t)smem->end);
         put(record, 0x16, 2, (uint64_t)positions);
         if (batch->job == KN_JOB_LOCATE && smem->intv.s > (uint64_t)batch->cap)
-            record[0x18] = KN_FLAG_CAPPED;
+            record[0x18] |= KN_REC_FLAG_CAPPED;
+        if (smem->reseed)
+            record[0x18] |= KN_REC_FLAG_RESEED;
 
         for (j = 0; j < positions; j++) {
             kn_position position;
@@ -1030,15 +1104,18 @@ int kn_model_descriptor_check(const kn_bitvec *descriptor, long long window_base
     uint64_t length_address = unpack(descriptor, 0x10, 8);
     uint64_t result_address = unpack(descriptor, 0x18, 8);
     uint64_t result_size = unpack(descriptor, 0x20, 4);
+    uint64_t reseed_len = unpack(descriptor, 0x24, 2);
+    uint64_t reseed_width = unpack(descriptor, 0x26, 2);
     int fault = 0;
 
-    fault |= unpack(descriptor, 0x01, 1) != 0 || unpack(descriptor, 0x24, 4) != 0;
+    fault |= unpack(descriptor, 0x01, 1) != 0;
     fault |= unpack(descriptor, 0x30, 8) != 0 || unpack(descriptor, 0x38, 8) != 0;
     fault |= job > 2 || count == 0 || count > 4096;
     if (job == KN_JOB_COUNT)
-        fault |= min_len != 0 || cap != 0;
+        fault |= min_len != 0 || cap != 0 || reseed_len != 0 || reseed_width != 0;
     if (job == KN_JOB_SMEM || job == KN_JOB_LOCATE)
-        fault |= min_len < 1 || min_len > KN_MAX_LEN;
+        fault |= min_len < 1 || min_len > KN_MAX_LEN || reseed_len > KN_RESEED_MAX_LEN;
+    fault |= (reseed_len == 0) != (reseed_width == 0);
     if (job == KN_JOB_SMEM)
         fault |= cap != 0;
     if (job == KN_JOB_LOCATE)

@@ -394,6 +394,33 @@ int kn_index_build(kn_index *index, uint64_t seed, uint64_t length, int sample_s
     return 0;
 }
 
+/* Rebuilds the image after the test has written bases into the genome. The
+ * edited image is never cached, because the cache key knows only the seed. */
+int kn_index_rebuild(kn_index *index)
+{
+    int keep_suffix_array = index->suffix_array != NULL;
+    uint64_t i;
+
+    free(index->bucket);
+    free(index->sample);
+    free(index->kmer);
+    free(index->kmer_bucket);
+    free(index->suffix_array);
+    index->bucket = NULL;
+    index->sample = NULL;
+    index->kmer = NULL;
+    index->kmer_bucket = NULL;
+    index->suffix_array = NULL;
+    for (i = 0; i < index->fwd_length; i++) {
+        uint8_t b = index->genome.base[i];
+        index->text[i] = b < 4 ? b : kn_n_replacement(index->seed, i);
+    }
+    if (build_from_text(index, keep_suffix_array) != 0)
+        return -1;
+    place_image(index);
+    return 0;
+}
+
 void kn_index_free(kn_index *index)
 {
     kn_genome_free(&index->genome);

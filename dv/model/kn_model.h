@@ -38,6 +38,8 @@ int kn_model_genome_base(void *index, long long position);
 int kn_model_text_base(void *index, long long position);
 int kn_model_contig_set(void *index, int contig, long long start);
 int kn_model_contig_set_count(void *index, int count);
+int kn_model_genome_write(void *index, long long position, const char *bases);
+int kn_model_index_rebuild(void *index);
 void kn_model_dram_line(void *index, long long address, kn_bitvec *line);
 int kn_model_bucket_poke(void *index, long long address, int value);
 
@@ -56,6 +58,7 @@ void kn_model_batch_set_length(void *batch, int read, int length);
 void kn_model_batch_set_byte(void *batch, int read, int offset, int value);
 void kn_model_batch_set_read(void *batch, int read, const char *bases);
 void kn_model_batch_params(void *batch, int min_len, int cap);
+void kn_model_batch_reseed(void *batch, int reseed_len, int reseed_width);
 int kn_model_batch_read_count(void *batch);
 int kn_model_batch_length(void *batch, int read);
 int kn_model_batch_byte(void *batch, int read, int offset);
@@ -74,6 +77,8 @@ void kn_model_expect_summary_written(void *batch, int read, int smems_written,
 int kn_model_expect_smem_count(void *batch, int read);
 int kn_model_expect_record_count(void *batch, int read);
 int kn_model_expect_steps(void *batch, int read);
+int kn_model_expect_reseeds(void *batch, int read);
+int kn_model_expect_reseed_overflow(void *batch, int read);
 void kn_model_expect_record(void *batch, int read, int record, kn_bitvec *entry);
 long long kn_model_expect_total_records(void *batch);
 void kn_model_expect_completion(void *batch, long long tag, int sequence_number,

@@ -14,6 +14,9 @@
 #define KN_KMER_PREFIX_BITS 20
 #define KN_MAX_LEN 320
 #define KN_LIST_DEPTH 64
+#define KN_RESEED_DEPTH 4
+#define KN_RESEED_MAX_LEN 320
+#define KN_SMEM_LIMIT 4096
 #define KN_MAX_CONTIGS 16384
 #define KN_ROW_MASK 0xFFFFFFFFFFull
 
@@ -87,6 +90,7 @@ typedef struct {
 int kn_index_build(kn_index *index, uint64_t seed, uint64_t length, int sample_shift,
                    int options, int keep_suffix_array);
 void kn_index_free(kn_index *index);
+int kn_index_rebuild(kn_index *index);
 uint8_t kn_text_at(const kn_index *index, uint64_t position);
 void kn_index_line(const kn_index *index, uint64_t address, uint8_t line[64]);
 void kn_kmer_prefix_table(kn_index *index);
@@ -125,11 +129,16 @@ uint64_t kn_sa_value(const kn_index *index, uint64_t row, int *steps);
 #define KN_FLAG_LIST_OVERFLOW 0x01
 #define KN_FLAG_RESULT_OVERFLOW 0x02
 #define KN_FLAG_CAPPED 0x04
+#define KN_FLAG_RESEED_OVERFLOW 0x08
+
+#define KN_REC_FLAG_CAPPED 0x04
+#define KN_REC_FLAG_RESEED 0x08
 
 typedef struct {
     int start;
     int end;
     kn_intv intv;
+    int reseed;
 } kn_smem;
 
 typedef struct {
@@ -145,8 +154,10 @@ typedef struct {
 
 typedef struct {
     int smem_count;
-    kn_smem smem[KN_MAX_LEN * 2];
+    kn_smem smem[KN_SMEM_LIMIT];
     int list_overflow;
+    int reseed_overflow;
+    int reseeds;
     int steps;
     int table_seeds;
 } kn_smem_result;
@@ -156,6 +167,12 @@ int kn_count(const kn_index *index, const uint8_t *codes, int length, kn_intv *r
              int *steps);
 void kn_smem_search(const kn_index *index, const uint8_t *codes, int length, int min_len,
                     int use_kmer, kn_smem_result *result);
+void kn_smem_reseed(const kn_index *index, const uint8_t *codes, int length, int min_len,
+                    int reseed_len, int reseed_width, int use_kmer, kn_smem_result *result);
+int kn_smem_anchor(const kn_index *index, const uint8_t *codes, int anchor, int fragment_start,
+                   int fragment_end, uint64_t min_size, int min_len, int use_kmer, int reseed,
+                   kn_smem_result *result);
+void kn_smem_clear(kn_smem_result *result);
 void kn_smem_plain(const kn_index *index, const uint8_t *codes, int length, int min_len,
                    kn_smem_result *result);
 int kn_locate_rows(const kn_intv *intv, int cap, uint64_t *rows);

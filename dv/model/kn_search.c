@@ -1,4 +1,5 @@
 /* Index arithmetic and the count, SMEM and locate searches */
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 #include "kn_model_int.h"
@@ -298,19 +299,36 @@ typedef struct {
     int end;
 } kn_candidate;
 
-static void emit(kn_smem_result *result, int start, int end, const kn_intv *intv, int min_len)
+void kn_smem_clear(kn_smem_result *result)
 {
+    result->smem_count = 0;
+    result->list_overflow = 0;
+    result->reseed_overflow = 0;
+    result->reseeds = 0;
+    result->steps = 0;
+    result->table_seeds = 0;
+}
+
+static void emit(kn_smem_result *result, int start, int end, const kn_intv *intv, int min_len,
+                 int reseed)
+{
+    kn_smem *smem;
     if (end - start < min_len)
         return;
-    result->smem[result->smem_count].start = start;
-    result->smem[result->smem_count].end = end;
-    result->smem[result->smem_count].intv = *intv;
-    result->smem_count++;
+    if (result->smem_count == KN_SMEM_LIMIT) {
+        fprintf(stderr, "kn_model: more than %d SMEM records in one read\n", KN_SMEM_LIMIT);
+        abort();
+    }
+    smem = &result->smem[result->smem_count++];
+    smem->start = start;
+    smem->end = end;
+    smem->intv = *intv;
+    smem->reseed = reseed;
 }
 
 static int table_seed(const kn_index *index, const uint8_t *codes, int anchor,
-                      int fragment_start, int fragment_end, int min_len, int use_kmer,
-                      kn_intv *intv)
+                      int fragment_start, int fragment_end, uint64_t min_size, int min_len,
+                      int use_kmer, kn_intv *intv)
 {
     uint32_t code = 0;
     int i;
@@ -322,13 +340,12 @@ static int table_seed(const kn_index *index, const uint8_t *codes, int anchor,
     for (i = anchor; i < anchor + KN_KMER_LEN; i++)
         code = (code << 2) | codes[i];
     *intv = kn_kmer_lookup(index, code);
-    return intv->s > 0;
+    return intv->s >= min_size;
 }
 
-/* One anchor; returns the next anchor. */
-static int smem_anchor(const kn_index *index, const uint8_t *codes, int anchor,
-                       int fragment_start, int fragment_end, int min_len, int use_kmer,
-                       kn_smem_result *result)
+int kn_smem_anchor(const kn_index *index, const uint8_t *codes, int anchor, int fragment_start,
+                   int fragment_end, uint64_t min_size, int min_len, int use_kmer, int reseed,
+                   kn_smem_result *result)
 {
     kn_candidate list[KN_LIST_DEPTH];
     kn_candidate next[KN_LIST_DEPTH];
@@ -340,7 +357,8 @@ static int smem_anchor(const kn_index *index, const uint8_t *codes, int anchor,
     int last_start = 0;
 
     /* forward pass */
-    if (table_seed(index, codes, anchor, fragment_start, fragment_end, min_len, use_kmer, &ik)) {
+    if (table_seed(index, codes, anchor, fragment_start, fragment_end, min_size, min_len,
+                   use_kmer, &ik)) {
         end = anchor + KN_KMER_LEN;
         result->table_seeds++;
     } else {
@@ -358,7 +376,7 @@ static int smem_anchor(const kn_index *index, const uint8_t *codes, int anchor,
             list[count].intv = ik;
             list[count].end = i;
             count++;
-            if (ok.s == 0)
+            if (ok.s < min_size)
                 break;
         }
         ik = ok;
@@ -391,11 +409,11 @@ static int smem_anchor(const kn_index *index, const uint8_t *codes, int anchor,
             if (!dies) {
                 ok = step(index, &list[j].intv, codes[i], 1);
                 result->steps++;
-                dies = ok.s == 0;
+                dies = ok.s < min_size;
             }
             if (dies) {
                 if (survivors == 0 && (!emitted || i + 1 < last_start)) {
-                    emit(result, i + 1, list[j].end, &list[j].intv, min_len);
+                    emit(result, i + 1, list[j].end, &list[j].intv, min_len, reseed);
                     emitted = 1;
                     last_start = i + 1;
                 }
@@ -413,12 +431,14 @@ static int smem_anchor(const kn_index *index, const uint8_t *codes, int anchor,
     return end;
 }
 
-void kn_smem_search(const kn_index *index, const uint8_t *codes, int length, int min_len,
-                    int use_kmer, kn_smem_result *result)
+/* The pending store is filled from the anchor's records in emission order,
+ * which is the order in which the backward pass finds them. */
+void kn_smem_reseed(const kn_index *index, const uint8_t *codes, int length, int min_len,
+                    int reseed_len, int reseed_width, int use_kmer, kn_smem_result *result)
 {
     int fragment_start = 0;
 
-    memset(result, 0, sizeof(*result));
+    kn_smem_clear(result);
     while (fragment_start < length) {
         int fragment_end;
         int anchor;
@@ -429,14 +449,46 @@ void kn_smem_search(const kn_index *index, const uint8_t *codes, int length, int
         fragment_end = fragment_start;
         while (fragment_end < length && codes[fragment_end] <= 3)
             fragment_end++;
-        if (fragment_end - fragment_start >= min_len) {
-            anchor = fragment_start;
-            while (anchor < fragment_end)
-                anchor = smem_anchor(index, codes, anchor, fragment_start, fragment_end,
-                                     min_len, use_kmer, result);
+        anchor = fragment_start;
+        while (fragment_end - fragment_start >= min_len && anchor < fragment_end) {
+            int first = result->smem_count;
+            int middle[KN_RESEED_DEPTH];
+            uint64_t size[KN_RESEED_DEPTH];
+            int pending = 0;
+            int i;
+
+            anchor = kn_smem_anchor(index, codes, anchor, fragment_start, fragment_end, 1,
+                                    min_len, use_kmer, 0, result);
+            if (reseed_len == 0)
+                continue;
+
+            for (i = first; i < result->smem_count; i++) {
+                const kn_smem *smem = &result->smem[i];
+                if (smem->end - smem->start < reseed_len ||
+                    smem->intv.s > (uint64_t)reseed_width)
+                    continue;
+                if (pending == KN_RESEED_DEPTH) {
+                    result->reseed_overflow = 1;
+                    continue;
+                }
+                middle[pending] = (smem->start + smem->end) / 2;
+                size[pending] = smem->intv.s;
+                pending++;
+            }
+            for (i = 0; i < pending; i++) {
+                kn_smem_anchor(index, codes, middle[i], fragment_start, fragment_end,
+                               size[i] + 1, min_len, use_kmer, 1, result);
+                result->reseeds++;
+            }
         }
         fragment_start = fragment_end;
     }
+}
+
+void kn_smem_search(const kn_index *index, const uint8_t *codes, int length, int min_len,
+                    int use_kmer, kn_smem_result *result)
+{
+    kn_smem_reseed(index, codes, length, min_len, 0, 0, use_kmer, result);
 }
 
 /* BWA-MEM's bwt_smem1a and mem_collect_intv, kept plain for comparison */
@@ -534,7 +586,7 @@ void kn_smem_plain(const kn_index *index, const uint8_t *codes, int length, int 
     bwa_intv *curr = malloc(sizeof(bwa_intv) * (size_t)(length + 2));
     int x = 0;
 
-    memset(result, 0, sizeof(*result));
+    kn_smem_clear(result);
     if (!mem || !prev || !curr)
         abort();
     while (x < length) {
@@ -545,7 +597,7 @@ void kn_smem_plain(const kn_index *index, const uint8_t *codes, int length, int 
             for (i = 0; i < mem_n; i++) {
                 int start = (int)(mem[i].info >> 32);
                 int end = (int)(uint32_t)mem[i].info;
-                emit(result, start, end, &mem[i].x, min_len);
+                emit(result, start, end, &mem[i].x, min_len, 0);
             }
         } else {
             ++x;
