@@ -6,7 +6,7 @@ REFMODEL_SOURCES := $(addprefix $(REFMODEL_DIR)/,kn_genome.c kn_sais.c kn_index.
 REFMODEL_HEADERS := $(addprefix $(REFMODEL_DIR)/,kn_model.h kn_model_int.h)
 REFMODEL_CC ?= cc
 REFMODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -Werror
-REFMODEL_GROUPS := index search smem
+REFMODEL_GROUPS := index search smem reseed
 REFMODEL_LIB := $(REFMODEL_BUILD)/libkn_model.so
 
 export KN_MODEL_CACHE ?= $(REFMODEL_BUILD)/cache
