@@ -81,6 +81,35 @@ starts every forward pass from one base and has no list limit. The self-test
 asserts that both give the same SMEMs, in the same order, on every read that
 does not overflow the list.
 
+Re-seeding
+~~~~~~~~~~
+
+A batch with a nonzero re-seed length runs the second round as the
+specification's "Re-seeding" section orders it. Every search, first round or
+re-seed, is one call of the same anchor function with a minimum interval size
+m: the forward pass stops after the push at the first size change below m,
+a backward candidate dies below m, and the 12-mer start also needs a size of
+at least m. The first round calls it with m = 1, which is exactly the
+release search. The containment test lives inside the call, so it is
+cleared for every anchor and every re-seed search.
+
+After each first-round anchor the model walks the records that anchor just
+emitted, in emission order, and takes the qualifying ones (length at least the
+re-seed length, size at most the width) into a pending store of four. A fifth
+sets RESEED_OVERFLOW and is dropped from the store, but its record stays. The
+model then runs one search per stored entry, from ``floor((b + e) / 2)`` with
+m = s + 1 over the same fragment, and appends its outputs of at least the
+minimum length with the RESEED flag before it goes on to the next anchor. The
+steps of re-seed searches count like any other, and a re-seed search that
+would push a 65th interval sets LIST_OVERFLOW. For example, the S1 read of the
+self-test (150 bases that match once, bases 60 to 89 planted twice more) gives
+``[0, 150)`` with s = 1 and then ``[60, 90)`` with s = 3 and RESEED, at
+minimum length 19 and re-seed 28/10.
+
+With both fields zero, ``kn_smem_reseed`` never looks at the records, and the
+expected summaries, records and step counts are the release model's to the
+bit. The self-test checks that against digests printed by the release model.
+
 Records of one read come in search order. Within a locate job each SMEM
 record is followed by its ``min(s, cap)`` position records in occurrence
 order. The order of records between reads is free, so the testbench should
@@ -101,6 +130,16 @@ Where the specification leaves a choice, the model does this:
   ``kn_model_expect_summary_written`` for the summary.
 * A batch that completes with DESC_FAULT has zero reads finished, OK or
   otherwise, and zero records.
+* The forward pass checks m only when the size changes, as BWA-MEM's
+  ``bwt_smem1a`` does. A re-seed search whose one-base start interval is
+  already below m (a source SMEM whose size equals the count of its middle
+  base) therefore carries that interval to its first size change or to the
+  fragment end, and the backward pass emits it at its first step or at the
+  fragment start. The 1-base SMEM ``[1, 2)`` of the read ``NCN`` at minimum
+  length 1 and re-seed 1/65535 comes back as a RESEED record of itself.
+* A read that would hold more than 4,096 SMEM records stops the model with a
+  message. No read of the self-test comes close (320 A with re-seed 1/65535
+  gives 589).
 
 A read that overflows the list differs from BWA-MEM in any case, and there
 the 12-mer seeding matters too: a pass seeded from the table skips the first
@@ -126,6 +165,8 @@ are not steps. In detail:
   dies. The boundary at the start of a fragment (or an N) ends the backward
   pass without a step, and fragments shorter than the minimum length are not
   searched.
+* A re-seed search counts its steps the same way, and they are added to
+  the read's.
 * A locate read counts the steps of its SMEM search. The LF steps of the
   walks are not extension steps.
 * A read with LENGTH_ERROR or N_IN_PATTERN takes no steps.
@@ -138,7 +179,7 @@ Self-test
 ---------
 
 ``dv/model/model_test.c`` checks the model against brute force. It runs as
-three tests of ``make test``, each a few seconds:
+four tests of ``make test``, each a few seconds:
 
 ================== ==============================================================
 Test               Checks
@@ -166,7 +207,59 @@ test-model-smem    On a 40 kb index: 80 repeat-heavy reads and 60 R4 reads again
                    list, and 320 A taking 20,000 to 42,000 steps; zero steps for
                    reads that fail; DPI encodings of lines, samples, summaries, records,
                    beats, descriptor checks and the completion record
+test-model-reseed  Five batches (SMEM, locate, count) with re-seeding off, and
+                   again set to 0/0, against digests of the release model; on a
+                   150 kb index 1,000 reads whose single anchors at m = 1 equal
+                   plain BWA-MEM and whose first-round records survive
+                   re-seeding unchanged; 240 reads on a 20 kb index at random
+                   settings (minimum length 1 to 27, widths 1 to 65,535)
+                   against a brute-force two-round search in engine order,
+                   records, sizes, RESEED flags, re-seed counts and
+                   RESEED_OVERFLOW; the directed reads below; descriptor bytes
+                   and the descriptor checks for 15 settings; a locate batch
+                   with re-seeding whose positions of RESEED records hold their
+                   match; 320 A below the step bound
 ================== ==============================================================
+
+The directed reads of ``test-model-reseed`` are planted in a 40 kb random
+genome with ``kn_model_genome_write`` and ``kn_model_index_rebuild``. Each
+planted copy has neighbours unlike the read's, so it ends exactly where it
+should. All use minimum length 19 and re-seed 28/10 unless noted.
+
+=============== ==============================================================
+Read            Construction and expected records
+=============== ==============================================================
+S1              150 bases placed once, bases 60 to 89 twice more:
+                ``[0, 150)`` s = 1, then ``[60, 90)`` s = 3 RESEED
+Order           Bases 0 to 99 placed once, 30 to 129 and 40 to 119 once each:
+                ``[0, 100)``, its re-seeds ``[40, 120)`` and ``[30, 100)``,
+                then the first-round ``[30, 130)`` from anchor 100, which
+                starts left of the re-seed record before it
+S2              Bases 0 to 39, 40 to 54 and 55 to 99 each placed once in
+                different places: ``[40, 55)`` is neither reported nor
+                searched again (two re-seeds); at minimum length 15 it is
+                (three re-seeds)
+Five            Bases 0 to 24 once and ``[25 - 5j, 85 - 5j)`` for j = 0 to 4
+                once each: anchor 25 emits five qualifying SMEMs, four are
+                searched again, all five are written, RESEED_OVERFLOW
+Next to an N    ``NACN`` and ``NCN`` at minimum length 1, re-seed 1/65535:
+                ``[1, 3)`` then ``[2, 3)`` RESEED, and ``[1, 2)`` twice, the
+                second time with RESEED
+=============== ==============================================================
+
+The same reads also go through the brute-force comparison at six other
+settings.
+
+The brute-force two-round search counts every substring of a fragment by a
+scan of the text. A search from x with minimum size m reports, by decreasing
+start b, the match ``[b, E(b))`` where ``E(b)`` is the longest end with at least m
+occurrences, when it passes x and the start b - 1 does not reach as far. The
+anchors follow the longest match from each anchor, and re-seeding takes the
+first four qualifying SMEMs of each anchor. It needs no index arithmetic, so
+it checks the model's order, sizes and flags independently of the search. It
+does not count steps. A copy of the model whose 12-mer start ignores m passes
+the whole group, because on these reads such a start changes only the step
+count, which no brute-force check covers.
 
 The brute-force enumerator takes, for every start b of an N-free fragment,
 the longest match ``[b, e_b)`` anywhere in the text of both strands, and keeps
@@ -206,6 +299,9 @@ buses. The imports are:
    import "DPI-C" function int kn_model_text_base(chandle index, longint position);
    import "DPI-C" function int kn_model_contig_set(chandle index, int contig, longint start);
    import "DPI-C" function int kn_model_contig_set_count(chandle index, int count);
+   import "DPI-C" function int kn_model_genome_write(chandle index, longint position,
+                                                     string bases);
+   import "DPI-C" function int kn_model_index_rebuild(chandle index);
    import "DPI-C" function void kn_model_dram_line(chandle index, longint address,
                                                    output bit [511:0] line);
    import "DPI-C" function longint kn_model_occ(chandle index, int symbol, longint row);
@@ -223,6 +319,8 @@ buses. The imports are:
                                                         int value);
    import "DPI-C" function void kn_model_batch_set_read(chandle batch, int read, string bases);
    import "DPI-C" function void kn_model_batch_params(chandle batch, int min_len, int cap);
+   import "DPI-C" function void kn_model_batch_reseed(chandle batch, int reseed_len,
+                                                      int reseed_width);
    import "DPI-C" function int kn_model_batch_read_count(chandle batch);
    import "DPI-C" function int kn_model_batch_length(chandle batch, int read);
    import "DPI-C" function int kn_model_batch_byte(chandle batch, int read, int offset);
@@ -245,6 +343,8 @@ buses. The imports are:
                                                                 output bit [127:0] entry);
    import "DPI-C" function int kn_model_expect_smem_count(chandle batch, int read);
    import "DPI-C" function int kn_model_expect_steps(chandle batch, int read);
+   import "DPI-C" function int kn_model_expect_reseeds(chandle batch, int read);
+   import "DPI-C" function int kn_model_expect_reseed_overflow(chandle batch, int read);
    import "DPI-C" function int kn_model_expect_record_count(chandle batch, int read);
    import "DPI-C" function void kn_model_expect_record(chandle batch, int read, int record,
                                                        output bit [255:0] entry);
@@ -285,6 +385,14 @@ kn_model_text_base           The base of the indexed text (both strands, Ns
 kn_model_contig_set          Sets one entry of the contig table (0 to 16,383);
                              0 on success
 kn_model_contig_set_count    Sets the contig count (1 to 16,384); 0 on success
+kn_model_genome_write        Writes a string of bases (ACGT in either case,
+                             anything else N) into the forward reference at a
+                             position; 0 on success
+kn_model_index_rebuild       Builds the image again from the edited reference;
+                             0 on success. The registers, lines and results
+                             change, so it must come before the index is
+                             loaded or any batch is made. Edited images are
+                             never cached
 kn_model_dram_line           The 64-byte line holding the byte address, which is
                              rounded down to 64 bytes. Unmapped addresses read as
                              zeros
@@ -335,7 +443,12 @@ be set to anything from 0 to 65535, and bytes past it are kept but never read.
 
 ``kn_model_batch_params`` sets the minimum SMEM length and the locate cap of
 the batch and runs the model on every read. It must be called before any
-expect function, and again after any read changes. ``kn_model_batch_length``
+expect function. A later change of a read or of the re-seed fields clears the
+results, and the next expect call computes them again with the same
+parameters. ``kn_model_batch_reseed`` sets the re-seed length and width,
+which go to descriptor bytes 0x24 and 0x26 as given (any 16-bit values, so
+a test can build a faulty descriptor). ``kn_model_batch_params`` leaves them
+alone, and a batch starts with both zero (re-seeding off). ``kn_model_batch_length``
 and ``kn_model_batch_byte`` give the length-table entry and the byte at an
 offset of read i (0 to 319), so the testbench can lay out the read data at
 ``read address + 320 * i`` and the length table at ``length address + 2 * i``.
@@ -353,7 +466,7 @@ Function                        Returns
 =============================== ================================================
 kn_model_expect_status          The read's status code
 kn_model_expect_flags           The read's flags when every record fits
-                                (LIST_OVERFLOW and CAPPED)
+                                (LIST_OVERFLOW, CAPPED and RESEED_OVERFLOW)
 kn_model_expect_summary         The 16-byte summary entry when every record of
                                 the read fits
 kn_model_expect_summary_written The summary of an SMEM or locate read of which
@@ -365,7 +478,11 @@ kn_model_expect_smem_count      The number of SMEM records the read produces
 kn_model_expect_record_count    The number of records, SMEM and position
 kn_model_expect_steps           The extension steps of the read (see "Step
                                 count")
-kn_model_expect_record          Record j of the read, in the read's own order
+kn_model_expect_reseeds         The number of re-seed searches the read runs
+kn_model_expect_reseed_overflow 1 when the read's summary flags
+                                RESEED_OVERFLOW, else 0
+kn_model_expect_record          Record j of the read, in the read's own order,
+                                with CAPPED and RESEED in byte 0x18
 kn_model_expect_total_records   The batch's record count when everything fits
 kn_model_expect_completion      The 32-byte completion record for the given tag,
                                 sequence number, batch status and records
