@@ -1436,8 +1436,9 @@ static void test_reseed_directed(void)
     kn_model_batch_set_read(batch, 5, "NCN");
     kn_model_batch_set_read(batch, 6, s2);
     kn_model_batch_set_read(batch, 7, s1);
-    kn_model_batch_reseed(batch, 28, 10);
     kn_model_batch_params(batch, 19, 0);
+    CHECK(kn_model_expect_reseeds(batch, 0) == 0, "re-seeds before the fields are set");
+    kn_model_batch_reseed(batch, 28, 10);
     {
         const kn_expected_smem expected[] = {{0, 150, 1, 0}, {60, 90, 3, 8}};
         check_smems(batch, 0, "S1", expected, 2, 1);
