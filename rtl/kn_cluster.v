@@ -147,6 +147,7 @@ module kn_cluster #(
   // line reads, and the places of the port queues
   wire [`KN_PORTS-1:0] port_open;
   wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count;
+  wire [`KN_PORTS-1:0] picks_waiting;
   wire [1:0] rel_valid;
   wire [3:0] rel_port;
   wire [1:0] cmem_valid;
@@ -293,6 +294,7 @@ module kn_cluster #(
       .s_lf_row       (lf_row),
       .port_open      (port_open),
       .rsv_count      (rsv_count),
+      .picks_waiting  (picks_waiting),
       .m_lk_valid     (lk_valid),
       .m_lk_ready     (lk_ready),
       .m_lk_line      (lk_line),
@@ -400,6 +402,7 @@ module kn_cluster #(
       .rst_n         (rst_n),
       .port_open     (port_open),
       .rsv_count     (rsv_count),
+      .picks_waiting (picks_waiting),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),
       .s_cache_valid (cmem_valid),

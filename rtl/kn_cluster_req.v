@@ -8,7 +8,9 @@
 // register, only while the count leaves room for two cycles of picks below
 // the last place. The 12-mer and sample reads arrive on one stream per port
 // and source, each into a hold register of its own, so a read for a port that
-// takes nothing waits alone while the others go on.
+// takes nothing waits alone while the others go on. While picks wait for a
+// port, side reads enter it only as far as the port stays open, except for as
+// many places as the picks took at its last opening, so the two share it.
 module kn_cluster_req #(
     parameter DEPTH = 20
 ) (
@@ -17,6 +19,7 @@ module kn_cluster_req #(
     // picks allowed per port, places kn_occ picked, places the banks give back
     output wire [                  `KN_PORTS-1:0] port_open,
     input  wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    input  wire [                  `KN_PORTS-1:0] picks_waiting,
     input  wire [                            1:0] rel_valid,
     input  wire [                        2*2-1:0] rel_port,
     // cache bank reads, path b for bank b
@@ -51,6 +54,8 @@ module kn_cluster_req #(
   localparam SUM_W = COUNT_W + 2;
   localparam LEVELS = 1 << PICK_W;
   localparam SIDES = 2 * PORTS;
+  localparam CREDIT_MAX = 2 * PICK_PLACES;
+  localparam CREDIT_W = $clog2(CREDIT_MAX + 1);
   localparam integer LAST_ENTRY = DEPTH - 1;
   localparam [POINTER_W-1:0] LAST = LAST_ENTRY[POINTER_W-1:0];
 
@@ -136,8 +141,13 @@ module kn_cluster_req #(
   // Side room: bit r of a port says the count plus r places stays within
   // the depth less one. With r the places kn_occ picked last cycle, still on
   // their way into the count, a side read fits whatever this cycle's picks
-  // take, because picks stop below the last place.
+  // take, because picks stop below the last place. Bit r of keep_open says
+  // the port is still open after a side read. While the gate of a port is
+  // set, picks wait for it and the side reads have no credit left, so a side
+  // read goes only where it keeps the port open.
   reg [LEVELS*PORTS-1:0] room_reg;
+  reg [LEVELS*PORTS-1:0] keep_open_reg;
+  reg [PORTS-1:0] gate_reg;
   reg [PORTS-1:0] open_reg;
   wire [PORTS-1:0] side_room;
   wire [SIDES-1:0] side_ok;
@@ -150,7 +160,9 @@ module kn_cluster_req #(
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_room
       wire [LEVELS-1:0] room = room_reg[p*LEVELS+:LEVELS];
-      assign side_room[p] = room[rsv_count[PICK_W*p+:PICK_W]];
+      wire [LEVELS-1:0] keep_open = keep_open_reg[p*LEVELS+:LEVELS];
+      wire [PICK_W-1:0] level = rsv_count[PICK_W*p+:PICK_W];
+      assign side_room[p] = room[level] && (!gate_reg[p] || keep_open[level]);
       assign side_ok[p] = hold_valid_reg[p] && side_room[p];
       assign side_ok[PORTS+p] = hold_valid_reg[PORTS+p] && side_room[p];
       assign port_any[p] = side_ok[p] || side_ok[PORTS+p];
@@ -292,12 +304,30 @@ module kn_cluster_req #(
       wire [COUNT_W-1:0] used_next = base_next[COUNT_W-1:0] + {{(COUNT_W - 1) {1'b0}}, side_here};
       wire [31:0] base_wide = {{(32 - SUM_W) {1'b0}}, base_next};
       wire [LEVELS-1:0] room_next;
+      wire [LEVELS-1:0] keep_open_next;
       genvar level;
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
         wire room_alone = base_wide + level + 1 <= DEPTH;
         wire room_side = base_wide + level + 2 <= DEPTH;
+        wire keep_alone = base_wide + level + 2 * PICK_PLACES + 2 <= DEPTH;
+        wire keep_side = base_wide + level + 2 * PICK_PLACES + 3 <= DEPTH;
         assign room_next[level] = side_here ? room_side : room_alone;
+        assign keep_open_next[level] = side_here ? keep_side : keep_alone;
       end
+
+      // Credit: the places picks took, which side reads may then take while
+      // picks wait again. Picks waiting are held until the port opens.
+      reg [CREDIT_W-1:0] credit_reg;
+      reg wait_reg;
+      wire [CREDIT_W:0] credit_sum = {1'b0, credit_reg} +
+          {{(CREDIT_W + 1 - PICK_W) {1'b0}}, rsv_count[PICK_W*p+:PICK_W]};
+      wire [CREDIT_W-1:0] credit_full = (credit_sum > CREDIT_MAX) ? CREDIT_MAX[CREDIT_W-1:0] :
+          credit_sum[CREDIT_W-1:0];
+      wire credit_zero = credit_full == {CREDIT_W{1'b0}};
+      wire [CREDIT_W-1:0] credit_next = (side_here && !credit_zero) ?
+          credit_full - 1'b1 : credit_full;
+      wire wait_next = !open_reg[p] && (wait_reg || picks_waiting[p]);
+      wire gate_next = wait_next && (credit_zero || (side_here && credit_full == 1));
 
       // Open for the next cycle: two cycles of picks, this one's still to
       // be reported, fit below the last place
@@ -310,20 +340,28 @@ module kn_cluster_req #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          write_reg                  <= {POINTER_W{1'b0}};
-          read_reg                   <= {POINTER_W{1'b0}};
-          entries_reg                <= {COUNT_W{1'b0}};
-          used_reg                   <= {COUNT_W{1'b0}};
-          room_reg[p*LEVELS+:LEVELS] <= {LEVELS{1'b0}};
-          open_reg[p]                <= 1'b0;
+          write_reg                       <= {POINTER_W{1'b0}};
+          read_reg                        <= {POINTER_W{1'b0}};
+          entries_reg                     <= {COUNT_W{1'b0}};
+          used_reg                        <= {COUNT_W{1'b0}};
+          room_reg[p*LEVELS+:LEVELS]      <= {LEVELS{1'b0}};
+          keep_open_reg[p*LEVELS+:LEVELS] <= {LEVELS{1'b0}};
+          open_reg[p]                     <= 1'b0;
+          credit_reg                      <= {CREDIT_W{1'b0}};
+          wait_reg                        <= 1'b0;
+          gate_reg[p]                     <= 1'b0;
         end else begin
           if (push0 || push1)
             write_reg <= (push0 && push1) ? step_pointer(second_write) : step_pointer(write_reg);
           if (pop) read_reg <= step_pointer(read_reg);
-          entries_reg                <= entries_next;
-          used_reg                   <= used_next;
-          room_reg[p*LEVELS+:LEVELS] <= room_next;
-          open_reg[p]                <= open_next;
+          entries_reg                     <= entries_next;
+          used_reg                        <= used_next;
+          room_reg[p*LEVELS+:LEVELS]      <= room_next;
+          keep_open_reg[p*LEVELS+:LEVELS] <= keep_open_next;
+          open_reg[p]                     <= open_next;
+          credit_reg                      <= credit_next;
+          wait_reg                        <= wait_next;
+          gate_reg[p]                     <= gate_next;
         end
       end
 

@@ -37,6 +37,8 @@ module kn_occ #(
     // ports open to this cycle's picks, and the places picked the cycle before
     input  wire [                 `KN_PORTS-1:0] port_open,
     output wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    // ports whose lookups waited last cycle because they were closed
+    output wire [                 `KN_PORTS-1:0] picks_waiting,
     // bucket lookups, one port per cache bank (bank = line bit 0)
     output wire [                   1:0] m_lk_valid,
     input  wire [                   1:0] m_lk_ready,
@@ -201,6 +203,7 @@ module kn_occ #(
       .rst_n         (rst_n),
       .port_open     (port_open),
       .rsv_count     (rsv_count),
+      .picks_waiting (picks_waiting),
       .step_valid    (step_head_valid),
       .step_id       (step_head_id),
       .step_two      (step_head_two),

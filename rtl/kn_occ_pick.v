@@ -19,6 +19,8 @@ module kn_occ_pick #(
     // ports that this cycle's picks may take places on
     input  wire [             `KN_PORTS-1:0] port_open,
     output wire [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    // ports that a head or the aged slot waited for last cycle while closed
+    output wire [             `KN_PORTS-1:0] picks_waiting,
     // step list heads, one list per port
     input  wire [             `KN_PORTS-1:0] step_valid,
     input  wire [        `KN_PORTS*ID_W-1:0] step_id,
@@ -469,5 +471,37 @@ module kn_occ_pick #(
   end
 
   assign rsv_count = rsv_count_reg;
+
+  // Picks waiting per port, from the heads and the aged slot alone, so the
+  // bit never depends on a bank's choice
+  reg [PORTS-1:0] picks_waiting_reg;
+  wire [PORTS-1:0] needed;
+
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_needed
+      localparam [1:0] PORT_BITS = port;
+      wire [PORTS-1:0] step_needs;
+
+      for (list = 0; list < PORTS; list = list + 1) begin : g_step_needs
+        assign step_needs[list] = step_valid[list] &&
+            ((step_high_port[2*list+:2] == PORT_BITS) ||
+             (step_two[list] && (step_low_port[2*list+:2] == PORT_BITS)));
+      end
+
+      wire slot_needs = slot_valid_reg &&
+          ((!slot_high_held_reg && (slot_high_port_reg == PORT_BITS)) ||
+           (slot_two_reg && !slot_low_held_reg && (slot_low_port_reg == PORT_BITS)));
+
+      assign needed[port] = (step_needs != {PORTS{1'b0}}) || slot_needs ||
+          lf_valid[port] || lf_valid[4+port] || lf_valid[8+port] || lf_valid[12+port];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) picks_waiting_reg <= {PORTS{1'b0}};
+    else picks_waiting_reg <= needed & ~port_open;
+  end
+
+  assign picks_waiting = picks_waiting_reg;
 
 endmodule

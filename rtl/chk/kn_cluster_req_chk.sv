@@ -4,12 +4,17 @@
 module kn_cluster_req_chk #(
     parameter DEPTH = 20,
     // Cycles a side read may wait with room for its port
-    parameter SIDE_WAIT_BOUND = 16
+    parameter SIDE_WAIT_BOUND = 16,
+    // Reads its port takes while a side read waits, and while picks wait
+    // for a closed port
+    parameter SIDE_WAIT_READS = 4 * `KN_PICK_PLACES + 6,
+    parameter PICK_WAIT_READS = 4 * `KN_PICK_PLACES + 3
 ) (
     input                                   clk,
     input                                   rst_n,
     input [                  `KN_PORTS-1:0] port_open,
     input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    input [                  `KN_PORTS-1:0] picks_waiting,
     input [                            1:0] rel_valid,
     input [                            3:0] rel_port,
     input [                            1:0] s_cache_valid,
@@ -244,6 +249,50 @@ module kn_cluster_req_chk #(
           );
       end
 
+      // A side read waits at most SIDE_WAIT_READS reads of its port
+      for (genvar source = 0; source < 2; source++) begin : g_side_reads
+        localparam int INDEX = source * PORTS + p;
+        int reads;
+
+        always @(posedge clk) begin
+          if (!rst_n || !side_held[INDEX] || side_go[INDEX]) reads <= 0;
+          else reads <= reads + int'(head_take[p]);
+        end
+
+        creq_side_wait_reads :
+        assert property (@(posedge clk) disable iff (!rst_n) reads <= SIDE_WAIT_READS)
+        else
+          $error(
+              "kn_cluster_req_chk: %s read for port %0d waited %0d reads of its port",
+              source ? "sample" : "12-mer",
+              p,
+              reads
+          );
+      end
+
+      // Picks waiting are held until the port opens, and the port opens
+      // within PICK_WAIT_READS of its reads
+      reg  picks_held;
+      int  pick_reads;
+      wire picks_wait = !port_open[p] && (picks_held || picks_waiting[p]);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          picks_held <= 1'b0;
+          pick_reads <= 0;
+        end else begin
+          picks_held <= picks_wait;
+          pick_reads <= picks_wait ? pick_reads + int'(head_take[p]) : 0;
+        end
+      end
+
+      creq_pick_wait_reads :
+      assert property (@(posedge clk) disable iff (!rst_n) pick_reads <= PICK_WAIT_READS)
+      else
+        $error(
+            "kn_cluster_req_chk: picks waited %0d reads of port %0d for it to open", pick_reads, p
+        );
+
       // Every read leaves on the port its line folds to
       wire [`KN_LINE_W-1:0] out_line = m_port_line[p*`KN_LINE_W+:`KN_LINE_W];
 
@@ -273,6 +322,7 @@ bind kn_cluster_req kn_cluster_req_chk #(
     .rst_n(rst_n),
     .port_open(port_open),
     .rsv_count(rsv_count),
+    .picks_waiting(picks_waiting),
     .rel_valid(rel_valid),
     .rel_port(rel_port),
     .s_cache_valid(s_cache_valid),

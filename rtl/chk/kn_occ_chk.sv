@@ -35,6 +35,7 @@ module kn_occ_chk #(
     input [                   1:0] cross_ready,
     input [         `KN_PORTS-1:0] port_open,
     input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] rsv_count,
+    input [         `KN_PORTS-1:0] picks_waiting,
     // list heads and the picks: step lists by port, LF lists by 8 * lane +
     // 4 * bank + port, the banks' skid buffers and the aged slot
     input [         `KN_PORTS-1:0] step_head_valid,
@@ -410,6 +411,19 @@ module kn_occ_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) picked != 0 |-> open_before)
     else $error("kn_occ_chk: %0d places taken on port %0d while it was closed", picked, port);
 
+    // Picks waiting name a port that was closed the cycle before, and every
+    // LF head that waited for it then
+    occ_picks_waiting_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) picks_waiting[port] |-> !open_before)
+    else $error("kn_occ_chk: picks waiting on port %0d, which was open", port);
+
+    occ_picks_waiting_lf :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !port_open[port] && (lf_head_valid[port] || lf_head_valid[4+port] ||
+                                          lf_head_valid[8+port] || lf_head_valid[12+port])
+                     |=> picks_waiting[port])
+    else $error("kn_occ_chk: an LF head waited on closed port %0d without picks waiting", port);
+
     occ_pick_limit :
     assert property (@(posedge clk) disable iff (!rst_n) int'(picked) <= `KN_PICK_PLACES)
     else $error("kn_occ_chk: %0d places taken on port %0d in one cycle", picked, port);
@@ -553,6 +567,7 @@ bind kn_occ kn_occ_chk #(
     .cross_ready ({g_cross[1].queue_ready, g_cross[0].queue_ready}),
     .port_open   (port_open),
     .rsv_count   (rsv_count),
+    .picks_waiting(picks_waiting),
     .step_head_valid(step_head_valid),
     .step_head_two(step_head_two),
     .step_head_open(u_pick.step_open),

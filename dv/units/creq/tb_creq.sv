@@ -17,6 +17,7 @@ module tb_creq;
   // DUT
   wire [PORTS-1:0] port_open;
   logic [PICK_W*PORTS-1:0] rsv_count;
+  logic [PORTS-1:0] picks_waiting;
   logic [1:0] rel_valid;
   logic [3:0] rel_port;
   logic [1:0] s_cache_valid;
@@ -44,6 +45,7 @@ module tb_creq;
       .rst_n         (rst_n),
       .port_open     (port_open),
       .rsv_count     (rsv_count),
+      .picks_waiting (picks_waiting),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),
       .s_cache_valid (s_cache_valid),
@@ -180,6 +182,19 @@ module tb_creq;
   function automatic int requester_percent(input int requester);
     return requester == 2 ? aged_percent : lookup_percent;
   endfunction
+
+  // Picks waiting, registered as kn_occ reports them: a requester waited for
+  // a closed port
+  always @(posedge clk) begin : waits
+    if (!rst_n) picks_waiting <= '0;
+    else begin
+      automatic logic [PORTS-1:0] closed_wait = '0;
+      for (int requester = 0; requester < REQUESTERS; requester++)
+      if (waiting[requester] && !port_open[waiting_port[requester]])
+        closed_wait[waiting_port[requester]] = 1'b1;
+      picks_waiting <= closed_wait;
+    end
+  end
 
   always @(posedge clk) begin : banks
     if (!rst_n) begin
@@ -356,6 +371,39 @@ module tb_creq;
     end
   end
 
+  // Longest waits in reads of the port, as the checker counts them
+  int pick_wait_reads_max = 0;
+  int side_wait_reads_max = 0;
+
+  always @(posedge clk) begin : read_waits
+    if (rst_n) begin
+      automatic
+      int
+      pick_reads[PORTS] = '{
+          dut.chk.g_port[0].pick_reads,
+          dut.chk.g_port[1].pick_reads,
+          dut.chk.g_port[2].pick_reads,
+          dut.chk.g_port[3].pick_reads
+      };
+      automatic
+      int
+      side_reads[2*PORTS] = '{
+          dut.chk.g_port[0].g_side_reads[0].reads,
+          dut.chk.g_port[1].g_side_reads[0].reads,
+          dut.chk.g_port[2].g_side_reads[0].reads,
+          dut.chk.g_port[3].g_side_reads[0].reads,
+          dut.chk.g_port[0].g_side_reads[1].reads,
+          dut.chk.g_port[1].g_side_reads[1].reads,
+          dut.chk.g_port[2].g_side_reads[1].reads,
+          dut.chk.g_port[3].g_side_reads[1].reads
+      };
+      foreach (pick_reads[port])
+      if (pick_reads[port] > pick_wait_reads_max) pick_wait_reads_max = pick_reads[port];
+      foreach (side_reads[index])
+      if (side_reads[index] > side_wait_reads_max) side_wait_reads_max = side_reads[index];
+    end
+  end
+
   // Port sinks and the scoreboard
   always @(posedge clk) begin : sinks
     if (!rst_n) m_port_ready <= '0;
@@ -456,7 +504,33 @@ module tb_creq;
     drain();
   endtask
 
-  // Slow ports: queues fill and every source is held back
+  // Places taken per port while both kinds wait for it: the places of the
+  // picks while a side read is held for the port, and the side reads that
+  // enter while a lookup waits for it
+  longint shared_picks[PORTS];
+  longint shared_sides[PORTS];
+
+  always @(posedge clk) begin : shares
+    if (rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        automatic bit side_held = dut.hold_valid_reg[port] || dut.hold_valid_reg[PORTS+port];
+        automatic bit lookup_waiting = 1'b0;
+        for (int requester = 0; requester < REQUESTERS; requester++)
+        if (waiting[requester] && waiting_port[requester] == port) lookup_waiting = 1'b1;
+        if (side_held) begin
+          for (int requester = 0; requester < REQUESTERS; requester++)
+          if (picked[requester] && waiting_port[requester] == port)
+            shared_picks[port] += waiting_places[requester];
+        end
+        if (lookup_waiting && (dut.side_go[port] || dut.side_go[PORTS+port])) shared_sides[port]++;
+      end
+    end
+  end
+
+  // Slow ports: queues fill and every source is held back. Where both kinds
+  // wait for a port, each must take at least a third of its places.
+  localparam int SHARED_MIN = 500;
+
   task automatic test_full();
     lookup_percent = 90;
     two_place_percent = 50;
@@ -470,6 +544,23 @@ module tb_creq;
              full_cycles[1], full_cycles[2], full_cycles[3]);
     if (full_cycles[0] + full_cycles[1] + full_cycles[2] + full_cycles[3] == 0)
       fail("no port queue reached its depth");
+    $display("tb_creq: full: cache reads %0d, 12-mer and sample reads %0d",
+             reads_in[0] + reads_in[1], reads_in[2] + reads_in[3]);
+    for (int port = 0; port < PORTS; port++) begin
+      longint shared = shared_picks[port] + shared_sides[port];
+      $display("tb_creq: full: port %0d with both waiting: %0d places picked, %0d side reads",
+               port, shared_picks[port], shared_sides[port]);
+      if (shared < SHARED_MIN)
+        fail($sformatf("port %0d: only %0d places taken while both kinds waited", port, shared));
+      else if (3 * shared_picks[port] < shared || 3 * shared_sides[port] < shared)
+        fail($sformatf(
+             "port %0d: picks took %0d and side reads %0d of %0d places, one below a third",
+             port,
+             shared_picks[port],
+             shared_sides[port],
+             shared
+             ));
+    end
     drain();
   endtask
 
@@ -512,6 +603,7 @@ module tb_creq;
   // limit of the open bit, and a 12-mer or sample read still goes within
   // SIDE_WAIT_LIMIT cycles
   localparam int SIDE_WAIT_LIMIT = 64;
+  localparam int SIDE_WAIT_READS = 4 * `KN_PICK_PLACES + 6;
 
   task automatic test_last_place();
     target_port = $urandom_range(PORTS - 1);
@@ -540,7 +632,10 @@ module tb_creq;
   // reads are light and the picks drive the count up to the open limit and
   // beyond with two cycles of picks; in the second they are heavy and fill
   // the queue to its depth. The queue must never overflow, and a side read
-  // must still go within SIDE_WAIT_LIMIT cycles.
+  // must still go within SIDE_WAIT_READS reads of the port. Picks wait for
+  // the port all the time here, so a side read waits for the queue to drain
+  // to the open limit, over 40 cycles at this rate, and the bound is counted
+  // in the port's reads rather than in cycles.
   task automatic test_headroom();
     longint picks_first;
     target_port = $urandom_range(PORTS - 1);
@@ -562,13 +657,17 @@ module tb_creq;
     side_percent = 60;
     repeat (10000) @(posedge clk);
     $display(
-        "tb_creq: headroom, heavy side reads: %0d picks, %0d side reads, %0d cycles at the depth, longest side wait %0d cycles",
-        picks_total - picks_first, side_waits, full_cycles[target_port], side_wait_max);
+        "tb_creq: headroom, heavy side reads: %0d picks, %0d side reads, %0d cycles at the depth, longest side wait %0d cycles, %0d reads of the port",
+        picks_total - picks_first, side_waits, full_cycles[target_port], side_wait_max,
+        side_wait_reads_max);
     if (used_max[target_port] != DEPTH)
       fail($sformatf(
            "port %0d reached %0d places, never the depth", target_port, used_max[target_port]));
-    if (side_wait_max > SIDE_WAIT_LIMIT)
-      fail($sformatf("a side read waited %0d cycles, over %0d", side_wait_max, SIDE_WAIT_LIMIT));
+    if (side_wait_reads_max > SIDE_WAIT_READS)
+      fail(
+          $sformatf(
+          "a side read waited %0d reads of its port, over %0d", side_wait_reads_max, SIDE_WAIT_READS
+          ));
     drain();
     target_port = -1;
   endtask
@@ -669,6 +768,8 @@ module tb_creq;
     test_random();
 `endif
     if (total_in() == 0) fail("no read taken");
+    $display("tb_creq: longest waits in reads of the port: picks %0d, a side read %0d",
+             pick_wait_reads_max, side_wait_reads_max);
     if (errors == 0)
       $display(
           "TEST PASSED: %0d reads, %0d %0d %0d %0d from banks, 12-mer and sample",
