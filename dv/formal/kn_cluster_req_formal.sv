@@ -10,12 +10,15 @@
 // own, and the unit's count of entries plus reservations must match it
 // exactly. Lines take their low two bits only, which choose the port, and a
 // side stream carries lines of its own port; the unit carries the rest unseen.
+// Picks waiting are free inputs, since kn_occ may report them on any closed
+// port.
 module kn_cluster_req_formal #(
     parameter DEPTH = 14
 ) (
     input                                   clk,
     input                                   rst_n,
     input [`KN_PICK_PLACES_W*`KN_PORTS-1:0] pick_count,
+    input [                  `KN_PORTS-1:0] picks_waiting,
     input [                            1:0] rel_valid,
     input [                            3:0] rel_port,
     input [                            1:0] s_cache_valid,
@@ -68,6 +71,7 @@ module kn_cluster_req_formal #(
       .rst_n         (rst_n),
       .port_open     (port_open),
       .rsv_count     (rsv_count_reg),
+      .picks_waiting (picks_waiting),
       .rel_valid     (rel_valid),
       .rel_port      (rel_port),
       .s_cache_valid (s_cache_valid),
@@ -96,6 +100,9 @@ module kn_cluster_req_formal #(
   wire [SIDES-1:0] side_go = dut.side_go;
   wire [SIDES-1:0] side_held = dut.hold_valid_reg;
   wire [PORTS-1:0] side_room = dut.side_room;
+  wire [PORTS-1:0] gate = dut.gate_reg;
+  wire [PORTS-1:0] picks_held;
+  wire [3:0] credit[0:PORTS-1];
 
   assign used[0] = dut.g_port[0].used_reg;
   assign used[1] = dut.g_port[1].used_reg;
@@ -105,6 +112,13 @@ module kn_cluster_req_formal #(
   assign entries[1] = dut.g_port[1].entries_reg;
   assign entries[2] = dut.g_port[2].entries_reg;
   assign entries[3] = dut.g_port[3].entries_reg;
+  assign picks_held = {
+    dut.g_port[3].wait_reg, dut.g_port[2].wait_reg, dut.g_port[1].wait_reg, dut.g_port[0].wait_reg
+  };
+  assign credit[0] = dut.g_port[0].credit_reg;
+  assign credit[1] = dut.g_port[1].credit_reg;
+  assign credit[2] = dut.g_port[2].credit_reg;
+  assign credit[3] = dut.g_port[3].credit_reg;
 
   // Shadow counts: reservations held, and reads that took a path and have
   // not yet left their port queue. A 12-mer or sample read waits in its
@@ -212,7 +226,15 @@ module kn_cluster_req_formal #(
   integer              other;
   integer              reads_in;
 
+  reg     [ PORTS-1:0] open_before_reg;
+  reg     [ PORTS-1:0] gate_before_reg;
+
   always @(posedge clk) warm_reg <= rst_n;
+
+  always @(posedge clk) begin
+    open_before_reg <= port_open;
+    gate_before_reg <= gate;
+  end
 
   always @* begin
     reads_in = 0;
@@ -259,6 +281,16 @@ module kn_cluster_req_formal #(
         if (side_go[p] || side_go[PORTS+p])
           assert (used[p] + rsv_count_reg[PICK_W*p+:PICK_W] + 1 <= DEPTH);
 
+        // picks waiting are held until the port opens, the credit stays
+        // within two cycles of picks, and while the gate is set a side read
+        // enters only where the port stays open after it
+        if (warm_reg && !port_open[p]) assert (!gate[p] || picks_held[p]);
+        if (warm_reg && open_before_reg[p]) assert (!picks_held[p]);
+        assert (credit[p] <= 2 * PICK_PLACES);
+        if (gate[p] && (side_go[p] || side_go[PORTS+p]))
+          assert (used[p] + rsv_count_reg[PICK_W*p+:PICK_W] + 2 * PICK_PLACES + 2 <= DEPTH);
+        if (gate[p]) assert (credit[p] == 0);
+
         // a side read with room waits while another port's read of its
         // source goes only when both paths carry a read or the other
         // source has its port's turn
@@ -303,6 +335,9 @@ module kn_cluster_req_formal #(
       cover (side_go[0] && used[0] + rsv_count_reg[PICK_W-1:0] == DEPTH - 1);
       cover_reopen : cover (closed_after_open_reg[0] && port_open[0]);
       cover_port_read : cover (port_take != {PORTS{1'b0}});
+      cover_side_gated : cover (gate[0] && side_held[0] && !side_room[0] && used[0] < DEPTH - 1);
+      cover_side_on_credit : cover (picks_held[0] && !port_open[0] && side_go[0] && credit[0] != 0);
+      cover_gate_opens : cover (gate_before_reg[0] && port_open[0] && pick_count[PICK_W-1:0] != 0);
     end
   end
 
