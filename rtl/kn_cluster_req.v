@@ -315,12 +315,17 @@ module kn_cluster_req #(
         assign keep_open_next[level] = side_here ? keep_side : keep_alone;
       end
 
-      // Credit: the places picks took, which side reads may then take while
-      // picks wait again. Picks waiting are held until the port opens.
+      // Credit: the places picks took while a side read waited or was
+      // offered, which side reads may then take while picks wait again.
+      // Picks taken with no side read about earn nothing, or a burst of side
+      // reads could later pass picks that wait. Picks waiting are held until
+      // the port opens.
       reg [CREDIT_W-1:0] credit_reg;
       reg wait_reg;
+      wire side_about = hold_valid_reg[p] || hold_valid_reg[PORTS+p] || s_kmer_valid[p] ||
+          s_sample_valid[p];
       wire [CREDIT_W:0] credit_sum = {1'b0, credit_reg} +
-          {{(CREDIT_W + 1 - PICK_W) {1'b0}}, rsv_count[PICK_W*p+:PICK_W]};
+          {{(CREDIT_W + 1 - PICK_W) {1'b0}}, rsv_count[PICK_W*p+:PICK_W] & {PICK_W{side_about}}};
       wire [CREDIT_W-1:0] credit_full = (credit_sum > CREDIT_MAX) ? CREDIT_MAX[CREDIT_W-1:0] :
           credit_sum[CREDIT_W-1:0];
       wire credit_zero = credit_full == {CREDIT_W{1'b0}};
