@@ -176,3 +176,4 @@ test-top-reset-fast-b:
 # Locate tests, and performance runs with the counter tests
 -include $(ROOT)/dv/tb/top_locate.mk
 -include $(ROOT)/dv/tb/top_perf.mk
+-include $(ROOT)/dv/tb/top_slowport.mk
