@@ -213,8 +213,35 @@ are served round robin, and on each port the two sources take turns. How
 many side reads go depends only on how many ports have one, so a bank's
 ready depends only on registers, ``rsv_count`` and its own valid. A side
 read for a port that takes no reads waits alone (``test-rsv-side-held``).
-Side reads that alone keep a port busy can take every place above the open
-limit, and the lookups for that port then wait (``test-creq-full``).
+
+A slow port is shared between the two kinds. Without a rule, side reads
+that alone keep a port busy would take every place above the open limit,
+and the port would never open to picks. The occurrence unit therefore
+reports ``picks_waiting``, a register per port that is set when a list head
+or the aged slot needed the port in the cycle before while it was closed.
+The request path holds the bit until the port opens. While it is held, a
+side read enters only where the port stays open after it (the count plus
+``rsv_count`` plus one within the open limit), unless the port has credit.
+The credit counts the places that picks took while a side read waited or
+was offered, at most 2 x ``KN_PICK_PLACES``, and each side read that enters
+spends one. For example, a port at 19 places with picks and 12-mer reads
+waiting drains to 7 with no side read entering, opens, and takes 12 places
+of picks in two cycles. Those 12 places become credit, so the next 12 side
+reads enter as places free up, and the port then drains again for the
+picks.
+
+Both waits are bounded in reads that the port takes, because a port that
+takes nothing holds both kinds (the interface specification, "Held DRAM
+port", gives the bounds). A port whose picks wait opens within
+4 x ``KN_PICK_PLACES`` + 3 of its reads, which covers the drain from a full
+queue to the open limit and the side reads of a full credit. A held side
+read enters within 4 x ``KN_PICK_PLACES`` + 6 of its port's reads, two
+drains with the other source's turn between them. The request
+path's checker asserts both bounds, beside the 16-cycle bound of a side read
+with room. On a port that takes a read in three cycles this is about 90
+cycles, far longer than before, which is the price of the picks' share.
+With every port ready on 15% of cycles, picks take 519 to 588 places of a
+port and side reads 627 to 684 while both wait (``test-creq-full``).
 
 A read is written into its port queue a cycle after its handshake, from a
 register, while its place counts from the handshake on. Every port queue
@@ -231,6 +258,8 @@ Port                   Dir   Meaning
 port_open              out   per port: this cycle's picks may take up to
                              ``KN_PICK_PLACES`` places
 rsv_count              in    per port, 3 bits: places picked the cycle before
+picks_waiting          in    per port: a lookup waited for the closed port the
+                             cycle before
 rel_valid/port         in    per bank: a held place is given back without a
                              read
 s_cache_*              in    per bank: a line read, always into a held place
@@ -448,6 +477,9 @@ Register                         Contents
 ``slot_*_reg``                   aged slot: step, places held, halves sent
 ``tick_reg``                     age ticks of eight cycles
 ``rsv_count_reg``                places picked per port, driving ``rsv_count``
+``picks_waiting_reg``            ports that a list head or the aged slot
+                                 needed while closed, driving
+                                 ``picks_waiting``
 ================================ ==============================================
 
 For example, with ``DEPTH`` 20, port 1 counts 6 places and port 3 counts 9.

@@ -618,6 +618,11 @@ Each half of the aged step, once it holds   6 cycles
 its places
 =========================================== ==========
 
+A port that both lookups and 12-mer or sample reads wait for is shared
+between them. While lookups wait, the port opens to them within 27 of the
+reads it takes, and a waiting 12-mer or sample read enters its port's queue
+within 30 of them.
+
 Shared resources
 ----------------
 

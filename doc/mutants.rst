@@ -283,6 +283,15 @@ first run, and each is now settled:
   first three cycles, against all 192 without it, and fails. ``make
   mutants-ci UNIT=kn_lib`` reports it killed.
 
+Rows M060 and M061 were drawn from ``kn_cluster_req.v`` after the side
+reads were made to yield to waiting picks (``make mutants UNIT=kn_cluster
+EXTRA=2 FILE=rtl/kn_cluster_req.v TEST=test-creq-full``). The draw takes
+lines from the whole file, so neither row lies on a line of the change.
+M060 also faults the same statement as M050, because the draw compares line
+numbers and M050's line had moved. M061 drops the room term of a sample
+read. ``scripts/mutants.py run --unit kn_cluster`` killed both with
+``test-creq-full``, and M050 and M051 with their own tests.
+
 Waivers
 -------
 

@@ -332,6 +332,10 @@ test-top-port-hold-release      Two holds in turn on an SMEM and locate mix at t
                                 port 2's release. Described below
 test-top-port-hold-release-     The same at full size, 16 rings, ports 0 and 3
 full
+test-top-slow-port-locate       Port 1's ARREADY low on 83% of cycles (ready on about
+                                15%) under a locate-heavy mix and 12-mer reads of that
+                                port: bucket reads keep a quarter of its reads.
+                                Described below
 test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
 inflight                        every port has at least three quarters of its reads
                                 in flight (64 contexts and walk slots a cluster, 8
@@ -562,6 +566,51 @@ test-top-cover-epochs-fast-b    86,870     221
 
 Most of the cycles of the hold tests are the work left after the hold, which
 is posted so that the ports are busy until it ends.
+
+Slow DRAM port
+~~~~~~~~~~~~~~
+
+A slow port must be shared between lookups and 12-mer or sample reads
+(the interface specification, "Held DRAM port"). Two tests measure it.
+
+``test-creq-full`` runs the request path alone for 20,000 cycles with every
+port ready on 15% of cycles, both banks and the aged slot picking on every
+port, and both side sources offering on every port 60% of the time. For
+each port it counts the places that picks took while a side read was held
+for the port, and the side reads that entered while a lookup waited for it.
+Each kind must take at least a third of those places, over at least 500 of
+them. Before the side reads yielded to waiting picks, the picks took 6 to
+10 places of a port against 1,639 to 1,686 side reads, and the banks made
+26 cache reads in the run against 12,109 side reads. Now the picks take 519
+to 588 places and the side reads 627 to 684. Every ``test-creq-*`` test
+prints the longest waits in reads of the port that the checker counted
+(at most 24 for picks and 15 for a side read, in ``test-creq-headroom``),
+against bounds of 27 and 30. ``test-creq-headroom`` judges a side read's
+wait by the same bound in reads. Its port is ready on 30% of cycles and
+picks always wait for it, so a side read there waits up to 76 cycles, over
+the 64 cycles that the test allowed before the change.
+
+``test-top-slow-port-locate`` runs the engine at the small sizes with 64
+contexts and walk slots a cluster on a 400 kb genome, with port 1's ARREADY
+low on 83% of the cycles in which the DRAM model would raise it (ready on
+about 15%). Three rings take the locate-heavy mix of the hold tests (one
+batch of 16 reads a ring, cap 16), and a fourth ring takes four count
+batches of 256 reads of exactly twelve bases whose 12-mer lines lie on
+port 1, so that 12-mer reads compete with the search and LF steps for that
+port. A locate mix alone gives the port about five side reads in 20,000
+cycles, too few to compete. After 1,000 DRAM reads the test counts, over
+20,000 cycles, port 1's bucket reads (addresses in the bucket area) and its
+12-mer and sample reads, and in each cluster the places taken for port 1
+while picks and a side read both waited for it. Bucket reads must be at
+least a quarter of port 1's reads, the picks must take at least a quarter
+of those places, and both kinds must wait together in at least 200 cluster
+cycles. Every record and counters 0, 1, 5 and 7 are then checked as in the
+hold tests. The run took 64 s of CPU time. In its window port 1 was ready
+on 3,127 of 20,000 cycles and took 457 bucket reads and 541 12-mer and
+sample reads, and in 11,760 cluster cycles with both kinds waiting the
+picks took 211 places and the side reads 106. The test was not run on the
+RTL before the change, whose request path has no ``picks_waiting`` to
+observe.
 
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -868,7 +917,11 @@ creq-places      ``kn_cluster_req`` with 14-place queues. Each port's count
                  plus ``rsv_count`` stays within the depth less one, and a
                  side read with room waits while another of its source goes
                  only when both paths carry a read or the other source has
-                 its port's turn
+                 its port's turn. ``picks_waiting`` is free. The held bit
+                 clears in the cycle after the port is open, the credit
+                 stays within 2 x ``KN_PICK_PLACES`` and is zero while the
+                 gate is set, and a side read that enters under the gate
+                 leaves the port open
 ready-lists      ``kn_ready_lists`` with 4 entries, 2 lists and 2 data bits
                  (one and two read copies), by k-induction: nothing is lost
                  or duplicated, a head carries the data pushed for its id,
@@ -996,8 +1049,8 @@ occ-lane          bounded 14    pass     8        8       as ``occ-lookup``
 occ-lane-cover    cover   14    pass     9        10
 occ-update        full          pass     7        6       as ``occ-lookup``
 occ-update-cover  cover   6     pass     1        1
-creq-places       bounded 16    pass     28       28      ``test-creq-*`` and the top-level tests
-creq-places-cover cover   16    pass     5        5
+creq-places       bounded 16    pass     23       24      ``test-creq-*`` and the top-level tests
+creq-places-cover cover   16    pass     4        5
 ready-lists       full    3     pass     14       14      ``test-lists-*`` and every test
 ready-lists-two-  full    3     pass     16       17      as ``ready-lists``
 reads
@@ -1046,7 +1099,9 @@ creq-places       most places, reservation, side read (2), consumed,
                   release, side reads on two ports, two cycles of six picks
                   (3), last place taken by a side read, side read waiting
                   with room (4), port full and port reopened (5), port read
-                  (6), queue full of entries (12)
+                  (6), queue full of entries (12), the gate opening to
+                  picks (3), a side read held back by the gate and one
+                  entering on credit while picks wait (5)
 ready-lists       take, move, bypass, refill, reset with entries held, push,
                   take and move on one list, three departures in a row and
                   a full store, all by cycle 6

@@ -10,7 +10,7 @@
 // and source, each into a hold register of its own, so a read for a port that
 // takes nothing waits alone while the others go on. While picks wait for a
 // port, side reads enter it only as far as the port stays open, except for as
-// many places as the picks took at its last opening, so the two share it.
+// many places as picks took there while side reads waited, so the two share it.
 module kn_cluster_req #(
     parameter DEPTH = 20
 ) (
