@@ -34,12 +34,20 @@ module tb_ctx;
   import "DPI-C" function int ctx_model_line_error(int line);
   import "DPI-C" function void ctx_model_make_smem_read(int id, int len, int kind);
   import "DPI-C" function int ctx_model_read_n(int id, int index);
-  import "DPI-C" function int ctx_model_expect_smem(int id, int minimum, int job, int cap, int errors);
+  import "DPI-C" function int ctx_model_expect_smem(int id, int minimum, int job, int cap, int errors,
+                                                    int reseed_len, int reseed_width);
   import "DPI-C" function int ctx_model_seed_mismatches();
   import "DPI-C" function int ctx_model_seeded_anchors();
   import "DPI-C" function int ctx_model_record_count();
   import "DPI-C" function int ctx_model_record_flags();
   import "DPI-C" function longint ctx_model_record(int index, int field);
+  import "DPI-C" function void ctx_model_set_reseed_text(int on);
+  import "DPI-C" function int ctx_model_planted();
+  import "DPI-C" function int ctx_model_plain_checked();
+  import "DPI-C" function int ctx_model_plain_mismatches();
+  import "DPI-C" function int ctx_model_plain_first_mismatch();
+  import "DPI-C" function longint ctx_model_reseed_stat(int field);
+  import "DPI-C" function longint ctx_model_reseed_range(int index, int last);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -60,6 +68,8 @@ module tb_ctx;
   logic [`KN_LEN_W-1:0] s_start_len;
   logic [`KN_MINLEN_W-1:0] s_start_minlen;
   logic [`KN_CAP_W-1:0] s_start_cap;
+  logic [`KN_RESEED_LEN_W-1:0] start_reseed_len;
+  logic [`KN_RESEED_WIDTH_W-1:0] start_reseed_width;
   logic [`KN_WORD_IDX_W-1:0] s_start_word;
   logic s_start_last;
   logic [`KN_WORD_W-1:0] s_start_bases;
@@ -150,6 +160,10 @@ module tb_ctx;
       .s_start_len   (s_start_len),
       .s_start_minlen(s_start_minlen),
       .s_start_cap   (s_start_cap),
+`ifndef CTX_NO_RESEED_PORTS
+      .s_start_reseed_len(start_reseed_len),
+      .s_start_reseed_width(start_reseed_width),
+`endif
       .s_start_word  (s_start_word),
       .s_start_last  (s_start_last),
       .s_start_bases (s_start_bases),
@@ -239,6 +253,12 @@ module tb_ctx;
   int a_run = 100;
   int homopolymer_reads = 0;
   int abort_at = 0;
+  int reseed_len_arg = 0;
+  int reseed_width_arg = 0;
+  int reseed_mix = 0;
+  int minlen_arg = 0;
+  int plant_percent = 0;
+  bit [7:0] expect_reseed = 0;
 
   // Stall bursts: one output at a time held not ready for a while
   int stalled = 0;
@@ -261,10 +281,14 @@ module tb_ctx;
   int read_minlen[`KN_MAX_READS];
   int read_cap[`KN_MAX_READS];
   int expected_flags[`KN_MAX_READS];
+  int read_kind[`KN_MAX_READS];
+  int read_reseed_len[`KN_MAX_READS];
+  int read_reseed_width[`KN_MAX_READS];
   typedef struct {
     logic [`KN_IVL_W-1:0] ivl;
     int start;
     int match_end;
+    bit reseed;
   } smem_t;
   smem_t expected_records[`KN_MAX_READS][$];
   int records_seen = 0;
@@ -293,6 +317,30 @@ module tb_ctx;
   int both_lanes = 0;
   int steps_issued = 0;
   int events = 0;
+
+  // Re-seed counters. A read is in a re-seed search while its count of
+  // issued steps lies in one of the model's step ranges for its re-seeds.
+  longint steps_of_read[`KN_MAX_READS];
+  longint reseed_first_step[`KN_MAX_READS][$];
+  longint reseed_last_step[`KN_MAX_READS][$];
+  int reseed_error_of[`KN_MAX_READS];
+  bit reseed_overflowed[`KN_MAX_READS];
+  int reseed_reads = 0;
+  int reseed_searches = 0;
+  int reseed_records_expected = 0;
+  int reseed_records_seen = 0;
+  int reseed_overflow_seen = 0;
+  int list_overflow_in_reseed = 0;
+  int step_errors_in_reseed = 0;
+  int line_errors_in_reseed = 0;
+  int aborts_in_reseed = 0;
+  int resets_in_reseed = 0;
+  int reseed_table_starts = 0;
+  int reseed_table_refused = 0;
+  int expected_store_full = 0;
+  int expected_list_overflow = 0;
+  int expected_step_errors = 0;
+  int expected_line_errors = 0;
 
   function automatic int ring_of(int id);
     if (abort_at > 0) return (id % 2 == 1) ? DROP_RING : KEPT_RING;
@@ -436,11 +484,17 @@ module tb_ctx;
             drop_ring_normal++;
           if (m_sum_status != `KN_ST_ABORTED && (m_sum_status != expected_status[id] ||
               m_sum_payload != expected_ivl[id] || m_sum_flags != expected_flags[id])) begin
-            fail($sformatf("read %0d job %0d length %0d: status %0d flags %0d k %0d l %0d s %0d, expected status %0d flags %0d k %0d l %0d s %0d",
+            fail($sformatf("read %0d job %0d length %0d: status %0d flags %0d k %0d l %0d s %0d, expected status %0d flags %0d k %0d l %0d s %0d (re-seed length %0d width %0d, minimum %0d)",
                            id, read_job[id], read_len[id], m_sum_status, m_sum_flags, m_sum_payload[`KN_IVL_K],
                            m_sum_payload[`KN_IVL_L], m_sum_payload[`KN_IVL_S], expected_status[id],
                            expected_flags[id], expected_ivl[id][`KN_IVL_K], expected_ivl[id][`KN_IVL_L],
-                           expected_ivl[id][`KN_IVL_S]));
+                           expected_ivl[id][`KN_IVL_S], read_reseed_len[id], read_reseed_width[id],
+                           read_minlen[id]));
+          end else if (m_sum_status != `KN_ST_ABORTED) begin
+            if (m_sum_flags[`KN_FLAG_RESEED_OVERFLOW]) reseed_overflow_seen++;
+            if (reseed_overflowed[id] && m_sum_flags[`KN_FLAG_LIST_OVERFLOW]) list_overflow_in_reseed++;
+            if (reseed_error_of[id] == 1 && m_sum_status == `KN_ST_MEM_ERROR) step_errors_in_reseed++;
+            if (reseed_error_of[id] == 2 && m_sum_status != `KN_ST_OK) line_errors_in_reseed++;
           end
         end
       end
@@ -472,11 +526,15 @@ module tb_ctx;
               capped ? read_cap[id] : want.ivl[`KN_IVL_S];
           if (m_rec_data[119:0] != want.ivl || m_rec_data[127:120] != `KN_REC_TYPE_SMEM ||
               m_rec_data[159:144] != want.start || m_rec_data[175:160] != want.match_end ||
-              m_rec_data[191:176] != positions || m_rec_data[199:192] != {5'd0, capped, 2'd0} ||
+              m_rec_data[191:176] != positions || m_rec_data[199:192] != {4'd0, want.reseed, capped, 2'd0} ||
               m_rec_data[255:200] != '0 || m_rec_epoch != read_epoch[id]) begin
-            fail($sformatf("read %0d record: start %0d end %0d s %0d, expected start %0d end %0d s %0d k %0d l %0d",
-                           id, m_rec_data[159:144], m_rec_data[175:160], m_rec_data[119:80], want.start,
-                           want.match_end, want.ivl[`KN_IVL_S], want.ivl[`KN_IVL_K], want.ivl[`KN_IVL_L]));
+            fail($sformatf("read %0d record: start %0d end %0d s %0d flags %0h, expected start %0d end %0d s %0d k %0d l %0d re-seed %0d (re-seed length %0d width %0d, minimum %0d)",
+                           id, m_rec_data[159:144], m_rec_data[175:160], m_rec_data[119:80], m_rec_data[199:192],
+                           want.start, want.match_end, want.ivl[`KN_IVL_S], want.ivl[`KN_IVL_K],
+                           want.ivl[`KN_IVL_L], want.reseed, read_reseed_len[id], read_reseed_width[id],
+                           read_minlen[id]));
+          end else if (want.reseed) begin
+            reseed_records_seen++;
           end
         end
       end
@@ -499,7 +557,6 @@ module tb_ctx;
         fail($sformatf("record from context %0d of aborted read %0d", ctx.s4_ctx_reg, read_of_ctx[ctx.s4_ctx_reg]));
 
       if (s_start_valid && s_start_ready && s_start_last) begin
-        read_of_ctx[ctx.beat_ctx] = s_start_read;
         if (ring_drop[ring_of(s_start_read)]) begin
           must_abort[s_start_read] = 1'b1;
           aborted_at_start++;
@@ -509,6 +566,7 @@ module tb_ctx;
           !must_abort[read_of_ctx[kret_ctx]]) begin
         must_abort[read_of_ctx[kret_ctx]] = 1'b1;
         aborted_in_flight++;
+        if (in_reseed(read_of_ctx[kret_ctx])) aborts_in_reseed++;
       end
       for (int lane = 0; lane < 2; lane++) begin
         int id;
@@ -516,10 +574,18 @@ module tb_ctx;
         if (s_res_valid[lane] && ring_drop[ring_of(id)] && !must_abort[id]) begin
           must_abort[id] = 1'b1;
           aborted_in_flight++;
+          if (in_reseed(id)) aborts_in_reseed++;
         end
       end
     end
   end
+
+  function automatic bit in_reseed(int id);
+    for (int r = 0; r < reseed_first_step[id].size(); r++) begin
+      if (steps_of_read[id] > reseed_first_step[id][r] && steps_of_read[id] <= reseed_last_step[id][r]) return 1;
+    end
+    return 0;
+  endfunction
 
   // Observed corners
   always @(posedge clk) begin
@@ -560,6 +626,8 @@ module tb_ctx;
       s_start_len    = read_len[id];
       s_start_minlen = read_minlen[id];
       s_start_cap    = read_cap[id];
+      start_reseed_len = read_reseed_len[id];
+      start_reseed_width = read_reseed_width[id];
       s_start_word   = word;
       s_start_last   = (word == words - 1);
       s_start_bases  = bases;
@@ -576,17 +644,81 @@ module tb_ctx;
     end
   endtask
 
+  // Re-seed fields of a read: fixed by plusargs, or drawn from a mix of off,
+  // the defaults, the extremes and random values
+  function automatic void pick_reseed(int id);
+    int draw;
+    read_reseed_len[id] = 0;
+    read_reseed_width[id] = 0;
+    if (minlen_arg > 0) read_minlen[id] = minlen_arg;
+    if (read_kind[id] == 9) begin
+      read_minlen[id] = 40;
+      read_reseed_len[id] = $urandom_range(1, 40);
+      read_reseed_width[id] = $urandom_range(1, 20);
+    end else if (reseed_mix) begin
+      draw = $urandom_range(0, 99);
+      if (draw < 15) begin
+        return;
+      end else if (draw < 45) begin
+        read_minlen[id] = 19;
+        read_reseed_len[id] = 28;
+        read_reseed_width[id] = 10;
+      end else if (draw < 60) begin
+        read_reseed_len[id] = 1;
+        read_reseed_width[id] = 65535;
+      end else if (draw < 70) begin
+        // Below the minimum length, so only reported SMEMs may qualify
+        read_reseed_len[id] = $urandom_range(1, read_minlen[id] > 1 ? read_minlen[id] - 1 : 1);
+        read_reseed_width[id] = $urandom_range(1, 20);
+      end else if (draw < 75) begin
+        read_reseed_len[id] = 320;
+        read_reseed_width[id] = $urandom_range(1, 65535);
+      end else if (draw < 85) begin
+        // A long minimum length puts re-seed anchors near the fragment start,
+        // where the 12-mer table start is allowed
+        read_minlen[id] = $urandom_range(30, 40);
+        read_reseed_len[id] = $urandom_range(1, read_minlen[id]);
+        read_reseed_width[id] = $urandom_range(1, 20);
+      end else begin
+        read_reseed_len[id] = $urandom_range(1, 60);
+        read_reseed_width[id] = (draw < 93) ? $urandom_range(1, 20) : $urandom_range(1, 65535);
+      end
+    end else if (reseed_len_arg > 0) begin
+      read_reseed_len[id] = reseed_len_arg;
+      read_reseed_width[id] = reseed_width_arg;
+    end
+  endfunction
+
   // Expected summary and records of an SMEM or locate read from the model
   function automatic void expect_smem(int id);
+    pick_reseed(id);
     expected_status[id] = ctx_model_expect_smem(id, read_minlen[id], read_job[id], read_cap[id],
-                                                step_error_rate != 0 || line_error_rate != 0);
-    for (int r = 0; r < ctx_model_record_count(); r++) begin
+                                                step_error_rate != 0 || line_error_rate != 0,
+                                                read_reseed_len[id], read_reseed_width[id]);
+    if (ctx_model_record_count() > 8192) fail($sformatf("read %0d: more records than the model keeps", id));
+    for (int r = 0; r < ctx_model_record_count() && r < 8192; r++) begin
       smem_t record;
       record.ivl = {ctx_model_record(r, 2)[39:0], ctx_model_record(r, 1)[39:0], ctx_model_record(r, 0)[39:0]};
       record.start = ctx_model_record(r, 3);
       record.match_end = ctx_model_record(r, 4);
+      record.reseed = ctx_model_record(r, 5)[`KN_SREC_FLAG_RESEED];
       expected_records[id].push_back(record);
     end
+    reseed_first_step[id].delete();
+    reseed_last_step[id].delete();
+    for (int r = 0; r < ctx_model_reseed_stat(9); r++) begin
+      reseed_first_step[id].push_back(ctx_model_reseed_range(r, 0));
+      reseed_last_step[id].push_back(ctx_model_reseed_range(r, 1));
+    end
+    reseed_error_of[id] = ctx_model_reseed_stat(3);
+    reseed_overflowed[id] = ctx_model_reseed_stat(2) != 0;
+    if (ctx_model_record_flags() & (1 << `KN_FLAG_RESEED_OVERFLOW)) expected_store_full++;
+    if (reseed_overflowed[id]) expected_list_overflow++;
+    if (reseed_error_of[id] == 1) expected_step_errors++;
+    if (reseed_error_of[id] == 2) expected_line_errors++;
+    if (read_reseed_len[id] != 0) reseed_reads++;
+    reseed_searches += ctx_model_reseed_stat(0);
+    reseed_records_expected += ctx_model_reseed_stat(1);
     expected_flags[id] = ctx_model_record_flags();
     expected_ivl[id] = ctx_model_record_count();
     smem_reads++;
@@ -635,6 +767,15 @@ module tb_ctx;
         draw = $urandom_range(0, 99);
         kind = (draw < 40) ? 0 : (draw < 55) ? 4 : (draw < 75) ? 2 : (draw < 85) ? 3 : 1;
         if (kind == 3 && len < 80) len = $urandom_range(80, 200);
+        if (plant_percent > 0 && $urandom_range(0, 99) < plant_percent) begin
+          kind = $urandom_range(7, 8);
+          len = (kind == 7) ? $urandom_range(110, 160) : $urandom_range(150, 200);
+        end
+        if (plant_percent > 0 && reseed_mix && $urandom_range(0, 99) < 10) begin
+          kind = 9;
+          len = $urandom_range(60, 200);
+        end
+        read_kind[id] = kind;
         read_len[id] = len;
         draw = $urandom_range(0, 99);
         read_minlen[id] = (draw < 20) ? 1 : (draw < 40) ? $urandom_range(12, 20) : $urandom_range(1, 40);
@@ -643,6 +784,8 @@ module tb_ctx;
         expect_smem(id);
       end else begin
         read_job[id] = `KN_JOB_COUNT;
+        read_reseed_len[id] = 0;
+        read_reseed_width[id] = 0;
         kind = (draw < 60) ? 0 : (draw < 85) ? 2 : 1;
         if (id < specials.size()) kind = id % 3 == 2 ? 2 : 0;
         ctx_model_make_read(id, len, kind);
@@ -688,11 +831,21 @@ module tb_ctx;
     void'($value$plusargs("a_run=%d", a_run));
     void'($value$plusargs("homopolymer=%d", homopolymer_reads));
     void'($value$plusargs("abort_at=%d", abort_at));
+    void'($value$plusargs("reseed_len=%d", reseed_len_arg));
+    void'($value$plusargs("reseed_width=%d", reseed_width_arg));
+    void'($value$plusargs("reseed_mix=%d", reseed_mix));
+    void'($value$plusargs("minlen=%d", minlen_arg));
+    void'($value$plusargs("plant=%d", plant_percent));
+    void'($value$plusargs("expect_reseed=%d", expect_reseed));
+    if (reseed_len_arg < 0 || reseed_len_arg > 320 || reseed_width_arg < 0 || reseed_width_arg > 65535 ||
+        (reseed_len_arg == 0) != (reseed_width_arg == 0))
+      fail($sformatf("re-seed length %0d and width %0d are not a valid pair", reseed_len_arg, reseed_width_arg));
     if (abort_at > 0) ring_drop = IDLE_DROPS;
     if (reads > `KN_MAX_READS) reads = `KN_MAX_READS;
     if (homopolymer_reads > reads) homopolymer_reads = reads;
 
     ctx_model_set_a_run(a_run);
+    ctx_model_set_reseed_text(plant_percent > 0);
     mismatches = ctx_model_init(seed, forward_len, step_error_rate, line_error_rate);
     if (mismatches != 0) fail($sformatf("model self-check: %0d mismatches", mismatches));
     for (int c = 0; c < 4; c++) cfg_c_count[c*`KN_ROW_W+:`KN_ROW_W] = ctx_model_count(c);
@@ -703,6 +856,24 @@ module tb_ctx;
     $display("tb_ctx: %0d anchors seeded from the 12-mer table in the model", ctx_model_seeded_anchors());
     if (ctx_model_seed_mismatches() != 0)
       fail($sformatf("12-mer seeding changed the records of %0d reads", ctx_model_seed_mismatches()));
+    if (plant_percent > 0 && !ctx_model_planted()) fail("re-seed tiles not planted; the text needs 3,000 bases");
+    if (reseed_reads > 0) begin
+      reseed_table_starts = ctx_model_reseed_stat(7);
+      reseed_table_refused = ctx_model_reseed_stat(8);
+      $display("tb_ctx: %0d reads with re-seeding, %0d re-seed searches and %0d re-seed records in the model",
+               reseed_reads, reseed_searches, reseed_records_expected);
+      $display("tb_ctx: re-seeds from the 12-mer table %0d, table starts refused for size %0d",
+               reseed_table_starts, reseed_table_refused);
+      $display("tb_ctx: reads expected with RESEED_OVERFLOW %0d, a list overflow in a re-seed %0d, a step error in a re-seed %0d, a 12-mer line error in a re-seed %0d",
+               expected_store_full, expected_list_overflow, expected_step_errors, expected_line_errors);
+      $display("tb_ctx: records of %0d reads compared with plain two-round seeding as multisets, %0d differ",
+               ctx_model_plain_checked(), ctx_model_plain_mismatches());
+      if (ctx_model_plain_mismatches() != 0)
+        fail($sformatf("model records differ from plain two-round seeding on %0d reads, first read %0d",
+                       ctx_model_plain_mismatches(), ctx_model_plain_first_mismatch()));
+      if (ctx_model_reseed_stat(6) != 0)
+        fail($sformatf("%0d re-seed records break the re-seed rules by the naive count", ctx_model_reseed_stat(6)));
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -720,6 +891,7 @@ module tb_ctx;
       if (s_start_ready || m_step_valid || m_sum_valid || m_mem_valid || kret_valid)
         fail("valid or ready high in reset");
       for (int id = 0; id < reads / 2; id++) begin
+        if (read_state[id] == SENT && in_reseed(id)) resets_in_reseed++;
         if (read_state[id] != DONE) begin
           read_state[id] = DROPPED;
           dropped++;
@@ -751,6 +923,21 @@ module tb_ctx;
         fail("the drop did not meet reads in flight, reads at their start and reads already done");
     end
     if (ctx_model_bad_steps() != 0) fail($sformatf("%0d steps on an interval outside the text", ctx_model_bad_steps()));
+    if (reseed_reads > 0) begin
+      $display("tb_ctx: re-seed records %0d seen of %0d expected, RESEED_OVERFLOW summaries %0d, list overflows in a re-seed %0d",
+               reseed_records_seen, reseed_records_expected, reseed_overflow_seen, list_overflow_in_reseed);
+      $display("tb_ctx: errors in a re-seed: step %0d, 12-mer line %0d; re-seeds met by the drop %0d, by the reset %0d",
+               step_errors_in_reseed, line_errors_in_reseed, aborts_in_reseed, resets_in_reseed);
+    end
+    // expect_reseed is a mask of the re-seed cases that must have happened
+    if (expect_reseed[0] && reseed_records_seen == 0) fail("no re-seed record seen");
+    if (expect_reseed[1] && reseed_overflow_seen == 0) fail("no RESEED_OVERFLOW summary seen");
+    if (expect_reseed[2] && list_overflow_in_reseed == 0) fail("no list overflow in a re-seed search");
+    if (expect_reseed[3] && step_errors_in_reseed == 0) fail("no step error in a re-seed search");
+    if (expect_reseed[4] && line_errors_in_reseed == 0) fail("no 12-mer line error in a re-seed search");
+    if (expect_reseed[5] && aborts_in_reseed == 0) fail("the drop met no re-seed search");
+    if (expect_reseed[6] && resets_in_reseed == 0) fail("the reset met no re-seed search");
+    if (expect_reseed[7] && reseed_table_starts == 0) fail("no re-seed started from the 12-mer table");
 
     $display("tb_ctx: parks by kind: 12-mer %0d, step %0d, summary %0d, record %0d", parks_of[1], parks_of[2],
              parks_of[3], parks_of[4]);
@@ -778,6 +965,18 @@ module tb_ctx;
         $error("watchdog");
         $finish;
       end
+    end
+  end
+
+  // Owner of each context and steps issued per read. This process stays
+  // below the others, so that their random streams are as they were.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_start_valid && s_start_ready && s_start_last) begin
+        read_of_ctx[ctx.beat_ctx] = s_start_read;
+        steps_of_read[s_start_read] = 0;
+      end
+      if (m_step_valid && m_step_ready) steps_of_read[read_of_ctx[m_step_ctx]]++;
     end
   end
 
