@@ -671,6 +671,69 @@ and print the probe's figures after the run's own. They are outside CI and
 judge nothing: the run's result stays that of the performance test. The
 architecture document's "Budgets" section explains the figures.
 
+Re-seeding in the context bench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The context bench (``dv/units/ctx/``) checks re-seeding at the unit's ports.
+Its C model runs each first-round anchor's re-seeds after that anchor's
+backward pass, from a pending store of four entries, with the minimum
+interval size, containment and 12-mer rule of each search, and gives the
+expected records in order with their RESEED flag and the summary with
+RESEED_OVERFLOW. The bench drives the re-seed length and width with every
+start beat and checks both flags on every record and summary.
+
+The model also checks itself on every read without LIST_OVERFLOW or
+RESEED_OVERFLOW. Its records must equal, as a multiset, those of a plain
+seeding written apart from it after BWA-MEM's ``bwt_smem1a`` and the first
+two rounds of ``mem_collect_intv``, with an unbounded list and no table
+start. Every re-seed record must also hold its anchor, carry the interval
+that a naive scan gives for its bases, and fall below the search's minimum
+size one base to its left. The search from the 12-mer table must give the
+same records as the search from one base. Any difference fails the test.
+
+The generated text can hold two planted structures, from base 1,100 of a
+text of at least 3,000 bases. In the first, six or seven copies of a tile
+each hold a different 40- to 54-base stretch of it, staggered by 5 to 8
+bases, so a read of the tile has five or more SMEMs around one anchor that
+qualify at the defaults. In the second, a 150-base core is planted once and
+its bases 60 to 89 twice more, which is the example of the interface
+specification. Reads cut from the core from base 45 with a change at base
+40 to 55 and a minimum length of 40 re-seed from the 12-mer table, and those
+cut from base 0 have the table start refused for its size.
+
+Each test fails unless its own case was reached, counted only on summaries
+and records that matched the model. A read counts as met by a drop or a
+reset in a re-seed search when its steps issued so far lie in the step range
+the model gives for one of its re-seeds.
+
+=========================== ==========================================================
+Test                        What must happen
+=========================== ==========================================================
+test-ctx-reseed             Length 28, width 10, minimum length 19 on SMEM and locate
+                            reads, a quarter of them from the tile and core: re-seed
+                            records seen
+test-ctx-reseed-mix         Fields drawn per read (off, the defaults, length 1 and
+                            width 65,535, a length below the minimum length, length
+                            320, random): re-seed records, and re-seeds from the
+                            12-mer table
+test-ctx-reseed-extremes    Length 1 and width 65,535: re-seed records and
+                            RESEED_OVERFLOW
+test-ctx-reseed-store       Every SMEM read from the tile or core at the defaults:
+                            re-seed records and RESEED_OVERFLOW
+test-ctx-reseed-homopolymer Runs of A against a 300-base run at length 1 and width
+                            65,535: LIST_OVERFLOW raised in a re-seed search
+test-ctx-reseed-errors      Step and 12-mer line errors as in test-ctx-smem-errors:
+                            a MEM_ERROR from a step of a re-seed search and an error
+                            from its 12-mer line
+test-ctx-reseed-abort       512 contexts, one of two rings dropped at cycle 20,000:
+                            the drop meets a read in a re-seed search
+test-ctx-reseed-reset       16 contexts, reset at cycle 3,000 and traffic from the
+                            first cycle after it: the reset meets a read in a re-seed
+                            search
+test-ctx-reseed-full        512 contexts at the defaults with 3,000 reads: re-seed
+                            records and RESEED_OVERFLOW
+=========================== ==========================================================
+
 Cover points
 ------------
 
