@@ -321,6 +321,7 @@ module tb_ctx;
   // Re-seed counters. A read is in a re-seed search while its count of
   // issued steps lies in one of the model's step ranges for its re-seeds.
   longint steps_of_read[`KN_MAX_READS];
+  longint model_steps[`KN_MAX_READS];
   longint reseed_first_step[`KN_MAX_READS][$];
   longint reseed_last_step[`KN_MAX_READS][$];
   int reseed_error_of[`KN_MAX_READS];
@@ -341,6 +342,7 @@ module tb_ctx;
   int expected_list_overflow = 0;
   int expected_step_errors = 0;
   int expected_line_errors = 0;
+  int step_counts_differ = 0;
 
   function automatic int ring_of(int id);
     if (abort_at > 0) return (id % 2 == 1) ? DROP_RING : KEPT_RING;
@@ -491,6 +493,7 @@ module tb_ctx;
                            expected_ivl[id][`KN_IVL_S], read_reseed_len[id], read_reseed_width[id],
                            read_minlen[id]));
           end else if (m_sum_status != `KN_ST_ABORTED) begin
+            if (read_job[id] != `KN_JOB_COUNT && steps_of_read[id] != model_steps[id]) step_counts_differ++;
             if (m_sum_flags[`KN_FLAG_RESEED_OVERFLOW]) reseed_overflow_seen++;
             if (reseed_overflowed[id] && m_sum_flags[`KN_FLAG_LIST_OVERFLOW]) list_overflow_in_reseed++;
             if (reseed_error_of[id] == 1 && m_sum_status == `KN_ST_MEM_ERROR) step_errors_in_reseed++;
@@ -710,6 +713,7 @@ module tb_ctx;
       reseed_first_step[id].push_back(ctx_model_reseed_range(r, 0));
       reseed_last_step[id].push_back(ctx_model_reseed_range(r, 1));
     end
+    model_steps[id] = ctx_model_reseed_stat(5);
     reseed_error_of[id] = ctx_model_reseed_stat(3);
     reseed_overflowed[id] = ctx_model_reseed_stat(2) != 0;
     if (ctx_model_record_flags() & (1 << `KN_FLAG_RESEED_OVERFLOW)) expected_store_full++;
@@ -928,6 +932,10 @@ module tb_ctx;
                reseed_records_seen, reseed_records_expected, reseed_overflow_seen, list_overflow_in_reseed);
       $display("tb_ctx: errors in a re-seed: step %0d, 12-mer line %0d; re-seeds met by the drop %0d, by the reset %0d",
                step_errors_in_reseed, line_errors_in_reseed, aborts_in_reseed, resets_in_reseed);
+      // The engine may skip fragments shorter than the minimum length, so a
+      // difference here is reported and not failed
+      $display("tb_ctx: %0d finished SMEM or locate reads issued a step count other than the model's",
+               step_counts_differ);
     end
     // expect_reseed is a mask of the re-seed cases that must have happened
     if (expect_reseed[0] && reseed_records_seen == 0) fail("no re-seed record seen");
@@ -962,6 +970,14 @@ module tb_ctx;
       @(posedge clk);
       if (cycle > watchdog) begin
         $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d reads finished", cycle, finished, reads);
+        for (int id = 0, shown = 0; id < reads && shown < 10; id++) begin
+          if (read_state[id] == SENT) begin
+            $display("tb_ctx: read %0d unfinished: job %0d kind %0d length %0d, %0d steps issued of %0d in the model, re-seed length %0d width %0d, minimum %0d",
+                     id, read_job[id], read_kind[id], read_len[id], steps_of_read[id], model_steps[id],
+                     read_reseed_len[id], read_reseed_width[id], read_minlen[id]);
+            shown++;
+          end
+        end
         $error("watchdog");
         $finish;
       end

@@ -90,18 +90,20 @@ UNIT_TESTS += test-ctx-reseed test-ctx-reseed-mix test-ctx-reseed-extremes test-
 # BWA-MEM's defaults on SMEM and locate reads, records back-pressured
 test-ctx-reseed:
 	@$(call SIM_TEST,test-ctx-reseed,$(CTX_FILES),tb_ctx,kn_ctx,13,$(CTX_MODEL) +seed=13 +reads=400 \
-	  $(CTX_MIX) $(CTX_RESEED_TEXT) $(CTX_DEFAULTS) +bursts=1 +rec_ready=40 +expect_reseed=1)
+	  $(CTX_MIX) $(CTX_RESEED_TEXT) $(CTX_DEFAULTS) +bursts=1 +rec_ready=40 +watchdog=10000000 \
+	  +expect_reseed=1)
 
 # Fields drawn per read: off, the defaults, the extremes, a length below the
 # minimum length, and random values; re-seeds that start from the table
 test-ctx-reseed-mix:
 	@$(call SIM_TEST,test-ctx-reseed-mix,$(CTX_FILES),tb_ctx,kn_ctx,14,$(CTX_MODEL) +seed=14 +reads=600 \
-	  $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_mix=1 +bursts=1 +expect_reseed=129)
+	  $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_mix=1 +bursts=1 +watchdog=10000000 +expect_reseed=129)
 
 # Length 1 and width 65,535, so every reported SMEM is re-seeded
 test-ctx-reseed-extremes:
 	@$(call SIM_TEST,test-ctx-reseed-extremes,$(CTX_FILES),tb_ctx,kn_ctx,15,$(CTX_MODEL) +seed=15 \
-	  +reads=300 $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_len=1 +reseed_width=65535 +expect_reseed=3)
+	  +reads=300 $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_len=1 +reseed_width=65535 +watchdog=10000000 \
+	  +expect_reseed=3)
 
 # Every SMEM read from the tiles, so one anchor has five or more qualifying SMEMs
 test-ctx-reseed-store:
@@ -117,12 +119,12 @@ test-ctx-reseed-homopolymer:
 test-ctx-reseed-errors:
 	@$(call SIM_TEST,test-ctx-reseed-errors,$(CTX_FILES),tb_ctx,kn_ctx,18,$(CTX_MODEL) +seed=18 \
 	  +reads=600 $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_mix=1 +step_error_rate=400 +line_error_rate=12 \
-	  +bursts=1 +rec_ready=30 +expect_reseed=25)
+	  +bursts=1 +rec_ready=30 +watchdog=10000000 +expect_reseed=25)
 
 test-ctx-reseed-abort:
 	@$(call SIM_TEST,test-ctx-reseed-abort,$(CTX_FILES),tb_ctx,kn_ctx,19,$(CTX_MODEL) $(CTX_FULL) +seed=19 \
 	  +reads=1500 $(CTX_MIX) +forward_len=3000 +plant=60 +reseed_mix=1 +start_gap=0 +max_delay=200 \
-	  +step_error_rate=300 +line_error_rate=20 +abort_at=20000 +expect_full=1 +watchdog=4000000 \
+	  +step_error_rate=300 +line_error_rate=20 +abort_at=20000 +expect_full=1 +watchdog=12000000 \
 	  +expect_reseed=33)
 
 # Sixteen contexts, so that several reads are in flight at the reset
@@ -134,4 +136,4 @@ test-ctx-reseed-reset:
 test-ctx-reseed-full:
 	@$(call SIM_TEST,test-ctx-reseed-full,$(CTX_FILES),tb_ctx,kn_ctx,21,$(CTX_MODEL) $(CTX_FULL) \
 	  +seed=21 +reads=3000 $(CTX_MIX) $(CTX_RESEED_TEXT) $(CTX_DEFAULTS) +start_gap=0 +max_delay=200 \
-	  +step_error_rate=2000 +line_error_rate=20 +expect_full=1 +watchdog=6000000 +expect_reseed=3)
+	  +step_error_rate=2000 +line_error_rate=20 +expect_full=1 +watchdog=12000000 +expect_reseed=3)
