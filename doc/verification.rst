@@ -704,7 +704,20 @@ cut from base 0 have the table start refused for its size.
 Each test fails unless its own case was reached, counted only on summaries
 and records that matched the model. A read counts as met by a drop or a
 reset in a re-seed search when its steps issued so far lie in the step range
-the model gives for one of its re-seeds.
+the model gives for one of its re-seeds. Every test prints how many finished
+reads issued a step count other than the model's, and
+``test-ctx-reseed-mix`` fails on any. A 12-mer start taken below the
+minimum size gives the same records, so only the step count shows it. That
+check assumes the engine also searches fragments shorter than the minimum
+length, which the interface specification leaves free.
+
+To see that the bench notices a wrong search, we ran ``test-ctx-reseed-mix``
+with five deliberately wrong copies of the model, each a test bug and none a
+switch in the bench: a store of five, m = s in place of s + 1, containment
+kept across the searches of an anchor, pending entries run in reverse order,
+and a 12-mer start that ignores m. Each run failed against the context
+unit's RTL, the first four on records and summaries, the last on step
+counts.
 
 =========================== ==========================================================
 Test                        What must happen

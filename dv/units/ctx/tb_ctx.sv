@@ -259,6 +259,7 @@ module tb_ctx;
   int minlen_arg = 0;
   int plant_percent = 0;
   bit [7:0] expect_reseed = 0;
+  int exact_steps = 0;
 
   // Stall bursts: one output at a time held not ready for a while
   int stalled = 0;
@@ -493,7 +494,13 @@ module tb_ctx;
                            expected_ivl[id][`KN_IVL_S], read_reseed_len[id], read_reseed_width[id],
                            read_minlen[id]));
           end else if (m_sum_status != `KN_ST_ABORTED) begin
-            if (read_job[id] != `KN_JOB_COUNT && steps_of_read[id] != model_steps[id]) step_counts_differ++;
+            if (read_job[id] != `KN_JOB_COUNT && steps_of_read[id] != model_steps[id]) begin
+              step_counts_differ++;
+              if (exact_steps)
+                fail($sformatf("read %0d: %0d steps issued, %0d in the model (re-seed length %0d width %0d, minimum %0d)",
+                               id, steps_of_read[id], model_steps[id], read_reseed_len[id], read_reseed_width[id],
+                               read_minlen[id]));
+            end
             if (m_sum_flags[`KN_FLAG_RESEED_OVERFLOW]) reseed_overflow_seen++;
             if (reseed_overflowed[id] && m_sum_flags[`KN_FLAG_LIST_OVERFLOW]) list_overflow_in_reseed++;
             if (reseed_error_of[id] == 1 && m_sum_status == `KN_ST_MEM_ERROR) step_errors_in_reseed++;
@@ -841,6 +848,7 @@ module tb_ctx;
     void'($value$plusargs("minlen=%d", minlen_arg));
     void'($value$plusargs("plant=%d", plant_percent));
     void'($value$plusargs("expect_reseed=%d", expect_reseed));
+    void'($value$plusargs("exact_steps=%d", exact_steps));
     if (reseed_len_arg < 0 || reseed_len_arg > 320 || reseed_width_arg < 0 || reseed_width_arg > 65535 ||
         (reseed_len_arg == 0) != (reseed_width_arg == 0))
       fail($sformatf("re-seed length %0d and width %0d are not a valid pair", reseed_len_arg, reseed_width_arg));
@@ -933,7 +941,7 @@ module tb_ctx;
       $display("tb_ctx: errors in a re-seed: step %0d, 12-mer line %0d; re-seeds met by the drop %0d, by the reset %0d",
                step_errors_in_reseed, line_errors_in_reseed, aborts_in_reseed, resets_in_reseed);
       // The engine may skip fragments shorter than the minimum length, so a
-      // difference here is reported and not failed
+      // difference here fails only under +exact_steps
       $display("tb_ctx: %0d finished SMEM or locate reads issued a step count other than the model's",
                step_counts_differ);
     end

@@ -94,10 +94,14 @@ test-ctx-reseed:
 	  +expect_reseed=1)
 
 # Fields drawn per read: off, the defaults, the extremes, a length below the
-# minimum length, and random values; re-seeds that start from the table
+# minimum length, and random values; re-seeds that start from the table. A
+# 12-mer start taken below the minimum size changes no record, only the
+# steps, so this test also holds every read to the model's step count. That
+# assumes the engine searches fragments shorter than the minimum length.
 test-ctx-reseed-mix:
 	@$(call SIM_TEST,test-ctx-reseed-mix,$(CTX_FILES),tb_ctx,kn_ctx,14,$(CTX_MODEL) +seed=14 +reads=600 \
-	  $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_mix=1 +bursts=1 +watchdog=10000000 +expect_reseed=129)
+	  $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_mix=1 +bursts=1 +watchdog=10000000 +exact_steps=1 \
+	  +expect_reseed=129)
 
 # Length 1 and width 65,535, so every reported SMEM is re-seeded
 test-ctx-reseed-extremes:
