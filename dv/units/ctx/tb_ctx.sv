@@ -68,8 +68,8 @@ module tb_ctx;
   logic [`KN_LEN_W-1:0] s_start_len;
   logic [`KN_MINLEN_W-1:0] s_start_minlen;
   logic [`KN_CAP_W-1:0] s_start_cap;
-  logic [`KN_RESEED_LEN_W-1:0] start_reseed_len;
-  logic [`KN_RESEED_WIDTH_W-1:0] start_reseed_width;
+  logic [`KN_RESEED_LEN_W-1:0] start_reseed_len = '0;
+  logic [`KN_RESEED_WIDTH_W-1:0] start_reseed_width = '0;
   logic [`KN_WORD_IDX_W-1:0] s_start_word;
   logic s_start_last;
   logic [`KN_WORD_W-1:0] s_start_bases;
@@ -160,10 +160,8 @@ module tb_ctx;
       .s_start_len   (s_start_len),
       .s_start_minlen(s_start_minlen),
       .s_start_cap   (s_start_cap),
-`ifndef CTX_NO_RESEED_PORTS
       .s_start_reseed_len(start_reseed_len),
       .s_start_reseed_width(start_reseed_width),
-`endif
       .s_start_word  (s_start_word),
       .s_start_last  (s_start_last),
       .s_start_bases (s_start_bases),
