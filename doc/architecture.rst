@@ -57,8 +57,9 @@ kn_err      1     Error capture, ring faults, abort sequencing
 =========== ===== ================================================================
 
 Every size is a parameter of ``kn_top``: ``CLUSTERS`` (4), ``CONTEXTS`` (512),
-``LIST_DEPTH`` (64), ``LINES`` (1024 cache lines of 64 bytes), ``MSHRS`` (64),
-``PORT_IDS`` (256), ``WALKS`` (512), ``EPOCHS`` (128) and ``CONTIGS`` (16384).
+``LIST_DEPTH`` (64), ``RESEED_DEPTH`` (4 pending re-seed searches per context),
+``LINES`` (1024 cache lines of 64 bytes), ``MSHRS`` (64), ``PORT_IDS`` (256),
+``WALKS`` (512), ``EPOCHS`` (128) and ``CONTIGS`` (16384).
 The tests also run small sizes (four contexts, eight IDs, two MSHRs) to reach
 full queues and exhaustion quickly.
 
@@ -213,8 +214,35 @@ are served round robin, and on each port the two sources take turns. How
 many side reads go depends only on how many ports have one, so a bank's
 ready depends only on registers, ``rsv_count`` and its own valid. A side
 read for a port that takes no reads waits alone (``test-rsv-side-held``).
-Side reads that alone keep a port busy can take every place above the open
-limit, and the lookups for that port then wait (``test-creq-full``).
+
+A slow port is shared between the two kinds. Without a rule, side reads
+that alone keep a port busy would take every place above the open limit,
+and the port would never open to picks. The occurrence unit therefore
+reports ``picks_waiting``, a register per port that is set when a list head
+or the aged slot needed the port in the cycle before while it was closed.
+The request path holds the bit until the port opens. While it is held, a
+side read enters only where the port stays open after it (the count plus
+``rsv_count`` plus one within the open limit), unless the port has credit.
+The credit counts the places that picks took while a side read waited or
+was offered, at most 2 x ``KN_PICK_PLACES``, and each side read that enters
+spends one. For example, a port at 19 places with picks and 12-mer reads
+waiting drains to 7 with no side read entering, opens, and takes 12 places
+of picks in two cycles. Those 12 places become credit, so the next 12 side
+reads enter as places free up, and the port then drains again for the
+picks.
+
+Both waits are bounded in reads that the port takes, because a port that
+takes nothing holds both kinds (the interface specification, "Held DRAM
+port", gives the bounds). A port whose picks wait opens within
+4 x ``KN_PICK_PLACES`` + 3 of its reads, which covers the drain from a full
+queue to the open limit and the side reads of a full credit. A held side
+read enters within 4 x ``KN_PICK_PLACES`` + 6 of its port's reads, two
+drains with the other source's turn between them. The request
+path's checker asserts both bounds, beside the 16-cycle bound of a side read
+with room. On a port that takes a read in three cycles this is about 90
+cycles, far longer than before, which is the price of the picks' share.
+With every port ready on 15% of cycles, picks take 519 to 588 places of a
+port and side reads 627 to 684 while both wait (``test-creq-full``).
 
 A read is written into its port queue a cycle after its handshake, from a
 register, while its place counts from the handshake on. Every port queue
@@ -231,6 +259,8 @@ Port                   Dir   Meaning
 port_open              out   per port: this cycle's picks may take up to
                              ``KN_PICK_PLACES`` places
 rsv_count              in    per port, 3 bits: places picked the cycle before
+picks_waiting          in    per port: a lookup waited for the closed port the
+                             cycle before
 rel_valid/port         in    per bank: a held place is given back without a
                              read
 s_cache_*              in    per bank: a line read, always into a held place
@@ -265,7 +295,8 @@ A read arrives as one beat per word of 32 bases. Word ``w`` carries bases
 codes A=0, C=1, G=2, T=3, and bit ``j`` of ``nmask`` is 1 when that base is N
 (its code is then 0). Beats are sent for words 0 to ``ceil(len/32)-1`` in
 order, with ``last`` on the final one. The job, epoch, ring, read index,
-length, minimum length and cap hold for all beats of a read. The cluster
+length, minimum length, cap, re-seed length and re-seed width hold for all
+beats of a read. The cluster
 allocates a context on the first beat and holds ``ready`` low while it has
 none free; ``free_count`` reports its free contexts so that ``kn_rdec`` can
 balance the clusters. Bases past the length in the last word are zero.
@@ -294,7 +325,8 @@ result and list banks, the state RAM and the stages), ``kn_ctx_event`` (the
 step-return and retry queues and the registered pick), ``kn_ctx_read`` (the
 read store), ``kn_ctx_prep`` (the decision's inputs and the one-base
 intervals), ``kn_ctx_decide`` (the decision) and ``kn_ctx_issue`` (the
-request queues). The 12-mer request queue is a two-entry skid buffer, so its
+request queues, with ``kn_ctx_payload`` inside it unpacking each request's
+payload from the registered new state). The 12-mer request queue is a two-entry skid buffer, so its
 port comes from a register with the latency of a FIFO. The pipeline has six stages. S0 picks an event, one arbiter per parity,
 and registers the pick. A read stage addresses the state and result RAMs. S1
 finds the read word and list entry the event needs and S2 reads them. S3
@@ -322,6 +354,57 @@ summary is accepted. Every event kind takes this path, so a context stops at
 its next event, after its one outstanding request has answered.
 
 A context is freed the moment its read's summary is accepted.
+
+Re-seeding
+^^^^^^^^^^
+
+Re-seeding lives entirely in the context state, so the pipeline, the
+queues and the step path are the same as for the first round. A context
+keeps the read's re-seed length and width with its other read fields, and
+adds the search's minimum interval size m, a round bit (first round or
+re-seed), the anchor at which the first round resumes, the flag of the
+record being emitted, the RESEED_OVERFLOW flag and the pending store. The
+store is a shift queue of ``RESEED_DEPTH`` entries (4 by default) with a
+count, and each entry holds the middle of a qualifying SMEM (9 bits) and its
+size (16 bits). A start event clears all of it and sets m to 1. These fields
+take the state word from 492 to 649 bits a context.
+
+Every stop and death test of the SMEM passes and of the count job is one
+comparison of the response size with m. S3 forms it and registers it in place
+of the old zero test, so S4 sees one bit as before. The size has 40 bits and
+m at most 65,536, so S3 tests the upper 23 bits for zero and compares the low
+17. With m = 1 it is the zero test, which is why the count job and the first
+round behave exactly as in release 1.0. A 12-mer return below m sends the
+anchor back to a one-base start, as an absent 12-mer does.
+
+S3 also prepares the re-seed test of the SMEM that the event may emit: the
+list entry when the backward pass reaches the read start or an N, the
+candidate otherwise. The SMEM qualifies when the read has re-seeding on, the
+round is the first, its length reaches the re-seed length and its size is at
+most the width. S3 passes the qualifying bit, the middle ``(start + end) / 2``,
+the size, the size plus one, and the head entry's size plus one. When S4
+emits a reported SMEM with the qualifying bit set, it appends the entry to the
+store, or sets RESEED_OVERFLOW when the store is full.
+
+When a backward pass ends, S4 takes the head of the store, if there is one.
+The anchor becomes the entry's middle, m its size plus one and the round
+re-seed; on the first entry after a first-round anchor the next first-round
+anchor is saved. The context then goes through the anchor phase as every
+anchor does, which also clears the containment test. When the store is empty
+at the end of a re-seed search, the first round resumes at the saved anchor
+with m = 1. A re-seed anchor lies inside its SMEM, so it is never an N and the
+fragment start stays as it is. An emission and the end of the pass can fall
+in one event, and the entry is then appended and taken at once. The read ends only from the anchor phase of the first round,
+which is reached only with an empty store.
+
+Records carry RESEED from the record flag, which S4 sets with the record
+from the round bit, since the round may change in the same event. The
+summary carries RESEED_OVERFLOW in flag bit 3 for SMEM and locate jobs. An
+error, an abort or a reset drops the store with the context. The bound
+checker follows the store through the state writes: the count never exceeds
+``RESEED_DEPTH``, every entry that leaves starts a re-seed search at its
+middle with its size plus one, and a summary with status OK finds the store
+empty and the first round current.
 
 12-mer unit (kn_kmer)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -448,6 +531,9 @@ Register                         Contents
 ``slot_*_reg``                   aged slot: step, places held, halves sent
 ``tick_reg``                     age ticks of eight cycles
 ``rsv_count_reg``                places picked per port, driving ``rsv_count``
+``picks_waiting_reg``            ports that a list head or the aged slot
+                                 needed while closed, driving
+                                 ``picks_waiting``
 ================================ ==============================================
 
 For example, with ``DEPTH`` 20, port 1 counts 6 places and port 3 counts 9.
@@ -613,6 +699,16 @@ before ABORTED and ABORTED before N_IN_PATTERN. The decoder reports DESC_FAULT
 once per faulty descriptor and one event per LENGTH_ERROR or HOST_ERROR read;
 the result writer reports MEM_ERROR and FORMAT_ERROR reads as their summaries
 pass.
+
+The batch fields that a context needs (job, minimum length, cap, re-seed
+length and re-seed width) travel with every read, through the batch, walk,
+burst and read queues of the decoder, and reach the cluster on the start
+stream. A context keeps them in its own state RAM. We chose this over a table
+per epoch in the clusters, which would need flops for 128 epochs, a write
+port in every cluster and one more read in the context pipeline. The
+re-seed length is carried in 9 bits, which is enough only because the
+descriptor check has refused every length above 320. With re-seeding off,
+both re-seed fields are zero on the start stream.
 
 Result writer (kn_ret)
 ~~~~~~~~~~~~~~~~~~~~~~
