@@ -221,6 +221,8 @@ module kn_ctx_decide #(
   reg  [       POS_W-1:0] n_resume;
   reg  [     STORE_W-1:0] n_pending_count;
   reg  [   PENDING_W-1:0] n_pending;
+  reg  [     ENTRY_W-1:0] n_pending_entry;
+  reg  [       MIN_W-1:0] n_reseed_minimum;
   reg                     n_count_full;
   reg  [       POS_W-1:0] n_anchor_low;
   reg  [      LIST_W-1:0] n_count_index;
@@ -276,16 +278,16 @@ module kn_ctx_decide #(
       n_phase   = PHASE_ANCHOR;
       n_no_seed = 1'b0;
       if (n_pending_count != {STORE_W{1'b0}}) begin
-        if (!o_reseed) n_resume = n_next_anchor;
+        if (!n_reseed) n_resume = n_next_anchor;
         n_anchor        = n_pending[POS_W-1:0];
         n_position      = n_pending[POS_W-1:0];
-        n_minimum_size  = (o_pending_count == {STORE_W{1'b0}}) ? pending_minimum : head_minimum;
+        n_minimum_size  = n_reseed_minimum;
         n_reseed        = 1'b1;
         n_pending       = n_pending >> ENTRY_W;
         n_pending_count = n_pending_count - 1'b1;
-      end else if (o_reseed) begin
-        n_anchor       = o_resume;
-        n_position     = o_resume;
+      end else if (n_reseed) begin
+        n_anchor       = n_resume;
+        n_position     = n_resume;
         n_minimum_size = FIRST_MINIMUM;
         n_reseed       = 1'b0;
       end else begin
@@ -299,15 +301,14 @@ module kn_ctx_decide #(
   task record_pending;
     integer slot;
     begin
-      if (o_pending_count == STORE_FULL) begin
+      if (n_pending_count == STORE_FULL) begin
         n_reseed_overflow = 1'b1;
       end else begin
         for (slot = 0; slot < RESEED_DEPTH; slot = slot + 1) begin
-          if (o_pending_count == slot[STORE_W-1:0]) begin
-            n_pending[slot*ENTRY_W+:ENTRY_W] = {pending_size, pending_middle};
-          end
+          if (n_pending_count == slot[STORE_W-1:0])
+            n_pending[slot*ENTRY_W+:ENTRY_W] = n_pending_entry;
         end
-        n_pending_count = o_pending_count + 1'b1;
+        n_pending_count = n_pending_count + 1'b1;
       end
     end
   endtask
@@ -320,6 +321,7 @@ module kn_ctx_decide #(
     input long_enough;
     input capped;
     input [15:0] records;
+    input qualifies;
     begin
       if (!emitted || covered) begin
         n_emitted      = 1'b1;
@@ -328,9 +330,9 @@ module kn_ctx_decide #(
         if (long_enough) begin
           action          = ACTION_REC;
           n_records       = records;
-          n_record_reseed = o_reseed;
+          n_record_reseed = n_reseed;
           if (capped) n_capped = 1'b1;
-          if (pending_qualifies) record_pending;
+          if (qualifies) record_pending;
         end
       end
     end
@@ -383,6 +385,10 @@ module kn_ctx_decide #(
     n_resume          = o_resume;
     n_pending_count   = o_pending_count;
     n_pending         = o_pending;
+    // An entry appended to an empty store is taken in the same event, so its
+    // minimum size comes from the event's SMEM and not the stored head
+    n_pending_entry   = {pending_size, pending_middle};
+    n_reseed_minimum  = (o_pending_count == {STORE_W{1'b0}}) ? pending_minimum : head_minimum;
     n_count_full      = count_full;
     n_anchor_low      = anchor_low;
     n_count_index     = o_count[LIST_W-1:0];
@@ -519,7 +525,7 @@ module kn_ctx_decide #(
             // Read start or an N: the longest survivor is the only candidate
             match(o_emitted, back_before_last, o_back, list_long,
                   is_locate && (list_entry[`KN_IVL_S] > {{(ROW_W - `KN_CAP_W) {1'b0}}, cap}),
-                  records_next);
+                  records_next, pending_qualifies);
             next_anchor;
           end else begin
             action   = ACTION_STEP;
@@ -532,7 +538,7 @@ module kn_ctx_decide #(
           if (size_below) begin
             if (!o_survivors) begin
               match(o_emitted, back_before_last, o_back, cand_long, is_locate && cand_capped,
-                    records_next);
+                    records_next, pending_qualifies);
             end
           end else if (!o_survivors || survivor_changed) begin
             list_write       = 1'b1;
