@@ -259,6 +259,8 @@ module kn_ctx_chk #(
   // middle with a minimum size one above its own, or with its read when that
   // read ends with a status other than OK.
   localparam [2:0] PHASE_ANCHOR = 3'd1;
+  localparam [2:0] PHASE_BACK_NEXT = 3'd5;
+  localparam [2:0] PHASE_BACK = 3'd6;
   localparam [STORE_W-1:0] STORE_FULL = RESEED_DEPTH;
 
   logic [STORE_W-1:0] stored_count [CONTEXTS];
@@ -280,8 +282,10 @@ module kn_ctx_chk #(
         logic search_start;
         old_count = stored_count[state_ctx];
         old_head = stored_head[state_ctx];
+        // A refused 12-mer start also returns a re-seed to the anchor phase,
+        // so only the end of a backward pass counts as a new search
         search_start = state_phase == PHASE_ANCHOR && state_reseed &&
-            !(stored_phase[state_ctx] == PHASE_ANCHOR && stored_reseed[state_ctx]);
+            (stored_phase[state_ctx] == PHASE_BACK_NEXT || stored_phase[state_ctx] == PHASE_BACK);
 
         assert (state_pending_count <= STORE_FULL)
         else
