@@ -1,7 +1,8 @@
 # Top-level tests
 
 TOP_TB_LIST := dv/tb/tb.f
-TOP_TB_SOURCES := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_search.c kn_dpi.c)
+TOP_TB_SOURCES := $(addprefix $(ROOT)/dv/model/,kn_genome.c kn_sais.c kn_index.c kn_search.c kn_dpi.c \
+	kn_bwa.c)
 
 # The reference model is built once as a library, since the simulator would compile its
 # sources again in every run. Coverage builds take the sources.
