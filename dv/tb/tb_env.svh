@@ -59,6 +59,10 @@
   bit b_either_ok[int];
   bit b_partial_ok[int];
   int b_min_len[int];
+  int b_reseed_len[int];
+  int b_reseed_width[int];
+  chandle b_index[int];
+  int b_reseed_records[int];
   int b_steps_max[int];
   bit b_done[int];
   bit [511:0] b_desc[int];
@@ -79,6 +83,27 @@
   // Contig table as the engine holds it: every entry written, and the count
   longint contig_table[int];
   int contig_count_reg;
+
+  // Re-seed checks over every batch with re-seeding on. Directed tests read these to see
+  // that their case was compared.
+  longint reseed_batches;
+  longint reseed_reads;
+  longint reseed_reads_compared;
+  longint reseed_reads_skipped;
+  longint reseed_records_compared;
+  longint reseed_flagged_compared;
+  longint reseed_flagged_sourced;
+  longint reseed_overflow_reads;
+
+  import "DPI-C" function void kn_model_batch_reseed(chandle batch, int reseed_len,
+                                                     int reseed_width);
+  import "DPI-C" function int kn_bwa_two_rounds(chandle index, chandle batch, int read,
+                                                int min_len, int reseed_len, int reseed_width);
+  import "DPI-C" function void kn_bwa_match_fields(int number, output longint k, output longint l,
+                                                   output longint s, output int start,
+                                                   output int finish, output int reseed);
+  import "DPI-C" function longint kn_bwa_count(chandle index, chandle batch, int read, int start,
+                                               int finish);
 
   // Located positions checked against the text
   longint cover_pos_text;
@@ -164,6 +189,13 @@
                "contig start %0d and the strand end %0d, failed walks %0d, dropped %0d",
                cover_pos_boundary_contig, cover_pos_boundary_strand, cover_pos_failed,
                cover_pos_dropped));
+    if (reseed_batches > 0)
+      $display("reseed: %0d batches, %0d reads compared with the plain BWA-MEM rounds (%0d %s",
+               reseed_batches, reseed_reads_compared, reseed_reads_skipped, $sformatf(
+               "skipped for a status or an overflow flag), %0d records, %0d RESEED records %s",
+               reseed_records_compared, reseed_flagged_compared, $sformatf(
+               "checked against their source (%0d found); RESEED_OVERFLOW on %0d of %0d reads",
+               reseed_flagged_sourced, reseed_overflow_reads, reseed_reads)));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
@@ -312,13 +344,15 @@
   // Lay out a batch in host memory and build its descriptor. A result size of
   // -1 fits every record the model expects.
   task automatic prepare(output int id, input int q, input chandle batch, input int min_len = 0,
-                         input int cap = 0, input longint result_size = -1);
+                         input int cap = 0, input longint result_size = -1,
+                         input int reseed_len = 0, input int reseed_width = 0);
     int count;
     longint read_bytes;
     longint summary_bytes;
     bit [255:0] beat;
     bit [511:0] descriptor;
     id = batch_total++;
+    kn_model_batch_reseed(batch, reseed_len, reseed_width);
     kn_model_batch_params(batch, min_len, cap);
     count = kn_model_batch_read_count(batch);
     b_handle[id] = batch;
@@ -333,6 +367,10 @@
     b_either_ok[id] = 0;
     b_partial_ok[id] = 0;
     b_min_len[id] = min_len;
+    b_reseed_len[id] = reseed_len;
+    b_reseed_width[id] = reseed_width;
+    b_index[id] = index;
+    b_reseed_records[id] = 0;
     b_done[id] = 0;
     b_steps_max[id] = 0;
     for (int read = 0; read < count; read++)
@@ -380,8 +418,9 @@
   endtask
 
   task automatic post(output int id, input int q, input chandle batch, input int min_len = 0,
-                      input int cap = 0, input longint result_size = -1);
-    prepare(id, q, batch, min_len, cap, result_size);
+                      input int cap = 0, input longint result_size = -1,
+                      input int reseed_len = 0, input int reseed_width = 0);
+    prepare(id, q, batch, min_len, cap, result_size, reseed_len, reseed_width);
     ring_post(id);
   endtask
 
@@ -684,6 +723,12 @@
       int smems;
       int steps;
       int path = smem_path_fails(batch, read, b_min_len[id], smems, steps);
+      // Our trace follows the first round only. A re-seed search may still read a failing
+      // line, so a read whose first round reads none may end either way.
+      if (b_reseed_len[id] != 0) begin
+        status = ST_MEM_ERROR;
+        return (path == 0) ? 2 : path;
+      end
       if (path == 0 && (smems != kn_model_expect_smem_count(batch, read) ||
                         steps != kn_model_expect_steps(batch, read)))
         fail($sformatf("batch %0d read %0d: testbench search gives %0d SMEMs in %0d steps, %s",
@@ -857,6 +902,122 @@
     return record;
   endfunction
 
+  function automatic string match_text(int start, int finish, longint k, longint l, longint s,
+                                       bit flagged);
+    return $sformatf("[%0d,%0d) k %0d l %0d s %0d%s", start, finish, k, l, s,
+                     flagged ? " RESEED" : "");
+  endfunction
+
+  // The SMEM records of one read of a batch with re-seeding on. Every RESEED record must have
+  // a qualifying first-round record of the read as its source: the source's middle lies in
+  // it, its size is above the source's and equals the text's count, and one more base on the
+  // left drops the count below the source's size plus one. On a read that finished OK without
+  // an overflow flag the records must equal the plain BWA-MEM rounds as a multiset.
+  function automatic void check_reseed_read(int id, int read, int slots[$], bit [127:0] summary,
+                                            bit write_failed);
+    chandle batch = b_handle[id];
+    chandle handle = b_index[id];
+    longint stream = b_res_addr[id] + align32(16 * b_count[id]);
+    bit [7:0] flags = summary[8*'h0E+:8];
+    int reseed_len = b_reseed_len[id];
+    int reseed_width = b_reseed_width[id];
+    int start[$];
+    int finish[$];
+    longint k[$];
+    longint l[$];
+    longint s[$];
+    bit flagged[$];
+    int balance[string];
+    string missing;
+    string extra;
+    int expected;
+
+    reseed_reads++;
+    if (flags[`KN_FLAG_RESEED_OVERFLOW]) reseed_overflow_reads++;
+    foreach (slots[i]) begin
+      bit [255:0] record = host.peek(stream + 32 * slots[i]);
+      if (record[8*'h0F+:8] != 1) continue;
+      start.push_back(int'(field(record, 'h12, 2)));
+      finish.push_back(int'(field(record, 'h14, 2)));
+      k.push_back(field(record, 0, 5));
+      l.push_back(field(record, 5, 5));
+      s.push_back(field(record, 10, 5));
+      flagged.push_back(record[8*'h18+`KN_SREC_FLAG_RESEED]);
+    end
+
+    // Each RESEED record against its source
+    foreach (flagged[i]) begin
+      longint count;
+      longint left;
+      bit sourced = 0;
+      if (!flagged[i]) continue;
+      b_reseed_records[id]++;
+      reseed_flagged_compared++;
+      count = kn_bwa_count(handle, batch, read, start[i], finish[i]);
+      if (count != s[i])
+        fail($sformatf("batch %0d read %0d: RESEED record %s, the text holds it %0d times", id,
+                       read, match_text(start[i], finish[i], k[i], l[i], s[i], 1), count));
+      left = 0;
+      if (start[i] > 0 && base_code(kn_model_batch_byte(batch, read, start[i] - 1)) >= 0)
+        left = kn_bwa_count(handle, batch, read, start[i] - 1, finish[i]);
+      foreach (flagged[j]) begin
+        int middle = (start[j] + finish[j]) / 2;
+        if (flagged[j] || finish[j] - start[j] < b_min_len[id] ||
+            finish[j] - start[j] < reseed_len || s[j] > reseed_width)
+          continue;
+        if (middle >= start[i] && middle < finish[i] && s[i] > s[j] && left < s[j] + 1) begin
+          sourced = 1;
+          break;
+        end
+      end
+      if (sourced) reseed_flagged_sourced++;
+      else
+        fail($sformatf("batch %0d read %0d: RESEED record %s has no source %s %0d", id, read,
+                       match_text(start[i], finish[i], k[i], l[i], s[i], 1),
+                       "among the read's first-round records; left extension count", left));
+    end
+
+    // The plain rounds, as a multiset
+    if (summary[127:120] != ST_OK || write_failed || flags[`KN_FLAG_LIST_OVERFLOW] ||
+        flags[`KN_FLAG_RESULT_OVERFLOW] || flags[`KN_FLAG_RESEED_OVERFLOW]) begin
+      reseed_reads_skipped++;
+      return;
+    end
+    expected = kn_bwa_two_rounds(handle, batch, read, b_min_len[id], reseed_len, reseed_width);
+    for (int i = 0; i < expected; i++) begin
+      longint plain_k;
+      longint plain_l;
+      longint plain_s;
+      int plain_start;
+      int plain_finish;
+      int plain_flagged;
+      kn_bwa_match_fields(i, plain_k, plain_l, plain_s, plain_start, plain_finish, plain_flagged);
+      balance[match_text(plain_start, plain_finish, plain_k, plain_l, plain_s,
+                         plain_flagged != 0)]++;
+    end
+    foreach (flagged[i]) balance[match_text(start[i], finish[i], k[i], l[i], s[i], flagged[i])]--;
+    missing = "";
+    extra = "";
+    foreach (balance[text])
+      for (int n = 0; n < ((balance[text] > 0) ? balance[text] : -balance[text]); n++)
+        if (balance[text] > 0) missing = {missing, " ", text};
+        else extra = {extra, " ", text};
+    if (missing != "" || extra != "")
+      fail($sformatf("batch %0d read %0d: records differ from the plain BWA-MEM rounds %s",
+                     id, read, $sformatf("(minimum %0d, re-seed %0d, width %0d); missing:%s; extra:%s",
+                                         b_min_len[id], reseed_len, reseed_width, missing,
+                                         extra)));
+    reseed_reads_compared++;
+    reseed_records_compared += expected;
+  endfunction
+
+  // A random run with re-seeding on must have compared reads and RESEED records
+  function automatic void check_reseed_seen();
+    if (reseed_reads_compared == 0 || reseed_flagged_sourced == 0)
+      fail($sformatf("re-seeding on, but %0d reads compared and %0d RESEED records checked",
+                     reseed_reads_compared, reseed_flagged_sourced));
+  endfunction
+
   // Records and summaries of one batch, the records grouped per read. A slot inside the
   // completion's count may stay empty only in a batch that completed WRITE_ERROR, or
   // ABORTED where a reserved position of the aborted ring was dropped.
@@ -866,6 +1027,7 @@
     longint stream;
     longint slots;
     int per_read[int][$];
+    int empty_slots[$];
     bit hole[longint];
     bit holes_ok;
     stream = b_res_addr[id] + align32(16 * b_count[id]);
@@ -1028,6 +1190,9 @@
           seen_count + dropped != model_count)
         fail($sformatf("batch %0d read %0d: status OK with %0d records and %0d dropped, %s %0d",
                        id, read, seen_count, dropped, "the model has", model_count));
+      if (b_job[id] != JOB_COUNT && b_reseed_len[id] != 0)
+        check_reseed_read(id, read, per_read.exists(read) ? per_read[read] : empty_slots, summary,
+                          write_failed);
       b_read_status[id].push_back(int'(summary[127:120]));
     end
     if (!write_failed)

@@ -796,13 +796,25 @@
 
   // SMEM jobs
 
+  // With +reseed_len and +reseed_width every batch runs with re-seeding on
   task automatic test_smem();
     int id;
+    int reseed_len = 0;
+    int reseed_width = 0;
+    void'($value$plusargs("reseed_len=%d", reseed_len));
+    void'($value$plusargs("reseed_width=%d", reseed_width));
     start_engine(2);
-    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 48, $urandom, 0), 19);
-    post(id, 1, kn_model_batch_make(index, JOB_SMEM, 32, $urandom, READS_REPEATS), 25);
-    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 16, $urandom, 0), 1);
+    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 48, $urandom, 0), 19, 0, -1, reseed_len,
+         reseed_width);
+    post(id, 1, kn_model_batch_make(index, JOB_SMEM, 32, $urandom, READS_REPEATS), 25, 0, -1,
+         reseed_len, reseed_width);
+    post(id, 0, kn_model_batch_make(index, JOB_SMEM, 16, $urandom, 0), 1, 0, -1, reseed_len,
+         reseed_width);
+    if (reseed_len != 0)
+      post(id, 1, kn_model_batch_make(index, JOB_SMEM, 48, $urandom, READS_EXACT), 19, 0, -1,
+           reseed_len, reseed_width);
     wait_batches();
+    if (reseed_len != 0) check_reseed_seen();
   endtask
 
   task automatic test_smem_r4();

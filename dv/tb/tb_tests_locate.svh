@@ -785,10 +785,14 @@
     bit errors;
     int cap_max;
     int cap_choices;
+    int reseed_len = 0;
+    int reseed_width = 0;
     rounds = 3;
     cap_max = 1023;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("cap_max=%d", cap_max));
+    void'($value$plusargs("reseed_len=%d", reseed_len));
+    void'($value$plusargs("reseed_width=%d", reseed_width));
     cap_choices = 0;
     foreach (caps[i]) if (caps[i] <= cap_max) cap_choices = i + 1;
     errors = $test$plusargs("errors");
@@ -817,7 +821,8 @@
         int cap = caps[$urandom_range(cap_choices - 1)];
         int count = (cap >= 250) ? $urandom_range(4, 1) : $urandom_range(16, 1);
         post(id, q, kn_model_batch_make(index, JOB_LOCATE, count, $urandom,
-                                        options[$urandom_range(3)]), min_len, cap);
+                                        options[$urandom_range(3)]), min_len, cap, -1,
+             reseed_len, reseed_width);
         b_partial_ok[id] = errors;
         ring_used[q] = 1;
         ids.push_back(id);
@@ -836,6 +841,7 @@
     $display("cover: MEM_ERROR reads and positions per ring %0d %0d %0d %0d, %0d DRAM errors",
              ring_errors[0], ring_errors[1], ring_errors[2], ring_errors[3], dram_error_reads);
     if (errors && dram_error_reads == 0) fail("no DRAM error response was given");
+    if (reseed_len != 0) check_reseed_seen();
     wait_idle();
   endtask
 

@@ -853,7 +853,8 @@
   endfunction
 
   // Post the batches on all 16 rings and measure over a window of the engine's own counters
-  task automatic perf_measure(string title, int job, chandle batches[$], int min_len, int cap);
+  task automatic perf_measure(string title, int job, chandle batches[$], int min_len, int cap,
+                             int reseed_len = 0, int reseed_width = 0);
     longint warmup = 20000;
     longint window = 30000;
     longint start[8];
@@ -883,6 +884,7 @@
     longint written_positions;
     longint reads_total;
     longint length_total;
+    longint model_reseed_overflow;
     real bucket_rate[4];
     real dram_rate[4];
     real worst_bucket;
@@ -900,13 +902,17 @@
     model_smems = 0;
     reads_total = 0;
     length_total = 0;
+    model_reseed_overflow = 0;
     foreach (batches[b]) begin
+      kn_model_batch_reseed(batches[b], reseed_len, reseed_width);
       kn_model_batch_params(batches[b], min_len, cap);
       for (int read = 0; read < kn_model_batch_read_count(batches[b]); read++) begin
         int length = kn_model_batch_length(batches[b], read);
         reads_total++;
         if (length >= 1 && length <= 320) length_total += length;
         model_steps += kn_model_expect_steps(batches[b], read);
+        if (kn_model_expect_flags(batches[b], read) & (1 << `KN_FLAG_RESEED_OVERFLOW))
+          model_reseed_overflow++;
         if (job != JOB_COUNT) begin
           model_smems += kn_model_expect_smem_count(batches[b], read);
           if (job == JOB_LOCATE)
@@ -921,7 +927,7 @@
     ar_base = seen_ar_total;
     first_batch = batch_total;
     post_cycle = cycle;
-    foreach (batches[b]) post(id, b % 16, batches[b], min_len, cap);
+    foreach (batches[b]) post(id, b % 16, batches[b], min_len, cap, -1, reseed_len, reseed_width);
     $display("perf: longest read %0d steps, stall limit %0d cycles", open_steps_max(),
              stall_limit + STEP_CYCLES * open_steps_max());
     while (cycle < post_cycle + warmup) @(posedge clk);
@@ -994,6 +1000,16 @@
              bucket_rate[0], bucket_rate[1], bucket_rate[2], bucket_rate[3]);
     $display("perf: steps        counter 2: %0d, %.3f a cycle (target >= 1.5)", delta[2],
              steps_rate);
+    if (reseed_len != 0) begin
+      $display("perf: re-seeding   length %0d, width %0d; %.3f DRAM reads and %.3f bucket reads a step in the window",
+               reseed_len, reseed_width, (delta[2] > 0) ? real'(delta[5]) / real'(delta[2]) : 0.0,
+               (delta[2] > 0 && seen_delta > 0) ? real'(delta[5]) * real'(seen_bucket_delta) /
+                   real'(seen_delta) / real'(delta[2]) : 0.0);
+      $display("perf: re-seeding   RESEED_OVERFLOW on %0d of %0d reads of the run (%.4f), as the model has it",
+               model_reseed_overflow, reads_total,
+               real'(model_reseed_overflow) / real'(reads_total));
+      if (delta[2] == 0) fail("counter 2 reads zero over the window, reads a step not measured");
+    end
     $display("perf: cache        counter 3: %0d lookups, counter 4: %0d hits, hit rate %.3f, counter 6: %0d direct reads",
              delta[3], delta[4], (delta[3] > 0) ? real'(delta[4]) / real'(delta[3]) : 0.0,
              delta[6]);
@@ -1064,6 +1080,9 @@
     $display("perf: whole run    %0d cycles from the first doorbell; counter 2: %0d steps, the model %0d; %.3f model steps a cycle",
              cycle - post_cycle, finish[2], model_steps,
              real'(model_steps) / real'(cycle - post_cycle));
+    if (reseed_len != 0)
+      $display("perf: whole run    RESEED_OVERFLOW on %0d of %0d reads in the written summaries",
+               reseed_overflow_reads, reseed_reads);
     if (job == JOB_LOCATE)
       $display("perf: whole run    counter 7: %0d positions, %.4f a cycle from the first doorbell to the last completion",
                finish[7], real'(finish[7]) / real'(cycle - post_cycle));
@@ -1090,12 +1109,18 @@
     perf_measure("count jobs", JOB_COUNT, batches, 0, 0);
   endtask
 
+  // +reseed_len and +reseed_width turn re-seeding on for every batch of the same mix
   task automatic test_perf_smem();
     chandle batches[$];
+    int reseed_len = 0;
+    int reseed_width = 0;
+    void'($value$plusargs("reseed_len=%d", reseed_len));
+    void'($value$plusargs("reseed_width=%d", reseed_width));
     perf_setup();
     for (int b = 0; b < 64; b++)
       batches.push_back(kn_model_batch_make(index, JOB_SMEM, 64, $urandom, READS_NO_N));
-    perf_measure("SMEM jobs", JOB_SMEM, batches, 19, 0);
+    perf_measure((reseed_len != 0) ? "SMEM jobs with re-seeding" : "SMEM jobs", JOB_SMEM, batches,
+                 19, 0, reseed_len, reseed_width);
   endtask
 
   task automatic test_perf_locate();

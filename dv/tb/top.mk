@@ -139,6 +139,23 @@ test-top-smem-full:
 test-top-full-batch-full:
 	@$(call TOP_TEST,test-top-full-batch-full,51,full_batch,+max_cycles=20000000)
 
+# SMEM jobs with re-seeding on, at BWA-MEM's defaults for a minimum length of 19 and at the
+# extremes of the descriptor fields
+RESEED_DEFAULTS := +reseed_len=28 +reseed_width=10
+RESEED_EXTREMES := +reseed_len=1 +reseed_width=65535
+
+TOP_TESTS += test-top-smem-reseed test-top-smem-reseed-extreme test-top-smem-reseed-full
+TESTS_FIRST += test-top-smem-reseed-full
+
+test-top-smem-reseed:
+	@$(call TOP_TEST,test-top-smem-reseed,131,smem,$(TOP_SMALL) $(RESEED_DEFAULTS))
+
+test-top-smem-reseed-extreme:
+	@$(call TOP_TEST,test-top-smem-reseed-extreme,132,smem,$(TOP_SMALL) $(RESEED_EXTREMES))
+
+test-top-smem-reseed-full:
+	@$(call TOP_TEST,test-top-smem-reseed-full,133,smem,$(RESEED_DEFAULTS))
+
 # Cover points of the test plan
 TOP_TESTS += test-top-cover-epochs test-top-cover-epochs-full test-top-cover-format \
 	test-top-cover-stall test-top-cover-stall-full

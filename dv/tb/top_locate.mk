@@ -83,6 +83,17 @@ test-top-locate-random-s2:
 test-top-locate-random-full:
 	@$(call TOP_TEST,test-top-locate-random-full,86,locate_random,+rounds=1 +errors)
 
+# Random locate runs with re-seeding on, without DRAM errors
+TOP_TESTS += test-top-locate-reseed test-top-locate-reseed-extreme
+
+test-top-locate-reseed:
+	@$(call TOP_TEST,test-top-locate-reseed,134,locate_random,$(TOP_SMALL) +rounds=2 \
+	  +cap_max=60 $(RESEED_DEFAULTS))
+
+test-top-locate-reseed-extreme:
+	@$(call TOP_TEST,test-top-locate-reseed-extreme,135,locate_random,$(TOP_SMALL) +rounds=2 \
+	  +cap_max=60 $(RESEED_EXTREMES))
+
 # Locate path under load: walks on one port, walks meeting on a line, full walk slots and
 # DRAM returns in bursts. Walk slots are at most the contexts, so both grow together.
 LOCATE_WIDE := $(TOP_SMALL) $(call SIM_DEFINE,TB_CONTEXTS=64) $(call SIM_DEFINE,TB_WALKS=64)

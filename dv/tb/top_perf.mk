@@ -10,7 +10,8 @@ test-top-counters-full:
 
 # Long runs join make test with TOP_LONG=1, or run alone with make test-top-long
 TOP_TESTS_LONG := test-top-perf-count test-top-perf-smem test-top-perf-smem-200k \
-	test-top-perf-locate test-top-perf-smem-ar10 test-top-perf-locate-ar10
+	test-top-perf-locate test-top-perf-smem-ar10 test-top-perf-locate-ar10 \
+	test-top-perf-smem-reseed
 
 ifeq ($(TOP_LONG),1)
 TOP_TESTS += $(TOP_TESTS_LONG)
@@ -20,7 +21,7 @@ endif
 # performance run with the same seed and plusargs, stopped once the window
 # closes, so it measures the same cycles of the same simulation as the whole
 # run and gives the same figures. The whole run also checks every result.
-TARGET_TESTS := test-top-target-smem test-top-target-locate
+TARGET_TESTS := test-top-target-smem test-top-target-locate test-top-target-smem-reseed
 
 .PHONY: test-top-long $(TOP_TESTS_LONG) $(TARGET_TESTS)
 
@@ -32,6 +33,11 @@ test-top-target-smem:
 test-top-target-locate:
 	@$(call TOP_TEST,test-top-target-locate,54,perf_locate,$(PERF_GENOME) +warmup=100000 \
 	  +window=50000 +window_only)
+
+# The SMEM targets with re-seeding on at BWA-MEM's defaults, on the same reads and window
+test-top-target-smem-reseed:
+	@$(call TOP_TEST,test-top-target-smem-reseed,53,perf_smem,$(PERF_GENOME) \
+	  +reseed_len=28 +reseed_width=10 +window_only)
 
 # A run on a 4 Mb genome takes 17 to 24 CPU-minutes, most of it after the window while
 # every batch completes, so the limit holds on one core of its own but not on a loaded machine
@@ -56,6 +62,10 @@ test-top-perf-smem-200k:
 
 test-top-perf-locate:
 	@$(call TOP_TEST,test-top-perf-locate,54,perf_locate,$(PERF_GENOME) +warmup=100000 +window=50000)
+
+test-top-perf-smem-reseed:
+	@$(call TOP_TEST,test-top-perf-smem-reseed,53,perf_smem,$(PERF_GENOME) +reseed_len=28 \
+	  +reseed_width=10)
 
 # The same mixes with port 0's ARREADY low on 10% of cycles. The requirement's DRAM model has
 # no AR backpressure, so these are measurements and check no target.
