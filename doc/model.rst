@@ -381,3 +381,50 @@ The summary, records and completion record are byte-exact, with every
 reserved byte zero. A read whose status the testbench forces by an injected
 error (MEM_ERROR, FORMAT_ERROR, HOST_ERROR, ABORTED) has no model result, and
 the testbench checks it against its own rule.
+
+Plain BWA-MEM rounds
+--------------------
+
+``kn_bwa.c`` is a second implementation of the SMEM search, kept apart from
+the engine-order one in ``kn_search.c``. It follows BWA-MEM's own code path:
+``bwt_smem1a`` with a minimum interval size, called from every non-N base of
+the read as in the first pass of ``mem_collect_intv``, then the second pass
+over the SMEMs that reached the minimum length. An SMEM of at least the
+re-seed length whose size s is at most the re-seed width is searched again
+from its middle with a minimum size of s + 1, and its outputs of at least the
+minimum length are kept with the RESEED mark. There is no 12-mer start, no
+list limit and no pending store, and the third round is not run. Only the
+extension arithmetic (``kn_extend``, ``kn_base_intv``) is shared with the
+model. The result of a read is its multiset of matches, since the engine's
+order of records differs from BWA-MEM's.
+
+============================ ====================================================
+Function                     Returns
+============================ ====================================================
+kn_bwa_two_rounds            Runs both rounds on one read of a batch (minimum
+                             length, re-seed length and width given; a re-seed
+                             length of 0 runs the first round only) and gives
+                             the number of matches, 0 for a read whose length
+                             is outside 1 to 320
+kn_bwa_match_fields          Match j of the last read run: k, l, s, start, end
+                             and whether it came from a re-seed search
+kn_bwa_count                 The number of times read bases [start, end) stand
+                             in the text of both strands, by a plain scan, or
+                             -1 for a range with an N
+============================ ====================================================
+
+``make test-model-bwa`` checks it three ways. With re-seeding off it must give
+exactly the matches of ``kn_smem_plain`` on 3,000 reads. On its own, every
+match it reports must have the text's count as its size, and every re-seed
+match must hold the middle of a qualifying first-round match, have a larger
+size, and lose the size on a one-base extension to the left. With
+re-seeding on, it must equal the engine-order model as a multiset on every
+read without LIST_OVERFLOW or RESEED_OVERFLOW, on random reads and on reads
+that match once and hold a repeated stretch in their middle, at six
+settings of the three lengths (BWA-MEM's defaults, re-seed length 1 with
+width 65,535, a re-seed length below the minimum length, and random ones).
+The test then builds a copy of ``kn_bwa.c`` without the per-search clear of
+the containment test, a deliberate test bug that keeps the read's last
+output, and the copy must lose the re-seed match of a read that matches
+once and holds a repeated stretch in its middle (the example of the
+interface specification, "Re-seeding").

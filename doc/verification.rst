@@ -612,14 +612,63 @@ test-top-cover-epochs-fast-b`` (seed 121) all 8 epochs were open at the abort
 and at the first MEM_ERROR summary, and all 343 writes were answered in the
 next cycle.
 
+Re-seeding
+~~~~~~~~~~
+
+Every batch posted with a nonzero re-seed length gets two more checks on top
+of the scoreboard's, which already compares each read's records in order with
+the model and checks every position against the text. The first is a
+comparison with a second implementation of BWA-MEM's first two rounds
+(``kn_bwa.c``, the model document, "Plain BWA-MEM rounds"). A record missing
+from both the engine and the model would pass every per-record check, so on
+every read that finished OK without LIST_OVERFLOW, RESULT_OVERFLOW or
+RESEED_OVERFLOW the read's SMEM records (start, end, k, l, s and the RESEED
+flag) must equal the plain rounds' matches as a multiset. A failure names the
+batch and read and lists the matches missing and those extra. The second
+check runs on every RESEED record that was written, on any read. Among the
+read's first-round records there must be a qualifying source, one of at least
+the minimum length and the re-seed length with s at most the width, whose
+middle lies in the RESEED record. The RESEED record's size must be above the
+source's and equal a plain count of its bases in the text of both strands,
+and where the base before its start is not an N, the count of the match with
+that base added must be below the source's size plus one.
+
+The testbench counts the reads compared, the reads skipped for a status or a
+flag, the records compared, the RESEED records checked and found with a
+source, and the reads with RESEED_OVERFLOW, and prints them in a ``reseed:``
+line at the end of the test. Directed tests read the same counters to see
+that their case was compared. Under injected DRAM errors the testbench's own
+search follows the first round only, so a read whose first round reads no
+failing line may end either OK or with MEM_ERROR when re-seeding is on.
+
+The random SMEM and locate tests take ``+reseed_len=N`` and
+``+reseed_width=N`` and then post every batch with re-seeding on. With
+re-seeding on, the SMEM test adds one batch of 48 reads without
+substitutions, which match once and so give long first-round SMEMs of size 1,
+and both tests fail when no read was compared or no RESEED record was seen.
+
+=================================== ==================================================
+Test                                What it covers
+=================================== ==================================================
+test-top-smem-reseed                The SMEM test at re-seed length 28 and width 10
+                                    (BWA-MEM's defaults for a minimum length of 19)
+test-top-smem-reseed-extreme        The same at re-seed length 1 and width 65,535
+test-top-smem-reseed-full           The defaults at full size
+test-top-locate-reseed              Two rounds of random locate batches at the
+                                    defaults, caps up to 60, no DRAM errors
+test-top-locate-reseed-extreme      The same at re-seed length 1 and width 65,535
+test-model-bwa                      The plain rounds against the model's plain first
+                                    round, the text and the engine-order model
+=================================== ==================================================
+
 Long runs
 ~~~~~~~~~
 
 The performance runs take several minutes each, most of it spent after the
 window while every batch completes. They join ``make test`` only with
 ``TOP_LONG=1``, and ``make test-top-long`` runs them alone. ``make targets``
-runs ``test-top-target-smem`` and ``test-top-target-locate``, the same two
-runs stopped once their window closes (the build document, "Target
+runs ``test-top-target-smem``, ``test-top-target-smem-reseed`` and
+``test-top-target-locate``, the same runs stopped once their window closes (the build document, "Target
 checks"), and CI runs it on every change. Each
 posts batches on all 16 rings at full size against a fixed 300-cycle DRAM
 latency on a 4 Mb genome, whose buckets are many times the 256 KB of cache
@@ -657,6 +706,10 @@ test-top-perf-smem-ar10      The SMEM run with port 0's ARREADY low on a random
                              10% of cycles (design review T7)
 test-top-perf-locate-ar10    The locate run with port 0's ARREADY low on a random
                              10% of cycles (design review T7)
+test-top-perf-smem-reseed    The SMEM run with re-seeding on at re-seed length 28
+                             and width 10, against the same two SMEM targets, with
+                             DRAM and bucket reads per step in the window and the
+                             share of reads with RESEED_OVERFLOW
 ============================ =======================================================
 
 The two ``-ar10`` runs use the same seeds, and so the same genome and

@@ -411,12 +411,12 @@ static void test_against_model(kn_index *index)
     kn_bwa_result_free(&bwa);
 }
 
-/* The design review's S1 read: matches once, with a repeated stretch of 30
- * bases around its middle that only the re-seed finds, and always inside the
- * first-round SMEM. Every read that
+/* The specification's example: a read that matches once, with a repeated
+ * stretch of 30 bases around its middle that only the re-seed finds, always
+ * inside the first-round SMEM. Every read that
  * repeat_read gives is of this kind, so both builds take the first one.
  * Gives 1 when the plain rounds and the model differ on it. */
-static int s1_read(kn_index *index, int keep_last)
+static int repeat_middle_read(kn_index *index, int keep_last)
 {
     static match_set expected;
     static match_set seen;
@@ -434,7 +434,7 @@ static int s1_read(kn_index *index, int keep_last)
     memset(&bwa, 0, sizeof(bwa));
     kn_rng_seed(&rng, 150);
     if (!repeat_read(index, &rng, bases, &length)) {
-        CHECK(0, "no read of the S1 kind found");
+        CHECK(0, "no read that matches once with a repeated middle");
         return 0;
     }
     for (j = 0; j < length; j++)
@@ -445,8 +445,8 @@ static int s1_read(kn_index *index, int keep_last)
                  bwa.match[j].intv.s == 1;
         reseeded += bwa.match[j].reseed;
     }
-    CHECK(whole == 1, "S1 read: no first-round SMEM over the whole read");
-    CHECK(keep_last || reseeded > 0, "S1 read: no re-seed record");
+    CHECK(whole == 1, "repeat-middle read: no first-round SMEM over the whole read");
+    CHECK(keep_last || reseeded > 0, "repeat-middle read: no re-seed record");
     if (!model_can_reseed()) {
         kn_bwa_result_free(&bwa);
         return 0;
@@ -458,7 +458,7 @@ static int s1_read(kn_index *index, int keep_last)
     kn_model_batch_params(batch, 19, 0);
     from_bwa(&expected, &bwa);
     from_model(&seen, batch, 0);
-    printf("S1 read of %d bases, flags 0x%02x\n", length, kn_model_expect_flags(batch, 0));
+    printf("repeat-middle read of %d bases, flags 0x%02x\n", length, kn_model_expect_flags(batch, 0));
     print_set("plain", &expected);
     print_set("model", &seen);
     differ = !same_set(&expected, &seen);
@@ -478,17 +478,17 @@ int main(int argc, char **argv)
     }
 
     /* The copy whose containment test keeps the read's last output must lose
-     * the S1 read's re-seed record */
+     * the re-seed record of the repeat-middle read */
     if (keep_last) {
-        int differ = s1_read(&index, 1);
-        CHECK(differ, "the keep-last copy agrees with the model on the S1 read");
-        printf("keep-last copy: S1 read %s\n", differ ? "differs from the model, as it must"
+        int differ = repeat_middle_read(&index, 1);
+        CHECK(differ, "the keep-last copy agrees with the model on the repeat-middle read");
+        printf("keep-last copy: repeat-middle read %s\n", differ ? "differs from the model, as it must"
                                                       : "agrees with the model");
     } else {
         test_first_round(&index);
         test_reseed_self(&index);
         test_against_model(&index);
-        CHECK(s1_read(&index, 0) == 0, "the S1 read differs from the model");
+        CHECK(repeat_middle_read(&index, 0) == 0, "the repeat-middle read differs from the model");
     }
 
     kn_index_free(&index);

@@ -26,7 +26,8 @@ $(REFMODEL_LIB): $(REFMODEL_SOURCES) $(REFMODEL_HEADERS)
 
 # The plain BWA-MEM rounds against the model. The second build takes a copy of
 # kn_bwa.c without the per-search clear of the containment test, a deliberate
-# test bug that keeps the read's last output and must lose the S1 read.
+# test bug that keeps the read's last output. It must lose the re-seed match of a
+# read that matches once and holds a repeated stretch in its middle.
 KEEP_LAST_LINE := state->last_start = KN_MAX_LEN + 1;
 TOP_TESTS += test-model-bwa
 
