@@ -371,6 +371,7 @@
     b_reseed_width[id] = reseed_width;
     b_index[id] = index;
     b_reseed_records[id] = 0;
+    if (reseed_len != 0) reseed_batches++;
     b_done[id] = 0;
     b_steps_max[id] = 0;
     for (int read = 0; read < count; read++)
@@ -1002,11 +1003,20 @@
       for (int n = 0; n < ((balance[text] > 0) ? balance[text] : -balance[text]); n++)
         if (balance[text] > 0) missing = {missing, " ", text};
         else extra = {extra, " ", text};
-    if (missing != "" || extra != "")
+    if (missing != "" || extra != "") begin
+      string written = "";
+      string bases = "";
+      foreach (flagged[i])
+        written = {written, " ", match_text(start[i], finish[i], k[i], l[i], s[i], flagged[i])};
+      for (int i = 0; i < kn_model_batch_length(batch, read); i++)
+        bases = {bases, string'(byte'(kn_model_batch_byte(batch, read, i)))};
+      $display("batch %0d read %0d: %s", id, read, bases);
       fail($sformatf("batch %0d read %0d: records differ from the plain BWA-MEM rounds %s",
-                     id, read, $sformatf("(minimum %0d, re-seed %0d, width %0d); missing:%s; extra:%s",
+                     id, read, $sformatf("(minimum %0d, re-seed %0d, width %0d); missing:%s; %s",
                                          b_min_len[id], reseed_len, reseed_width, missing,
-                                         extra)));
+                                         $sformatf("extra:%s; written in order:%s", extra,
+                                                   written))));
+    end
     reseed_reads_compared++;
     reseed_records_compared += expected;
   endfunction
