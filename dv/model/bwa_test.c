@@ -24,10 +24,6 @@ static int checks;
 #define FLAG_RESEED_OVERFLOW 0x08
 #define SKIP_FLAGS (KN_FLAG_LIST_OVERFLOW | KN_FLAG_RESULT_OVERFLOW | FLAG_RESEED_OVERFLOW)
 
-/* Until the engine-order model takes the re-seed fields, the comparisons with it
- * cannot run and fail */
-void kn_model_batch_reseed(void *batch, int reseed_len, int reseed_width) __attribute__((weak));
-
 /* multisets of matches */
 typedef struct {
     int start;
@@ -303,13 +299,6 @@ typedef struct {
     int reseed_width;
 } reseed_case;
 
-static int model_can_reseed(void)
-{
-    CHECK(kn_model_batch_reseed != NULL,
-          "the engine-order model has no kn_model_batch_reseed, comparison not run");
-    return kn_model_batch_reseed != NULL;
-}
-
 /* re-seeding on: the engine-order model, as a multiset, on reads without an overflow */
 static void test_against_model(kn_index *index)
 {
@@ -331,8 +320,6 @@ static void test_against_model(kn_index *index)
 
     memset(&bwa, 0, sizeof(bwa));
     kn_rng_seed(&rng, 57);
-    if (!model_can_reseed())
-        return;
     for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
         int compared = 0;
         int skipped = 0;
@@ -447,10 +434,6 @@ static int repeat_middle_read(kn_index *index, int keep_last)
     }
     CHECK(whole == 1, "repeat-middle read: no first-round SMEM over the whole read");
     CHECK(keep_last || reseeded > 0, "repeat-middle read: no re-seed record");
-    if (!model_can_reseed()) {
-        kn_bwa_result_free(&bwa);
-        return 0;
-    }
 
     batch = kn_model_batch_new(index, KN_JOB_SMEM, 1);
     kn_model_batch_set_read(batch, 0, bases);
