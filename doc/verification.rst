@@ -678,7 +678,10 @@ check runs on every RESEED record that was written, on any read. Among the
 read's first-round records there must be a qualifying source, one of at least
 the minimum length and the re-seed length with s at most the width, whose
 middle lies in the RESEED record. The RESEED record's size must be above the
-source's and equal a plain count of its bases in the text of both strands,
+source's, unless the record starts at that middle (a search whose one-base
+start already holds fewer rows than its minimum size emits that start, which
+happens on the small test genomes at width 65,535), and must equal a plain
+count of its bases in the text of both strands,
 and where the base before its start is not an N, the count of the match with
 that base added must be below the source's size plus one.
 

@@ -217,7 +217,9 @@ static int repeat_read(kn_index *index, kn_rng *rng, char *bases, int *length)
 
 /* Every match counts its own text, and every re-seed match has a qualifying
  * source whose middle it holds, a larger size, and a left end where one more
- * base drops the size below the source's plus one */
+ * base drops the size below the source's plus one. A search whose one-base
+ * start is already below its minimum size emits that start, at the middle,
+ * with a size no larger than the source's. */
 static void check_matches(kn_index *index, const uint8_t *codes, int length, int min_len,
                           int reseed_len, int reseed_width, const kn_bwa_result *bwa,
                           int *sourced)
@@ -243,7 +245,8 @@ static void check_matches(kn_index *index, const uint8_t *codes, int length, int
             uint64_t left;
             if (source->end - source->start < reseed_len ||
                 source->intv.s > (uint64_t)reseed_width || middle < match->start ||
-                middle >= match->end || match->intv.s <= source->intv.s)
+                middle >= match->end ||
+                (match->intv.s <= source->intv.s && match->start != middle))
                 continue;
             left = match->start > 0 && codes[match->start - 1] < 4
                        ? kn_bwa_naive_count(index, codes + match->start - 1,

@@ -911,8 +911,8 @@
 
   // The SMEM records of one read of a batch with re-seeding on. Every RESEED record must have
   // a qualifying first-round record of the read as its source: the source's middle lies in
-  // it, its size is above the source's and equals the text's count, and one more base on the
-  // left drops the count below the source's size plus one. On a read that finished OK without
+  // it, its size is above the source's (or it starts at that middle) and equals the text's
+  // count, and one more base on the left drops the count below the source's size plus one. On a read that finished OK without
   // an overflow flag the records must equal the plain BWA-MEM rounds as a multiset.
   function automatic void check_reseed_read(int id, int read, int slots[$], bit [127:0] summary,
                                             bit write_failed);
@@ -966,7 +966,10 @@
         if (flagged[j] || finish[j] - start[j] < b_min_len[id] ||
             finish[j] - start[j] < reseed_len || s[j] > reseed_width)
           continue;
-        if (middle >= start[i] && middle < finish[i] && s[i] > s[j] && left < s[j] + 1) begin
+        // A search whose one-base start already holds fewer rows than its minimum size
+        // emits that start itself, at the middle and no larger than the source
+        if (middle >= start[i] && middle < finish[i] && (s[i] > s[j] || start[i] == middle) &&
+            left < s[j] + 1) begin
           sourced = 1;
           break;
         end
