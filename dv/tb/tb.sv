@@ -606,5 +606,6 @@ module tb;
   `include "tb_tests_perf.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_load.svh"
+  `include "tb_tests_reseed.svh"
 
 endmodule

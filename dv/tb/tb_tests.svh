@@ -1242,6 +1242,7 @@
         if (!handled) run_perf_test(test_name, handled);
         if (!handled) run_cover_test(test_name, handled);
         if (!handled) run_load_test(test_name, handled);
+        if (!handled) run_reseed_test(test_name, handled);
         if (!handled) fail($sformatf("unknown test %s", test_name));
       end
     endcase

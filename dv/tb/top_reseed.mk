@@ -1,0 +1,40 @@
+# Re-seeding tests
+
+# Model seed 15 at the default 40 kb genome holds the S1 window and the copies of the
+# 160-copy family that the overflow reads are built from. The tests search the genome for
+# them and fail when they are not there.
+RESEED_SMALL := $(TOP_SMALL) +model_seed=15
+
+TOP_TESTS += test-top-reseed-s1 test-top-reseed-s2 test-top-reseed-overflow test-top-reseed-list \
+	test-top-reseed-result-overflow test-top-reseed-slverr test-top-reseed-abort \
+	test-top-reseed-reset test-top-reseed-desc test-top-reseed-n
+
+test-top-reseed-s1:
+	@$(call TOP_TEST,test-top-reseed-s1,131,reseed_s1,$(RESEED_SMALL))
+
+test-top-reseed-s2:
+	@$(call TOP_TEST,test-top-reseed-s2,132,reseed_s2,$(RESEED_SMALL))
+
+test-top-reseed-overflow:
+	@$(call TOP_TEST,test-top-reseed-overflow,133,reseed_overflow,$(RESEED_SMALL))
+
+test-top-reseed-list:
+	@$(call TOP_TEST,test-top-reseed-list,134,reseed_list,$(RESEED_SMALL))
+
+test-top-reseed-result-overflow:
+	@$(call TOP_TEST,test-top-reseed-result-overflow,135,reseed_result_overflow,$(RESEED_SMALL))
+
+test-top-reseed-slverr:
+	@$(call TOP_TEST,test-top-reseed-slverr,136,reseed_slverr,$(RESEED_SMALL))
+
+test-top-reseed-abort:
+	@$(call TOP_TEST,test-top-reseed-abort,137,reseed_abort,$(RESEED_SMALL))
+
+test-top-reseed-reset:
+	@$(call TOP_TEST,test-top-reseed-reset,138,reseed_reset,$(RESEED_SMALL))
+
+test-top-reseed-desc:
+	@$(call TOP_TEST,test-top-reseed-desc,139,reseed_desc,$(RESEED_SMALL))
+
+test-top-reseed-n:
+	@$(call TOP_TEST,test-top-reseed-n,140,reseed_n,$(RESEED_SMALL))
