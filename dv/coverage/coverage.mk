@@ -22,7 +22,9 @@ COV_FIFO_MISSES := $(COV_DIR)/fifo_misses.tsv
 
 # Top-level tests of make coverage. All but the last take TB_SMALL, so they
 # share one build. test-top-locate-rready-one, with 64 walk slots a cluster,
-# is the only one that drops DRAM RREADY and is not part of make test.
+# is the only one that drops DRAM RREADY and is not part of make test. The
+# three re-seed tests hit the re-seed cover points: a full pending store, a
+# re-seed record on a locate job, and an abort after a qualifying record.
 COV_TOP_TESTS := \
 	test-top-cover-stall \
 	test-top-cover-epochs \
@@ -30,6 +32,9 @@ COV_TOP_TESTS := \
 	test-top-locate-cap \
 	test-top-locate-palindrome \
 	test-top-smem \
+	test-top-reseed-overflow \
+	test-top-reseed-result-overflow \
+	test-top-reseed-abort \
 	test-top-locate-rready-one
 
 # Unit tests of make coverage: one build of each bench, and of its tests those
