@@ -612,6 +612,90 @@ test-top-cover-epochs-fast-b`` (seed 121) all 8 epochs were open at the abort
 and at the first MEM_ERROR summary, and all 343 writes were answered in the
 next cycle.
 
+Re-seeding tests
+~~~~~~~~~~~~~~~~
+
+The directed re-seed tests (``tb_tests_reseed.svh``, rules in
+``dv/tb/top_reseed.mk``) build their reads from the indexed text, so they
+need no genome of their own. Each test first reads both strands of the text
+and counts every 30-mer in it, then looks for the structure its case needs:
+the specification's S1 read (a 150-base window that occurs once, whose bases
+60 to 89 occur three times with no other copy sharing the base on either
+side), the most frequent 30 bases outside runs and short tandems (a planted
+family of about 150 copies), or the longest run of A. A test fails when its
+structure is missing, and the rules fix model seed 15 at the default 40 kb
+genome, where all three are present.
+
+Before posting, each test checks that the model gives its case, for example
+[0,150) and then [60,90) with size 3 and RESEED for the S1 read, and after
+completion it looks for the case in the engine's records, beside the
+scoreboard's own comparison. The tests whose reads have no fragment shorter
+than the minimum length also clear the counters before the batch and require
+counter 2 to equal the model's extension steps. A re-seed search too many or
+too few then fails the test even when it writes no record, which is how the
+S2 case shows.
+
+=============================== =======================================================
+Test                            What it covers
+=============================== =======================================================
+test-top-reseed-s1              The S1 read at minimum length 19, re-seed length 28
+                                and width 10: [60,90) with size 3 and RESEED right
+                                after [0,150). Two reads built from 20 bases before
+                                one copy of the 30 bases and 40 bases after another,
+                                where the next anchor's first-round SMEM is written
+                                after a re-seed output and starts at or right of it,
+                                which a containment test over the whole read would
+                                drop. The S1 read again with re-seeding off
+test-top-reseed-s2              Reads with a 15-base SMEM of size 1 between junk, at
+                                minimum length 19 and re-seed length 10: it is not
+                                reported and must not be re-seeded (design review
+                                RS2)
+test-top-reseed-overflow        Reads on the 150-copy family where one anchor has five
+                                qualifying SMEMs of 40 bases or more: RESEED_OVERFLOW,
+                                four re-seeds in the model, five qualifying records
+                                written
+test-top-reseed-list            40 bases before the run of A and 200 A: the first
+                                round fits its list, the re-seed from the middle
+                                overflows it, so LIST_OVERFLOW comes from the re-seed
+test-top-reseed-result-overflow A locate job whose result area ends at the S1 read's
+                                RESEED record (room for [0,150) and its position,
+                                not for [60,90) and its three), then the same batch
+                                with room
+test-top-reseed-slverr          SLVERR on a bucket line of the S1 read's re-seed
+                                forward pass that its first round does not read: the
+                                read ends MEM_ERROR with [0,150) alone
+test-top-reseed-abort           18 batches with re-seeding at the defaults on three
+                                rings, ring 1 aborted in its 64-read batch; at least
+                                one read must end ABORTED after writing a qualifying
+                                record, then ring 1 runs again after CLEAR
+test-top-reseed-reset           Four rings of re-seeding batches, reset in mid-traffic
+                                with a register access in the first cycle after it,
+                                then two clean re-seeding batches
+test-top-reseed-desc            Re-seed fields 321/10, 0xFFFF/10, 28/0 and 0/10 on SMEM
+                                jobs, 0xFFFF/0 on a locate job, and 28/10, 28/0 and 0/10
+                                on count jobs, each DESC_FAULT with no read fetched;
+                                1/65,535 and 320/1 on SMEM and locate jobs run
+test-top-reseed-n               Fragments of two bases between Ns at minimum and
+                                re-seed length 2 and width 65,535, whose re-seed
+                                anchor is the base next to the N; then single bases
+                                between Ns at length 1, whose re-seed starts from a
+                                one-base interval with size below m
+=============================== =======================================================
+
+The reverse case of S1 is built this way because of the order rule. The
+first round writes [0,50) from anchor 0, where only the first copy matches,
+and its re-seed from 25 with m = 2 finds the 30 bases from 20. The next
+anchor is 50, and its backward pass follows the second copy back to 20, where
+that copy's base differs from the read's. The two searches stop at the same
+base or the re-seed goes further left, so the first-round SMEM never starts
+left of the re-seed output written before it.
+
+The last case of ``test-top-reseed-n`` is our reading of a gap. BWA-MEM's
+``bwt_smem1a`` returns at once when the start interval is below its minimum
+size, and the specification does not say what the forward pass does with a
+start interval below m. The model and the plain implementation give the
+expected records.
+
 Long runs
 ~~~~~~~~~
 
@@ -693,7 +777,23 @@ SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5
 More than half of the epochs open at an      test-top-cover-epochs (fails if not)
 abort and at a MEM_ERROR summary
 FORMAT_ERROR reads                           test-top-cover-format (fails if none)
+A RESEED record accepted                     ``reseed_cg`` bin record; every re-seed
+                                             test
+A record of a read with RESEED_OVERFLOW      ``reseed_cg`` bin store_full;
+                                             test-top-reseed-overflow (fails if none)
+A RESEED record with positions               ``reseed_cg`` bin locate;
+                                             test-top-reseed-result-overflow
+                                             (fails if none)
+A read ended ABORTED whose last written      ``reseed_cg`` bin abort;
+record is a qualifying first-round SMEM      test-top-reseed-abort (fails if none)
 ============================================ =========================================
+
+The re-seed bins are sampled by the scoreboard for every SMEM record it
+accepts, in batches with re-seeding on. The abort bin stands for an abort
+during a re-seed as far as the ports show one: the read ended ABORTED, and
+the last SMEM record it wrote qualifies, so the abort came after that SMEM
+entered the pending store and before anything after it was written. Whether
+its re-seed search was still waiting or already running is not visible.
 
 The open epochs are counted from the registers. A ring takes an epoch for
 every descriptor it fetches and frees it with the completion, so the epochs
@@ -1200,6 +1300,10 @@ test-top-locate-palindrome      smem_cg palindrome, sampled by the scoreboard
                                 only
 test-top-smem                   smem_cg end_at_n and end_at_read_end, and the
                                 SMEM passes at three minimum lengths
+test-top-reseed-overflow        reseed_cg record and store_full
+test-top-reseed-result-overflow reseed_cg locate, and a RESULT_OVERFLOW on a
+                                RESEED record
+test-top-reseed-abort           reseed_cg abort
 =============================== ==================================================
 
 The unit tests are those of one build per bench:
