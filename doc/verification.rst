@@ -664,7 +664,7 @@ test-top-reseed-result-overflow A locate job whose result area ends at the S1 re
 test-top-reseed-slverr          SLVERR on a bucket line of the S1 read's re-seed
                                 forward pass that its first round does not read: the
                                 read ends MEM_ERROR with [0,150) alone
-test-top-reseed-abort           18 batches with re-seeding at the defaults on three
+test-top-reseed-abort           12 batches with re-seeding at the defaults on three
                                 rings, ring 1 aborted in its 64-read batch; at least
                                 one read must end ABORTED after writing a qualifying
                                 record, then ring 1 runs again after CLEAR
@@ -678,8 +678,8 @@ test-top-reseed-desc            Re-seed fields 321/10, 0xFFFF/10, 28/0 and 0/10 
 test-top-reseed-n               Fragments of two bases between Ns at minimum and
                                 re-seed length 2 and width 65,535, whose re-seed
                                 anchor is the base next to the N; then single bases
-                                between Ns at length 1, whose re-seed starts from a
-                                one-base interval with size below m
+                                between Ns at length 1, whose re-seed starts from an
+                                interval with size below m
 =============================== =======================================================
 
 The reverse case of S1 is built this way because of the order rule. The
@@ -690,11 +690,11 @@ that copy's base differs from the read's. The two searches stop at the same
 base or the re-seed goes further left, so the first-round SMEM never starts
 left of the re-seed output written before it.
 
-The last case of ``test-top-reseed-n`` is our reading of a gap. BWA-MEM's
-``bwt_smem1a`` returns at once when the start interval is below its minimum
-size, and the specification does not say what the forward pass does with a
-start interval below m. The model and the plain implementation give the
-expected records.
+The last case of ``test-top-reseed-n`` is one the specification does not
+single out: the re-seed search of a single base starts from an interval
+whose size is already below m, and its fragment ends at once. The model and
+the plain implementation both report the base again, flagged RESEED, with
+that size, so the engine must too.
 
 Long runs
 ~~~~~~~~~

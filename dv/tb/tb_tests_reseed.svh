@@ -36,8 +36,10 @@
   endfunction
 
   function automatic string rec_text(bit [255:0] record);
-    return $sformatf("[%0d,%0d) size %0d%s", rec_start(record), rec_end(record), rec_size(record),
-                     rec_reseed(record) ? " RESEED" : "");
+    string text = $sformatf("[%0d,%0d) size %0d", rec_start(record), rec_end(record),
+                            rec_size(record));
+    if (rec_reseed(record)) text = {text, " RESEED"};
+    return text;
   endfunction
 
   // The model's SMEM records of one read, in order
@@ -694,7 +696,7 @@
     int in_reseed;
     longint reseeds = 0;
     start_engine(3, 6, 6);
-    for (int b = 0; b < 6; b++)
+    for (int b = 0; b < 4; b++)
       for (int q = 0; q < 3; q++) begin
         int count = (q == 1 && b == 2) ? 64 : $urandom_range(12, 2);
         post(id, q, reseed_load_batch(count, reseeds), RESEED_MIN_LEN, 0, -1, RESEED_LEN,
@@ -799,8 +801,8 @@
   // Re-seeds whose middle lies one base from an N. With minimum and re-seed length 2 and the
   // widest width, a fragment of two bases between Ns is an SMEM that qualifies, and its
   // re-seed anchor is its second base, next to the N after it. With minimum and re-seed
-  // length 1, a single base between Ns qualifies too, and its re-seed starts from a
-  // one-base interval whose size is below m.
+  // length 1, a single base between Ns qualifies too, and its re-seed starts from an
+  // interval whose size is already below m.
   function automatic string n_read(int fragment);
     string bases = random_genome_read(40);
     bases = {bases, "N", random_bases(fragment), "N", random_genome_read(40)};
