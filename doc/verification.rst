@@ -645,7 +645,9 @@ test-top-reseed-s1              The S1 read at minimum length 19, re-seed length
                                 where the next anchor's first-round SMEM is written
                                 after a re-seed output and starts at or right of it,
                                 which a containment test over the whole read would
-                                drop. The S1 read again with re-seeding off
+                                drop. Two reads on the 150-copy family where a
+                                first-round SMEM is written after a re-seed output and
+                                starts left of it. The reads again with re-seeding off
 test-top-reseed-s2              Reads with a 15-base SMEM of size 1 between junk, at
                                 minimum length 19 and re-seed length 10: it is not
                                 reported and must not be re-seeded (design review
@@ -688,7 +690,12 @@ and its re-seed from 25 with m = 2 finds the 30 bases from 20. The next
 anchor is 50, and its backward pass follows the second copy back to 20, where
 that copy's base differs from the read's. The two searches stop at the same
 base or the re-seed goes further left, so the first-round SMEM never starts
-left of the re-seed output written before it.
+left of the re-seed output written before it. The other order needs a
+re-seed output that ends right of its source, which takes four copies: the
+test draws reads from the bases before one copy of the family's 30 bases,
+the 30 bases and the bases after another copy, and keeps those where the
+model writes a first-round SMEM after a re-seed output that starts right of
+it.
 
 The last case of ``test-top-reseed-n`` is one the specification does not
 single out: the re-seed search of a single base starts from an interval

@@ -227,6 +227,51 @@
     return 0;
   endfunction
 
+  // A RESEED record followed, in the same read, by a first-round record that starts left of it
+  function automatic bit has_left_case(ref bit [255:0] list[$]);
+    for (int i = 0; i < list.size(); i++)
+      for (int j = i + 1; j < list.size(); j++)
+        if (rec_reseed(list[i]) && !rec_reseed(list[j]) && rec_start(list[j]) < rec_start(list[i]))
+          return 1;
+    return 0;
+  endfunction
+
+  // The other order needs four copies of the family's 30 bases. The read is the bases before
+  // copy A, the 30 bases, and the bases after copy C. Anchor 0 follows A to its end e, and the
+  // re-seed from e / 2 with m = 2 reports the stretch that C and a copy D share, which ends
+  // right of e. The next anchor is e, and its backward pass follows a copy B that agrees
+  // with the bases before A for longer than C or D does. That first-round SMEM then starts
+  // left of the re-seed output written before it. Which copies do this is left to the model.
+  function automatic bit find_left_reads(ref string found[$], input int wanted);
+    longint core;
+    longint copies[$];
+    found.delete();
+    if (!find_family(core, copies)) return 0;
+    for (int round = 0; round < 20 && found.size() < wanted; round++) begin
+      string candidates[$];
+      chandle batch;
+      for (int i = 0; i < 64; i++) begin
+        int first = $urandom_range(copies.size() - 1);
+        int last = $urandom_range(copies.size() - 1);
+        int lead = $urandom_range(26, 20);
+        if (first != last && text_span_ok(copies[first] - lead, lead + 30) &&
+            text_span_ok(copies[last] + 30, 40))
+          candidates.push_back({text_bases(copies[first] - lead, lead + 30),
+                                text_bases(copies[last] + 30, 40)});
+      end
+      batch = reseed_batch(JOB_SMEM, candidates, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
+      foreach (candidates[i]) begin
+        bit [255:0] list[$];
+        model_smems(batch, i, list);
+        if (has_left_case(list) && !kn_model_expect_flags(batch, i)[`KN_FLAG_RESEED_OVERFLOW] &&
+            found.size() < wanted)
+          found.push_back(candidates[i]);
+      end
+      kn_model_batch_free(batch);
+    end
+    return found.size() > 0;
+  endfunction
+
   // Batch helpers
 
   function automatic chandle reseed_batch(int job, ref string reads[$], input int min_len,
@@ -280,8 +325,10 @@
     string reads[$];
     chandle batch;
     bit [255:0] list[$];
+    string left_reads[$];
     int id;
     int reverse_reads;
+    int reverse_count;
     reseed_start();
     if (!find_s1(core, others)) begin
       fail("the genome holds no 150-base window with the S1 structure");
@@ -294,6 +341,10 @@
       string bases = reverse_read(core, others[i]);
       if (bases.len() > 0) reads.push_back(bases);
     end
+    reverse_count = reads.size();
+    if (!find_left_reads(left_reads, 2))
+      fail("no read with a first-round SMEM written after a re-seed output right of its start");
+    foreach (left_reads[i]) reads.push_back(left_reads[i]);
     batch = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
     for (int read = 0; read < reads.size(); read++) begin
       show_model("s1", batch, read);
@@ -306,13 +357,15 @@
         rec_size(list[1]) != 3 || reseed_model_count(batch, 0) != 1)
       fail("the model does not give [0,150) then [60,90) with size 3 and RESEED for the S1 read");
     reverse_reads = 0;
-    for (int read = 1; read < reads.size(); read++) begin
+    for (int read = 1; read < reverse_count; read++) begin
       model_smems(batch, read, list);
       reverse_reads += has_reverse_case(list);
     end
     $display("cover: %0d of %0d reads write a first-round SMEM after a re-seed output left of it",
-             reverse_reads, reads.size() - 1);
+             reverse_reads, reverse_count - 1);
     if (reverse_reads == 0) fail("no read has a first-round SMEM after a re-seed output left of it");
+    $display("cover: %0d reads write a first-round SMEM after a re-seed output right of its start",
+             left_reads.size());
 
     run_counted(id, 0, batch, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH, "s1");
 
@@ -323,12 +376,18 @@
     else if (rec_size(list[find_smem(list, 60, 90, 1)]) != 3)
       fail("the engine's RESEED record [60,90) does not have size 3");
     reverse_reads = 0;
-    for (int read = 1; read < reads.size(); read++) begin
+    for (int read = 1; read < reverse_count; read++) begin
       engine_smems(id, read, list);
       reverse_reads += has_reverse_case(list);
     end
     if (reverse_reads == 0)
       fail("the engine wrote no first-round SMEM after a re-seed output left of it");
+    for (int read = reverse_count; read < reads.size(); read++) begin
+      engine_smems(id, read, list);
+      if (!has_left_case(list))
+        fail($sformatf("read %0d: the engine wrote no first-round SMEM after a re-seed %s", read,
+                       "output right of its start"));
+    end
 
     // Re-seeding off: the same reads give only the first round
     post(id, 1, directed_batch(JOB_SMEM, reads), RESEED_MIN_LEN);
