@@ -363,7 +363,8 @@
     end
     $display("cover: %0d of %0d reads write a first-round SMEM after a re-seed output left of it",
              reverse_reads, reverse_count - 1);
-    if (reverse_reads == 0) fail("no read has a first-round SMEM after a re-seed output left of it");
+    if (reverse_reads == 0)
+      fail("no read has a first-round SMEM after a re-seed output left of it");
     $display("cover: %0d reads write a first-round SMEM after a re-seed output right of its start",
              left_reads.size());
 
@@ -446,7 +447,8 @@
     foreach (reads[i]) begin
       bit [255:0] list[$];
       model_smems(batch, i, list);
-      if (find_smem(list, 25, 40, 0) >= 0) fail($sformatf("read %0d: the model reports [25,40)", i));
+      if (find_smem(list, 25, 40, 0) >= 0)
+        fail($sformatf("read %0d: the model reports [25,40)", i));
       check_reseed_count(batch, i, RESEED_MIN_LEN, 10, 10);
     end
     show_model("s2", batch, 0);
@@ -551,7 +553,8 @@
       foreach (list[j]) written += qualifies(list[j], RESEED_MIN_LEN, RESEED_LEN, RESEED_WIDTH);
       if (!summary[8*'h0E+`KN_FLAG_RESEED_OVERFLOW])
         fail($sformatf("read %0d: summary without RESEED_OVERFLOW", i));
-      if (written < 5) fail($sformatf("read %0d: %0d qualifying SMEMs written, not five", i, written));
+      if (written < 5)
+        fail($sformatf("read %0d: %0d qualifying SMEMs written, not five", i, written));
     end
     $display("cover: %0d reads with RESEED_OVERFLOW, four re-seeds each", reads.size());
   endtask
@@ -599,7 +602,8 @@
     show_model("list", batch, 0);
     if (kn_model_expect_flags(plain, 0)[`KN_FLAG_LIST_OVERFLOW])
       fail("the first round of the read already overflows its list");
-    if (!kn_model_expect_flags(batch, 0)[`KN_FLAG_LIST_OVERFLOW] || reseed_model_count(batch, 0) != 1)
+    if (!kn_model_expect_flags(batch, 0)[`KN_FLAG_LIST_OVERFLOW] ||
+        reseed_model_count(batch, 0) != 1)
       fail("the model's re-seed search of the read does not overflow its list");
     $display("cover: the read takes %0d steps with re-seeding, %0d without",
              kn_model_expect_steps(batch, 0), kn_model_expect_steps(plain, 0));
