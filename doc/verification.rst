@@ -647,7 +647,8 @@ test-top-reseed-s1              The S1 read at minimum length 19, re-seed length
                                 which a containment test over the whole read would
                                 drop. Two reads on the 150-copy family where a
                                 first-round SMEM is written after a re-seed output and
-                                starts left of it. The reads again with re-seeding off
+                                starts left of it. The reads again with re-seeding off,
+                                where counter 2 must equal the first round's steps
 test-top-reseed-s2              Reads with a 15-base SMEM of size 1 between junk, at
                                 minimum length 19 and re-seed length 10: it is not
                                 reported and must not be re-seeded (design review

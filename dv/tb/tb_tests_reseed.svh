@@ -390,9 +390,9 @@
                        "output right of its start"));
     end
 
-    // Re-seeding off: the same reads give only the first round
-    post(id, 1, directed_batch(JOB_SMEM, reads), RESEED_MIN_LEN);
-    wait_batches();
+    // Re-seeding off: the same reads give only the first round, in its steps
+    batch = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, 0, 0);
+    run_counted(id, 1, batch, RESEED_MIN_LEN, 0, 0, 0, "s1 with re-seeding off");
     engine_smems(id, 0, list);
     if (list.size() != 1 || rec_reseed(list[0]))
       fail("with re-seeding off the S1 read does not give its one first-round record");
