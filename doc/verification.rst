@@ -332,6 +332,10 @@ test-top-port-hold-release      Two holds in turn on an SMEM and locate mix at t
                                 port 2's release. Described below
 test-top-port-hold-release-     The same at full size, 16 rings, ports 0 and 3
 full
+test-top-slow-port-locate       Port 1's ARREADY low on 83% of cycles (ready on about
+                                15%) under a locate-heavy mix and 12-mer reads of that
+                                port: bucket reads keep a quarter of its reads.
+                                Described below
 test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
 inflight                        every port has at least three quarters of its reads
                                 in flight (64 contexts and walk slots a cluster, 8
@@ -563,6 +567,51 @@ test-top-cover-epochs-fast-b    86,870     221
 Most of the cycles of the hold tests are the work left after the hold, which
 is posted so that the ports are busy until it ends.
 
+Slow DRAM port
+~~~~~~~~~~~~~~
+
+A slow port must be shared between lookups and 12-mer or sample reads
+(the interface specification, "Held DRAM port"). Two tests measure it.
+
+``test-creq-full`` runs the request path alone for 20,000 cycles with every
+port ready on 15% of cycles, both banks and the aged slot picking on every
+port, and both side sources offering on every port 60% of the time. For
+each port it counts the places that picks took while a side read was held
+for the port, and the side reads that entered while a lookup waited for it.
+Each kind must take at least a third of those places, over at least 500 of
+them. Before the side reads yielded to waiting picks, the picks took 6 to
+10 places of a port against 1,639 to 1,686 side reads, and the banks made
+26 cache reads in the run against 12,109 side reads. Now the picks take 519
+to 588 places and the side reads 627 to 684. Every ``test-creq-*`` test
+prints the longest waits in reads of the port that the checker counted
+(at most 24 for picks and 15 for a side read, in ``test-creq-headroom``),
+against bounds of 27 and 30. ``test-creq-headroom`` judges a side read's
+wait by the same bound in reads. Its port is ready on 30% of cycles and
+picks always wait for it, so a side read there waits up to 76 cycles, over
+the 64 cycles that the test allowed before the change.
+
+``test-top-slow-port-locate`` runs the engine at the small sizes with 64
+contexts and walk slots a cluster on a 400 kb genome, with port 1's ARREADY
+low on 83% of the cycles in which the DRAM model would raise it (ready on
+about 15%). Three rings take the locate-heavy mix of the hold tests (one
+batch of 16 reads a ring, cap 16), and a fourth ring takes four count
+batches of 256 reads of exactly twelve bases whose 12-mer lines lie on
+port 1, so that 12-mer reads compete with the search and LF steps for that
+port. A locate mix alone gives the port about five side reads in 20,000
+cycles, too few to compete. After 1,000 DRAM reads the test counts, over
+20,000 cycles, port 1's bucket reads (addresses in the bucket area) and its
+12-mer and sample reads, and in each cluster the places taken for port 1
+while picks and a side read both waited for it. Bucket reads must be at
+least a quarter of port 1's reads, the picks must take at least a quarter
+of those places, and both kinds must wait together in at least 200 cluster
+cycles. Every record and counters 0, 1, 5 and 7 are then checked as in the
+hold tests. The run took 64 s of CPU time. In its window port 1 was ready
+on 3,127 of 20,000 cycles and took 457 bucket reads and 541 12-mer and
+sample reads, and in 11,760 cluster cycles with both kinds waiting the
+picks took 211 places and the side reads 106. The test was not run on the
+RTL before the change, whose request path has no ``picks_waiting`` to
+observe.
+
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -762,6 +811,82 @@ with the path probes of ``dv/tb/tb_probe.sv`` bound in (``+define+KN_PROBE``)
 and print the probe's figures after the run's own. They are outside CI and
 judge nothing: the run's result stays that of the performance test. The
 architecture document's "Budgets" section explains the figures.
+
+Re-seeding in the context bench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The context bench (``dv/units/ctx/``) checks re-seeding at the unit's ports.
+Its C model runs each first-round anchor's re-seeds after that anchor's
+backward pass, from a pending store of four entries, with the minimum
+interval size, containment and 12-mer rule of each search, and gives the
+expected records in order with their RESEED flag and the summary with
+RESEED_OVERFLOW. The bench drives the re-seed length and width with every
+start beat and checks both flags on every record and summary.
+
+The model also checks itself on every read without LIST_OVERFLOW or
+RESEED_OVERFLOW. Its records must equal, as a multiset, those of a plain
+seeding written apart from it after BWA-MEM's ``bwt_smem1a`` and the first
+two rounds of ``mem_collect_intv``, with an unbounded list and no table
+start. Every re-seed record must also hold its anchor, carry the interval
+that a naive scan gives for its bases, and fall below the search's minimum
+size one base to its left. The search from the 12-mer table must give the
+same records as the search from one base. Any difference fails the test.
+
+The generated text can hold two planted structures, from base 1,100 of a
+text of at least 3,000 bases. In the first, six or seven copies of a tile
+each hold a different 40- to 54-base stretch of it, staggered by 5 to 8
+bases, so a read of the tile has five or more SMEMs around one anchor that
+qualify at the defaults. In the second, a 150-base core is planted once and
+its bases 60 to 89 twice more, which is the example of the interface
+specification. Reads cut from the core from base 45 with a change at base
+40 to 55 and a minimum length of 40 re-seed from the 12-mer table, and those
+cut from base 0 have the table start refused for its size.
+
+Each test fails unless its own case was reached, counted only on summaries
+and records that matched the model. A read counts as met by a drop or a
+reset in a re-seed search when its steps issued so far lie in the step range
+the model gives for one of its re-seeds. Every test prints how many finished
+reads issued a step count other than the model's, and
+``test-ctx-reseed-mix`` fails on any. A 12-mer start taken below the
+minimum size gives the same records, so only the step count shows it. That
+check assumes the engine also searches fragments shorter than the minimum
+length, which the interface specification leaves free.
+
+To see that the bench notices a wrong search, we ran ``test-ctx-reseed-mix``
+with five deliberately wrong copies of the model, each a test bug and none a
+switch in the bench: a store of five, m = s in place of s + 1, containment
+kept across the searches of an anchor, pending entries run in reverse order,
+and a 12-mer start that ignores m. Each run failed against the context
+unit's RTL, the first four on records and summaries, the last on step
+counts.
+
+=========================== ==========================================================
+Test                        What must happen
+=========================== ==========================================================
+test-ctx-reseed             Length 28, width 10, minimum length 19 on SMEM and locate
+                            reads, a quarter of them from the tile and core: re-seed
+                            records seen
+test-ctx-reseed-mix         Fields drawn per read (off, the defaults, length 1 and
+                            width 65,535, a length below the minimum length, length
+                            320, random): re-seed records, and re-seeds from the
+                            12-mer table
+test-ctx-reseed-extremes    Length 1 and width 65,535: re-seed records and
+                            RESEED_OVERFLOW
+test-ctx-reseed-store       Every SMEM read from the tile or core at the defaults:
+                            re-seed records and RESEED_OVERFLOW
+test-ctx-reseed-homopolymer Runs of A against a 300-base run at length 1 and width
+                            65,535: LIST_OVERFLOW raised in a re-seed search
+test-ctx-reseed-errors      Step and 12-mer line errors as in test-ctx-smem-errors:
+                            a MEM_ERROR from a step of a re-seed search and an error
+                            from its 12-mer line
+test-ctx-reseed-abort       512 contexts, one of two rings dropped at cycle 20,000:
+                            the drop meets a read in a re-seed search
+test-ctx-reseed-reset       16 contexts, reset at cycle 3,000 and traffic from the
+                            first cycle after it: the reset meets a read in a re-seed
+                            search
+test-ctx-reseed-full        512 contexts at the defaults with 3,000 reads: re-seed
+                            records and RESEED_OVERFLOW
+=========================== ==========================================================
 
 Cover points
 ------------
@@ -976,7 +1101,11 @@ creq-places      ``kn_cluster_req`` with 14-place queues. Each port's count
                  plus ``rsv_count`` stays within the depth less one, and a
                  side read with room waits while another of its source goes
                  only when both paths carry a read or the other source has
-                 its port's turn
+                 its port's turn. ``picks_waiting`` is free. The held bit
+                 clears in the cycle after the port is open, the credit
+                 stays within 2 x ``KN_PICK_PLACES`` and is zero while the
+                 gate is set, and a side read that enters under the gate
+                 leaves the port open
 ready-lists      ``kn_ready_lists`` with 4 entries, 2 lists and 2 data bits
                  (one and two read copies), by k-induction: nothing is lost
                  or duplicated, a head carries the data pushed for its id,
@@ -1104,8 +1233,8 @@ occ-lane          bounded 14    pass     8        8       as ``occ-lookup``
 occ-lane-cover    cover   14    pass     9        10
 occ-update        full          pass     7        6       as ``occ-lookup``
 occ-update-cover  cover   6     pass     1        1
-creq-places       bounded 16    pass     28       28      ``test-creq-*`` and the top-level tests
-creq-places-cover cover   16    pass     5        5
+creq-places       bounded 16    pass     23       24      ``test-creq-*`` and the top-level tests
+creq-places-cover cover   16    pass     4        5
 ready-lists       full    3     pass     14       14      ``test-lists-*`` and every test
 ready-lists-two-  full    3     pass     16       17      as ``ready-lists``
 reads
@@ -1154,7 +1283,9 @@ creq-places       most places, reservation, side read (2), consumed,
                   release, side reads on two ports, two cycles of six picks
                   (3), last place taken by a side read, side read waiting
                   with room (4), port full and port reopened (5), port read
-                  (6), queue full of entries (12)
+                  (6), queue full of entries (12), the gate opening to
+                  picks (3), a side read held back by the gate and one
+                  entering on credit while picks wait (5)
 ready-lists       take, move, bypass, refill, reset with entries held, push,
                   take and move on one list, three departures in a row and
                   a full store, all by cycle 6
