@@ -612,55 +612,6 @@ picks took 211 places and the side reads 106. The test was not run on the
 RTL before the change, whose request path has no ``picks_waiting`` to
 observe.
 
-Faults and the result writer under load
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``test-top-locate-abort-inflight`` and ``test-top-locate-slverr-ports`` run
-at 8 IDs a port so that the IDs run out. The abort test waits until every
-port has 12 or more of its 16 reads in flight and writes ABORT to two rings
-in consecutive register writes. ``test-top-locate-slverr-ports`` chooses the
-failing lines by the port fold, one on a search path and one on a walk path
-for each port, and the DRAM models report the port that actually answered
-SLVERR.
-
-The host memory model has a mode (``b_next_cycle``, plusarg ``+fast_b``) that
-answers every write in the cycle after its last W beat, the earliest B that
-AXI allows, whatever the other host timing knobs say. It counts the
-responses it gave that way. ``test-top-ret-race`` logs the cycle of every AW
-handshake and, for each pair of batches in one ring, the gap from the
-completion record's write to the next batch's first result write. In
-``test-top-ret-drop`` the positions after the failed write are dropped by the
-specification's rule for write errors. The test allows 1,000 cycles after the
-first failed write for records already on their way; a record written later
-fails it. Whether a dropped position counts as taken for writing in counter
-7 is not fixed, so that test does not compare counter 7.
-
-After a failed result write the scoreboard takes a read's summary to count
-the SMEM records that reached host memory and the positions reserved with
-them, with the model's flags. The specification says that later records are
-dropped, but not whether a placed and dropped SMEM record counts as written,
-so this is our reading. A read whose records were dropped may then have
-fewer records than the model with status OK.
-
-In ``make test-top-locate-abort-inflight`` (seed 115) the abort came with
-15, 12, 16 and 12 of the 16 reads of ports 0 to 3 in flight, and both rings
-completed two batches ABORTED and left six descriptors unfetched. In ``make
-test-top-locate-slverr-ports`` (seed 116) ports 0 to 3 answered SLVERR 27,
-62, 50 and 33 times, on two or more ports in 8 cycles and on three at most,
-and 145 reads and 30 positions ended with MEM_ERROR. In ``make
-test-top-ret-fast-b`` (seed 119) all 348 write responses came in the cycle
-after their write, over 64 batches on 8 epochs. In ``make test-top-ret-race``
-(seed 120) 37 of the 92 pairs of batches had the later batch's first result
-write ahead of the earlier completion write, but none came within 16 cycles
-of it (167 at the closest), so a completion and a record write in one cycle
-is not shown. In ``make test-top-ret-drop`` (seed 118) the eight seeds have
-s = 150, five SMEMs were placed before the first failed write and three
-after it were dropped with their summaries counting no record, one write
-failed, and none of the 1,200 positions was written. In ``make
-test-top-cover-epochs-fast-b`` (seed 121) all 8 epochs were open at the abort
-and at the first MEM_ERROR summary, and all 343 writes were answered in the
-next cycle.
-
 Re-seeding tests
 ~~~~~~~~~~~~~~~~
 
@@ -752,6 +703,55 @@ single out: the re-seed search of a single base starts from an interval
 whose size is already below m, and its fragment ends at once. The model and
 the plain implementation both report the base again, flagged RESEED, with
 that size, so the engine must too.
+
+Faults and the result writer under load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-top-locate-abort-inflight`` and ``test-top-locate-slverr-ports`` run
+at 8 IDs a port so that the IDs run out. The abort test waits until every
+port has 12 or more of its 16 reads in flight and writes ABORT to two rings
+in consecutive register writes. ``test-top-locate-slverr-ports`` chooses the
+failing lines by the port fold, one on a search path and one on a walk path
+for each port, and the DRAM models report the port that actually answered
+SLVERR.
+
+The host memory model has a mode (``b_next_cycle``, plusarg ``+fast_b``) that
+answers every write in the cycle after its last W beat, the earliest B that
+AXI allows, whatever the other host timing knobs say. It counts the
+responses it gave that way. ``test-top-ret-race`` logs the cycle of every AW
+handshake and, for each pair of batches in one ring, the gap from the
+completion record's write to the next batch's first result write. In
+``test-top-ret-drop`` the positions after the failed write are dropped by the
+specification's rule for write errors. The test allows 1,000 cycles after the
+first failed write for records already on their way; a record written later
+fails it. Whether a dropped position counts as taken for writing in counter
+7 is not fixed, so that test does not compare counter 7.
+
+After a failed result write the scoreboard takes a read's summary to count
+the SMEM records that reached host memory and the positions reserved with
+them, with the model's flags. The specification says that later records are
+dropped, but not whether a placed and dropped SMEM record counts as written,
+so this is our reading. A read whose records were dropped may then have
+fewer records than the model with status OK.
+
+In ``make test-top-locate-abort-inflight`` (seed 115) the abort came with
+15, 12, 16 and 12 of the 16 reads of ports 0 to 3 in flight, and both rings
+completed two batches ABORTED and left six descriptors unfetched. In ``make
+test-top-locate-slverr-ports`` (seed 116) ports 0 to 3 answered SLVERR 27,
+62, 50 and 33 times, on two or more ports in 8 cycles and on three at most,
+and 145 reads and 30 positions ended with MEM_ERROR. In ``make
+test-top-ret-fast-b`` (seed 119) all 348 write responses came in the cycle
+after their write, over 64 batches on 8 epochs. In ``make test-top-ret-race``
+(seed 120) 37 of the 92 pairs of batches had the later batch's first result
+write ahead of the earlier completion write, but none came within 16 cycles
+of it (167 at the closest), so a completion and a record write in one cycle
+is not shown. In ``make test-top-ret-drop`` (seed 118) the eight seeds have
+s = 150, five SMEMs were placed before the first failed write and three
+after it were dropped with their summaries counting no record, one write
+failed, and none of the 1,200 positions was written. In ``make
+test-top-cover-epochs-fast-b`` (seed 121) all 8 epochs were open at the abort
+and at the first MEM_ERROR summary, and all 343 writes were answered in the
+next cycle.
 
 Long runs
 ~~~~~~~~~
