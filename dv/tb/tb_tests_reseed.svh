@@ -708,7 +708,9 @@
     end
     $display("cover: SLVERR on bucket line 0x%0h, read by the re-seed search alone", line);
     dram_error_line[line] = 1;
-    post(id, 0, batch, RESEED_MIN_LEN, 0, -1, RESEED_LEN, RESEED_WIDTH);
+    prepare(id, 0, batch, RESEED_MIN_LEN, 0, -1, RESEED_LEN, RESEED_WIDTH);
+    b_partial_ok[id] = 1;
+    ring_post(id);
     wait_batches();
     engine_smems(id, 0, list);
     $display("cover: read status %0d with %0d SMEM records, %0d DRAM error responses",
