@@ -502,16 +502,16 @@ S1 to S5 above belong to the second review of the first plan.
      - A 150-base read occurs once, and its bases 60 to 89 occur twice more. The first round writes [0,150) with size 1, which qualifies, and its re-seed from 75 with m = 2 finds [60,90) with size 3, which BWA-MEM reports. A containment test that keeps the read's last output drops [60,90) as contained in [0,150), so the records are those of re-seeding off and nothing flags it. A model written from the same text agrees with the RTL
      - The containment test looks only at the outputs of its own search, and is cleared at the start of every first-round anchor and every re-seed search
      - test-top-reseed-s1 (the read above, and two reads where a first-round SMEM is written after a re-seed output that starts at or left of it, which a read-wide test would drop); the comparison of every read's records, as a multiset, with the plain two-round implementation in the re-seeding runs
-     - not yet run against the RTL
+     - fixed, passes
    * - RS2
      - medium
      - Minimum length 19 and re-seed length 10: a first-round SMEM of 15 bases and size 1 is not reported, so BWA-MEM does not re-seed it, but a rule on length and size alone would
      - A qualifying SMEM is a reported one (at least the minimum length) that also meets the re-seed length and width
      - test-top-reseed-s2 (reads that hold such an SMEM, compared with the model and the plain implementation, and counter 2 compared with the model's extension steps, so an extra re-seed search fails the test even when it finds nothing)
-     - not yet run against the RTL
+     - fixed, passes
    * - RS3
      - medium
      - A re-seed search from the one-base interval spends its first dozen forward steps and most backward steps on intervals wider than a bucket, each of which reads two buckets: about 240 reads for 152 steps on a 150-base read, 1.3 reads a step, where the plan kept the read figures of the first round
      - The budget is restated: about 290 steps and 380 bucket reads for such a read with re-seeding, so 0.75 reads a cycle a port needs about 2.3 steps a cycle; the context state grows by about 150 bits
      - test-top-target-smem-reseed (the SMEM targets with re-seeding at length 28 and width 10, with reads a step and steps a cycle)
-     - not yet run against the RTL
+     - fixed in the plan; the run's result is not recorded here

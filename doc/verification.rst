@@ -704,6 +704,21 @@ whose size is already below m, and its fragment ends at once. The model and
 the plain implementation both report the base again, flagged RESEED, with
 that size, so the engine must too.
 
+In ``make test-top-reseed-s1`` (seed 131) the S1 window lies at text
+position 4,652, with the other copies of its bases 60 to 89 at 58,470 and
+47,107. The engine wrote [60,90) with size 3 and RESEED right after
+[0,150), both reverse cases showed in the engine's records, and counter 2
+read 2,648 steps with re-seeding and 1,058 without, as the model has. In
+``make test-top-reseed-s2`` (seed 132) 16 of 48 drawn reads held the 15-base
+SMEM, and the engine took the model's 8,498 steps. In ``make
+test-top-reseed-overflow`` (seed 133) the family's 30 bases occur 149 times
+and three reads were found with five qualifying SMEMs on one anchor, each
+with RESEED_OVERFLOW. In ``make test-top-reseed-list`` (seed 134) the run of
+A is 300 bases and the read takes 5,477 steps with re-seeding against 228
+without. In ``make test-top-reseed-abort`` (seed 137) 57 reads ended ABORTED,
+7 of them after a qualifying record. In ``make test-top-reseed-n`` (seed 140)
+every one of the 12 reads of each part re-seeded from a base next to an N.
+
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
