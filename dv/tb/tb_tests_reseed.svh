@@ -19,26 +19,26 @@
 
   // Record fields
 
-  function automatic int rec_start(bit [255:0] record);
+  function automatic int record_start(bit [255:0] record);
     return int'(field(record, 'h12, 2));
   endfunction
 
-  function automatic int rec_end(bit [255:0] record);
+  function automatic int record_end(bit [255:0] record);
     return int'(field(record, 'h14, 2));
   endfunction
 
-  function automatic longint rec_size(bit [255:0] record);
+  function automatic longint record_size(bit [255:0] record);
     return field(record, 10, 5);
   endfunction
 
-  function automatic bit rec_reseed(bit [255:0] record);
+  function automatic bit record_reseed(bit [255:0] record);
     return record[8*'h18+`KN_SREC_FLAG_RESEED];
   endfunction
 
-  function automatic string rec_text(bit [255:0] record);
-    string text = $sformatf("[%0d,%0d) size %0d", rec_start(record), rec_end(record),
-                            rec_size(record));
-    if (rec_reseed(record)) text = {text, " RESEED"};
+  function automatic string record_text(bit [255:0] record);
+    string text = $sformatf("[%0d,%0d) size %0d", record_start(record), record_end(record),
+                            record_size(record));
+    if (record_reseed(record)) text = {text, " RESEED"};
     return text;
   endfunction
 
@@ -67,8 +67,8 @@
   function automatic int find_smem(ref bit [255:0] list[$], input int start, input int match_end,
                                    input bit reseed);
     foreach (list[i])
-      if (rec_start(list[i]) == start && rec_end(list[i]) == match_end &&
-          rec_reseed(list[i]) == reseed)
+      if (record_start(list[i]) == start && record_end(list[i]) == match_end &&
+          record_reseed(list[i]) == reseed)
         return i;
     return -1;
   endfunction
@@ -81,9 +81,9 @@
   // A first-round record that starts a re-seed search under the batch's parameters
   function automatic bit qualifies(bit [255:0] record, int min_len, int reseed_len,
                                    int reseed_width);
-    int length = rec_end(record) - rec_start(record);
-    return !rec_reseed(record) && reseed_len > 0 && length >= min_len && length >= reseed_len &&
-        rec_size(record) <= reseed_width;
+    int length = record_end(record) - record_start(record);
+    return !record_reseed(record) && reseed_len > 0 && length >= min_len && length >= reseed_len &&
+        record_size(record) <= reseed_width;
   endfunction
 
   function automatic int qualifying_count(chandle batch, int read, int min_len, int reseed_len,
@@ -109,7 +109,7 @@
     bit [255:0] list[$];
     string text = "";
     model_smems(batch, read, list);
-    foreach (list[i]) text = {text, " ", rec_text(list[i])};
+    foreach (list[i]) text = {text, " ", record_text(list[i])};
     $display("%s: model read %0d, %0d re-seeds, flags 0x%0h:%s", label, read,
              reseed_model_count(batch, read), kn_model_expect_flags(batch, read), text);
   endfunction
@@ -222,7 +222,8 @@
   function automatic bit has_reverse_case(ref bit [255:0] list[$]);
     for (int i = 0; i < list.size(); i++)
       for (int j = i + 1; j < list.size(); j++)
-        if (rec_reseed(list[i]) && !rec_reseed(list[j]) && rec_start(list[j]) >= rec_start(list[i]))
+        if (record_reseed(list[i]) && !record_reseed(list[j]) &&
+            record_start(list[j]) >= record_start(list[i]))
           return 1;
     return 0;
   endfunction
@@ -231,7 +232,8 @@
   function automatic bit has_left_case(ref bit [255:0] list[$]);
     for (int i = 0; i < list.size(); i++)
       for (int j = i + 1; j < list.size(); j++)
-        if (rec_reseed(list[i]) && !rec_reseed(list[j]) && rec_start(list[j]) < rec_start(list[i]))
+        if (record_reseed(list[i]) && !record_reseed(list[j]) &&
+            record_start(list[j]) < record_start(list[i]))
           return 1;
     return 0;
   endfunction
@@ -354,7 +356,7 @@
     // The model's view of both cases
     model_smems(batch, 0, list);
     if (find_smem(list, 0, 150, 0) != 0 || find_smem(list, 60, 90, 1) != 1 ||
-        rec_size(list[1]) != 3 || reseed_model_count(batch, 0) != 1)
+        record_size(list[1]) != 3 || reseed_model_count(batch, 0) != 1)
       fail("the model does not give [0,150) then [60,90) with size 3 and RESEED for the S1 read");
     reverse_reads = 0;
     for (int read = 1; read < reverse_count; read++) begin
@@ -374,7 +376,7 @@
     engine_smems(id, 0, list);
     if (find_smem(list, 60, 90, 1) < 0)
       fail("the engine wrote no RESEED record [60,90) for the S1 read");
-    else if (rec_size(list[find_smem(list, 60, 90, 1)]) != 3)
+    else if (record_size(list[find_smem(list, 60, 90, 1)]) != 3)
       fail("the engine's RESEED record [60,90) does not have size 3");
     reverse_reads = 0;
     for (int read = 1; read < reverse_count; read++) begin
@@ -394,7 +396,7 @@
     batch = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, 0, 0);
     run_counted(id, 1, batch, RESEED_MIN_LEN, 0, 0, 0, "s1 with re-seeding off");
     engine_smems(id, 0, list);
-    if (list.size() != 1 || rec_reseed(list[0]))
+    if (list.size() != 1 || record_reseed(list[0]))
       fail("with re-seeding off the S1 read does not give its one first-round record");
   endtask
 
@@ -433,7 +435,7 @@
       int found;
       model_smems(probe, i, list);
       found = find_smem(list, 25, 40, 0);
-      if (found >= 0 && rec_size(list[found]) == 1 && reads.size() < 16)
+      if (found >= 0 && record_size(list[found]) == 1 && reads.size() < 16)
         reads.push_back(candidates[i]);
     end
     $display("cover: %0d of %0d reads hold a 15-base SMEM of size 1 at [25,40)", reads.size(),
@@ -632,9 +634,9 @@
     batch = reseed_batch(JOB_LOCATE, reads, RESEED_MIN_LEN, 10, RESEED_LEN, RESEED_WIDTH);
     show_model("result overflow", batch, 0);
     kn_model_expect_record(batch, 0, 2, record);
-    if (record[8*'h0F+:8] != 1 || !rec_reseed(record) || field(record, 'h16, 2) != 3)
+    if (record[8*'h0F+:8] != 1 || !record_reseed(record) || field(record, 'h16, 2) != 3)
       fail($sformatf("model record 2 of the S1 read is %s, not the RESEED SMEM with 3 positions",
-                     rec_text(record)));
+                     record_text(record)));
     prepare(id, 0, batch, RESEED_MIN_LEN, 10, 32 + 32 * 5, RESEED_LEN, RESEED_WIDTH);
     b_overflow_ok[id] = 1;
     ring_post(id);
@@ -644,7 +646,7 @@
     $display("cover: result area cut at the RESEED record, %0d slots used, summary %s",
              b_records[id], hex_bytes(256'(summary), 16));
     if (!summary[8*'h0E+`KN_FLAG_RESULT_OVERFLOW]) fail("the summary lacks RESULT_OVERFLOW");
-    if (b_records[id] != 2 || list.size() != 1 || rec_reseed(list[0]))
+    if (b_records[id] != 2 || list.size() != 1 || record_reseed(list[0]))
       fail($sformatf("%0d slots and %0d SMEM records written, expected [0,150) and its position",
                      b_records[id], list.size()));
 
@@ -881,7 +883,7 @@
     model_smems(batch, read, list);
     foreach (list[i])
       if (qualifies(list[i], min_len, reseed_len, 'hffff)) begin
-        int middle = (rec_start(list[i]) + rec_end(list[i])) / 2;
+        int middle = (record_start(list[i]) + record_end(list[i])) / 2;
         if ((middle + 1 < length && base_code(kn_model_batch_byte(batch, read, middle + 1)) < 0) ||
             (middle >= 1 && base_code(kn_model_batch_byte(batch, read, middle - 1)) < 0))
           total++;
