@@ -612,6 +612,113 @@ picks took 211 places and the side reads 106. The test was not run on the
 RTL before the change, whose request path has no ``picks_waiting`` to
 observe.
 
+Re-seeding tests
+~~~~~~~~~~~~~~~~
+
+The directed re-seed tests (``tb_tests_reseed.svh``, rules in
+``dv/tb/top_reseed.mk``) build their reads from the indexed text, so they
+need no genome of their own. Each test first reads both strands of the text
+and counts every 30-mer in it, then looks for the structure its case needs:
+the specification's S1 read (a 150-base window that occurs once, whose bases
+60 to 89 occur three times with no other copy sharing the base on either
+side), the most frequent 30 bases outside runs and short tandems (a planted
+family of about 150 copies), or the longest run of A. A test fails when its
+structure is missing, and the rules fix model seed 15 at the default 40 kb
+genome, where all three are present.
+
+Before posting, each test checks that the model gives its case, for example
+[0,150) and then [60,90) with size 3 and RESEED for the S1 read, and after
+completion it looks for the case in the engine's records, beside the
+scoreboard's own comparison. The tests whose reads have no fragment shorter
+than the minimum length also clear the counters before the batch and require
+counter 2 to equal the model's extension steps. A re-seed search too many or
+too few then fails the test even when it writes no record, which is how the
+S2 case shows.
+
+=============================== =======================================================
+Test                            What it covers
+=============================== =======================================================
+test-top-reseed-s1              The S1 read at minimum length 19, re-seed length 28
+                                and width 10: [60,90) with size 3 and RESEED right
+                                after [0,150). Two reads built from 20 bases before
+                                one copy of the 30 bases and 40 bases after another,
+                                where the next anchor's first-round SMEM is written
+                                after a re-seed output and starts at or right of it,
+                                which a containment test over the whole read would
+                                drop. Two reads on the 150-copy family where a
+                                first-round SMEM is written after a re-seed output and
+                                starts left of it. The reads again with re-seeding off,
+                                where counter 2 must equal the first round's steps
+test-top-reseed-s2              Reads with a 15-base SMEM of size 1 between junk, at
+                                minimum length 19 and re-seed length 10: it is not
+                                reported and must not be re-seeded (design review
+                                RS2)
+test-top-reseed-overflow        Reads on the 150-copy family where one anchor has five
+                                qualifying SMEMs of 40 bases or more: RESEED_OVERFLOW,
+                                four re-seeds in the model, five qualifying records
+                                written
+test-top-reseed-list            40 bases before the run of A and 200 A: the first
+                                round fits its list, the re-seed from the middle
+                                overflows it, so LIST_OVERFLOW comes from the re-seed
+test-top-reseed-result-overflow A locate job whose result area ends at the S1 read's
+                                RESEED record (room for [0,150) and its position,
+                                not for [60,90) and its three), then the same batch
+                                with room
+test-top-reseed-slverr          SLVERR on a bucket line of the S1 read's re-seed
+                                forward pass that its first round does not read: the
+                                read ends MEM_ERROR with [0,150) alone
+test-top-reseed-abort           12 batches with re-seeding at the defaults on three
+                                rings, ring 1 aborted in its 64-read batch; at least
+                                one read must end ABORTED after writing a qualifying
+                                record, then ring 1 runs again after CLEAR
+test-top-reseed-reset           Four rings of re-seeding batches, reset in mid-traffic
+                                with a register access in the first cycle after it,
+                                then two clean re-seeding batches
+test-top-reseed-desc            Re-seed fields 321/10, 0xFFFF/10, 28/0 and 0/10 on SMEM
+                                jobs, 0xFFFF/0 on a locate job, and 28/10, 28/0 and 0/10
+                                on count jobs, each DESC_FAULT with no read fetched;
+                                1/65,535 and 320/1 on SMEM and locate jobs run
+test-top-reseed-n               Fragments of two bases between Ns at minimum and
+                                re-seed length 2 and width 65,535, whose re-seed
+                                anchor is the base next to the N; then single bases
+                                between Ns at length 1, whose re-seed starts from an
+                                interval with size below m
+=============================== =======================================================
+
+The reverse case of S1 is built this way because of the order rule. The
+first round writes [0,50) from anchor 0, where only the first copy matches,
+and its re-seed from 25 with m = 2 finds the 30 bases from 20. The next
+anchor is 50, and its backward pass follows the second copy back to 20, where
+that copy's base differs from the read's. The two searches stop at the same
+base or the re-seed goes further left, so the first-round SMEM never starts
+left of the re-seed output written before it. The other order needs a
+re-seed output that ends right of its source, which takes four copies: the
+test draws reads from the bases before one copy of the family's 30 bases,
+the 30 bases and the bases after another copy, and keeps those where the
+model writes a first-round SMEM after a re-seed output that starts right of
+it.
+
+The last case of ``test-top-reseed-n`` is one the specification does not
+single out: the re-seed search of a single base starts from an interval
+whose size is already below m, and its fragment ends at once. The model and
+the plain implementation both report the base again, flagged RESEED, with
+that size, so the engine must too.
+
+In ``make test-top-reseed-s1`` (seed 131) the S1 window lies at text
+position 4,652, with the other copies of its bases 60 to 89 at 58,470 and
+47,107. The engine wrote [60,90) with size 3 and RESEED right after
+[0,150), both reverse cases showed in the engine's records, and counter 2
+read 2,648 steps with re-seeding and 1,058 without, as the model has. In
+``make test-top-reseed-s2`` (seed 132) 16 of 48 drawn reads held the 15-base
+SMEM, and the engine took the model's 8,498 steps. In ``make
+test-top-reseed-overflow`` (seed 133) the family's 30 bases occur 149 times
+and three reads were found with five qualifying SMEMs on one anchor, each
+with RESEED_OVERFLOW. In ``make test-top-reseed-list`` (seed 134) the run of
+A is 300 bases and the read takes 5,477 steps with re-seeding against 228
+without. In ``make test-top-reseed-abort`` (seed 137) 57 reads ended ABORTED,
+7 of them after a qualifying record. In ``make test-top-reseed-n`` (seed 140)
+every one of the 12 reads of each part re-seeded from a base next to an N.
+
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -881,7 +988,23 @@ SMEM with s at and around the cap            test-top-locate-cap (fails if s < 5
 More than half of the epochs open at an      test-top-cover-epochs (fails if not)
 abort and at a MEM_ERROR summary
 FORMAT_ERROR reads                           test-top-cover-format (fails if none)
+A RESEED record accepted                     ``reseed_cg`` bin record; every re-seed
+                                             test
+A record of a read with RESEED_OVERFLOW      ``reseed_cg`` bin store_full;
+                                             test-top-reseed-overflow (fails if none)
+A RESEED record with positions               ``reseed_cg`` bin locate;
+                                             test-top-reseed-result-overflow
+                                             (fails if none)
+A read ended ABORTED whose last written      ``reseed_cg`` bin abort;
+record is a qualifying first-round SMEM      test-top-reseed-abort (fails if none)
 ============================================ =========================================
+
+The re-seed bins are sampled by the scoreboard for every SMEM record it
+accepts, in batches with re-seeding on. The abort bin stands for an abort
+during a re-seed as far as the ports show one: the read ended ABORTED, and
+the last SMEM record it wrote qualifies, so the abort came after that SMEM
+entered the pending store and before anything after it was written. Whether
+its re-seed search was still waiting or already running is not visible.
 
 The open epochs are counted from the registers. A ring takes an epoch for
 every descriptor it fetches and frees it with the completion, so the epochs
@@ -1394,6 +1517,10 @@ test-top-locate-palindrome      smem_cg palindrome, sampled by the scoreboard
                                 only
 test-top-smem                   smem_cg end_at_n and end_at_read_end, and the
                                 SMEM passes at three minimum lengths
+test-top-reseed-overflow        reseed_cg record and store_full
+test-top-reseed-result-overflow reseed_cg locate, and a RESULT_OVERFLOW on a
+                                RESEED record
+test-top-reseed-abort           reseed_cg abort
 =============================== ==================================================
 
 The unit tests are those of one build per bench:

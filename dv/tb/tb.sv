@@ -607,5 +607,6 @@ module tb;
   `include "tb_tests_cover.svh"
   `include "tb_tests_load.svh"
   `include "tb_tests_slowport.svh"
+  `include "tb_tests_reseed.svh"
 
 endmodule
