@@ -46,7 +46,6 @@ TESTS_FIRST :=
 -include $(sort $(wildcard $(ROOT)/dv/units/*/unit.mk))
 -include $(ROOT)/dv/model/model.mk
 -include $(ROOT)/dv/tb/top.mk
--include $(ROOT)/dv/tb/top_reseed.mk
 -include $(ROOT)/dv/tb/probe.mk
 -include $(ROOT)/dv/murphi/model.mk
 -include $(ROOT)/dv/mutant_proofs/proofs.mk

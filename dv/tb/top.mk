@@ -193,5 +193,7 @@ test-top-reset-fast-b:
 
 # Locate tests, and performance runs with the counter tests
 -include $(ROOT)/dv/tb/top_locate.mk
--include $(ROOT)/dv/tb/top_perf.mk
 -include $(ROOT)/dv/tb/top_slowport.mk
+-include $(ROOT)/dv/tb/top_reseed.mk
+# Last, since it makes every top-level test above wait for the model library
+-include $(ROOT)/dv/tb/top_perf.mk
