@@ -38,3 +38,13 @@ test-top-reseed-desc:
 
 test-top-reseed-n:
 	@$(call TOP_TEST,test-top-reseed-n,140,reseed_n,$(RESEED_SMALL))
+
+# Deliberate test bug on a copy: the containment test keeps the read's last
+# output into a re-seed search, in the context unit and in the model alike.
+# The model then agrees with the design, so only the comparison with the plain
+# BWA-MEM rounds can catch it, and the S1 reads must fail on it alone.
+TOP_TESTS += test-top-reseed-keep-last
+test-top-reseed-keep-last:
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(ROOT)/dv/tb/test_bug.sh \
+	  $(ROOT)/dv/tests/cases/reseed_keep_last.patch test-top-reseed-s1 \
+	  'records differ from the plain BWA-MEM rounds' 'record [0-9]+: .*, expected'
