@@ -1203,9 +1203,11 @@
           seen_count + dropped != model_count)
         fail($sformatf("batch %0d read %0d: status OK with %0d records and %0d dropped, %s %0d",
                        id, read, seen_count, dropped, "the model has", model_count));
-      if (b_job[id] != JOB_COUNT && b_reseed_len[id] != 0)
-        check_reseed_read(id, read, per_read.exists(read) ? per_read[read] : empty_slots, summary,
-                          write_failed);
+      // Two calls rather than a conditional queue argument, which Verilator refuses
+      if (b_job[id] != JOB_COUNT && b_reseed_len[id] != 0) begin
+        if (per_read.exists(read)) check_reseed_read(id, read, per_read[read], summary, write_failed);
+        else check_reseed_read(id, read, empty_slots, summary, write_failed);
+      end
       b_read_status[id].push_back(int'(summary[127:120]));
     end
     if (!write_failed)
