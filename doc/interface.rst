@@ -526,8 +526,9 @@ which is the search described above. With m above 1 three rules change:
 A search whose one-base start interval is already below m (a base that
 occurs no more often than the source SMEM) pushes that interval at the first
 size change and reports it, as ``bwt_smem1a`` does. A re-seed search can
-therefore report a match whose size is not above its source's; on a genome of
-a few megabases this takes a single-base fragment at a re-seed length of 1.
+therefore report a match whose size is not above its source's. On a genome
+of a few megabases this needs a source SMEM of one base, so a minimum length
+and a re-seed length of 1.
 
 The containment test (a match is emitted only if its start is below the last
 emitted start) looks at the outputs of the same search only. It is cleared
