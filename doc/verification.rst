@@ -966,6 +966,28 @@ test-ctx-reseed-full        512 contexts at the defaults with 3,000 reads: re-se
                             records and RESEED_OVERFLOW
 =========================== ==========================================================
 
+The decoder bench checks the new descriptor rule and the two fields on the
+start stream. ``test-dmardec-reseed-directed`` posts every bad pair (a
+length of 321, 512 or 0xFFFF, a width of zero with a length, a width without
+one, and a count job with either field) and the good edges (1 and 65,535, 320
+and 1, 28 and 10, and zero for every job), and compares each read's start
+header with the descriptor. ``test-dmardec-reseed-random`` turns re-seeding
+on in about half of its random batches and gives about a third of them a bad
+pair.
+
+A containment test that kept the read's last output would drop nearly every
+re-seed match and raise no flag, and a model written from the same words
+would agree with the design. ``test-top-reseed-keep-last`` shows that the
+comparison with the plain rounds catches it. It copies the design and the
+model, applies the same deliberate test bug to both
+(``dv/tests/cases/reseed_keep_last.patch``: the context unit clears its
+containment flag only at first-round anchors, and the model keeps its last
+output across the searches of a read), and runs ``test-top-reseed-s1`` on the
+copy through ``dv/tb/test_bug.sh``. The test passes only if that run fails
+with the multiset mismatch and with no in-order mismatch against the model.
+In the run on the release commit the copy failed on the S1 read with
+``[60,90)`` size 3 RESEED missing.
+
 Cover points
 ------------
 
