@@ -985,7 +985,7 @@ containment flag only at first-round anchors, and the model keeps its last
 output across the searches of a read), and runs ``test-top-reseed-s1`` on the
 copy through ``dv/tb/test_bug.sh``. The test passes only if that run fails
 with the multiset mismatch and with no in-order mismatch against the model.
-In the run on the release commit the copy failed on the S1 read with
+Run on the re-seeding RTL, the copy failed on the S1 read with
 ``[60,90)`` size 3 RESEED missing.
 
 Cover points
