@@ -292,8 +292,34 @@ numbers and M050's line had moved. M061 drops the room term of a sample
 read. ``scripts/mutants.py run --unit kn_cluster`` killed both with
 ``test-creq-full``, and M050 and M051 with their own tests.
 
+Rows M062 to M070 were drawn from the files that re-seeding and the shared
+slow port changed: three from ``kn_ctx_decide.v``, two from
+``kn_ctx_prep.v`` and one from ``kn_ctx_payload.v`` with
+``test-ctx-reseed-mix``, two from ``kn_rdec_check.v`` and one from
+``kn_occ_pick.v`` (``make mutants UNIT=<unit> EXTRA=<n> FILE=<file>
+TEST=<test>``). ``scripts/mutants.py run`` on the units kn_ctx, kn_rdec and
+kn_occ killed M062, M063, M064, M066, M067, M068 and M070. M070 resets the
+aged slot's valid flag to 1, the same fault as M046, whose line had moved
+by two when the draw compared line numbers. M069 adds 2 instead of 0 to
+the upper half of the result area's end, so an area that ends just inside
+its window faults. It survived ``test-dmardec-reseed-directed``, which
+posts no such area, and the row now names ``test-dmardec-directed``, whose
+window cases fail on it. M065 survives and is waived (below). The wider
+decoder queues moved the line of M030 up by two, to a text that stands
+twice in the file, and the pick's new register moved M047's line down by
+two in the same way, so both rows now name the new line numbers.
+
 Waivers
 -------
 
-No row is waived. The one earlier waiver was for M026, whose line is gone.
+M065 is waived. It turns the test that picks the list entry a stage 1
+event reads (phase PHASE_BACK and a step return) from an AND into an OR,
+so the entry index is one lower for other events in PHASE_BACK and for step
+returns in other phases. The list is read only in PHASE_BACK_NEXT and on a
+step return in PHASE_BACK. A context enters PHASE_BACK_NEXT only by its own
+retry event, and it has one event in flight, so a step return never meets
+PHASE_BACK_NEXT, and the faulted index is never read. No test can tell the
+two apart. An equivalence proof would have to cover the context pipeline's
+reachable states, which eqy's combinational partitions of the unit do not,
+so none was made. The one earlier waiver was for M026, whose line is gone.
 
