@@ -501,7 +501,7 @@ S1 to S5 above belong to the second review of the first plan.
      - high
      - A 150-base read occurs once, and its bases 60 to 89 occur twice more. The first round writes [0,150) with size 1, which qualifies, and its re-seed from 75 with m = 2 finds [60,90) with size 3, which BWA-MEM reports. A containment test that keeps the read's last output drops [60,90) as contained in [0,150), so the records are those of re-seeding off and nothing flags it. A model written from the same text agrees with the RTL
      - The containment test looks only at the outputs of its own search, and is cleared at the start of every first-round anchor and every re-seed search
-     - test-top-reseed-s1 (the read above, and two reads where a first-round SMEM is written after a re-seed output that starts at or left of it, which a read-wide test would drop); the comparison of every read's records, as a multiset, with the plain two-round implementation in the re-seeding runs
+     - test-top-reseed-s1 (the read above, and two reads where a first-round SMEM is written after a re-seed output that starts at or left of it, which a read-wide test would drop); the comparison of every read's records, as a multiset, with the plain two-round implementation in the re-seeding runs; test-top-reseed-keep-last, which plants the read-wide containment test in a copy of the design and the model and fails unless that comparison catches it on the S1 read
      - fixed, passes
    * - RS2
      - medium
