@@ -231,16 +231,19 @@ of picks in two cycles. Those 12 places become credit, so the next 12 side
 reads enter as places free up, and the port then drains again for the
 picks.
 
-Both waits are bounded in reads that the port takes, because a port that
-takes nothing holds both kinds (the interface specification, "Held DRAM
-port", gives the bounds). A port whose picks wait opens within
+Both waits are bounded in reads that the port takes from this cluster's
+queue, because a port that takes nothing holds both kinds (the interface
+specification, "Held DRAM port", gives the bounds). The DRAM port serves
+the four clusters in turn, so at the port itself a bound can stretch to four
+times as many reads. A port whose picks wait opens within
 4 x ``KN_PICK_PLACES`` + 3 of its reads, which covers the drain from a full
 queue to the open limit and the side reads of a full credit. A held side
 read enters within 4 x ``KN_PICK_PLACES`` + 6 of its port's reads, two
 drains with the other source's turn between them. The request
 path's checker asserts both bounds, beside the 16-cycle bound of a side read
-with room. On a port that takes a read in three cycles this is about 90
-cycles, far longer than before, which is the price of the picks' share.
+with room. On a port that takes a read in three cycles and gives every
+fourth to this cluster, this is about 300 cycles, far longer than before,
+which is the price of the picks' share.
 With every port ready on 15% of cycles, picks take 519 to 588 places of a
 port and side reads 627 to 684 while both wait (``test-creq-full``).
 

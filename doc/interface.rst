@@ -698,10 +698,13 @@ Each half of the aged step, once it holds   6 cycles
 its places
 =========================================== ==========
 
-A port that both lookups and 12-mer or sample reads wait for is shared
-between them. While lookups wait, the port opens to them within 27 of the
-reads it takes, and a waiting 12-mer or sample read enters its port's queue
-within 30 of them.
+A port that both lookups and 12-mer or sample reads of one cluster wait for
+is shared between them. The bounds count the reads that the DRAM port takes
+from that cluster's queue for it: while lookups wait, the port opens to them
+within 27 of those reads, and a waiting 12-mer or sample read enters the
+queue within 30 of them. The DRAM port serves the clusters in turn, so when
+every cluster has reads waiting for it these are up to 4 x 27 and 4 x 30 of
+the port's own reads.
 
 Shared resources
 ----------------
