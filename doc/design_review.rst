@@ -515,3 +515,30 @@ S1 to S5 above belong to the second review of the first plan.
      - The budget is restated: about 290 steps and 380 bucket reads for such a read with re-seeding, so 0.75 reads a cycle a port needs about 2.3 steps a cycle; the context state grows by about 150 bits
      - test-top-target-smem-reseed (the SMEM targets with re-seeding at length 28 and width 10, with reads a step and steps a cycle)
      - fixed in the plan; the run's result is not recorded here
+
+Review of the shared slow port
+------------------------------
+
+A slow port is now shared between lookups and 12-mer or sample reads (the
+architecture document, "Request path"). One reviewer who had no part in the
+change worked cases through the plan: both kinds on one port, a full queue,
+a held port released, the aged slot, both banks and both side sources,
+credit at its limit and reset in mid-operation. The per-cluster bounds, the
+headroom and the no-overflow rule held. The one fault found is below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 25 25 27 12
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+     - State
+   * - SP1
+     - medium
+     - Port 1 is held while all four clusters fill their queues for it, picks and side reads wait and every cluster's credit reaches 12. When the port takes a read every cycle, it serves the clusters in turn, so cluster 3 opens to picks after its 25th own read, which is about the 100th read of the DRAM port, and a side read enters about 57 port reads later, against the 27 and 30 "reads it takes" that the specification stated for the port
+     - The specification counts both bounds in the reads that the DRAM port takes from one cluster's queue, which is what the request path's checker counts, and says that at the port itself they can be four times as long; the architecture document's wait on a port that takes a read in three cycles is corrected from about 90 to about 300 cycles
+     - The request path's checker asserts both bounds in every test (creq_pick_wait_reads and creq_side_wait_reads); no top-level run counts them at the DRAM port with four clusters waiting
+     - fixed in the specification
