@@ -520,10 +520,10 @@ Review of the shared slow port
 ------------------------------
 
 A slow port is now shared between lookups and 12-mer or sample reads (the
-architecture document, "Request path (kn_cluster_req)"). One reviewer who had no part in the
-change worked cases through the plan: both kinds on one port, a full queue,
-a held port released, the aged slot, both banks and both side sources,
-credit at its limit and reset in mid-operation. The per-cluster bounds, the
+architecture document, "Request path (kn_cluster_req)"). One reviewer who
+had no part in the change worked cases through the plan: both kinds on one
+port, a full queue, a held port released, the aged slot, both banks and both
+side sources, credit at its limit and reset in mid-operation. The per-cluster bounds, the
 headroom and the no-overflow rule held. The one fault found is below.
 
 .. list-table::
