@@ -260,6 +260,9 @@ module tb_dmardec;
   int sum_ready_pct = 80;
   int start_ready_pct = 80;
   int reseed_fault_pct = 6;
+  // Random re-seed fields only in the re-seed tests, so that the other tests
+  // keep the stimulus their mutant rows were drawn against
+  bit reseed_draws = 0;
   bit interleave = 1'b1;
 
   task automatic fail(input string message);
@@ -607,7 +610,7 @@ module tb_dmardec;
         }
     );
     // Re-seeding on for about half of the SMEM and locate batches
-    if (job != 0 && $urandom_range(1)) begin
+    if (reseed_draws && job != 0 && $urandom_range(1)) begin
       d[`KN_DESC_RESEED_LEN]   = (pick_edge()) ? 320 : $urandom_range(320, 1);
       d[`KN_DESC_RESEED_WIDTH] = (pick_edge()) ? 16'hffff : $urandom_range(65535, 1);
     end
@@ -1101,7 +1104,7 @@ module tb_dmardec;
     else count = $urandom_range(32, 1);
     for (int i = 0; i < count; i++) lengths.push_back(random_length());
     d = make_batch(ring, job, lengths, (job == 0) ? 1 : 3, $urandom_range(3) == 0);
-    if ($urandom_range(99) < reseed_fault_pct) d = break_reseed(d);
+    if (reseed_draws && $urandom_range(99) < reseed_fault_pct) d = break_reseed(d);
     post(ring, d, 1'b0);
   endtask
 
@@ -1664,6 +1667,7 @@ module tb_dmardec;
   initial begin
     $display("dmardec test start");
     leave_reset();
+    reseed_draws = $test$plusargs("reseed_cases") || $test$plusargs("bad_reseed");
     if ($test$plusargs("reseed_cases")) begin
       run_reseed();
     end else if ($test$plusargs("random")) begin
