@@ -211,8 +211,8 @@ Results
 -------
 
 The figures below are from one call of ``make pnr PNR_JOBS=2 NUM_CORES=2``
-over the 27 units of ``flow/units.mk``, on the release commit d559a34, which
-took 37 minutes on the eight-core machine with the CI run beside it.
+over the 27 units of ``flow/units.mk``, on the release commit e20619d, which
+took 31 minutes on the eight-core machine with the CI run beside it.
 Every unit passed. Slack is the routed worst slack after extraction, in
 picoseconds, and the total negative slack of every unit was zero. The tree
 columns give the routed insertion delay to the latest register at WC and BC,
@@ -231,15 +231,15 @@ kn_count_sum        Full                                                     414
 kn_kmer             Full                                                  25,139    300    678    34    17   246   145      323
 kn_mport            Full                                                  13,208    217    421    32    17   198   122    1,058
 kn_dma              Full                                                  24,018     65    519    18    13   326   196    1,581
-kn_host             Full                                                  25,159    184    589    26    10   419   259    3,314
+kn_host             Full                                                  25,253    202    562    27    15   411   252    1,358
 kn_loc_contig       CONTIGS=1024 DEPTH=8                                  36,066    348    602    22    16   205   124      736
-kn_ctx              CONTEXTS=128 LIST_DEPTH=16                            40,636    187    524    21    17   513   287    3,444
-kn_rdec             Full                                                  45,393    194    523    28    21   402   249    1,750
+kn_ctx              CONTEXTS=128 LIST_DEPTH=16                            45,633    208    537    33    16   537   319    3,672
+kn_rdec             Full                                                  37,093    235    535    22    17   402   245    1,664
 kn_occ_step         Full                                                  27,731    121    529    28    19   182   114      205
 kn_occ_lf           Full                                                  36,254    273    660    38    18   196   118      586
-kn_occ_pick         Full                                                   3,703     75    467    44    23    92    51      102
+kn_occ_pick         Full                                                   3,703     87    472    41    22    92    52       67
 kn_occ_lane         Full                                                  14,865    227    643    35    13   375   225    1,205
-kn_cluster_req      Full                                                  17,812    139    391    29    20   146    92      801
+kn_cluster_req      Full                                                  18,254     89    373    36    21   151    93    1,001
 kn_ocache_bank      LINES=512                                             48,223    294    561    27    18   280   175      467
 kn_loc_walk_expand  Full                                                  10,691    586    735    35    18   138    85      635
 kn_loc_walk_sample  Full                                                  50,531    610    726    30    17   225   143    1,262
@@ -252,7 +252,7 @@ kn_ret_loc          Full                                                  10,026
 kn_ret_pos          Full                                                   3,494    150    443    28    19   165    89      396
 kn_ret_report       Full                                                     866    570    757    32    21    75    40       25
 kn_ret              CLUSTERS=1 CONTEXTS=4 EPOCHS=8                        68,054     83    541    20    16   275   169      971
-kn_cluster          CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16  328,913    211    557    45    17   546   340   14,669
+kn_cluster          CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16  333,811    201    558    19    17   494   306   12,178
 ==================  ===================================================  =======  =====  =====  ====  ====  ====  ====  =======
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
@@ -261,12 +261,13 @@ kn_occ_lf, kn_occ_pick and kn_occ_lane, and the logic of ``kn_occ.v`` that
 joins them is inside the kn_cluster layout. kn_occ_pick has its own
 input-to-output limits (see Constraints).
 
-A first call on the commit before, with the same RTL, passed 25 units and
-failed kn_ctx and kn_ret on the tree check alone. Their trees reached
-513 ps and 275 ps at WC against figures of 472 ps and 309 ps, which had been
-measured on older RTL, and every other figure held. The two figures were
-measured again from that run and the whole list was laid out again, with the
-same routed figures.
+Before the release call, kn_ctx, kn_cluster_req and kn_cluster were laid
+out alone on the re-seeding RTL. Each met setup and hold and failed the
+tree check alone: kn_ctx reached 537 ps at WC and 319 ps at BC against
+figures of 513 ps and 287 ps, kn_cluster_req 151 ps at WC against 125 ps,
+and kn_cluster 494 ps and 306 ps against 546 ps and 340 ps. Those figures
+were measured again from these runs, kn_ctx and kn_cluster_req were laid
+out again and passed, and the release call gave the same routed figures.
 
 The first layouts of kn_dma and kn_ret_place missed setup on their
 input-to-output paths, by 5 ps and 38 ps, because those paths lost the
