@@ -155,27 +155,31 @@ allows. Every test writes its wall and CPU seconds to
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
 The figures below are the step times of the release run, ``.ci/run`` from a
-clean clone of d559a34 with an empty ``HOME`` and ``CI_JOBS=4``, on the
-eight-core machine while ``make pnr`` used four more threads beside it. The
-CPU time of a step is that of its finished child processes. With four jobs
-the target runs go last instead of beside coverage.
+clean clone of e20619d with an empty ``HOME`` and ``CI_JOBS=4``, on the
+eight-core machine while ``make pnr`` used four more threads and ``make
+synth`` and ``make netlist`` two beside it. The CPU time of a step is that
+of its finished child processes. With four jobs the target runs go last
+instead of beside coverage.
 
 ==========  =========  =========
 Step        Wall       CPU
 ==========  =========  =========
-lint        1:44       1:45
-test        20:43      1:38:25
-elab        0:02       0:01
-coverage    8:03       35:26
-formal      3:09       12:00
-mutants     1:20       5:13
-targets     1:53       4:38
-total       36:54      2:37:28
+lint        1:17       1:18
+test        17:52      1:27:33
+elab        0:01       0:01
+coverage    8:03       32:01
+formal      2:12       8:20
+mutants     3:03       6:48
+targets     1:09       4:03
+total       33:37      2:20:04
 ==========  =========  =========
 
-The run meets both limits. The first run on the commit before, with the
-same RTL and tests, took 37:05 of wall time and 2:37:58 of CPU time. Three changes cut the cost
-of the run. The bound checkers keep incremental models (the verification
+The run meets both limits. It has 30 more tests than the release run of
+release 1.0 (2:37:28 of CPU time on d559a34, at a load near 10) and took
+less CPU time at a load between 5 and 12; the two were not run side by side,
+so the difference is not measured. A first run on the commit before, with
+the same RTL and a decoder bench that drew more random numbers, took
+2:20:36. For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
 document, "Checker cost"): the ready store's checker works only on the edges
 where its store is not empty and quiet, and the memory port, cache bank and
 walk checkers update only the entries that a cycle names. Five full-size
