@@ -309,6 +309,17 @@ decoder queues moved the line of M030 up by two, to a text that stands
 twice in the file, and the pick's new register moved M047's line down by
 two in the same way, so both rows now name the new line numbers.
 
+In the release run of release 1.1 (``.ci/run`` on e20619d), ``make
+mutants-ci`` killed 53 of the 59 rows. The survivors are M003, M005, M018,
+M030 and M047, each settled as equivalent, and M065, which is waived. The
+proofs of the three whose files changed were run again on this RTL (``make
+mutant-proofs PROOF="M018 M030 M047"``): M018 gives the same netlist as the
+design (1,471 cells, 4 s), eqy proves M030 in 78 s and M047 in 199 s. M024
+(``kn_dma``) survived one run on the commit before, because the decoder
+bench's new random re-seed fields changed the stimulus of
+``test-dmardec-directed``. The bench now draws those fields only in its
+re-seed tests, and ``test-dmardec-directed`` kills M024 again.
+
 Waivers
 -------
 
