@@ -215,7 +215,7 @@ test-model-reseed  Five batches (SMEM, locate, count) with re-seeding off, and
                    settings (minimum length 1 to 27, widths 1 to 65,535)
                    against a brute-force two-round search in engine order,
                    records, sizes, RESEED flags, re-seed counts and
-                   RESEED_OVERFLOW; the directed reads below; descriptor bytes
+                   RESEED_OVERFLOW and steps; the directed reads below; descriptor bytes
                    and the descriptor checks for 15 settings; a locate batch
                    with re-seeding whose positions of RESEED records hold their
                    match; 320 A below the step bound
@@ -247,8 +247,10 @@ Next to an N    ``NACN`` and ``NCN`` at minimum length 1, re-seed 1/65535:
                 second time with RESEED
 =============== ==============================================================
 
-The same reads also go through the brute-force comparison at six other
-settings.
+The same reads also go through the brute-force comparison at seven
+settings. At minimum length 32 and re-seed 32/10, the re-seed of ``[0, 40)``
+of S2 from anchor 20 meets a 12-mer that occurs once, below m = 2, so it
+must start from one base. Only the step count shows that rule.
 
 The brute-force two-round search counts every substring of a fragment by a
 scan of the text. A search from x with minimum size m reports, by decreasing
@@ -257,9 +259,10 @@ occurrences, when it passes x and the start b - 1 does not reach as far. The
 anchors follow the longest match from each anchor, and re-seeding takes the
 first four qualifying SMEMs of each anchor. It needs no index arithmetic, so
 it checks the model's order, sizes and flags independently of the search. It
-does not count steps. A copy of the model whose 12-mer start ignores m passes
-the whole group, because on these reads such a start changes only the step
-count, which no brute-force check covers.
+also counts the steps of every search from the same counts (12-mer start by
+the specification's rule, an unbounded list), and they must equal the
+model's. A copy of the model whose 12-mer start ignores m fails only on the
+S2 setting above.
 
 The brute-force enumerator takes, for every start b of an N-free fragment,
 the longest match ``[b, e_b)`` anywhere in the text of both strands, and keeps

@@ -1068,6 +1068,7 @@ typedef struct {
     kn_smem smem[KN_SMEM_LIMIT];
     int reseeds;
     int reseed_overflow;
+    int steps;
 } kn_brute;
 
 static void brute_add(kn_brute *brute, int start, int end, uint64_t size, int reseed)
@@ -1093,6 +1094,57 @@ static int longest_end(const kn_fragment_counts *counts, int b, uint64_t m)
     return -1;
 }
 
+/* The steps of one search, from the counts. The list is taken as unbounded,
+ * so reads with LIST_OVERFLOW are not compared. */
+static int brute_steps(const kn_fragment_counts *counts, int x, uint64_t m, int min_len)
+{
+    int ends[KN_MAX_LEN + 1];
+    int kept[KN_MAX_LEN + 1];
+    int count = 0;
+    int steps = 0;
+    int length = 1;
+    uint64_t size;
+    int i;
+
+    if (x + KN_KMER_LEN <= counts->end && x + KN_KMER_LEN - 1 - counts->start < min_len &&
+        fragment_count(counts, x, KN_KMER_LEN) >= m)
+        length = KN_KMER_LEN;
+    size = fragment_count(counts, x, length);
+    for (i = x + length; i < counts->end; i++) {
+        uint64_t next = fragment_count(counts, x, i + 1 - x);
+        steps++;
+        if (next != size) {
+            ends[count++] = i;
+            if (next < m)
+                break;
+        }
+        size = next;
+    }
+    if (i == counts->end)
+        ends[count++] = counts->end;
+
+    /* backward, longest first */
+    for (i = x - 1; i >= counts->start && count > 0; i--) {
+        int survivors = 0;
+        uint64_t last = 0;
+        int j;
+        for (j = count - 1; j >= 0; j--) {
+            uint64_t extended = fragment_count(counts, i, ends[j] - i);
+            steps++;
+            if (extended < m)
+                continue;
+            if (survivors == 0 || extended != last) {
+                kept[survivors++] = ends[j];
+                last = extended;
+            }
+        }
+        for (j = 0; j < survivors; j++)
+            ends[j] = kept[survivors - 1 - j];
+        count = survivors;
+    }
+    return steps;
+}
+
 /* Every match through x with at least m occurrences that no other such match
  * contains, by decreasing start. A base rarer than m is carried until its
  * size first changes and then kept as it is, which is what the forward pass
@@ -1101,6 +1153,7 @@ static void brute_search(const kn_fragment_counts *counts, int x, uint64_t m, in
                          int reseed, kn_brute *brute)
 {
     int b;
+    brute->steps += brute_steps(counts, x, m, min_len);
     if (fragment_count(counts, x, 1) < m) {
         int end = x + 1;
         while (end < counts->end &&
@@ -1131,6 +1184,7 @@ static void brute_two_rounds(const uint8_t *text, uint64_t n, const uint8_t *cod
     brute->count = 0;
     brute->reseeds = 0;
     brute->reseed_overflow = 0;
+    brute->steps = 0;
     while (fragment_start < length) {
         kn_fragment_counts counts;
         int anchor;
@@ -1285,6 +1339,8 @@ static void test_reseed_brute(void)
         CHECK(model.reseeds == brute.reseeds && model.reseed_overflow == brute.reseed_overflow,
               "read %d: %d re-seeds and overflow %d, brute force %d and %d", read, model.reseeds,
               model.reseed_overflow, brute.reseeds, brute.reseed_overflow);
+        CHECK(model.steps == brute.steps, "read %d: %d steps, brute force %d", read, model.steps,
+              brute.steps);
         reseeds += model.reseeds;
         overflow += model.reseed_overflow;
         compared++;
@@ -1528,12 +1584,14 @@ static void test_reseed_directed(void)
     /* the directed reads against brute force at other settings too */
     text = text_copy((const kn_index *)index);
     {
+        /* At 32, 32/10 the re-seed of [0, 40) of S2 from 20 may start from its
+         * 12-mer, which occurs once and so is below m. */
         static const int settings[][3] = {{19, 28, 10}, {19, 10, 10}, {15, 10, 10}, {12, 20, 3},
-                                          {1, 1, 65535}, {30, 60, 1}};
+                                          {1, 1, 65535}, {30, 60, 1},   {32, 32, 10}};
         const char *reads[] = {s1, order, s2, five, "NACN", "NCN", "ACGTNAC"};
         int setting;
         int compared = 0;
-        for (setting = 0; setting < 6; setting++) {
+        for (setting = 0; setting < 7; setting++) {
             for (read = 0; read < 7; read++) {
                 uint8_t codes[KN_MAX_LEN];
                 int length = (int)strlen(reads[read]);
@@ -1547,7 +1605,7 @@ static void test_reseed_directed(void)
                                  settings[setting][0], settings[setting][1], settings[setting][2],
                                  &brute);
                 CHECK(!model.list_overflow && same_as_brute(&model, &brute, &difference) &&
-                          model.reseeds == brute.reseeds,
+                          model.reseeds == brute.reseeds && model.steps == brute.steps,
                       "directed read %d at %d, %d/%d differs from brute force at record %d", read,
                       settings[setting][0], settings[setting][1], settings[setting][2],
                       difference);
