@@ -155,7 +155,7 @@ allows. Every test writes its wall and CPU seconds to
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
 The figures below are the step times of the release run, ``.ci/run`` from a
-clean clone of e20619d with an empty ``HOME`` and ``CI_JOBS=4``, on the
+clean clone of 432fe76 with an empty ``HOME`` and ``CI_JOBS=4``, on the
 eight-core machine while ``make pnr`` used four more threads and ``make
 synth`` and ``make netlist`` two beside it. The CPU time of a step is that
 of its finished child processes. With four jobs the target runs go last
@@ -164,22 +164,22 @@ instead of beside coverage.
 ==========  =========  =========
 Step        Wall       CPU
 ==========  =========  =========
-lint        1:17       1:18
-test        17:52      1:27:33
+lint        1:12       1:12
+test        17:24      1:26:06
 elab        0:01       0:01
-coverage    8:03       32:01
-formal      2:12       8:20
-mutants     3:03       6:48
-targets     1:09       4:03
-total       33:37      2:20:04
+coverage    8:31       33:20
+formal      2:12       8:18
+mutants     3:22       7:38
+targets     0:59       3:34
+total       33:41      2:20:09
 ==========  =========  =========
 
 The run meets both limits. It has 30 more tests than the release run of
 release 1.0 (2:37:28 of CPU time on d559a34, at a load near 10) and took
 less CPU time at a load between 5 and 12; the two were not run side by side,
-so the difference is not measured. A first run on the commit before, with
-the same RTL and a decoder bench that drew more random numbers, took
-2:20:36. For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
+so the difference is not measured. Two earlier runs with the same RTL
+took 2:20:36 (a decoder bench that drew more random numbers) and 2:20:04
+(one model self-test fewer). For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
 document, "Checker cost"): the ready store's checker works only on the edges
 where its store is not empty and quiet, and the memory port, cache bank and
 walk checkers update only the entries that a cycle names. Five full-size
@@ -194,7 +194,7 @@ CPU-minutes in a paired run at four jobs.
 How much of the whole cut comes from these changes was not measured on an
 idle machine. ``make -j8 test`` on the tree before them took 8,311
 CPU-seconds while other runs held the load average between 30 and 45, and
-the release run's test step took 5,903 CPU-seconds at a load of
+release 1.0's release run took 5,903 CPU-seconds in its test step at a load of
 about 10. A test's CPU time grows with the machine's load, and an
 earlier run of nearly the same tests at a load near 20 had taken 4 hours 58
 minutes, so figures from different days and loads do not compare closely.

@@ -211,8 +211,8 @@ Results
 -------
 
 The figures below are from one call of ``make pnr PNR_JOBS=2 NUM_CORES=2``
-over the 27 units of ``flow/units.mk``, on the release commit e20619d, which
-took 31 minutes on the eight-core machine with the CI run beside it.
+over the 27 units of ``flow/units.mk``, on the release commit 432fe76, which
+took 30 minutes on the eight-core machine with the CI run beside it.
 Every unit passed. Slack is the routed worst slack after extraction, in
 picoseconds, and the total negative slack of every unit was zero. The tree
 columns give the routed insertion delay to the latest register at WC and BC,

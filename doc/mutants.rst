@@ -309,8 +309,8 @@ decoder queues moved the line of M030 up by two, to a text that stands
 twice in the file, and the pick's new register moved M047's line down by
 two in the same way, so both rows now name the new line numbers.
 
-In the release run of release 1.1 (``.ci/run`` on e20619d), ``make
-mutants-ci`` killed 53 of the 59 rows. The survivors are M003, M005, M018,
+In the release run of release 1.1 (``.ci/run`` on 432fe76, and the same
+on e20619d before it), ``make mutants-ci`` killed 53 of the 59 rows. The survivors are M003, M005, M018,
 M030 and M047, each settled as equivalent, and M065, which is waived. The
 proofs of the three whose files changed were run again on this RTL (``make
 mutant-proofs PROOF="M018 M030 M047"``): M018 gives the same netlist as the
