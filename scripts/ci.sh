@@ -86,6 +86,9 @@ timed() {
   record_step "$name" $(($(date +%s) - start)) $((cpu - cpu_start))
 }
 
+# Free disk at the start and before the mutants, which need the most
+echo "disk: $(df -Pk . | awk 'NR == 2 { printf "%.1f GB free", $4 / 1048576 }')"
+
 timed lint check make --no-print-directory lint
 timed test tests make --no-print-directory -j"$jobs" test
 timed elab check make --no-print-directory elab
@@ -121,11 +124,13 @@ if [ "$jobs" -ge 8 ]; then
   record_step coverage "$coverage_wall" $((cpu - cpu_start - targets_cpu))
   record_step targets "$targets_wall" "$targets_cpu" "beside coverage"
   timed formal check make --no-print-directory formal FORMAL_JOBS="$jobs"
+  echo "disk: $(df -Pk . | awk 'NR == 2 { printf "%.1f GB free", $4 / 1048576 }')"
   timed mutants check make --no-print-directory mutants-ci MUTANT_JOBS="$jobs" \
     MUTANT_BASELINE="$root/build/test"
 else
   timed coverage check make --no-print-directory coverage COV_JOBS="$coverage_jobs"
   timed formal check make --no-print-directory formal FORMAL_JOBS="$jobs"
+  echo "disk: $(df -Pk . | awk 'NR == 2 { printf "%.1f GB free", $4 / 1048576 }')"
   timed mutants check make --no-print-directory mutants-ci MUTANT_JOBS="$jobs" \
     MUTANT_BASELINE="$root/build/test"
   timed targets tests make --no-print-directory -j"$jobs" targets

@@ -317,10 +317,21 @@ def copy_tree(folder):
 
 
 def run_test(folder, test, timeout):
-    """Run one test in a copy; return its status word and reason."""
+    """Run one test in a copy; return its status word and reason. The copy is
+    removed afterwards and only its test log and result are kept beside it
+    (folder.log, folder.result), because every copy holds its own simulator
+    build of several hundred megabytes."""
     subprocess.run(["make", "-s", "--no-print-directory", "-C", str(folder), test,
                     f"TEST_TIMEOUT={timeout}"], capture_output=True, text=True)
-    result_file = folder / "build" / "test" / test / "result"
+    test_folder = folder / "build" / "test" / test
+    for name in ["log", "result"]:
+        kept = folder.parent / f"{folder.name}.{name}"
+        if kept.exists():
+            kept.unlink()
+        if (test_folder / name).exists():
+            shutil.copy2(test_folder / name, kept)
+    shutil.rmtree(folder)
+    result_file = folder.parent / f"{folder.name}.result"
     if not result_file.exists():
         return "FAIL", "nobuild (no test result)"
     status, _, reason = (result_file.read_text().strip().split(" ", 2) + ["", ""])[:3]
@@ -345,6 +356,7 @@ def run_one(row, timeout):
     copy_tree(folder)
     target = folder / row["file"]
     if not target.exists():
+        shutil.rmtree(folder)
         return row, "GONE", "file removed"
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -355,6 +367,7 @@ def run_one(row, timeout):
         # compared, so reformatting keeps a row.
         matches = [i + 1 for i, text in enumerate(lines) if " ".join(text.split()) == old]
         if len(matches) != 1:
+            shutil.rmtree(folder)
             return row, "GONE", "line changed"
         number = matches[0]
     original = lines[number - 1]
