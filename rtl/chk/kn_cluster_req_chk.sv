@@ -46,6 +46,11 @@ module kn_cluster_req_chk #(
   localparam PICK_W = `KN_PICK_PLACES_W;
   localparam COUNT_W = $clog2(DEPTH + 1);
 
+  // Longest waits seen per port, in reads of the port, and for the side
+  // reads of either source
+  wire signed [31:0] pick_wait_most[PORTS];
+  wire signed [31:0] side_wait_most[PORTS];
+
   wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
   wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
   wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
@@ -253,10 +258,12 @@ module kn_cluster_req_chk #(
       for (genvar source = 0; source < 2; source++) begin : g_side_reads
         localparam int INDEX = source * PORTS + p;
         int reads;
+        int reads_most = 0;
 
         always @(posedge clk) begin
           if (!rst_n || !side_held[INDEX] || side_go[INDEX]) reads <= 0;
           else reads <= reads + int'(head_take[p]);
+          if (reads > reads_most) reads_most <= reads;
         end
 
         creq_side_wait_reads :
@@ -274,6 +281,7 @@ module kn_cluster_req_chk #(
       // within PICK_WAIT_READS of its reads
       reg  picks_held;
       int  pick_reads;
+      int  pick_reads_most = 0;
       wire picks_wait = !port_open[p] && (picks_held || picks_waiting[p]);
 
       always @(posedge clk) begin
@@ -284,7 +292,12 @@ module kn_cluster_req_chk #(
           picks_held <= picks_wait;
           pick_reads <= picks_wait ? pick_reads + int'(head_take[p]) : 0;
         end
+        if (pick_reads > pick_reads_most) pick_reads_most <= pick_reads;
       end
+
+      assign pick_wait_most[p] = pick_reads_most;
+      assign side_wait_most[p] = g_side_reads[0].reads_most > g_side_reads[1].reads_most ?
+          g_side_reads[0].reads_most : g_side_reads[1].reads_most;
 
       creq_pick_wait_reads :
       assert property (@(posedge clk) disable iff (!rst_n) pick_reads <= PICK_WAIT_READS)
@@ -312,6 +325,19 @@ module kn_cluster_req_chk #(
       );
     end
   endgenerate
+
+  // The longest waits seen, against the bounds
+  final begin
+    automatic string picks = "";
+    automatic string sides = "";
+    for (int port = 0; port < PORTS; port++) begin
+      picks = {picks, $sformatf(" %0d", pick_wait_most[port])};
+      sides = {sides, $sformatf(" %0d", side_wait_most[port])};
+    end
+    $display(
+        "kn_cluster_req_chk %m: longest waits in reads of each port: picks%s (bound %0d), side reads%s (bound %0d)",
+        picks, PICK_WAIT_READS, sides, SIDE_WAIT_READS);
+  end
 
 endmodule
 
