@@ -9,6 +9,7 @@
   bit slow_watch;
   longint slow_cycles;
   longint slow_ready_cycles;
+  longint slow_idle_cycles;
   longint slow_bucket_reads;
   longint slow_side_reads;
   longint slow_bucket_low;
@@ -16,11 +17,14 @@
   longint slow_both_cycles[CLUSTERS];
   longint slow_pick_places[CLUSTERS];
   longint slow_side_places[CLUSTERS];
+  longint slow_used_sum[CLUSTERS];
+  longint slow_entries_sum[CLUSTERS];
 
   always @(posedge clk) begin
     if (rst_n && slow_watch) begin
       slow_cycles++;
       if (mem_arready[slow_port]) slow_ready_cycles++;
+      if (mem_arready[slow_port] && !mem_arvalid[slow_port]) slow_idle_cycles++;
       if (mem_arvalid[slow_port] && mem_arready[slow_port]) begin
         if (longint'(mem_araddr[slow_port]) >= slow_bucket_low &&
             longint'(mem_araddr[slow_port]) < slow_bucket_high)
@@ -30,16 +34,29 @@
     end
   end
 
+  // Longest waits in reads of each cluster's queue for the slow port, from the request
+  // path's checker
+  int slow_pick_wait_most[CLUSTERS];
+  int slow_side_wait_most[CLUSTERS];
+
   for (genvar c = 0; c < CLUSTERS; c++) begin : g_slow
     wire [7:0] held = dut.g_cluster[c].u_cluster.u_req.hold_valid_reg;
     wire [7:0] side_go = dut.g_cluster[c].u_cluster.u_req.side_go;
+    // Held picks are read from the checker rather than the request path, so that the test
+    // also runs on a request path that holds none
     wire [3:0] picks_waiting = dut.g_cluster[c].u_cluster.u_req.picks_waiting | {
-      dut.g_cluster[c].u_cluster.u_req.g_port[3].wait_reg,
-      dut.g_cluster[c].u_cluster.u_req.g_port[2].wait_reg,
-      dut.g_cluster[c].u_cluster.u_req.g_port[1].wait_reg,
-      dut.g_cluster[c].u_cluster.u_req.g_port[0].wait_reg
+      dut.g_cluster[c].u_cluster.u_req.chk.g_port[3].picks_held,
+      dut.g_cluster[c].u_cluster.u_req.chk.g_port[2].picks_held,
+      dut.g_cluster[c].u_cluster.u_req.chk.g_port[1].picks_held,
+      dut.g_cluster[c].u_cluster.u_req.chk.g_port[0].picks_held
     };
     wire [`KN_PICK_PLACES_W*4-1:0] rsv_count = dut.g_cluster[c].u_cluster.u_req.rsv_count;
+    // Places counted and entries queued per port, as the checker sees them
+    wire [$bits(dut.g_cluster[c].u_cluster.u_req.chk.used)-1:0] used =
+        dut.g_cluster[c].u_cluster.u_req.chk.used;
+    wire [$bits(dut.g_cluster[c].u_cluster.u_req.chk.entries)-1:0] entries =
+        dut.g_cluster[c].u_cluster.u_req.chk.entries;
+    localparam int COUNT_W = $bits(used) / 4;
 
     always @(posedge clk) begin
       if (rst_n && slow_watch) begin
@@ -49,6 +66,12 @@
           slow_pick_places[c] += rsv_count[`KN_PICK_PLACES_W*slow_port+:`KN_PICK_PLACES_W];
         if (picks_waiting[slow_port] && (side_go[slow_port] || side_go[4+slow_port]))
           slow_side_places[c]++;
+        slow_used_sum[c] += used[COUNT_W*slow_port+:COUNT_W];
+        slow_entries_sum[c] += entries[COUNT_W*slow_port+:COUNT_W];
+      end
+      if (slow_port >= 0) begin
+        slow_pick_wait_most[c] = dut.g_cluster[c].u_cluster.u_req.chk.pick_wait_most[slow_port];
+        slow_side_wait_most[c] = dut.g_cluster[c].u_cluster.u_req.chk.side_wait_most[slow_port];
       end
     end
   end
@@ -85,6 +108,11 @@
   // both kinds waiting for the test to count
   localparam int SLOW_BUCKET_PERCENT = 25;
   localparam int SLOW_BOTH_MIN = 200;
+
+  // The interface specification's wait bounds while both kinds wait, in reads of a
+  // cluster's queue, which the request path's checker asserts
+  localparam int SLOW_PICK_WAIT_READS = 4 * `KN_PICK_PLACES + 3;
+  localparam int SLOW_SIDE_WAIT_READS = 4 * `KN_PICK_PLACES + 6;
 
   // One port's ARREADY low on +slow_pct percent of cycles through a locate-heavy mix on
   // three rings, beside count batches of twelve-base reads on a fourth ring whose 12-mer
@@ -137,8 +165,13 @@
       side_places += slow_side_places[c];
     end
     port_reads = slow_bucket_reads + slow_side_reads;
-    $display("cover: slow port %0d ready on %0d of %0d cycles, took %0d bucket reads and %0d 12-mer and sample reads",
-             slow_port, slow_ready_cycles, slow_cycles, slow_bucket_reads, slow_side_reads);
+    foreach (slow_used_sum[c])
+      $display("cover: slow port %0d, cluster %0d mean places counted %0.1f, of them queued %0.1f",
+               slow_port, c, real'(slow_used_sum[c]) / window,
+               real'(slow_entries_sum[c]) / window);
+    $display("cover: slow port %0d ready on %0d of %0d cycles (%0d with no read offered), took %0d bucket reads and %0d 12-mer and sample reads",
+             slow_port, slow_ready_cycles, slow_cycles, slow_idle_cycles, slow_bucket_reads,
+             slow_side_reads);
     $display("cover: slow port %0d, cluster cycles with both kinds waiting %0d, places picked then %0d, side reads then %0d",
              slow_port, both_cycles, pick_places, side_places);
     if (both_cycles < SLOW_BOTH_MIN)
@@ -154,6 +187,10 @@
 
     wait_batches();
     check_load_counters(0);
+    foreach (slow_pick_wait_most[c])
+      $display("cover: slow port %0d, cluster %0d longest waits in reads of its queue: picks %0d (bound %0d), side reads %0d (bound %0d)",
+               slow_port, c, slow_pick_wait_most[c], SLOW_PICK_WAIT_READS,
+               slow_side_wait_most[c], SLOW_SIDE_WAIT_READS);
   endtask
 
   // Slow-port test names; handled is 0 for any other name
