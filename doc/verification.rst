@@ -336,6 +336,10 @@ test-top-slow-port-locate       Port 1's ARREADY low on 83% of cycles (ready on 
                                 15%) under a locate-heavy mix and 12-mer reads of that
                                 port: bucket reads keep a quarter of its reads.
                                 Described below
+test-top-slow-port-old-share    test-top-slow-port-locate on a copy with the request
+                                path from before the port was shared, a deliberate
+                                test bug: it must fail by its share check alone.
+                                Described below
 test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
 inflight                        every port has at least three quarters of its reads
                                 in flight (64 contexts and walk slots a cluster, 8
@@ -585,10 +589,13 @@ them. Before the side reads yielded to waiting picks, the picks took 6 to
 to 588 places and the side reads 627 to 684. Every ``test-creq-*`` test
 prints the longest waits in reads of the port that the checker counted
 (at most 24 for picks and 15 for a side read, in ``test-creq-headroom``),
-against bounds of 27 and 30. ``test-creq-headroom`` judges a side read's
-wait by the same bound in reads. Its port is ready on 30% of cycles and
-picks always wait for it, so a side read there waits up to 76 cycles, over
-the 64 cycles that the test allowed before the change.
+against bounds of 27 and 30, and the checker prints every port's at the end
+of any simulation. ``test-creq-headroom`` judges a side read's wait by the
+same bound in reads. Its port is ready on 30% of cycles and picks always wait
+for it, so a side read there waits up to 80 cycles, over the 64 cycles that
+the test allowed before the change. With the request path from before the
+change (the copy below), ``test-creq-full`` and ``test-creq-headroom`` fail
+the pick bound, with picks waiting up to 3,095 and 2,993 reads of the port.
 
 ``test-top-slow-port-locate`` runs the engine at the small sizes with 64
 contexts and walk slots a cluster on a 400 kb genome, with port 1's ARREADY
@@ -605,12 +612,44 @@ while picks and a side read both waited for it. Bucket reads must be at
 least a quarter of port 1's reads, the picks must take at least a quarter
 of those places, and both kinds must wait together in at least 200 cluster
 cycles. Every record and counters 0, 1, 5 and 7 are then checked as in the
-hold tests. The run took 64 s of CPU time. In its window port 1 was ready
-on 3,127 of 20,000 cycles and took 457 bucket reads and 541 12-mer and
-sample reads, and in 11,760 cluster cycles with both kinds waiting the
-picks took 211 places and the side reads 106. The test was not run on the
-RTL before the change, whose request path has no ``picks_waiting`` to
-observe.
+hold tests. At the end the test prints, for each cluster, the longest waits
+for port 1 that the request path's checker counted, in reads of that
+cluster's queue, against the bounds of 27 reads for picks and 30 for a side
+read.
+
+In the run (``make test-top-slow-port-locate``, 84 s of CPU time) port 1 was
+ready on 3,127 of the window's 20,000 cycles and took 457 bucket reads and
+541 12-mer and sample reads. In 11,760 cluster cycles with both kinds waiting
+the picks took 211 places and the side reads 106. The longest waits were 6
+to 8 reads for picks and 4 to 6 for a side read in the four clusters. Note
+that the port offered no read on 2,129 of its ready cycles, although each
+cluster queued 8 to 10 reads for it on average. Its 16 reads in flight (8
+IDs at the small sizes, 200 to 400 cycles each) allow about 1,070 reads in
+the window, so its rate is most likely set by its IDs rather than by ARREADY.
+
+``test-top-slow-port-old-share`` shows that the run tells the shared port
+from the request path before the change. It applies
+``dv/tests/cases/slowport_old_share.patch`` to a copy through
+``dv/tb/test_bug.sh`` and runs ``test-top-slow-port-locate`` there. The patch
+is a deliberate test bug taken from the request path's history, in which a
+side read takes any place with room while picks wait. It keeps the
+``picks_waiting`` input, unused, because the occurrence unit and the checker
+still connect it, and the test reads held picks from the checker, so it
+builds on both paths. The test passes only if the copy fails by the share of
+bucket reads or of places, and by no watchdog, scoreboard, counter or checker
+failure. On this RTL the copy failed by the places alone: the picks took 1 of
+254 places in 253 cluster cycles with both kinds waiting, because a side read
+there never waits for a place. Its other figures are close to those of the
+shared port: 453 bucket reads of port 1's 995 (46%), picks waiting 8 to 11
+reads of a cluster's queue and side reads none. So at the top level the old
+path keeps the specification's bounds and the port's bucket share, and only
+the places criterion, which counts how the path shares rather than what it
+delivers, catches it. Twelve count batches of 512 reads (``+kmer_batches=12
++kmer_reads=512``) gave the same window on the copy (537 side reads, picks
+waiting 11 to 12 reads), most likely because the port's IDs and not its
+side reads limit it. Of the runs made, the old path breaks the bounds only in
+the request path's own bench, where the side reads are offered on every port
+most of the time.
 
 Re-seeding tests
 ~~~~~~~~~~~~~~~~
