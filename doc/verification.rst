@@ -617,38 +617,40 @@ for port 1 that the request path's checker counted, in reads of that
 cluster's queue, against the bounds of 27 reads for picks and 30 for a side
 read.
 
-In the run (``make test-top-slow-port-locate``, 84 s of CPU time) port 1 was
-ready on 3,127 of the window's 20,000 cycles and took 457 bucket reads and
-541 12-mer and sample reads. In 11,760 cluster cycles with both kinds waiting
-the picks took 211 places and the side reads 106. The longest waits were 6
-to 8 reads for picks and 4 to 6 for a side read in the four clusters. Note
-that the port offered no read on 2,129 of its ready cycles, although each
-cluster queued 8 to 10 reads for it on average. Its 16 reads in flight (8
-IDs at the small sizes, 200 to 400 cycles each) allow about 1,070 reads in
-the window, so its rate is most likely set by its IDs rather than by ARREADY.
+In the run (``make test-top-slow-port-locate``, 84 to 94 s of CPU time) port
+1 was ready on 3,127 of the window's 20,000 cycles and took 457 bucket reads
+and 541 12-mer and sample reads. In 11,760 cluster cycles with both kinds
+waiting the picks took 211 places and the side reads 106. The longest waits
+were 6 to 8 reads for picks and 4 to 6 for a side read in the four clusters.
+Note that the port offered no read on 2,129 of its ready cycles, although
+each cluster queued 8 to 10 reads for it on average. Its 16 reads in flight
+(8 IDs at the small sizes, 200 to 400 cycles each) allow about 1,070 reads
+in the window, so its rate is most likely set by its IDs rather than by
+ARREADY.
 
 ``test-top-slow-port-old-share`` shows that the run tells the shared port
 from the request path before the change. It applies
 ``dv/tests/cases/slowport_old_share.patch`` to a copy through
-``dv/tb/test_bug.sh`` and runs ``test-top-slow-port-locate`` there. The patch
-is a deliberate test bug taken from the request path's history, in which a
-side read takes any place with room while picks wait. It keeps the
+``dv/tb/test_bug.sh`` and runs ``test-top-slow-port-locate`` there. The
+patch is a deliberate test bug taken from the request path's history, in
+which a side read takes any place with room while picks wait. It keeps the
 ``picks_waiting`` input, unused, because the occurrence unit and the checker
 still connect it, and the test reads held picks from the checker, so it
 builds on both paths. The test passes only if the copy fails by the share of
-bucket reads or of places, and by no watchdog, scoreboard, counter or checker
-failure. On this RTL the copy failed by the places alone: the picks took 1 of
-254 places in 253 cluster cycles with both kinds waiting, because a side read
-there never waits for a place. Its other figures are close to those of the
-shared port: 453 bucket reads of port 1's 995 (46%), picks waiting 8 to 11
-reads of a cluster's queue and side reads none. So at the top level the old
-path keeps the specification's bounds and the port's bucket share, and only
-the places criterion, which counts how the path shares rather than what it
-delivers, catches it. Twelve count batches of 512 reads (``+kmer_batches=12
+bucket reads or of places, and by no watchdog, scoreboard, counter or
+checker failure. On this RTL the copy (105 s of CPU time with its build)
+failed by the places alone: the picks took 1 of 254 places in 253 cluster
+cycles with both kinds waiting, because a side read there never waits for a
+place. Its other figures are close to those of the shared port: 453 bucket
+reads of port 1's 995 (46%), picks waiting 8 to 11 reads of a cluster's
+queue and side reads none. So at the top level the old path keeps the
+specification's bounds and the port's bucket share, and only the places
+criterion, which counts how the path shares rather than what it delivers,
+catches it. Twelve count batches of 512 reads (``+kmer_batches=12
 +kmer_reads=512``) gave the same window on the copy (537 side reads, picks
-waiting 11 to 12 reads), most likely because the port's IDs and not its
-side reads limit it. Of the runs made, the old path breaks the bounds only in
-the request path's own bench, where the side reads are offered on every port
+waiting 11 to 12 reads), most likely because the port's IDs and not its side
+reads limit it. Of the runs made, the old path breaks the bounds only in the
+request path's own bench, where the side reads are offered on every port
 most of the time.
 
 Re-seeding tests

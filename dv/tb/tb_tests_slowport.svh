@@ -52,11 +52,13 @@
     };
     wire [`KN_PICK_PLACES_W*4-1:0] rsv_count = dut.g_cluster[c].u_cluster.u_req.rsv_count;
     // Places counted and entries queued per port, as the checker sees them
-    wire [$bits(dut.g_cluster[c].u_cluster.u_req.chk.used)-1:0] used =
-        dut.g_cluster[c].u_cluster.u_req.chk.used;
-    wire [$bits(dut.g_cluster[c].u_cluster.u_req.chk.entries)-1:0] entries =
-        dut.g_cluster[c].u_cluster.u_req.chk.entries;
-    localparam int COUNT_W = $bits(used) / 4;
+    wire [31:0] used[4];
+    wire [31:0] entries[4];
+
+    for (genvar p = 0; p < 4; p++) begin : g_port
+      assign used[p] = dut.g_cluster[c].u_cluster.u_req.chk.g_port[p].used_port;
+      assign entries[p] = dut.g_cluster[c].u_cluster.u_req.chk.g_port[p].entries_port;
+    end
 
     always @(posedge clk) begin
       if (rst_n && slow_watch) begin
@@ -66,8 +68,8 @@
           slow_pick_places[c] += rsv_count[`KN_PICK_PLACES_W*slow_port+:`KN_PICK_PLACES_W];
         if (picks_waiting[slow_port] && (side_go[slow_port] || side_go[4+slow_port]))
           slow_side_places[c]++;
-        slow_used_sum[c] += used[COUNT_W*slow_port+:COUNT_W];
-        slow_entries_sum[c] += entries[COUNT_W*slow_port+:COUNT_W];
+        slow_used_sum[c] += used[slow_port];
+        slow_entries_sum[c] += entries[slow_port];
       end
       if (slow_port >= 0) begin
         slow_pick_wait_most[c] = dut.g_cluster[c].u_cluster.u_req.chk.pick_wait_most[slow_port];
