@@ -493,8 +493,11 @@ module kn_ctx_decide #(
         end
 
         PHASE_FORWARD: begin
+          // A search whose start is already below the minimum size goes on
+          // while the size holds, as bwt_smem1a does, so that the backward
+          // pass never starts on an empty list
           if (size_changed) push_forward(o_position, o_ivl);
-          if (push_failed || size_below) begin
+          if (push_failed || (size_changed && size_below)) begin
             start_backward;
           end else begin
             n_ivl      = response_ivl;
