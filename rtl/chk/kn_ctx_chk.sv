@@ -62,6 +62,7 @@ module kn_ctx_chk #(
     input [             16:0] state_minimum_size,
     input [      STORE_W-1:0] state_pending_count,
     input [      ENTRY_W-1:0] state_pending_head,
+    input                     state_list_empty,
     input [              7:0] released_status
 );
 
@@ -352,6 +353,16 @@ module kn_ctx_chk #(
     end
   end
 
+  // Backward pass on a listed interval. The list count holds from the
+  // forward pass to the end of the backward pass, so every state write of
+  // the backward phases is checked.
+  always @(posedge clk) begin
+    if (rst_n && state_write && (state_phase == PHASE_BACK_NEXT || state_phase == PHASE_BACK)) begin
+      assert (!state_list_empty)
+      else $error("kn_ctx_chk: context %0d in a backward pass with an empty list", state_ctx);
+    end
+  end
+
 endmodule
 
 bind kn_ctx kn_ctx_chk #(
@@ -413,5 +424,6 @@ bind kn_ctx kn_ctx_chk #(
     .state_minimum_size (issue.payload.h_minimum_size),
     .state_pending_count(issue.payload.h_pending_count),
     .state_pending_head (issue.payload.h_pending[PENDING_ENTRY_W-1:0]),
+    .state_list_empty   (issue.payload.h_count == {(LIST_W + 1) {1'b0}}),
     .released_status    (m_sum_status)
 );
