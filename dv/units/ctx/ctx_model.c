@@ -76,18 +76,41 @@ static uint64_t mix(uint64_t x)
     return x;
 }
 
-/* Suffix order, the sentinel below every symbol */
-static int compare_suffixes(const void *a, const void *b)
+/* Suffix order by prefix doubling, the sentinel below every symbol. We
+   sort by rank pairs because comparing whole suffixes takes quadratic time
+   on a long run of one base, which the widest-size texts hold. */
+static int32_t *sort_rank;
+static int sort_step;
+
+static int compare_ranks(const void *a, const void *b)
 {
     int i = *(const int32_t *)a;
     int j = *(const int32_t *)b;
-    while (i < text_len && j < text_len && text[i] == text[j]) {
-        i++;
-        j++;
+    int next_i, next_j;
+    if (sort_rank[i] != sort_rank[j]) return sort_rank[i] < sort_rank[j] ? -1 : 1;
+    next_i = i + sort_step < text_len ? sort_rank[i + sort_step] : -1;
+    next_j = j + sort_step < text_len ? sort_rank[j + sort_step] : -1;
+    return next_i < next_j ? -1 : next_i > next_j;
+}
+
+static void sort_suffixes(int32_t *order, int n)
+{
+    int32_t *rank = (int32_t *)malloc(sizeof(int32_t) * n);
+    int i;
+    sort_rank = (int32_t *)malloc(sizeof(int32_t) * n);
+    for (i = 0; i < n; i++) {
+        order[i] = i;
+        sort_rank[i] = text[i];
     }
-    if (i == text_len) return -1;
-    if (j == text_len) return 1;
-    return (int)text[i] - (int)text[j];
+    for (sort_step = 1;; sort_step *= 2) {
+        qsort(order, n, sizeof(int32_t), compare_ranks);
+        rank[order[0]] = 0;
+        for (i = 1; i < n; i++) rank[order[i]] = rank[order[i - 1]] + (compare_ranks(&order[i - 1], &order[i]) < 0);
+        memcpy(sort_rank, rank, sizeof(int32_t) * n);
+        if (rank[order[n - 1]] == n - 1) break;
+    }
+    free(rank);
+    free(sort_rank);
 }
 
 static int64_t occ(int c, int64_t row)
@@ -209,6 +232,17 @@ static void plant_reseed(uint8_t *forward)
     planted = 1;
 }
 
+/* Special texts, set before ctx_model_init. 1: A and T with one C in the
+   middle of the forward strand, 2: A with its last run bases C, 3: A and T
+   only */
+static int text_kind, text_run;
+
+void ctx_model_set_text(int kind, int run)
+{
+    text_kind = kind;
+    text_run = run;
+}
+
 /* Tiles and core in the text, set before ctx_model_init */
 void ctx_model_set_reseed_text(int on) { reseed_plant = on; }
 
@@ -237,6 +271,12 @@ int ctx_model_init(int seed, int forward_len, int step_rate, int line_rate)
         for (i = 600; i < 690; i++) forward[i] = forward[600 + (i - 600) % 5];
         for (i = 700; i < 700 + a_run_len; i++) forward[i] = 0;
     }
+    if (text_kind == 1 || text_kind == 3) {
+        for (i = 0; i < forward_len; i++) forward[i] = (next_random() & 1) ? 3 : 0;
+        if (text_kind == 1) forward[forward_len / 2] = 1;
+    } else if (text_kind == 2) {
+        for (i = 0; i < forward_len; i++) forward[i] = i < forward_len - text_run ? 0 : 1;
+    }
     planted = 0;
     if (reseed_plant && forward_len >= 3000) plant_reseed(forward);
     n = 2 * forward_len;
@@ -251,7 +291,7 @@ int ctx_model_init(int seed, int forward_len, int step_rate, int line_rate)
     suffix_array = (int32_t *)malloc(sizeof(int32_t) * (n + 1));
     suffix_array[0] = n;
     for (i = 0; i < n; i++) suffix_array[i + 1] = i;
-    qsort(suffix_array + 1, n, sizeof(int32_t), compare_suffixes);
+    sort_suffixes(suffix_array + 1, n);
     bwt = (uint8_t *)malloc(n + 1);
     prefix_counts = (int32_t *)calloc((size_t)(n + 2) * 4, sizeof(int32_t));
     for (i = 0; i <= n; i++) {
@@ -388,6 +428,32 @@ int ctx_model_kmer(int value)
     return ctx_model_line_error(value >> 2) == 2 ? 0x5a : 0;
 }
 
+/* Reads for the special texts and for re-seed length 320. kind 10: centred
+   on the middle of the forward strand, with a C there on the text without
+   one, 11: a run of A, 12: a run of C, 13: exact, its middle near the end of
+   the planted repeat and its end past it, 14: exact from any start, 15 and
+   16: a C before a run of A and a G before a run of C, which the run text
+   never holds, so the run's SMEM is found by a backward step that fails */
+static void make_special_read(int id, int len, int kind)
+{
+    int i, forward_len = text_len / 2, start;
+    if (kind == 10) {
+        start = forward_len / 2 - len / 2;
+        if (start < 0) start = 0;
+        for (i = 0; i < len; i++) patterns[id][i] = text[start + i];
+        if (text_kind == 3 && forward_len / 2 - start < len) patterns[id][forward_len / 2 - start] = 1;
+    } else if (kind == 11 || kind == 12) {
+        for (i = 0; i < len; i++) patterns[id][i] = kind == 11 ? 0 : 1;
+    } else if (kind == 15 || kind == 16) {
+        for (i = 0; i < len; i++) patterns[id][i] = kind == 15 ? 0 : 1;
+        patterns[id][0] = kind == 15 ? 1 : 2;
+    } else {
+        start = next_random() % (text_len - len + 1);
+        if (kind == 13 && forward_len >= 1200 && len >= 42) start = 480 - len / 2 + next_random() % 20;
+        for (i = 0; i < len; i++) patterns[id][i] = text[start + i];
+    }
+}
+
 /* SMEM reads. kind 0: from the text with up to three changes, 1: random,
    2: from the text with runs of N, 3: a run of A longer than the list,
    4: from the planted repeat, 5: A only, 6: sixty bases of the text, then A,
@@ -436,6 +502,7 @@ void ctx_model_make_smem_read(int id, int len, int kind)
         for (i = 0; i < len; i++) patterns[id][i] = from + i < CORE_LEN ? core[from + i] : next_random() & 3;
         if (change < len) patterns[id][change] = (patterns[id][change] + 1 + next_random() % 3) & 3;
     }
+    if (kind >= 10) make_special_read(id, len, kind);
     if (kind == 2) {
         runs = 1 + next_random() % 3;
         while (runs--) {

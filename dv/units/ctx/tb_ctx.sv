@@ -48,6 +48,7 @@ module tb_ctx;
   import "DPI-C" function int ctx_model_plain_first_mismatch();
   import "DPI-C" function longint ctx_model_reseed_stat(int field);
   import "DPI-C" function longint ctx_model_reseed_range(int index, int last);
+  import "DPI-C" function void ctx_model_set_text(int kind, int run);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -258,6 +259,9 @@ module tb_ctx;
   int plant_percent = 0;
   bit [7:0] expect_reseed = 0;
   int exact_steps = 0;
+  int text_kind = 0;
+  int text_run = 0;
+  int forced_kind = 0;
 
   // Stall bursts: one output at a time held not ready for a while
   int stalled = 0;
@@ -784,6 +788,10 @@ module tb_ctx;
           kind = 9;
           len = $urandom_range(60, 200);
         end
+        if (forced_kind > 0) begin
+          kind = forced_read_kind(id);
+          len = forced_read_length(id, len);
+        end
         read_kind[id] = kind;
         read_len[id] = len;
         draw = $urandom_range(0, 99);
@@ -847,6 +855,9 @@ module tb_ctx;
     void'($value$plusargs("plant=%d", plant_percent));
     void'($value$plusargs("expect_reseed=%d", expect_reseed));
     void'($value$plusargs("exact_steps=%d", exact_steps));
+    void'($value$plusargs("text=%d", text_kind));
+    void'($value$plusargs("text_run=%d", text_run));
+    void'($value$plusargs("read_kind=%d", forced_kind));
     if (reseed_len_arg < 0 || reseed_len_arg > 320 || reseed_width_arg < 0 || reseed_width_arg > 65535 ||
         (reseed_len_arg == 0) != (reseed_width_arg == 0))
       fail($sformatf("re-seed length %0d and width %0d are not a valid pair", reseed_len_arg, reseed_width_arg));
@@ -856,6 +867,7 @@ module tb_ctx;
 
     ctx_model_set_a_run(a_run);
     ctx_model_set_reseed_text(plant_percent > 0);
+    ctx_model_set_text(text_kind, text_run);
     mismatches = ctx_model_init(seed, forward_len, step_error_rate, line_error_rate);
     if (mismatches != 0) fail($sformatf("model self-check: %0d mismatches", mismatches));
     for (int c = 0; c < 4; c++) cfg_c_count[c*`KN_ROW_W+:`KN_ROW_W] = ctx_model_count(c);
@@ -952,6 +964,7 @@ module tb_ctx;
     if (expect_reseed[5] && aborts_in_reseed == 0) fail("the drop met no re-seed search");
     if (expect_reseed[6] && resets_in_reseed == 0) fail("the reset met no re-seed search");
     if (expect_reseed[7] && reseed_table_starts == 0) fail("no re-seed started from the 12-mer table");
+    check_record_sizes();
 
     $display("tb_ctx: parks by kind: 12-mer %0d, step %0d, summary %0d, record %0d", parks_of[1], parks_of[2],
              parks_of[3], parks_of[4]);
@@ -989,6 +1002,65 @@ module tb_ctx;
       end
     end
   end
+
+  // Forced read kinds of the special texts (see the model). Runs of 30 A,
+  // 29 A and 30 C take turns, first alone and then after a base that never
+  // precedes them, and a 320-base read alternates between the planted repeat
+  // and any start.
+  function automatic int forced_read_kind(int id);
+    if (forced_kind == 11) return (id % 6 < 3) ? ((id % 3 == 2) ? 12 : 11) : ((id % 3 == 2) ? 16 : 15);
+    if (forced_kind == 13) return (id % 2 == 0) ? 13 : 14;
+    return forced_kind;
+  endfunction
+
+  function automatic int forced_read_length(int id, int drawn);
+    if (forced_kind == 11) return ((id % 3 == 1) ? 29 : 30) + ((id % 6 < 3) ? 0 : 1);
+    if (forced_kind == 13) return 320;
+    return drawn;
+  endfunction
+
+  // Records seen at the port by size. A passing run compared each of them
+  // with the model, so these counts show which sizes were reached.
+  int expect_below = 0;
+  int expect_wide = 0;
+  int below_minimum_records = 0;
+  int wide_first_round[3];
+  int wide_reseed[2];
+
+  initial begin
+    void'($value$plusargs("expect_below=%d", expect_below));
+    void'($value$plusargs("expect_wide=%d", expect_wide));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_rec_valid && m_rec_ready) begin
+      logic [39:0] size;
+      logic reseed;
+      size = m_rec_data[119:80];
+      reseed = m_rec_data[192+`KN_SREC_FLAG_RESEED];
+      // A re-seed search has a minimum size of 2 or more and the first round
+      // of 1, so these sizes come from a start interval already below it
+      if ((reseed && size == 40'd1) || size == 40'd0) below_minimum_records++;
+      if (!reseed && size == 40'd32768) wide_first_round[0]++;
+      if (!reseed && size == 40'd65535) wide_first_round[1]++;
+      if (!reseed && size == 40'd65536) wide_first_round[2]++;
+      if (reseed && size == 40'd32769) wide_reseed[0]++;
+      if (reseed && size == 40'd65536) wide_reseed[1]++;
+    end
+  end
+
+  function automatic void check_record_sizes();
+    if (expect_below || below_minimum_records != 0)
+      $display("tb_ctx: %0d records below their search's minimum size", below_minimum_records);
+    if (expect_below && below_minimum_records == 0) fail("no record below its search's minimum size");
+    if (expect_wide) begin
+      $display("tb_ctx: first-round records of size 32,768 %0d, 65,535 %0d, 65,536 %0d; re-seed records of size 32,769 %0d, 65,536 %0d",
+               wide_first_round[0], wide_first_round[1], wide_first_round[2], wide_reseed[0], wide_reseed[1]);
+      if (wide_first_round[0] == 0 || wide_first_round[1] == 0 || wide_first_round[2] == 0 ||
+          wide_reseed[0] == 0 || wide_reseed[1] == 0)
+        fail("a size of the widest compare was not reached");
+    end
+  endfunction
 
   // Owner of each context and steps issued per read. This process stays
   // below the others, so that their random streams are as they were.

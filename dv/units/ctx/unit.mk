@@ -141,3 +141,38 @@ test-ctx-reseed-full:
 	@$(call SIM_TEST,test-ctx-reseed-full,$(CTX_FILES),tb_ctx,kn_ctx,21,$(CTX_MODEL) $(CTX_FULL) \
 	  +seed=21 +reads=3000 $(CTX_MIX) $(CTX_RESEED_TEXT) $(CTX_DEFAULTS) +start_gap=0 +max_delay=200 \
 	  +step_error_rate=2000 +line_error_rate=20 +expect_full=1 +watchdog=12000000 +expect_reseed=3)
+
+# Special texts and the widest fields
+UNIT_TESTS += test-ctx-reseed-rare test-ctx-reseed-absent test-ctx-reseed-wide test-ctx-reseed-320
+
+# A and T with one C in the middle, every read centred on it. A re-seed from
+# the C starts on an interval of size 1, below its minimum size of 2, and
+# must extend while the size holds.
+test-ctx-reseed-rare:
+	@$(call SIM_TEST,test-ctx-reseed-rare,$(CTX_FILES),tb_ctx,kn_ctx,13,$(CTX_MODEL) +seed=13 +reads=60 \
+	  +smem=70 +locate=30 +forward_len=3000 +text=1 +read_kind=10 $(CTX_DEFAULTS) +expect_reseed=1 \
+	  +expect_below=1 +watchdog=2000000)
+
+# A and T only, with a C in the middle of every read: a first-round anchor on
+# the C has size 0, below the first round's minimum of 1
+test-ctx-reseed-absent:
+	@$(call SIM_TEST,test-ctx-reseed-absent,$(CTX_FILES),tb_ctx,kn_ctx,22,$(CTX_MODEL) +seed=22 +reads=60 \
+	  +smem=70 +locate=30 +forward_len=3000 +text=3 +read_kind=10 $(CTX_DEFAULTS) +expect_below=1 \
+	  +watchdog=2000000)
+
+# 65,564 A then 32,797 C. Reads of 30 A, 29 A and 30 C have SMEM sizes
+# 65,535, 65,536 and 32,768, so at width 65,535 the first and last re-seed
+# with minimum sizes 65,536 and 32,769, and the 29-base SMEM does not qualify.
+# Half of the reads put a base before the run that ends its SMEM in a
+# backward step, so the re-seed takes its minimum from the pending store.
+test-ctx-reseed-wide:
+	@$(call SIM_TEST,test-ctx-reseed-wide,$(CTX_FILES),tb_ctx,kn_ctx,23,$(CTX_MODEL) +seed=23 +reads=24 \
+	  +smem=70 +locate=30 +forward_len=98361 +text=2 +text_run=32797 +read_kind=11 +minlen=19 \
+	  +reseed_len=28 +reseed_width=65535 +expect_reseed=1 +expect_wide=1 +watchdog=2000000)
+
+# Exact 320-base reads at re-seed length 320 and width 1. Each matches once,
+# and those whose middle lies in the planted repeat give re-seed records.
+test-ctx-reseed-320:
+	@$(call SIM_TEST,test-ctx-reseed-320,$(CTX_FILES),tb_ctx,kn_ctx,24,$(CTX_MODEL) +seed=24 +reads=40 \
+	  +smem=70 +locate=30 +forward_len=3000 +read_kind=13 +minlen=19 +reseed_len=320 +reseed_width=1 \
+	  +expect_reseed=1 +watchdog=4000000)
