@@ -526,9 +526,10 @@ which is the search described above. With m above 1 three rules change:
 A search whose one-base start interval is already below m (a base that
 occurs no more often than the source SMEM) pushes that interval at the first
 size change and reports it, as ``bwt_smem1a`` does. A re-seed search can
-therefore report a match whose size is not above its source's. On a genome
-of a few megabases this needs a source SMEM of one base, so a minimum length
-and a re-seed length of 1.
+therefore report a match whose size is not above its source's. This needs
+the middle base of a qualifying SMEM to occur exactly s times in the text, so
+at most 65,535 times, which happens only on a tiny or skewed reference,
+because every base of a genome of a few megabases occurs far more often.
 
 The containment test (a match is emitted only if its start is below the last
 emitted start) looks at the outputs of the same search only. It is cleared

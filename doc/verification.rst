@@ -971,6 +971,42 @@ minimum size gives the same records, so only the step count shows it. That
 check assumes the engine also searches fragments shorter than the minimum
 length, which the interface specification leaves free.
 
+Three more texts of the model reach what the random text cannot. On a text
+of A and T with one C in the middle of its forward strand, C and G occur
+once each. A read centred on the C then has a first-round SMEM of size 1,
+and its re-seed starts from the C on an interval of size 1, below its
+minimum size of 2. Such a search must keep extending while the size holds
+and push at the first change, as ``bwt_smem1a`` does. The context unit used
+to end the forward pass there with nothing pushed, and its backward pass then
+stepped on stale list entries. On ``test-ctx-reseed-rare`` that RTL ended 38
+of 60 reads with MEM_ERROR and wrote none of the 31 expected re-seed records.
+The forward pass now stops below the minimum size only at a size change, and
+the context checker asserts that no backward pass runs on an empty list,
+which fired 115 times in that run. A first-round anchor on a base that the
+text lacks takes the same path (size 0, below the minimum of 1).
+``test-ctx-reseed-absent`` reaches it on a text of A and T alone, where such
+a search extends to the fragment end and reports a match of size 0, as
+BWA-MEM would.
+
+A text of 65,564 A followed by 32,797 C puts SMEM sizes at the top of the
+re-seed width. Reads of 30 A, 29 A and 30 C have sizes 65,535, 65,536 and
+32,768, so at width 65,535 the first and last re-seed with minimum sizes
+65,536 and 32,769, and the 29-base SMEM does not qualify. Half of the reads
+begin with a base that never precedes their run in the text, so their SMEM
+is emitted by a failed backward step and its re-seed takes the minimum size
+from the pending store. The model sorts suffixes by prefix doubling, since
+comparing whole suffixes takes quadratic time on a run this long. We ran
+``test-ctx-reseed-wide`` on four deliberately wrong copies of
+``kn_ctx_prep``, each a test bug in a copy: a size compare of 16 bits, a
+qualification that ignores bit 16 of the size, and a 16-bit sum for each of
+the two minimum sizes. Each copy failed on records or summaries.
+
+At re-seed length 320 and width 1, ``test-ctx-reseed-320`` sends exact
+320-base reads, which match once and are re-seeded from base 160. Half of
+them have their middle in the last 20 bases of the planted 400-base repeat
+and their end past it, so the re-seed reports the part inside the repeat
+with size 2.
+
 To see that the bench notices a wrong search, we ran ``test-ctx-reseed-mix``
 with five deliberately wrong copies of the model, each a test bug and none a
 switch in the bench: a store of five, m = s in place of s + 1, containment
@@ -1005,6 +1041,16 @@ test-ctx-reseed-reset       16 contexts, reset at cycle 3,000 and traffic from t
                             search
 test-ctx-reseed-full        512 contexts at the defaults with 3,000 reads: re-seed
                             records and RESEED_OVERFLOW
+test-ctx-reseed-rare        A and T with one C, reads centred on the C at the
+                            defaults: re-seed records of size 1, below the search's
+                            minimum size
+test-ctx-reseed-absent      A and T only, a C in the middle of each read, at the
+                            defaults: first-round records of size 0
+test-ctx-reseed-wide        Runs of A and C at length 28 and width 65,535: first-round
+                            records of size 32,768, 65,535 and 65,536 and re-seed
+                            records of size 32,769 and 65,536
+test-ctx-reseed-320         Exact 320-base reads at length 320 and width 1: re-seed
+                            records
 =========================== ==========================================================
 
 The decoder bench checks the new descriptor rule and the two fields on the
