@@ -196,6 +196,10 @@
                reseed_records_compared, reseed_flagged_compared, $sformatf(
                "checked against their source (%0d found); RESEED_OVERFLOW on %0d of %0d reads",
                reseed_flagged_sourced, reseed_overflow_reads, reseed_reads)));
+    if (path_reads > 0)
+      $display("dram: %0d SMEM and locate reads traced, %0d %s %0d, %0d %s", path_reads,
+               path_clean, "reading no failing line, failing only in a short fragment",
+               path_short, path_counted, "MEM_ERROR reads with their SMEM records counted");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
@@ -491,26 +495,210 @@
     return 0;
   endfunction
 
-  function automatic bit step_fails(longint k, longint s);
-    if (k >= 1 && dram_line_failed(idx_bucket_base + 64 * ((k - 1) >> 7))) return 1;
-    return dram_line_failed(idx_bucket_base + 64 * ((k + s - 1) >> 7));
+  // Size of the pending re-seed store of a context
+  localparam int PENDING_DEPTH = 4;
+
+  // Reads judged by the trace under DRAM errors: all, with no failing line, failing only in
+  // a short fragment, and MEM_ERROR reads whose SMEM record count was compared
+  longint path_reads;
+  longint path_clean;
+  longint path_short;
+  longint path_counted;
+
+  // Lines that traced searches read, kept while path_logging is set
+  bit path_logging;
+  bit path_first_lines[longint];
+  bit path_reseed_lines[longint];
+
+  function automatic bit path_read_fails(longint address, bit reseed);
+    longint line = address & ~longint'(63);
+    if (path_logging) begin
+      if (reseed) path_reseed_lines[line] = 1;
+      else path_first_lines[line] = 1;
+    end
+    return dram_line_failed(line);
   endfunction
 
-  // The SMEM search of one read as the specification runs it, with the lines each step and
-  // 12-mer lookup reads. It gives 0 when no failing line is read, 1 when a searched fragment
-  // reads one, and 2 when only a fragment shorter than the minimum length does: the model
-  // skips those, and the specification does not say whether the engine searches them. The
-  // SMEMs and steps of searched fragments are returned so that the caller can compare them
-  // with the model's.
-  function automatic int smem_path_fails(chandle batch, int read, int min_len, output int smems,
-                                         output int steps);
+  function automatic bit path_step_fails(longint k, longint s, bit reseed);
+    bit failed = 0;
+    if (k >= 1) failed = path_read_fails(idx_bucket_base + 64 * ((k - 1) >> 7), reseed);
+    if (path_read_fails(idx_bucket_base + 64 * ((k + s - 1) >> 7), reseed)) failed = 1;
+    return failed;
+  endfunction
+
+  // Outputs of a traced search in the order the engine writes them, those shorter than the
+  // minimum length left out
+  int path_start[$];
+  int path_end[$];
+  longint path_size[$];
+  bit path_reseed[$];
+
+  // One anchor's forward and backward pass with minimum interval size m, as the
+  // specification runs it. Gives 1 at the first 12-mer or bucket read on a failing line and
+  // stops there, with the outputs found before it already in the trace.
+  function automatic bit anchor_trace(ref int codes[320], input int fragment_start,
+                                      input int fragment_end, input int x, input longint m,
+                                      input int min_len, input bit reseed, input bit counted,
+                                      inout int steps, output int next_anchor);
+    longint list_k[$];
+    longint list_l[$];
+    longint list_s[$];
+    int list_end[$];
+    longint prev_k[$];
+    longint prev_l[$];
+    longint prev_s[$];
+    int prev_end[$];
+    longint k;
+    longint l;
+    longint s;
+    int finish;
+    int i;
+    int last_start;
+    int found;
+    bit overflow;
+    bit [119:0] interval;
+    next_anchor = x + 1;
+
+    // Start from the 12-mer table or from one base
+    k = idx_c[codes[x]] + 1;
+    l = idx_c[3-codes[x]] + 1;
+    s = idx_c[codes[x]+1] - idx_c[codes[x]];
+    finish = x + 1;
+    if (x + 11 < fragment_end && x + 11 - fragment_start < min_len) begin
+      longint value = 0;
+      longint address;
+      bit [511:0] line;
+      for (int j = x; j < x + 12; j++) value = (value << 2) | codes[j];
+      address = idx_kmer_base + 16 * value;
+      if (path_read_fails(address, reseed)) return 1;
+      kn_model_dram_line(index, address & ~longint'(63), line);
+      if (line[128*(value%4)+80+:40] >= m) begin
+        k = line[128*(value%4)+:40];
+        l = line[128*(value%4)+40+:40];
+        s = line[128*(value%4)+80+:40];
+        finish = x + 12;
+      end
+    end
+
+    // Forward pass, ending after the push of the first size below m
+    overflow = 0;
+    for (i = finish; i < fragment_end; i++) begin
+      longint next_k;
+      longint next_l;
+      longint next_s;
+      steps += counted;
+      if (path_step_fails(l, s, reseed)) return 1;
+      kn_model_extend(index, k, l, s, codes[i], 0, interval);
+      next_k = interval[39:0];
+      next_l = interval[79:40];
+      next_s = interval[119:80];
+      if (next_s != s) begin
+        if (list_s.size() == LIST_DEPTH) begin
+          overflow = 1;
+          break;
+        end
+        list_k.push_back(k);
+        list_l.push_back(l);
+        list_s.push_back(s);
+        list_end.push_back(finish);
+        if (next_s < m) break;
+      end
+      k = next_k;
+      l = next_l;
+      s = next_s;
+      finish = i + 1;
+    end
+    if (i == fragment_end && !overflow && list_s.size() < LIST_DEPTH) begin
+      list_k.push_back(k);
+      list_l.push_back(l);
+      list_s.push_back(s);
+      list_end.push_back(finish);
+    end
+
+    // Backward pass over the list, longest first
+    for (int j = list_s.size() - 1; j >= 0; j--) begin
+      prev_k.push_back(list_k[j]);
+      prev_l.push_back(list_l[j]);
+      prev_s.push_back(list_s[j]);
+      prev_end.push_back(list_end[j]);
+    end
+    last_start = -1;
+    found = 0;
+    for (int position = x - 1; position >= fragment_start - 1; position--) begin
+      int c = (position < fragment_start) ? -1 : codes[position];
+      longint curr_k[$];
+      longint curr_l[$];
+      longint curr_s[$];
+      int curr_end[$];
+      for (int j = 0; j < prev_s.size(); j++) begin
+        longint next_k = 0;
+        longint next_l = 0;
+        longint next_s = 0;
+        if (c >= 0) begin
+          steps += counted;
+          if (path_step_fails(prev_k[j], prev_s[j], reseed)) return 1;
+          kn_model_extend(index, prev_k[j], prev_l[j], prev_s[j], c, 1, interval);
+          next_k = interval[39:0];
+          next_l = interval[79:40];
+          next_s = interval[119:80];
+        end
+        if (c < 0 || next_s < m) begin
+          if (curr_s.size() == 0 && (found == 0 || position + 1 < last_start)) begin
+            found++;
+            last_start = position + 1;
+            if (prev_end[j] - last_start >= min_len) begin
+              path_start.push_back(last_start);
+              path_end.push_back(prev_end[j]);
+              path_size.push_back(prev_s[j]);
+              path_reseed.push_back(reseed);
+            end
+          end
+        end else if (curr_s.size() == 0 || next_s != curr_s[curr_s.size()-1]) begin
+          curr_k.push_back(next_k);
+          curr_l.push_back(next_l);
+          curr_s.push_back(next_s);
+          curr_end.push_back(prev_end[j]);
+        end
+      end
+      if (curr_s.size() == 0) break;
+      prev_k = curr_k;
+      prev_l = curr_l;
+      prev_s = curr_s;
+      prev_end = curr_end;
+    end
+
+    // Next anchor: the end of the longest listed match
+    if (list_end.size() > 0) next_anchor = list_end[list_end.size()-1];
+    return 0;
+  endfunction
+
+  // The SMEM search of one read as the specification runs it, both rounds when the re-seed
+  // length is not zero, with the lines that each step and 12-mer lookup reads. After each
+  // first-round anchor come the re-seed searches of its qualifying outputs, at most
+  // PENDING_DEPTH of them, in the order they were found. The result is 0 when no failing line
+  // is read, 1 when a searched fragment reads one, and 2 when only a fragment shorter than the
+  // minimum length does. The model skips those fragments and the specification leaves open
+  // whether the engine searches them, so such a read may end either way.
+  //
+  // The trace holds the outputs written before the first failing read of a searched fragment
+  // (all of them when there is none), and smems counts them. A read that fails in a short
+  // fragment first may also stop there, with the early_smems outputs found before it (-1
+  // when no short fragment fails first). Steps of short fragments are not counted, as in the
+  // model.
+  function automatic int search_trace(chandle batch, int read, int min_len, int reseed_len,
+                                      int reseed_width, output int smems, output int steps,
+                                      output int early_smems);
     int length;
     int codes[320];
     int fragment_start;
     int result;
-    bit [119:0] interval;
+    path_start.delete();
+    path_end.delete();
+    path_size.delete();
+    path_reseed.delete();
     smems = 0;
     steps = 0;
+    early_smems = -1;
     result = 0;
     length = kn_model_batch_length(batch, read);
     if (length < 1 || length > 320) return 0;
@@ -531,149 +719,52 @@
       hit = 0;
       x = fragment_start;
       while (x < fragment_end && !hit) begin
-        longint list_k[$];
-        longint list_l[$];
-        longint list_s[$];
-        int list_end[$];
-        longint prev_k[$];
-        longint prev_l[$];
-        longint prev_s[$];
-        int prev_end[$];
-        longint k;
-        longint l;
-        longint s;
-        int finish;
-        int i;
-        int last_start;
-        int found;
-        bit overflow;
-
-        // Start from the 12-mer table or from one base
-        k = idx_c[codes[x]] + 1;
-        l = idx_c[3-codes[x]] + 1;
-        s = idx_c[codes[x]+1] - idx_c[codes[x]];
-        finish = x + 1;
-        if (x + 11 < fragment_end && x + 11 - fragment_start < min_len) begin
-          longint value = 0;
-          longint address;
-          bit [511:0] line;
-          for (int j = x; j < x + 12; j++) value = (value << 2) | codes[j];
-          address = idx_kmer_base + 16 * value;
-          if (dram_line_failed(address)) begin
-            hit = 1;
-            break;
-          end
-          kn_model_dram_line(index, address & ~longint'(63), line);
-          if (line[128*(value%4)+80+:40] != 0) begin
-            k = line[128*(value%4)+:40];
-            l = line[128*(value%4)+40+:40];
-            s = line[128*(value%4)+80+:40];
-            finish = x + 12;
-          end
+        int first = path_start.size();
+        int middle[$];
+        longint size[$];
+        int next_anchor;
+        hit = anchor_trace(codes, fragment_start, fragment_end, x, 1, min_len, 0, !short_fragment,
+                           steps, next_anchor);
+        if (hit || reseed_len == 0) begin
+          x = next_anchor;
+          continue;
         end
 
-        // Forward pass
-        overflow = 0;
-        for (i = finish; i < fragment_end; i++) begin
-          longint next_k;
-          longint next_l;
-          longint next_s;
-          steps += !short_fragment;
-          if (step_fails(l, s)) begin
-            hit = 1;
-            break;
+        // Pending store, filled in the order the backward pass found its outputs
+        for (int j = first; j < path_start.size(); j++)
+          if (path_end[j] - path_start[j] >= reseed_len && path_size[j] <= reseed_width &&
+              middle.size() < PENDING_DEPTH) begin
+            middle.push_back((path_start[j] + path_end[j]) / 2);
+            size.push_back(path_size[j]);
           end
-          kn_model_extend(index, k, l, s, codes[i], 0, interval);
-          next_k = interval[39:0];
-          next_l = interval[79:40];
-          next_s = interval[119:80];
-          if (next_s != s) begin
-            if (list_s.size() == LIST_DEPTH) begin
-              overflow = 1;
-              break;
-            end
-            list_k.push_back(k);
-            list_l.push_back(l);
-            list_s.push_back(s);
-            list_end.push_back(finish);
-            if (next_s == 0) break;
-          end
-          k = next_k;
-          l = next_l;
-          s = next_s;
-          finish = i + 1;
+        for (int j = 0; j < middle.size() && !hit; j++) begin
+          int unused;
+          hit = anchor_trace(codes, fragment_start, fragment_end, middle[j], size[j] + 1, min_len,
+                             1, !short_fragment, steps, unused);
         end
-        if (hit) break;
-        if (i == fragment_end && !overflow) begin
-          if (list_s.size() == LIST_DEPTH) overflow = 1;
-          else begin
-            list_k.push_back(k);
-            list_l.push_back(l);
-            list_s.push_back(s);
-            list_end.push_back(finish);
-          end
-        end
-
-        // Backward pass over the list, longest first
-        for (int j = list_s.size() - 1; j >= 0; j--) begin
-          prev_k.push_back(list_k[j]);
-          prev_l.push_back(list_l[j]);
-          prev_s.push_back(list_s[j]);
-          prev_end.push_back(list_end[j]);
-        end
-        last_start = -1;
-        found = 0;
-        for (int position = x - 1; position >= fragment_start - 1 && !hit; position--) begin
-          int c = (position < fragment_start) ? -1 : codes[position];
-          longint curr_k[$];
-          longint curr_l[$];
-          longint curr_s[$];
-          int curr_end[$];
-          for (int j = 0; j < prev_s.size(); j++) begin
-            longint next_k = 0;
-            longint next_l = 0;
-            longint next_s = 0;
-            if (c >= 0) begin
-              steps += !short_fragment;
-              if (step_fails(prev_k[j], prev_s[j])) begin
-                hit = 1;
-                break;
-              end
-              kn_model_extend(index, prev_k[j], prev_l[j], prev_s[j], c, 1, interval);
-              next_k = interval[39:0];
-              next_l = interval[79:40];
-              next_s = interval[119:80];
-            end
-            if (c < 0 || next_s == 0) begin
-              if (curr_s.size() == 0 && (found == 0 || position + 1 < last_start)) begin
-                found++;
-                last_start = position + 1;
-                if (!short_fragment && prev_end[j] - last_start >= min_len) smems++;
-              end
-            end else if (curr_s.size() == 0 || next_s != curr_s[curr_s.size()-1]) begin
-              curr_k.push_back(next_k);
-              curr_l.push_back(next_l);
-              curr_s.push_back(next_s);
-              curr_end.push_back(prev_end[j]);
-            end
-          end
-          if (curr_s.size() == 0) break;
-          prev_k = curr_k;
-          prev_l = curr_l;
-          prev_s = curr_s;
-          prev_end = curr_end;
-        end
-
-        // Next anchor: the end of the longest listed match
-        x = (list_end.size() > 0) ? list_end[list_end.size()-1] : x + 1;
+        x = next_anchor;
       end
       if (hit) begin
-        if (!short_fragment) return 1;
+        if (!short_fragment) begin
+          smems = path_start.size();
+          return 1;
+        end
+        if (result == 0) early_smems = path_start.size();
         result = 2;
       end
       fragment_start = fragment_end;
     end
+    smems = path_start.size();
     return result;
+  endfunction
+
+  // The first round alone unless a re-seed length is given
+  function automatic int smem_path_fails(chandle batch, int read, int min_len, output int smems,
+                                         output int steps, input int reseed_len = 0,
+                                         input int reseed_width = 0);
+    int early_smems;
+    return search_trace(batch, read, min_len, reseed_len, reseed_width, smems, steps,
+                        early_smems);
   endfunction
 
   // Whether the walk of a row reads a failing line: the bucket of an LF step or its sample
@@ -693,12 +784,17 @@
     return 0;
   endfunction
 
-  // Expected outcome of a read: 0 the model's, 1 must end with the status, 2 either
-  function automatic int read_outcome(int id, int read, output int status);
+  // Expected outcome of a read: 0 the model's, 1 must end with the status, 2 either. For an
+  // SMEM or locate read that a DRAM error may end, smem_low and smem_high bound the SMEM
+  // records it writes before it stops (-1 when they are not known).
+  function automatic int read_outcome(int id, int read, output int status, output int smem_low,
+                                      output int smem_high);
     chandle batch = b_handle[id];
     int length;
     longint data;
     status = ST_OK;
+    smem_low = -1;
+    smem_high = -1;
     if (host_read_failed(b_len_addr[id] + 2 * read, 2)) begin
       status = ST_HOST_ERROR;
       return 1;
@@ -723,21 +819,39 @@
     if (dram_error_line.size() > 0 && (b_job[id] == JOB_SMEM || b_job[id] == JOB_LOCATE)) begin
       int smems;
       int steps;
-      int path = smem_path_fails(batch, read, b_min_len[id], smems, steps);
-      // Our trace follows the first round only. A re-seed search may still read a failing
-      // line, so a read whose first round reads none may end either way.
-      if (b_reseed_len[id] != 0) begin
-        status = ST_MEM_ERROR;
-        return (path == 0) ? 2 : path;
+      int early_smems;
+      int path = search_trace(batch, read, b_min_len[id], b_reseed_len[id], b_reseed_width[id],
+                              smems, steps, early_smems);
+      path_reads++;
+      path_clean += (path == 0);
+      path_short += (path == 2);
+      if (path == 0) begin
+        int j = 0;
+        if (smems != kn_model_expect_smem_count(batch, read) ||
+            steps != kn_model_expect_steps(batch, read))
+          fail($sformatf("batch %0d read %0d: testbench search gives %0d SMEMs in %0d steps, %s",
+                         id, read, smems, steps,
+                         $sformatf("the model %0d in %0d", kn_model_expect_smem_count(batch, read),
+                                   kn_model_expect_steps(batch, read))));
+        for (int r = 0; r < kn_model_expect_record_count(batch, read) && j < smems; r++) begin
+          bit [255:0] record;
+          kn_model_expect_record(batch, read, r, record);
+          if (record[8*'h0F+:8] != 1) continue;
+          if (field(record, 'h12, 2) != path_start[j] || field(record, 'h14, 2) != path_end[j] ||
+              field(record, 10, 5) != path_size[j] ||
+              record[8*'h18+`KN_SREC_FLAG_RESEED] != path_reseed[j])
+            fail($sformatf("batch %0d read %0d: testbench search output %0d is %s, the model %s",
+                           id, read, j, match_text(path_start[j], path_end[j], 0, 0,
+                                                   path_size[j], path_reseed[j]),
+                           match_text(int'(field(record, 'h12, 2)), int'(field(record, 'h14, 2)),
+                                      0, 0, field(record, 10, 5),
+                                      record[8*'h18+`KN_SREC_FLAG_RESEED])));
+          j++;
+        end
       end
-      if (path == 0 && (smems != kn_model_expect_smem_count(batch, read) ||
-                        steps != kn_model_expect_steps(batch, read)))
-        fail($sformatf("batch %0d read %0d: testbench search gives %0d SMEMs in %0d steps, %s",
-                       id, read, smems, steps,
-                       $sformatf("the model %0d in %0d", kn_model_expect_smem_count(batch, read),
-                                 kn_model_expect_steps(batch, read))));
       status = ST_MEM_ERROR;
-      if (path != 0 && kn_model_expect_flags(batch, read) & 1) return 2;
+      smem_high = smems;
+      smem_low = (early_smems >= 0) ? early_smems : smems;
       return path;
     end
     return 0;
@@ -1086,6 +1200,8 @@
       bit [127:0] summary;
       int outcome;
       int forced;
+      int smem_low;
+      int smem_high;
       model_count = kn_model_expect_record_count(batch, read);
       seen_count = per_read.exists(read) ? per_read[read].size() : 0;
       smems_written = 0;
@@ -1156,7 +1272,7 @@
       // Summary entry
       summary_beat = host.peek(b_res_addr[id] + 16 * read);
       summary = (read % 2 == 0) ? summary_beat[127:0] : summary_beat[255:128];
-      outcome = read_outcome(id, read, forced);
+      outcome = read_outcome(id, read, forced, smem_low, smem_high);
       if (b_job[id] == JOB_COUNT) kn_model_expect_summary(batch, read, expect_summary);
       else kn_model_expect_summary_written(batch, read, smems_written, positions_reserved,
                                            expect_summary);
@@ -1198,6 +1314,20 @@
           fail($sformatf("batch %0d read %0d: MEM_ERROR summary %s, %0d SMEM records and %0d %s",
                          id, read, hex_bytes(256'(summary), 16), smems_written,
                          positions_reserved, "positions written"));
+        // A read ends at its first failing read, and the records found before it stand.
+        // Records that did not fit the result area, or came after a failed write, are not
+        // written, so then only the upper bound holds.
+        if (forced == ST_MEM_ERROR && smem_high >= 0 && !b_overflow_ok[id]) path_counted++;
+        if (forced == ST_MEM_ERROR && smem_high >= 0 && !b_overflow_ok[id] &&
+            (smems_written > smem_high ||
+             (smems_written < smem_low && !write_failed &&
+              !summary[8*'h0E+`KN_FLAG_RESULT_OVERFLOW])))
+          fail($sformatf("batch %0d read %0d: MEM_ERROR after %0d SMEM records, %s", id, read,
+                         smems_written, (smem_low == smem_high) ?
+                         $sformatf("the search finds %0d before its first failing read",
+                                   smem_high) :
+                         $sformatf("the search finds %0d to %0d before a failing read", smem_low,
+                                   smem_high)));
       end
       if (summary[127:120] == ST_OK && !b_overflow_ok[id] && !write_failed &&
           seen_count + dropped != model_count)
