@@ -61,15 +61,29 @@ with the model's ``kn_model_extend`` and the 12-mer table image, and a read
 whose path touches a failing line must end with MEM_ERROR and an empty
 interval. For an SMEM read the testbench runs the search itself, as the
 specification describes it (12-mer start rule, list of 64, anchor loop), with
-the model's extension arithmetic. A read whose search reads a failing bucket
-or 12-mer line must end with MEM_ERROR, with its records a prefix of the
-model's and its summary counting them. The other reads must match the model,
-and for those the testbench also checks that its own search finds the
-model's SMEM and step counts, so that the search copy cannot drift. Two cases
-may end either way: a fragment shorter than the minimum length, because the
-model does not search it and the specification does not say whether the
-engine does, and a read that overflows the list. Every read with status OK
-must have exactly the model's records. A read whose length or bases came in a failed host burst must end
+the model's extension arithmetic. With re-seeding on, the same search runs the
+re-seed searches of each first-round anchor right after its backward pass:
+every qualifying output gets one search from ``floor((b + e) / 2)`` with
+m = s + 1, at most four of them per anchor, in the order the backward pass
+found them. A read whose search reads a failing bucket or 12-mer line in
+either round must end with MEM_ERROR, with its records a prefix of the
+model's and its summary counting them. The engine ends the read at its first
+failing read, so the search stops there too, and the read must have written
+exactly the SMEM records that the search found before that read (at most
+that many when its result area overflowed or a result write failed). The
+other reads must match the model, and for those the testbench also checks
+that its own search finds the model's SMEM records in order and its step
+count, so that the search copy cannot drift. Only a fragment shorter than the
+minimum length may end either way, because the model does not search it and
+the specification does not say whether the engine does. A read whose short
+fragment reads a failing line may then end OK with the model's records, or
+with MEM_ERROR after the records found before that fragment or before a later
+failing read. A read that overflows its list is judged like any other, since
+the specification fixes where its forward pass stops and which anchor comes
+next. Every read with status OK must have exactly the model's records. A
+test with DRAM errors ends with a ``dram:`` line that gives the SMEM and
+locate reads traced, those that read no failing line, those that failed only
+in a short fragment and the MEM_ERROR reads whose records were counted. A read whose length or bases came in a failed host burst must end
 with HOST_ERROR. A read whose failed burst held only bytes past its length may
 end either way.
 
@@ -797,8 +811,7 @@ flag, the records compared, the RESEED records checked and found with a
 source, and the reads with RESEED_OVERFLOW, and prints them in a ``reseed:``
 line at the end of the test. Directed tests read the same counters to see
 that their case was compared. Under injected DRAM errors the testbench's own
-search follows the first round only, so a read whose first round reads no
-failing line may end either OK or with MEM_ERROR when re-seeding is on.
+search follows both rounds, as the scoreboard section describes.
 
 The random SMEM and locate tests take ``+reseed_len=N`` and
 ``+reseed_width=N`` and then post every batch with re-seeding on. With
@@ -816,6 +829,20 @@ test-top-smem-reseed-full           The defaults at full size
 test-top-locate-reseed              Two rounds of random locate batches at the
                                     defaults, caps up to 60, no DRAM errors
 test-top-locate-reseed-extreme      The same at re-seed length 1 and width 65,535
+test-top-reseed-err                 Four batches (exact reads of 40 to 160 bases,
+                                    random reads, repeats and a locate job) at the
+                                    defaults on the 400 kb genome, with SLVERR on one
+                                    line for each of 24 reads that only re-seed
+                                    searches read, on four first-round lines and on
+                                    a 12-mer line. It counts the reads that end
+                                    MEM_ERROR in a re-seed search alone and the reads
+                                    that end OK after re-seeds that read no failing
+                                    line, and fails if either is zero
+test-top-locate-reseed-err          Two rounds of random locate batches at the
+                                    defaults with SLVERR on two bucket lines, a
+                                    sample line and a 12-mer line
+test-top-reseed-err-dropped         Deliberate test bug on a copy: the lines that only
+                                    re-seed searches read are answered without SLVERR
 test-model-bwa                      The plain rounds against the model's plain first
                                     round, the text and the engine-order model
 =================================== ==================================================
@@ -987,6 +1014,18 @@ copy through ``dv/tb/test_bug.sh``. The test passes only if that run fails
 with the multiset mismatch and with no in-order mismatch against the model.
 Run on the re-seeding RTL, the copy failed on the S1 read with
 ``[60,90)`` size 3 RESEED missing.
+
+An engine that drops the SLVERR of a bucket read in a re-seed search gets
+correct data, because the DRAM model returns the line with the error, so it
+writes the model's records and ends the read OK. The earlier scoreboard took
+either status for every read whose first round read no failing line, and
+only ``test-top-reseed-slverr`` looked at one such read.
+``test-top-reseed-err-dropped`` runs ``test-top-reseed-err`` on a copy whose
+DRAM model answers the lines that only re-seed searches read without SLVERR
+(``dv/tests/cases/reseed_err_dropped.patch``), which is what that engine sees
+at its ports. The test passes only if the copy fails with a read that should
+have ended MEM_ERROR, and with no mismatch between the testbench's search and
+the model.
 
 Cover points
 ------------
