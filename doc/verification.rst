@@ -833,8 +833,10 @@ test-top-reseed-err                 Four batches (exact reads of 40 to 160 bases
                                     random reads, repeats and a locate job) at the
                                     defaults on the 400 kb genome, with SLVERR on one
                                     line for each of 24 reads that only re-seed
-                                    searches read, on four first-round lines and on
-                                    a 12-mer line. It counts the reads that end
+                                    searches read, on four first-round lines, on
+                                    four lines that a read reads only after it has
+                                    found a RESEED output, and on a 12-mer line. It
+                                    counts the reads that end
                                     MEM_ERROR in a re-seed search alone and the reads
                                     that end OK after re-seeds that read no failing
                                     line, and fails if either is zero

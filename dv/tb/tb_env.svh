@@ -510,11 +510,18 @@
   bit path_first_lines[longint];
   bit path_reseed_lines[longint];
 
+  // Every line read in order, and whether a RESEED output was found before it
+  longint path_line_order[$];
+  bit path_line_after[$];
+  bit path_reseed_found;
+
   function automatic bit path_read_fails(longint address, bit reseed);
     longint line = address & ~longint'(63);
     if (path_logging) begin
       if (reseed) path_reseed_lines[line] = 1;
       else path_first_lines[line] = 1;
+      path_line_order.push_back(line);
+      path_line_after.push_back(path_reseed_found);
     end
     return dram_line_failed(line);
   endfunction
@@ -651,6 +658,7 @@
               path_end.push_back(prev_end[j]);
               path_size.push_back(prev_s[j]);
               path_reseed.push_back(reseed);
+              path_reseed_found |= reseed;
             end
           end
         end else if (curr_s.size() == 0 || next_s != curr_s[curr_s.size()-1]) begin
@@ -696,6 +704,7 @@
     path_end.delete();
     path_size.delete();
     path_reseed.delete();
+    path_reseed_found = 0;
     smems = 0;
     steps = 0;
     early_smems = -1;

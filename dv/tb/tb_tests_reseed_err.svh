@@ -1,19 +1,29 @@
 // Top-level tests of re-seeding under injected DRAM errors (included in tb)
 
-  // Lines that one read's search reads, by round, with no line failing
+  // Lines that one read's search reads, by round, with no line failing, and those that it
+  // reads only after it has found a RESEED output
   task automatic reseed_err_lines(chandle batch, int read, int min_len, ref longint first[$],
-                                  ref longint second[$]);
+                                  ref longint second[$], ref longint after[$]);
     int smems;
     int steps;
+    bit read_early[longint];
+    bit late[longint];
     path_first_lines.delete();
     path_reseed_lines.delete();
+    path_line_order.delete();
+    path_line_after.delete();
     path_logging = 1;
     void'(smem_path_fails(batch, read, min_len, smems, steps, RESEED_LEN, RESEED_WIDTH));
     path_logging = 0;
     first.delete();
     second.delete();
+    after.delete();
     foreach (path_first_lines[line]) first.push_back(line);
     foreach (path_reseed_lines[line]) second.push_back(line);
+    foreach (path_line_order[i])
+      if (!path_line_after[i]) read_early[path_line_order[i]] = 1;
+      else if (!read_early.exists(path_line_order[i])) late[path_line_order[i]] = 1;
+    foreach (late[line]) after.push_back(line);
   endtask
 
   // Exact reads of the genome of 40 to 160 bases, whose first round finds one long SMEM of
@@ -34,12 +44,14 @@
     int ids[$];
     longint first[int][$];
     longint second[int][$];
+    longint after[int][$];
     int batch_of[$];
     int read_of[$];
     int order[$];
     bit first_round_lines[longint];
     int reseed_only_lines = 0;
     int first_lines = 0;
+    int after_lines = 0;
     int reseed_only_reads = 0;
     int reseed_clean_reads = 0;
     int first_fail_reads = 0;
@@ -71,10 +83,13 @@
         int n = batch_of.size();
         longint first_lines_of[$];
         longint second_lines_of[$];
-        reseed_err_lines(batches[b], read, RESEED_MIN_LEN, first_lines_of, second_lines_of);
+        longint after_lines_of[$];
+        reseed_err_lines(batches[b], read, RESEED_MIN_LEN, first_lines_of, second_lines_of,
+                         after_lines_of);
         foreach (first_lines_of[i]) first_round_lines[first_lines_of[i]] = 1;
         first[n] = first_lines_of;
         second[n] = second_lines_of;
+        after[n] = after_lines_of;
         batch_of.push_back(b);
         read_of.push_back(read);
         order.push_back(n);
@@ -82,7 +97,8 @@
     order.shuffle();
 
     // Lines read by a re-seed search and by no first round, one for each target read, then
-    // a line of the first round of a few other reads and one 12-mer line
+    // a line of the first round of a few other reads, a line that a few reads read only
+    // after a RESEED output, and one 12-mer line
     foreach (order[i]) begin
       int n = order[i];
       longint choices[$];
@@ -99,6 +115,13 @@
       dram_error_line[first[n][$urandom_range(first[n].size() - 1)]] = 1;
       first_lines++;
     end
+    foreach (order[i]) begin
+      int n = order[i];
+      if (after_lines >= 4) break;
+      if (after[n].size() == 0) continue;
+      dram_error_line[after[n][$urandom_range(after[n].size() - 1)]] = 1;
+      after_lines++;
+    end
     for (int read = 0; read < kn_model_batch_read_count(batches[1]); read++) begin
       int length = kn_model_batch_length(batches[1], read);
       longint value = 0;
@@ -113,8 +136,9 @@
       dram_error_line[(idx_kmer_base + 16 * value) & ~longint'(63)] = 1;
       break;
     end
-    $display("cover: SLVERR on %0d lines, %0d read by re-seed searches alone, %0d by first rounds",
-             dram_error_line.size(), reseed_only_lines, first_lines);
+    $display("cover: SLVERR on %0d lines, %0d read by re-seed searches alone, %0d by first %s",
+             dram_error_line.size(), reseed_only_lines, first_lines,
+             $sformatf("rounds, %0d after a RESEED output", after_lines));
 
     // What the two rounds and the first round alone give with these lines failing
     foreach (batch_of[n]) begin
