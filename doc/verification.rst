@@ -83,7 +83,9 @@ the specification fixes where its forward pass stops and which anchor comes
 next. Every read with status OK must have exactly the model's records. A
 test with DRAM errors ends with a ``dram:`` line that gives the SMEM and
 locate reads traced, those that read no failing line, those that failed only
-in a short fragment and the MEM_ERROR reads whose records were counted. A read whose length or bases came in a failed host burst must end
+in a short fragment and the MEM_ERROR reads whose records were counted.
+
+A read whose length or bases came in a failed host burst must end
 with HOST_ERROR. A read whose failed burst held only bytes past its length may
 end either way.
 
