@@ -240,6 +240,7 @@ module tb_ctx;
   int start_gap_percent = 30;
   int max_delay = 30;
   int reset_at = 0;
+  int idle_after_reset = 0;
   bit [3:0] expect_park = 0;
   int expect_full = 0;
   int watchdog = 2000000;
@@ -316,6 +317,8 @@ module tb_ctx;
   int both_lanes = 0;
   int steps_issued = 0;
   int events = 0;
+  int step_list_reads = 0;
+  int other_list_reads = 0;
 
   // Re-seed counters. A read is in a re-seed search while its count of
   // issued steps lies in one of the model's step ranges for its re-seeds.
@@ -829,6 +832,7 @@ module tb_ctx;
     void'($value$plusargs("start_gap=%d", start_gap_percent));
     void'($value$plusargs("max_delay=%d", max_delay));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("idle_after_reset=%d", idle_after_reset));
     void'($value$plusargs("expect_park=%d", expect_park));
     void'($value$plusargs("expect_full=%d", expect_full));
     void'($value$plusargs("watchdog=%d", watchdog));
@@ -887,6 +891,13 @@ module tb_ctx;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+
+    // Quiet cycles after reset. Neither unit holds work, so neither may
+    // report busy, or the engine would not read idle.
+    repeat (idle_after_reset) begin
+      @(negedge clk);
+      if (ctx_busy || kmer_busy) fail("busy after reset with nothing offered");
+    end
 
     // Optional reset in mid-traffic; unfinished reads are dropped
     if (reset_at > 0) begin
@@ -959,6 +970,8 @@ module tb_ctx;
              finished, dropped, parks, retries, start_stalls, both_lanes);
     $display("tb_ctx: %0d records, %0d steps, %0d pipeline events in %0d cycles", records_seen, steps_issued,
              events, cycle);
+    $display("tb_ctx: list reads at stage 1: %0d by step returns, %0d by other events", step_list_reads,
+             other_list_reads);
     $display("tb_ctx: longest read %0d cycles from its first beat to its summary", longest_read);
     $display("tb_ctx: status OK %0d, MEM_ERROR %0d, FORMAT_ERROR %0d, cycles %0d", status_seen[0],
              status_seen[3], status_seen[4], cycle);
@@ -999,6 +1012,24 @@ module tb_ctx;
         steps_of_read[s_start_read] = 0;
       end
       if (m_step_valid && m_step_ready) steps_of_read[read_of_ctx[m_step_ctx]]++;
+    end
+  end
+
+  // Stage 1 reads a list entry for a step return in PHASE_BACK or for another
+  // event in PHASE_BACK_NEXT. A context enters PHASE_BACK_NEXT only with a
+  // retry of its own in flight, so a step return must never find it there,
+  // and the entry index that stage 1 picks for other step returns is never
+  // used. Mutant M065 relies on this.
+  always @(posedge clk) begin
+    if (rst_n && ctx.s1_valid_reg && ctx.list_read) begin
+      if (ctx.s1_kind_reg == 2'd1) begin
+        step_list_reads++;
+        if (ctx.prep.s1_phase != 3'd6)
+          fail($sformatf("context %0d read its list for a step return in phase %0d", ctx.s1_ctx_reg,
+                         ctx.prep.s1_phase));
+      end else begin
+        other_list_reads++;
+      end
     end
   end
 

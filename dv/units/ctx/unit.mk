@@ -98,10 +98,11 @@ test-ctx-reseed:
 # 12-mer start taken below the minimum size changes no record, only the
 # steps, so this test also holds every read to the model's step count. That
 # assumes the engine searches fragments shorter than the minimum length.
+# Nothing is offered for 16 cycles after reset, and neither unit may be busy.
 test-ctx-reseed-mix:
 	@$(call SIM_TEST,test-ctx-reseed-mix,$(CTX_FILES),tb_ctx,kn_ctx,14,$(CTX_MODEL) +seed=14 +reads=600 \
 	  $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_mix=1 +bursts=1 +watchdog=10000000 +exact_steps=1 \
-	  +expect_reseed=129)
+	  +expect_reseed=129 +idle_after_reset=16)
 
 # Length 1 and width 65,535, so every reported SMEM is re-seeded
 test-ctx-reseed-extremes:
