@@ -351,9 +351,17 @@ module tb_ctx;
     return id % 16;
   endfunction
 
+  // A run stops at its 100th error. The checkers' assertions keep firing every
+  // cycle on a broken unit, so a run left to its watchdog writes a log of
+  // many gigabytes.
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("tb_ctx: cycle %0d: %s", cycle, message);
+    if (errors == 100) begin
+      $display("TEST FAILED: %0d errors by cycle %0d, run stopped", errors, cycle);
+      $error("tb_ctx failed");
+      $finish;
+    end
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
