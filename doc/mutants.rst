@@ -154,6 +154,9 @@ M050   kn_cluster Path 0's turn register is updated    New test ``test-creq-turn
                                                        assertion
 M059   kn_lib     A ready list reads its third place   New burst phase of the lists
                   ahead only once the second is empty  bench, ``test-lists-512x4``
+M074   kn_ctx     ``list_write_reg`` resets to 1, so   New check: quiet cycles after
+                  the list banks are written in reset  reset in ``test-ctx-reseed-mix``
+                  and the unit reads busy after it
 ====== ========== ==================================== ================================
 
 The reset phase of ``test-hostret-ret`` follows the rule that no port accepts
@@ -320,6 +323,64 @@ bench's new random re-seed fields changed the stimulus of
 ``test-dmardec-directed``. The bench now draws those fields only in its
 re-seed tests, and ``test-dmardec-directed`` kills M024 again.
 
+Rows M071 to M079 were drawn after release 1.1 from the files of re-seeding
+and of the shared slow port: one each from ``kn_ctx_prep.v``,
+``kn_ctx_decide.v``, ``kn_ctx_payload.v`` and ``kn_ctx.v`` with
+``test-ctx-reseed-mix``, one from ``kn_rdec_check.v`` with
+``test-dmardec-reseed-directed``, three from ``kn_cluster_req.v`` with
+``test-creq-full`` and one from ``kn_occ_pick.v`` with ``test-occ-512``.
+M077 faults ``port_any`` exactly as M051 does, because M051's line had moved
+down by twelve and the draw compares line numbers, so M079 was drawn from the
+same file in its place and M077 stays as drawn. Only M072 and M073 lie on
+lines that re-seeding added. None of the three rows of the request path and
+the pick lies on a line of the slow-port sharing (the credit, the gate and
+``picks_waiting``), because the draw takes lines from the whole file.
+
+The first run of the new rows killed all but M074, each by a self-check, an
+assertion or the cycle watchdog of its test: M071 by the watchdog of
+``test-ctx-reseed-mix``, M072 and M073 by its record and summary checks, M075
+by the handshake checker and the setup checks of the decoder bench, M076,
+M077 and M079 by the request path checker's turn and wait assertions, and
+M078 by the watchdog of ``test-occ-512``.
+
+M074 resets ``list_write_reg`` to 1. The list banks are then written in every
+cycle of reset and in the first cycle after it, with whatever address and
+entry stage 4 held, and ``busy`` is high for one cycle after reset. A read's
+forward pass writes every list entry before its backward pass reads it, and
+no list read reaches stage 2 in the first cycle after reset, so the written
+entries are never read and the records and summaries are those of the
+design. The busy pulse is wrong, though: ENGINE_IDLE must read 1 while no
+context is busy, and the index registers take writes only then.
+``test-ctx-reseed-mix`` now offers nothing for 16 cycles after reset and fails
+when the context unit or the 12-mer unit reports busy in them. With the fault
+it fails at cycle 6.
+
+Each row's test took the CPU time below, as the test runner reports it for
+the run in the row's copy. The nine rows add 58 s in all.
+
+====== ================================== ========
+Row    Test                               CPU (s)
+====== ================================== ========
+M071   ``test-ctx-reseed-mix``            19
+M072   ``test-ctx-reseed-mix``            7
+M073   ``test-ctx-reseed-mix``            15
+M074   ``test-ctx-reseed-mix``            13
+M075   ``test-dmardec-reseed-directed``   0
+M076   ``test-creq-full``                 0
+M077   ``test-creq-full``                 1
+M078   ``test-occ-512``                   3
+M079   ``test-creq-full``                 0
+====== ================================== ========
+
+A context unit that is badly broken makes the checkers fire in every cycle,
+so a run that goes on to its watchdog writes a very large log. M064 wrote
+22.9 GB over the 10 million cycles of ``test-ctx-reseed-mix``, and M015, M016
+and M017 wrote 0.9, 4.0 and 1.3 GB over the 2 million cycles of
+``test-ctx-count``. The context bench now stops a run at its own 100th error,
+so M064 stops at cycle 190, with a log of 135 kB and 2 s of CPU time. M015 to
+M017 fail on the checkers' assertions and the watchdog with fewer than 100
+errors of the bench's own, so their logs are still that large.
+
 Waivers
 -------
 
@@ -333,4 +394,15 @@ PHASE_BACK_NEXT, and the faulted index is never read. No test can tell the
 two apart. An equivalence proof would have to cover the context pipeline's
 reachable states, which eqy's combinational partitions of the unit do not,
 so none was made. The one earlier waiver was for M026, whose line is gone.
+
+The context bench now checks that premise in every test. A step return that
+reads its list at stage 1 must find its context in PHASE_BACK, or the test
+fails, and each test prints how many list reads it saw by step returns and by
+other events. Over the 21 ``test-ctx-*`` tests the premise held on 7,141,937
+list reads by step returns (the count tests read no list). This is evidence
+from simulation and not a proof, so the waiver stays. A property proof of the
+unit would need invariants, written by hand, that tie the phase in every
+context's stored state to the events in flight in the pipeline, the event
+queues and the request queues, under an environment that returns each request
+exactly once. It was not attempted.
 

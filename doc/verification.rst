@@ -930,6 +930,14 @@ minimum size gives the same records, so only the step count shows it. That
 check assumes the engine also searches fragments shorter than the minimum
 length, which the interface specification leaves free.
 
+The bench also watches stage 1 of the context pipeline in every test. A
+list entry is read there for a step return in PHASE_BACK and for a retry in
+PHASE_BACK_NEXT, and a step return that finds its context in any other phase
+while reading the list fails the test. Each test prints how many list reads
+of each kind it saw (997,831 by step returns and 59,436 by other events in
+``make test-ctx-reseed-mix``). This is the premise on which the waiver of
+mutant M065 rests (the document "Mutant survivors").
+
 To see that the bench notices a wrong search, we ran ``test-ctx-reseed-mix``
 with five deliberately wrong copies of the model, each a test bug and none a
 switch in the bench: a store of five, m = s in place of s + 1, containment
@@ -947,7 +955,8 @@ test-ctx-reseed             Length 28, width 10, minimum length 19 on SMEM and l
 test-ctx-reseed-mix         Fields drawn per read (off, the defaults, length 1 and
                             width 65,535, a length below the minimum length, length
                             320, random): re-seed records, and re-seeds from the
-                            12-mer table
+                            12-mer table. Nothing is offered for 16 cycles after
+                            reset, and neither unit may report busy in them
 test-ctx-reseed-extremes    Length 1 and width 65,535: re-seed records and
                             RESEED_OVERFLOW
 test-ctx-reseed-store       Every SMEM read from the tile or core at the defaults:
