@@ -332,7 +332,7 @@ and of the shared slow port: one each from ``kn_ctx_prep.v``,
 M077 faults ``port_any`` exactly as M051 does, because M051's line had moved
 down by twelve and the draw compares line numbers, so M079 was drawn from the
 same file in its place and M077 stays as drawn. Only M072 and M073 lie on
-lines that re-seeding added. None of the three rows of the request path and
+lines that re-seeding added. None of the four rows of the request path and
 the pick lies on a line of the slow-port sharing (the credit, the gate and
 ``picks_waiting``), because the draw takes lines from the whole file.
 
@@ -342,6 +342,13 @@ assertion or the cycle watchdog of its test: M071 by the watchdog of
 by the handshake checker and the setup checks of the decoder bench, M076,
 M077 and M079 by the request path checker's turn and wait assertions, and
 M078 by the watchdog of ``test-occ-512``.
+
+With the busy check in place, ``make mutants-ci UNIT=<unit>`` for kn_ctx,
+kn_rdec, kn_cluster and kn_occ killed 33 of those units' 38 rows. The
+survivors are M003, M018, M030 and M047, proved equivalent, and M065, which
+is waived. The kn_ctx run came before the bench was made to stop at its 100th
+error (below), and M015 to M017 and M064 were run again after that change and
+are still killed.
 
 M074 resets ``list_write_reg`` to 1. The list banks are then written in every
 cycle of reset and in the first cycle after it, with whatever address and
@@ -380,6 +387,67 @@ and M017 wrote 0.9, 4.0 and 1.3 GB over the 2 million cycles of
 so M064 stops at cycle 190, with a log of 135 kB and 2 s of CPU time. M015 to
 M017 fail on the checkers' assertions and the watchdog with fewer than 100
 errors of the bench's own, so their logs are still that large.
+
+Probes of the slow-port sharing
+-------------------------------
+
+Because no row lies on the lines that share a slow port, we planted seven
+faults there by hand. They are deliberate test bugs like the rows, each
+applied to a copy of the RTL only, and they are not rows of the table. Each
+copy was run against every ``test-creq-*`` or ``test-occ-*`` test named
+below, and the four that no unit test caught also against
+``test-top-slow-port-locate``.
+
+==== ================================================ =================================
+Name Fault                                            Result
+==== ================================================ =================================
+P1   A port's picks-waiting flag is not held until    Caught by ``test-creq-full`` and
+     the port opens (``wait_reg`` dropped)            ``test-creq-headroom``
+P2   The gate closes only once the credit is zero,    Not caught by any ``test-creq-*``
+     one cycle after the last credit is spent         test nor at the top level
+P3   Every pick earns credit, also with no side read  Not caught by any ``test-creq-*``
+     waiting or offered                               test. ``test-top-slow-port-locate``
+                                                      fails (picks took 48 of 249
+                                                      places)
+P4   A side read spends credit at zero, so the        Caught by ``test-creq-full``
+     credit wraps
+P5   ``picks_waiting`` stays low                      Caught by ``test-occ-512``,
+                                                      ``test-occ-4`` and
+                                                      ``test-occ-ports-random``
+P6   The aged slot leaves ``picks_waiting``           Not caught by any of the nine
+                                                      ``test-occ-*`` tests nor at the
+                                                      top level
+P7   Search-step heads leave ``picks_waiting``, so    Not caught by any of the nine
+     only LF heads and the aged slot raise it         ``test-occ-*`` tests nor at the
+                                                      top level
+==== ================================================ =================================
+
+The ``test-creq-*`` tests run were ``-full``, ``-headroom``, ``-last-place``,
+``-random``, ``-hold``, ``-rate`` and ``-turn``, and the ``test-occ-*`` tests
+``-512``, ``-4``, ``-ports-random`` and ``-same-port``, with P6 and P7 also
+against the other five (``-512-macros``, ``-4-seed``, ``-512-long``,
+``-lf-rate`` and ``-last-places``). P3 undoes the rule that picks earn credit
+only while a side read waits or is offered, which came without a test of its
+own. The occurrence unit's checker asserts the flag for LF heads only, so P6
+and P7 change nothing it looks at. In ``test-top-slow-port-locate`` the LF
+steps wait on the slow port and raise the flag anyway, and with P2 and P6 the
+run's figures were exactly those that the document "Top-level verification"
+gives for the design in "Slow DRAM port" (211 places picked and 106 side
+reads while both kinds waited). A case with search steps alone on a slow
+port, and a check of the flag for search heads and the aged slot, would be
+needed to catch them.
+
+Running rows
+------------
+
+``make mutants-ci`` must be called without ``BUILD=`` on its command line.
+make hands a command-line variable on to the make of each copy, whose test
+then runs in that folder rather than in the copy, so every row reads NOBUILD
+and the folder's own results are overwritten. A row's test must be a unit test
+for now. A copy holds no build folder, so a top-level test there cannot load
+the reference model's library and fails at once, which reads as a kill when
+the baseline is taken from ``make test``. The draw compares line numbers,
+not text, so a moved line can be drawn again (M060, M070 and M077).
 
 Waivers
 -------
