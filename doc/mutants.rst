@@ -355,12 +355,16 @@ cycle of reset and in the first cycle after it, with whatever address and
 entry stage 4 held, and ``busy`` is high for one cycle after reset. A read's
 forward pass writes every list entry before its backward pass reads it, and
 no list read reaches stage 2 in the first cycle after reset, so the written
-entries are never read and the records and summaries are those of the
-design. The busy pulse is wrong, though: ENGINE_IDLE must read 1 while no
-context is busy, and the index registers take writes only then.
-``test-ctx-reseed-mix`` now offers nothing for 16 cycles after reset and fails
-when the context unit or the 12-mer unit reports busy in them. With the fault
-it fails at cycle 6.
+entries are never read and the records and summaries are those of the design.
+The busy pulse is wrong, though: ENGINE_IDLE must read 1 while no context is
+busy, and the index registers take writes only then. ``test-ctx-reseed-mix``
+now offers nothing for 16 cycles after reset and fails when the context unit
+or the 12-mer unit reports busy in them. With the fault it fails at cycle 6.
+The fault passes ``test-top-reseed-reset`` and ``test-top-reset-strict``, run
+on a copy with the reference model's library built in it. Their first
+accesses after reset are a read of ID and a write of IRQ_ENABLE, which
+ENGINE_IDLE does not affect, so the top level has no case that sees the
+pulse.
 
 Each row's test took the CPU time below, as the test runner reports it for
 the run in the row's copy. The nine rows add 58 s in all.
