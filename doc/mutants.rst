@@ -439,7 +439,9 @@ run's figures were exactly those that the document "Top-level verification"
 gives for the design in "Slow DRAM port" (211 places picked and 106 side
 reads while both kinds waited). A case with search steps alone on a slow
 port, and a check of the flag for search heads and the aged slot, would be
-needed to catch them.
+needed to catch them. P2, P3, P6 and P7 were run again, with the same
+results, once the request path checker kept its longest waits in reads and
+the slow-port run printed them.
 
 Running rows
 ------------
