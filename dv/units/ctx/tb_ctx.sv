@@ -1042,9 +1042,10 @@ module tb_ctx;
 
   // Records seen at the port by size. A passing run compared each of them
   // with the model, so these counts show which sizes were reached.
-  int expect_below = 0;
+  bit [1:0] expect_below = 0;
   int expect_wide = 0;
-  int below_minimum_records = 0;
+  int reseed_size_one = 0;
+  int size_zero = 0;
   int wide_first_round[3];
   int wide_reseed[2];
 
@@ -1059,9 +1060,11 @@ module tb_ctx;
       logic reseed;
       size = m_rec_data[119:80];
       reseed = m_rec_data[192+`KN_SREC_FLAG_RESEED];
-      // A re-seed search has a minimum size of 2 or more and the first round
-      // of 1, so these sizes come from a start interval already below it
-      if ((reseed && size == 40'd1) || size == 40'd0) below_minimum_records++;
+      // Every search has a minimum size of 1 or more, so a record of size 0
+      // lies below it. On the rare-base text every re-seed source has size 1,
+      // so a re-seed record of size 1 lies below its minimum of 2.
+      if (reseed && size == 40'd1) reseed_size_one++;
+      if (size == 40'd0) size_zero++;
       if (!reseed && size == 40'd32768) wide_first_round[0]++;
       if (!reseed && size == 40'd65535) wide_first_round[1]++;
       if (!reseed && size == 40'd65536) wide_first_round[2]++;
@@ -1071,9 +1074,11 @@ module tb_ctx;
   end
 
   function automatic void check_record_sizes();
-    if (expect_below || below_minimum_records != 0)
-      $display("tb_ctx: %0d records below their search's minimum size", below_minimum_records);
-    if (expect_below && below_minimum_records == 0) fail("no record below its search's minimum size");
+    // expect_below is a mask: re-seed records of size 1, records of size 0
+    if (expect_below != 0)
+      $display("tb_ctx: re-seed records of size 1 %0d, records of size 0 %0d", reseed_size_one, size_zero);
+    if (expect_below[0] && reseed_size_one == 0) fail("no re-seed record of size 1");
+    if (expect_below[1] && size_zero == 0) fail("no record of size 0");
     if (expect_wide) begin
       $display("tb_ctx: first-round records of size 32,768 %0d, 65,535 %0d, 65,536 %0d; re-seed records of size 32,769 %0d, 65,536 %0d",
                wide_first_round[0], wide_first_round[1], wide_first_round[2], wide_reseed[0], wide_reseed[1]);

@@ -158,7 +158,7 @@ test-ctx-reseed-rare:
 # the C has size 0, below the first round's minimum of 1
 test-ctx-reseed-absent:
 	@$(call SIM_TEST,test-ctx-reseed-absent,$(CTX_FILES),tb_ctx,kn_ctx,22,$(CTX_MODEL) +seed=22 +reads=60 \
-	  +smem=70 +locate=30 +forward_len=3000 +text=3 +read_kind=10 $(CTX_DEFAULTS) +expect_below=1 \
+	  +smem=70 +locate=30 +forward_len=3000 +text=3 +read_kind=10 $(CTX_DEFAULTS) +expect_below=2 \
 	  +watchdog=2000000)
 
 # 65,564 A then 32,797 C. Reads of 30 A, 29 A and 30 C have SMEM sizes
