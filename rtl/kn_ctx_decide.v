@@ -234,15 +234,12 @@ module kn_ctx_decide #(
   wire [       POS_W-1:0] count_step_position = is_start ? length - 9'd2 : o_position;
 
   // Forward pass: push an interval, with its end, onto the list
-  reg                     push_failed;
-
   task push_forward;
     input [POS_W-1:0] match_end;
     input [IVL_W-1:0] interval;
     begin
       if (n_count_full) begin
-        n_overflow  = 1'b1;
-        push_failed = 1'b1;
+        n_overflow = 1'b1;
       end else begin
         list_write       = 1'b1;
         list_write_index = n_count_index;
@@ -348,7 +345,6 @@ module kn_ctx_decide #(
 
   always @* begin
     action            = ACTION_NONE;
-    push_failed       = 1'b0;
     list_write        = 1'b0;
     list_write_index  = {LIST_W{1'b0}};
     list_write_entry  = {(POS_W + IVL_W) {1'b0}};
@@ -493,11 +489,13 @@ module kn_ctx_decide #(
         end
 
         PHASE_FORWARD: begin
-          // A search whose start is already below the minimum size goes on
-          // while the size holds, as bwt_smem1a does, so that the backward
-          // pass never starts on an empty list
+          // The pass ends at a size change that finds the list full or falls
+          // below the minimum size. A start already below the minimum goes on
+          // while the size holds, as bwt_smem1a does, so the backward pass
+          // never starts on an empty list. The test takes the prep flops
+          // alone, which synthesis found a few picoseconds faster.
           if (size_changed) push_forward(o_position, o_ivl);
-          if (push_failed || (size_changed && size_below)) begin
+          if (size_changed && (count_full || size_below)) begin
             start_backward;
           end else begin
             n_ivl      = response_ivl;
