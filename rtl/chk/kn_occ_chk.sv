@@ -40,6 +40,8 @@ module kn_occ_chk #(
     // 4 * bank + port, the banks' skid buffers and the aged slot
     input [         `KN_PORTS-1:0] step_head_valid,
     input [         `KN_PORTS-1:0] step_head_two,
+    input [`KN_PORTS*`KN_LINE_W-1:0] step_head_low_line,
+    input [`KN_PORTS*`KN_LINE_W-1:0] step_head_high_line,
     input [         `KN_PORTS-1:0] step_head_open,
     input [         `KN_PORTS-1:0] step_head_other_open,
     input [         `KN_PORTS-1:0] step_head_high_bank,
@@ -106,6 +108,10 @@ module kn_occ_chk #(
     low = {1'b0, x} - 1;
     high = {1'b0, x} + {1'b0, ivl[`KN_IVL_S]} - 1;
     return (x != 0) && !high[ROW_W] && (low[ROW_W-1:7] != high[ROW_W-1:7]);
+  endfunction
+
+  function automatic [1:0] line_port(input [`KN_LINE_W-1:0] line);
+    return `KN_PORT_FOLD(line);
   endfunction
 
   function automatic [KEY_W-1:0] slot_key(input [SLOT_W-1:0] slot);
@@ -384,6 +390,41 @@ module kn_occ_chk #(
   // whenever no request is open, so a pair takes one place, and the aged
   // slot's places are each used by one of its lookups.
 
+  // The aged slot as loaded from a step head, and the places it holds,
+  // each taken in the first cycle its port is open
+  logic [`KN_LINE_W-1:0] aged_low_line;
+  logic [`KN_LINE_W-1:0] aged_high_line;
+  logic aged_two;
+  logic aged_low_held;
+  logic aged_high_held;
+  wire [1:0] aged_low_port = line_port(aged_low_line);
+  wire [1:0] aged_high_port = line_port(aged_high_line);
+
+  always @(posedge clk) begin
+    if (!rst_n || !slot_valid) begin
+      aged_low_held  <= 1'b0;
+      aged_high_held <= 1'b0;
+    end else begin
+      if (port_open[aged_high_port]) aged_high_held <= 1'b1;
+      if (aged_two && port_open[aged_low_port]) aged_low_held <= 1'b1;
+    end
+    if (!slot_valid) begin
+      for (int list = 0; list < `KN_PORTS; list++) begin
+        if (slot_load[list]) begin
+          aged_low_line  <= step_head_low_line[list*`KN_LINE_W+:`KN_LINE_W];
+          aged_high_line <= step_head_high_line[list*`KN_LINE_W+:`KN_LINE_W];
+          aged_two       <= step_head_two[list];
+        end
+      end
+    end
+  end
+
+  occ_slot_places :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_valid |-> slot_two == aged_two &&
+                   slot_holds_all == (aged_high_held && (!aged_two || aged_low_held)))
+  else $error("kn_occ_chk: aged slot holds %0s its places", slot_holds_all ? "all" : "not all");
+
   wire [`KN_LINE_W-1:0] lookup_line0 = m_lk_line[0+:`KN_LINE_W];
   wire [`KN_LINE_W-1:0] lookup_line1 = m_lk_line[`KN_LINE_W+:`KN_LINE_W];
   wire [1:0] lookup_port[0:1];
@@ -411,18 +452,44 @@ module kn_occ_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) picked != 0 |-> open_before)
     else $error("kn_occ_chk: %0d places taken on port %0d while it was closed", picked, port);
 
-    // Picks waiting name a port that was closed the cycle before, and every
-    // LF head that waited for it then
+    // Picks waiting name a port that was closed the cycle before
     occ_picks_waiting_closed :
     assert property (@(posedge clk) disable iff (!rst_n) picks_waiting[port] |-> !open_before)
     else $error("kn_occ_chk: picks waiting on port %0d, which was open", port);
 
-    occ_picks_waiting_lf :
+    // Lookups that need the port, by kind: step heads by the ports of their
+    // lines, LF heads by their list, and the places the aged slot lacks
+    logic [`KN_PORTS-1:0] step_needs;
+    logic [3:0] lf_needs;
+
+    always_comb begin
+      for (int list = 0; list < `KN_PORTS; list++) begin
+        step_needs[list] = step_head_valid[list] &&
+            (line_port(step_head_high_line[list*`KN_LINE_W+:`KN_LINE_W]) == port ||
+             (step_head_two[list] &&
+              line_port(step_head_low_line[list*`KN_LINE_W+:`KN_LINE_W]) == port));
+      end
+      for (int lane_bank = 0; lane_bank < 4; lane_bank++)
+        lf_needs[lane_bank] = lf_head_valid[4*lane_bank+port];
+    end
+
+    wire slot_needs = slot_valid && ((!aged_high_held && aged_high_port == port) ||
+                                     (aged_two && !aged_low_held && aged_low_port == port));
+    logic [2:0] waited_kinds;
+
+    always @(posedge clk) begin
+      if (!rst_n) waited_kinds <= 3'b000;
+      else waited_kinds <= {slot_needs, lf_needs != 4'b0000, step_needs != '0} & {3{!port_open[port]}};
+    end
+
+    // Picks waiting are set exactly when a lookup of any kind needed the
+    // port the cycle before while it was closed
+    occ_picks_waiting_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     !port_open[port] && (lf_head_valid[port] || lf_head_valid[4+port] ||
-                                          lf_head_valid[8+port] || lf_head_valid[12+port])
-                     |=> picks_waiting[port])
-    else $error("kn_occ_chk: an LF head waited on closed port %0d without picks waiting", port);
+                     picks_waiting[port] == (waited_kinds != 3'b000))
+    else
+      $error("kn_occ_chk: picks waiting %0d on port %0d after the aged slot, LF heads and step heads waited for it closed: %b",
+             $sampled(picks_waiting[port]), port, $sampled(waited_kinds));
 
     occ_pick_limit :
     assert property (@(posedge clk) disable iff (!rst_n) int'(picked) <= `KN_PICK_PLACES)
@@ -570,6 +637,8 @@ bind kn_occ kn_occ_chk #(
     .picks_waiting(picks_waiting),
     .step_head_valid(step_head_valid),
     .step_head_two(step_head_two),
+    .step_head_low_line(step_head_low_line),
+    .step_head_high_line(step_head_high_line),
     .step_head_open(u_pick.step_open),
     .step_head_other_open(u_pick.step_other_open),
     .step_head_high_bank(u_pick.step_high_bank),
