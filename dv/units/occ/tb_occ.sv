@@ -21,6 +21,9 @@
 `ifndef OCC_PORTS_RANDOM
 `define OCC_PORTS_RANDOM 0
 `endif
+`ifndef OCC_STEPS_SLOW
+`define OCC_STEPS_SLOW 0
+`endif
 
 module tb_occ;
 
@@ -62,6 +65,7 @@ module tb_occ;
   logic [                 1:0] m_lk_ready = 2'b00;
   logic [                 3:0] port_open = '0;
   wire  [`KN_PICK_PLACES_W*4-1:0] rsv_count;
+  wire  [                 3:0] picks_waiting;
   wire  [                 1:0] lk_accept;
   wire  [        2*LINE_W-1:0] m_lk_line;
   wire  [        2*SLOT_W-1:0] m_lk_slot;
@@ -100,6 +104,7 @@ module tb_occ;
       .s_lf_row       (s_lf_row),
       .port_open      (port_open),
       .rsv_count      (rsv_count),
+      .picks_waiting  (picks_waiting),
       .m_lk_valid     (m_lk_valid),
       .m_lk_ready     (lk_accept),
       .m_lk_line      (m_lk_line),
@@ -432,6 +437,55 @@ module tb_occ;
   int count_last_place = 0;
   int last_opened = 0;
 
+  // The slow port takes a read every slow_period cycles, and side reads
+  // always wait for it. They share it by the request path's rule: picks
+  // waiting are held until the port opens, picks earn their places as credit
+  // up to 2 x KN_PICK_PLACES, each side read spends one, and while picks
+  // wait with no credit left a side read enters only where the port stays
+  // open after it. While lookups wait for the closed port it must open
+  // within PICK_WAIT_READS of its reads.
+  localparam int CREDIT_MAX = 2 * `KN_PICK_PLACES;
+  localparam int PICK_WAIT_READS = 4 * `KN_PICK_PLACES + 3;
+  int slow_port = -1;
+  int slow_period = 4;
+  bit slow_side = 1'b0;
+  bit share_wait = 1'b0;
+  bit share_gate = 1'b0;
+  int share_credit = 0;
+  int slow_reads = 0;
+  int slow_wait_reads = 0;
+  int slow_wait_most = 0;
+  int slow_gated = 0;
+
+  function automatic bit slow_lookup_waits();
+    for (int key = 0; key < KEYS; key++) begin
+      if (records[key].open) begin
+        for (int half = 0; half < 2; half++) begin
+          if (records[key].need[half] && port_of(records[key].line[half]) == slow_port) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void share_update(input int picked, input int side, input int freed);
+    int full = share_credit + (slow_side ? picked : 0);
+    bit wait_next = !port_open[slow_port] && (share_wait || picks_waiting[slow_port]);
+    if (full > CREDIT_MAX) full = CREDIT_MAX;
+    share_credit = (side != 0 && full != 0) ? full - 1 : full;
+    share_wait   = wait_next;
+    share_gate   = wait_next && share_credit == 0;
+    if (share_gate) slow_gated++;
+    slow_reads += freed;
+    if (!port_open[slow_port] && slow_lookup_waits()) begin
+      slow_wait_reads += freed;
+      if (slow_wait_reads > slow_wait_most) slow_wait_most = slow_wait_reads;
+      if (freed != 0 && slow_wait_reads == PICK_WAIT_READS + 1)
+        fail($sformatf("slow port %0d stays closed after %0d of its reads while lookups wait",
+                       slow_port, slow_wait_reads));
+    end else slow_wait_reads = 0;
+  endfunction
+
   function automatic bit port_held_now(input int port);
     return hold[port] || cycle < hold_until[port];
   endfunction
@@ -458,7 +512,8 @@ module tb_occ;
     int freed[4] = '{0, 0, 0, 0};
     for (int index = places.size() - 1; index >= 0; index--) begin
       int port = places[index].port;
-      if (places[index].due <= cycle && !port_held_now(port) && freed[port] < 2) begin
+      int limit = (port != slow_port) ? 2 : (cycle % slow_period == 0) ? 1 : 0;
+      if (places[index].due <= cycle && !port_held_now(port) && freed[port] < limit) begin
         freed[port]++;
         places.delete(index);
       end
@@ -466,7 +521,15 @@ module tb_occ;
     for (int port = 0; port < 4; port++) begin
       int picked = rsv_count[`KN_PICK_PLACES_W*port+:`KN_PICK_PLACES_W];
       int side = 0;
-      if ((side_fill[port] && port_held_now(port)) ||
+      if (port == slow_port) begin
+        if (slow_side && (port_open[port] || used[port] + picked <= PICK_LIMIT) &&
+            (!share_gate || used[port] + picked + 1 <= OPEN_LIMIT)) begin
+          side = 1;
+          count_side++;
+          places.push_back('{port, cycle + $urandom_range(1, 30)});
+        end
+        share_update(picked, side, freed[port]);
+      end else if ((side_fill[port] && port_held_now(port)) ||
           (side_percent > 0 && $urandom_range(99) < side_percent)) begin
         if (port_open[port] || used[port] + seen_rsv_now(port) <= PICK_LIMIT) begin
           side = 1;
@@ -1274,6 +1337,10 @@ module tb_occ;
       ports_random();
       finish_test();
     end
+    if (`OCC_STEPS_SLOW != 0) begin
+      steps_slow_port();
+      finish_test();
+    end
 
     // Directed, PRIMARY inside a bucket
     add_directed();
@@ -1725,6 +1792,78 @@ module tb_occ;
       $error("occ test failed");
     end
     $finish;
+  endtask
+
+  // Search steps whose buckets all lie on the slow port or all off it
+  function automatic void add_slow_steps(input int count, input int slow_percent);
+    int added = 0;
+    while (added < count) begin
+      int index = $urandom_range(regions.size() - 1);
+      longint start = regions[index].first * 128;
+      longint last = region_rows_end(index);
+      int roll = $urandom_range(99);
+      longint s;
+      longint x = start + 1 + {$urandom(), $urandom()} % (last - start);
+      longint low;
+      longint high;
+      bit two;
+      bit on_slow;
+      bit off_slow;
+      if (roll < 50) s = $urandom_range(1, 8);
+      else if (roll < 80) s = $urandom_range(9, 128);
+      else s = $urandom_range(129, 400);
+      if (x + s - 1 > last) s = last - x + 1;
+      low = x - 1;
+      high = x + s - 1;
+      two = (low >> 7) != (high >> 7);
+      on_slow = port_of(line_of(high)) == slow_port &&
+          (!two || port_of(line_of(low)) == slow_port);
+      off_slow = port_of(line_of(high)) != slow_port &&
+          (!two || port_of(line_of(low)) != slow_port);
+      if ($urandom_range(99) < slow_percent ? on_slow : off_slow) begin
+        step_jobs.push_back(step_job(x, s, random_other(), $urandom_range(3), $urandom_range(1)));
+        added++;
+      end
+    end
+  endfunction
+
+  // Search steps alone, no LF step. A quarter of them are for the slow port
+  // at a read every four cycles and then every two, where a step that
+  // waited at its head for the port ages after 16 to 20 reads. Then one in
+  // fifty at a read every three cycles, where the port drains from full in
+  // about the time a step takes to age, so the aged slot often takes a step
+  // as the port opens and may have to wait for it alone.
+  task automatic steps_slow_port();
+    int slot_loads = 0;
+    slow_port = $urandom_range(3);
+    slow_side = 1'b1;
+    ready_percent = 100;
+    err_percent = 0;
+    quick_responses = 1'b1;
+    fork
+      begin : count_slot
+        forever begin
+          @(posedge clk);
+          if (rst_n && dut.u_pick.slot_load != 4'b0000) slot_loads++;
+        end
+      end
+    join_none
+    add_slow_steps(4000, 25);
+    while (step_jobs.size() > 0) @(negedge clk);
+    slow_period = 2;
+    add_slow_steps(4000, 25);
+    while (step_jobs.size() > 0) @(negedge clk);
+    slow_period = 3;
+    add_slow_steps(8000, 2);
+    while (step_jobs.size() > 0 || open_count > 0) @(negedge clk);
+    slow_side = 1'b0;
+    drain("search steps alone on a slow port");
+    disable count_slot;
+    $display(
+        "steps alone on slow port %0d: %0d side reads, %0d reads of the port, %0d cycles gated, longest wait %0d reads of the port with lookups waiting (bound %0d), aged slot loaded %0d times",
+        slow_port, count_side, slow_reads, slow_gated, slow_wait_most, PICK_WAIT_READS, slot_loads);
+    if (slot_loads == 0 || slow_gated == 0) fail("the aged slot or the gate was never used");
+    slow_port = -1;
   endtask
 
   // LF steps offered on both lanes every cycle, both banks always ready and

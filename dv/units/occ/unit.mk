@@ -35,3 +35,10 @@ test-occ-last-places:
 # backpressure, for at least 20,000 cycles
 test-occ-ports-random:
 	@$(call SIM_TEST,test-occ-ports-random,dv/units/occ/occ.f,tb_occ,kn_occ,59,$(call SIM_DEFINE,OCC_PORTS_RANDOM=1))
+
+# Search steps alone, with side reads that always wait for a slow port shared
+# by the request path's rule: while steps wait for the closed port it opens
+# within 27 of its reads
+UNIT_TESTS += test-occ-steps-slow
+test-occ-steps-slow:
+	@$(call SIM_TEST,test-occ-steps-slow,dv/units/occ/occ.f,tb_occ,kn_occ,60,$(call SIM_DEFINE,OCC_STEPS_SLOW=1))
