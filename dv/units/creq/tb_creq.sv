@@ -76,6 +76,7 @@ module tb_creq;
   int ready_percent[PORTS] = '{80, 80, 80, 80};
   int delay_max = 6;
   bit offering = 1'b0;
+  bit side_when_open = 1'b0;
 
   int errors = 0;
   longint cycle = 0;
@@ -268,6 +269,7 @@ module tb_creq;
     if (!offering) return 1'b0;
     if (target_port >= 0 && port != target_port) return 1'b0;
     if (!side_ports[port]) return 1'b0;
+    if (side_when_open && !port_open[port]) return 1'b0;
     return $urandom_range(99) < side_percent;
   endfunction
 
@@ -527,6 +529,101 @@ module tb_creq;
     end
   end
 
+  // Credit of each port, worked out from the rule alone and compared with
+  // the request path every cycle. Picks earn their places as credit only
+  // while a side read for the port is held or offered, up to CREDIT_MAX.
+  // Every side read that enters spends one while any is left. Picks waiting
+  // are held until the port opens, and the gate closes in the cycle the
+  // credit reaches zero while they wait. A side read that enters a gated
+  // port must leave it open.
+  localparam int CREDIT_MAX = 2 * `KN_PICK_PLACES;
+  localparam int OPEN_LIMIT = DEPTH - 1 - 2 * `KN_PICK_PLACES;
+
+  int credit_model[PORTS];
+  bit wait_model[PORTS];
+  bit gate_model[PORTS];
+  bit held_model[2][PORTS];
+  longint credit_unearned = 0;
+  longint credit_capped = 0;
+  longint credit_last_spent = 0;
+  longint credit_entries = 0;
+  longint gated_cycles = 0;
+  longint gated_entries = 0;
+
+  always @(posedge clk) begin : credit_reference
+    if (!rst_n) begin
+      foreach (credit_model[port]) begin
+        credit_model[port] = 0;
+        wait_model[port] = 1'b0;
+        gate_model[port] = 1'b0;
+        held_model[0][port] = 1'b0;
+        held_model[1][port] = 1'b0;
+      end
+    end else begin
+      automatic
+      int
+      credit[PORTS] = '{
+          dut.g_port[0].credit_reg,
+          dut.g_port[1].credit_reg,
+          dut.g_port[2].credit_reg,
+          dut.g_port[3].credit_reg
+      };
+      automatic
+      int
+      used[PORTS] = '{
+          dut.g_port[0].used_reg,
+          dut.g_port[1].used_reg,
+          dut.g_port[2].used_reg,
+          dut.g_port[3].used_reg
+      };
+      for (int port = 0; port < PORTS; port++) begin
+        automatic int picked = rsv_count[PICK_W*port+:PICK_W];
+        automatic bit side_about = held_model[0][port] || held_model[1][port] ||
+            s_kmer_valid[port] || s_sample_valid[port];
+        automatic bit enter = dut.side_go[port] || dut.side_go[PORTS+port];
+        automatic int full = credit_model[port] + (side_about ? picked : 0);
+        automatic bit wait_next = !port_open[port] && (wait_model[port] || picks_waiting[port]);
+        automatic int credit_next;
+
+        if ({held_model[1][port], held_model[0][port]} !=
+            {dut.hold_valid_reg[PORTS+port], dut.hold_valid_reg[port]})
+          fail($sformatf("port %0d: hold registers %b, the handshakes give %b", port,
+                         {dut.hold_valid_reg[PORTS+port], dut.hold_valid_reg[port]},
+                         {held_model[1][port], held_model[0][port]}));
+        if (credit[port] != credit_model[port])
+          fail($sformatf("port %0d: credit %0d, the rule gives %0d", port, credit[port],
+                         credit_model[port]));
+        if (dut.gate_reg[port] != gate_model[port])
+          fail($sformatf("port %0d: gate %0d with credit %0d and picks %0s, the rule gives %0d",
+                         port, dut.gate_reg[port], credit_model[port],
+                         wait_model[port] ? "waiting" : "not waiting", gate_model[port]));
+        if (enter && gate_model[port] && used[port] + picked + 1 > OPEN_LIMIT)
+          fail($sformatf("port %0d: side read entered past waiting picks with no credit, %0d places",
+                         port, used[port] + picked + 1));
+
+        if (picked != 0 && !side_about) credit_unearned++;
+        if (full > CREDIT_MAX) begin
+          credit_capped++;
+          full = CREDIT_MAX;
+        end
+        credit_next = (enter && full != 0) ? full - 1 : full;
+        if (enter && full == 1 && wait_next) credit_last_spent++;
+        if (enter && full != 0 && wait_next && used[port] + picked + 1 > OPEN_LIMIT)
+          credit_entries++;
+        if (gate_model[port]) gated_cycles++;
+        if (gate_model[port] && enter) gated_entries++;
+
+        credit_model[port] = credit_next;
+        wait_model[port] = wait_next;
+        gate_model[port] = wait_next && credit_next == 0;
+        held_model[0][port] = (held_model[0][port] && !dut.side_go[port]) ||
+            (s_kmer_valid[port] && s_kmer_ready[port]);
+        held_model[1][port] = (held_model[1][port] && !dut.side_go[PORTS+port]) ||
+            (s_sample_valid[port] && s_sample_ready[port]);
+      end
+    end
+  end
+
   // Slow ports: queues fill and every source is held back. Where both kinds
   // wait for a port, each must take at least a third of its places.
   localparam int SHARED_MIN = 500;
@@ -747,6 +844,46 @@ module tb_creq;
     bank_ports = '1;
   endtask
 
+  // One slow port, where picks alone, both kinds and side reads alone take
+  // turns, so that credit is earned, held back, spent and capped while the
+  // reference follows it. Credit passes its cap only when some is left from
+  // the last wait, so in one stretch side reads are offered only while the
+  // port is open and spend little of what the picks earn. A side read that
+  // enters a gated port is rare, because the count must fall by two in a
+  // cycle, so it is counted but not required.
+  task automatic test_credit();
+    target_port = $urandom_range(PORTS - 1);
+    ready_percent = '{100, 100, 100, 100};
+    ready_percent[target_port] = 25;
+    two_place_percent = 50;
+    aged_percent = 50;
+    hit_percent = 10;
+    offering = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      lookup_percent = 100;
+      side_percent   = 0;
+      repeat (1000) @(posedge clk);
+      side_percent = round % 2 == 0 ? 60 : 15;
+      repeat (2000) @(posedge clk);
+      lookup_percent = 0;
+      side_percent   = 100;
+      repeat (300) @(posedge clk);
+      lookup_percent = 100;
+      side_when_open = 1'b1;
+      repeat (500) @(posedge clk);
+      side_when_open = 1'b0;
+    end
+    $display(
+        "tb_creq: credit on port %0d: picks with no side read about %0d, credit capped %0d, last credit spent while picks waited %0d, side reads on credit past waiting picks %0d, gated cycles %0d with %0d side reads",
+        target_port, credit_unearned, credit_capped, credit_last_spent, credit_entries,
+        gated_cycles, gated_entries);
+    if (credit_unearned == 0 || credit_capped == 0 || credit_last_spent == 0 ||
+        credit_entries == 0 || gated_cycles == 0)
+      fail("a case of the credit rule was never reached");
+    drain();
+    target_port = -1;
+  endtask
+
   initial begin
     foreach (sequence_number[source]) sequence_number[source] = $urandom();
     repeat (5) @(posedge clk);
@@ -764,6 +901,8 @@ module tb_creq;
     test_headroom();
 `elsif TEST_TURN
     test_turn();
+`elsif TEST_CREDIT
+    test_credit();
 `else
     test_random();
 `endif

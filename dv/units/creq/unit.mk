@@ -31,3 +31,10 @@ test-creq-headroom:
 UNIT_TESTS += test-creq-turn
 test-creq-turn:
 	@$(call SIM_TEST,test-creq-turn,dv/units/creq/creq.f,tb_creq,kn_cluster_req,87,$(call SIM_DEFINE,TEST_TURN))
+
+# Picks alone, both kinds and side reads alone in turn on one slow port: the
+# credit and the gate follow the rule cycle by cycle, and a side read enters
+# past waiting picks only on credit
+UNIT_TESTS += test-creq-credit
+test-creq-credit:
+	@$(call SIM_TEST,test-creq-credit,dv/units/creq/creq.f,tb_creq,kn_cluster_req,88,$(call SIM_DEFINE,TEST_CREDIT))
