@@ -395,53 +395,109 @@ errors of the bench's own, so their logs are still that large.
 Probes of the slow-port sharing
 -------------------------------
 
-Because no row lies on the lines that share a slow port, we planted seven
-faults there by hand. They are deliberate test bugs like the rows, each
-applied to a copy of the RTL only, and they are not rows of the table. Each
-copy was run against every ``test-creq-*`` or ``test-occ-*`` test named
-below, and the four that no unit test caught also against
-``test-top-slow-port-locate``.
+Because no drawn row lay on the lines that share a slow port, we planted
+seven faults there by hand. They are deliberate test bugs like the rows, each
+applied to a copy of the RTL only. At first four of them passed every unit
+test, so we added checks for them, and those four are now rows M080 to M083
+of the table (operator ``hand``, status ``planted``), caught by
+``test-creq-credit`` and ``test-occ-steps-slow``. The results below are from
+the probes run again after the new checks went in, P2 and P3 on every
+``test-creq-*`` test, P6 and P7 on every ``test-occ-*`` test, and the other
+three on the new test of their unit only, so their cells keep the tests of
+the first run beside it. The top-level run was not repeated.
 
 ==== ================================================ =================================
 Name Fault                                            Result
 ==== ================================================ =================================
-P1   A port's picks-waiting flag is not held until    Caught by ``test-creq-full`` and
-     the port opens (``wait_reg`` dropped)            ``test-creq-headroom``
-P2   The gate closes only once the credit is zero,    Not caught by any ``test-creq-*``
-     one cycle after the last credit is spent         test nor at the top level
-P3   Every pick earns credit, also with no side read  Not caught by any ``test-creq-*``
-     waiting or offered                               test. ``test-top-slow-port-locate``
-                                                      fails (picks took 48 of 249
-                                                      places)
-P4   A side read spends credit at zero, so the        Caught by ``test-creq-full``
-     credit wraps
+P1   A port's picks-waiting flag is not held until    Caught by ``test-creq-full``,
+     the port opens (``wait_reg`` dropped)            ``test-creq-headroom`` and
+                                                      ``test-creq-credit``
+P2   The gate closes only once the credit is zero,    Caught by all eight
+     one cycle after the last credit is spent (M080)  ``test-creq-*`` tests
+P3   Every pick earns credit, also with no side read  Caught by seven of the eight
+     waiting or offered (M081)                        ``test-creq-*`` tests, all but
+                                                      ``-full``. In the first probe
+                                                      run ``test-top-slow-port-locate``
+                                                      failed too (picks took 48 of
+                                                      249 places)
+P4   A side read spends credit at zero, so the        Caught by ``test-creq-full`` and
+     credit wraps                                     ``test-creq-credit``
 P5   ``picks_waiting`` stays low                      Caught by ``test-occ-512``,
-                                                      ``test-occ-4`` and
-                                                      ``test-occ-ports-random``
-P6   The aged slot leaves ``picks_waiting``           Not caught by any of the nine
-                                                      ``test-occ-*`` tests nor at the
-                                                      top level
-P7   Search-step heads leave ``picks_waiting``, so    Not caught by any of the nine
-     only LF heads and the aged slot raise it         ``test-occ-*`` tests nor at the
-                                                      top level
+                                                      ``test-occ-4``,
+                                                      ``test-occ-ports-random`` and
+                                                      ``test-occ-steps-slow``
+P6   The aged slot leaves ``picks_waiting`` (M082)    Caught by eight of the ten
+                                                      ``test-occ-*`` tests, all but
+                                                      ``-same-port`` and ``-lf-rate``
+P7   Search-step heads leave ``picks_waiting``, so    Caught by the same eight, and
+     only LF heads and the aged slot raise it (M083)  ``test-occ-steps-slow`` also
+                                                      fails its bound in reads
 ==== ================================================ =================================
 
-The ``test-creq-*`` tests run were ``-full``, ``-headroom``, ``-last-place``,
-``-random``, ``-hold``, ``-rate`` and ``-turn``, and the ``test-occ-*`` tests
-``-512``, ``-4``, ``-ports-random`` and ``-same-port``, with P6 and P7 also
-against the other five (``-512-macros``, ``-4-seed``, ``-512-long``,
-``-lf-rate`` and ``-last-places``). P3 undoes the rule that picks earn credit
-only while a side read waits or is offered, which came without a test of its
-own. The occurrence unit's checker asserts the flag for LF heads only, so P6
-and P7 change nothing it looks at. In ``test-top-slow-port-locate`` the LF
-steps wait on the slow port and raise the flag anyway, and with P2 and P6 the
-run's figures were exactly those that the document "Top-level verification"
-gives for the design in "Slow DRAM port" (211 places picked and 106 side
-reads while both kinds waited). A case with search steps alone on a slow
-port, and a check of the flag for search heads and the aged slot, would be
-needed to catch them. P2, P3, P6 and P7 were run again, with the same
-results, once the request path checker kept its longest waits in reads and
-the slow-port run printed them.
+None of the four is equivalent to the design. P6 and P7 let side reads fill
+a port while a lookup waits for it unseen, which can break the bound of the
+interface specification ("Held DRAM port") that the port opens to waiting
+lookups within 27 of its reads. With P7 a search step that waits for the
+port raises the flag only once it ages into the slot, 32 to 40 cycles later.
+In ``test-occ-steps-slow``, at a read every two cycles, the port then stayed
+closed for 35 or 36 of its reads at each of the seeds 60 to 66, where the
+design never passed 16. With P6 the slot goes unseen only when the port
+closes again in the cycle after the slot took a step, and no head needs the
+port. The slot then waits until another lookup for the port reaches a head.
+Only one stimulus, of an early draft of the bench, showed a wait past the
+bound (159 reads). At seeds 60 to 66 of the committed bench the longest
+wait stays at 16 reads, and the test fails on the flag alone.
+
+P2 and P3 break the credit rule that the architecture document gives for
+the request path. With P2 a side read can enter a port where picks wait,
+with no credit left, in the cycle after the last credit is spent. In
+``test-creq-credit`` 83 side reads did so, but the picks still waited at
+most 23 reads of the port (24 on the design), so no run showed the bound of
+27 broken. With P3 picks that took a port with no side read about earn
+credit, so a later burst of side reads passes waiting picks. The cap of 12
+keeps the bounds, but the picks lose their share of the port, as
+``test-top-slow-port-locate`` shows.
+
+The new checks are these:
+
+- The occurrence unit's checker asserts ``occ_picks_waiting_exact``, that a
+  port's flag is set exactly when a step head, by the ports its lines fold
+  to, an LF head or the aged slot needed the port in the cycle before while
+  it was closed. The checker follows the aged slot's places on its own from
+  the head it loaded. Before, only LF heads were asserted.
+- ``tb_creq`` holds a reference of the credit rule that runs in every
+  ``test-creq-*`` test. It follows each port's credit, held picks and gate
+  from the ports and the side reads that enter, and fails when the request
+  path's credit or gate differs, or when a side read enters a gated port and
+  leaves it closed. ``test-creq-credit`` gives one slow port turns of picks
+  alone, both kinds, side reads alone, and side reads offered only while the
+  port is open, so that credit passes its cap. It requires each case of the
+  rule to be reached.
+- ``test-occ-steps-slow`` runs search steps alone, no LF step, against a
+  slow port whose side reads always wait. The bench shares the port by the
+  request path's rule, driven by the unit's ``picks_waiting``, and fails when
+  the port stays closed for more than 27 of its reads while a lookup for it
+  waits. P5, P6 and P7 fail it through the checker, and P7 through the
+  bound as well.
+
+Each probe reports its first error in these words:
+
+==== ===================== ==========================================================
+Name Test                  First error
+==== ===================== ==========================================================
+P1   test-creq-credit      port 3: gate 0 with credit 0 and picks waiting, the rule
+                           gives 1
+P2   test-creq-credit      port 3: gate 0 with credit 0 and picks waiting, the rule
+                           gives 1
+P3   test-creq-credit      port 3: credit 3, the rule gives 0
+P4   test-creq-credit      port 3: credit 15, the rule gives 0
+P5   test-occ-steps-slow   picks waiting 0 on port 1 after the aged slot, LF heads and
+                           step heads waited for it closed: 001
+P6   test-occ-steps-slow   picks waiting 0 on port 1 after the aged slot, LF heads and
+                           step heads waited for it closed: 100
+P7   test-occ-steps-slow   the same as P5, then "slow port 1 stays closed after 28 of
+                           its reads while lookups wait"
+==== ===================== ==========================================================
 
 Running rows
 ------------
