@@ -446,13 +446,13 @@ the slow-port run printed them.
 Running rows
 ------------
 
-``make mutants-ci`` must be called without ``BUILD=`` on its command line.
-make hands a command-line variable on to the make of each copy, whose test
-then runs in that folder rather than in the copy, so every row reads NOBUILD
-and the folder's own results are overwritten. A row's test must be a unit test
-for now. A copy holds no build folder, so a top-level test there cannot load
-the reference model's library and fails at once, which reads as a kill when
-the baseline is taken from ``make test``. The draw compares line numbers,
+Each copy's make runs with its own build folder and without the caller's
+make variables, so ``make mutants-ci`` may be called with ``BUILD=``, and a
+row's test may be a top-level test, for which the copy builds its own
+reference-model library (``test-top-reseed-desc`` passed this way in a copy
+under 15 minutes). Only the first and last megabyte of each test log is
+kept, because a checker that fires every cycle until the watchdog writes
+gigabytes (M015 to M017 write 0.9 to 4.0 GB). The draw compares line numbers,
 not text, so a moved line can be drawn again (M060, M070 and M077).
 
 Waivers

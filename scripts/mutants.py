@@ -316,20 +316,38 @@ def copy_tree(folder):
             shutil.copy2(source, folder / name)
 
 
+def keep_trimmed(source, target, limit=1 << 20):
+    """Copy a file, keeping its first and last megabyte only. A checker that
+    fires every cycle until the watchdog can write gigabytes of log."""
+    size = source.stat().st_size
+    if size <= 2 * limit:
+        shutil.copy2(source, target)
+        return
+    with open(source, "rb") as reader, open(target, "wb") as writer:
+        writer.write(reader.read(limit))
+        writer.write(f"\n... {size - 2 * limit} bytes left out ...\n".encode())
+        reader.seek(size - limit)
+        writer.write(reader.read(limit))
+
+
 def run_test(folder, test, timeout):
     """Run one test in a copy; return its status word and reason. The copy is
     removed afterwards and only its test log and result are kept beside it
     (folder.log, folder.result), because every copy holds its own simulator
     build of several hundred megabytes."""
+    # The copy's make must not take the caller's variables, such as BUILD
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD")}
     subprocess.run(["make", "-s", "--no-print-directory", "-C", str(folder), test,
-                    f"TEST_TIMEOUT={timeout}"], capture_output=True, text=True)
+                    f"BUILD={folder / 'build'}", f"TEST_TIMEOUT={timeout}"],
+                   capture_output=True, text=True, env=environment)
     test_folder = folder / "build" / "test" / test
     for name in ["log", "result"]:
         kept = folder.parent / f"{folder.name}.{name}"
         if kept.exists():
             kept.unlink()
         if (test_folder / name).exists():
-            shutil.copy2(test_folder / name, kept)
+            keep_trimmed(test_folder / name, kept)
     shutil.rmtree(folder)
     result_file = folder.parent / f"{folder.name}.result"
     if not result_file.exists():
