@@ -449,8 +449,8 @@ Running rows
 Each copy's make runs with its own build folder and without the caller's
 make variables, so ``make mutants-ci`` may be called with ``BUILD=``, and a
 row's test may be a top-level test, for which the copy builds its own
-reference-model library (``test-top-reseed-desc`` passed this way in a copy
-under 15 minutes). Only the first and last megabyte of each test log is
+reference-model library (``test-top-reseed-desc`` passed this way in a
+copy). Only the first and last megabyte of each test log is
 kept, because a checker that fires every cycle until the watchdog writes
 gigabytes (M015 to M017 write 0.9 to 4.0 GB). The draw compares line numbers,
 not text, so a moved line can be drawn again (M060, M070 and M077).
