@@ -141,3 +141,12 @@ test-ctx-reseed-full:
 	@$(call SIM_TEST,test-ctx-reseed-full,$(CTX_FILES),tb_ctx,kn_ctx,21,$(CTX_MODEL) $(CTX_FULL) \
 	  +seed=21 +reads=3000 $(CTX_MIX) $(CTX_RESEED_TEXT) $(CTX_DEFAULTS) +start_gap=0 +max_delay=200 \
 	  +step_error_rate=2000 +line_error_rate=20 +expect_full=1 +watchdog=12000000 +expect_reseed=3)
+
+# Deliberate test bug on a copy: a re-seed search whose SMEM joined the empty
+# pending store in the same event takes m = s. The records show it too, but
+# the context checker must name the wrong minimum size itself.
+UNIT_TESTS += test-ctx-reseed-same-event
+test-ctx-reseed-same-event:
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(ROOT)/dv/tb/test_bug.sh \
+	  $(ROOT)/dv/tests/cases/reseed_same_event_size.patch test-ctx-reseed \
+	  'kn_ctx_chk: context [0-9]+ re-seed at [0-9]+ with minimum size [0-9]+, qualifying SMEM'
