@@ -13,7 +13,9 @@ FIFO_POINT = "fifo_full_each"
 # Hierarchy of the engine in the top-level bench, and of a FIFO's cover point below its instance
 TOP_PREFIX = "tb.dut."
 FIFO_SUFFIX = ".fifo_cover." + FIFO_POINT
-COVER_SOURCES = ("rtl/chk/*_cover.sv", "dv/tb/tb_cover.svh")
+# Labelled cover properties count wherever they stand: in the cover files and
+# in the checkers, whose own state some of them need
+COVER_SOURCES = ("rtl/chk/*_cover.sv", "rtl/chk/*_chk.sv", "dv/tb/tb_cover.svh")
 
 
 def expand_file_list(path, seen=None):
@@ -557,7 +559,8 @@ def main():
     stem_units = {os.path.splitext(os.path.basename(name))[0]: unit for name, unit in units.items()}
     for kind, label, source in labels:
         bound = os.path.basename(source)
-        bound = bound[:-len("_cover.sv")] if bound.endswith("_cover.sv") else ""
+        suffix = next((end for end in ("_cover.sv", "_chk.sv") if bound.endswith(end)), None)
+        bound = bound[:-len(suffix)] if suffix else ""
         owner = stem_units.get(bound, "top-level scoreboard")
         written.add(label)
         if kind == "bin":
