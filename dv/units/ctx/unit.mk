@@ -85,7 +85,7 @@ CTX_DEFAULTS := +reseed_len=28 +reseed_width=10 +minlen=19
 
 UNIT_TESTS += test-ctx-reseed test-ctx-reseed-mix test-ctx-reseed-extremes test-ctx-reseed-store \
 	test-ctx-reseed-homopolymer test-ctx-reseed-errors test-ctx-reseed-abort test-ctx-reseed-reset \
-	test-ctx-reseed-full
+	test-ctx-reseed-reset-store test-ctx-reseed-full
 
 # BWA-MEM's defaults on SMEM and locate reads, records back-pressured
 test-ctx-reseed:
@@ -136,6 +136,13 @@ test-ctx-reseed-reset:
 	@$(call SIM_TEST,test-ctx-reseed-reset,$(CTX_FILES),tb_ctx,kn_ctx,20,$(CTX_MODEL) $(CTX_MID) +seed=20 \
 	  +reads=300 +reset_at=3000 +step_error_rate=200 +line_error_rate=15 $(CTX_MIX) +forward_len=3000 \
 	  +plant=60 +reseed_mix=1 +expect_reseed=65)
+
+# Every SMEM read from the tiles and a reset at cycle 5,000, which meets
+# qualifying SMEMs that wait in the pending store
+test-ctx-reseed-reset-store:
+	@$(call SIM_TEST,test-ctx-reseed-reset-store,$(CTX_FILES),tb_ctx,kn_ctx,22,$(CTX_MODEL) $(CTX_MID) \
+	  +seed=22 +reads=300 +reset_at=5000 $(CTX_MIX) +forward_len=3000 +plant=100 $(CTX_DEFAULTS) \
+	  +expect_reseed=3)
 
 test-ctx-reseed-full:
 	@$(call SIM_TEST,test-ctx-reseed-full,$(CTX_FILES),tb_ctx,kn_ctx,21,$(CTX_MODEL) $(CTX_FULL) \
