@@ -938,6 +938,40 @@ and a 12-mer start that ignores m. Each run failed against the context
 unit's RTL, the first four on records and summaries, the last on step
 counts.
 
+The context checker (``kn_ctx_chk``, bound to every context unit) keeps its
+own copy of each context's pending store, so it does not depend on the
+store's count. When the decision reports an SMEM of the first round that is
+at least the re-seed length long and whose size is at most the width, the
+checker appends the SMEM's middle and size to the copy, or notes an overflow
+when four entries already wait, and then the state written must carry
+RESEED_OVERFLOW. At the end of every backward pass the new state must either
+start a re-seed search at the middle of the copy's oldest entry with a
+minimum size one above that entry's size, or go on with the first round with
+the copy empty. A read that ends OK must leave the copy empty, with
+RESEED_OVERFLOW in its summary exactly when the copy overflowed. Every SMEM
+record's RESEED flag must match the round it was found in, and while a read's
+status is OK the store's own count must equal the copy's. Because the copy
+is fed from the decision, an SMEM that joins the empty store and is taken in
+the same event, which never shows in the store's count, is checked like
+every other.
+
+We planted four one-line faults in copies of ``kn_ctx_decide`` and ran the
+context bench on each. Only on the same-event path, a minimum size of s in
+place of s + 1 failed ``test-ctx-reseed`` with "context 2 re-seed at 32 with
+minimum size 1, qualifying SMEM has middle 32 and size 1", an anchor one base
+left of the middle failed it with "context 2 re-seed at 31 with minimum size
+2, qualifying SMEM has middle 32 and size 1", and an entry left in the store
+failed it with "context 2 goes on with the first round at 64 with 1
+qualifying SMEMs not re-seeded". An overflow flag left clear on a full store
+failed ``test-ctx-reseed-store`` with "context 1 lost qualifying SMEM [16,67)
+to a full store without RESEED_OVERFLOW". The earlier checker, which compared a
+re-seed start with the stored head only when the store's count showed an
+entry, printed nothing on the first fault, and only the record comparison
+caught it. ``test-ctx-reseed-same-event`` keeps that fault as a
+deliberate test bug (``dv/tests/cases/reseed_same_event_size.patch``, run
+through ``dv/tb/test_bug.sh``) and passes only if the patched copy fails
+``test-ctx-reseed`` with the checker's message.
+
 =========================== ==========================================================
 Test                        What must happen
 =========================== ==========================================================
@@ -962,8 +996,13 @@ test-ctx-reseed-abort       512 contexts, one of two rings dropped at cycle 20,0
 test-ctx-reseed-reset       16 contexts, reset at cycle 3,000 and traffic from the
                             first cycle after it: the reset meets a read in a re-seed
                             search
+test-ctx-reseed-reset-store 16 contexts, every SMEM read from the tiles and core at
+                            the defaults, reset at cycle 5,000: the reset meets
+                            qualifying SMEMs waiting in the pending store
 test-ctx-reseed-full        512 contexts at the defaults with 3,000 reads: re-seed
                             records and RESEED_OVERFLOW
+test-ctx-reseed-same-event  The same-event m = s fault on a copy: the context
+                            checker must name the wrong minimum size
 =========================== ==========================================================
 
 The decoder bench checks the new descriptor rule and the two fields on the
@@ -1019,6 +1058,15 @@ A RESEED record with positions               ``reseed_cg`` bin locate;
                                              (fails if none)
 A read ended ABORTED whose last written      ``reseed_cg`` bin abort;
 record is a qualifying first-round SMEM      test-top-reseed-abort (fails if none)
+A read ended ABORTED while a re-seed search  ``reseed_abort_running`` in
+runs, and while qualifying SMEMs wait in     ``kn_ctx_chk``, ``reseed_abort_waiting``;
+the pending store                            make coverage (test-top-reseed-abort)
+A read ended by a DRAM error (MEM_ERROR or   ``reseed_dram_error_running``,
+FORMAT_ERROR) while a re-seed search runs,   ``reseed_dram_error_waiting``;
+and while qualifying SMEMs wait              make coverage (test-ctx-reseed-errors)
+A reset while a re-seed search runs, and     ``reseed_reset_running``,
+while qualifying SMEMs wait                  ``reseed_reset_waiting``; make coverage
+                                             (test-ctx-reseed-reset, -reset-store)
 ============================================ =========================================
 
 The re-seed bins are sampled by the scoreboard for every SMEM record it
@@ -1026,7 +1074,13 @@ accepts, in batches with re-seeding on. The abort bin stands for an abort
 during a re-seed as far as the ports show one: the read ended ABORTED, and
 the last SMEM record it wrote qualifies, so the abort came after that SMEM
 entered the pending store and before anything after it was written. Whether
-its re-seed search was still waiting or already running is not visible.
+its re-seed search was still waiting or already running is not visible
+there, so the context checker counts both from its own copy of the pending
+store (see "Re-seeding in the context bench"). A read counts as ended during
+a re-seed search when its summary leaves while the search's round bit is
+set, and with entries waiting when its summary leaves while the copy holds
+an entry. A reset counts at its first edge, while the copy still holds the
+state from before it. Only ``make coverage`` judges these six points.
 
 The open epochs are counted from the registers. A ring takes an epoch for
 every descriptor it fetches and frees it with the completion, so the epochs
@@ -1553,8 +1607,8 @@ Bench (build)                  Tests in the list                            Reac
 tb_occ (``OCC_CONTEXTS=4``)    test-occ-4-seed                              kn_occ, counts across
                                                                             2^32, sentinel_row,
                                                                             bucket offsets
-tb_ctx                         test-ctx-count, -errors, -reset,             kn_ctx, kn_kmer
-                               -kmer-start
+tb_ctx                         test-ctx-count, -errors, -reset,             kn_ctx, kn_kmer,
+                               -kmer-start, -reseed-errors                  reseed_dram_error_*
 tb_walk                        test-walk-drop, -limit, -samples             kn_loc_walk,
                                                                             sample_straddles_*,
                                                                             walk_two_lf_steps
@@ -1570,9 +1624,10 @@ tb_mport (``TEST_EXHAUST``)    test-mport-exhaust                           all_
 tb_contig                      test-contig-random                           kn_loc_contig,
                                                                             seed_crosses_*
 tb_creq                        test-creq-random                             kn_cluster_req
-tb_ctx (``CTX_MID_SIZE``)      test-ctx-mid                                 the context start
-                                                                            queue, 12-mer return
-                                                                            and request queues
+tb_ctx (``CTX_MID_SIZE``)      test-ctx-mid, -reseed-reset,                 the context start
+                               -reseed-reset-store                          queue, 12-mer return
+                                                                            and request queues,
+                                                                            reseed_reset_*
 tb_walk (``WALK_WALKS=4``)     test-walk-small                              walk bank done and
                                                                             LF queues
 tb_lib_ram (with macros)       test-lib-ram-macros                          the macro tiling of
@@ -1595,6 +1650,16 @@ only change sizes or rates (the full-size context build, ``test-ocache-mid``,
 cluster request builds and the contig size variants) each need a build of
 their own and are left out. ``make test`` still runs every one of them in
 the simulator.
+
+Three re-seed tests of the context bench, ``test-ctx-reseed-errors``,
+``-reseed-reset`` and ``-reseed-reset-store``, are in the list for the
+context checker's DRAM error and reset points, which no listed top-level
+test reaches. The reset of ``test-ctx-reseed-reset`` meets a running re-seed
+search but no waiting entry, and that of ``-reseed-reset-store`` the
+reverse. They run in builds
+that the list already has. The abort points come from
+``test-top-reseed-abort``, since the context bench's abort test needs the
+full-size build.
 
 The top-level error tests (``test-top-desc-fault``, ``-cpl-write-error``,
 ``-err-result-write``, ``-err-read-data``, ``-cover-format``) and
