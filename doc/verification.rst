@@ -999,6 +999,8 @@ test-ctx-reseed-reset       16 contexts, reset at cycle 3,000 and traffic from t
 test-ctx-reseed-reset-store 16 contexts, every SMEM read from the tiles and core at
                             the defaults, reset at cycle 5,000: the reset meets
                             qualifying SMEMs waiting in the pending store
+test-ctx-reseed-abort-store The same reads with one of two rings dropped at cycle
+                            8,000: the drop meets qualifying SMEMs waiting
 test-ctx-reseed-full        512 contexts at the defaults with 3,000 reads: re-seed
                             records and RESEED_OVERFLOW
 test-ctx-reseed-same-event  The same-event m = s fault on a copy: the context
@@ -1060,7 +1062,8 @@ A read ended ABORTED whose last written      ``reseed_cg`` bin abort;
 record is a qualifying first-round SMEM      test-top-reseed-abort (fails if none)
 A read ended ABORTED while a re-seed search  ``reseed_abort_running`` in
 runs, and while qualifying SMEMs wait in     ``kn_ctx_chk``, ``reseed_abort_waiting``;
-the pending store                            make coverage (test-top-reseed-abort)
+the pending store                            make coverage (test-top-reseed-abort,
+                                             test-ctx-reseed-abort-store)
 A read ended by a DRAM error (MEM_ERROR or   ``reseed_dram_error_running``,
 FORMAT_ERROR) while a re-seed search runs,   ``reseed_dram_error_waiting``;
 and while qualifying SMEMs wait              make coverage (test-ctx-reseed-errors)
@@ -1651,15 +1654,21 @@ cluster request builds and the contig size variants) each need a build of
 their own and are left out. ``make test`` still runs every one of them in
 the simulator.
 
-Three re-seed tests of the context bench, ``test-ctx-reseed-errors``,
-``-reseed-reset`` and ``-reseed-reset-store``, are in the list for the
-context checker's DRAM error and reset points, which no listed top-level
-test reaches. The reset of ``test-ctx-reseed-reset`` meets a running re-seed
-search but no waiting entry, and that of ``-reseed-reset-store`` the
-reverse. They run in builds
-that the list already has. The abort points come from
-``test-top-reseed-abort``, since the context bench's abort test needs the
-full-size build.
+Four re-seed tests of the context bench, ``test-ctx-reseed-errors``,
+``-reseed-reset``, ``-reseed-reset-store`` and ``-reseed-abort-store``, are
+in the list for the context checker's cover points, and run in builds that
+the list already has. The reset of ``test-ctx-reseed-reset`` meets a running
+re-seed search but no waiting entry, and that of ``-reseed-reset-store`` the
+reverse. ``test-top-reseed-abort`` ends reads during a running re-seed search
+only, so ``-reseed-abort-store`` drops a ring while entries wait. The
+context bench's own abort test would need the full-size build. On this list
+``make coverage COV_JOBS=2`` hit all six points (4, 1, 49, 15, 1 and 1 hits
+for abort, DRAM error and reset, each running and waiting), with lines at
+99.8% and branches at 99.7%. That run was made before the two ``-store``
+tests joined the list, which were then run alone under the same rules and
+judged with the others by ``make coverage-report``. The first run took
+39 CPU-minutes at two jobs (load 15 to 20), and the two tests add
+11 CPU-seconds.
 
 The top-level error tests (``test-top-desc-fault``, ``-cpl-write-error``,
 ``-err-result-write``, ``-err-read-data``, ``-cover-format``) and

@@ -40,13 +40,14 @@ COV_TOP_TESTS := \
 # Unit tests of make coverage: one build of each bench, and of its tests those
 # that reach a line, branch, cover point or FIFO fill that no other listed test
 # reaches. The occurrence bench goes first, as its build is the largest. The
-# three re-seed tests of the context bench end reads by DRAM errors and by
-# reset during a re-seed, the context checker's cover points, in builds that
-# the list already holds.
+# four re-seed tests of the context bench end reads by DRAM errors, by reset
+# and by a drop during a re-seed, the context checker's cover points, in
+# builds that the list already holds.
 COV_UNIT_TESTS := \
 	test-occ-4-seed \
 	test-ctx-count test-ctx-errors test-ctx-reset test-ctx-kmer-start test-ctx-mid \
 	test-ctx-reseed-errors test-ctx-reseed-reset test-ctx-reseed-reset-store \
+	test-ctx-reseed-abort-store \
 	test-walk-drop test-walk-limit test-walk-samples test-walk-small \
 	test-ocache-xstart \
 	test-hostret-ret test-hostret-ret-abort-many test-hostret-regs-strobes \

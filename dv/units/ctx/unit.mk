@@ -85,7 +85,7 @@ CTX_DEFAULTS := +reseed_len=28 +reseed_width=10 +minlen=19
 
 UNIT_TESTS += test-ctx-reseed test-ctx-reseed-mix test-ctx-reseed-extremes test-ctx-reseed-store \
 	test-ctx-reseed-homopolymer test-ctx-reseed-errors test-ctx-reseed-abort test-ctx-reseed-reset \
-	test-ctx-reseed-reset-store test-ctx-reseed-full
+	test-ctx-reseed-reset-store test-ctx-reseed-abort-store test-ctx-reseed-full
 
 # BWA-MEM's defaults on SMEM and locate reads, records back-pressured
 test-ctx-reseed:
@@ -142,6 +142,13 @@ test-ctx-reseed-reset:
 test-ctx-reseed-reset-store:
 	@$(call SIM_TEST,test-ctx-reseed-reset-store,$(CTX_FILES),tb_ctx,kn_ctx,22,$(CTX_MODEL) $(CTX_MID) \
 	  +seed=22 +reads=300 +reset_at=5000 $(CTX_MIX) +forward_len=3000 +plant=100 $(CTX_DEFAULTS) \
+	  +expect_reseed=3)
+
+# The same reads with one of two rings dropped at cycle 8,000 instead, which
+# meets qualifying SMEMs waiting
+test-ctx-reseed-abort-store:
+	@$(call SIM_TEST,test-ctx-reseed-abort-store,$(CTX_FILES),tb_ctx,kn_ctx,23,$(CTX_MODEL) $(CTX_MID) \
+	  +seed=23 +reads=300 +abort_at=8000 $(CTX_MIX) +forward_len=3000 +plant=100 $(CTX_DEFAULTS) \
 	  +expect_reseed=3)
 
 test-ctx-reseed-full:
