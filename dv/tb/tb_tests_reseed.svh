@@ -7,15 +7,23 @@
       function int reseed_model_count(chandle batch, int read);
   import "DPI-C" kn_model_expect_reseed_overflow =
       function int reseed_model_overflow(chandle batch, int read);
+  import "DPI-C" kn_model_genome_write =
+      function int reseed_genome_write(chandle index, longint position, string bases);
+  import "DPI-C" kn_model_index_rebuild = function int reseed_index_rebuild(chandle index);
 
   localparam int RESEED_MIN_LEN = 19;
   localparam int RESEED_LEN = 28;
   localparam int RESEED_WIDTH = 10;
 
-  // Text of the index, both strands, as base codes, and the count of every 30-mer in it
+  // Text of the index, both strands, as base codes
   byte reseed_text[];
-  longint reseed_key[];
-  int reseed_count30[longint];
+
+  // Bases planted in the genome: forward position, bases as the text reads them, and
+  // their text position
+  longint plant_from[$];
+  string plant_bases[$];
+  longint plant_text[$];
+  bit plant_failed;
 
   // Record fields
 
@@ -114,28 +122,13 @@
              reseed_model_count(batch, read), kn_model_expect_flags(batch, read), text);
   endfunction
 
-  // Text and 30-mer counts
+  // Text and planting
 
   function automatic void text_load();
     longint total = 2 * kn_model_genome_length(index);
-    longint key = 0;
-    longint mask = (longint'(1) << 60) - 1;
     reseed_text = new[total];
-    reseed_key = new[total];
-    reseed_count30.delete();
-    for (longint i = 0; i < total; i++) begin
+    for (longint i = 0; i < total; i++)
       reseed_text[i] = byte'(base_code(kn_model_text_base(index, i)));
-      key = ((key << 2) | reseed_text[i]) & mask;
-      if (i >= 29) begin
-        reseed_key[i-29] = key;
-        if (reseed_count30.exists(key)) reseed_count30[key]++;
-        else reseed_count30[key] = 1;
-      end
-    end
-  endfunction
-
-  function automatic int count30_at(longint position);
-    return reseed_count30[reseed_key[position]];
   endfunction
 
   function automatic string text_bases(longint position, int length);
@@ -177,27 +170,137 @@
     return s;
   endfunction
 
-  // The S1 read of the specification: a 150-base window of the text that occurs once and
-  // whose bases 60 to 89 occur three times, with no other copy sharing the base before or
-  // after them. Gives the text position of those 30 bases and of their two other copies.
-  function automatic bit find_s1(output longint core, ref longint others[$]);
-    longint total = 2 * kn_model_genome_length(index);
-    others.delete();
-    for (longint q = 60; q + 90 <= total; q++) begin
-      longint k;
-      longint l;
-      longint s;
-      if (count30_at(q) != 3 || !text_span_ok(q - 60, 150)) continue;
-      if (text_count(q - 1, 31) != 1 || text_count(q, 31) != 1) continue;
-      text_interval(q, 30, k, l, s);
-      for (longint row = k; row < k + s; row++) begin
-        longint position = kn_model_sa(index, row);
-        if (position != q) others.push_back(position);
-      end
-      core = q;
-      return 1;
+  // Up to count distinct bases that are none of used, in random order
+  function automatic string bases_except(string used, int count = 1);
+    string symbols = "ACGT";
+    string pool = "";
+    for (int c = 0; c < 4; c++) begin
+      bit taken = 0;
+      for (int i = 0; i < used.len(); i++) if (used[i] == symbols[c]) taken = 1;
+      if (!taken) pool = {pool, string'(symbols[c])};
     end
-    return 0;
+    for (int i = pool.len() - 1; i > 0; i--) begin
+      int j = $urandom_range(i);
+      byte swap = pool[i];
+      pool[i] = pool[j];
+      pool[j] = swap;
+    end
+    return (count < pool.len()) ? pool.substr(0, count - 1) : pool;
+  endfunction
+
+  // A base of the string, as a string, for bases_except
+  function automatic string base_at(string bases, int position);
+    return bases.substr(position, position);
+  endfunction
+
+  // A free forward span for planted bases, away from the other plants and from every
+  // contig start, so that a planted copy is never a BOUNDARY position
+  function automatic longint plant_place(int length);
+    longint forward_length = kn_model_genome_length(index);
+    for (int attempt = 0; attempt < 10000; attempt++) begin
+      longint at = 64 + longint'($urandom_range(32'(forward_length - length - 128)));
+      bit clear = 1;
+      foreach (plant_from[i])
+        if (at < plant_from[i] + plant_bases[i].len() + 16 && at + length + 16 > plant_from[i])
+          clear = 0;
+      for (int c = 0; c < kn_model_contig_count(index) && clear; c++) begin
+        longint start = kn_model_contig_start(index, c);
+        if (start > at - 8 && start < at + length + 8) clear = 0;
+      end
+      if (clear) return at;
+    end
+    return -1;
+  endfunction
+
+  // Writes bases into the genome, read on the reverse strand when asked, and gives the text
+  // position of their first base. The index stays stale until plant_rebuild.
+  function automatic longint plant(string bases, bit reverse = 0);
+    longint forward_length = kn_model_genome_length(index);
+    longint at = plant_place(bases.len());
+    if (at < 0 || reseed_genome_write(index, at, reverse ? complement_string(bases) : bases) != 0)
+    begin
+      plant_failed = 1;
+      return -1;
+    end
+    plant_from.push_back(at);
+    plant_bases.push_back(bases);
+    plant_text.push_back(reverse ? 2 * forward_length - at - bases.len() : at);
+    return plant_text[$];
+  endfunction
+
+  // New index image with the planted bases, in the model and in the engine
+  task automatic plant_rebuild();
+    if (plant_failed) fail("no room in the genome for the planted bases");
+    if (reseed_index_rebuild(index) != 0) begin
+      fail("the model could not rebuild the index with the planted bases");
+      finish_test();
+    end
+    wait_idle();
+    program_index(index);
+    text_load();
+    foreach (plant_text[i])
+      if (text_bases(plant_text[i], plant_bases[i].len()) != plant_bases[i])
+        fail($sformatf("planted bases %0d are not at text position %0d", i, plant_text[i]));
+    $display("cover: %0d planted stretches, %0d bases, in the genome of model seed %0d",
+             plant_text.size(), plant_total(), model_seed);
+  endtask
+
+  function automatic int plant_total();
+    int total = 0;
+    foreach (plant_bases[i]) total += plant_bases[i].len();
+    return total;
+  endfunction
+
+  // The S1 read of the specification is a 150-base window that occurs once and whose bases
+  // 60 to 89 occur three times. The two other copies differ from the window, and from each
+  // other, in the base before and the base after those 30 bases, and each carries the 40
+  // bases that a reverse-case read takes after it. Gives the text position of the window's
+  // base 60.
+  function automatic longint plant_s1();
+    string window = random_bases(150);
+    string left_bases = bases_except(base_at(window, 59), 2);
+    string right_bases = bases_except(base_at(window, 90), 2);
+    longint core = plant(window, $urandom_range(1)) + 60;
+    for (int i = 0; i < 2; i++)
+      void'(plant({base_at(left_bases, i), window.substr(60, 89), base_at(right_bases, i),
+                   random_bases(39)}, i));
+    return core;
+  endfunction
+
+  // The index's view of the S1 window: the 30 bases occur three times and neither 31-base
+  // extension of the window's copy occurs elsewhere. Gives the text positions of the other
+  // two copies.
+  function automatic bit check_s1(longint core, ref longint others[$]);
+    longint k;
+    longint l;
+    longint s;
+    others.delete();
+    if (!text_span_ok(core - 60, 150)) return 0;
+    if (text_count(core, 30) != 3 || text_count(core - 1, 31) != 1 || text_count(core, 31) != 1)
+      return 0;
+    text_interval(core, 30, k, l, s);
+    for (longint row = k; row < k + s; row++) begin
+      longint position = kn_model_sa(index, row);
+      if (position != core) others.push_back(position);
+    end
+    return others.size() == 2;
+  endfunction
+
+  // Plants the S1 window alone and checks it in the new index
+  task automatic s1_setup(output bit found, output longint core, ref longint others[$]);
+    core = plant_s1();
+    plant_rebuild();
+    found = s1_found(core, others);
+  endtask
+
+  function automatic bit s1_found(longint core, ref longint others[$]);
+    if (!check_s1(core, others)) begin
+      fail($sformatf("the planted S1 window at text position %0d lacks its structure", core - 60));
+      return 0;
+    end
+    $display("cover: S1 window at text position %0d, other copies of [60,90) at %0d and %0d",
+             core - 60, others[0], others[1]);
+    return 1;
   endfunction
 
   // Bases of a read from the text
@@ -207,11 +310,11 @@
 
   // The reverse case. The read is 20 bases before copy A of the 30 bases, the 30 bases, and 40
   // bases after another copy B. The first round reports [0,50) from anchor 0 (copy A alone),
-  // which qualifies, and its re-seed from 25 with m = 2 finds the 30 bases at [20,50) or
-  // wider. The next anchor is 50, where copy A stops, and its backward pass finds copy B's
-  // match back to 20, where B's base differs from A's. So that first-round SMEM starts at or
-  // right of the re-seed output and is written after it. A containment test that kept the
-  // read's last output (start 20) would drop it.
+  // which qualifies, and its re-seed from 25 with m = 2 finds the 30 bases at [20,50). The
+  // next anchor is 50, where copy A stops, and its backward pass finds copy B's match back
+  // to 20, where B's base differs from A's. So that first-round SMEM starts at the re-seed
+  // output and is written after it. A containment test that kept the read's last output
+  // (start 20) would drop it.
   function automatic string reverse_read(longint core, longint other);
     if (!text_span_ok(core - 20, 50) || !text_span_ok(other + 30, 40)) return "";
     return {text_bases(core - 20, 50), text_bases(other + 30, 40)};
@@ -238,40 +341,34 @@
     return 0;
   endfunction
 
-  // The other order needs four copies of the family's 30 bases. The read is the bases before
-  // copy A, the 30 bases, and the bases after copy C. Anchor 0 follows A to its end e, and the
-  // re-seed from e / 2 with m = 2 reports the stretch that C and a copy D share, which ends
-  // right of e. The next anchor is e, and its backward pass follows a copy B that agrees
-  // with the bases before A for longer than C or D does. That first-round SMEM then starts
-  // left of the re-seed output written before it. Which copies do this is left to the model.
-  function automatic bit find_left_reads(ref string found[$], input int wanted);
-    longint core;
-    longint copies[$];
-    found.delete();
-    if (!find_family(core, copies)) return 0;
-    for (int round = 0; round < 20 && found.size() < wanted; round++) begin
-      string candidates[$];
-      chandle batch;
-      for (int i = 0; i < 64; i++) begin
-        int first = $urandom_range(copies.size() - 1);
-        int last = $urandom_range(copies.size() - 1);
-        int lead = $urandom_range(26, 20);
-        if (first != last && text_span_ok(copies[first] - lead, lead + 30) &&
-            text_span_ok(copies[last] + 30, 40))
-          candidates.push_back({text_bases(copies[first] - lead, lead + 30),
-                                text_bases(copies[last] + 30, 40)});
-      end
-      batch = reseed_batch(JOB_SMEM, candidates, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
-      foreach (candidates[i]) begin
-        bit [255:0] list[$];
-        model_smems(batch, i, list);
-        if (has_left_case(list) && !kn_model_expect_flags(batch, i)[`KN_FLAG_RESEED_OVERFLOW] &&
-            found.size() < wanted)
-          found.push_back(candidates[i]);
-      end
-      kn_model_batch_free(batch);
-    end
-    return found.size() > 0;
+  // The other order needs four copies of 30 new bases F. The read is X (20 to 26 bases), F
+  // and Y (40 bases), and the copies are
+  //   A: X and F, then a base other than Y's first
+  //   B: the last u bases of X, F and the first v bases of Y, with other bases on both sides
+  //   C: F and Y, after a base other than X's last
+  //   D: F and the first t bases of Y (t > v), after a base other than X's last
+  // Anchor 0 follows A to the end of F, and the re-seed of that SMEM from inside F with
+  // m = 2 reports F and t bases of Y (C and D) from the start of F. The next anchor is the
+  // end of F. Its backward pass reports C's match from the start of F and then follows B
+  // u bases further left, so that first-round SMEM starts left of the re-seed output
+  // written before it.
+  function automatic string plant_left_read();
+    int lead = $urandom_range(26, 20);
+    int b_left = $urandom_range(lead - 2, 2);
+    int d_right = $urandom_range(8, 3);
+    int b_right = $urandom_range(d_right - 1, 1);
+    string x = random_bases(lead);
+    string f = random_bases(30);
+    string y = random_bases(40);
+    string left_bases = bases_except(base_at(x, lead - 1), 2);
+    void'(plant({x, f, bases_except(base_at(y, 0)), random_bases(8)}, $urandom_range(1)));
+    void'(plant({bases_except(base_at(x, lead - b_left - 1)), x.substr(lead - b_left, lead - 1), f,
+                 y.substr(0, b_right - 1), bases_except(base_at(y, b_right)), random_bases(8)},
+                $urandom_range(1)));
+    void'(plant({base_at(left_bases, 0), f, y, random_bases(4)}, $urandom_range(1)));
+    void'(plant({base_at(left_bases, 1), f, y.substr(0, d_right - 1),
+                 bases_except(base_at(y, d_right)), random_bases(8)}, $urandom_range(1)));
+    return {x, f, y};
   endfunction
 
   // Batch helpers
@@ -316,7 +413,10 @@
 
   task automatic reseed_start();
     start_engine(2);
-    text_load();
+    plant_from.delete();
+    plant_bases.delete();
+    plant_text.delete();
+    plant_failed = 0;
   endtask
 
   // Tests
@@ -331,21 +431,18 @@
     int id;
     int reverse_reads;
     int reverse_count;
+    int left_count;
     reseed_start();
-    if (!find_s1(core, others)) begin
-      fail("the genome holds no 150-base window with the S1 structure");
-      return;
-    end
-    $display("cover: S1 window at text position %0d, other copies of [60,90) at %0d and %0d",
-             core - 60, others[0], others[1]);
+    core = plant_s1();
+    for (int i = 0; i < 2; i++) left_reads.push_back(plant_left_read());
+    plant_rebuild();
+    if (!s1_found(core, others)) return;
     reads.push_back(s1_read(core));
     foreach (others[i]) begin
       string bases = reverse_read(core, others[i]);
       if (bases.len() > 0) reads.push_back(bases);
     end
     reverse_count = reads.size();
-    if (!find_left_reads(left_reads, 2))
-      fail("no read with a first-round SMEM written after a re-seed output right of its start");
     foreach (left_reads[i]) reads.push_back(left_reads[i]);
     batch = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
     for (int read = 0; read < reads.size(); read++) begin
@@ -367,8 +464,16 @@
              reverse_reads, reverse_count - 1);
     if (reverse_reads == 0)
       fail("no read has a first-round SMEM after a re-seed output left of it");
-    $display("cover: %0d reads write a first-round SMEM after a re-seed output right of its start",
-             left_reads.size());
+    left_count = 0;
+    for (int read = reverse_count; read < reads.size(); read++) begin
+      model_smems(batch, read, list);
+      if (has_left_case(list) && !kn_model_expect_flags(batch, read)[`KN_FLAG_RESEED_OVERFLOW])
+        left_count++;
+    end
+    $display("cover: %0d of %0d reads write a first-round SMEM after a re-seed output right of %s",
+             left_count, reads.size() - reverse_count, "its start");
+    if (left_count != reads.size() - reverse_count)
+      fail("a planted read writes no first-round SMEM after a re-seed output right of its start");
 
     run_counted(id, 0, batch, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH, "s1");
 
@@ -422,6 +527,7 @@
     int id;
     longint total;
     reseed_start();
+    text_load();
     total = 2 * kn_model_genome_length(index);
 
     // Keep the reads where the plain search at minimum length 15 reports the 15 bases alone
@@ -457,75 +563,44 @@
     run_counted(id, 0, batch, RESEED_MIN_LEN, 0, 10, 10, "s2");
   endtask
 
-  // Reads for a full pending store, built on the most frequent 30 bases of the text (the
-  // model's family of 160 copies). Junk, a few bases before copy c5, the 30 bases, and the
-  // bases after copy c1. An anchor that lands on the 30 bases sees copies whose bases on
-  // both sides agree with the read for different lengths, and each step of that staircase
-  // is an SMEM of at least 30 bases and small size.
-  // Runs and short tandems, whose copies overlap each other
-  function automatic bit periodic(longint position);
-    for (int period = 1; period <= 6; period++) begin
-      bit same = 1;
-      for (int i = 0; i + period < 30 && same; i++)
-        same = reseed_text[position+i] == reseed_text[position+i+period];
-      if (same) return 1;
-    end
-    return 0;
-  endfunction
-
-  function automatic bit find_family(output longint core, ref longint copies[$]);
-    longint total = 2 * kn_model_genome_length(index);
-    int best = 0;
-    copies.delete();
-    for (longint q = 0; q + 30 <= total; q++)
-      if (count30_at(q) > best && count30_at(q) <= 400 && !periodic(q)) begin
-        best = count30_at(q);
-        core = q;
+  // A read with five qualifying SMEMs on one anchor. The read is X, 30 new bases F and Y.
+  // A decoy copy holds X and the first h bases of F (2 to 5), and five copies Ci hold the
+  // last ui bases of X, F and the first vi bases of Y, with u rising and v falling from 1 to
+  // 9 and other bases on both sides. Anchor 0 follows the decoy, too short to report, so
+  // the next anchor lies h bases into F, and its backward pass reports one SMEM of size 1
+  // for each copy, each of 36 bases or more, which is a staircase of five qualifying SMEMs.
+  function automatic void staircase_steps(ref int steps[5]);
+    int count = 0;
+    for (int value = 1; value <= 9; value++)
+      if ($urandom_range(9 - value) < 5 - count) begin
+        steps[count] = value;
+        count++;
       end
-    if (best < 20) return 0;
-    begin
-      longint k;
-      longint l;
-      longint s;
-      text_interval(core, 30, k, l, s);
-      for (longint row = k; row < k + s; row++) copies.push_back(kn_model_sa(index, row));
-    end
-    return 1;
   endfunction
 
-  function automatic string staircase_read(ref longint copies[$]);
-    int first = $urandom_range(copies.size() - 1);
-    int last = $urandom_range(copies.size() - 1);
-    int lead = $urandom_range(10, 6);
-    int tail = $urandom_range(60, 40);
-    if (first == last || !text_span_ok(copies[last] - lead, lead + 30) ||
-        !text_span_ok(copies[first] + 30, tail))
-      return "";
-    return {random_bases($urandom_range(40, 10)), text_bases(copies[last] - lead, lead + 30),
-            text_bases(copies[first] + 30, tail)};
-  endfunction
-
-  function automatic bit find_overflow_reads(ref string found[$], input int wanted);
-    longint core;
-    longint copies[$];
-    found.delete();
-    if (!find_family(core, copies)) return 0;
-    $display("cover: 30 bases at text position %0d occur %0d times", core, copies.size());
-    for (int round = 0; round < 40 && found.size() < wanted; round++) begin
-      string candidates[$];
-      chandle batch;
-      for (int i = 0; i < 64; i++) begin
-        string bases = staircase_read(copies);
-        if (bases.len() > 0) candidates.push_back(bases);
-      end
-      batch = reseed_batch(JOB_SMEM, candidates, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
-      foreach (candidates[i])
-        if (reseed_model_overflow(batch, i) && reseed_model_count(batch, i) == 4 &&
-            found.size() < wanted)
-          found.push_back(candidates[i]);
-      kn_model_batch_free(batch);
-    end
-    return found.size() > 0;
+  function automatic string plant_staircase();
+    int left[5];
+    int right[5];
+    int rising[5];
+    int stem = $urandom_range(5, 2);
+    int lead;
+    string x;
+    string f;
+    string y;
+    staircase_steps(left);
+    staircase_steps(rising);
+    foreach (right[i]) right[i] = rising[4-i];
+    lead = left[4] + $urandom_range(3, 1);
+    x = random_bases(lead);
+    f = random_bases(30);
+    y = random_bases(right[0] + 13);
+    void'(plant({x, f.substr(0, stem - 1), bases_except(base_at(f, stem)), random_bases(8)},
+                $urandom_range(1)));
+    foreach (left[i])
+      void'(plant({bases_except(base_at(x, lead - left[i] - 1)), x.substr(lead - left[i], lead - 1),
+                   f, y.substr(0, right[i] - 1), bases_except(base_at(y, right[i])),
+                   random_bases(4)}, $urandom_range(1)));
+    return {x, f, y};
   endfunction
 
   task automatic test_reseed_overflow();
@@ -534,10 +609,8 @@
     bit [255:0] list[$];
     int id;
     reseed_start();
-    if (!find_overflow_reads(reads, 3)) begin
-      fail("no read with five qualifying SMEMs on one anchor");
-      return;
-    end
+    for (int i = 0; i < 3; i++) reads.push_back(plant_staircase());
+    plant_rebuild();
     batch = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
     foreach (reads[i]) begin
       show_model("overflow", batch, i);
@@ -545,6 +618,9 @@
         fail($sformatf("read %0d: fewer than five qualifying SMEMs in the model", i));
       if (!kn_model_expect_flags(batch, i)[`KN_FLAG_RESEED_OVERFLOW])
         fail($sformatf("read %0d: the model's summary lacks RESEED_OVERFLOW", i));
+      if (reseed_model_count(batch, i) != 4)
+        fail($sformatf("read %0d: the model runs %0d re-seeds, not four", i,
+                       reseed_model_count(batch, i)));
     end
     run_counted(id, 0, batch, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH, "overflow");
 
@@ -561,43 +637,25 @@
     $display("cover: %0d reads with RESEED_OVERFLOW, four re-seeds each", reads.size());
   endtask
 
-  // The longest run of A on the forward strand of the text
-  function automatic void find_a_run(output longint start, output int length);
-    longint forward_length = kn_model_genome_length(index);
-    int run = 0;
-    length = 0;
-    for (longint i = 0; i < forward_length; i++) begin
-      run = (reseed_text[i] == 0) ? run + 1 : 0;
-      if (run > length) begin
-        length = run;
-        start = i - run + 1;
-      end
-    end
-  endfunction
-
-  // 40 bases before the run of A, then A. The first round finds the whole read once and
-  // qualifies, and its re-seed from the middle with m = 2 extends through A, whose size
-  // changes at every base, so its list overflows. The first round's list does not.
+  // 40 new bases, then 300 A. The read is the 40 bases and 200 A. The first round finds the
+  // whole read once and qualifies, and its re-seed from the middle with m = 2 extends through
+  // A, whose size changes at every base, so its list overflows. The first round's list does
+  // not.
   task automatic test_reseed_list();
-    longint start;
-    int length;
-    int run;
+    string flank;
+    string run = "";
     string reads[$];
-    string bases;
+    longint start;
     chandle batch;
     chandle plain;
     int id;
     reseed_start();
-    find_a_run(start, length);
-    $display("cover: longest run of A is %0d bases at %0d", length, start);
-    run = (length - 10 < 200) ? length - 10 : 200;
-    if (run < 100 || !text_span_ok(start - 40, 40)) begin
-      fail("no run of A long enough for a re-seed list overflow");
-      return;
-    end
-    bases = text_bases(start - 40, 40);
-    for (int i = 0; i < run; i++) bases = {bases, "A"};
-    reads.push_back(bases);
+    flank = {random_bases(39), bases_except("A")};
+    for (int i = 0; i < 300; i++) run = {run, "A"};
+    start = plant({flank, run, bases_except("A")}, $urandom_range(1)) + 40;
+    plant_rebuild();
+    $display("cover: planted run of 300 A at text position %0d", start);
+    reads.push_back({flank, run.substr(0, 199)});
     reads.push_back(random_genome_read(120));
     batch = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
     plain = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, 0, 0);
@@ -625,11 +683,10 @@
     bit [255:0] record;
     bit [127:0] summary;
     int id;
+    bit found;
     reseed_start();
-    if (!find_s1(core, others)) begin
-      fail("the genome holds no 150-base window with the S1 structure");
-      return;
-    end
+    s1_setup(found, core, others);
+    if (!found) return;
     reads.push_back(s1_read(core));
     batch = reseed_batch(JOB_LOCATE, reads, RESEED_MIN_LEN, 10, RESEED_LEN, RESEED_WIDTH);
     show_model("result overflow", batch, 0);
@@ -688,11 +745,10 @@
     bit [255:0] list[$];
     longint line = -1;
     int id;
+    bit found;
     reseed_start();
-    if (!find_s1(core, others)) begin
-      fail("the genome holds no 150-base window with the S1 structure");
-      return;
-    end
+    s1_setup(found, core, others);
+    if (!found) return;
     reads.push_back(s1_read(core));
     batch = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, RESEED_LEN, RESEED_WIDTH);
     plain = reseed_batch(JOB_SMEM, reads, RESEED_MIN_LEN, 0, 0, 0);

@@ -1,9 +1,9 @@
 # Re-seeding tests
 
-# Model seed 15 at the default 40 kb genome holds the S1 window and the copies of the
-# 160-copy family that the overflow reads are built from. The tests search the genome for
-# them and fail when they are not there.
-RESEED_SMALL := $(TOP_SMALL) +model_seed=15
+# The directed tests plant the structures they need into the genome, so they run at any
+# genome seed, for example make test-top-reseed-s1 RESEED_GENOME_SEED=3
+RESEED_GENOME_SEED ?= 15
+RESEED_SMALL = $(TOP_SMALL) +model_seed=$(RESEED_GENOME_SEED)
 
 TOP_TESTS += test-top-reseed-s1 test-top-reseed-s2 test-top-reseed-overflow test-top-reseed-list \
 	test-top-reseed-result-overflow test-top-reseed-slverr test-top-reseed-abort \
