@@ -616,20 +616,43 @@ Re-seeding tests
 ~~~~~~~~~~~~~~~~
 
 The directed re-seed tests (``tb_tests_reseed.svh``, rules in
-``dv/tb/top_reseed.mk``) build their reads from the indexed text, so they
-need no genome of their own. Each test first reads both strands of the text
-and counts every 30-mer in it, then looks for the structure its case needs:
-the specification's S1 read (a 150-base window that occurs once, whose bases
-60 to 89 occur three times with no other copy sharing the base on either
-side), the most frequent 30 bases outside runs and short tandems (a planted
-family of about 150 copies), or the longest run of A. A test fails when its
-structure is missing, and the rules fix model seed 15 at the default 40 kb
-genome, where all three are present.
+``dv/tb/top_reseed.mk``) plant the structures that their cases need into the
+genome before any batch is posted. Each planted stretch is new random bases
+from the test's seed, written at a free place of the forward reference, away
+from the other stretches and from every contig start, and read on the forward
+or the reverse strand at random. The model then rebuilds its index, the
+engine is programmed with it, and the test checks that the text holds every
+stretch at its place. The structures are:
+
+- the specification's S1 read: a 150-base window and two more copies of its
+  bases 60 to 89, whose bases on either side differ from the window's and
+  from each other's, each followed by the 40 bases that a reverse-case read
+  takes after it. The test then checks in the index that the 30 bases occur
+  exactly three times and that neither 31-base extension of the window's
+  copy occurs elsewhere,
+- four copies of 30 new bases for each read of the other order of S1
+  (below),
+- a staircase for each read of ``test-top-reseed-overflow``: 30 new bases F
+  after the read's first bases X, a decoy copy of X and the first 2 to 5
+  bases of F, and five copies of F that agree with the read for u bases on
+  the left and v on the right, with u rising and v falling between 1 and 9.
+  Anchor 0 follows the decoy and reports nothing, so the next anchor lies in
+  F, and its backward pass reports one SMEM of size 1 for each copy, each
+  of 36 bases or more,
+- 40 new bases followed by 300 A for ``test-top-reseed-list``.
+
+The other tests need no structure of their own: their reads are drawn from
+the genome or are random bases, and ``test-top-reseed-s2`` keeps the drawn
+reads in which the model reports the 15-base SMEM. Because every directed
+case is built rather than found, the tests run at any genome seed. The rules
+use model seed 15 at the default 40 kb genome, and ``RESEED_GENOME_SEED``
+sets another one, as in ``make test-top-reseed-s1 RESEED_GENOME_SEED=3``.
 
 Before posting, each test checks that the model gives its case, for example
-[0,150) and then [60,90) with size 3 and RESEED for the S1 read, and after
-completion it looks for the case in the engine's records, beside the
-scoreboard's own comparison. The tests whose reads have no fragment shorter
+[0,150) and then [60,90) with size 3 and RESEED for the S1 read, and fails
+when it does not, as it does when a stretch is not at its place or the S1
+structure is missing from the index. After completion it looks for the case
+in the engine's records, beside the scoreboard's own comparison. The tests whose reads have no fragment shorter
 than the minimum length also clear the counters before the batch and require
 counter 2 to equal the model's extension steps. A re-seed search too many or
 too few then fails the test even when it writes no record, which is how the
@@ -645,7 +668,7 @@ test-top-reseed-s1              The S1 read at minimum length 19, re-seed length
                                 where the next anchor's first-round SMEM is written
                                 after a re-seed output and starts at or right of it,
                                 which a containment test over the whole read would
-                                drop. Two reads on the 150-copy family where a
+                                drop. Two reads on four planted copies where a
                                 first-round SMEM is written after a re-seed output and
                                 starts left of it. The reads again with re-seeding off,
                                 where counter 2 must equal the first round's steps
@@ -653,13 +676,12 @@ test-top-reseed-s2              Reads with a 15-base SMEM of size 1 between junk
                                 minimum length 19 and re-seed length 10: it is not
                                 reported and must not be re-seeded (design review
                                 RS2)
-test-top-reseed-overflow        Reads on the 150-copy family where one anchor has five
-                                qualifying SMEMs of 40 bases or more: RESEED_OVERFLOW,
-                                four re-seeds in the model, five qualifying records
-                                written
-test-top-reseed-list            40 bases before the run of A and 200 A: the first
-                                round fits its list, the re-seed from the middle
-                                overflows it, so LIST_OVERFLOW comes from the re-seed
+test-top-reseed-overflow        Three reads, each on its staircase, where one anchor
+                                has five qualifying SMEMs: RESEED_OVERFLOW, four
+                                re-seeds in the model, five qualifying records written
+test-top-reseed-list            The 40 planted bases and 200 A: the first round fits
+                                its list, the re-seed from the middle overflows it, so
+                                LIST_OVERFLOW comes from the re-seed
 test-top-reseed-result-overflow A locate job whose result area ends at the S1 read's
                                 RESEED record (room for [0,150) and its position,
                                 not for [60,90) and its three), then the same batch
@@ -692,11 +714,27 @@ anchor is 50, and its backward pass follows the second copy back to 20, where
 that copy's base differs from the read's. The two searches stop at the same
 base or the re-seed goes further left, so the first-round SMEM never starts
 left of the re-seed output written before it. The other order needs a
-re-seed output that ends right of its source, which takes four copies: the
-test draws reads from the bases before one copy of the family's 30 bases,
-the 30 bases and the bases after another copy, and keeps those where the
-model writes a first-round SMEM after a re-seed output that starts right of
-it.
+re-seed output that ends right of its source, which takes four copies of 30
+new bases F. The read is X (20 to 26 bases), F and Y (40 bases), and the
+copies are planted as follows:
+
+====== ==============================================================
+Copy   Bases
+====== ==============================================================
+A      X and F, then a base other than the first of Y
+B      The last u bases of X, F and the first v bases of Y, with other
+       bases on both sides
+C      F and Y, after a base other than the last of X
+D      F and the first t bases of Y (t above v), after a base other
+       than the last of X
+====== ==============================================================
+
+Anchor 0 follows A to the end of F, and that SMEM's re-seed from inside F
+with m = 2 reports F and t bases of Y (C and D) from the start of F. The
+next anchor is the end of F. Its backward pass reports C's match from the
+start of F and then follows B u bases further left, so that first-round
+SMEM starts left of the re-seed output written before it. The test requires
+the model to give this order on every such read.
 
 The last case of ``test-top-reseed-n`` is one the specification does not
 single out: the re-seed search of a single base starts from an interval
@@ -704,20 +742,37 @@ whose size is already below m, and its fragment ends at once. The model and
 the plain implementation both report the base again, flagged RESEED, with
 that size, so the engine must too.
 
-In ``make test-top-reseed-s1`` (seed 131) the S1 window lies at text
-position 4,652, with the other copies of its bases 60 to 89 at 58,470 and
-47,107. The engine wrote [60,90) with size 3 and RESEED right after
-[0,150), both reverse cases showed in the engine's records, and counter 2
-read 2,648 steps with re-seeding and 1,058 without, as the model has. In
-``make test-top-reseed-s2`` (seed 132) 16 of 48 drawn reads held the 15-base
-SMEM, and the engine took the model's 8,498 steps. In ``make
-test-top-reseed-overflow`` (seed 133) the family's 30 bases occur 149 times
-and three reads were found with five qualifying SMEMs on one anchor, each
-with RESEED_OVERFLOW. In ``make test-top-reseed-list`` (seed 134) the run of
-A is 300 bases and the read takes 5,477 steps with re-seeding against 228
-without. In ``make test-top-reseed-abort`` (seed 137) 57 reads ended ABORTED,
-7 of them after a qualifying record. In ``make test-top-reseed-n`` (seed 140)
-every one of the 12 reads of each part re-seeded from a base next to an N.
+In ``make test-top-reseed-s1`` (seed 131, genome seed 15) the planted S1
+window lies at text position 62,758, with the other copies of its bases 60 to
+89 at 41,715 and 13,646. The engine wrote [60,90) with size 3 and RESEED
+right after [0,150), both reverse cases and both reads of the other order
+showed in the engine's records, and counter 2 read 1,610 steps with
+re-seeding and 836 without, as the model has. In ``make
+test-top-reseed-s2`` (seed 132) 16 of 48 drawn reads held the 15-base SMEM,
+and the engine took the model's 8,498 steps. In ``make
+test-top-reseed-overflow`` (seed 133) each of the three staircase reads had
+five qualifying SMEMs on one anchor, four re-seeds and RESEED_OVERFLOW. In
+``make test-top-reseed-list`` (seed 134) the read takes 5,479 steps with
+re-seeding against 228 without. In ``make test-top-reseed-abort`` (seed 137)
+57 reads ended ABORTED, 7 of them after a qualifying record. In ``make
+test-top-reseed-n`` (seed 140) every one of the 12 reads of each part
+re-seeded from a base next to an N.
+
+Every directed re-seed test was also run at genome seeds 1, 2 and 3, and
+each passed with its case in the log:
+
+=========== ============ ================ ============== ===================
+Genome seed Tests passed S1 batch steps,  Overflow batch Reads ABORTED after
+                         re-seeding on    steps          a qualifying record
+=========== ============ ================ ============== ===================
+15          10 of 10     1,610            2,192          7 of 57
+1           10 of 10     1,668            2,194          4 of 52
+2           10 of 10     1,627            2,212          6 of 61
+3           10 of 10     1,593            2,198          6 of 57
+=========== ============ ================ ============== ===================
+
+Before the structures were planted, ``test-top-reseed-s1`` failed at genome
+seed 1, whose genome holds no S1 window.
 
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
