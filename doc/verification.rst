@@ -758,8 +758,8 @@ re-seeding against 228 without. In ``make test-top-reseed-abort`` (seed 137)
 test-top-reseed-n`` (seed 140) every one of the 12 reads of each part
 re-seeded from a base next to an N.
 
-Every directed re-seed test was also run at genome seeds 1, 2 and 3, and
-each passed with its case in the log:
+Every directed re-seed test was also run at genome seeds 1, 2, 3 and 977,
+and each passed with its case in the log:
 
 =========== ============ ================ ============== ===================
 Genome seed Tests passed S1 batch steps,  Overflow batch Reads ABORTED after
@@ -769,6 +769,7 @@ Genome seed Tests passed S1 batch steps,  Overflow batch Reads ABORTED after
 1           10 of 10     1,668            2,194          4 of 52
 2           10 of 10     1,627            2,212          6 of 61
 3           10 of 10     1,593            2,198          6 of 57
+977         10 of 10     1,611            2,203          7 of 57
 =========== ============ ================ ============== ===================
 
 Before the structures were planted, ``test-top-reseed-s1`` failed at genome
