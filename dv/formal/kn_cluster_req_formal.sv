@@ -13,7 +13,7 @@
 // Picks waiting are free inputs, since kn_occ may report them on any closed
 // port.
 module kn_cluster_req_formal #(
-    parameter DEPTH = 14
+    parameter DEPTH = 20
 ) (
     input                                   clk,
     input                                   rst_n,
