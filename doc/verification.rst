@@ -1065,8 +1065,9 @@ RTL, the same name that its bound checker uses: the cache bank's MSHR view and
 data-stage decision (``mshr_valid``, ``mshr_keys``, ``p2_merge``,
 ``p2_allocate``, ``p2_direct``, ``p2_walk``, ``p2_slot_reg``), the result
 writer's ``settled`` and ``retire_fire``, the request path's per-port
-``used_reg`` and ``entries_reg`` with ``head_take``, ``kmer_go`` and
-``sample_go``, and one stage register of the occurrence lane for a cover.
+``used_reg`` and ``entries_reg`` with ``head_take`` and ``side_go`` (and, in
+its wait proof, ``credit_reg``, ``wait_reg``, ``gate_reg`` and the room
+registers), and one stage register of the occurrence lane for a cover.
 
 The proofs run in parallel, ``FORMAL_JOBS`` at a time (4 by default, and one a
 core in CI), each under a limit of ``FORMAL_TIMEOUT`` seconds (900). A proof
@@ -1187,7 +1188,7 @@ occ-update       ``kn_occ_update``, a full proof. Each joined step leaves
                  and new start equal the plain 40-bit sums, and so does the
                  opposite start where it adds at most one size (symbols G
                  and T); a failed step returns zero
-creq-places      ``kn_cluster_req`` with 14-place queues. Each port's count
+creq-places      ``kn_cluster_req`` with the shipped 20-place queues. Each port's count
                  of entries plus reservations stays within 0 and the depth,
                  and the queue's entries never exceed it, so no queue
                  overflows. The count equals, exactly, the picks reported on
@@ -1206,6 +1207,13 @@ creq-places      ``kn_cluster_req`` with 14-place queues. Each port's count
                  stays within 2 x ``KN_PICK_PLACES`` and is zero while the
                  gate is set, and a side read that enters under the gate
                  leaves the port open
+creq-pick-wait   ``kn_cluster_req`` with 20-place queues, a full proof by
+                 k-induction. While picks wait for a closed port, its
+                 queue hands at most 27 reads to the port before the port
+                 opens (the bound of the interface specification, "Held
+                 DRAM port"). The place count and its registers, the credit
+                 and the gate are proved with it as lemmas, and so is the
+                 sum that bounds the wait (below)
 ready-lists      ``kn_ready_lists`` with 4 entries, 2 lists and 2 data bits
                  (one and two read copies), by k-induction: nothing is lost
                  or duplicated, a head carries the data pushed for its id,
@@ -1283,7 +1291,17 @@ architecture document gives each interface:
   port a cycle, only while ``port_open`` is set, and reports them a cycle
   later, as ``kn_occ`` does. A side stream carries lines of its own port. A
   release or a new cache read spends a pick held on its port; offers hold
-  until taken. Lines take four values, one a port.
+  until taken. Lines take four values, one a port. The wait proof drives
+  the same contract with the tags tied to zero. ``picks_waiting`` and the
+  port's ``m_port_ready`` are free there, and no fairness is assumed of
+  either, because the wait is counted in reads of the queue: a port that
+  takes nothing adds nothing to it. For the same reason a bank that holds
+  its reservations for ever stops the count rather than breaking the bound.
+  The harness's picks waiting stand for those of ``kn_occ_pick``, which may
+  report any closed port, so the proof holds for whatever ``kn_occ_pick``
+  reports as long as its picks keep the contract above, which
+  ``occ-lookup`` proves to depth 10 and the bound checkers assert in
+  simulation.
 - ``kn_loc_walk_bank``: new walks hold until taken; each LF step and sample
   read is answered once, after at least a cycle, with free data and status;
   the index registers do not change; record slots, reads and epochs take
@@ -1305,7 +1323,10 @@ The figures below come from the formal step of the release CI run (``make
 formal`` with four proofs at a time). CPU is the user and system time of the
 proof and every step under it. Each line's assertions also run in the
 simulations named beside it, because the checker is bound to every instance
-of the module.
+of the module. The four ``creq-`` lines were measured apart, two tasks at a
+time on a loaded machine (``make formal-creq-places formal-creq-places-cover``
+and the same for ``creq-pick-wait``), after the place proof moved to 20
+places; at 14 places the release run gave 24 and 5 CPU-seconds.
 
 ================= ======= ===== ======== ======== ======= ==========================================
 Proof             Mode    Depth Result   Wall (s) CPU (s) Simulation with the same assertions
@@ -1333,8 +1354,11 @@ occ-lane          bounded 14    pass     8        8       as ``occ-lookup``
 occ-lane-cover    cover   14    pass     9        10
 occ-update        full          pass     7        6       as ``occ-lookup``
 occ-update-cover  cover   6     pass     1        1
-creq-places       bounded 16    pass     23       24      ``test-creq-*`` and the top-level tests
-creq-places-cover cover   16    pass     4        5
+creq-places       bounded 16    pass     52       43      ``test-creq-*`` and the top-level tests
+creq-places-cover cover   16    pass     14       9
+creq-pick-wait    full    4     pass     32       20      as ``creq-places``
+creq-pick-wait-   cover   16    pass     35       23
+cover
 ready-lists       full    3     pass     14       14      ``test-lists-*`` and every test
 ready-lists-two-  full    3     pass     16       17      as ``ready-lists``
 reads
@@ -1381,11 +1405,14 @@ occ-lane          two halves of one step on consecutive cycles (3), LF result
 occ-update        result, failed result, results on consecutive cycles (4)
 creq-places       most places, reservation, side read (2), consumed,
                   release, side reads on two ports, two cycles of six picks
-                  (3), last place taken by a side read, side read waiting
-                  with room (4), port full and port reopened (5), port read
-                  (6), queue full of entries (12), the gate opening to
-                  picks (3), a side read held back by the gate and one
-                  entering on credit while picks wait (5)
+                  and the gate opening to picks (3), side read waiting with
+                  room (4), last place taken by a side read (5), port full,
+                  port reopened, port read, a side read held back by the
+                  gate and one entering on credit while picks wait (6),
+                  queue full of entries (15)
+creq-pick-wait    a side read entering on credit while picks wait (6), a
+                  pick wait of 8 reads, the port opening after it and a
+                  side-read wait of 8 reads (13)
 ready-lists       take, move, bypass, refill, reset with entries held, push,
                   take and move on one list, three departures in a row and
                   a full store, all by cycle 6
@@ -1415,9 +1442,19 @@ it too.
 
 Full proofs are used where they finish: the library proofs and
 ``occ-update``, whose stages hold nothing beyond the three results in flight,
-so k-induction closes at depth 5. The other unit proofs are bounded, because
+so k-induction closes at depth 5. ``creq-pick-wait`` closes at depth 4 with
+its lemmas. While picks wait, each read lowers the port's count by one, a
+side read raises it by one only by spending a unit of credit, and the
+places picked as the port closed are added once to the count and once to
+the credit. So the count of reads, plus the port's count, twice the places
+reported and the credit, never exceeds 20 + 12 = 32 while the port stays
+closed, and the port's count is at least 5 then (it was 8 or more a cycle
+before, and one read and two releases lower it by 3 at most), which leaves
+27 reads. The other unit proofs are bounded, because
 a full proof did not finish in 15 minutes (``mport``, ``occ-lookup`` and
-``walk-bank`` were tried with property-directed reachability first,
+``walk-bank`` were tried with property-directed reachability first, and
+``creq-places`` at 20 places ran 400 s with it and failed induction at
+depth 12 on the count equality,
 ``ret-order`` was too large to try, ``ocache-bank`` reached frame 13 without
 a result after six minutes). Each bound is at least the cycle of the
 proof's last cover, so every key event named above happens within the bound,
@@ -1457,7 +1494,17 @@ bounds do not reach:
   3 minutes on a loaded machine), so it is checked by the tests, with counts
   that cross 2^32.
 - ``creq-places``: a full port, a last place taken by a side read and the
-  queue filled by entries, with 14-place queues, not the shipped 20.
+  queue filled by entries, at the shipped 20 places.
+- The side-read wait bound (30 reads of the port) is not proved. The wait
+  harness asserts it with ``-D KN_PROOF_SIDE_WAIT`` (task ``side`` of
+  ``kn_cluster_req_wait.sby``, not in ``make formal``). Unlike the pick
+  wait, it depends on the side-read arbitration across ports, paths and
+  sources, for which we have no inductive lemma. k-induction fails on the
+  counter, property-directed reachability ran 300 s without a result, also
+  with the other seven side streams held idle, and a bounded proof below
+  about 31 cycles cannot reach 30 reads at all, while ``abc bmc3`` needed
+  over 400 s to pass cycle 22. The bound stays checked in simulation
+  (``kn_cluster_req_chk``, ``test-creq-headroom``).
 - ``walk-bank``: a few walks and slot reuse.
 - ``ocache-bank``: a first allocation, merges into it, its line read,
   return and fill, and the first hit and target answer after it. At depth 12,
