@@ -2,8 +2,8 @@
 
 // Proof properties of kn_cluster_req, as concurrent assertions: each port's
 // count of entries plus reservations stays within the depth and matches the
-// picks reported, given back and used, no queue overflows, and the open and
-// room registers follow the count
+// picks reported, given back and used, no queue overflows, the open and room
+// registers follow the count, and the lemmas of the picks' wait hold
 module kn_cluster_req_props #(
     parameter DEPTH = 20
 ) (
@@ -19,7 +19,11 @@ module kn_cluster_req_props #(
     input [               2*`KN_LINE_W-1:0] s_cache_line,
     input [                2*`KN_PORTS-1:0] side_go,
     input [                  `KN_PORTS-1:0] head_take,
-    input [  `KN_PORTS*$clog2(DEPTH+1)-1:0] used_flat
+    input [  `KN_PORTS*$clog2(DEPTH+1)-1:0] used_flat,
+    input [                  `KN_PORTS-1:0] picks_waiting,
+    input [                  `KN_PORTS-1:0] wait_bits,
+    input [                  `KN_PORTS-1:0] gate,
+    input [                `KN_PORTS*4-1:0] credit_flat
 );
 
   localparam PORTS = `KN_PORTS;
@@ -98,6 +102,40 @@ module kn_cluster_req_props #(
                        side_room[8*p+level] == (int'(used) + level + 1 <= DEPTH))
       else $error("kn_cluster_req_props: port %0d room bit %0d wrong", p, level);
     end
+
+    // Credit and gate
+    wire [3:0] credit = credit_flat[4*p+:4];
+
+    assert property (@(posedge clk) disable iff (!rst_n) credit <= 2 * `KN_PICK_PLACES)
+    else $error("kn_cluster_req_props: port %0d credit %0d", p, credit);
+
+    assert property (@(posedge clk) disable iff (!rst_n) gate[p] == (wait_bits[p] && credit == 0))
+    else $error("kn_cluster_req_props: port %0d gate does not follow its credit", p);
+
+    // Picks' wait: reads since the port closed on waiting picks, plus the
+    // count, twice the places reported and the credit, stay within the
+    // depth plus two cycles of picks
+    logic held_wait;
+    int   wait_reads;
+    wire  picks_wait = !port_open[p] && (held_wait || picks_waiting[p]);
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        held_wait  <= 1'b0;
+        wait_reads <= 0;
+      end else begin
+        held_wait  <= picks_wait;
+        wait_reads <= picks_wait ? wait_reads + int'(head_take[p]) : 0;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) held_wait |->
+                     wait_reads + int'(used) + 2 * int'(rsv_count[PICK_W*p+:PICK_W]) +
+                     int'(credit) <= DEPTH + 2 * `KN_PICK_PLACES)
+    else
+      $error(
+          "kn_cluster_req_props: port %0d picks waited %0d reads at %0d places", p, wait_reads, used
+      );
   end
 
 endmodule
@@ -105,17 +143,23 @@ endmodule
 bind kn_cluster_req kn_cluster_req_props #(
     .DEPTH(DEPTH)
 ) req_props (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .port_open    (port_open),
-    .rsv_count    (rsv_count),
-    .side_room    (room_reg),
-    .rel_valid    (rel_valid),
-    .rel_port     (rel_port),
+    .clk(clk),
+    .rst_n(rst_n),
+    .port_open(port_open),
+    .rsv_count(rsv_count),
+    .side_room(room_reg),
+    .rel_valid(rel_valid),
+    .rel_port(rel_port),
     .s_cache_valid(s_cache_valid),
     .s_cache_ready(s_cache_ready),
-    .s_cache_line (s_cache_line),
-    .side_go      (side_go),
-    .head_take    (head_take),
-    .used_flat    (used_flat)
+    .s_cache_line(s_cache_line),
+    .side_go(side_go),
+    .head_take(head_take),
+    .used_flat(used_flat),
+    .picks_waiting(picks_waiting),
+    .wait_bits({g_port[3].wait_reg, g_port[2].wait_reg, g_port[1].wait_reg, g_port[0].wait_reg}),
+    .gate(gate_reg),
+    .credit_flat({
+      g_port[3].credit_reg, g_port[2].credit_reg, g_port[1].credit_reg, g_port[0].credit_reg
+    })
 );
