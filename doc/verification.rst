@@ -1450,7 +1450,17 @@ the credit. So the count of reads, plus the port's count, twice the places
 reported and the credit, never exceeds 20 + 12 = 32 while the port stays
 closed, and the port's count is at least 5 then (it was 8 or more a cycle
 before, and one read and two releases lower it by 3 at most), which leaves
-27 reads. The other unit proofs are bounded, because
+27 reads. To show that the proof can fail, two faults were planted in copies
+of the RTL, as deliberate test bugs. With the credit limit one higher, the
+``pick`` task fails induction and a bounded run (``abc bmc3``) of the same
+harness gives a counterexample at step 6, where the credit reaches 13. With
+the gate dropped from the side room, so that side reads take every place
+that reads free while picks wait, the sum fails at step 19, and with the
+lemmas taken out of the harness the 27-read bound itself fails at step 33.
+The bound checkers catch the second fault in simulation too: on that copy
+``test-creq-full`` reports "port 1 picks waited 14 reads at 20 places" and
+``test-creq-last-place`` "port 0 picks waited 25 reads at 8 places"
+(``kn_cluster_req_props``). The other unit proofs are bounded, because
 a full proof did not finish in 15 minutes (``mport``, ``occ-lookup`` and
 ``walk-bank`` were tried with property-directed reachability first, and
 ``creq-places`` at 20 places ran 400 s with it and failed induction at
