@@ -61,15 +61,31 @@ with the model's ``kn_model_extend`` and the 12-mer table image, and a read
 whose path touches a failing line must end with MEM_ERROR and an empty
 interval. For an SMEM read the testbench runs the search itself, as the
 specification describes it (12-mer start rule, list of 64, anchor loop), with
-the model's extension arithmetic. A read whose search reads a failing bucket
-or 12-mer line must end with MEM_ERROR, with its records a prefix of the
-model's and its summary counting them. The other reads must match the model,
-and for those the testbench also checks that its own search finds the
-model's SMEM and step counts, so that the search copy cannot drift. Two cases
-may end either way: a fragment shorter than the minimum length, because the
-model does not search it and the specification does not say whether the
-engine does, and a read that overflows the list. Every read with status OK
-must have exactly the model's records. A read whose length or bases came in a failed host burst must end
+the model's extension arithmetic. With re-seeding on, the same search runs the
+re-seed searches of each first-round anchor right after its backward pass:
+every qualifying output gets one search from ``floor((b + e) / 2)`` with
+m = s + 1, at most four of them per anchor, in the order the backward pass
+found them. A read whose search reads a failing bucket or 12-mer line in
+either round must end with MEM_ERROR, with its records a prefix of the
+model's and its summary counting them. The engine ends the read at its first
+failing read, so the search stops there too, and the read must have written
+exactly the SMEM records that the search found before that read (at most
+that many when its result area overflowed or a result write failed). The
+other reads must match the model, and for those the testbench also checks
+that its own search finds the model's SMEM records in order and its step
+count, so that the search copy cannot drift. Only a fragment shorter than the
+minimum length may end either way, because the model does not search it and
+the specification does not say whether the engine does. A read whose short
+fragment reads a failing line may then end OK with the model's records, or
+with MEM_ERROR after the records found before that fragment or before a later
+failing read. A read that overflows its list is judged like any other, since
+the specification fixes where its forward pass stops and which anchor comes
+next. Every read with status OK must have exactly the model's records. A
+test with DRAM errors ends with a ``dram:`` line that gives the SMEM and
+locate reads traced, those that read no failing line, those that failed only
+in a short fragment and the MEM_ERROR reads whose records were counted.
+
+A read whose length or bases came in a failed host burst must end
 with HOST_ERROR. A read whose failed burst held only bytes past its length may
 end either way.
 
@@ -336,6 +352,10 @@ test-top-slow-port-locate       Port 1's ARREADY low on 83% of cycles (ready on 
                                 15%) under a locate-heavy mix and 12-mer reads of that
                                 port: bucket reads keep a quarter of its reads.
                                 Described below
+test-top-slow-port-old-share    test-top-slow-port-locate on a copy with the request
+                                path from before the port was shared, a deliberate
+                                test bug: it must fail by its share check alone.
+                                Described below
 test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
 inflight                        every port has at least three quarters of its reads
                                 in flight (64 contexts and walk slots a cluster, 8
@@ -585,10 +605,13 @@ them. Before the side reads yielded to waiting picks, the picks took 6 to
 to 588 places and the side reads 627 to 684. Every ``test-creq-*`` test
 prints the longest waits in reads of the port that the checker counted
 (at most 24 for picks and 15 for a side read, in ``test-creq-headroom``),
-against bounds of 27 and 30. ``test-creq-headroom`` judges a side read's
-wait by the same bound in reads. Its port is ready on 30% of cycles and
-picks always wait for it, so a side read there waits up to 76 cycles, over
-the 64 cycles that the test allowed before the change.
+against bounds of 27 and 30, and the checker prints every port's at the end
+of any simulation. ``test-creq-headroom`` judges a side read's wait by the
+same bound in reads. Its port is ready on 30% of cycles and picks always wait
+for it, so a side read there waits up to 80 cycles, over the 64 cycles that
+the test allowed before the change. With the request path from before the
+change (the copy below), ``test-creq-full`` and ``test-creq-headroom`` fail
+the pick bound, with picks waiting up to 3,095 and 2,993 reads of the port.
 
 ``test-top-slow-port-locate`` runs the engine at the small sizes with 64
 contexts and walk slots a cluster on a 400 kb genome, with port 1's ARREADY
@@ -605,12 +628,46 @@ while picks and a side read both waited for it. Bucket reads must be at
 least a quarter of port 1's reads, the picks must take at least a quarter
 of those places, and both kinds must wait together in at least 200 cluster
 cycles. Every record and counters 0, 1, 5 and 7 are then checked as in the
-hold tests. The run took 64 s of CPU time. In its window port 1 was ready
-on 3,127 of 20,000 cycles and took 457 bucket reads and 541 12-mer and
-sample reads, and in 11,760 cluster cycles with both kinds waiting the
-picks took 211 places and the side reads 106. The test was not run on the
-RTL before the change, whose request path has no ``picks_waiting`` to
-observe.
+hold tests. At the end the test prints, for each cluster, the longest waits
+for port 1 that the request path's checker counted, in reads of that
+cluster's queue, against the bounds of 27 reads for picks and 30 for a side
+read.
+
+In the run (``make test-top-slow-port-locate``, 84 to 94 s of CPU time) port
+1 was ready on 3,127 of the window's 20,000 cycles and took 457 bucket reads
+and 541 12-mer and sample reads. In 11,760 cluster cycles with both kinds
+waiting the picks took 211 places and the side reads 106. The longest waits
+were 6 to 8 reads for picks and 4 to 6 for a side read in the four clusters.
+Note that the port offered no read on 2,129 of its ready cycles, although
+each cluster queued 8 to 10 reads for it on average. Its 16 reads in flight
+(8 IDs at the small sizes, 200 to 400 cycles each) allow about 1,070 reads
+in the window, so its rate is most likely set by its IDs rather than by
+ARREADY.
+
+``test-top-slow-port-old-share`` shows that the run tells the shared port
+from the request path before the change. It applies
+``dv/tests/cases/slowport_old_share.patch`` to a copy through
+``dv/tb/test_bug.sh`` and runs ``test-top-slow-port-locate`` there. The
+patch is a deliberate test bug taken from the request path's history, in
+which a side read takes any place with room while picks wait. It keeps the
+``picks_waiting`` input, unused, because the occurrence unit and the checker
+still connect it, and the test reads held picks from the checker, so it
+builds on both paths. The test passes only if the copy fails by the share of
+bucket reads or of places, and by no watchdog, scoreboard, counter or
+checker failure. On this RTL the copy (105 s of CPU time with its build)
+failed by the places alone: the picks took 1 of 254 places in 253 cluster
+cycles with both kinds waiting, because a side read there never waits for a
+place. Its other figures are close to those of the shared port: 453 bucket
+reads of port 1's 995 (46%), picks waiting 8 to 11 reads of a cluster's
+queue and side reads none. So at the top level the old path keeps the
+specification's bounds and the port's bucket share, and only the places
+criterion, which counts how the path shares rather than what it delivers,
+catches it. Twelve count batches of 512 reads (``+kmer_batches=12
++kmer_reads=512``) gave the same window on the copy (537 side reads, picks
+waiting 11 to 12 reads), most likely because the port's IDs and not its side
+reads limit it. Of the runs made, the old path breaks the bounds only in the
+request path's own bench, where the side reads are offered on every port
+most of the time.
 
 Re-seeding tests
 ~~~~~~~~~~~~~~~~
@@ -797,8 +854,7 @@ flag, the records compared, the RESEED records checked and found with a
 source, and the reads with RESEED_OVERFLOW, and prints them in a ``reseed:``
 line at the end of the test. Directed tests read the same counters to see
 that their case was compared. Under injected DRAM errors the testbench's own
-search follows the first round only, so a read whose first round reads no
-failing line may end either OK or with MEM_ERROR when re-seeding is on.
+search follows both rounds, as the scoreboard section describes.
 
 The random SMEM and locate tests take ``+reseed_len=N`` and
 ``+reseed_width=N`` and then post every batch with re-seeding on. With
@@ -816,6 +872,22 @@ test-top-smem-reseed-full           The defaults at full size
 test-top-locate-reseed              Two rounds of random locate batches at the
                                     defaults, caps up to 60, no DRAM errors
 test-top-locate-reseed-extreme      The same at re-seed length 1 and width 65,535
+test-top-reseed-err                 Four batches (exact reads of 40 to 160 bases,
+                                    random reads, repeats and a locate job) at the
+                                    defaults on the 400 kb genome, with SLVERR on one
+                                    line for each of 24 reads that only re-seed
+                                    searches read, on four first-round lines, on
+                                    four lines that a read reads only after it has
+                                    found a RESEED output, and on a 12-mer line. It
+                                    counts the reads that end
+                                    MEM_ERROR in a re-seed search alone and the reads
+                                    that end OK after re-seeds that read no failing
+                                    line, and fails if either is zero
+test-top-locate-reseed-err          Two rounds of random locate batches at the
+                                    defaults with SLVERR on two bucket lines, a
+                                    sample line and a 12-mer line
+test-top-reseed-err-dropped         Deliberate test bug on a copy: the lines that only
+                                    re-seed searches read are answered without SLVERR
 test-model-bwa                      The plain rounds against the model's plain first
                                     round, the text and the engine-order model
 =================================== ==================================================
@@ -930,6 +1002,14 @@ minimum size gives the same records, so only the step count shows it. That
 check assumes the engine also searches fragments shorter than the minimum
 length, which the interface specification leaves free.
 
+The bench also watches stage 1 of the context pipeline in every test. A
+list entry is read there for a step return in PHASE_BACK and for a retry in
+PHASE_BACK_NEXT, and a step return that finds its context in any other phase
+while reading the list fails the test. Each test prints how many list reads
+of each kind it saw (997,831 by step returns and 59,436 by other events in
+``make test-ctx-reseed-mix``). This is the premise on which the waiver of
+mutant M065 rests (the document "Mutant survivors").
+
 To see that the bench notices a wrong search, we ran ``test-ctx-reseed-mix``
 with five deliberately wrong copies of the model, each a test bug and none a
 switch in the bench: a store of five, m = s in place of s + 1, containment
@@ -947,7 +1027,8 @@ test-ctx-reseed             Length 28, width 10, minimum length 19 on SMEM and l
 test-ctx-reseed-mix         Fields drawn per read (off, the defaults, length 1 and
                             width 65,535, a length below the minimum length, length
                             320, random): re-seed records, and re-seeds from the
-                            12-mer table
+                            12-mer table. Nothing is offered for 16 cycles after
+                            reset, and neither unit may report busy in them
 test-ctx-reseed-extremes    Length 1 and width 65,535: re-seed records and
                             RESEED_OVERFLOW
 test-ctx-reseed-store       Every SMEM read from the tile or core at the defaults:
@@ -987,6 +1068,18 @@ copy through ``dv/tb/test_bug.sh``. The test passes only if that run fails
 with the multiset mismatch and with no in-order mismatch against the model.
 Run on the re-seeding RTL, the copy failed on the S1 read with
 ``[60,90)`` size 3 RESEED missing.
+
+An engine that drops the SLVERR of a bucket read in a re-seed search gets
+correct data, because the DRAM model returns the line with the error, so it
+writes the model's records and ends the read OK. The earlier scoreboard took
+either status for every read whose first round read no failing line, and
+only ``test-top-reseed-slverr`` looked at one such read.
+``test-top-reseed-err-dropped`` runs ``test-top-reseed-err`` on a copy whose
+DRAM model answers the lines that only re-seed searches read without SLVERR
+(``dv/tests/cases/reseed_err_dropped.patch``), which is what that engine sees
+at its ports. The test passes only if the copy fails with a read that should
+have ended MEM_ERROR, and with no mismatch between the testbench's search and
+the model.
 
 Cover points
 ------------
