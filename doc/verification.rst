@@ -1543,7 +1543,9 @@ the credit. So the count of reads, plus the port's count, twice the places
 reported and the credit, never exceeds 20 + 12 = 32 while the port stays
 closed, and the port's count is at least 5 then (it was 8 or more a cycle
 before, and one read and two releases lower it by 3 at most), which leaves
-27 reads. To show that the proof can fail, two faults were planted in copies
+27 reads. The proof gives an upper bound only: bounded runs of the same
+harness reach a wait of 21 reads at cycle 26 and none above 26 reads within
+40 cycles. To show that the proof can fail, two faults were planted in copies
 of the RTL, as deliberate test bugs. With the credit limit one higher, the
 ``pick`` task fails induction and a bounded run (``abc bmc3``) of the same
 harness gives a counterexample at step 6, where the credit reaches 13. With
@@ -1556,9 +1558,9 @@ The bound checkers catch the second fault in simulation too: on that copy
 (``kn_cluster_req_props``). The other unit proofs are bounded, because
 a full proof did not finish in 15 minutes (``mport``, ``occ-lookup`` and
 ``walk-bank`` were tried with property-directed reachability first, and
-``creq-places`` at 20 places ran 400 s with it and failed induction at
-depth 12 on the count equality,
-``ret-order`` was too large to try, ``ocache-bank`` reached frame 13 without
+``creq-places`` at 20 places ran 400 s with it without a result and
+failed k-induction at depth 12 on the count equality, ``ret-order`` was too
+large to try, ``ocache-bank`` reached frame 13 without
 a result after six minutes). Each bound is at least the cycle of the
 proof's last cover, so every key event named above happens within the bound,
 and the properties are checked on every trace that leads to it. The one
