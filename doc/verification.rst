@@ -1605,10 +1605,11 @@ bounds do not reach:
   ``kn_cluster_req_wait.sby``, not in ``make formal``). Unlike the pick
   wait, it depends on the side-read arbitration across ports, paths and
   sources, for which we have no inductive lemma. k-induction fails on the
-  counter, property-directed reachability ran 300 s without a result, also
-  with the other seven side streams held idle, and a bounded proof below
-  about 31 cycles cannot reach 30 reads at all, while ``abc bmc3`` needed
-  over 400 s to pass cycle 22. The bound stays checked in simulation
+  counter. Property-directed reachability ran 300 s without a result, also
+  with the other seven side streams held idle, and 900 s with the bound of
+  one side stream alone asserted. A bounded proof below about 31 cycles
+  cannot reach 30 reads at all, and ``abc bmc3`` had not passed cycle 22
+  after 400 s. The bound stays checked in simulation
   (``kn_cluster_req_chk``, ``test-creq-headroom``).
 - ``walk-bank``: a few walks and slot reuse.
 - ``ocache-bank``: a first allocation, merges into it, its line read,
