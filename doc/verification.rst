@@ -673,20 +673,43 @@ Re-seeding tests
 ~~~~~~~~~~~~~~~~
 
 The directed re-seed tests (``tb_tests_reseed.svh``, rules in
-``dv/tb/top_reseed.mk``) build their reads from the indexed text, so they
-need no genome of their own. Each test first reads both strands of the text
-and counts every 30-mer in it, then looks for the structure its case needs:
-the specification's S1 read (a 150-base window that occurs once, whose bases
-60 to 89 occur three times with no other copy sharing the base on either
-side), the most frequent 30 bases outside runs and short tandems (a planted
-family of about 150 copies), or the longest run of A. A test fails when its
-structure is missing, and the rules fix model seed 15 at the default 40 kb
-genome, where all three are present.
+``dv/tb/top_reseed.mk``) plant the structures that their cases need into the
+genome before any batch is posted. Each planted stretch is new random bases
+from the test's seed, written at a free place of the forward reference, away
+from the other stretches and from every contig start, and read on the forward
+or the reverse strand at random. The model then rebuilds its index, the
+engine is programmed with it, and the test checks that the text holds every
+stretch at its place. The structures are:
+
+- the specification's S1 read: a 150-base window and two more copies of its
+  bases 60 to 89, whose bases on either side differ from the window's and
+  from each other's, each followed by the 40 bases that a reverse-case read
+  takes after it. The test then checks in the index that the 30 bases occur
+  exactly three times and that neither 31-base extension of the window's
+  copy occurs elsewhere,
+- four copies of 30 new bases for each read of the other order of S1
+  (below),
+- a staircase for each read of ``test-top-reseed-overflow``: 30 new bases F
+  after the read's first bases X, a decoy copy of X and the first 2 to 5
+  bases of F, and five copies of F that agree with the read for u bases on
+  the left and v on the right, with u rising and v falling between 1 and 9.
+  Anchor 0 follows the decoy and reports nothing, so the next anchor lies in
+  F, and its backward pass reports one SMEM of size 1 for each copy, each
+  of 36 bases or more,
+- 40 new bases followed by 300 A for ``test-top-reseed-list``.
+
+The other tests need no structure of their own: their reads are drawn from
+the genome or are random bases, and ``test-top-reseed-s2`` keeps the drawn
+reads in which the model reports the 15-base SMEM. Because every directed
+case is built rather than found, the tests run at any genome seed. The rules
+use model seed 15 at the default 40 kb genome, and ``RESEED_GENOME_SEED``
+sets another one, as in ``make test-top-reseed-s1 RESEED_GENOME_SEED=3``.
 
 Before posting, each test checks that the model gives its case, for example
-[0,150) and then [60,90) with size 3 and RESEED for the S1 read, and after
-completion it looks for the case in the engine's records, beside the
-scoreboard's own comparison. The tests whose reads have no fragment shorter
+[0,150) and then [60,90) with size 3 and RESEED for the S1 read, and fails
+when it does not, as it does when a stretch is not at its place or the S1
+structure is missing from the index. After completion it looks for the case
+in the engine's records, beside the scoreboard's own comparison. The tests whose reads have no fragment shorter
 than the minimum length also clear the counters before the batch and require
 counter 2 to equal the model's extension steps. A re-seed search too many or
 too few then fails the test even when it writes no record, which is how the
@@ -702,7 +725,7 @@ test-top-reseed-s1              The S1 read at minimum length 19, re-seed length
                                 where the next anchor's first-round SMEM is written
                                 after a re-seed output and starts at or right of it,
                                 which a containment test over the whole read would
-                                drop. Two reads on the 150-copy family where a
+                                drop. Two reads on four planted copies where a
                                 first-round SMEM is written after a re-seed output and
                                 starts left of it. The reads again with re-seeding off,
                                 where counter 2 must equal the first round's steps
@@ -710,13 +733,12 @@ test-top-reseed-s2              Reads with a 15-base SMEM of size 1 between junk
                                 minimum length 19 and re-seed length 10: it is not
                                 reported and must not be re-seeded (design review
                                 RS2)
-test-top-reseed-overflow        Reads on the 150-copy family where one anchor has five
-                                qualifying SMEMs of 40 bases or more: RESEED_OVERFLOW,
-                                four re-seeds in the model, five qualifying records
-                                written
-test-top-reseed-list            40 bases before the run of A and 200 A: the first
-                                round fits its list, the re-seed from the middle
-                                overflows it, so LIST_OVERFLOW comes from the re-seed
+test-top-reseed-overflow        Three reads, each on its staircase, where one anchor
+                                has five qualifying SMEMs: RESEED_OVERFLOW, four
+                                re-seeds in the model, five qualifying records written
+test-top-reseed-list            The 40 planted bases and 200 A: the first round fits
+                                its list, the re-seed from the middle overflows it, so
+                                LIST_OVERFLOW comes from the re-seed
 test-top-reseed-result-overflow A locate job whose result area ends at the S1 read's
                                 RESEED record (room for [0,150) and its position,
                                 not for [60,90) and its three), then the same batch
@@ -749,11 +771,27 @@ anchor is 50, and its backward pass follows the second copy back to 20, where
 that copy's base differs from the read's. The two searches stop at the same
 base or the re-seed goes further left, so the first-round SMEM never starts
 left of the re-seed output written before it. The other order needs a
-re-seed output that ends right of its source, which takes four copies: the
-test draws reads from the bases before one copy of the family's 30 bases,
-the 30 bases and the bases after another copy, and keeps those where the
-model writes a first-round SMEM after a re-seed output that starts right of
-it.
+re-seed output that ends right of its source, which takes four copies of 30
+new bases F. The read is X (20 to 26 bases), F and Y (40 bases), and the
+copies are planted as follows:
+
+====== ==============================================================
+Copy   Bases
+====== ==============================================================
+A      X and F, then a base other than the first of Y
+B      The last u bases of X, F and the first v bases of Y, with other
+       bases on both sides
+C      F and Y, after a base other than the last of X
+D      F and the first t bases of Y (t above v), after a base other
+       than the last of X
+====== ==============================================================
+
+Anchor 0 follows A to the end of F, and that SMEM's re-seed from inside F
+with m = 2 reports F and t bases of Y (C and D) from the start of F. The
+next anchor is the end of F. Its backward pass reports C's match from the
+start of F and then follows B u bases further left, so that first-round
+SMEM starts left of the re-seed output written before it. The test requires
+the model to give this order on every such read.
 
 The last case of ``test-top-reseed-n`` is one the specification does not
 single out: the re-seed search of a single base starts from an interval
@@ -761,20 +799,38 @@ whose size is already below m, and its fragment ends at once. The model and
 the plain implementation both report the base again, flagged RESEED, with
 that size, so the engine must too.
 
-In ``make test-top-reseed-s1`` (seed 131) the S1 window lies at text
-position 4,652, with the other copies of its bases 60 to 89 at 58,470 and
-47,107. The engine wrote [60,90) with size 3 and RESEED right after
-[0,150), both reverse cases showed in the engine's records, and counter 2
-read 2,648 steps with re-seeding and 1,058 without, as the model has. In
-``make test-top-reseed-s2`` (seed 132) 16 of 48 drawn reads held the 15-base
-SMEM, and the engine took the model's 8,498 steps. In ``make
-test-top-reseed-overflow`` (seed 133) the family's 30 bases occur 149 times
-and three reads were found with five qualifying SMEMs on one anchor, each
-with RESEED_OVERFLOW. In ``make test-top-reseed-list`` (seed 134) the run of
-A is 300 bases and the read takes 5,477 steps with re-seeding against 228
-without. In ``make test-top-reseed-abort`` (seed 137) 57 reads ended ABORTED,
-7 of them after a qualifying record. In ``make test-top-reseed-n`` (seed 140)
-every one of the 12 reads of each part re-seeded from a base next to an N.
+In ``make test-top-reseed-s1`` (seed 131, genome seed 15) the planted S1
+window lies at text position 62,758, with the other copies of its bases 60 to
+89 at 41,715 and 13,646. The engine wrote [60,90) with size 3 and RESEED
+right after [0,150), both reverse cases and both reads of the other order
+showed in the engine's records, and counter 2 read 1,610 steps with
+re-seeding and 836 without, as the model has. In ``make
+test-top-reseed-s2`` (seed 132) 16 of 48 drawn reads held the 15-base SMEM,
+and the engine took the model's 8,498 steps. In ``make
+test-top-reseed-overflow`` (seed 133) each of the three staircase reads had
+five qualifying SMEMs on one anchor, four re-seeds and RESEED_OVERFLOW. In
+``make test-top-reseed-list`` (seed 134) the read takes 5,479 steps with
+re-seeding against 228 without. In ``make test-top-reseed-abort`` (seed 137)
+57 reads ended ABORTED, 7 of them after a qualifying record. In ``make
+test-top-reseed-n`` (seed 140) every one of the 12 reads of each part
+re-seeded from a base next to an N.
+
+Every directed re-seed test was also run at genome seeds 1, 2, 3 and 977,
+and each passed with its case in the log:
+
+=========== ============ ================ ============== ===================
+Genome seed Tests passed S1 batch steps,  Overflow batch Reads ABORTED after
+                         re-seeding on    steps          a qualifying record
+=========== ============ ================ ============== ===================
+15          10 of 10     1,610            2,192          7 of 57
+1           10 of 10     1,668            2,194          4 of 52
+2           10 of 10     1,627            2,212          6 of 61
+3           10 of 10     1,593            2,198          6 of 57
+977         10 of 10     1,611            2,203          7 of 57
+=========== ============ ================ ============== ===================
+
+Before the structures were planted, ``test-top-reseed-s1`` failed at genome
+seed 1, whose genome holds no S1 window.
 
 Faults and the result writer under load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1054,6 +1110,40 @@ and a 12-mer start that ignores m. Each run failed against the context
 unit's RTL, the first four on records and summaries, the last on step
 counts.
 
+The context checker (``kn_ctx_chk``, bound to every context unit) keeps its
+own copy of each context's pending store, so it does not depend on the
+store's count. When the decision reports an SMEM of the first round that is
+at least the re-seed length long and whose size is at most the width, the
+checker appends the SMEM's middle and size to the copy, or notes an overflow
+when four entries already wait, and then the state written must carry
+RESEED_OVERFLOW. At the end of every backward pass the new state must either
+start a re-seed search at the middle of the copy's oldest entry with a
+minimum size one above that entry's size, or go on with the first round with
+the copy empty. A read that ends OK must leave the copy empty, with
+RESEED_OVERFLOW in its summary exactly when the copy overflowed. Every SMEM
+record's RESEED flag must match the round it was found in, and while a read's
+status is OK the store's own count must equal the copy's. Because the copy
+is fed from the decision, an SMEM that joins the empty store and is taken in
+the same event, which never shows in the store's count, is checked like
+every other.
+
+We planted four one-line faults in copies of ``kn_ctx_decide`` and ran the
+context bench on each. Only on the same-event path, a minimum size of s in
+place of s + 1 failed ``test-ctx-reseed`` with "context 2 re-seed at 32 with
+minimum size 1, qualifying SMEM has middle 32 and size 1", an anchor one base
+left of the middle failed it with "context 2 re-seed at 31 with minimum size
+2, qualifying SMEM has middle 32 and size 1", and an entry left in the store
+failed it with "context 2 goes on with the first round at 64 with 1
+qualifying SMEMs not re-seeded". An overflow flag left clear on a full store
+failed ``test-ctx-reseed-store`` with "context 1 lost qualifying SMEM [16,67)
+to a full store without RESEED_OVERFLOW". The earlier checker, which compared a
+re-seed start with the stored head only when the store's count showed an
+entry, printed nothing on the first fault, and only the record comparison
+caught it. ``test-ctx-reseed-same-event`` keeps that fault as a
+deliberate test bug (``dv/tests/cases/reseed_same_event_size.patch``, run
+through ``dv/tb/test_bug.sh``) and passes only if the patched copy fails
+``test-ctx-reseed`` with the checker's message.
+
 =========================== ==========================================================
 Test                        What must happen
 =========================== ==========================================================
@@ -1079,8 +1169,15 @@ test-ctx-reseed-abort       512 contexts, one of two rings dropped at cycle 20,0
 test-ctx-reseed-reset       16 contexts, reset at cycle 3,000 and traffic from the
                             first cycle after it: the reset meets a read in a re-seed
                             search
+test-ctx-reseed-reset-store 16 contexts, every SMEM read from the tiles and core at
+                            the defaults, reset at cycle 5,000: the reset meets
+                            qualifying SMEMs waiting in the pending store
+test-ctx-reseed-abort-store The same reads with one of two rings dropped at cycle
+                            8,000: the drop meets qualifying SMEMs waiting
 test-ctx-reseed-full        512 contexts at the defaults with 3,000 reads: re-seed
                             records and RESEED_OVERFLOW
+test-ctx-reseed-same-event  The same-event m = s fault on a copy: the context
+                            checker must name the wrong minimum size
 test-ctx-reseed-rare        A and T with one C, reads centred on the C at the
                             defaults: re-seed records of size 1, below the search's
                             minimum size
@@ -1158,6 +1255,16 @@ A RESEED record with positions               ``reseed_cg`` bin locate;
                                              (fails if none)
 A read ended ABORTED whose last written      ``reseed_cg`` bin abort;
 record is a qualifying first-round SMEM      test-top-reseed-abort (fails if none)
+A read ended ABORTED while a re-seed search  ``reseed_abort_running`` in
+runs, and while qualifying SMEMs wait in     ``kn_ctx_chk``, ``reseed_abort_waiting``;
+the pending store                            make coverage (test-top-reseed-abort,
+                                             test-ctx-reseed-abort-store)
+A read ended by a DRAM error (MEM_ERROR or   ``reseed_dram_error_running``,
+FORMAT_ERROR) while a re-seed search runs,   ``reseed_dram_error_waiting``;
+and while qualifying SMEMs wait              make coverage (test-ctx-reseed-errors)
+A reset while a re-seed search runs, and     ``reseed_reset_running``,
+while qualifying SMEMs wait                  ``reseed_reset_waiting``; make coverage
+                                             (test-ctx-reseed-reset, -reset-store)
 ============================================ =========================================
 
 The re-seed bins are sampled by the scoreboard for every SMEM record it
@@ -1165,7 +1272,13 @@ accepts, in batches with re-seeding on. The abort bin stands for an abort
 during a re-seed as far as the ports show one: the read ended ABORTED, and
 the last SMEM record it wrote qualifies, so the abort came after that SMEM
 entered the pending store and before anything after it was written. Whether
-its re-seed search was still waiting or already running is not visible.
+its re-seed search was still waiting or already running is not visible
+there, so the context checker counts both from its own copy of the pending
+store (see "Re-seeding in the context bench"). A read counts as ended during
+a re-seed search when its summary leaves while the search's round bit is
+set, and with entries waiting when its summary leaves while the copy holds
+an entry. A reset counts at its first edge, while the copy still holds the
+state from before it. Only ``make coverage`` judges these six points.
 
 The open epochs are counted from the registers. A ring takes an epoch for
 every descriptor it fetches and frees it with the completion, so the epochs
@@ -1204,8 +1317,9 @@ RTL, the same name that its bound checker uses: the cache bank's MSHR view and
 data-stage decision (``mshr_valid``, ``mshr_keys``, ``p2_merge``,
 ``p2_allocate``, ``p2_direct``, ``p2_walk``, ``p2_slot_reg``), the result
 writer's ``settled`` and ``retire_fire``, the request path's per-port
-``used_reg`` and ``entries_reg`` with ``head_take``, ``kmer_go`` and
-``sample_go``, and one stage register of the occurrence lane for a cover.
+``used_reg`` and ``entries_reg`` with ``head_take`` and ``side_go`` (and, in
+its wait proof, ``credit_reg``, ``wait_reg``, ``gate_reg`` and the room
+registers), and one stage register of the occurrence lane for a cover.
 
 The proofs run in parallel, ``FORMAL_JOBS`` at a time (4 by default, and one a
 core in CI), each under a limit of ``FORMAL_TIMEOUT`` seconds (900). A proof
@@ -1326,7 +1440,7 @@ occ-update       ``kn_occ_update``, a full proof. Each joined step leaves
                  and new start equal the plain 40-bit sums, and so does the
                  opposite start where it adds at most one size (symbols G
                  and T); a failed step returns zero
-creq-places      ``kn_cluster_req`` with 14-place queues. Each port's count
+creq-places      ``kn_cluster_req`` with the shipped 20-place queues. Each port's count
                  of entries plus reservations stays within 0 and the depth,
                  and the queue's entries never exceed it, so no queue
                  overflows. The count equals, exactly, the picks reported on
@@ -1345,6 +1459,13 @@ creq-places      ``kn_cluster_req`` with 14-place queues. Each port's count
                  stays within 2 x ``KN_PICK_PLACES`` and is zero while the
                  gate is set, and a side read that enters under the gate
                  leaves the port open
+creq-pick-wait   ``kn_cluster_req`` with 20-place queues, a full proof by
+                 k-induction. While picks wait for a closed port, its
+                 queue hands at most 27 reads to the port before the port
+                 opens (the bound of the interface specification, "Held
+                 DRAM port"). The place count and its registers, the credit
+                 and the gate are proved with it as lemmas, and so is the
+                 sum that bounds the wait (below)
 ready-lists      ``kn_ready_lists`` with 4 entries, 2 lists and 2 data bits
                  (one and two read copies), by k-induction: nothing is lost
                  or duplicated, a head carries the data pushed for its id,
@@ -1422,7 +1543,17 @@ architecture document gives each interface:
   port a cycle, only while ``port_open`` is set, and reports them a cycle
   later, as ``kn_occ`` does. A side stream carries lines of its own port. A
   release or a new cache read spends a pick held on its port; offers hold
-  until taken. Lines take four values, one a port.
+  until taken. Lines take four values, one a port. The wait proof drives
+  the same contract with the tags tied to zero. ``picks_waiting`` and the
+  port's ``m_port_ready`` are free there, and no fairness is assumed of
+  either, because the wait is counted in reads of the queue: a port that
+  takes nothing adds nothing to it. For the same reason a bank that holds
+  its reservations for ever stops the count rather than breaking the bound.
+  The harness's picks waiting stand for those of ``kn_occ_pick``, which may
+  report any closed port, so the proof holds for whatever ``kn_occ_pick``
+  reports as long as its picks keep the contract above, which
+  ``occ-lookup`` proves to depth 10 and the bound checkers assert in
+  simulation.
 - ``kn_loc_walk_bank``: new walks hold until taken; each LF step and sample
   read is answered once, after at least a cycle, with free data and status;
   the index registers do not change; record slots, reads and epochs take
@@ -1444,7 +1575,10 @@ The figures below come from the formal step of the release CI run (``make
 formal`` with four proofs at a time). CPU is the user and system time of the
 proof and every step under it. Each line's assertions also run in the
 simulations named beside it, because the checker is bound to every instance
-of the module.
+of the module. The four ``creq-`` lines were measured apart, two tasks at a
+time on a loaded machine (``make formal-creq-places formal-creq-places-cover``
+and the same for ``creq-pick-wait``), after the place proof moved to 20
+places; at 14 places the release run gave 24 and 5 CPU-seconds.
 
 ================= ======= ===== ======== ======== ======= ==========================================
 Proof             Mode    Depth Result   Wall (s) CPU (s) Simulation with the same assertions
@@ -1472,8 +1606,11 @@ occ-lane          bounded 14    pass     8        8       as ``occ-lookup``
 occ-lane-cover    cover   14    pass     9        10
 occ-update        full          pass     7        6       as ``occ-lookup``
 occ-update-cover  cover   6     pass     1        1
-creq-places       bounded 16    pass     23       24      ``test-creq-*`` and the top-level tests
-creq-places-cover cover   16    pass     4        5
+creq-places       bounded 16    pass     52       43      ``test-creq-*`` and the top-level tests
+creq-places-cover cover   16    pass     14       9
+creq-pick-wait    full    4     pass     32       20      as ``creq-places``
+creq-pick-wait-   cover   16    pass     35       23
+cover
 ready-lists       full    3     pass     14       14      ``test-lists-*`` and every test
 ready-lists-two-  full    3     pass     16       17      as ``ready-lists``
 reads
@@ -1520,11 +1657,14 @@ occ-lane          two halves of one step on consecutive cycles (3), LF result
 occ-update        result, failed result, results on consecutive cycles (4)
 creq-places       most places, reservation, side read (2), consumed,
                   release, side reads on two ports, two cycles of six picks
-                  (3), last place taken by a side read, side read waiting
-                  with room (4), port full and port reopened (5), port read
-                  (6), queue full of entries (12), the gate opening to
-                  picks (3), a side read held back by the gate and one
-                  entering on credit while picks wait (5)
+                  and the gate opening to picks (3), side read waiting with
+                  room (4), last place taken by a side read (5), port full,
+                  port reopened, port read, a side read held back by the
+                  gate and one entering on credit while picks wait (6),
+                  queue full of entries (15)
+creq-pick-wait    a side read entering on credit while picks wait (6), a
+                  pick wait of 8 reads, the port opening after it and a
+                  side-read wait of 8 reads (13)
 ready-lists       take, move, bypass, refill, reset with entries held, push,
                   take and move on one list, three departures in a row and
                   a full store, all by cycle 6
@@ -1554,10 +1694,32 @@ it too.
 
 Full proofs are used where they finish: the library proofs and
 ``occ-update``, whose stages hold nothing beyond the three results in flight,
-so k-induction closes at depth 5. The other unit proofs are bounded, because
+so k-induction closes at depth 5. ``creq-pick-wait`` closes at depth 4 with
+its lemmas. While picks wait, each read lowers the port's count by one, a
+side read raises it by one only by spending a unit of credit, and the
+places picked as the port closed are added once to the count and once to
+the credit. So the count of reads, plus the port's count, twice the places
+reported and the credit, never exceeds 20 + 12 = 32 while the port stays
+closed, and the port's count is at least 5 then (it was 8 or more a cycle
+before, and one read and two releases lower it by 3 at most), which leaves
+27 reads. The proof gives an upper bound only: bounded runs of the same
+harness reach a wait of 21 reads at cycle 26 and none above 26 reads within
+40 cycles. To show that the proof can fail, two faults were planted in copies
+of the RTL, as deliberate test bugs. With the credit limit one higher, the
+``pick`` task fails induction and a bounded run (``abc bmc3``) of the same
+harness gives a counterexample at step 6, where the credit reaches 13. With
+the gate dropped from the side room, so that side reads take every place
+that reads free while picks wait, the sum fails at step 19, and with the
+lemmas taken out of the harness the 27-read bound itself fails at step 33.
+The bound checkers catch the second fault in simulation too: on that copy
+``test-creq-full`` reports "port 1 picks waited 14 reads at 20 places" and
+``test-creq-last-place`` "port 0 picks waited 25 reads at 8 places"
+(``kn_cluster_req_props``). The other unit proofs are bounded, because
 a full proof did not finish in 15 minutes (``mport``, ``occ-lookup`` and
-``walk-bank`` were tried with property-directed reachability first,
-``ret-order`` was too large to try, ``ocache-bank`` reached frame 13 without
+``walk-bank`` were tried with property-directed reachability first, and
+``creq-places`` at 20 places ran 400 s with it without a result and
+failed k-induction at depth 12 on the count equality, ``ret-order`` was too
+large to try, ``ocache-bank`` reached frame 13 without
 a result after six minutes). Each bound is at least the cycle of the
 proof's last cover, so every key event named above happens within the bound,
 and the properties are checked on every trace that leads to it. The one
@@ -1596,7 +1758,18 @@ bounds do not reach:
   3 minutes on a loaded machine), so it is checked by the tests, with counts
   that cross 2^32.
 - ``creq-places``: a full port, a last place taken by a side read and the
-  queue filled by entries, with 14-place queues, not the shipped 20.
+  queue filled by entries, at the shipped 20 places.
+- The side-read wait bound (30 reads of the port) is not proved. The wait
+  harness asserts it with ``-D KN_PROOF_SIDE_WAIT`` (task ``side`` of
+  ``kn_cluster_req_wait.sby``, not in ``make formal``). Unlike the pick
+  wait, it depends on the side-read arbitration across ports, paths and
+  sources, for which we have no inductive lemma. k-induction fails on the
+  counter. Property-directed reachability ran 300 s without a result, also
+  with the other seven side streams held idle, and 900 s with the bound of
+  one side stream alone asserted. A bounded proof below about 31 cycles
+  cannot reach 30 reads at all, and ``abc bmc3`` had not passed cycle 22
+  after 400 s. The bound stays checked in simulation
+  (``kn_cluster_req_chk``, ``test-creq-headroom``).
 - ``walk-bank``: a few walks and slot reuse.
 - ``ocache-bank``: a first allocation, merges into it, its line read,
   return and fill, and the first hit and target answer after it. At depth 12,
@@ -1692,8 +1865,8 @@ Bench (build)                  Tests in the list                            Reac
 tb_occ (``OCC_CONTEXTS=4``)    test-occ-4-seed                              kn_occ, counts across
                                                                             2^32, sentinel_row,
                                                                             bucket offsets
-tb_ctx                         test-ctx-count, -errors, -reset,             kn_ctx, kn_kmer
-                               -kmer-start
+tb_ctx                         test-ctx-count, -errors, -reset,             kn_ctx, kn_kmer,
+                               -kmer-start, -reseed-errors                  reseed_dram_error_*
 tb_walk                        test-walk-drop, -limit, -samples             kn_loc_walk,
                                                                             sample_straddles_*,
                                                                             walk_two_lf_steps
@@ -1709,9 +1882,10 @@ tb_mport (``TEST_EXHAUST``)    test-mport-exhaust                           all_
 tb_contig                      test-contig-random                           kn_loc_contig,
                                                                             seed_crosses_*
 tb_creq                        test-creq-random                             kn_cluster_req
-tb_ctx (``CTX_MID_SIZE``)      test-ctx-mid                                 the context start
-                                                                            queue, 12-mer return
-                                                                            and request queues
+tb_ctx (``CTX_MID_SIZE``)      test-ctx-mid, -reseed-reset,                 the context start
+                               -reseed-reset-store                          queue, 12-mer return
+                                                                            and request queues,
+                                                                            reseed_reset_*
 tb_walk (``WALK_WALKS=4``)     test-walk-small                              walk bank done and
                                                                             LF queues
 tb_lib_ram (with macros)       test-lib-ram-macros                          the macro tiling of
@@ -1734,6 +1908,22 @@ only change sizes or rates (the full-size context build, ``test-ocache-mid``,
 cluster request builds and the contig size variants) each need a build of
 their own and are left out. ``make test`` still runs every one of them in
 the simulator.
+
+Four re-seed tests of the context bench, ``test-ctx-reseed-errors``,
+``-reseed-reset``, ``-reseed-reset-store`` and ``-reseed-abort-store``, are
+in the list for the context checker's cover points, and run in builds that
+the list already has. The reset of ``test-ctx-reseed-reset`` meets a running
+re-seed search but no waiting entry, and that of ``-reseed-reset-store`` the
+reverse. ``test-top-reseed-abort`` ends reads during a running re-seed search
+only, so ``-reseed-abort-store`` drops a ring while entries wait. The
+context bench's own abort test would need the full-size build. On this list
+``make coverage COV_JOBS=2`` hit all six points (4, 1, 49, 15, 1 and 1 hits
+for abort, DRAM error and reset, each running and waiting), with lines at
+99.8% and branches at 99.7%. That run was made before the two ``-store``
+tests joined the list, which were then run alone under the same rules and
+judged with the others by ``make coverage-report``. The first run took
+39 CPU-minutes at two jobs (load 15 to 20), and the two tests add
+11 CPU-seconds.
 
 The top-level error tests (``test-top-desc-fault``, ``-cpl-write-error``,
 ``-err-result-write``, ``-err-read-data``, ``-cover-format``) and

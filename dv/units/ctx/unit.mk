@@ -85,7 +85,7 @@ CTX_DEFAULTS := +reseed_len=28 +reseed_width=10 +minlen=19
 
 UNIT_TESTS += test-ctx-reseed test-ctx-reseed-mix test-ctx-reseed-extremes test-ctx-reseed-store \
 	test-ctx-reseed-homopolymer test-ctx-reseed-errors test-ctx-reseed-abort test-ctx-reseed-reset \
-	test-ctx-reseed-full
+	test-ctx-reseed-reset-store test-ctx-reseed-abort-store test-ctx-reseed-full
 
 # BWA-MEM's defaults on SMEM and locate reads, records back-pressured
 test-ctx-reseed:
@@ -138,10 +138,33 @@ test-ctx-reseed-reset:
 	  +reads=300 +reset_at=3000 +step_error_rate=200 +line_error_rate=15 $(CTX_MIX) +forward_len=3000 \
 	  +plant=60 +reseed_mix=1 +expect_reseed=65)
 
+# Every SMEM read from the tiles and a reset at cycle 5,000, which meets
+# qualifying SMEMs that wait in the pending store
+test-ctx-reseed-reset-store:
+	@$(call SIM_TEST,test-ctx-reseed-reset-store,$(CTX_FILES),tb_ctx,kn_ctx,22,$(CTX_MODEL) $(CTX_MID) \
+	  +seed=22 +reads=300 +reset_at=5000 $(CTX_MIX) +forward_len=3000 +plant=100 $(CTX_DEFAULTS) \
+	  +expect_reseed=3)
+
+# The same reads with one of two rings dropped at cycle 8,000 instead, which
+# meets qualifying SMEMs waiting
+test-ctx-reseed-abort-store:
+	@$(call SIM_TEST,test-ctx-reseed-abort-store,$(CTX_FILES),tb_ctx,kn_ctx,23,$(CTX_MODEL) $(CTX_MID) \
+	  +seed=23 +reads=300 +abort_at=8000 $(CTX_MIX) +forward_len=3000 +plant=100 $(CTX_DEFAULTS) \
+	  +expect_reseed=3)
+
 test-ctx-reseed-full:
 	@$(call SIM_TEST,test-ctx-reseed-full,$(CTX_FILES),tb_ctx,kn_ctx,21,$(CTX_MODEL) $(CTX_FULL) \
 	  +seed=21 +reads=3000 $(CTX_MIX) $(CTX_RESEED_TEXT) $(CTX_DEFAULTS) +start_gap=0 +max_delay=200 \
 	  +step_error_rate=2000 +line_error_rate=20 +expect_full=1 +watchdog=12000000 +expect_reseed=3)
+
+# Deliberate test bug on a copy: a re-seed search whose SMEM joined the empty
+# pending store in the same event takes m = s. The records show it too, but
+# the context checker must name the wrong minimum size itself.
+UNIT_TESTS += test-ctx-reseed-same-event
+test-ctx-reseed-same-event:
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(ROOT)/dv/tb/test_bug.sh \
+	  $(ROOT)/dv/tests/cases/reseed_same_event_size.patch test-ctx-reseed \
+	  'kn_ctx_chk: context [0-9]+ re-seed at [0-9]+ with minimum size [0-9]+, qualifying SMEM'
 
 # Special texts and the widest fields
 UNIT_TESTS += test-ctx-reseed-rare test-ctx-reseed-absent test-ctx-reseed-wide test-ctx-reseed-320
