@@ -531,6 +531,14 @@ the middle base of a qualifying SMEM to occur exactly s times in the text, so
 at most 65,535 times, which happens only on a tiny or skewed reference,
 because every base of a genome of a few megabases occurs far more often.
 
+A base that does not occur in the text at all starts an interval of size 0,
+which is below m in either round. The search then goes on to the end of the
+fragment, since the size cannot change, and reports a match of size 0 when it
+is at least the minimum length. A locate job writes no position for it, and
+in the first round such a match qualifies for a re-seed with m = 1. This
+too is what ``bwt_smem1a`` does, and it can only happen on a reference that
+lacks one of the four bases (``test-ctx-reseed-absent``).
+
 The containment test (a match is emitted only if its start is below the last
 emitted start) looks at the outputs of the same search only. It is cleared
 at the start of every first-round anchor and of every re-seed search, as
