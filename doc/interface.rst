@@ -537,7 +537,7 @@ fragment, since the size cannot change, and reports a match of size 0 when it
 is at least the minimum length. A locate job writes no position for it, and
 in the first round such a match qualifies for a re-seed with m = 1. This
 too is what ``bwt_smem1a`` does, and it can only happen on a reference that
-lacks one of the four bases (``test-ctx-reseed-absent``).
+lacks one of the four bases.
 
 The containment test (a match is emitted only if its start is below the last
 emitted start) looks at the outputs of the same search only. It is cleared
