@@ -608,5 +608,6 @@ module tb;
   `include "tb_tests_load.svh"
   `include "tb_tests_slowport.svh"
   `include "tb_tests_reseed.svh"
+  `include "tb_tests_reseed_sweep.svh"
 
 endmodule

@@ -1256,6 +1256,7 @@
         if (!handled) run_load_test(test_name, handled);
         if (!handled) run_slowport_test(test_name, handled);
         if (!handled) run_reseed_test(test_name, handled);
+        if (!handled) run_reseed_sweep_test(test_name, handled);
         if (!handled) fail($sformatf("unknown test %s", test_name));
       end
     endcase

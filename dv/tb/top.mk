@@ -195,5 +195,6 @@ test-top-reset-fast-b:
 -include $(ROOT)/dv/tb/top_locate.mk
 -include $(ROOT)/dv/tb/top_slowport.mk
 -include $(ROOT)/dv/tb/top_reseed.mk
+-include $(ROOT)/dv/tb/top_reseed_sweep.mk
 # Last, since it makes every top-level test above wait for the model library
 -include $(ROOT)/dv/tb/top_perf.mk
