@@ -462,13 +462,16 @@
 
   // The sweep
 
-  // Settings of one batch, drawn from the lists. A batch that must re-seed often takes a
-  // short re-seed length and a wide width.
+  // Settings of one batch, drawn from the lists unless a plusarg fixes them. A batch that must
+  // re-seed often takes a short re-seed length and a wide width.
   function automatic void sweep_settings(bit often, output int min_len, output int reseed_len,
                                          output int reseed_width);
     min_len = SWEEP_MIN_LENS[$urandom_range(3)];
     reseed_len = often ? SWEEP_RESEED_LENS[$urandom_range(2)] : SWEEP_RESEED_LENS[$urandom_range(5)];
     reseed_width = often ? SWEEP_WIDTHS[$urandom_range(4, 2)] : SWEEP_WIDTHS[$urandom_range(4)];
+    void'($value$plusargs("min_len=%d", min_len));
+    void'($value$plusargs("reseed_len=%d", reseed_len));
+    void'($value$plusargs("reseed_width=%d", reseed_width));
   endfunction
 
   task automatic sweep_post(int q, chandle batch, int job, int min_len, int reseed_len,
@@ -572,7 +575,7 @@
     end
     wait_batches(20000000);
     if (counters) sweep_check_counters(first_batch);
-    check_reseed_seen();
+    if (reseed_batches > 0) check_reseed_seen();
     $display("sweep: %0d settings, %0d re-seeds in the model, at most %0d on one read, %s",
              sweep_settings_seen.size(), sweep_reseeds_total, sweep_reseeds_max, $sformatf(
              "RESEED_OVERFLOW on %0d reads", sweep_overflow_reads));

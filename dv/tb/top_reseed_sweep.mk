@@ -29,3 +29,11 @@ sweep-reseed-%: $(REFMODEL_LIB)
 	counters=; [ $$(( n % 4 )) -eq 1 ] && counters=+counters; \
 	$(call TOP_TEST,$@,$$seed,reseed_sweep,$$size +sweep_job=$$job +genome=$$genome \
 	  +repeats=$$repeats $$counters +max_cycles=40000000)
+
+# Sweep runs that failed, at their own seeds and settings. Their batches come from the
+# testbench's random draws, so the run is repeated whole.
+TOP_TESTS += test-top-reseed-sweep-summary
+
+test-top-reseed-sweep-summary:
+	@$(call TOP_TEST,test-top-reseed-sweep-summary,7003,reseed_sweep,$(TOP_SMALL) +sweep_job=locate \
+	  +genome=20000 +repeats=0 +counters +max_cycles=40000000)

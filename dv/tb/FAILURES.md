@@ -6,7 +6,28 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
-None.
+### Summary counts of a locate read taken by another read (test-top-reseed-sweep-summary)
+
+- Stimulus: `make test-top-reseed-sweep-summary`, the sweep run
+  `sweep-reseed-locate-1` repeated (seed 7003, small sizes, model seed 161,
+  20 kb genome, no planted copies). Batch 1 is a locate job of 64 reads from
+  the shuffled length list, at minimum length 1, re-seed length 19, width 1
+  and cap 3, posted on ring 1 beside seven other batches on rings 0 to 3.
+- Expected: each read's summary counts the SMEM records written for it and
+  the position records reserved with them. The model and the records in
+  host memory agree: read 35 (151 bases) has 31 SMEM records and 53
+  positions, read 45 (265 bases) 56 and 162, read 40 (244 bases) 43 and 85,
+  read 53 (154 bases) 86 and 130, read 37 (279 bases) 26 and 56, and read 56
+  (28 bases) 1 and 2.
+- Seen: the summaries give read 35 40 and 80, read 45 47 and 135, read 40
+  47 and 91, read 53 82 and 124, read 37 27 and 58, and read 56 0 and 0, all
+  with status OK and CAPPED. Counts move between the pairs 35 and 45, 40 and
+  53, and 37 and 56, and the batch's totals are kept. Every record is the
+  model's, in order and in its slot, every position holds in the text, the
+  completion's slot count is the model's, the 407 reads compared with the
+  plain BWA-MEM rounds agree, and every counter equals the traced searches.
+- Not yet known: whether the same batch fails with re-seeding off, and which
+  unit counts the records. The testbench reads the ports only.
 
 ## Closed
 
