@@ -820,6 +820,46 @@ test-model-bwa                      The plain rounds against the model's plain f
                                     round, the text and the engine-order model
 =================================== ==================================================
 
+Re-seed sweep
+~~~~~~~~~~~~~
+
+``make probe-reseed-sweep`` (``dv/tb/top_reseed_sweep.mk``, not in CI) runs
+the random re-seed test of ``tb_tests_reseed_sweep.svh`` as one SMEM and one
+locate run for each of ``SWEEP_SEEDS`` seeds (16 unless given), two at a time,
+and ends with one line per run and ``N passed, N failed``. Run n takes a
+genome of 20, 40, 100, 200 or 400 kb in turn, plants copies of genome pieces
+of 60 to 1,500 bases over 40% of the genome on even n (2 to 12 copies, some
+reversed, with up to 3% substitutions), and runs at the small sizes, at 64
+contexts and walks, or at full size in turn. Each run posts five batches
+that hold every read length from 1 to 320 once in a shuffled order, three
+batches of the model's random reads and, on a genome with planted copies, a
+batch of reads drawn from them. A quarter of the reads of the length batches
+carry Ns, as single bases, a run, or bases standing alone between Ns. Every
+batch draws its own minimum length (1, 12, 19 or 40), re-seed length (1, 19,
+28, 50, 150 or 320) and width (1, 2, 10, 100 or 65,535), and a locate batch a
+cap of 1, 3, 16 or 60. The first batch of a run takes a re-seed length of at
+most 28 and a width of at least 10, so that every run re-seeds. Each batch's
+settings and the model's re-seed and RESEED_OVERFLOW counts are printed in a
+``sweep:`` line of the log. The scoreboard and the two re-seed checks above
+judge every read.
+
+When n mod 4 is 1 the run also compares the counters. Its reads are first
+made free of fragments shorter than their minimum length, and the testbench
+runs both rounds itself by the rules of the specification (the pending store
+of four, the minimum size of each search and its 12-mer rule). Its step and
+re-seed counts must equal the model's. Counter 2 must then equal its steps,
+counter 3 its bucket lookups (one or two a step, and for locate jobs each LF
+step of the walks of every record, re-seed records among them, with two LF
+steps of one bucket allowed to share a lookup), the 12-mer and sample line
+reads at the ports its lookups, and counters 0, 1, 5 and 7 the descriptors,
+summaries, AR handshakes and OK positions, as in ``test-top-counters``.
+The other random re-seed tests compare no counters, and the directed re-seed
+tests compare counter 2 alone.
+
+Sweep runs that fail are kept as top-level tests at their own seeds, because
+their batches come from the testbench's random draws. The case and its
+reasoning are in ``dv/tb/FAILURES.md``.
+
 Long runs
 ~~~~~~~~~
 
