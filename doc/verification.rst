@@ -837,8 +837,9 @@ batch of reads drawn from them. A quarter of the reads of the length batches
 carry Ns, as single bases, a run, or bases standing alone between Ns. Every
 batch draws its own minimum length (1, 12, 19 or 40), re-seed length (1, 19,
 28, 50, 150 or 320) and width (1, 2, 10, 100 or 65,535), and a locate batch a
-cap of 1, 3, 16 or 60. The first batch of a run takes a re-seed length of at
-most 28 and a width of at least 10, so that every run re-seeds. Each batch's
+cap of 1, 3, 16 or 60 (1 or 3 at minimum length 1). The first batch of a
+run and the batch of copies take a re-seed length of at most 28 and a width
+of at least 10, so that every run re-seeds. Each batch's
 settings and the model's re-seed and RESEED_OVERFLOW counts are printed in a
 ``sweep:`` line of the log. The scoreboard and the two re-seed checks above
 judge every read.
@@ -857,8 +858,23 @@ The other random re-seed tests compare no counters, and the directed re-seed
 tests compare counter 2 alone.
 
 Sweep runs that fail are kept as top-level tests at their own seeds, because
-their batches come from the testbench's random draws. The case and its
-reasoning are in ``dv/tb/FAILURES.md``.
+their batches come from the testbench's random draws. A run repeated with
+fewer batches keeps every draw before the last batch it posts, and plusargs
+can fix every batch's minimum length, re-seed length and width, which is how
+``test-top-reseed-sweep-summary-off`` runs the same reads with re-seeding
+off. The cases and their reasoning are in ``dv/tb/FAILURES.md``.
+
+The first sweep stopped for time after nine runs (SMEM runs 1 to 5 and
+locate runs 1 to 4, about 33 CPU-minutes). Seven passed. Between them they
+posted 76 batches at 53 settings of minimum length, re-seed length and
+width, with up to 116 re-seeds on one read and RESEED_OVERFLOW on 16 reads
+(SMEM run 1, at minimum and re-seed length 1 and width 65,535). The three
+counter runs (SMEM runs 1 and 5, locate run 1) passed every counter check.
+SMEM run 1 counted exactly the traced 203,788 steps and 304,040 bucket
+lookups, and locate run 1 the traced 225,335 steps and 567,138 lookups,
+within its bound of 460,033 to 567,187.
+Locate runs 1 and 4 failed on summary counts that moved between two reads
+of one batch (``test-top-reseed-sweep-summary``).
 
 Long runs
 ~~~~~~~~~

@@ -31,9 +31,18 @@ sweep-reseed-%: $(REFMODEL_LIB)
 	  +repeats=$$repeats $$counters +max_cycles=40000000)
 
 # Sweep runs that failed, at their own seeds and settings. Their batches come from the
-# testbench's random draws, so the run is repeated whole.
-TOP_TESTS += test-top-reseed-sweep-summary
+# testbench's random draws, so a run is repeated up to its failing batch, which keeps every
+# draw before it.
+TOP_TESTS += test-top-reseed-sweep-summary test-top-reseed-sweep-summary-off
 
+# The first two batches of sweep-reseed-locate-1
 test-top-reseed-sweep-summary:
 	@$(call TOP_TEST,test-top-reseed-sweep-summary,7003,reseed_sweep,$(TOP_SMALL) +sweep_job=locate \
-	  +genome=20000 +repeats=0 +counters +max_cycles=40000000)
+	  +genome=20000 +repeats=0 +counters +length_batches=2 +random_batches=0 \
+	  +max_cycles=40000000)
+
+# The same two batches with re-seeding off
+test-top-reseed-sweep-summary-off:
+	@$(call TOP_TEST,test-top-reseed-sweep-summary-off,7003,reseed_sweep,$(TOP_SMALL) \
+	  +sweep_job=locate +genome=20000 +repeats=0 +counters +length_batches=2 +random_batches=0 \
+	  +reseed_len=0 +reseed_width=0 +max_cycles=40000000)

@@ -8,26 +8,41 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ### Summary counts of a locate read taken by another read (test-top-reseed-sweep-summary)
 
-- Stimulus: `make test-top-reseed-sweep-summary`, the sweep run
-  `sweep-reseed-locate-1` repeated (seed 7003, small sizes, model seed 161,
-  20 kb genome, no planted copies). Batch 1 is a locate job of 64 reads from
-  the shuffled length list, at minimum length 1, re-seed length 19, width 1
-  and cap 3, posted on ring 1 beside seven other batches on rings 0 to 3.
+- Stimulus: `make test-top-reseed-sweep-summary` repeats the first two
+  batches of the sweep run `sweep-reseed-locate-1` (seed 7003, small sizes,
+  model seed 161, 20 kb genome, no planted copies, counters compared). Batch
+  0 is a locate job of 64 reads at minimum length 12, re-seed length 19,
+  width 10 and cap 1 on ring 0. Batch 1 is a locate job of 64 reads from the
+  shuffled length list at minimum length 1, re-seed length 19, width 1 and
+  cap 3 on ring 1.
 - Expected: each read's summary counts the SMEM records written for it and
   the position records reserved with them. The model and the records in
-  host memory agree: read 35 (151 bases) has 31 SMEM records and 53
-  positions, read 45 (265 bases) 56 and 162, read 40 (244 bases) 43 and 85,
-  read 53 (154 bases) 86 and 130, read 37 (279 bases) 26 and 56, and read 56
-  (28 bases) 1 and 2.
-- Seen: the summaries give read 35 40 and 80, read 45 47 and 135, read 40
-  47 and 91, read 53 82 and 124, read 37 27 and 58, and read 56 0 and 0, all
-  with status OK and CAPPED. Counts move between the pairs 35 and 45, 40 and
-  53, and 37 and 56, and the batch's totals are kept. Every record is the
-  model's, in order and in its slot, every position holds in the text, the
-  completion's slot count is the model's, the 407 reads compared with the
-  plain BWA-MEM rounds agree, and every counter equals the traced searches.
-- Not yet known: whether the same batch fails with re-seeding off, and which
-  unit counts the records. The testbench reads the ports only.
+  host memory agree: in batch 1 read 55 (40 bases) has 21 SMEM records and
+  36 positions, and read 63 (125 bases) 26 and 73.
+- Seen: read 55's summary gives 22 and 39, and read 63's 25 and 70, both
+  with status OK and CAPPED. One SMEM record with its three positions moved
+  from read 63 to read 55. Every record is the model's, in order and in its
+  slot, every position holds in the text, the completion's slot count is the
+  model's, the reads compared with the plain BWA-MEM rounds agree, and every
+  counter equals the traced searches.
+- The whole sweep run (eight batches) moved counts between the pairs 35 and
+  45 (9 SMEM records and 27 positions), 40 and 53 (4 and 6), and 37 and 56
+  (1 and 2) of batch 1. The run `sweep-reseed-locate-4` (seed 7009, small
+  sizes, 200 kb genome with planted copies, `make sweep-reseed-locate-4`)
+  did the same in its batch 0 (locate, minimum length 12, re-seed length 1,
+  width 65,535, cap 3): reads 9 (2 bases) and 18 (14 bases), which can hold
+  no record, each showed one SMEM record and three positions, taken from
+  reads 15 and 19. Its first batch alone with the copies batch passed.
+- With re-seeding off (`make test-top-reseed-sweep-summary-off`, the same
+  reads and settings) the summaries happened to be right, but the
+  top-level checker reported at cycle 84,013 that a summary of cluster 3,
+  context 2 passed one of its records. So the fault is not in re-seeding:
+  a read's summary can overtake its last records, whose counts then go to
+  the context's next read. With re-seeding on the checker stayed silent
+  while the counts were wrong.
+- Both failing runs are locate jobs at cap 3 on the small sizes (4
+  contexts and 4 walk slots a cluster). No run at 64 contexts or full size
+  failed.
 
 ## Closed
 
