@@ -816,6 +816,12 @@ test-top-smem-reseed-full           The defaults at full size
 test-top-locate-reseed              Two rounds of random locate batches at the
                                     defaults, caps up to 60, no DRAM errors
 test-top-locate-reseed-extreme      The same at re-seed length 1 and width 65,535
+test-top-reseed-sweep-summary       The first two batches of the sweep's locate run 1,
+                                    whose summaries count records of other reads (a
+                                    listed known failure, see "Re-seed sweep")
+test-top-reseed-sweep-summary-off   The same reads with re-seeding off, where the
+                                    top-level checker sees a summary pass a record of
+                                    its context (a listed known failure)
 test-model-bwa                      The plain rounds against the model's plain first
                                     round, the text and the engine-order model
 =================================== ==================================================
@@ -854,8 +860,11 @@ step of the walks of every record, re-seed records among them, with two LF
 steps of one bucket allowed to share a lookup), the 12-mer and sample line
 reads at the ports its lookups, and counters 0, 1, 5 and 7 the descriptors,
 summaries, AR handshakes and OK positions, as in ``test-top-counters``.
-The other random re-seed tests compare no counters, and the directed re-seed
-tests compare counter 2 alone.
+The random re-seed tests of CI compare no counter, the directed re-seed
+tests compare counter 2 alone, and the whole re-seed performance run (not in
+CI) requires counter 2 to reach the model's steps and compares counters 5
+and 7. Every test compares the summaries' record counts and flags and the
+completions' slot and read counts with the model through the scoreboard.
 
 Sweep runs that fail are kept as top-level tests at their own seeds, because
 their batches come from the testbench's random draws. A run repeated with
@@ -864,17 +873,20 @@ can fix every batch's minimum length, re-seed length and width, which is how
 ``test-top-reseed-sweep-summary-off`` runs the same reads with re-seeding
 off. The cases and their reasoning are in ``dv/tb/FAILURES.md``.
 
-The first sweep stopped for time after nine runs (SMEM runs 1 to 5 and
-locate runs 1 to 4, about 33 CPU-minutes). Seven passed. Between them they
-posted 76 batches at 53 settings of minimum length, re-seed length and
-width, with up to 116 re-seeds on one read and RESEED_OVERFLOW on 16 reads
-(SMEM run 1, at minimum and re-seed length 1 and width 65,535). The three
-counter runs (SMEM runs 1 and 5, locate run 1) passed every counter check.
-SMEM run 1 counted exactly the traced 203,788 steps and 304,040 bucket
-lookups, and locate run 1 the traced 225,335 steps and 567,138 lookups,
-within its bound of 460,033 to 567,187.
-Locate runs 1 and 4 failed on summary counts that moved between two reads
-of one batch (``test-top-reseed-sweep-summary``).
+The sweep at its 16 seeds took 6,530 CPU-seconds. It ran in two calls,
+because the first was stopped after nine runs and the other 23 runs were
+then made by name. Of the 32 runs 29 passed. Between them they posted 272
+batches at 101 of the 120 settings of minimum length, re-seed length and
+width, and the model ran 14,934 re-seeds, up to 139 on one read (locate run
+13, at minimum and re-seed length 1, width 10 and cap 3), with
+RESEED_OVERFLOW on 50 reads. The scoreboard compared 13,662 reads with the
+plain BWA-MEM rounds and found a source for all 24,173 RESEED records. All
+eight counter runs passed every counter check. SMEM run 1 counted exactly
+the traced 203,788 steps and 304,040 bucket lookups, and locate run 1 the
+traced 225,335 steps and 567,138 lookups, within its bound of 460,033 to
+567,187. Locate runs 1, 4 and 7, three of the six locate runs on the small
+sizes, failed on summary counts that moved between two reads of one batch
+(``test-top-reseed-sweep-summary``).
 
 Long runs
 ~~~~~~~~~

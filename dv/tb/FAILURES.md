@@ -40,9 +40,16 @@ from the reference model or from the rule quoted. Rerun a case with
   a read's summary can overtake its last records, whose counts then go to
   the context's next read. With re-seeding on the checker stayed silent
   while the counts were wrong.
-- Both failing runs are locate jobs at cap 3 on the small sizes (4
-  contexts and 4 walk slots a cluster). No run at 64 contexts or full size
-  failed.
+- The run `sweep-reseed-locate-7` (seed 7015, small sizes, 40 kb genome,
+  `make sweep-reseed-locate-7`) did the same in two batches. In batch 3
+  (minimum length 12, re-seed length 19, width 2, cap 3) read 14 (31 bases,
+  no record) showed one SMEM record and three positions taken from read 17,
+  and in batch 4 (minimum length 12, re-seed length 28, width 10, cap 60)
+  read 51 (no record) showed one SMEM record and one position taken from
+  read 63.
+- Every failing run is a locate run on the small sizes (4 contexts and 4
+  walk slots a cluster), three of the sweep's six. No SMEM run and no run at
+  64 contexts or full size failed.
 
 ## Closed
 
