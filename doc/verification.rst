@@ -944,9 +944,77 @@ test-top-locate-reseed-err          Two rounds of random locate batches at the
                                     sample line and a 12-mer line
 test-top-reseed-err-dropped         Deliberate test bug on a copy: the lines that only
                                     re-seed searches read are answered without SLVERR
+test-top-reseed-sweep-summary       The first two batches of the sweep's locate run 1,
+                                    whose summaries count records of other reads (a
+                                    listed known failure, see "Re-seed sweep")
+test-top-reseed-sweep-summary-off   The same reads with re-seeding off, where the
+                                    top-level checker sees a summary pass a record of
+                                    its context (a listed known failure)
 test-model-bwa                      The plain rounds against the model's plain first
                                     round, the text and the engine-order model
 =================================== ==================================================
+
+Re-seed sweep
+~~~~~~~~~~~~~
+
+``make probe-reseed-sweep`` (``dv/tb/top_reseed_sweep.mk``, not in CI) runs
+the random re-seed test of ``tb_tests_reseed_sweep.svh`` as one SMEM and one
+locate run for each of ``SWEEP_SEEDS`` seeds (16 unless given), two at a time,
+and ends with one line per run and ``N passed, N failed``. Run n takes a
+genome of 20, 40, 100, 200 or 400 kb in turn, plants copies of genome pieces
+of 60 to 1,500 bases over 40% of the genome on even n (2 to 12 copies, some
+reversed, with up to 3% substitutions), and runs at the small sizes, at 64
+contexts and walks, or at full size in turn. Each run posts five batches
+that hold every read length from 1 to 320 once in a shuffled order, three
+batches of the model's random reads and, on a genome with planted copies, a
+batch of reads drawn from them. A quarter of the reads of the length batches
+carry Ns, as single bases, a run, or bases standing alone between Ns. Every
+batch draws its own minimum length (1, 12, 19 or 40), re-seed length (1, 19,
+28, 50, 150 or 320) and width (1, 2, 10, 100 or 65,535), and a locate batch a
+cap of 1, 3, 16 or 60 (1 or 3 at minimum length 1). The first batch of a
+run and the batch of copies take a re-seed length of at most 28 and a width
+of at least 10, so that every run re-seeds. Each batch's
+settings and the model's re-seed and RESEED_OVERFLOW counts are printed in a
+``sweep:`` line of the log. The scoreboard and the two re-seed checks above
+judge every read.
+
+When n mod 4 is 1 the run also compares the counters. Its reads are first
+made free of fragments shorter than their minimum length, and the testbench
+runs both rounds itself by the rules of the specification (the pending store
+of four, the minimum size of each search and its 12-mer rule). Its step and
+re-seed counts must equal the model's. Counter 2 must then equal its steps,
+counter 3 its bucket lookups (one or two a step, and for locate jobs each LF
+step of the walks of every record, re-seed records among them, with two LF
+steps of one bucket allowed to share a lookup), the 12-mer and sample line
+reads at the ports its lookups, and counters 0, 1, 5 and 7 the descriptors,
+summaries, AR handshakes and OK positions, as in ``test-top-counters``.
+The random re-seed tests of CI compare no counter, the directed re-seed
+tests compare counter 2 alone, and the whole re-seed performance run (not in
+CI) requires counter 2 to reach the model's steps and compares counters 5
+and 7. Every test compares the summaries' record counts and flags and the
+completions' slot and read counts with the model through the scoreboard.
+
+Sweep runs that fail are kept as top-level tests at their own seeds, because
+their batches come from the testbench's random draws. A run repeated with
+fewer batches keeps every draw before the last batch it posts, and plusargs
+can fix every batch's minimum length, re-seed length and width, which is how
+``test-top-reseed-sweep-summary-off`` runs the same reads with re-seeding
+off. The cases and their reasoning are in ``dv/tb/FAILURES.md``.
+
+The sweep at its 16 seeds took 6,530 CPU-seconds. It ran in two calls,
+because the first was stopped after nine runs and the other 23 runs were
+then made by name. Of the 32 runs 29 passed. Between them they posted 272
+batches at 101 of the 120 settings of minimum length, re-seed length and
+width, and the model ran 14,934 re-seeds, up to 139 on one read (locate run
+13, at minimum and re-seed length 1, width 10 and cap 3), with
+RESEED_OVERFLOW on 50 reads. The scoreboard compared 13,662 reads with the
+plain BWA-MEM rounds and found a source for all 24,173 RESEED records. All
+eight counter runs passed every counter check. SMEM run 1 counted exactly
+the traced 203,788 steps and 304,040 bucket lookups, and locate run 1 the
+traced 225,335 steps and 567,138 lookups, within its bound of 460,033 to
+567,187. Locate runs 1, 4 and 7, three of the six locate runs on the small
+sizes, failed on summary counts that moved between two reads of one batch
+(``test-top-reseed-sweep-summary``).
 
 Long runs
 ~~~~~~~~~

@@ -609,5 +609,6 @@ module tb;
   `include "tb_tests_slowport.svh"
   `include "tb_tests_reseed.svh"
   `include "tb_tests_reseed_err.svh"
+  `include "tb_tests_reseed_sweep.svh"
 
 endmodule
