@@ -542,3 +542,50 @@ headroom and the no-overflow rule held. The one fault found is below.
      - The specification counts both bounds in the reads that the DRAM port takes from one cluster's queue, which is what the request path's checker counts, and says that at the port itself they can be four times as long; the architecture document's wait on a port that takes a read in three cycles is corrected from about 90 to about 300 cycles
      - The request path's checker asserts both bounds in every test (creq_pick_wait_reads and creq_side_wait_reads); no top-level run counts them at the DRAM port with four clusters waiting
      - fixed in the specification
+
+Review of the re-seeding RTL
+----------------------------
+
+After release 1.1 a reviewer who had no part in the design read the
+re-seeding RTL and the slow-port sharing against the requirements, the
+interface specification and BWA-MEM's ``bwt_smem1a`` and
+``mem_collect_intv``, and tried each suspicion with a probe run of the
+context testbench or the C model. The descriptor checks, the pending store's
+lifetime, the containment reset, the re-seed order, the qualifying rule, the
+12-mer start with m, the step bound and the credit rule held. The rows below
+are what was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 25 25 27 12
+
+   * - Case
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+     - State
+   * - RV1
+     - high
+     - A text of 3,000 A/T bases with one C, and SMEM reads centred on the C at minimum length 19 and re-seed 28/10. Each read's first-round SMEM has size 1 and qualifies, and its re-seed from the C starts with a one-base interval of size 1, below m = 2. The forward pass stopped at its first step although the size had not changed, so the backward pass started on an empty list and stepped on the list entries left from an earlier read (28 of 40 reads ended MEM_ERROR in the probe, and none of the 23 expected RESEED records was written). BWA-MEM and the specification go on while the size holds
+     - The forward pass ends only at a size change that finds the list full or the new size below m. The context checker asserts that no backward pass starts on an empty list
+     - test-ctx-reseed-rare (the case above) and test-ctx-reseed-absent (a reference that lacks a base, so its interval has size 0); both fail on the old line, 72 and 88 errors
+     - fixed, passes
+   * - RV2
+     - low
+     - The specification said that a start interval below m needs a source SMEM of one base on a genome of a few megabases. There it cannot happen at all, because every base occurs far more often than the widest width; it needs a middle base that occurs exactly s times
+     - The sentence of the interface specification ("Re-seeding") is restated, and the case of a base that the reference lacks is added
+     - Document only
+     - fixed
+   * - RV3
+     - medium
+     - No test reached a minimum size of 65,536 or an SMEM size with bit 15 set (the largest sizes were near 20,000 on the top-level genome), so the top bit of the 17-bit compare and the upper half of the stored size were checked by reading only
+     - A context test on a text of 65,564 A and 32,797 C
+     - test-ctx-reseed-wide (first-round sizes of 32,768, 65,535 and 65,536 and RESEED records of 32,769 and 65,536; four broken copies of the prep stage each fail it)
+     - passes
+   * - RV4
+     - low
+     - No test re-seeded at a re-seed length of 320: the 320/1 batches of test-top-reseed-desc gave no RESEED record
+     - A context test of exact 320-base reads at 320/1
+     - test-ctx-reseed-320 (40 reads re-seeded, 33 RESEED records)
+     - passes
