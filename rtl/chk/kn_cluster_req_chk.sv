@@ -51,6 +51,11 @@ module kn_cluster_req_chk #(
   wire signed [31:0] pick_wait_most[PORTS];
   wire signed [31:0] side_wait_most[PORTS];
 
+  // Waits are counted in reads that the DRAM port takes, not in pops of the
+  // queue, because the output's skid buffer can hold two popped reads when a
+  // wait starts
+  wire [PORTS-1:0] port_take = m_port_valid & m_port_ready;
+
   wire [`KN_LINE_W-1:0] cache_line0 = s_cache_line[0+:`KN_LINE_W];
   wire [`KN_LINE_W-1:0] cache_line1 = s_cache_line[`KN_LINE_W+:`KN_LINE_W];
   wire [1:0] cache_port0 = `KN_PORT_FOLD(cache_line0);
@@ -262,7 +267,7 @@ module kn_cluster_req_chk #(
 
         always @(posedge clk) begin
           if (!rst_n || !side_held[INDEX] || side_go[INDEX]) reads <= 0;
-          else reads <= reads + int'(head_take[p]);
+          else reads <= reads + int'(port_take[p]);
           if (reads > reads_most) reads_most <= reads;
         end
 
@@ -290,7 +295,7 @@ module kn_cluster_req_chk #(
           pick_reads <= 0;
         end else begin
           picks_held <= picks_wait;
-          pick_reads <= picks_wait ? pick_reads + int'(head_take[p]) : 0;
+          pick_reads <= picks_wait ? pick_reads + int'(port_take[p]) : 0;
         end
         if (pick_reads > pick_reads_most) pick_reads_most <= pick_reads;
       end
