@@ -12,6 +12,7 @@
   longint slow_idle_cycles;
   longint slow_bucket_reads;
   longint slow_side_reads;
+  longint slow_kmer_reads;
   longint slow_bucket_low;
   longint slow_bucket_high;
   longint slow_both_cycles[CLUSTERS];
@@ -29,7 +30,59 @@
         if (longint'(mem_araddr[slow_port]) >= slow_bucket_low &&
             longint'(mem_araddr[slow_port]) < slow_bucket_high)
           slow_bucket_reads++;
-        else slow_side_reads++;
+        else begin
+          slow_side_reads++;
+          if (longint'(mem_araddr[slow_port]) >= idx_kmer_base &&
+              longint'(mem_araddr[slow_port]) < idx_kmer_base + (longint'(16) << 24))
+            slow_kmer_reads++;
+        end
+      end
+    end
+  end
+
+  // Reads of the slow port in flight at the DRAM, and the cycles in which a read waits at
+  // the port with ARREADY low, with a token of the port free or with none. The tokens are
+  // read inside the DRAM port.
+  longint slow_in_flight;
+  longint slow_in_flight_sum;
+  longint slow_wait_free_cycles;
+  longint slow_wait_full_cycles;
+
+  // The same from the window's start to the end of the last batch
+  bit slow_run;
+  longint slow_run_cycles;
+  longint slow_run_ready_cycles;
+  longint slow_run_idle_cycles;
+  longint slow_run_wait_free_cycles;
+  longint slow_run_wait_full_cycles;
+  wire [3:0] slow_token_free = {
+    dut.g_port[3].u_mport.token_valid,
+    dut.g_port[2].u_mport.token_valid,
+    dut.g_port[1].u_mport.token_valid,
+    dut.g_port[0].u_mport.token_valid
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) slow_in_flight = 0;
+    else if (slow_port >= 0) begin
+      if (mem_arvalid[slow_port] && mem_arready[slow_port]) slow_in_flight++;
+      if (mem_rvalid[slow_port] && mem_rready[slow_port] && mem_rlast[slow_port])
+        slow_in_flight--;
+      if (slow_watch) begin
+        slow_in_flight_sum += slow_in_flight;
+        if (mem_arvalid[slow_port] && !mem_arready[slow_port]) begin
+          if (slow_token_free[slow_port]) slow_wait_free_cycles++;
+          else slow_wait_full_cycles++;
+        end
+      end
+      if (slow_run) begin
+        slow_run_cycles++;
+        if (mem_arready[slow_port]) slow_run_ready_cycles++;
+        if (mem_arready[slow_port] && !mem_arvalid[slow_port]) slow_run_idle_cycles++;
+        if (mem_arvalid[slow_port] && !mem_arready[slow_port]) begin
+          if (slow_token_free[slow_port]) slow_run_wait_free_cycles++;
+          else slow_run_wait_full_cycles++;
+        end
       end
     end
   end
@@ -111,6 +164,9 @@
   localparam int SLOW_BUCKET_PERCENT = 25;
   localparam int SLOW_BOTH_MIN = 200;
 
+  // Most ready cycles with no read offered, in percent, for a port that ARREADY limits
+  localparam int SLOW_IDLE_PERCENT = 5;
+
   // The interface specification's wait bounds while both kinds wait, in reads of a
   // cluster's queue, which the request path's checker asserts
   localparam int SLOW_PICK_WAIT_READS = 4 * `KN_PICK_PLACES + 3;
@@ -119,7 +175,10 @@
   // One port's ARREADY low on +slow_pct percent of cycles through a locate-heavy mix on
   // three rings, beside count batches of twelve-base reads on a fourth ring whose 12-mer
   // reads all go to that port: the bucket reads of search and LF steps keep a share of the
-  // port while 12-mer and sample reads wait for it too, and every result is checked
+  // port while 12-mer and sample reads wait for it too, and every result is checked. With
+  // +slow_ready_limited the window must also show a port that ARREADY limits rather than its
+  // tokens: a read offered on nearly every ready cycle, and a token free on most cycles in
+  // which a read waits for ARREADY.
   task automatic test_slow_port();
     int id;
     int rings = 3;
@@ -135,6 +194,7 @@
     longint side_places = 0;
     longint both_cycles = 0;
     longint port_reads;
+    bit ready_limited = $test$plusargs("slow_ready_limited");
     void'($value$plusargs("slow_port=%d", slow_port));
     void'($value$plusargs("slow_pct=%d", slow_pct));
     void'($value$plusargs("slow_window=%d", window));
@@ -157,6 +217,7 @@
 
     wait_dram_reads(warm_reads, 400000, "the window");
     slow_watch = 1;
+    slow_run = 1;
     repeat (window) @(posedge clk);
     slow_watch = 0;
     if (pending_total() == 0) fail("the work ran out before the window ended");
@@ -171,11 +232,14 @@
       $display("cover: slow port %0d, cluster %0d mean places counted %0.1f, of them queued %0.1f",
                slow_port, c, real'(slow_used_sum[c]) / window,
                real'(slow_entries_sum[c]) / window);
-    $display("cover: slow port %0d ready on %0d of %0d cycles (%0d with no read offered), took %0d bucket reads and %0d 12-mer and sample reads",
+    $display("cover: slow port %0d ready on %0d of %0d cycles (%0d with no read offered), took %0d bucket reads and %0d 12-mer and sample reads (%0d 12-mer)",
              slow_port, slow_ready_cycles, slow_cycles, slow_idle_cycles, slow_bucket_reads,
-             slow_side_reads);
+             slow_side_reads, slow_kmer_reads);
     $display("cover: slow port %0d, cluster cycles with both kinds waiting %0d, places picked then %0d, side reads then %0d",
              slow_port, both_cycles, pick_places, side_places);
+    $display("cover: slow port %0d, a read waited with ARREADY low on %0d cycles, %0d of them with a token free, and %0.1f reads were in flight on average",
+             slow_port, slow_wait_free_cycles + slow_wait_full_cycles, slow_wait_free_cycles,
+             real'(slow_in_flight_sum) / window);
     if (both_cycles < SLOW_BOTH_MIN)
       fail($sformatf("only %0d cluster cycles with picks and side reads both waiting for port %0d",
                      both_cycles, slow_port));
@@ -183,11 +247,22 @@
     else if (100 * slow_bucket_reads < SLOW_BUCKET_PERCENT * port_reads)
       fail($sformatf("bucket reads were %0d of port %0d's %0d reads, below %0d%%",
                      slow_bucket_reads, slow_port, port_reads, SLOW_BUCKET_PERCENT));
+    if (ready_limited && SLOW_IDLE_PERCENT * slow_ready_cycles < 100 * slow_idle_cycles)
+      fail($sformatf("port %0d offered no read on %0d of its %0d ready cycles, so ARREADY did not limit it",
+                     slow_port, slow_idle_cycles, slow_ready_cycles));
+    if (ready_limited && 2 * slow_wait_free_cycles < slow_wait_free_cycles + slow_wait_full_cycles)
+      fail($sformatf("a token of port %0d was free on only %0d of the %0d cycles with a read held by ARREADY",
+                     slow_port, slow_wait_free_cycles,
+                     slow_wait_free_cycles + slow_wait_full_cycles));
     if (100 * pick_places < SLOW_BUCKET_PERCENT * (pick_places + side_places))
       fail($sformatf("picks took %0d of %0d places of port %0d while both kinds waited",
                      pick_places, pick_places + side_places, slow_port));
 
     wait_batches();
+    slow_run = 0;
+    $display("cover: slow port %0d from the window to the last batch: %0d cycles, ready on %0d (%0d with no read offered), a read waited with ARREADY low on %0d, %0d of them with a token free",
+             slow_port, slow_run_cycles, slow_run_ready_cycles, slow_run_idle_cycles,
+             slow_run_wait_free_cycles + slow_run_wait_full_cycles, slow_run_wait_free_cycles);
     check_load_counters(0);
     foreach (slow_pick_wait_most[c])
       $display("cover: slow port %0d, cluster %0d longest waits in reads of its queue: picks %0d (bound %0d), side reads %0d (bound %0d)",

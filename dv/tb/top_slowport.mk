@@ -8,11 +8,24 @@ test-top-slow-port-locate:
 	@$(call TOP_TEST,test-top-slow-port-locate,125,slow_port,$(LOCATE_WIDE) +genome=400000 \
 	  +slow_port=1 +slow_pct=83)
 
+# Port 1 ready on about 3% of cycles, below the 16 reads in flight that its IDs allow at 200
+# to 400 cycles each, so that ARREADY and not the IDs limits it. On the 40 kb genome the
+# searches mostly hit the caches, and with every row sampled and a cap of 160 each position
+# is one sample read, so the walks keep sample reads waiting for the port beside the 12-mer
+# reads.
+TOP_TESTS += test-top-slow-port-ready
+test-top-slow-port-ready:
+	@$(call TOP_TEST,test-top-slow-port-ready,126,slow_port,$(LOCATE_WIDE) +genome=40000 \
+	  +sample_shift=0 +hold_reads=48 +hold_cap=160 +slow_port=1 +slow_pct=97 +slow_ready_limited)
+
 # Deliberate test bug: the request path before the port was shared, in a copy, must fail the
-# slow-port run by its share of bucket reads or of places, and by nothing else
+# ARREADY-limited run by the pick wait bound. Beside it only the share criteria may fail
+# (bucket reads, places, and the cycles with both kinds waiting, which are few when side
+# reads never wait). The quiet pattern takes every checker message but the pick bound's,
+# the one whose text starts with "pi".
 TOP_TESTS += test-top-slow-port-old-share
 test-top-slow-port-old-share:
 	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(ROOT)/dv/tb/test_bug.sh \
-	  $(ROOT)/dv/tests/cases/slowport_old_share.patch test-top-slow-port-locate \
-	  'bucket reads were [0-9]+ of port [0-9]+.s [0-9]+ reads|picks took [0-9]+ of [0-9]+ places of port' \
-	  'mismatch at cycle [0-9]+: (watchdog|batch|ring|counter|the work|only|port [0-9]+ took no)|ERROR: .*_chk'
+	  $(ROOT)/dv/tests/cases/slowport_old_share.patch test-top-slow-port-ready \
+	  'kn_cluster_req_chk: picks waited [0-9]+ reads of port [0-9]+ for it to open' \
+	  'mismatch at cycle [0-9]+: (watchdog|batch|ring|counter|the work|port [0-9]+ (took no|offered no)|a token)|ERROR: .*_chk\.sv:[0-9]+: ([^k]|k[^n]|kn[^_]|kn_[a-z_]+([^a-z_:]|: ([^p]|p[^i])))'
