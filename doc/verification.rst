@@ -336,9 +336,13 @@ test-top-slow-port-locate       Port 1's ARREADY low on 83% of cycles (ready on 
                                 15%) under a locate-heavy mix and 12-mer reads of that
                                 port: bucket reads keep a quarter of its reads.
                                 Described below
-test-top-slow-port-old-share    test-top-slow-port-locate on a copy with the request
+test-top-slow-port-ready        Port 1 ready on about 2.7% of cycles, so that ARREADY
+                                and not its IDs limits it, under a locate mix whose
+                                walks are sample reads and 12-mer reads of that port.
+                                Described below
+test-top-slow-port-old-share    test-top-slow-port-ready on a copy with the request
                                 path from before the port was shared, a deliberate
-                                test bug: it must fail by its share check alone.
+                                test bug: it must fail by the pick wait bound.
                                 Described below
 test-top-locate-abort-          Rings 1 and 2 aborted in consecutive writes while
 inflight                        every port has at least three quarters of its reads
@@ -575,7 +579,8 @@ Slow DRAM port
 ~~~~~~~~~~~~~~
 
 A slow port must be shared between lookups and 12-mer or sample reads
-(the interface specification, "Held DRAM port"). Two tests measure it.
+(the interface specification, "Held DRAM port"). The request path's bench
+and two top-level runs measure it.
 
 ``test-creq-full`` runs the request path alone for 20,000 cycles with every
 port ready on 15% of cycles, both banks and the aged slot picking on every
@@ -586,72 +591,136 @@ Each kind must take at least a third of those places, over at least 500 of
 them. Before the side reads yielded to waiting picks, the picks took 6 to
 10 places of a port against 1,639 to 1,686 side reads, and the banks made
 26 cache reads in the run against 12,109 side reads. Now the picks take 519
-to 588 places and the side reads 627 to 684. Every ``test-creq-*`` test
-prints the longest waits in reads of the port that the checker counted
-(at most 24 for picks and 15 for a side read, in ``test-creq-headroom``),
-against bounds of 27 and 30, and the checker prints every port's at the end
-of any simulation. ``test-creq-headroom`` judges a side read's wait by the
-same bound in reads. Its port is ready on 30% of cycles and picks always wait
-for it, so a side read there waits up to 80 cycles, over the 64 cycles that
-the test allowed before the change. With the request path from before the
-change (the copy below), ``test-creq-full`` and ``test-creq-headroom`` fail
-the pick bound, with picks waiting up to 3,095 and 2,993 reads of the port.
+to 588 places and the side reads 627 to 684.
 
-``test-top-slow-port-locate`` runs the engine at the small sizes with 64
-contexts and walk slots a cluster on a 400 kb genome, with port 1's ARREADY
-low on 83% of the cycles in which the DRAM model would raise it (ready on
-about 15%). Three rings take the locate-heavy mix of the hold tests (one
-batch of 16 reads a ring, cap 16), and a fourth ring takes four count
-batches of 256 reads of exactly twelve bases whose 12-mer lines lie on
-port 1, so that 12-mer reads compete with the search and LF steps for that
-port. A locate mix alone gives the port about five side reads in 20,000
-cycles, too few to compete. After 1,000 DRAM reads the test counts, over
-20,000 cycles, port 1's bucket reads (addresses in the bucket area) and its
-12-mer and sample reads, and in each cluster the places taken for port 1
+The request path's checker counts each wait in the reads that the DRAM port
+takes from the cluster's queue, at the handshake of the request path's
+output, as the specification counts them. Pops of the queue would come out
+up to two fewer, because the output's skid buffer can hold two reads when a
+wait starts. Every ``test-creq-*`` test prints the longest waits in that
+count (at most 25 for picks and 16 for a side read, in
+``test-creq-headroom``, against 24 and 15 in pops), against bounds of 27 and
+30, and the checker prints every port's at the end of any simulation.
+``test-creq-headroom`` judges a side read's wait by the same bound in reads.
+Its port is ready on 30% of cycles and picks always wait for it, so a side
+read there waits up to 80 cycles, over the 64 cycles that the test allowed
+before the change. With the request path from before the change (the copy
+below), ``test-creq-full`` and ``test-creq-headroom`` fail the pick bound,
+with picks waiting up to 3,095 and 2,994 reads of the port.
+
+Two top-level runs load one slow port. In both, three rings take the
+locate-heavy mix of the hold tests (one batch of 16 reads a ring in
+``-locate``, 48 in ``-ready``) and a fourth ring takes four count batches of
+256 reads of exactly twelve bases whose 12-mer lines lie on port 1, so that
+12-mer reads compete with the search and LF steps for that port. A locate
+mix alone gives the port about five side reads in 20,000 cycles, too few to
+compete. The engine runs at the small sizes with 64 contexts and walk slots
+a cluster, so each port has 8 IDs and 16 reads in flight. After 1,000 DRAM
+reads the test counts, over 20,000 cycles, port 1's bucket reads (addresses
+in the bucket area) and its 12-mer and sample reads, the cycles in which a
+read waits at the port with ARREADY low (and of them those in which the
+port has a token free), and in each cluster the places taken for port 1
 while picks and a side read both waited for it. Bucket reads must be at
 least a quarter of port 1's reads, the picks must take at least a quarter
 of those places, and both kinds must wait together in at least 200 cluster
 cycles. Every record and counters 0, 1, 5 and 7 are then checked as in the
 hold tests. At the end the test prints, for each cluster, the longest waits
-for port 1 that the request path's checker counted, in reads of that
-cluster's queue, against the bounds of 27 reads for picks and 30 for a side
-read.
+for port 1 that the request path's checker counted, against the bounds of
+27 reads for picks and 30 for a side read.
 
-In the run (``make test-top-slow-port-locate``, 84 to 94 s of CPU time) port
-1 was ready on 3,127 of the window's 20,000 cycles and took 457 bucket reads
-and 541 12-mer and sample reads. In 11,760 cluster cycles with both kinds
-waiting the picks took 211 places and the side reads 106. The longest waits
-were 6 to 8 reads for picks and 4 to 6 for a side read in the four clusters.
-Note that the port offered no read on 2,129 of its ready cycles, although
-each cluster queued 8 to 10 reads for it on average. Its 16 reads in flight
-(8 IDs at the small sizes, 200 to 400 cycles each) allow about 1,070 reads
-in the window, so its rate is most likely set by its IDs rather than by
-ARREADY.
+==================================== ========================================
+Run                                  Port 1 and the work
+==================================== ========================================
+``test-top-slow-port-locate``        ARREADY low on 83% of the cycles in which
+                                     the DRAM model would raise it (ready on
+                                     about 15%), 400 kb genome, every 32nd row
+                                     sampled, cap 16
+``test-top-slow-port-ready``         ARREADY low on 97% of those cycles (ready
+                                     on about 2.7%), 40 kb genome whose
+                                     buckets mostly sit in the caches, every
+                                     row sampled, cap 160
+==================================== ========================================
 
-``test-top-slow-port-old-share`` shows that the run tells the shared port
-from the request path before the change. It applies
-``dv/tests/cases/slowport_old_share.patch`` to a copy through
-``dv/tb/test_bug.sh`` and runs ``test-top-slow-port-locate`` there. The
-patch is a deliberate test bug taken from the request path's history, in
-which a side read takes any place with room while picks wait. It keeps the
-``picks_waiting`` input, unused, because the occurrence unit and the checker
-still connect it, and the test reads held picks from the checker, so it
-builds on both paths. The test passes only if the copy fails by the share of
-bucket reads or of places, and by no watchdog, scoreboard, counter or
-checker failure. On this RTL the copy (105 s of CPU time with its build)
-failed by the places alone: the picks took 1 of 254 places in 253 cluster
-cycles with both kinds waiting, because a side read there never waits for a
-place. Its other figures are close to those of the shared port: 453 bucket
-reads of port 1's 995 (46%), picks waiting 8 to 11 reads of a cluster's
-queue and side reads none. So at the top level the old path keeps the
-specification's bounds and the port's bucket share, and only the places
-criterion, which counts how the path shares rather than what it delivers,
-catches it. Twelve count batches of 512 reads (``+kmer_batches=12
-+kmer_reads=512``) gave the same window on the copy (537 side reads, picks
-waiting 11 to 12 reads), most likely because the port's IDs and not its side
-reads limit it. Of the runs made, the old path breaks the bounds only in the
-request path's own bench, where the side reads are offered on every port
-most of the time.
+At 2.7% the port takes about 0.027 reads a cycle, which at 200 to 400
+cycles a read keeps about 8 of its 16 reads in flight, so ARREADY and not
+the IDs sets its rate. ``test-top-slow-port-ready`` checks that this holds in
+its window: the port must offer a read on all but 5% of its ready cycles,
+and a token must be free on at least half of the cycles in which a read
+waits for ARREADY. With every row sampled each position is one sample read,
+so the walks keep sample reads waiting for the port beside the 12-mer
+reads.
+
+The runs gave these figures in the window, and over the whole run from the
+window's start to the last batch where the row says so (``make
+test-top-slow-port-locate`` and ``make test-top-slow-port-ready``, CPU times
+at a load average of about 23 on eight cores):
+
+=============================================== ============= =============
+Figure                                          ``-locate``   ``-ready``
+=============================================== ============= =============
+Port 1 ready cycles                             3,127         530
+Ready cycles with no read offered               2,129         0
+Cycles a read waited with ARREADY low           5,189         19,470
+Of them with a token free                       414           18,758
+Reads in flight on average                      15.4          8.0
+Bucket reads, 12-mer and sample reads           457, 541      261, 269
+Of the 12-mer and sample reads, 12-mer reads    539           266
+Cluster cycles with both kinds waiting          11,760        51,123
+Places picked, side reads, in those cycles      211, 106      225, 156
+Longest pick wait, reads of a cluster's queue   6 to 8        8 to 10
+Longest side-read wait, same count              4 to 6        6 to 7
+Whole run from the window's start: cycles       286,548       341,088
+Whole run: ready cycles                         43,714        9,131
+Whole run: ready cycles with no read offered    38,250        3,734
+Whole run: a read waited with ARREADY low       29,047        198,278
+Whole run: of them with a token free            17,516        187,918
+CPU time                                        64 to 88 s    83 to 106 s
+=============================================== ============= =============
+
+So ``-locate`` is limited by its IDs (15.4 of 16 reads in flight, and the
+port idle on two thirds of its ready cycles), and ``-ready`` by ARREADY. In
+``-ready`` the port has nothing to offer on about two fifths of its ready
+cycles over the whole run, in stretches with no read queued for it, but
+while a read waits at the port a token is free on 95% of those cycles.
+
+``test-top-slow-port-old-share`` shows that the ARREADY-limited run tells
+the shared port from the request path before the change by an outcome,
+the pick wait bound. It applies ``dv/tests/cases/slowport_old_share.patch``
+to a copy through ``dv/tb/test_bug.sh`` and runs
+``test-top-slow-port-ready`` there. The patch is a deliberate test bug taken
+from the request path's history, in which a side read takes any place with
+room while picks wait. It keeps the ``picks_waiting`` input, unused, because
+the occurrence unit and the checker still connect it, and the test reads
+held picks from the checker, so it builds on both paths. The test passes
+only if the copy fails by the checker's pick wait bound, and by no
+watchdog, scoreboard, counter, stimulus or other checker failure. The share
+criteria may fail beside it, since on the old path side reads never wait
+and the places go to them. On this RTL (131 s of CPU time with the copy's
+build) the picks of the copy waited up to 50, 44, 21 and 15 reads of the
+four clusters' queues, against the bound of 27, while side reads waited at
+most one. In its window the copy gave the picks 0 of 301 places in 301
+cluster cycles with both kinds waiting, and the same port figures as the
+shared path (525 ready cycles, none idle, 18,763 of 19,475 waiting cycles
+with a token free). Its bucket reads were 229 of port 1's 525 reads (44%,
+against 49% on the shared path), so the bucket share does not tell the two
+paths apart. A cluster's 12-mer reads fill at most eight places of its
+queue (the 12-mer unit's credits for the port), and the port opens to picks
+at seven places or fewer, so 12-mer reads alone keep the picks out only
+until one of them leaves. The pick bound broke only after the window, with
+the port still at 2.7%, most likely once the walks' sample reads joined the
+12-mer reads (the copy's window holds 7 sample reads among its 296 side
+reads).
+
+One run with the simulator's seed 127 in place of 126, made once by hand
+and not part of any target, gave the same picture: on the shared path picks
+waited at most 13 reads and side reads 13, and on the copy picks waited up
+to 72, 46, 28 and 10 reads of the four clusters' queues.
+
+The same copy on ``test-top-slow-port-locate``, where the port is limited
+by its IDs, fails by the places alone: the picks took 1 of 254 places,
+picks waited 8 to 11 reads of a cluster's queue, side reads none, and 453
+of port 1's 995 reads were bucket reads. That run keeps the
+specification's bounds and the port's bucket share on the old path.
 
 Re-seeding tests
 ~~~~~~~~~~~~~~~~
