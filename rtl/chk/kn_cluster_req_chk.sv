@@ -278,7 +278,9 @@ module kn_cluster_req_chk #(
               "kn_cluster_req_chk: %s read for port %0d waited %0d reads of its port",
               source ? "sample" : "12-mer",
               p,
-              reads
+              $sampled(
+                  reads
+              )
           );
       end
 
@@ -308,7 +310,11 @@ module kn_cluster_req_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) pick_reads <= PICK_WAIT_READS)
       else
         $error(
-            "kn_cluster_req_chk: picks waited %0d reads of port %0d for it to open", pick_reads, p
+            "kn_cluster_req_chk: picks waited %0d reads of port %0d for it to open",
+            $sampled(
+                pick_reads
+            ),
+            p
         );
 
       // Every read leaves on the port its line folds to
