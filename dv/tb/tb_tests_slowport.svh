@@ -32,6 +32,7 @@
           slow_bucket_reads++;
         else begin
           slow_side_reads++;
+          // 12-mer table: 4^12 entries of 16 bytes
           if (longint'(mem_araddr[slow_port]) >= idx_kmer_base &&
               longint'(mem_araddr[slow_port]) < idx_kmer_base + (longint'(16) << 24))
             slow_kmer_reads++;
@@ -47,6 +48,12 @@
   longint slow_in_flight_sum;
   longint slow_wait_free_cycles;
   longint slow_wait_full_cycles;
+  wire [3:0] slow_token_free = {
+    dut.g_port[3].u_mport.token_valid,
+    dut.g_port[2].u_mport.token_valid,
+    dut.g_port[1].u_mport.token_valid,
+    dut.g_port[0].u_mport.token_valid
+  };
 
   // The same from the window's start to the end of the last batch
   bit slow_run;
@@ -55,12 +62,6 @@
   longint slow_run_idle_cycles;
   longint slow_run_wait_free_cycles;
   longint slow_run_wait_full_cycles;
-  wire [3:0] slow_token_free = {
-    dut.g_port[3].u_mport.token_valid,
-    dut.g_port[2].u_mport.token_valid,
-    dut.g_port[1].u_mport.token_valid,
-    dut.g_port[0].u_mport.token_valid
-  };
 
   always @(posedge clk) begin
     if (!rst_n) slow_in_flight = 0;
