@@ -154,6 +154,9 @@ M050   kn_cluster Path 0's turn register is updated    New test ``test-creq-turn
                                                        assertion
 M059   kn_lib     A ready list reads its third place   New burst phase of the lists
                   ahead only once the second is empty  bench, ``test-lists-512x4``
+M074   kn_ctx     ``list_write_reg`` resets to 1, so   New check: quiet cycles after
+                  the list banks are written in reset  reset in ``test-ctx-reseed-mix``
+                  and the unit reads busy after it
 ====== ========== ==================================== ================================
 
 The reset phase of ``test-hostret-ret`` follows the rule that no port accepts
@@ -320,6 +323,194 @@ bench's new random re-seed fields changed the stimulus of
 ``test-dmardec-directed``. The bench now draws those fields only in its
 re-seed tests, and ``test-dmardec-directed`` kills M024 again.
 
+Rows M071 to M079 were drawn after release 1.1 from the files of re-seeding
+and of the shared slow port: one each from ``kn_ctx_prep.v``,
+``kn_ctx_decide.v``, ``kn_ctx_payload.v`` and ``kn_ctx.v`` with
+``test-ctx-reseed-mix``, one from ``kn_rdec_check.v`` with
+``test-dmardec-reseed-directed``, three from ``kn_cluster_req.v`` with
+``test-creq-full`` and one from ``kn_occ_pick.v`` with ``test-occ-512``.
+M077 faults ``port_any`` exactly as M051 does, because M051's line had moved
+down by twelve and the draw compares line numbers, so M079 was drawn from the
+same file in its place and M077 stays as drawn. Only M072 and M073 lie on
+lines that re-seeding added. None of the four rows of the request path and
+the pick lies on a line of the slow-port sharing (the credit, the gate and
+``picks_waiting``), because the draw takes lines from the whole file.
+
+The first run of the new rows killed all but M074, each by a self-check, an
+assertion or the cycle watchdog of its test: M071 by the watchdog of
+``test-ctx-reseed-mix``, M072 and M073 by its record and summary checks, M075
+by the handshake checker and the setup checks of the decoder bench, M076,
+M077 and M079 by the request path checker's turn and wait assertions, and
+M078 by the watchdog of ``test-occ-512``.
+
+With the busy check in place, ``make mutants-ci UNIT=<unit>`` for kn_ctx,
+kn_rdec, kn_cluster and kn_occ killed 33 of those units' 38 rows. The
+survivors are M003, M018, M030 and M047, proved equivalent, and M065, which
+is waived. The kn_ctx run came before the bench was made to stop at its 100th
+error (below), and M015 to M017 and M064 were run again after that change and
+are still killed.
+
+M074 resets ``list_write_reg`` to 1. The list banks are then written in every
+cycle of reset and in the first cycle after it, with whatever address and
+entry stage 4 held, and ``busy`` is high for one cycle after reset. A read's
+forward pass writes every list entry before its backward pass reads it, and
+no list read reaches stage 2 in the first cycle after reset, so the written
+entries are never read and the records and summaries are those of the design.
+The busy pulse is wrong, though: ENGINE_IDLE must read 1 while no context is
+busy, and the index registers take writes only then. ``test-ctx-reseed-mix``
+now offers nothing for 16 cycles after reset and fails when the context unit
+or the 12-mer unit reports busy in them. With the fault it fails at cycle 6.
+The fault passes ``test-top-reseed-reset`` and ``test-top-reset-strict``, run
+on a copy with the reference model's library built in it. Their first
+accesses after reset are a read of ID and a write of IRQ_ENABLE, which
+ENGINE_IDLE does not affect, so the top level has no case that sees the
+pulse.
+
+Each row's test took the CPU time below, as the test runner reports it for
+the run in the row's copy. The nine rows add 58 s in all.
+
+====== ================================== ========
+Row    Test                               CPU (s)
+====== ================================== ========
+M071   ``test-ctx-reseed-mix``            19
+M072   ``test-ctx-reseed-mix``            7
+M073   ``test-ctx-reseed-mix``            15
+M074   ``test-ctx-reseed-mix``            13
+M075   ``test-dmardec-reseed-directed``   0
+M076   ``test-creq-full``                 0
+M077   ``test-creq-full``                 1
+M078   ``test-occ-512``                   3
+M079   ``test-creq-full``                 0
+====== ================================== ========
+
+A context unit that is badly broken makes the checkers fire in every cycle,
+so a run that goes on to its watchdog writes a very large log. M064 wrote
+22.9 GB over the 10 million cycles of ``test-ctx-reseed-mix``, and M015, M016
+and M017 wrote 0.9, 4.0 and 1.3 GB over the 2 million cycles of
+``test-ctx-count``. The context bench now stops a run at its own 100th error,
+so M064 stops at cycle 190, with a log of 135 kB and 2 s of CPU time. M015 to
+M017 fail on the checkers' assertions and the watchdog with fewer than 100
+errors of the bench's own, so their logs are still that large.
+
+Probes of the slow-port sharing
+-------------------------------
+
+Because no drawn row lay on the lines that share a slow port, we planted
+seven faults there by hand. They are deliberate test bugs like the rows, each
+applied to a copy of the RTL only. At first four of them passed every unit
+test, so we added checks for them, and those four are now rows M080 to M083
+of the table (operator ``hand``, status ``planted``), caught by
+``test-creq-credit`` and ``test-occ-steps-slow``. The results below are from
+the probes run again after the new checks went in, P2 and P3 on every
+``test-creq-*`` test, P6 and P7 on every ``test-occ-*`` test, and the other
+three on the new test of their unit only, so their cells keep the tests of
+the first run beside it. The top-level run was not repeated.
+
+==== ================================================ =================================
+Name Fault                                            Result
+==== ================================================ =================================
+P1   A port's picks-waiting flag is not held until    Caught by ``test-creq-full``,
+     the port opens (``wait_reg`` dropped)            ``test-creq-headroom`` and
+                                                      ``test-creq-credit``
+P2   The gate closes only once the credit is zero,    Caught by all eight
+     one cycle after the last credit is spent (M080)  ``test-creq-*`` tests
+P3   Every pick earns credit, also with no side read  Caught by seven of the eight
+     waiting or offered (M081)                        ``test-creq-*`` tests, all but
+                                                      ``-full``. In the first probe
+                                                      run ``test-top-slow-port-locate``
+                                                      failed too (picks took 48 of
+                                                      249 places)
+P4   A side read spends credit at zero, so the        Caught by ``test-creq-full`` and
+     credit wraps                                     ``test-creq-credit``
+P5   ``picks_waiting`` stays low                      Caught by ``test-occ-512``,
+                                                      ``test-occ-4``,
+                                                      ``test-occ-ports-random`` and
+                                                      ``test-occ-steps-slow``
+P6   The aged slot leaves ``picks_waiting`` (M082)    Caught by eight of the ten
+                                                      ``test-occ-*`` tests, all but
+                                                      ``-same-port`` and ``-lf-rate``
+P7   Search-step heads leave ``picks_waiting``, so    Caught by the same eight, and
+     only LF heads and the aged slot raise it (M083)  ``test-occ-steps-slow`` also
+                                                      fails its bound in reads
+==== ================================================ =================================
+
+None of the four is equivalent to the design. P6 and P7 let side reads fill
+a port while a lookup waits for it unseen, which can break the bound of the
+interface specification ("Held DRAM port") that the port opens to waiting
+lookups within 27 of its reads. With P7 a search step that waits for the
+port raises the flag only once it ages into the slot, 32 to 40 cycles later.
+In ``test-occ-steps-slow``, at a read every two cycles, the port then stayed
+closed for 35 or 36 of its reads at each of the seeds 60 to 66, where the
+design never passed 16. With P6 the slot goes unseen only when the port
+closes again in the cycle after the slot took a step, and no head needs the
+port. The slot then waits until another lookup for the port reaches a head.
+Only one stimulus, of an early draft of the bench, showed a wait past the
+bound (159 reads). At seeds 60 to 66 of the committed bench the longest
+wait stays at 16 reads, and the test fails on the flag alone.
+
+P2 and P3 break the credit rule that the architecture document gives for
+the request path. With P2 a side read can enter a port where picks wait,
+with no credit left, in the cycle after the last credit is spent. In
+``test-creq-credit`` 83 side reads did so, but the picks still waited at
+most 23 reads of the port (24 on the design), so no run showed the bound of
+27 broken. With P3 picks that took a port with no side read about earn
+credit, so a later burst of side reads passes waiting picks. The cap of 12
+keeps the bounds, but the picks lose their share of the port, as
+``test-top-slow-port-locate`` shows.
+
+The new checks are these:
+
+- The occurrence unit's checker asserts ``occ_picks_waiting_exact``, that a
+  port's flag is set exactly when a step head, by the ports its lines fold
+  to, an LF head or the aged slot needed the port in the cycle before while
+  it was closed. The checker follows the aged slot's places on its own from
+  the head it loaded. Before, only LF heads were asserted.
+- ``tb_creq`` holds a reference of the credit rule that runs in every
+  ``test-creq-*`` test. It follows each port's credit, held picks and gate
+  from the ports and the side reads that enter, and fails when the request
+  path's credit or gate differs, or when a side read enters a gated port and
+  leaves it closed. ``test-creq-credit`` gives one slow port turns of picks
+  alone, both kinds, side reads alone, and side reads offered only while the
+  port is open, so that credit passes its cap. It requires each case of the
+  rule to be reached.
+- ``test-occ-steps-slow`` runs search steps alone, no LF step, against a
+  slow port whose side reads always wait. The bench shares the port by the
+  request path's rule, driven by the unit's ``picks_waiting``, and fails when
+  the port stays closed for more than 27 of its reads while a lookup for it
+  waits. P5, P6 and P7 fail it through the checker, and P7 through the
+  bound as well.
+
+Each probe reports its first error in these words:
+
+==== ===================== ==========================================================
+Name Test                  First error
+==== ===================== ==========================================================
+P1   test-creq-credit      port 3: gate 0 with credit 0 and picks waiting, the rule
+                           gives 1
+P2   test-creq-credit      port 3: gate 0 with credit 0 and picks waiting, the rule
+                           gives 1
+P3   test-creq-credit      port 3: credit 3, the rule gives 0
+P4   test-creq-credit      port 3: credit 15, the rule gives 0
+P5   test-occ-steps-slow   picks waiting 0 on port 1 after the aged slot, LF heads and
+                           step heads waited for it closed: 001
+P6   test-occ-steps-slow   picks waiting 0 on port 1 after the aged slot, LF heads and
+                           step heads waited for it closed: 100
+P7   test-occ-steps-slow   the same as P5, then "slow port 1 stays closed after 28 of
+                           its reads while lookups wait"
+==== ===================== ==========================================================
+
+Running rows
+------------
+
+Each copy's make runs with its own build folder and without the caller's
+make variables, so ``make mutants-ci`` may be called with ``BUILD=``, and a
+row's test may be a top-level test, for which the copy builds its own
+reference-model library (``test-top-reseed-desc`` passed this way in a
+copy). Only the first and last megabyte of each test log is
+kept, because a checker that fires every cycle until the watchdog writes
+gigabytes (M015 to M017 write 0.9 to 4.0 GB). The draw compares line numbers,
+not text, so a moved line can be drawn again (M060, M070 and M077).
+
 Waivers
 -------
 
@@ -333,4 +524,15 @@ PHASE_BACK_NEXT, and the faulted index is never read. No test can tell the
 two apart. An equivalence proof would have to cover the context pipeline's
 reachable states, which eqy's combinational partitions of the unit do not,
 so none was made. The one earlier waiver was for M026, whose line is gone.
+
+The context bench now checks that premise in every test. A step return that
+reads its list at stage 1 must find its context in PHASE_BACK, or the test
+fails, and each test prints how many list reads it saw by step returns and by
+other events. Over the 21 ``test-ctx-*`` tests the premise held on 7,141,937
+list reads by step returns (the count tests read no list). This is evidence
+from simulation and not a proof, so the waiver stays. A property proof of the
+unit would need invariants, written by hand, that tie the phase in every
+context's stored state to the events in flight in the pipeline, the event
+queues and the request queues, under an environment that returns each request
+exactly once. It was not attempted.
 

@@ -48,6 +48,7 @@ module tb_ctx;
   import "DPI-C" function int ctx_model_plain_first_mismatch();
   import "DPI-C" function longint ctx_model_reseed_stat(int field);
   import "DPI-C" function longint ctx_model_reseed_range(int index, int last);
+  import "DPI-C" function void ctx_model_set_text(int kind, int run);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -240,6 +241,7 @@ module tb_ctx;
   int start_gap_percent = 30;
   int max_delay = 30;
   int reset_at = 0;
+  int idle_after_reset = 0;
   bit [3:0] expect_park = 0;
   int expect_full = 0;
   int watchdog = 2000000;
@@ -258,6 +260,9 @@ module tb_ctx;
   int plant_percent = 0;
   bit [7:0] expect_reseed = 0;
   int exact_steps = 0;
+  int text_kind = 0;
+  int text_run = 0;
+  int forced_kind = 0;
 
   // Stall bursts: one output at a time held not ready for a while
   int stalled = 0;
@@ -316,6 +321,8 @@ module tb_ctx;
   int both_lanes = 0;
   int steps_issued = 0;
   int events = 0;
+  int step_list_reads = 0;
+  int other_list_reads = 0;
 
   // Re-seed counters. A read is in a re-seed search while its count of
   // issued steps lies in one of the model's step ranges for its re-seeds.
@@ -348,9 +355,17 @@ module tb_ctx;
     return id % 16;
   endfunction
 
+  // A run stops at its 100th error. The checkers' assertions keep firing every
+  // cycle on a broken unit, so a run left to its watchdog writes a log of
+  // many gigabytes.
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("tb_ctx: cycle %0d: %s", cycle, message);
+    if (errors == 100) begin
+      $display("TEST FAILED: %0d errors by cycle %0d, run stopped", errors, cycle);
+      $error("tb_ctx failed");
+      $finish;
+    end
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -784,6 +799,10 @@ module tb_ctx;
           kind = 9;
           len = $urandom_range(60, 200);
         end
+        if (forced_kind > 0) begin
+          kind = forced_read_kind(id);
+          len = forced_read_length(id, len);
+        end
         read_kind[id] = kind;
         read_len[id] = len;
         draw = $urandom_range(0, 99);
@@ -829,6 +848,7 @@ module tb_ctx;
     void'($value$plusargs("start_gap=%d", start_gap_percent));
     void'($value$plusargs("max_delay=%d", max_delay));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("idle_after_reset=%d", idle_after_reset));
     void'($value$plusargs("expect_park=%d", expect_park));
     void'($value$plusargs("expect_full=%d", expect_full));
     void'($value$plusargs("watchdog=%d", watchdog));
@@ -847,6 +867,9 @@ module tb_ctx;
     void'($value$plusargs("plant=%d", plant_percent));
     void'($value$plusargs("expect_reseed=%d", expect_reseed));
     void'($value$plusargs("exact_steps=%d", exact_steps));
+    void'($value$plusargs("text=%d", text_kind));
+    void'($value$plusargs("text_run=%d", text_run));
+    void'($value$plusargs("read_kind=%d", forced_kind));
     if (reseed_len_arg < 0 || reseed_len_arg > 320 || reseed_width_arg < 0 || reseed_width_arg > 65535 ||
         (reseed_len_arg == 0) != (reseed_width_arg == 0))
       fail($sformatf("re-seed length %0d and width %0d are not a valid pair", reseed_len_arg, reseed_width_arg));
@@ -856,6 +879,7 @@ module tb_ctx;
 
     ctx_model_set_a_run(a_run);
     ctx_model_set_reseed_text(plant_percent > 0);
+    ctx_model_set_text(text_kind, text_run);
     mismatches = ctx_model_init(seed, forward_len, step_error_rate, line_error_rate);
     if (mismatches != 0) fail($sformatf("model self-check: %0d mismatches", mismatches));
     for (int c = 0; c < 4; c++) cfg_c_count[c*`KN_ROW_W+:`KN_ROW_W] = ctx_model_count(c);
@@ -887,6 +911,13 @@ module tb_ctx;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+
+    // Quiet cycles after reset. Neither unit holds work, so neither may
+    // report busy, or the engine would not read idle.
+    repeat (idle_after_reset) begin
+      @(negedge clk);
+      if (ctx_busy || kmer_busy) fail("busy after reset with nothing offered");
+    end
 
     // Optional reset in mid-traffic; unfinished reads are dropped
     if (reset_at > 0) begin
@@ -952,6 +983,7 @@ module tb_ctx;
     if (expect_reseed[5] && aborts_in_reseed == 0) fail("the drop met no re-seed search");
     if (expect_reseed[6] && resets_in_reseed == 0) fail("the reset met no re-seed search");
     if (expect_reseed[7] && reseed_table_starts == 0) fail("no re-seed started from the 12-mer table");
+    check_record_sizes();
 
     $display("tb_ctx: parks by kind: 12-mer %0d, step %0d, summary %0d, record %0d", parks_of[1], parks_of[2],
              parks_of[3], parks_of[4]);
@@ -959,6 +991,8 @@ module tb_ctx;
              finished, dropped, parks, retries, start_stalls, both_lanes);
     $display("tb_ctx: %0d records, %0d steps, %0d pipeline events in %0d cycles", records_seen, steps_issued,
              events, cycle);
+    $display("tb_ctx: list reads at stage 1: %0d by step returns, %0d by other events", step_list_reads,
+             other_list_reads);
     $display("tb_ctx: longest read %0d cycles from its first beat to its summary", longest_read);
     $display("tb_ctx: status OK %0d, MEM_ERROR %0d, FORMAT_ERROR %0d, cycles %0d", status_seen[0],
              status_seen[3], status_seen[4], cycle);
@@ -990,6 +1024,70 @@ module tb_ctx;
     end
   end
 
+  // Forced read kinds of the special texts (see the model). Runs of 30 A,
+  // 29 A and 30 C take turns, first alone and then after a base that never
+  // precedes them, and a 320-base read alternates between the planted repeat
+  // and any start.
+  function automatic int forced_read_kind(int id);
+    if (forced_kind == 11) return (id % 6 < 3) ? ((id % 3 == 2) ? 12 : 11) : ((id % 3 == 2) ? 16 : 15);
+    if (forced_kind == 13) return (id % 2 == 0) ? 13 : 14;
+    return forced_kind;
+  endfunction
+
+  function automatic int forced_read_length(int id, int drawn);
+    if (forced_kind == 11) return ((id % 3 == 1) ? 29 : 30) + ((id % 6 < 3) ? 0 : 1);
+    if (forced_kind == 13) return 320;
+    return drawn;
+  endfunction
+
+  // Records seen at the port by size. A passing run compared each of them
+  // with the model, so these counts show which sizes were reached.
+  bit [1:0] expect_below = 0;
+  int expect_wide = 0;
+  int reseed_size_one = 0;
+  int size_zero = 0;
+  int wide_first_round[3];
+  int wide_reseed[2];
+
+  initial begin
+    void'($value$plusargs("expect_below=%d", expect_below));
+    void'($value$plusargs("expect_wide=%d", expect_wide));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_rec_valid && m_rec_ready) begin
+      logic [39:0] size;
+      logic reseed;
+      size = m_rec_data[119:80];
+      reseed = m_rec_data[192+`KN_SREC_FLAG_RESEED];
+      // Every search has a minimum size of 1 or more, so a record of size 0
+      // lies below it. On the rare-base text every re-seed source has size 1,
+      // so a re-seed record of size 1 lies below its minimum of 2.
+      if (reseed && size == 40'd1) reseed_size_one++;
+      if (size == 40'd0) size_zero++;
+      if (!reseed && size == 40'd32768) wide_first_round[0]++;
+      if (!reseed && size == 40'd65535) wide_first_round[1]++;
+      if (!reseed && size == 40'd65536) wide_first_round[2]++;
+      if (reseed && size == 40'd32769) wide_reseed[0]++;
+      if (reseed && size == 40'd65536) wide_reseed[1]++;
+    end
+  end
+
+  function automatic void check_record_sizes();
+    // expect_below is a mask: re-seed records of size 1, records of size 0
+    if (expect_below != 0)
+      $display("tb_ctx: re-seed records of size 1 %0d, records of size 0 %0d", reseed_size_one, size_zero);
+    if (expect_below[0] && reseed_size_one == 0) fail("no re-seed record of size 1");
+    if (expect_below[1] && size_zero == 0) fail("no record of size 0");
+    if (expect_wide) begin
+      $display("tb_ctx: first-round records of size 32,768 %0d, 65,535 %0d, 65,536 %0d; re-seed records of size 32,769 %0d, 65,536 %0d",
+               wide_first_round[0], wide_first_round[1], wide_first_round[2], wide_reseed[0], wide_reseed[1]);
+      if (wide_first_round[0] == 0 || wide_first_round[1] == 0 || wide_first_round[2] == 0 ||
+          wide_reseed[0] == 0 || wide_reseed[1] == 0)
+        fail("a size of the widest compare was not reached");
+    end
+  endfunction
+
   // Owner of each context and steps issued per read. This process stays
   // below the others, so that their random streams are as they were.
   always @(posedge clk) begin
@@ -999,6 +1097,24 @@ module tb_ctx;
         steps_of_read[s_start_read] = 0;
       end
       if (m_step_valid && m_step_ready) steps_of_read[read_of_ctx[m_step_ctx]]++;
+    end
+  end
+
+  // Stage 1 reads a list entry for a step return in PHASE_BACK or for another
+  // event in PHASE_BACK_NEXT. A context enters PHASE_BACK_NEXT only with a
+  // retry of its own in flight, so a step return must never find it there,
+  // and the entry index that stage 1 picks for other step returns is never
+  // used. Mutant M065 relies on this.
+  always @(posedge clk) begin
+    if (rst_n && ctx.s1_valid_reg && ctx.list_read) begin
+      if (ctx.s1_kind_reg == 2'd1) begin
+        step_list_reads++;
+        if (ctx.prep.s1_phase != 3'd6)
+          fail($sformatf("context %0d read its list for a step return in phase %0d", ctx.s1_ctx_reg,
+                         ctx.prep.s1_phase));
+      end else begin
+        other_list_reads++;
+      end
     end
   end
 
