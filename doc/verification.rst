@@ -703,28 +703,29 @@ while a read waits at the port a token is free on 95% of those cycles.
 the shared port from the request path before the change by an outcome, the
 pick wait bound. It applies ``dv/tests/cases/slowport_old_share.patch`` to a
 copy through ``dv/tb/test_bug.sh`` and runs ``test-top-slow-port-ready``
-there. The patch is a deliberate test bug taken from the request path's
-history, in which a side read takes any place with room while picks wait. It
-keeps the ``picks_waiting`` input, unused, because the occurrence unit and
-the checker still connect it, and the test reads held picks from the
-checker, so it builds on both paths. The test passes only if the copy fails
-by the checker's pick wait bound, and by no watchdog, scoreboard, counter,
-stimulus or other checker failure. The share criteria may fail beside it,
-since on the old path side reads never wait and the places go to them. On
-this RTL (116 to 131 s of CPU time with the copy's build) the picks of the
-copy waited up to 50, 44, 21 and 15 reads of the four clusters' queues,
-against the bound of 27, while side reads waited at most one. In its window
-the copy gave the picks 0 of 301 places in 301 cluster cycles with both
-kinds waiting, and the same port figures as the shared path (525 ready
-cycles, none idle, 18,763 of 19,475 waiting cycles with a token free). Its
-bucket reads were 229 of port 1's 525 reads (44%, against 49% on the shared
-path), so the bucket share does not tell the two paths apart. A cluster's
-12-mer reads fill at most eight places of its queue (the 12-mer unit's
-credits for the port), and the port opens to picks at seven places or fewer,
-so 12-mer reads alone keep the picks out only until one of them leaves. The
-pick bound broke only after the window, with the port still at 2.7%, most
-likely once the walks' sample reads joined the 12-mer reads (the copy's
-window holds 7 sample reads among its 296 side reads).
+there. The patch is a deliberate test bug. It drops the gate from the side
+room, which gives the side room of the request path before the change, so a
+side read takes any place with room while picks wait. The credit, gate and
+keep-open registers stay, unused by the path, because the checkers bind to
+them. The test passes only if the copy fails by the checker's pick wait
+bound, and by no watchdog, scoreboard, counter, stimulus or other checker
+failure, except the property file's form of the same bound ("picks waited N
+reads at M places"). The share criteria may fail beside it, since on the old
+path side reads never wait and the places go to them. On this RTL (116 to
+131 s of CPU time with the copy's build) the picks of the copy waited up to
+50, 44, 21 and 15 reads of the four clusters' queues, against the bound of
+27, while side reads waited at most one. In its window the copy gave the
+picks 0 of 301 places in 301 cluster cycles with both kinds waiting, and the
+same port figures as the shared path (525 ready cycles, none idle, 18,763 of
+19,475 waiting cycles with a token free). Its bucket reads were 229 of port
+1's 525 reads (44%, against 49% on the shared path), so the bucket share
+does not tell the two paths apart. A cluster's 12-mer reads fill at most
+eight places of its queue (the 12-mer unit's credits for the port), and the
+port opens to picks at seven places or fewer, so 12-mer reads alone keep the
+picks out only until one of them leaves. The pick bound broke only after the
+window, with the port still at 2.7%, most likely once the walks' sample
+reads joined the 12-mer reads (the copy's window holds 7 sample reads among
+its 296 side reads).
 
 One run with the simulator's seed 127 in place of 126, made once by hand
 and not part of any target, gave the same picture: on the shared path picks

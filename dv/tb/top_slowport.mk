@@ -21,11 +21,12 @@ test-top-slow-port-ready:
 # Deliberate test bug: the request path before the port was shared, in a copy, must fail the
 # ARREADY-limited run by the pick wait bound. Beside it only the share criteria may fail
 # (bucket reads, places, and the cycles with both kinds waiting, which are few when side
-# reads never wait). The quiet pattern takes every checker message but the pick bound's,
-# the one whose text starts with "pi".
+# reads never wait). The quiet pattern takes every checker message but the two forms of the
+# pick bound: the request path checker's "picks waited" and its property file's "port N
+# picks waited".
 TOP_TESTS += test-top-slow-port-old-share
 test-top-slow-port-old-share:
 	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(ROOT)/dv/tb/test_bug.sh \
 	  $(ROOT)/dv/tests/cases/slowport_old_share.patch test-top-slow-port-ready \
 	  'kn_cluster_req_chk: picks waited [0-9]+ reads of port [0-9]+ for it to open' \
-	  'mismatch at cycle [0-9]+: (watchdog|batch|ring|counter|the work|port [0-9]+ (took no|offered no)|a token)|ERROR: .*_chk\.sv:[0-9]+: ([^k]|k[^n]|kn[^_]|kn_[a-z_]+([^a-z_:]|: ([^p]|p[^i])))'
+	  'mismatch at cycle [0-9]+: (watchdog|batch|ring|counter|the work|port [0-9]+ (took no|offered no)|a token)|ERROR: .*_(chk|props)\.sv:[0-9]+: ([^k]|k[^n]|kn[^_]|kn_[a-z_]+[^a-z_:]|kn_([^c]|c[^l]|cl[^u]|clu[^s]|clus[^t]|clust[^e]|cluste[^r]|cluster[^_]|cluster_[^r]|cluster_r[^e]|cluster_re[^q]|cluster_req[^_])|kn_cluster_req_chk: ([^p]|p[^i])|kn_cluster_req_props: ([^p]|p[^o]|port [0-9]+ [^p])|kn_cluster_req_[a-z]*[^ks]: )'
