@@ -690,7 +690,7 @@ Whole run: ready cycles                         43,714        9,131
 Whole run: ready cycles with no read offered    38,250        3,734
 Whole run: a read waited with ARREADY low       29,047        198,278
 Whole run: of them with a token free            17,516        187,918
-CPU time                                        64 to 88 s    83 to 106 s
+CPU time                                        64 to 96 s    83 to 106 s
 =============================================== ============= =============
 
 So ``-locate`` is limited by its IDs (15.4 of 16 reads in flight, and the
@@ -711,7 +711,7 @@ them. The test passes only if the copy fails by the checker's pick wait
 bound, and by no watchdog, scoreboard, counter, stimulus or other checker
 failure, except the property file's form of the same bound ("picks waited N
 reads at M places"). The share criteria may fail beside it, since on the old
-path side reads never wait and the places go to them. On this RTL (116 to
+path side reads never wait and the places go to them. On this RTL (112 to
 131 s of CPU time with the copy's build) the picks of the copy waited up to
 50, 44, 21 and 15 reads of the four clusters' queues, against the bound of
 27, while side reads waited at most one. In its window the copy gave the
