@@ -589,3 +589,9 @@ are what was found.
      - A context test of exact 320-base reads at 320/1
      - test-ctx-reseed-320 (40 reads re-seeded, 33 RESEED records)
      - passes
+   * - RV5
+     - medium
+     - The specification bounds the slow-port waits in reads that the DRAM port takes from the cluster's queue (27 for lookups, 30 for a side read), but the request path's checker counted reads leaving the queue for its two-entry output buffer, so a wait that the checker passed could be two reads longer at the port
+     - The checker counts the reads that the port takes (the handshake at the request path's output) for both bounds and prints the longest waits in that count. The formal proof of the lookups' bound still counts reads leaving the queue, so at the port it proves at most 29
+     - Every test-creq-* and test-rsv-* test and every top-level test (the longest waits were 25 and 16 reads, in test-creq-headroom); test-top-slow-port-ready, a top-level run whose slow port is limited by its ARREADY, which the sharing before the change fails with lookups waiting up to 50 reads
+     - fixed, passes
