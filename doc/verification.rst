@@ -1598,9 +1598,11 @@ creq-places      ``kn_cluster_req`` with the shipped 20-place queues. Each port'
                  leaves the port open
 creq-pick-wait   ``kn_cluster_req`` with 20-place queues, a full proof by
                  k-induction. While picks wait for a closed port, its
-                 queue hands at most 27 reads to the port before the port
-                 opens (the bound of the interface specification, "Held
-                 DRAM port"). The place count and its registers, the credit
+                 queue hands at most 27 reads to its two-entry output
+                 buffer before the port opens. The interface
+                 specification ("Held DRAM port") counts the reads that the
+                 DRAM port takes, of which this allows 29, so its bound of
+                 27 is asserted in simulation only. The place count and its registers, the credit
                  and the gate are proved with it as lemmas, and so is the
                  sum that bounds the wait (below)
 ready-lists      ``kn_ready_lists`` with 4 entries, 2 lists and 2 data bits
