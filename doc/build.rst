@@ -82,7 +82,7 @@ test        ``make test`` with ``CI_JOBS`` jobs, every unit and top-level
             test except the long runs
 elab        ``make elab``
 coverage    ``make coverage`` with at most six jobs
-targets     ``make targets``, the two target runs (performance runs
+targets     ``make targets``, the three target runs (performance runs
             stopped at their window's end)
 formal      ``make formal`` with ``CI_JOBS`` proofs at a time
 mutants     ``make mutants-ci`` with ``CI_JOBS`` rows at a time
@@ -97,7 +97,7 @@ end the run prints each step's wall and CPU time and the totals, then
 ``N passed, N failed`` as its last line, and it fails if any check failed.
 
 With eight or more jobs the targets step runs beside coverage, which takes
-six. The two performance runs are long simulations, and run last they would
+six. The target runs are long simulations, and run last they would
 leave six cores idle for their whole length. With fewer jobs they run last,
 because sharing two cores with coverage would stretch them towards their
 limit.
@@ -110,12 +110,14 @@ baselines itself.
 Target checks
 ~~~~~~~~~~~~~
 
-The requirement's three targets are checked at full size by two runs,
-``test-top-target-smem`` and ``test-top-target-locate``. Each is a
-performance run of the top-level verification document ("Long runs"), with
-the same seed and plusargs as ``test-top-perf-smem`` or
-``test-top-perf-locate``, stopped by ``+window_only`` once its window has
-closed and its figures are checked. Up to that point the two are the same
+The requirement's three targets are checked at full size by
+``test-top-target-smem`` and ``test-top-target-locate``, and the SMEM
+targets again with re-seeding on by ``test-top-target-smem-reseed``. Each is
+a performance run of the top-level verification document ("Long runs"), with
+the same seed and plusargs as ``test-top-perf-smem``,
+``test-top-perf-locate`` or ``test-top-perf-smem-reseed``, stopped by
+``+window_only`` once its window has closed and its figures are checked. Up
+to that point the two are the same
 simulation, so the target run measures the same cycles as the whole run and
 prints the same figures, to the last digit. What the target run leaves out
 is the drain after the window, in which the whole run waits for every batch
@@ -123,7 +125,7 @@ and checks every result and the counters' totals against the model. That
 drain is most of a whole run, which therefore stays in ``make
 test-top-long``.
 
-Both runs use the fixed 300-cycle DRAM latency on a 4 Mb genome, so bucket
+Every run uses the fixed 300-cycle DRAM latency on a 4 Mb genome, so bucket
 reads are random, and every figure comes from the engine's own counters
 over a window. A run fails when a figure is under its target, so a missed
 target fails CI.
@@ -134,6 +136,8 @@ Figure                         Target  Window                      Make target
 Bucket reads per cycle, at     0.75    30,000 cycles from cycle    ``make test-top-target-smem``
 the slowest of the four ports          20,000 after the doorbells  (``make test-top-perf-smem``)
 Extension steps per cycle      1.5     the same window             ``make test-top-target-smem``
+Both SMEM figures, re-seeding  0.75,   the same window             ``make test-top-target-smem-reseed``
+at length 28 and width 10      1.5                                 (``make test-top-perf-smem-reseed``)
 Located positions per cycle    0.12    50,000 cycles from cycle    ``make test-top-target-locate``
                                        100,000                     (``make test-top-perf-locate``)
 =============================  ======  ==========================  ===============================
