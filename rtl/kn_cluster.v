@@ -62,6 +62,8 @@ module kn_cluster #(
     output wire [             `KN_EPOCH_W-1:0] m_rec_epoch,
     output wire [            `KN_RECORD_W-1:0] m_rec_data,
     output wire [                   CTX_W-1:0] m_rec_ctx,
+    input  wire                                summary_taken,
+    input  wire [                   CTX_W-1:0] summary_taken_ctx,
     // locate work and finished walks
     input  wire                                s_loc_valid,
     output wire                                s_loc_ready,
@@ -249,6 +251,8 @@ module kn_cluster #(
       .m_rec_epoch         (m_rec_epoch),
       .m_rec_data          (m_rec_data),
       .m_rec_ctx           (m_rec_ctx),
+      .summary_taken       (summary_taken),
+      .summary_taken_ctx   (summary_taken_ctx),
       .busy                (ctx_busy)
   );
 

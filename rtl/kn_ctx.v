@@ -78,6 +78,8 @@ module kn_ctx #(
     output wire [       `KN_EPOCH_W-1:0] m_rec_epoch,
     output wire [      `KN_RECORD_W-1:0] m_rec_data,
     output wire [  $clog2(CONTEXTS)-1:0] m_rec_ctx,
+    input  wire                          summary_taken,
+    input  wire [             CTX_W-1:0] summary_taken_ctx,
     output wire                          busy
 );
 
@@ -128,6 +130,12 @@ module kn_ctx #(
   // free queue, so the queue needs no filling after reset. One freed context
   // waits in a register, so the start handshake never reaches the queue's
   // pop logic.
+  //
+  // A context is freed when the result writer has taken its summary, not
+  // when the summary leaves here. The result writer counts a read's records
+  // per context until the summary, so a record of the context's next read
+  // must not reach it first, and the summary can wait for a long time behind
+  // locate records.
   reg in_read_reg;
   reg [CTX_W-1:0] start_ctx_reg;
   reg [`KN_WORD_W-1:0] previous_bases_reg;
@@ -187,9 +195,9 @@ module kn_ctx #(
   ) free_queue (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(summary_done),
+      .s_valid(summary_taken),
       .s_ready(free_queue_ready),
-      .s_data (summary_ctx),
+      .s_data (summary_taken_ctx),
       .m_valid(free_valid),
       .m_ready(free_pop),
       .m_data (free_ctx),
@@ -699,7 +707,7 @@ module kn_ctx #(
       last_base_index[`KN_LEN_W-1:5], s3_start_reg[CTX_W-1:0]};
 
   // Seen by the bound checker and the testbench probe only
-  wire unused_event = &{1'b0, retry_push, parity, event_valid, event_kind, event_ctx};
+  wire unused_event = &{1'b0, retry_push, parity, event_valid, event_kind, event_ctx, summary_done};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Busy, one cycle late. A start beat counts as busy in its own cycle,

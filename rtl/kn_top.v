@@ -276,6 +276,8 @@ module kn_top #(
   wire [CLUSTERS*`KN_RECORD_W-1:0] rec_data;
   wire [CLUSTERS*CTX_W-1:0] sum_ctx;
   wire [CLUSTERS*CTX_W-1:0] rec_ctx;
+  wire [CLUSTERS-1:0] sum_taken;
+  wire [CLUSTERS*CTX_W-1:0] sum_taken_ctx;
 
   // locate work, finished walks and position records
   wire [CLUSTERS-1:0] loc_valid;
@@ -760,6 +762,10 @@ module kn_top #(
   // context sends its summary once its last record is in the record slice,
   // so a summary is held back while a record of its context, or any record
   // behind a full slice, is still there. Once offered it stays offered.
+  //
+  // The cluster frees a context a cycle after the result writer has taken
+  // its summary. Until then no record of the context's next read can enter
+  // the record slice, where it would pass for one of the summary's own.
   genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_slice
@@ -833,6 +839,20 @@ module kn_top #(
 
         assign sum_valid[source] = slice_valid & (offered_reg | ~record_behind);
         assign sum_ctx[source*CTX_W+:CTX_W] = slice_ctx;
+
+        reg taken_reg;
+        reg [CTX_W-1:0] taken_ctx_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) taken_reg <= 1'b0;
+          else taken_reg <= sum_valid[source] & sum_ready[source];
+        end
+
+        always @(posedge clk) taken_ctx_reg <= slice_ctx;
+
+        assign sum_taken[source] = taken_reg;
+        assign sum_taken_ctx[source*CTX_W+:CTX_W] = taken_ctx_reg;
+
         assign sum_pending[source] = slice_valid;
       end else begin : g_plain
         kn_skid #(
@@ -978,6 +998,8 @@ module kn_top #(
           .m_rec_epoch         (src_rec_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
           .m_rec_data          (src_rec_data[c*`KN_RECORD_W+:`KN_RECORD_W]),
           .m_rec_ctx           (src_rec_ctx[c*CTX_W+:CTX_W]),
+          .summary_taken       (sum_taken[c]),
+          .summary_taken_ctx   (sum_taken_ctx[c*CTX_W+:CTX_W]),
           .s_loc_valid         (loc_valid[c]),
           .s_loc_ready         (loc_ready[c]),
           .s_loc_epoch         (loc_epoch[c*`KN_EPOCH_W+:`KN_EPOCH_W]),
