@@ -6,25 +6,31 @@ module kn_top_chk #(
     parameter SOURCES  = CLUSTERS + 1,
     parameter CTX_W    = 9
 ) (
-    input                                  clk,
-    input                                  rst_n,
-    input                                  counter_clear,
-    input                                  event_desc,
-    input [                   SOURCES-1:0] event_summary,
-    input [                2*CLUSTERS-1:0] event_step,
-    input [                2*CLUSTERS-1:0] event_lookup,
-    input [                2*CLUSTERS-1:0] event_hit,
-    input [                 `KN_PORTS-1:0] event_dram,
-    input [                  CLUSTERS-1:0] event_direct,
-    input                                  event_position,
-    input [`KN_COUNTERS*`KN_CNT_INC_W-1:0] count_inc,
-    input [        `KN_PORTS*CLUSTERS-1:0] port_request,
+    input                                     clk,
+    input                                     rst_n,
+    input                                     counter_clear,
+    input                                     event_desc,
+    input [                      SOURCES-1:0] event_summary,
+    input [                   2*CLUSTERS-1:0] event_step,
+    input [                   2*CLUSTERS-1:0] event_lookup,
+    input [                   2*CLUSTERS-1:0] event_hit,
+    input [                    `KN_PORTS-1:0] event_dram,
+    input [                     CLUSTERS-1:0] event_direct,
+    input                                     event_position,
+    input [   `KN_COUNTERS*`KN_CNT_INC_W-1:0] count_inc,
+    input [           `KN_PORTS*CLUSTERS-1:0] port_request,
     input [`KN_PORTS*CLUSTERS*`KN_LINE_W-1:0] port_line,
-    input [                   SOURCES-1:0] summary_valid,
-    input [                   SOURCES-1:0] summary_ready,
-    input [            CLUSTERS*CTX_W-1:0] summary_ctx,
-    input [                  CLUSTERS-1:0] record_valid,
-    input [            CLUSTERS*CTX_W-1:0] record_ctx
+    input [                      SOURCES-1:0] summary_valid,
+    input [                      SOURCES-1:0] summary_ready,
+    input [               CLUSTERS*CTX_W-1:0] summary_ctx,
+    input [                     CLUSTERS-1:0] record_valid,
+    input [               CLUSTERS*CTX_W-1:0] record_ctx,
+    input [                     CLUSTERS-1:0] source_summary_valid,
+    input [                     CLUSTERS-1:0] source_summary_ready,
+    input [               CLUSTERS*CTX_W-1:0] source_summary_ctx,
+    input [                     CLUSTERS-1:0] source_record_valid,
+    input [                     CLUSTERS-1:0] source_record_ready,
+    input [               CLUSTERS*CTX_W-1:0] source_record_ctx
 );
 
   localparam int INC_W = `KN_CNT_INC_W;
@@ -100,6 +106,35 @@ module kn_top_chk #(
     else $error("kn_top_chk: cluster %0d summary withdrawn before it was taken", k);
   end
 
+  // From the cluster's summary until the result writer takes it, no record
+  // of the same context may leave the cluster. Such a record belongs to the
+  // context's next read, and the slice rule above would take it for one of
+  // the summary's own and let it pass.
+  for (genvar k = 0; k < CLUSTERS; k++) begin : g_next_read
+    logic [(1<<CTX_W)-1:0] summary_on_way;
+    wire [CTX_W-1:0] sent_ctx = source_summary_ctx[k*CTX_W+:CTX_W];
+    wire [CTX_W-1:0] taken_ctx = summary_ctx[k*CTX_W+:CTX_W];
+    wire [CTX_W-1:0] next_ctx = source_record_ctx[k*CTX_W+:CTX_W];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) summary_on_way <= '0;
+      else begin
+        if (summary_valid[k] && summary_ready[k]) summary_on_way[taken_ctx] <= 1'b0;
+        if (source_summary_valid[k] && source_summary_ready[k]) summary_on_way[sent_ctx] <= 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     source_record_valid[k] && source_record_ready[k] |->
+                     !summary_on_way[next_ctx])
+    else
+      $error(
+          "kn_top_chk: cluster %0d record of context %0d sent while its last summary was on its way",
+          k,
+          next_ctx
+      );
+  end
+
 endmodule
 
 bind kn_top kn_top_chk #(
@@ -107,23 +142,29 @@ bind kn_top kn_top_chk #(
     .SOURCES (SOURCES),
     .CTX_W   (CTX_W)
 ) top_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .counter_clear  (counter_clear),
-    .event_desc     (event_desc),
-    .event_summary  (event_summary),
-    .event_step     (event_step),
-    .event_lookup   (event_lookup),
-    .event_hit      (event_hit),
-    .event_dram     (event_dram),
-    .event_direct   (event_direct),
-    .event_position (event_position),
-    .count_inc      (count_inc),
-    .port_request   (mp_req_valid),
-    .port_line      (mp_req_line),
-    .summary_valid  (sum_valid),
-    .summary_ready  (sum_ready),
-    .summary_ctx    (sum_ctx),
-    .record_valid   (rec_valid),
-    .record_ctx     (rec_ctx)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .counter_clear       (counter_clear),
+    .event_desc          (event_desc),
+    .event_summary       (event_summary),
+    .event_step          (event_step),
+    .event_lookup        (event_lookup),
+    .event_hit           (event_hit),
+    .event_dram          (event_dram),
+    .event_direct        (event_direct),
+    .event_position      (event_position),
+    .count_inc           (count_inc),
+    .port_request        (mp_req_valid),
+    .port_line           (mp_req_line),
+    .summary_valid       (sum_valid),
+    .summary_ready       (sum_ready),
+    .summary_ctx         (sum_ctx),
+    .record_valid        (rec_valid),
+    .record_ctx          (rec_ctx),
+    .source_summary_valid(src_sum_valid[CLUSTERS-1:0]),
+    .source_summary_ready(src_sum_ready[CLUSTERS-1:0]),
+    .source_summary_ctx  (src_sum_ctx),
+    .source_record_valid (src_rec_valid),
+    .source_record_ready (src_rec_ready),
+    .source_record_ctx   (src_rec_ctx)
 );
