@@ -109,10 +109,14 @@ module tb_ctx;
   logic [`KN_STATUS_W-1:0] m_sum_status;
   logic [`KN_FLAG_W-1:0] m_sum_flags;
   logic [`KN_SUM_PAYLOAD_W-1:0] m_sum_payload;
+  logic [CTX_W-1:0] m_sum_ctx;
   logic m_rec_valid;
   logic m_rec_ready = 1'b0;
   logic [`KN_EPOCH_W-1:0] m_rec_epoch;
   logic [`KN_RECORD_W-1:0] m_rec_data;
+  logic [CTX_W-1:0] m_rec_ctx;
+  logic summary_taken = 1'b0;
+  logic [CTX_W-1:0] summary_taken_ctx = '0;
   logic ctx_busy;
 
   // Line reads, one stream per port, seen by the bench as one stream in
@@ -194,10 +198,14 @@ module tb_ctx;
       .m_sum_status  (m_sum_status),
       .m_sum_flags   (m_sum_flags),
       .m_sum_payload (m_sum_payload),
+      .m_sum_ctx     (m_sum_ctx),
       .m_rec_valid   (m_rec_valid),
       .m_rec_ready   (m_rec_ready),
       .m_rec_epoch   (m_rec_epoch),
       .m_rec_data    (m_rec_data),
+      .m_rec_ctx     (m_rec_ctx),
+      .summary_taken (summary_taken),
+      .summary_taken_ctx(summary_taken_ctx),
       .busy          (ctx_busy)
   );
 
@@ -238,6 +246,7 @@ module tb_ctx;
   int step_ready_percent = 70;
   int mem_ready_percent = 70;
   int sum_ready_percent = 70;
+  int taken_delay = 0;
   int start_gap_percent = 30;
   int max_delay = 30;
   int reset_at = 0;
@@ -522,6 +531,49 @@ module tb_ctx;
         end
       end
       m_sum_ready <= ($urandom_range(0, 99) < sum_ready_percent) && !(cycle % 1000 < 400 && stalled == 3);
+    end
+  end
+
+  // Result writer's take of each summary, in summary order and up to
+  // +taken_delay cycles late. Its context must stay quiet until then,
+  // because a record of the context's next read would reach the result
+  // writer ahead of the summary.
+  typedef struct {
+    int ctx;
+    longint due;
+  } taken_t;
+  taken_t taken_queue[$];
+  bit summary_waiting[CONTEXTS];
+  int takes_delayed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      summary_taken <= 1'b0;
+      taken_queue.delete();
+      foreach (summary_waiting[c]) summary_waiting[c] = 1'b0;
+    end else begin
+      if (m_sum_valid && m_sum_ready) begin
+        taken_t take;
+        take.ctx = m_sum_ctx;
+        take.due = cycle + $urandom_range(0, taken_delay);
+        if (taken_queue.size() != 0 && taken_queue[$].due > take.due) take.due = taken_queue[$].due;
+        if (take.due > cycle) takes_delayed++;
+        taken_queue.push_back(take);
+        summary_waiting[m_sum_ctx] = 1'b1;
+      end
+      summary_taken <= 1'b0;
+      if (taken_queue.size() != 0 && taken_queue[0].due <= cycle) begin
+        summary_taken <= 1'b1;
+        summary_taken_ctx <= CTX_W'(taken_queue[0].ctx);
+        summary_waiting[taken_queue[0].ctx] = 1'b0;
+        void'(taken_queue.pop_front());
+      end
+      if (kmer_valid && kmer_ready && summary_waiting[kmer_ctx])
+        fail($sformatf("context %0d sent a 12-mer lookup before the result writer took its summary", kmer_ctx));
+      if (m_step_valid && m_step_ready && summary_waiting[m_step_ctx])
+        fail($sformatf("context %0d sent a step before the result writer took its summary", m_step_ctx));
+      if (m_rec_valid && m_rec_ready && summary_waiting[m_rec_ctx])
+        fail($sformatf("context %0d sent a record before the result writer took its summary", m_rec_ctx));
     end
   end
 
@@ -845,6 +897,7 @@ module tb_ctx;
     void'($value$plusargs("step_ready=%d", step_ready_percent));
     void'($value$plusargs("mem_ready=%d", mem_ready_percent));
     void'($value$plusargs("sum_ready=%d", sum_ready_percent));
+    void'($value$plusargs("taken_delay=%d", taken_delay));
     void'($value$plusargs("start_gap=%d", start_gap_percent));
     void'($value$plusargs("max_delay=%d", max_delay));
     void'($value$plusargs("reset_at=%d", reset_at));
@@ -945,6 +998,7 @@ module tb_ctx;
     // Traffic starts in the first cycle after reset
     drive(next_id, reads);
     wait (finished + dropped == reads);
+    wait (taken_queue.size() == 0);
     repeat (20) @(posedge clk);
 
     if (ctx_busy || kmer_busy) fail("busy after the last summary");
@@ -955,6 +1009,7 @@ module tb_ctx;
         (expect_park[2] && parks_of[3] == 0) || (expect_park[3] && parks_of[4] == 0))
       fail($sformatf("parks by kind: 12-mer %0d, step %0d, summary %0d", parks_of[1], parks_of[2], parks_of[3]));
     if (expect_full && start_stalls == 0) fail("start stream never saw every context busy");
+    if (taken_delay > 0 && takes_delayed == 0) fail("no summary was taken late");
     if (reset_at > 0 && dropped == 0) fail("reset dropped no read");
     if (homopolymer_reads > 0 && overflow_reads == 0) fail("no read overflowed the list");
     if (abort_at > 0) begin
