@@ -46,3 +46,11 @@ test-top-reseed-sweep-summary-off:
 	@$(call TOP_TEST,test-top-reseed-sweep-summary-off,7003,reseed_sweep,$(TOP_SMALL) \
 	  +sweep_job=locate +genome=20000 +repeats=0 +counters +length_batches=2 +random_batches=0 \
 	  +reseed_len=0 +reseed_width=0 +max_cycles=40000000)
+
+# Deliberate test bug on a copy: contexts freed as their summaries leave them,
+# as before the fix, must trip the top-level checker with re-seeding on
+TOP_TESTS += test-top-early-free
+test-top-early-free:
+	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(ROOT)/dv/tb/test_bug.sh \
+	  $(ROOT)/dv/tests/cases/early_context_free.patch test-top-reseed-sweep-summary \
+	  'kn_top_chk: cluster [0-9]+ record of context [0-9]+ sent while its last summary'

@@ -204,14 +204,14 @@ test-ctx-reseed-320:
 # The result writer takes each summary up to 300 cycles late, as a cluster's
 # summary can wait behind locate records, and no context may send anything
 # before its summary is taken. Four contexts, so freed ones come back soon.
-UNIT_TESTS += test-ctx-summary-taken test-ctx-summary-taken-early
+UNIT_TESTS += test-ctx-summary-taken test-ctx-early-free
 test-ctx-summary-taken:
 	@$(call SIM_TEST,test-ctx-summary-taken,$(CTX_FILES),tb_ctx,kn_ctx,25,$(CTX_MODEL) +seed=25 \
 	  +reads=400 $(CTX_MIX) $(CTX_RESEED_TEXT) +reseed_mix=1 +rec_ready=40 +taken_delay=300 \
 	  +expect_full=1 +watchdog=10000000)
 
 # Deliberate test bug on a copy: the context is freed as its summary leaves it
-test-ctx-summary-taken-early:
+test-ctx-early-free:
 	@$(RUN_TEST) $(BUILD)/test/$@ $@ $(TEST_TIMEOUT) -- $(ROOT)/dv/tb/test_bug.sh \
 	  $(ROOT)/dv/tests/cases/early_context_free.patch test-ctx-summary-taken \
 	  'context [0-9]+ sent a (12-mer lookup|step|record) before the result writer took its summary'
