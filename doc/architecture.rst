@@ -165,8 +165,11 @@ room, so a lookup never waits for a port once it is picked.
 Summaries, records and finished walks pass
 register slices at the top, and a summary is held while
 a record of its context is still in the record slice, so the result writer
-never sees a summary ahead of its records. Returns come back on one input
-per port into a fill queue of its own.
+never sees a summary ahead of its records. The top level tells the cluster
+a cycle after the result writer has taken a summary, and only then is its
+context freed. A record of the context's next read therefore never meets
+the summary in the slices, where it would pass for one of the summary's own
+records. Returns come back on one input per port into a fill queue of its own.
 
 Each unit inside the cluster drives ``busy`` from a register that it loads
 every cycle with its own busy term, so ``busy`` follows the unit's state one
@@ -356,7 +359,12 @@ zero payload, so the context issues nothing more and is freed when that
 summary is accepted. Every event kind takes this path, so a context stops at
 its next event, after its one outstanding request has answered.
 
-A context is freed the moment its read's summary is accepted.
+A context is freed a cycle after the result writer has taken its read's
+summary. The result writer counts each read's records per context until the
+summary comes, and a summary can wait there for thousands of cycles behind
+locate records when the walk queues are full. Freeing the context earlier
+let its next read send a record that reached the result writer first and was
+counted in the previous read's summary.
 
 Re-seeding
 ^^^^^^^^^^

@@ -945,11 +945,12 @@ test-top-locate-reseed-err          Two rounds of random locate batches at the
 test-top-reseed-err-dropped         Deliberate test bug on a copy: the lines that only
                                     re-seed searches read are answered without SLVERR
 test-top-reseed-sweep-summary       The first two batches of the sweep's locate run 1,
-                                    whose summaries count records of other reads (a
-                                    listed known failure, see "Re-seed sweep")
+                                    whose summaries counted records of other reads
+                                    before contexts waited for their summaries to be
+                                    taken (see "Re-seed sweep")
 test-top-reseed-sweep-summary-off   The same reads with re-seeding off, where the
-                                    top-level checker sees a summary pass a record of
-                                    its context (a listed known failure)
+                                    top-level checker saw a record of a context's next
+                                    read beside its summary
 test-model-bwa                      The plain rounds against the model's plain first
                                     round, the text and the engine-order model
 =================================== ==================================================
@@ -1014,7 +1015,10 @@ the traced 203,788 steps and 304,040 bucket lookups, and locate run 1 the
 traced 225,335 steps and 567,138 lookups, within its bound of 460,033 to
 567,187. Locate runs 1, 4 and 7, three of the six locate runs on the small
 sizes, failed on summary counts that moved between two reads of one batch
-(``test-top-reseed-sweep-summary``).
+(``test-top-reseed-sweep-summary``). A context was freed as its summary left
+it, so its next read's first record could reach the result writer ahead of
+the summary while the summary waited behind locate records. Contexts are now
+freed once the result writer has taken the summary, and the two tests pass.
 
 Long runs
 ~~~~~~~~~
@@ -1256,6 +1260,11 @@ test-ctx-reseed-wide        Runs of A and C at length 28 and width 65,535: first
                             records of size 32,769 and 65,536
 test-ctx-reseed-320         Exact 320-base reads at length 320 and width 1: re-seed
                             records
+test-ctx-summary-taken      Four contexts whose summaries the result writer takes up
+                            to 300 cycles late: no context sends a lookup, step or
+                            record before its summary is taken
+test-ctx-early-free         The same on a copy whose contexts are freed as their
+                            summaries leave, which must fail that check
 =========================== ==========================================================
 
 The decoder bench checks the new descriptor rule and the two fields on the

@@ -6,6 +6,10 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
+None.
+
+## Closed
+
 ### Summary counts of a locate read taken by another read (test-top-reseed-sweep-summary)
 
 - Stimulus: `make test-top-reseed-sweep-summary` repeats the first two
@@ -50,8 +54,29 @@ from the reference model or from the rule quoted. Rerun a case with
 - Every failing run is a locate run on the small sizes (4 contexts and 4
   walk slots a cluster), three of the sweep's six. No SMEM run and no run at
   64 contexts or full size failed.
-
-## Closed
+- Cause: a context was freed as its summary left it for the top-level
+  summary slice. At the small sizes the walk queues fill, the result writer
+  stops taking locate records, and the summary waits behind them, in one
+  case for 1,275 cycles. With four contexts a cluster the freed context came
+  back within a few hundred cycles, and its next read sent a record into the
+  record slice. The slice holds a summary back while a record of its context
+  is there, since it takes that record for one of the summary's own, so the
+  next read's record went first and the result writer counted it in the
+  previous read's summary. In the failing batch, read 55's summary entered
+  the slice of cluster 0, context 1, at cycle 190,899, read 63's first record
+  entered the record slice at cycle 190,985 and was taken at 190,998, and the
+  summary at 190,999. With re-seeding off the summary of read 19 (cluster 3,
+  context 2) had already been offered when read 38's record arrived, so the
+  order was right, but the checker saw the two side by side. With 512
+  contexts or 64 a freed context comes back only after the others, and SMEM
+  jobs never hold records, so neither met it.
+- Fixed: the top level tells the cluster a cycle after the result writer has
+  taken a summary, and the context is freed only then. The top-level
+  checker now also asserts that no record of a context leaves its cluster
+  while its summary is on its way; on the old RTL it fails both tests. Both
+  tests pass, and the context bench's `test-ctx-summary-taken` takes
+  summaries up to 300 cycles late and checks that no context sends anything
+  before its summary is taken.
 
 ### Lookups for other ports wait behind a held port, SMEM mix (test-top-port-hold-smem)
 
