@@ -951,6 +951,9 @@ test-top-reseed-sweep-summary       The first two batches of the sweep's locate 
 test-top-reseed-sweep-summary-off   The same reads with re-seeding off, where the
                                     top-level checker saw a record of a context's next
                                     read beside its summary
+test-top-early-free                 Deliberate test bug on a copy: contexts freed as
+                                    their summaries leave them must trip the top-level
+                                    checker in test-top-reseed-sweep-summary
 test-model-bwa                      The plain rounds against the model's plain first
                                     round, the text and the engine-order model
 =================================== ==================================================
@@ -1018,7 +1021,24 @@ sizes, failed on summary counts that moved between two reads of one batch
 (``test-top-reseed-sweep-summary``). A context was freed as its summary left
 it, so its next read's first record could reach the result writer ahead of
 the summary while the summary waited behind locate records. Contexts are now
-freed once the result writer has taken the summary, and the two tests pass.
+freed once the result writer has taken the summary, and the two tests pass,
+as do ``make sweep-reseed-locate-4`` (547 CPU-seconds) and ``make
+sweep-reseed-locate-7`` (207 CPU-seconds).
+
+The top-level checker's slice rule (a summary is never taken while a record
+of its context waits in the record slice) could not tell a record of the
+summary's read from one of the context's next read. With re-seeding off it
+fired when the summary went first, which was the right order, and with
+re-seeding on it stayed silent when the next read's record went first. It now
+also asserts that no record of a context leaves its cluster between the
+context's summary and the result writer's take of it. ``test-top-early-free``
+applies the old release point to a copy
+(``dv/tests/cases/early_context_free.patch``) and passes only if
+``test-top-reseed-sweep-summary`` then fails with that message. On the copy
+the first failures were records of cluster 0, context 1, and cluster 3,
+context 3. ``test-ctx-early-free`` runs the same copy through
+``test-ctx-summary-taken``, whose bench takes summaries up to 300 cycles late,
+and the copy's context 2 sent a step before its summary was taken at cycle 109.
 
 Long runs
 ~~~~~~~~~
