@@ -115,8 +115,10 @@ module tb_ctx;
   logic [`KN_EPOCH_W-1:0] m_rec_epoch;
   logic [`KN_RECORD_W-1:0] m_rec_data;
   logic [CTX_W-1:0] m_rec_ctx;
-  logic summary_taken = 1'b0;
-  logic [CTX_W-1:0] summary_taken_ctx = '0;
+  logic summary_taken;
+  logic [CTX_W-1:0] summary_taken_ctx;
+  logic late_taken = 1'b0;
+  logic [CTX_W-1:0] late_taken_ctx = '0;
   logic ctx_busy;
 
   // Line reads, one stream per port, seen by the bench as one stream in
@@ -237,6 +239,15 @@ module tb_ctx;
       .busy         (kmer_busy)
   );
 
+  // Summaries the result writer has yet to take
+  typedef struct {
+    int ctx;
+    longint due;
+  } taken_t;
+  taken_t taken_queue[$];
+  bit summary_waiting[CONTEXTS];
+  int takes_delayed = 0;
+
   // Settings
   int seed = 1;
   int reads = 200;
@@ -247,6 +258,7 @@ module tb_ctx;
   int mem_ready_percent = 70;
   int sum_ready_percent = 70;
   int taken_delay = 0;
+
   int start_gap_percent = 30;
   int max_delay = 30;
   int reset_at = 0;
@@ -531,49 +543,6 @@ module tb_ctx;
         end
       end
       m_sum_ready <= ($urandom_range(0, 99) < sum_ready_percent) && !(cycle % 1000 < 400 && stalled == 3);
-    end
-  end
-
-  // Result writer's take of each summary, in summary order and up to
-  // +taken_delay cycles late. Its context must stay quiet until then,
-  // because a record of the context's next read would reach the result
-  // writer ahead of the summary.
-  typedef struct {
-    int ctx;
-    longint due;
-  } taken_t;
-  taken_t taken_queue[$];
-  bit summary_waiting[CONTEXTS];
-  int takes_delayed = 0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      summary_taken <= 1'b0;
-      taken_queue.delete();
-      foreach (summary_waiting[c]) summary_waiting[c] = 1'b0;
-    end else begin
-      if (m_sum_valid && m_sum_ready) begin
-        taken_t take;
-        take.ctx = m_sum_ctx;
-        take.due = cycle + $urandom_range(0, taken_delay);
-        if (taken_queue.size() != 0 && taken_queue[$].due > take.due) take.due = taken_queue[$].due;
-        if (take.due > cycle) takes_delayed++;
-        taken_queue.push_back(take);
-        summary_waiting[m_sum_ctx] = 1'b1;
-      end
-      summary_taken <= 1'b0;
-      if (taken_queue.size() != 0 && taken_queue[0].due <= cycle) begin
-        summary_taken <= 1'b1;
-        summary_taken_ctx <= CTX_W'(taken_queue[0].ctx);
-        summary_waiting[taken_queue[0].ctx] = 1'b0;
-        void'(taken_queue.pop_front());
-      end
-      if (kmer_valid && kmer_ready && summary_waiting[kmer_ctx])
-        fail($sformatf("context %0d sent a 12-mer lookup before the result writer took its summary", kmer_ctx));
-      if (m_step_valid && m_step_ready && summary_waiting[m_step_ctx])
-        fail($sformatf("context %0d sent a step before the result writer took its summary", m_step_ctx));
-      if (m_rec_valid && m_rec_ready && summary_waiting[m_rec_ctx])
-        fail($sformatf("context %0d sent a record before the result writer took its summary", m_rec_ctx));
     end
   end
 
@@ -1170,6 +1139,47 @@ module tb_ctx;
       end else begin
         other_list_reads++;
       end
+    end
+  end
+
+  // Result writer's take of each summary, in summary order and up to
+  // +taken_delay cycles late. Its context must stay quiet until then,
+  // because a record of the context's next read would reach the result
+  // writer ahead of the summary. Without a delay the summary is taken in the
+  // cycle it leaves, and no random draw is made, so that the other tests
+  // keep their cycle patterns. This is the last process of the bench, so
+  // the others keep their random seeds.
+  assign summary_taken = (taken_delay == 0) ? (m_sum_valid && m_sum_ready) : late_taken;
+  assign summary_taken_ctx = (taken_delay == 0) ? m_sum_ctx : late_taken_ctx;
+
+  always @(posedge clk) begin
+    if (!rst_n || taken_delay == 0) begin
+      late_taken <= 1'b0;
+      taken_queue.delete();
+      foreach (summary_waiting[c]) summary_waiting[c] = 1'b0;
+    end else begin
+      if (m_sum_valid && m_sum_ready) begin
+        taken_t take;
+        take.ctx = m_sum_ctx;
+        take.due = cycle + $urandom_range(0, taken_delay);
+        if (taken_queue.size() != 0 && taken_queue[$].due > take.due) take.due = taken_queue[$].due;
+        if (take.due > cycle) takes_delayed++;
+        taken_queue.push_back(take);
+        summary_waiting[m_sum_ctx] = 1'b1;
+      end
+      late_taken <= 1'b0;
+      if (taken_queue.size() != 0 && taken_queue[0].due <= cycle) begin
+        late_taken <= 1'b1;
+        late_taken_ctx <= CTX_W'(taken_queue[0].ctx);
+        summary_waiting[taken_queue[0].ctx] = 1'b0;
+        void'(taken_queue.pop_front());
+      end
+      if (kmer_valid && kmer_ready && summary_waiting[kmer_ctx])
+        fail($sformatf("context %0d sent a 12-mer lookup before the result writer took its summary", kmer_ctx));
+      if (m_step_valid && m_step_ready && summary_waiting[m_step_ctx])
+        fail($sformatf("context %0d sent a step before the result writer took its summary", m_step_ctx));
+      if (m_rec_valid && m_rec_ready && summary_waiting[m_rec_ctx])
+        fail($sformatf("context %0d sent a record before the result writer took its summary", m_rec_ctx));
     end
   end
 
