@@ -211,8 +211,9 @@ Results
 -------
 
 The figures below are from one call of ``make pnr PNR_JOBS=2 NUM_CORES=2``
-over the 27 units of ``flow/units.mk``, on the release commit 432fe76, which
-took 30 minutes on the eight-core machine with the CI run beside it.
+over the 27 units of ``flow/units.mk``, on the release commit 8d8f2d4, which
+took 37 minutes on the eight-core machine with the CI run, synthesis and the
+netlist tests beside it.
 Every unit passed. Slack is the routed worst slack after extraction, in
 picoseconds, and the total negative slack of every unit was zero. The tree
 columns give the routed insertion delay to the latest register at WC and BC,
@@ -233,7 +234,7 @@ kn_mport            Full                                                  13,208
 kn_dma              Full                                                  24,018     65    519    18    13   326   196    1,581
 kn_host             Full                                                  25,253    202    562    27    15   411   252    1,358
 kn_loc_contig       CONTIGS=1024 DEPTH=8                                  36,066    348    602    22    16   205   124      736
-kn_ctx              CONTEXTS=128 LIST_DEPTH=16                            45,633    208    537    33    16   537   319    3,672
+kn_ctx              CONTEXTS=128 LIST_DEPTH=16                            43,910    199    533    28    16   526   304    3,006
 kn_rdec             Full                                                  37,093    235    535    22    17   402   245    1,664
 kn_occ_step         Full                                                  27,731    121    529    28    19   182   114      205
 kn_occ_lf           Full                                                  36,254    273    660    38    18   196   118      586
@@ -252,7 +253,7 @@ kn_ret_loc          Full                                                  10,026
 kn_ret_pos          Full                                                   3,494    150    443    28    19   165    89      396
 kn_ret_report       Full                                                     866    570    757    32    21    75    40       25
 kn_ret              CLUSTERS=1 CONTEXTS=4 EPOCHS=8                        68,054     83    541    20    16   275   169      971
-kn_cluster          CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16  333,811    201    558    19    17   494   306   12,178
+kn_cluster          CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16  333,844    279    577    26    18   570   339    9,613
 ==================  ===================================================  =======  =====  =====  ====  ====  ====  ====  =======
 
 Cells are the synthesized netlist's, before the flow adds buffers, clock tree
