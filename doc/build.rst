@@ -159,7 +159,7 @@ allows. Every test writes its wall and CPU seconds to
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
 The figures below are the step times of the release run, ``.ci/run`` from a
-clean clone of 432fe76 with an empty ``HOME`` and ``CI_JOBS=4``, on the
+clean clone of 8d8f2d4 with an empty ``HOME`` and ``CI_JOBS=4``, on the
 eight-core machine while ``make pnr`` used four more threads and ``make
 synth`` and ``make netlist`` two beside it. The CPU time of a step is that
 of its finished child processes. With four jobs the target runs go last
@@ -168,22 +168,26 @@ instead of beside coverage.
 ==========  =========  =========
 Step        Wall       CPU
 ==========  =========  =========
-lint        1:12       1:12
-test        17:24      1:26:06
+lint        1:31       1:32
+test        22:56      1:56:50
 elab        0:01       0:01
-coverage    8:31       33:20
-formal      2:12       8:18
-mutants     3:22       7:38
-targets     0:59       3:34
-total       33:41      2:20:09
+coverage    10:09      39:03
+formal      3:07       12:16
+mutants     1:07       5:38
+targets     1:04       3:55
+total       39:55      2:59:15
 ==========  =========  =========
 
-The run meets both limits. It has 30 more tests than the release run of
-release 1.0 (2:37:28 of CPU time on d559a34, at a load near 10) and took
-less CPU time at a load between 5 and 12; the two were not run side by side,
-so the difference is not measured. Two earlier runs with the same RTL
-took 2:20:36 (a decoder bench that drew more random numbers) and 2:20:04
-(one model self-test fewer). For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
+The run meets both limits. It has 49 more tests than the release run of
+release 1.0 (2:37:28 of CPU time on d559a34, at a load near 10) and 19 more
+than the first statement of release 1.1 (2:20:09 on 432fe76), most of them
+top-level runs of one to two CPU-minutes: the DRAM-error runs with
+re-seeding, the slow-port runs limited by ARREADY and on the old sharing,
+the sweep's two locate cases and the early-free test bug. The load during
+this run was between 5 and 12, and the runs were not made side by side, so
+how much of the growth is load is not measured. On two cores the run is
+expected to take about 90 of CI's 120 minutes; no run was made there.
+For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
 document, "Checker cost"): the ready store's checker works only on the edges
 where its store is not empty and quiet, and the memory port, cache bank and
 walk checkers update only the entries that a cycle names. Five full-size
