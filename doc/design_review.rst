@@ -514,7 +514,7 @@ S1 to S5 above belong to the second review of the first plan.
      - A re-seed search from the one-base interval spends its first dozen forward steps and most backward steps on intervals wider than a bucket, each of which reads two buckets: about 240 reads for 152 steps on a 150-base read, 1.3 reads a step, where the plan kept the read figures of the first round
      - The budget is restated: about 290 steps and 380 bucket reads for such a read with re-seeding, so 0.75 reads a cycle a port needs about 2.3 steps a cycle; the context state grows by about 150 bits
      - test-top-target-smem-reseed (the SMEM targets with re-seeding at length 28 and width 10, with reads a step and steps a cycle)
-     - fixed in the plan; the run passes with 0.992 to 1.000 bucket reads a cycle a port and 3.661 steps a cycle at 1.088 bucket reads a step on the 4 Mb genome
+     - fixed in the plan; the run passes with 0.993 to 1.000 bucket reads a cycle a port and 3.659 steps a cycle at 1.089 bucket reads a step on the 4 Mb genome
 
 Review of the shared slow port
 ------------------------------

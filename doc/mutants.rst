@@ -312,12 +312,14 @@ decoder queues moved the line of M030 up by two, to a text that stands
 twice in the file, and the pick's new register moved M047's line down by
 two in the same way, so both rows now name the new line numbers.
 
-In the release run of release 1.1 (``.ci/run`` on 432fe76, and the same
-on e20619d before it), ``make mutants-ci`` killed 53 of the 59 rows. The survivors are M003, M005, M018,
-M030 and M047, each settled as equivalent, and M065, which is waived. The
-proofs of the three whose files changed were run again on this RTL (``make
-mutant-proofs PROOF="M018 M030 M047"``): M018 gives the same netlist as the
-design (1,471 cells, 4 s), eqy proves M030 in 78 s and M047 in 199 s. M024
+In the release run of release 1.1 (``.ci/run`` on 8d8f2d4), ``make
+mutants-ci`` killed 66 of the 72 rows. The survivors are M003, M005, M018,
+M030 and M047, each settled as equivalent, and M065, which is waived. Of
+their files only the context unit changed since they were last proved, so
+M018 was proved again (``make mutant-proofs PROOF=M018``: the same netlist
+as the design, 1,466 cells, 6 s). On the first statement of release 1.1
+(432fe76) the run killed 53 of 59, and eqy proved M030 in 78 s and M047
+in 199 s on that RTL, which is the same for their units. M024
 (``kn_dma``) survived one run on the commit before, because the decoder
 bench's new random re-seed fields changed the stimulus of
 ``test-dmardec-directed``. The bench now draws those fields only in its

@@ -1160,9 +1160,9 @@ test-top-perf-smem-reseed    The SMEM run with re-seeding on at re-seed length 2
                              share of reads with RESEED_OVERFLOW
 ============================ =======================================================
 
-On the merged re-seeding RTL, ``make test-top-target-smem-reseed`` measured
-0.992 bucket reads a cycle on its slowest port (target 0.75) and 3.661
-extension steps a cycle (target 1.5), with 1.088 DRAM reads a step in the
+On the release commit, ``make test-top-target-smem-reseed`` measured
+0.993 bucket reads a cycle on its slowest port (target 0.75) and 3.659
+extension steps a cycle (target 1.5), with 1.089 DRAM reads a step in the
 window. The model gives RESEED_OVERFLOW on none of the 4,096 reads. The
 same window without re-seeding (``make test-top-target-smem``) gave 0.996
 and 3.673.
