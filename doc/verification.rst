@@ -624,6 +624,23 @@ before the change. With the request path from before the change (the copy
 below), ``test-creq-full`` and ``test-creq-headroom`` fail the pick bound,
 with picks waiting up to 3,095 and 2,994 reads of the port.
 
+Two more unit tests check the rule itself. In every ``test-creq-*`` test a
+small reference of the credit rule runs beside the request path and compares
+its credit and gate every cycle: credit is earned only while a side read
+waits or is offered, a side read spends one, and the gate closes in the
+cycle that the last credit is spent while picks wait. ``test-creq-credit``
+takes one slow port through picks alone, both kinds, side reads alone and
+side reads offered only while the port is open, so that every case of the
+rule, the credit's cap among them, is reached. ``test-occ-steps-slow`` runs
+the occurrence unit with search steps only on a port that takes a read
+every 2 to 4 cycles while side reads always wait. Its bench shares the port
+by a model of the request path's rule, driven by the unit's
+``picks_waiting``, and the test fails if the port stays closed for more than
+27 of its reads while a lookup waits. The occurrence unit's checker asserts
+that ``picks_waiting`` is set exactly when a step head, an LF head or the
+aged slot waited for the closed port in the cycle before. The mutant
+document ("Probes of the slow-port sharing") gives the faults these catch.
+
 Two top-level runs load one slow port. In both, three rings take the
 locate-heavy mix of the hold tests (one batch of 16 reads a ring in
 ``-locate``, 48 in ``-ready``) and a fourth ring takes four count batches of
