@@ -113,6 +113,7 @@
 
 // Job types
 `define KN_JOB_W 2
+`define KN_JOB_BYTE_W 8
 `define KN_JOB_COUNT 2'd0
 `define KN_JOB_SMEM 2'd1
 `define KN_JOB_LOCATE 2'd2

@@ -32,7 +32,7 @@ module kn_rdec #(
     output wire [               `KN_RING_W-1:0] m_ep_ring,
     output wire [               `KN_RIDX_W-1:0] m_ep_seq,
     output wire [                `KN_TAG_W-1:0] m_ep_tag,
-    output wire [                `KN_JOB_W-1:0] m_ep_job,
+    output wire [           `KN_JOB_BYTE_W-1:0] m_ep_job,
     output wire [           `KN_READ_CNT_W-1:0] m_ep_count,
     output wire [          `KN_HOST_ADDR_W-1:0] m_ep_res_addr,
     output wire [                         31:0] m_ep_res_size,

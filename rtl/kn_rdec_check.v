@@ -25,7 +25,7 @@ module kn_rdec_check #(
     output wire [               `KN_RING_W-1:0] m_ep_ring,
     output wire [               `KN_RIDX_W-1:0] m_ep_seq,
     output wire [                `KN_TAG_W-1:0] m_ep_tag,
-    output wire [                `KN_JOB_W-1:0] m_ep_job,
+    output wire [           `KN_JOB_BYTE_W-1:0] m_ep_job,
     output wire [           `KN_READ_CNT_W-1:0] m_ep_count,
     output wire [          `KN_HOST_ADDR_W-1:0] m_ep_res_addr,
     output wire [                         31:0] m_ep_res_size,
@@ -71,7 +71,7 @@ module kn_rdec_check #(
   reg [EPOCH_W-1:0] desc_epoch_reg;
   reg desc_error_reg;
   reg desc_reserved_reg;
-  reg [7:0] desc_type_reg;
+  reg [`KN_JOB_BYTE_W-1:0] desc_type_reg;
   reg [15:0] desc_minlen_reg;
   reg [15:0] desc_count_reg;
   reg [15:0] desc_cap_reg;
@@ -208,7 +208,7 @@ module kn_rdec_check #(
   assign m_ep_ring = desc_ring_reg;
   assign m_ep_seq = desc_seq_reg;
   assign m_ep_tag = desc_tag_reg;
-  assign m_ep_job = desc_type_reg[JOB_W-1:0];
+  assign m_ep_job = desc_type_reg;
   assign m_ep_count = ep_fault ? {COUNT_W{1'b0}} : desc_count_reg[COUNT_W-1:0];
   assign m_ep_res_addr = desc_res_addr_reg;
   assign m_ep_res_size = desc_res_size_reg;

@@ -35,7 +35,7 @@ module kn_ret #(
     input  wire [               `KN_RING_W-1:0] s_ep_ring,
     input  wire [               `KN_RIDX_W-1:0] s_ep_seq,
     input  wire [                `KN_TAG_W-1:0] s_ep_tag,
-    input  wire [                `KN_JOB_W-1:0] s_ep_job,
+    input  wire [           `KN_JOB_BYTE_W-1:0] s_ep_job,
     input  wire [           `KN_READ_CNT_W-1:0] s_ep_count,
     input  wire [          `KN_HOST_ADDR_W-1:0] s_ep_res_addr,
     input  wire [                         31:0] s_ep_res_size,
@@ -184,7 +184,7 @@ module kn_ret #(
     if (ep_fire) begin
       ep1_epoch_reg    <= ep_epoch;
       ep1_res_addr_reg <= s_ep_res_addr;
-      ep1_job_reg      <= s_ep_job;
+      ep1_job_reg      <= s_ep_job[`KN_JOB_W-1:0];
       ep1_count_reg    <= s_ep_count;
       ep1_res_size_reg <= s_ep_res_size;
       ep1_fault_reg    <= ep_fault;

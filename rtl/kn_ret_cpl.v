@@ -32,7 +32,7 @@ module kn_ret_cpl #(
     input  wire [                       EW-1:0] setup_epoch,
     input  wire [               `KN_RIDX_W-1:0] setup_seq,
     input  wire [                `KN_TAG_W-1:0] setup_tag,
-    input  wire [                `KN_JOB_W-1:0] setup_job,
+    input  wire [           `KN_JOB_BYTE_W-1:0] setup_job,
     input  wire [           `KN_READ_CNT_W-1:0] setup_reads,
     input  wire [             `KN_STATUS_W-1:0] setup_status,
     // release
@@ -75,7 +75,7 @@ module kn_ret_cpl #(
   localparam REMAIN_W = `KN_READ_CNT_W;
   localparam REC_W = `KN_REC_IDX_W;
   localparam ADDR_W = `KN_HOST_ADDR_W;
-  localparam FIELDS_W = `KN_TAG_W + `KN_RIDX_W + `KN_JOB_W + REMAIN_W;
+  localparam FIELDS_W = `KN_TAG_W + `KN_RIDX_W + `KN_JOB_BYTE_W + REMAIN_W;
   localparam CPL_RAM_W = `KN_STATUS_W + FIELDS_W;
   localparam [OPEN_W-1:0] EPOCH_COUNT = EPOCHS[OPEN_W-1:0];
   localparam [OPEN_W-1:0] OPEN_ONE = {{(OPEN_W - 1) {1'b0}}, 1'b1};
@@ -315,7 +315,7 @@ module kn_ret_cpl #(
   // Completion stage 2: the record and the lower half of its address
   wire [`KN_TAG_W-1:0] cpl2_tag = cpl2_fields_reg[`KN_TAG_W-1:0];
   wire [`KN_RIDX_W-1:0] cpl2_seq = cpl2_fields_reg[`KN_TAG_W+:`KN_RIDX_W];
-  wire [`KN_JOB_W-1:0] cpl2_job = cpl2_fields_reg[`KN_TAG_W+`KN_RIDX_W+:`KN_JOB_W];
+  wire [`KN_JOB_BYTE_W-1:0] cpl2_job = cpl2_fields_reg[`KN_TAG_W+`KN_RIDX_W+:`KN_JOB_BYTE_W];
   wire [REMAIN_W-1:0] cpl2_reads = cpl2_fields_reg[FIELDS_W-1-:REMAIN_W];
   wire [REMAIN_W-1:0] cpl2_other = cpl2_reads - cpl2_ok_reg;
   wire [159:0] cpl2_data = {
@@ -325,7 +325,6 @@ module kn_ret_cpl #(
     cpl2_ok_reg,
     {(32 - REC_W) {1'b0}},
     cpl2_records_reg,
-    {(8 - `KN_JOB_W) {1'b0}},
     cpl2_job,
     cpl2_status_reg,
     cpl2_seq,

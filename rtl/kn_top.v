@@ -202,7 +202,7 @@ module kn_top #(
   wire [`KN_RING_W-1:0] ep_ring;
   wire [`KN_RIDX_W-1:0] ep_seq;
   wire [`KN_TAG_W-1:0] ep_tag;
-  wire [`KN_JOB_W-1:0] ep_job;
+  wire [`KN_JOB_BYTE_W-1:0] ep_job;
   wire [`KN_READ_CNT_W-1:0] ep_count;
   wire [`KN_HOST_ADDR_W-1:0] ep_res_addr;
   wire [31:0] ep_res_size;

@@ -85,7 +85,7 @@ module kn_ret_formal #(
       .s_ep_ring    (ep_ring),
       .s_ep_seq     (s_ep_seq),
       .s_ep_tag     (s_ep_tag),
-      .s_ep_job     (`KN_JOB_COUNT),
+      .s_ep_job     ({{(`KN_JOB_BYTE_W - `KN_JOB_W) {1'b0}}, `KN_JOB_COUNT}),
       .s_ep_count   (s_ep_count),
       .s_ep_res_addr(s_ep_res_addr),
       .s_ep_res_size(s_ep_res_size),

@@ -30,7 +30,7 @@ module kn_ret_props #(
     input [               `KN_RIDX_W-1:0] s_ep_seq,
     input [           `KN_READ_CNT_W-1:0] s_ep_count,
     input [             `KN_STATUS_W-1:0] s_ep_status,
-    input [                `KN_JOB_W-1:0] s_ep_job,
+    input [           `KN_JOB_BYTE_W-1:0] s_ep_job,
     input [                   EPOCHS-1:0] settled,
     input [                  SOURCES-1:0] s_sum_valid,
     input [                  SOURCES-1:0] s_sum_ready,
@@ -219,7 +219,7 @@ module kn_ret_props #(
           ack_age <= ack_age + 1'b1;
         end
         if (ep_fire && ep_epoch == e) begin
-          count_job <= s_ep_job == `KN_JOB_COUNT;
+          count_job <= s_ep_job[`KN_JOB_W-1:0] == `KN_JOB_COUNT;
           setup_age <= 3'd1;
         end else if (setup_age != 3'd0 && setup_age != 3'd7) begin
           setup_age <= setup_age + 1'b1;

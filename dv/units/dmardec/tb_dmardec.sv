@@ -76,7 +76,7 @@ module tb_dmardec;
   logic [3:0] ep_ring;
   logic [15:0] ep_seq;
   logic [63:0] ep_tag;
-  logic [1:0] ep_job;
+  logic [`KN_JOB_BYTE_W-1:0] ep_job;
   logic [12:0] ep_count;
   logic [63:0] ep_res_addr;
   logic [31:0] ep_res_size;
@@ -774,7 +774,7 @@ module tb_dmardec;
            faulty ? "faulty" : "good"
            ));
     if (ep_tag != d[`KN_DESC_TAG] || ep_res_addr != d[`KN_DESC_RES_ADDR] ||
-        ep_res_size != d[`KN_DESC_RES_SIZE] || ep_job != d[1:0])
+        ep_res_size != d[`KN_DESC_RES_SIZE] || ep_job != d[`KN_DESC_TYPE])
       fail($sformatf("ring %0d seq %0d: setup fields differ from the descriptor", ring, seq));
     if (faulty) begin
       if (ep_status != `KN_ST_DESC_FAULT || ep_count != 0)
@@ -1237,6 +1237,7 @@ module tb_dmardec;
     int lengths[$];
     logic [511:0] d;
     logic [511:0] good;
+    logic [`KN_JOB_BYTE_W-1:0] high_jobs[5] = '{8'h8C, 8'hFF, 8'h9F, 8'hB9, 8'h8E};
 
     // Round-robin over four rings, reads to the freest cluster
     latency_min = 60;
@@ -1305,6 +1306,12 @@ module tb_dmardec;
     d = good;
     d[`KN_DESC_TYPE] = 8'h81;
     post_wait(5, d, 0);
+    // Job bytes above 2, with every pattern of low bits
+    foreach (high_jobs[i]) begin
+      d = good;
+      d[`KN_DESC_TYPE] = high_jobs[i];
+      post_wait(5, d, 0);
+    end
     d = good;
     d[`KN_DESC_COUNT] = 0;
     post_wait(5, d, 0);

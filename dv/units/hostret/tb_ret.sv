@@ -61,7 +61,7 @@ module tb_ret;
   logic [3:0] ep_ring;
   logic [15:0] ep_seq;
   logic [63:0] ep_tag;
-  logic [1:0] ep_job;
+  logic [`KN_JOB_BYTE_W-1:0] ep_job;
   logic [12:0] ep_count;
   logic [63:0] ep_res_addr;
   logic [31:0] ep_res_size;
@@ -445,7 +445,7 @@ module tb_ret;
     logic [6:0] epoch;
     logic [15:0] seq;
     logic [63:0] tag;
-    logic [1:0] job;
+    logic [`KN_JOB_BYTE_W-1:0] job;
     int count;
     logic [63:0] res_addr;
     int res_size;
@@ -572,8 +572,8 @@ module tb_ret;
     end
   end
 
-  task automatic allocate(input int ring, output int index, input int count, input logic [1:0] job,
-                          input int record_space = 0);
+  task automatic allocate(input int ring, output int index, input int count,
+                          input logic [`KN_JOB_BYTE_W-1:0] job, input int record_space = 0);
     batch_t b;
     alloc_valid <= 1'b1;
     alloc_taken = 1'b0;
@@ -1063,7 +1063,7 @@ module tb_ret;
     end
   endtask
 
-  function automatic logic [119:0] random_payload(input logic [1:0] job);
+  function automatic logic [119:0] random_payload(input logic [`KN_JOB_BYTE_W-1:0] job);
     logic [119:0] value = {$urandom(), $urandom(), $urandom(), $urandom()};
     if (job != `KN_JOB_COUNT) value[119:48] = '0;
     return value;
@@ -1479,13 +1479,14 @@ module tb_ret;
     check("ring 7 drop after clear", ring_drop[7], 1'b0);
   endtask
 
-  // A faulty descriptor completes with zero reads; a full area drops records
+  // A faulty descriptor completes with zero reads and its whole job byte; a
+  // full area drops records
   task automatic phase_fault_and_overflow;
     int faulty, tight;
     $display("phase: descriptor fault and record overflow");
     cfg_cpl_size[8] = 2;
     auto_consume[8] = 1;
-    allocate(8, faulty, 5, `KN_JOB_SMEM);
+    allocate(8, faulty, 5, 8'h8C);
     setup(faulty, `KN_ST_DESC_FAULT);
     allocate(8, tight, 2, `KN_JOB_SMEM, 2);
     setup(tight);
@@ -2364,9 +2365,9 @@ module tb_ret;
     $display("phase: epochs set up in consecutive cycles");
     for (int q = 0; q < 2; q++) done[q] = completions[q];
     allocate(1, first, 1, `KN_JOB_COUNT);
-    allocate(0, empty[0], 0, `KN_JOB_COUNT);
+    allocate(0, empty[0], 0, 8'hFF);
     allocate(1, last, 2, `KN_JOB_COUNT);
-    allocate(0, empty[1], 0, `KN_JOB_COUNT);
+    allocate(0, empty[1], 0, 8'hB9);
     setup(first);
     setup(empty[0], `KN_ST_DESC_FAULT);
     setup(empty[1], `KN_ST_DESC_FAULT);
