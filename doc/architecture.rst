@@ -438,8 +438,8 @@ interval. A line return therefore never waits, and a port whose reads never
 come back can fill only its own quarter. ``CREDITS`` must be a multiple of
 four. Because this ready never falls, the 12-mer queue in ``kn_ctx_issue``
 drains every cycle and never holds a request for one port ahead of another.
-A return carries ``{s, l, k}`` and a status: MEM_ERROR on SLVERR, FORMAT_ERROR
-when the entry's reserved byte is not zero, OK otherwise.
+A return carries ``{s, l, k}`` and a status: MEM_ERROR on SLVERR or DECERR,
+FORMAT_ERROR when the entry's reserved byte is not zero, OK otherwise.
 
 Occurrence unit (kn_occ)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -463,9 +463,9 @@ cycle's order of arrival. The first half waits in that lane's partial buffer
 combines. A lane counts the positions of one bucket per cycle and finishes
 at most one step per cycle. Its result goes to the context on the same lane,
 never stalled: ``{s, l, k}`` of the extension by the requested symbol, and a
-status (OK, MEM_ERROR on SLVERR in either half, FORMAT_ERROR on a line whose
-reserved bits are not zero). The arithmetic is in the specification's
-"Index arithmetic" section.
+status (OK, MEM_ERROR on SLVERR or DECERR in either half, FORMAT_ERROR on a
+line whose reserved bits are not zero). The arithmetic is in the
+specification's "Index" section, "occ and the bidirectional update".
 
 An LF request names a walk and a row ``r`` (never PRIMARY, because the walk
 engine ends the walk there). The unit reads the bucket of ``r`` and returns
@@ -614,8 +614,8 @@ and no place, was measured again on the build with shared fill slots
 reads a position, against 0.1365 and 23.7 for direct reads, so direct reads
 stay. The bucket cache document gives merges and direct reads of both. Direct reads never fill, so a line in flight has at most one MSHR and a
 fill never meets its own tag in the set. A line whose reserved bits are not
-zero, or whose read ended in SLVERR, is never filled, and every target gets an
-error response.
+zero, or whose read ended in SLVERR or DECERR, is never filled, and every
+target gets an error response.
 
 Each bank sends its own line reads (``m_mem[0]`` and ``m_mem[1]``), so the
 cache issues up to two a cycle, one per bank. Every lookup arrives with a
@@ -1060,9 +1060,9 @@ The miss-path models fixed these rules, and the RTL keeps them:
 - The partial buffer of an occ lane forwards the write of a cycle (a stored
   first half, or the clear after a combine) to a read of the same context, and
   a stored half carries its half number.
-- Direct reads never fill. A failed line (SLVERR or nonzero reserved bits) is
-  never filled, every target gets the error, and a later miss on the line
-  allocates a new MSHR and reads it again.
+- Direct reads never fill. A failed line (SLVERR, DECERR or nonzero reserved
+  bits) is never filled, every target gets the error, and a later miss on the
+  line allocates a new MSHR and reads it again.
 - In the tag stage, a lookup's compare and its MSHR merge or allocation happen
   in pipeline order with a fill's tag write and the taking of its chain, so a
   miss either joins the chain before it is taken or hits the new tag after.

@@ -137,7 +137,8 @@ for good.
 The table has 4^12 entries of 16 bytes at ``KMER_BASE + 16 * v``, where v is
 the value of the twelve bases with the first base most significant. An entry
 holds k (bits 39:0), l (79:40) and s (119:80) of the 12-mer's bi-interval, and
-a reserved byte (127:120) that must be zero. An absent 12-mer has s = 0.
+a reserved byte (127:120) that must be zero. An absent 12-mer has s = 0, and
+its k and l are ignored.
 
 Contigs and strands
 ~~~~~~~~~~~~~~~~~~~
@@ -165,6 +166,8 @@ is at slot ``i mod 2^RING_SIZE``. The host writes descriptors, then the new
 producer index to ``RING_PROD`` (the doorbell). The engine fetches descriptors
 in order and advances ``RING_CONS`` as it fetches each one. A doorbell that
 makes ``PROD - CONS`` (mod 2^16) exceed the ring size is a ring fault.
+Clearing ENABLE stops the ring's descriptor fetch, and its open batches
+complete normally.
 
 Descriptor
 ~~~~~~~~~~
@@ -327,6 +330,9 @@ Registers
 
 Registers are 32 bits. Unlisted addresses read zero and ignore writes with
 OKAY. 40-bit and 64-bit values are split into LO (bits 31:0) and HI words.
+Bits outside a register's field read zero and ignore writes. A write to an
+RO register is ignored and answered OKAY, except a write of 1 to a ring's
+CLEAR bit.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -336,7 +342,8 @@ Address Name            Type Description
 ======= =============== ==== ===================================================
 0x0000  ID              RO   0x4B464D49
 0x0004  VERSION         RO   0x00010100 (release 1.1, with re-seeding)
-0x0008  CONTROL         RW   Bit 0 COUNTER_CLEAR: writing 1 clears every counter
+0x0008  CONTROL         RW   Bit 0 COUNTER_CLEAR: writing 1 clears every
+                             counter; reads 0
 0x000C  STATUS          RO   Bit 0 ENGINE_IDLE
 0x0010  IRQ_STATUS      W1C  Bits 15:0 completion of ring q, bits 31:16 error or
                              abort done of ring q
@@ -356,7 +363,7 @@ Index registers
 
 These accept writes only while ENGINE_IDLE is 1; otherwise the write is
 answered SLVERR and has no effect. Every accepted write to one of them
-invalidates the whole bucket cache.
+invalidates the whole bucket cache. They read back their values.
 
 ======= ================== ===================================================
 Address Name               Description
@@ -372,8 +379,9 @@ Address Name               Description
 0x0140  TEXT_LEN_LO/HI     n, the number of real symbols
 0x0148  FWD_LEN_LO/HI      L, the forward length
 0x0150  SAMPLE_SHIFT       s, 0 to 7 (bits 2:0)
-0x0154  CONTIG_COUNT       Number of contigs, 1 to 16,384
-0x0158  CONTIG_INDEX       Index of the next contig start to write (bits 13:0)
+0x0154  CONTIG_COUNT       Number of contigs, 1 to CONTIGS
+0x0158  CONTIG_INDEX       Index of the next contig start to write (log2
+                           CONTIGS bits, 13:0 at the default size)
 0x015C  CONTIG_START_LO    Start bits 31:0, held until the HI write
 0x0160  CONTIG_START_HI    Start bits 39:32; the write stores the start at
                            CONTIG_INDEX and increments CONTIG_INDEX
@@ -443,9 +451,9 @@ Offset Name            Type Description
 BUSY is 1 while the ring has an open epoch or a descriptor fetch in flight.
 Writing 1 to CLEAR while the ring is disabled and not busy clears ABORT_DONE,
 FAULT and the error code and sets PROD, CONS, CPL_PROD and CPL_CONS to zero;
-otherwise the write is answered SLVERR. A ring must be cleared after a fault
-or an abort before it is enabled again. After reset every ring is disabled
-with all indices zero.
+otherwise the write is answered SLVERR. CLEAR leaves IRQ_STATUS unchanged.
+A ring must be cleared after a fault or an abort before it is enabled again.
+After reset every ring is disabled with all indices zero.
 
 Jobs
 ----
@@ -599,11 +607,11 @@ read's summary, and writes occurrence j into the slot j + 1 places after
 the SMEM record. Only the slots are fixed: positions are written in any
 order, within an SMEM and between SMEMs, also of one read. An SMEM whose
 records do not all fit in the result area is not written or walked, nor is
-any later SMEM of the same read, and the
-summary carries RESULT_OVERFLOW. The summary's CAPPED flag is set when any
-SMEM the search found has s above the cap, written or not. A position with
-the BOUNDARY flag has zero offset and contig index and keeps its strand,
-suffix-array value and occurrence number. A position whose walk reads a failing
+any later SMEM of the same read, and the summary carries RESULT_OVERFLOW.
+The summary's CAPPED flag is set when any SMEM of at least the minimum
+length has s above the cap, written or not. A position with the BOUNDARY
+flag has zero offset and contig index and keeps its strand, suffix-array
+value and occurrence number. A position whose walk reads a failing
 line has status MEM_ERROR (FORMAT_ERROR for a bucket line with nonzero
 reserved bits, or for a walk that runs past n steps), its read index,
 occurrence number and record type, and zero elsewhere. A failed walk does
@@ -619,7 +627,7 @@ Code Name             Raised by
 0x00 OK               The read finished normally
 0x01 N_IN_PATTERN     A count pattern contains an N
 0x02 LENGTH_ERROR     The read's length is outside 1 to 320; no search
-0x03 MEM_ERROR        SLVERR on a bucket, 12-mer or sample read
+0x03 MEM_ERROR        SLVERR or DECERR on a bucket, 12-mer or sample read
 0x04 FORMAT_ERROR     Nonzero reserved bits in a bucket or 12-mer entry
 0x05 HOST_ERROR       SLVERR or DECERR reading the read's length or bases
 0x06 ABORTED          The ring was aborted before the read finished
@@ -630,12 +638,14 @@ Code Name             Raised by
 ==== ================ =========================================================
 
 A read with a MEM_ERROR or FORMAT_ERROR ends at the failing step and writes
-an empty interval (count) or the records written so far (SMEM). A HOST_ERROR
-on the length table ends every read whose length came in the failing burst;
-on the read data it ends that read. Every status from LENGTH_ERROR to
-RING_FAULT also records the ring's first error code and raises its error
-interrupt. N_IN_PATTERN and ABORTED describe the read, not a fault, and do
-neither.
+an empty interval (count) or the records written so far (SMEM). Its summary
+carries the flags raised before the failure. A HOST_ERROR on the length
+table ends every read whose length came in the failing burst; on the read
+data it ends that read. A read that ends N_IN_PATTERN, LENGTH_ERROR or
+HOST_ERROR has a summary of zeros apart from its status. Every status from
+LENGTH_ERROR to RING_FAULT also records the ring's first error code and
+raises its error interrupt. N_IN_PATTERN and ABORTED describe the read, not
+a fault, and do neither.
 
 Errors, abort and reset
 -----------------------
@@ -644,7 +654,8 @@ Write errors
 ~~~~~~~~~~~~
 
 A result write that fails sets the batch status WRITE_ERROR; later records
-of the batch are dropped and its summaries are still counted. A completion
+of the batch are dropped and its summaries are still counted. The record
+counts and flags of the batch's summaries are then not defined. A completion
 record write that fails is not followed by a CPL_PROD update: the ring
 faults (FAULT set, first error RING_FAULT, error interrupt), stops fetching,
 and its remaining epochs drain and are freed without completion records. The
@@ -679,6 +690,15 @@ all five interfaces, the far ends reset with the engine and no response from
 before a reset arrives after it. A register access in the first cycle after
 reset completes normally. An orderly stop disables the rings and waits for
 ENGINE_IDLE before reset.
+
+The VALID and READY outputs must be low in the cycle in which ``rst_n``
+falls, so ``rst_n`` reaches them through gates rather than a register. The
+engine's constraints take ``rst_n`` at the engine's pin at most 208 ps (10 %
+of the 2,083 ps period) after the clock edge, from a reset register next to
+the engine, and the engine then takes at most another 625 ps (30 %) to each
+VALID and READY output. These outputs therefore settle within 40 % of the
+period like every other output, which leaves the far end of each interface
+60 % for the wire and its own input.
 
 Held DRAM port
 --------------

@@ -122,8 +122,6 @@ Where the specification leaves a choice, the model does this:
   the longest of them.
 * A BOUNDARY position record keeps its strand, suffix-array value, occurrence
   number and read index, and has zero offset and contig.
-* The summary of a locate read flags CAPPED when any SMEM the search found
-  has s above the cap, whether or not its records were written.
 * Which SMEMs fit in a result area depends on the arrival order of records
   between reads, so the model cannot say which reads get RESULT_OVERFLOW. The
   testbench counts the SMEM and position records it saw for the read and asks
