@@ -217,6 +217,19 @@ test-top-err-desc               SLVERR on a descriptor while a 256-read batch ru
                                 reprogram, run again
 test-top-desc-fault             Twenty faulty descriptors, one rule each: DESC_FAULT,
                                 nothing fetched, nothing written
+test-top-desc-fault-job         SMEM descriptors with job bytes 0x8C, 0xFF, 0x9F,
+                                0xB9 and 0x8E and valid fields otherwise (minimum
+                                length 19, one read of 20 to 40 bases), posted one
+                                at a time to a ring of four descriptor and four
+                                completion slots. Each completes DESC_FAULT with its
+                                tag, sequence number and whole job byte, zero counts
+                                and reserved bytes, and nothing fetched or written.
+                                The first sets the error code and error interrupt,
+                                and a good SMEM batch runs after the last. The
+                                scoreboard expects the descriptor's job byte in every
+                                DESC_FAULT record, so the other descriptor-fault
+                                tests check it too
+test-top-desc-fault-job-full    The same at full size
 test-top-reset                  Reset in mid-traffic with the bus models reset too
                                 (design review R9), a register read and write in the
                                 first cycle after reset, reset values, a 256-read batch
@@ -943,10 +956,10 @@ fails it. Whether a dropped position counts as taken for writing in counter
 
 After a failed result write the scoreboard takes a read's summary to count
 the SMEM records that reached host memory and the positions reserved with
-them, with the model's flags. The specification says that later records are
-dropped, but not whether a placed and dropped SMEM record counts as written,
-so this is our reading. A read whose records were dropped may then have
-fewer records than the model with status OK.
+them, with the model's flags. The interface specification ("Write errors")
+leaves the record counts and flags of such a batch's summaries undefined, so
+this check asks more than the specification does. A read whose records were
+dropped may then have fewer records than the model with status OK.
 
 In ``make test-top-locate-abort-inflight`` (seed 115) the abort came with
 15, 12, 16 and 12 of the 16 reads of ports 0 to 3 in flight, and both rings

@@ -471,6 +471,14 @@ module tb_netlist;
   reg [31:0] value;
   reg [127:0] summary;
   reg [255:0] completion;
+
+  // An SMEM descriptor on read 0 of the count job, faulty only in its job byte
+  localparam [7:0] FAULT_JOB = 8'h8c;
+  localparam [63:0] FAULT_TAG = 64'h6e65746c69737432;
+  localparam [31:0] FAULT_RESULT_SIZE = 32'd64;
+  reg [511:0] fault_descriptor;
+  reg [63:0] fault_result;
+  reg [255:0] fault_completion;
   initial begin
     for (i = 0; i < 2048; i = i + 1) host_mem[i] = 256'd0;
     load_host;
@@ -523,6 +531,69 @@ module tb_netlist;
     end
 
     axil_write(`KN_REG_IRQ_STATUS, 32'd1);
+    repeat (4) @(negedge clk);
+    if (irq !== 1'b0) fail("irq still high after IRQ_STATUS was cleared");
+
+    // Second descriptor in slot 1, placed after the count job's result area
+    fault_result = host_mem[RING_BASE[15:5]][255:192] + host_mem[RING_BASE[15:5] + 1][31:0];
+    fault_descriptor = 512'd0;
+    fault_descriptor[`KN_DESC_TYPE] = FAULT_JOB;
+    fault_descriptor[`KN_DESC_MINLEN] = 16'd19;
+    fault_descriptor[`KN_DESC_COUNT] = 16'd1;
+    fault_descriptor[`KN_DESC_READ_ADDR] = host_mem[RING_BASE[15:5]][127:64];
+    fault_descriptor[`KN_DESC_LEN_ADDR] = host_mem[RING_BASE[15:5]][191:128];
+    fault_descriptor[`KN_DESC_RES_ADDR] = fault_result;
+    fault_descriptor[`KN_DESC_RES_SIZE] = FAULT_RESULT_SIZE;
+    fault_descriptor[`KN_DESC_TAG] = FAULT_TAG;
+    value = host_mem[fault_descriptor[`KN_DESC_LEN_ADDR] >> 5][15:0];
+    if (value < 20 || value > 40 || fault_result + FAULT_RESULT_SIZE > WINDOW_LIMIT)
+      fail("case no longer gives a valid SMEM descriptor for the job byte check");
+    host_mem[RING_BASE[15:5] + 2] = fault_descriptor[255:0];
+    host_mem[RING_BASE[15:5] + 3] = fault_descriptor[511:256];
+
+    fault_completion = 256'd0;
+    fault_completion[63:0] = FAULT_TAG;
+    fault_completion[79:64] = 16'd1;
+    fault_completion[87:80] = 8'h07;
+    fault_completion[95:88] = FAULT_JOB;
+
+    axil_write(`KN_REG_RING_BASE + `KN_RREG_CPL_CONS, 32'd1);
+    axil_write(`KN_REG_RING_BASE + `KN_RREG_PROD, 32'd2);
+    while (irq !== 1'b1 && cycle < WATCHDOG) @(negedge clk);
+    if (irq !== 1'b1) begin
+      fail("no DESC_FAULT completion within the watchdog");
+      $display("TEST FAILED: watchdog");
+      $finish;
+    end
+    $display("DESC_FAULT completion interrupt at cycle %0d", cycle);
+
+    axil_read(`KN_REG_RING_BASE + `KN_RREG_CPL_PROD, value);
+    if (value[15:0] !== 16'd2) fail("CPL_PROD is not 2 after the faulty descriptor");
+    completion = host_mem[CPL_BASE[15:5] + 1];
+    if (completion !== fault_completion) begin
+      $display("completion %h, expected %h", completion, fault_completion);
+      if (completion[87:80] !== 8'h07)
+        $display("batch status 0x%02h, expected DESC_FAULT (0x07)", completion[87:80]);
+      if (completion[95:88] !== FAULT_JOB)
+        $display("job type 0x%02h, expected the descriptor's job byte 0x%02h",
+                 completion[95:88], FAULT_JOB);
+      fail("DESC_FAULT completion record");
+    end
+    if (host_mem[fault_result[15:5]] !== 256'd0 || host_mem[fault_result[15:5] + 1] !== 256'd0)
+      fail("result area of the faulty descriptor written");
+
+    // Error code and error interrupt of the fault, then both interrupts cleared
+    axil_read(`KN_REG_RING_BASE + `KN_RREG_STATUS, value);
+    if (value[15:8] !== 8'h07 || value[1] !== 1'b0) begin
+      $display("ring STATUS 0x%08h", value);
+      fail("ring STATUS after DESC_FAULT");
+    end
+    axil_read(`KN_REG_IRQ_STATUS, value);
+    if (value !== 32'h0001_0001) begin
+      $display("IRQ_STATUS 0x%08h, expected 0x00010001", value);
+      fail("IRQ_STATUS after DESC_FAULT");
+    end
+    axil_write(`KN_REG_IRQ_STATUS, 32'h0001_0001);
     repeat (4) @(negedge clk);
     if (irq !== 1'b0) fail("irq still high after IRQ_STATUS was cleared");
 

@@ -1403,8 +1403,9 @@
     end
 
     if (status == ST_DESC_FAULT) begin
+      // The descriptor was read, so its job byte comes back whole, even one above 2
       kn_model_expect_completion(b_handle[id], b_tag[id], b_seq[id], status, 0, expect_record);
-      expect_record[8*'h0B+:8] = record[8*'h0B+:8];
+      expect_record[8*'h0B+:8] = b_desc[id][`KN_DESC_TYPE];
       if (record != expect_record)
         fail($sformatf("batch %0d: completion %s, expected %s", id, hex_bytes(record, 32),
                        hex_bytes(expect_record, 32)));
