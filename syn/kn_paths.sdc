@@ -2,9 +2,9 @@
 #
 # These cross two boundaries in one cycle, so they do not fit the shares of
 # the budget. Each gets the two port delays and a share of its own, 20 % for
-# a gate or two and 35 % for a table read or the reset's fan-out. The units at
-# its far ends must leave that share and the second wire out of their own
-# time at these ports.
+# a gate or two and 35 % for a table read. The units at its far ends must
+# leave that share and the second wire out of their own time at these
+# ports.
 #
 # In layout the input delays count from the clock at a register of the unit,
 # and that arrival is part of the path's start, while a maximum delay adds no
@@ -28,26 +28,12 @@ switch -- $design {
     through $through_short ring_abort_req ring_stop
   }
   kn_dma {
-    # VALID and READY are held low while rst_n is low
-    through $through_long rst_n {m_axi_host_arvalid m_axi_host_awvalid m_axi_host_wvalid
-      m_axi_host_bready m_axi_host_rready}
     # the read grant hands AR acceptance back to the requester
     through $through_short {m_axi_host_arready s_rd_valid} s_rd_ready
   }
-  kn_host {
-    # VALID and READY are held low while rst_n is low
-    through $through_long rst_n {s_axil_awready s_axil_wready s_axil_arready s_axil_bvalid
-      s_axil_rvalid}
-  }
   kn_mport {
-    # VALID and READY are held low while rst_n is low
-    through $through_long rst_n {m_axi_arvalid m_axi_rready m_rsp_valid s_req_ready}
     # the round-robin grant answers the requests of the same cycle
     through $through_short s_req_valid s_req_ready
-  }
-  kn_loc_contig {
-    # VALID and READY are held low while rst_n is low
-    through $through_long rst_n {m_pos_valid s_walk_ready}
   }
   kn_ctx {
     # a returned 12-mer goes to the list bank of its context's parity
