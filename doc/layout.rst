@@ -60,21 +60,50 @@ every output holds its value until at least 40 ps after the edge, and every
 input counts on 15 ps, which leaves 25 ps for the skew between two units'
 trees.
 
-=========  ======================  =====================  ===============
-Port       Maximum delay           Minimum delay          Unit's own time
-=========  ======================  =====================  ===============
-Inputs     1,041.5 ps (50 %)       15 ps                  1,041.5 ps
-Outputs    1,249.8 ps (60 %)       -40 ps                 833.2 ps
-=========  ======================  =====================  ===============
+=========  =================  =============  ========================
+Port       Maximum delay      Minimum delay  Unit's own time
+=========  =================  =============  ========================
+Inputs     1,041.5 ps (50 %)  15 ps          1,041.5 ps to a register
+``rst_n``  416.6 ps (20 %)    15 ps          416.6 ps to an output
+Outputs    1,249.8 ps (60 %)  -40 ps         833.2 ps from a register
+=========  =================  =============  ========================
 
 The input delay is the driver's 40 % plus the wire, and the output delay is
-the wire plus the receiver's 50 %. The reset is an input like the others in
-layout, where the flow builds its buffer tree. Synthesis has no tree for it
-and does not time it.
+the wire plus the receiver's 50 %.
+
+The reset comes from a reset register next to the engine and reaches the
+engine's ``rst_n`` pin within 10 % of the period (208.3 ps). It passes
+through gates to the VALID and READY outputs, so that they are low in the
+cycle in which it falls, and those outputs keep the usual output delay. The
+top spreads the reset to the units within the wire's 10 %, so it reaches a
+unit's pin at 20 %. A unit thus has 20 % of the period (416.6 ps) from its
+``rst_n`` pin to a gated output, and the engine 30 % (624.9 ps) from its
+own. Synthesis has no buffer tree for the reset, so it does not time
+``rst_n`` into registers, but it times it to the outputs: ``make synth`` of
+the whole design times ``rst_n`` to the engine's VALID and READY outputs. In
+layout ``rst_n`` is an input like the others, the flow builds its buffer
+tree, and every unit layout times it to the unit's own outputs as well as
+into its registers.
+
+Every clock carries an uncertainty of 20 ps for setup and 10 ps for hold.
+Clock jitter, which no layout of a unit sees, is about 1 % of the period from
+edge to edge, and the setup figure stands for it. Hold is checked on one
+edge, where jitter cancels, so its figure stands instead for the variation
+between the launching and capturing branches of the tree that one corner's
+cells do not show. The router's timer takes the setup uncertainty off the
+port-to-port limits below as well.
+
+Every output is loaded with 10 fF, for up to 50 um of wire to the first
+repeater that the top level places (about 0.17 fF/um on M4 to M7) and that
+repeater's input. Every data input, ``rst_n`` included, is driven by such a
+repeater, taken as the PDK's two-fold buffer (``BUFx2_ASAP7_75t_R``, pin
+``Y``). The driving cell names no library, and the router's timer then takes
+the buffer of each corner's own library.
 
 In layout the port delays count from the clock's arrival at one register of
-the unit (``-reference_pin`` on the clock pin of the first flip-flop by name).
-After clock tree synthesis that is the unit's own insertion delay, at each
+the unit, the port reference register. It is the first flip-flop of the
+netlist by instance name, and ``-reference_pin`` names its clock pin. After
+clock tree synthesis that arrival follows the unit's own tree, at each
 corner separately. We do not use a virtual clock with the insertion delay as
 its source latency, because OpenSTA's ``set_clock_latency`` takes no corner.
 Such a clock carries one early and one late latency for both corners, and
@@ -86,32 +115,40 @@ Before the tree the clock is ideal, and ports and registers both see it at
 zero. Synthesis times the ports from a virtual clock of the same period,
 which it counts from the edge at the registers, as the layout does.
 
-Each unit's routed insertion delay, to its latest register at each corner,
-is written beside the unit in ``flow/units.mk`` (``PNR_INSERTION_WC_<unit>``
-and ``PNR_INSERTION_BC_<unit>``). These are the figures that the top-level
-tree has to be balanced against. A layout whose tree is more than 25 ps
-away from either figure fails its check. The figures were read from a
-routed layout of each unit under these constraints (the check prints the
-routed value), and since the constraints do not depend on them, no second
-run is needed to set them. The figures of kn_ctx and kn_ret were measured
-again on the release RTL, when their trees came out 41 ps and 34 ps away
-from figures taken on older RTL.
+The top-level tree must therefore deliver the clock to each unit's reference
+register at the time that the unit's ports were timed from. That arrival,
+the timer's late arrival of the rising edge at each corner, is the unit's
+figure in ``flow/units.mk`` (``PNR_INSERTION_WC_<unit>`` and
+``PNR_INSERTION_BC_<unit>``), and the top-level tree is built to it. Note
+that it is not the unit's latest register. The reference register can lie
+anywhere within the spread of its unit's tree, which in a deep tree is far
+wider than the 25 ps that the budgets leave between two neighbours, and a
+top-level tree that lined up the units' latest registers would leave their
+reference edges that spread apart. A layout whose reference arrival is more
+than 25 ps away from either figure fails its check. The figures are read
+from a routed layout of each unit under these constraints (the check prints
+the routed value), and since the constraints do not depend on them, no
+second run is needed to set them. The figures now in ``flow/units.mk`` are
+still the routed insertion delays to each unit's latest register (``make
+pnr``), so a unit whose reference register sits earlier in its tree fails the
+check until its figures are measured again.
 
 Paths from an input straight to an output cross two boundaries within one
 cycle, so they cannot fit the shares above. Each gets its own
 ``set_max_delay`` (``syn/kn_paths.sdc``) with both port delays and a share of
 its own, 20 % of the period (a maximum delay of 2,707.9 ps) for one or two
-gates, and 35 % (3,020.4 ps) for a table read or the reset's fan-out. At
-these ports the units at the far ends must leave that share and the second
-wire out of their own time.
+gates, and 35 % (3,020.4 ps) for a table read. At these ports the units at
+the far ends must leave that share and the second wire out of their own
+time.
 
 In layout the start of such a path holds the clock's arrival at the
 reference register, while the router's timer adds no clock at the end of a
 maximum delay. Once the tree is built, ``flow/cts_paths.tcl`` (the flow's
 hook after clock tree synthesis) therefore sets these maximum delays again
-with that arrival at WC added. In the first layouts of kn_dma and
-kn_ret_place, before this hook, the paths lost the whole tree from their
-share and missed setup by 5 ps and 38 ps.
+with the latest arrival at the reference register at WC added. A maximum
+delay takes no corner, so BC, whose arrival is earlier, gets the same limit.
+In the first layouts of kn_dma and kn_ret_place, before this hook, the paths
+lost the whole tree from their share and missed setup by 5 ps and 38 ps.
 
 The synthesized netlist of each unit shows these paths, and the list below
 has all of them:
@@ -120,15 +157,9 @@ has all of them:
 Unit                From                                  To                                 Share  Reason
 ==================  ====================================  =================================  =====  =====================================================
 kn_err              ``ring_abort_req``                    ``ring_stop``                      20 %   An abort request stops the ring's fetch at once
-kn_dma              ``rst_n``                             AXI VALID and READY outputs        35 %   VALID and READY are low during reset
 kn_dma              ``m_axi_host_arready``,               ``s_rd_ready``                     20 %   The read grant passes AR acceptance back
                     ``s_rd_valid``
-kn_host             ``rst_n``                             AXI-Lite VALID and READY outputs   35 %   VALID and READY are low during reset
-kn_mport            ``rst_n``                             ``m_axi_arvalid``,                 35 %   VALID and READY are low during reset
-                                                          ``m_axi_rready``,
-                                                          ``m_rsp_valid``, ``s_req_ready``
 kn_mport            ``s_req_valid``                       ``s_req_ready``                    20 %   Round-robin grant over the same cycle's requests
-kn_loc_contig       ``rst_n``                             ``m_pos_valid``, ``s_walk_ready``  35 %   VALID and READY are low during reset
 kn_ctx              ``s_kret_ctx``                        ``s_kret_ready``                   20 %   A 12-mer return goes to its context's list bank
 kn_cluster_req      ``s_cache_valid``                     ``s_cache_ready``                  20 %   A side read takes a bank's path when it is idle
 kn_cluster_req      ``rsv_count``                         ``s_cache_ready``                  35 %   A side read needs a place that picks leave free
@@ -155,12 +186,13 @@ kn_ret_pos          ``live``                              ``s_pos_ready``       
 kn_ret              ``s_alloc_ring``                      ``s_alloc_ready``                  35 %   Allocation takes a ring's credit when offered
 ==================  ====================================  =================================  =====  =====================================================
 
-kn_cluster, kn_count_sum, kn_kmer, kn_ocache_bank, kn_occ_lf, kn_occ_lane,
-kn_loc_walk_expand, kn_loc_walk_bank, kn_ret_out, kn_ret_loc and
-kn_ret_report have none. Most of the list lies between sub-units of kn_rdec
-and kn_ret, whose whole layouts hold those paths inside. Note that no unit's
-own layout checks that its neighbours leave the extra time at these ports.
-Only ``make synth`` of the whole design times those paths end to end.
+kn_cluster, kn_count_sum, kn_kmer, kn_host, kn_loc_contig, kn_ocache_bank,
+kn_occ_lf, kn_occ_lane, kn_loc_walk_expand, kn_loc_walk_bank, kn_ret_out,
+kn_ret_loc and kn_ret_report have none. Most of the list lies between
+sub-units of kn_rdec and kn_ret, whose whole layouts hold those paths inside.
+Note that no unit's own layout checks that its neighbours leave the extra
+time at these ports. Only ``make synth`` of the whole design times those
+paths end to end.
 
 The two corners are WC (SS cells, 0.63 V, 100 C) and BC (FF cells, 0.77 V,
 25 C). Setup and hold are both checked at both corners. Hold is repaired with
@@ -193,14 +225,27 @@ cut short or holds a value it cannot read. It reads:
 - the per-corner report that ``flow/report_corners.tcl`` writes after
   extraction: worst slack and total negative slack, setup and hold, at WC and
   BC, the insertion delay of the clock tree at each corner (earliest and
-  latest register), the number of hold buffers the flow added, and the count
-  of signal nets without wires, and
+  latest register), the port reference pin and the clock's arrival there at
+  each corner, the number of hold buffers the flow added, and the count of
+  signal nets without wires, and
 - the router's log (the last violation count, and that detailed routing
   finished) and its DRC report.
 
-It fails the unit when the latest register's insertion delay at either
-corner is more than 25 ps away from the unit's figure in ``flow/units.mk``,
-or when the unit has no figure.
+The report takes the reference pin from the constraints that the final
+stage has loaded, so it names the pin that the ports were timed from, and
+reads the late arrival of the rising clock edge there from the timer at each
+corner separately (OpenSTA's ``report_arrival -scene``). For kn_err
+(``make pnr UNIT=kn_err``) it reads::
+
+  corner WC reference_arrival 74.63 pin abort_req_reg[0]$_SDFF_PP0_/CLK
+  corner BC reference_arrival 42.06 pin abort_req_reg[0]$_SDFF_PP0_/CLK
+
+The check fails the unit when the reference arrival at either corner is more
+than 25 ps away from the unit's figure in ``flow/units.mk``, when the unit
+has no figure, or when either corner's arrival is missing or unreadable. It
+writes the reference pin and both arrivals to ``summary.txt``, beside the
+earliest and latest insertion delays, which show the spread of the tree and
+are not checked.
 
 The equivalence check compares registers free, as synthesis merges and
 renames them, and asks that every power-up of the netlist act as a power-up

@@ -2,8 +2,8 @@
 
 # OpenSTA's clock latency takes no corner, so a virtual clock could carry the
 # tree's insertion delay of only one corner. The ports are timed instead from
-# the clock's arrival at one register of the unit, which is that insertion
-# delay at each corner within the tree's skew.
+# the clock's arrival at one register of the unit, at each corner, and that
+# arrival is what the top-level tree is built to.
 source $::env(KN_FLOW_FOLDER)/kn_reference.tcl
 set port_reference [port_reference_pin]
 

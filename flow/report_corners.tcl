@@ -12,7 +12,7 @@ foreach corner $::env(CORNERS) {
 }
 
 # Insertion delay of the clock tree at each corner, rising edge, over all
-# register clock pins, and the arrival at the register the ports count from
+# register clock pins
 foreach corner $::env(CORNERS) {
   set latency_file $::env(REPORTS_DIR)/6_clock_latency_$corner.rpt
   report_clock_latency -clock clk -corner $corner > $latency_file
@@ -27,6 +27,22 @@ foreach corner $::env(CORNERS) {
   close $handle
   if {[llength $figures] == 2} {
     puts $report [format "corner %s insertion_delay min %.2f max %.2f" $corner {*}$figures]
+  }
+}
+
+# Arrival at the register that the ports count from, which the top-level
+# tree is built to. A missing figure leaves its line out, so the check fails.
+source $::env(KN_FLOW_FOLDER)/kn_reference.tcl
+if {[catch {timed_reference_pin} reference]} {
+  puts "port reference: $reference"
+} else {
+  foreach corner $::env(CORNERS) {
+    set arrival [clock_arrival $reference $corner \
+      $::env(REPORTS_DIR)/6_reference_arrival_$corner.rpt]
+    if {$arrival ne ""} {
+      puts $report [format "corner %s reference_arrival %.2f pin %s" \
+        $corner $arrival [get_full_name $reference]]
+    }
   }
 }
 

@@ -1,17 +1,17 @@
 # Units laid out by make pnr, with the parameters, core utilization and clock
-# tree of each
+# figures of each
 #
 # PNR_UNITS lists them in the order make pnr runs them. A unit past 40,000
 # cells at full size is laid out at a reduced size from the same RTL, so it
 # has parameters here.
 #
-# PNR_INSERTION_WC_<unit> and PNR_INSERTION_BC_<unit> are the unit's routed
-# clock insertion delay in ps at each corner, to its latest register. The
-# engine's one clock tree is balanced over every unit's registers, so a unit
-# laid out alone times its ports against its own tree, and the top-level tree
-# is built to these figures. A layout whose tree is more than 25 ps off
-# either figure fails, and the figure is then measured again (make pnr prints
-# the routed value).
+# PNR_INSERTION_WC_<unit> and PNR_INSERTION_BC_<unit> are the routed clock
+# arrival in ps at the unit's port reference register (the first flip-flop by
+# name, whose clock pin the port delays count from), at each corner. A unit
+# laid out alone times its ports from that arrival, so the top-level tree is
+# built to deliver the clock there at these figures. A layout whose arrival
+# is more than 25 ps off either figure fails, and the figure is then measured
+# again (make pnr prints the routed value).
 
 PNR_UNITS := kn_err kn_count_sum kn_kmer kn_mport kn_dma kn_host \
   kn_loc_contig kn_ctx
@@ -92,7 +92,10 @@ PNR_UTILIZATION_kn_ret := 13
 PNR_UNITS += kn_cluster
 PNR_PARAMETERS_kn_cluster := CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16
 
-# Routed clock insertion delays, in ps to the latest register, WC and BC
+# Routed clock arrival at the port reference register, in ps, WC and BC.
+# The figures below are still the routed insertion delays to each unit's
+# latest register, so a unit whose reference register sits earlier in its tree
+# fails the check until its figures are measured again.
 PNR_INSERTION_WC_kn_err := 75
 PNR_INSERTION_BC_kn_err := 41
 PNR_INSERTION_WC_kn_count_sum := 70

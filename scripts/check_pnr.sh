@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Check one unit's layout reports: timing and clock tree at both corners,
-# wiring and router DRC
+# Check one unit's layout reports: timing and port clock arrival at both
+# corners, wiring and router DRC
 # usage: check_pnr.sh REPORTS_FOLDER LOGS_FOLDER SUMMARY_FILE WC_INSERTION BC_INSERTION
 set -u
 reports=$1
@@ -37,25 +37,43 @@ for corner in WC BC; do
   done
 done
 
-# Clock tree: the routed insertion delay (latest register) against the
-# unit's figure in flow/units.mk
+# Clock tree: the spread of insertion delays over all registers, and the
+# arrival at the port reference register against the unit's figure in
+# flow/units.mk
+reference_pins=()
 for corner in WC BC; do
   latest=$(awk -v c="$corner" '$1 == "corner" && $2 == c && $3 == "insertion_delay" { print $7 }' "$corners")
   earliest=$(awk -v c="$corner" '$1 == "corner" && $2 == c && $3 == "insertion_delay" { print $5 }' "$corners")
-  figure=${insertion_figure[$corner]}
-  if ! [[ $latest =~ $number && $earliest =~ $number ]]; then
+  if [[ $latest =~ $number && $earliest =~ $number ]]; then
+    echo "$corner insertion_delay_ps $earliest to $latest" >> "$summary"
+  else
     fail "no $corner insertion delay in $corners"
+  fi
+
+  line=$(awk -v c="$corner" '$1 == "corner" && $2 == c && $3 == "reference_arrival"' "$corners")
+  arrival=$(echo "$line" | awk 'NR == 1 && NF >= 6 && $5 == "pin" { print $4 }')
+  pin=${line#* pin }
+  figure=${insertion_figure[$corner]}
+  if [ "$(echo "$line" | wc -l)" -ne 1 ] || ! [[ $arrival =~ $number ]]; then
+    fail "no $corner reference arrival in $corners"
     continue
   fi
-  echo "$corner insertion_delay_ps $earliest to $latest figure_ps ${figure:-none}" >> "$summary"
+  reference_pins+=("$pin")
+  echo "$corner reference_arrival_ps $arrival figure_ps ${figure:-none}" >> "$summary"
   if ! [[ $figure =~ $number ]]; then
-    fail "no $corner insertion delay figure for this unit (routed $latest ps)"
+    fail "no $corner clock figure for this unit in flow/units.mk (reference arrival $arrival ps)"
     continue
   fi
-  awk -v d="$latest" -v f="$figure" -v t="$insertion_tolerance" \
+  awk -v d="$arrival" -v f="$figure" -v t="$insertion_tolerance" \
     'BEGIN { e = d - f; if (e < 0) e = -e; exit !(e <= t) }' ||
-    fail "$corner insertion delay $latest ps is more than $insertion_tolerance ps from its figure $figure ps"
+    fail "$corner reference arrival $arrival ps is more than $insertion_tolerance ps from the unit's figure $figure ps"
 done
+if [ ${#reference_pins[@]} -gt 0 ]; then
+  echo "reference_pin ${reference_pins[0]}" >> "$summary"
+  for pin in "${reference_pins[@]}"; do
+    [ "$pin" = "${reference_pins[0]}" ] || fail "the corners name different reference pins"
+  done
+fi
 
 # Hold buffers
 hold_buffers=$(awk '$1 == "hold_buffers" { print $2 }' "$corners")

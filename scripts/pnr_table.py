@@ -38,8 +38,8 @@ for unit in units:
         words = line.split()
         if len(words) >= 4 and words[1] in ("setup", "hold"):
             fields[(words[0], words[1])] = number(words[3])
-        elif len(words) >= 4 and words[1] == "insertion_delay_ps":
-            fields[(words[0], "tree")] = number(words[4])
+        elif len(words) >= 3 and words[1] == "reference_arrival_ps":
+            fields[(words[0], "tree")] = number(words[2])
         elif words and words[0] == "hold_buffers":
             fields["hold_buffers"] = int(words[1])
     cells = re.search(r"\[FLOW-040\] (\d+) cells", report.read_text())
