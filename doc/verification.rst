@@ -230,6 +230,15 @@ test-top-desc-fault-job         SMEM descriptors with job bytes 0x8C, 0xFF, 0x9F
                                 DESC_FAULT record, so the other descriptor-fault
                                 tests check it too
 test-top-desc-fault-job-full    The same at full size
+test-top-desc-fault-irq         Ring 0 gets a descriptor with a nonzero reserved
+                                byte, one with a read count of 0, and a count batch
+                                with one read of 321 bases. After each completes,
+                                the first error code must still be DESC_FAULT and
+                                the error interrupt must be raised with irq high,
+                                and the host then clears it and reads it back as 0.
+                                The engine raises the interrupt at the first error
+                                only, so the second and third checks fail, and the
+                                test is a listed known failure
 test-top-reset                  Reset in mid-traffic with the bus models reset too
                                 (design review R9), a register read and write in the
                                 first cycle after reset, reset values, a 256-read batch

@@ -704,6 +704,66 @@
       fail($sformatf("good batch completion %s", hex_bytes(b_completion[id], 32)));
   endtask
 
+  // Two faulty descriptors and a LENGTH_ERROR read on ring 0, the host clearing the error
+  // interrupt after each
+  task automatic test_desc_fault_irq();
+    string steps[3] = '{"first DESC_FAULT (reserved byte)", "second DESC_FAULT (read count 0)",
+                        "LENGTH_ERROR read after two DESC_FAULT batches"};
+    logic [31:0] status;
+    start_engine(1);
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status[16]) fail($sformatf("IRQ_STATUS 0x%08h before any error", status));
+    foreach (steps[step]) begin
+      chandle batch;
+      int id;
+      int hits;
+      int wait_cycles = 0;
+
+      // Reserved byte, read count 0, then one read of 321 bases in a good batch
+      batch = kn_model_batch_make(index, JOB_COUNT, 8, $urandom, READS_NO_N);
+      if (step == 2) kn_model_batch_set_length(batch, 3, 321);
+      prepare(id, 0, batch);
+      if (step < 2) b_status[id] = ST_DESC_FAULT;
+      if (step == 0) b_desc[id][`KN_DESC_RSVD0] = 8'h5a;
+      if (step == 1) b_desc[id][`KN_DESC_COUNT] = 16'd0;
+      ring_post(id);
+      wait_batches();
+      if (!b_done[id]) begin
+        fail($sformatf("%s: no completion record", steps[step]));
+        continue;
+      end
+      if (step == 2) begin
+        count_statuses(id, ST_LENGTH_ERROR, hits);
+        if (hits != 1) fail($sformatf("%0d reads ended with LENGTH_ERROR, expected 1", hits));
+      end
+
+      // First error code and FAULT
+      axil.read(ring_reg(0, `KN_RREG_STATUS), status);
+      if (status[1]) fail($sformatf("%s: ring 0 STATUS 0x%08h shows FAULT", steps[step], status));
+      if (status[15:8] != ST_DESC_FAULT)
+        fail($sformatf("%s: ring 0 first error code 0x%02h, expected 0x%02h (DESC_FAULT)",
+                       steps[step], status[15:8], ST_DESC_FAULT));
+
+      // Error interrupt, then its clear
+      while (irq !== 1'b1 && wait_cycles < 16) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      axil.read(`KN_REG_IRQ_STATUS, status);
+      $display("%s: IRQ_STATUS 0x%08h, irq %b", steps[step], status, irq);
+      if (!status[16])
+        fail($sformatf("%s: ring 0 error interrupt not raised, IRQ_STATUS 0x%08h, irq %b",
+                       steps[step], status, irq));
+      else if (irq !== 1'b1)
+        fail($sformatf("%s: irq %b with IRQ_STATUS 0x%08h and every interrupt enabled",
+                       steps[step], irq, status));
+      axil.write(`KN_REG_IRQ_STATUS, 32'(1) << 16);
+      axil.read(`KN_REG_IRQ_STATUS, status);
+      if (status[16])
+        fail($sformatf("%s: IRQ_STATUS 0x%08h after writing 1 to bit 16", steps[step], status));
+    end
+  endtask
+
   // Reset in mid-traffic with the bus models reset too, then a full batch
   task automatic test_reset();
     int id;
@@ -1306,6 +1366,7 @@
       "err_result_write": test_err_result_write();
       "desc_fault": test_desc_fault();
       "desc_fault_job": test_desc_fault_job();
+      "desc_fault_irq": test_desc_fault_irq();
       "reset": test_reset();
       "index_regs": test_index_regs();
       "cpl_credit": test_cpl_credit();
