@@ -397,8 +397,8 @@ once the port takes reads, and their fixes lie outside the pick.
    * - P4
      - high
      - A unit's outputs were held only 20 ps past the edge while the receiving unit assumed 40 ps on its inputs, against an ideal clock, so two units that passed their layouts alone could miss hold at their boundary by about 60 ps plus skew, and units with wide registered inputs needed thousands of hold buffers against a clock tree 120 to 450 ps deep
-     - Outputs hold until 40 ps after the edge and inputs count on at most 15 ps (40 less a 25 ps skew allowance). Ports are timed from the unit's own clock tree at each corner, and each unit's routed insertion delay must stay within 25 ps of its figure in the flow's unit list
-     - make pnr over every unit of the layout list in one call, with scripts/check_pnr.sh reading the insertion delay at both corners and the constraint values; kn_ret_place now meets hold
+     - Outputs hold until 40 ps after the edge and inputs count on at most 15 ps (40 less a 25 ps skew allowance). Ports are timed from the clock's arrival at one register of the unit (the first flip-flop by name) at each corner, and that arrival, which the top-level tree is built to, must stay within 25 ps of the unit's figure in the flow's unit list
+     - make pnr over every unit of the layout list in one call, with scripts/check_pnr.sh reading the reference register's clock arrival at both corners and the constraint values; kn_ret_place now meets hold
      - passes (every unit on the release RTL, in one call)
    * - P5
      - high
