@@ -694,7 +694,7 @@
                        ST_DESC_FAULT));
     end
     $display("cover: %0d job bytes above 2 completed DESC_FAULT, sequence numbers 0 to %0d",
-             jobs.size(), jobs.size() - 1);
+             $size(jobs), $size(jobs) - 1);
 
     // The ring goes on
     post(id, 0, kn_model_batch_make(index, JOB_SMEM, 4, $urandom, READS_NO_N), 19);
