@@ -159,34 +159,28 @@ allows. Every test writes its wall and CPU seconds to
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
 The figures below are the step times of the release run, ``.ci/run`` from a
-clean clone of 8d8f2d4 with an empty ``HOME`` and ``CI_JOBS=4``, on the
-eight-core machine while ``make pnr`` used four more threads and ``make
-synth`` and ``make netlist`` two beside it. The CPU time of a step is that
-of its finished child processes. With four jobs the target runs go last
-instead of beside coverage.
+clean clone of a752b3a with an empty ``HOME`` at its default of eight jobs,
+on the eight-core machine while ``make synth`` and then ``make netlist`` used
+two threads beside it. The CPU time of a step is that of its finished child
+processes. The target runs go beside coverage, which takes six jobs.
 
 ==========  =========  =========
 Step        Wall       CPU
 ==========  =========  =========
-lint        1:31       1:32
-test        22:56      1:56:50
+lint        1:11       1:12
+test        15:09      1:49:04
 elab        0:01       0:01
-coverage    10:09      39:03
-formal      3:07       12:16
-mutants     1:07       5:38
-targets     1:04       3:55
-total       39:55      2:59:15
+coverage    8:52       41:03
+targets     1:45       4:06
+formal      1:37       11:05
+mutants     0:46       5:27
+total       27:36      2:51:58
 ==========  =========  =========
 
-The run meets both limits. It has 49 more tests than the release run of
-release 1.0 (2:37:28 of CPU time on d559a34, at a load near 10) and 19 more
-than the first statement of release 1.1 (2:20:09 on 432fe76), most of them
-top-level runs of one to two CPU-minutes: the DRAM-error runs with
-re-seeding, the slow-port runs limited by ARREADY and on the old sharing,
-the sweep's two locate cases and the early-free test bug. The load during
-this run was between 5 and 12, and the runs were not made side by side, so
-how much of the growth is load is not measured. On two cores the run is
-expected to take about 90 of CI's 120 minutes; no run was made there.
+The run meets both limits. Its load was not recorded step by step, and a
+test's CPU time grows with the load, so the figures of runs on different
+days and loads do not compare closely. On two cores the run is expected to
+take about 86 of CI's 120 minutes; no run was made there.
 For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
 document, "Checker cost"): the ready store's checker works only on the edges
 where its store is not empty and quiet, and the memory port, cache bank and

@@ -145,8 +145,8 @@ Contigs and strands
 
 A text position p below L is on the forward strand. A seed of length m at
 p >= L is on the reverse strand and maps to forward position 2L - p - m. The
-host writes up to 16,384 contig starts in increasing order (start 0 = 0) and
-the contig count. A position x belongs to the contig with the largest start
+host writes up to CONTIGS contig starts (16,384 at the default size) in
+increasing order (start 0 = 0) and the contig count. A position x belongs to the contig with the largest start
 at or below x; entries at or above the count are treated as greater than any
 position. A seed that crosses the start of the next contig, or the end of
 the forward strand (p < L < p + m), is flagged BOUNDARY and carries no

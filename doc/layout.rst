@@ -255,11 +255,11 @@ Results
 -------
 
 The figures below are from one call of ``make pnr PNR_JOBS=3 NUM_CORES=2``
-over the 27 units of ``flow/units.mk`` on the release commit 5d30701. It
-took 15 min 36 s of wall time and 4,000 CPU-seconds and peaked at 5.9 GB, on
-the eight-core machine, with synthesis of the whole design at two threads
-beside it for the first four minutes and the netlist tests after that. The
-stage databases took 35 GB.
+over the 27 units of ``flow/units.mk`` on the release commit a752b3a. It
+took 16 min 58 s of wall time and 4,355 CPU-seconds and peaked at 5.9 GB, on
+the eight-core machine with nothing else running. The stage databases took
+35 GB. A call on the commit before, with the same RTL, constraints and flow,
+gave the same table.
 
 Every unit passed. Slack is the routed worst slack after extraction, in
 picoseconds, and the total negative slack of every unit was zero. The tree
@@ -381,7 +381,8 @@ Synthesis of the whole design
 -----------------------------
 
 ``make synth`` synthesizes and times kn_top at full size. On the release
-commit it took 226 s of wall time at two threads and peaked at 7.3 GB. The
+commit it took 7 minutes of wall time at two threads beside the CI run and
+peaked at 7.6 GB. The
 netlist has 2,294,069 cells, 545,765 of them registers, in 1,680,808 um2.
 The layout estimate meets the clock with 10.7 ps to spare. The netlist's own
 worst slack, with ideal wires and no buffering, is -1,436.5 ps. The worst
@@ -549,15 +550,16 @@ Test                           Result
 ``test-netlist-count-rtl``     Passed in 1 s, with the completion interrupt
                                at cycle 2,325 and the DESC_FAULT completion
                                interrupt at cycle 2,381.
-``test-netlist-count``         Passed in 5 s (12 CPU-seconds). No control
+``test-netlist-count``         Passed in 14 s (14 CPU-seconds). No control
                                output was unknown after reset, and both
                                interrupts came at the RTL's cycles.
-``test-netlist-count-icarus``  Passed in 616 s of wall and 617 s of CPU
+``test-netlist-count-icarus``  Passed in 894 s of wall and 702 s of CPU
                                time, with both interrupts at the RTL's
                                cycles.
 =============================  ================================================
 
 The figures are from one run of ``make netlist`` on the release commit,
-which took 11 min 5 s in all and peaked at 7.4 GB. None of these tests is
+which took 16 min 41 s in all beside the CI run and peaked at 7.4 GB. None
+of these tests is
 part of ``make test``, because the synthesis of the netlist alone takes over
 two minutes.

@@ -312,12 +312,12 @@ decoder queues moved the line of M030 up by two, to a text that stands
 twice in the file, and the pick's new register moved M047's line down by
 two in the same way, so both rows now name the new line numbers.
 
-In the release run of release 1.1 (``.ci/run`` on 8d8f2d4), ``make
+In the release run of release 1.1 (``.ci/run`` on a752b3a), ``make
 mutants-ci`` killed 66 of the 72 rows. The survivors are M003, M005, M018,
-M030 and M047, each settled as equivalent, and M065, which is waived. Of
-their files only the context unit changed since they were last proved, so
-M018 was proved again (``make mutant-proofs PROOF=M018``: the same netlist
-as the design, 1,466 cells, 6 s). On the first statement of release 1.1
+M030 and M047, each settled as equivalent, and M065, which is waived. None
+of their modules changed after the run on 8d8f2d4, for which M018 was proved
+again (``make mutant-proofs PROOF=M018``: the same netlist as the design,
+1,466 cells, 6 s). On the first statement of release 1.1
 (432fe76) the run killed 53 of 59, and eqy proved M030 in 78 s and M047
 in 199 s on that RTL, which is the same for their units. M024
 (``kn_dma``) survived one run on the commit before, because the decoder
