@@ -826,8 +826,9 @@ Errors and abort (kn_err)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Error events carry a ring and a status code. The unit keeps each ring's first
-error, raises the ring's error interrupt, stops descriptor fetch on a ring
-fault, and sequences an abort (specification, "Abort").
+error code, raises the ring's error interrupt at every event (the first and
+each later one, until the host clears the ring), stops descriptor fetch on a
+ring fault, and sequences an abort (specification, "Abort").
 
 Locate path
 -----------

@@ -1,10 +1,10 @@
 // Error capture, per-ring fault state and abort sequencing
 //
 // Each ring keeps the first nonzero code reported for it and a FAULT bit for
-// RING_FAULT. A fault or an abort stops the ring's descriptor fetch and has
-// the decoder and the result writer drop its work; an abort reports done once
-// the ring has no open epoch and no fetch in flight. Everything is held until
-// the host clears the ring.
+// RING_FAULT; every report, first or later, raises its error interrupt. A
+// fault or an abort stops the ring's descriptor fetch and has the decoder and
+// the result writer drop its work; an abort reports done once the ring has no
+// open epoch and no fetch in flight. All is held until the host clears it.
 `include "kn_defs.vh"
 
 module kn_err #(
@@ -94,7 +94,7 @@ module kn_err #(
   // in the cycle of the request shows up in ring_fetching or ring_open.
   wire [RINGS-1:0] quiet = ~ring_open & ~ring_fetching;
   wire [RINGS-1:0] abort_finish = active_reg & settled_reg & quiet;
-  wire [RINGS-1:0] first_error = event_hit & ~ring_clear;
+  wire [RINGS-1:0] error_event = event_hit & ~ring_clear;
   wire [RINGS-1:0] new_fault = event_fault & ~fault_reg & ~ring_clear;
 
   always @(posedge clk) begin
@@ -115,9 +115,9 @@ module kn_err #(
           settled_reg[ring] <= 1'b0;
           done_reg[ring]    <= 1'b0;
         end else begin
-          if (first_error[ring] && (error_reg[ring] == `KN_ST_OK)) begin
+          if (error_event[ring]) irq_reg[ring] <= 1'b1;
+          if (error_event[ring] && (error_reg[ring] == `KN_ST_OK)) begin
             error_reg[ring] <= event_code[ring];
-            irq_reg[ring]   <= 1'b1;
           end
           if (new_fault[ring]) begin
             fault_reg[ring] <= 1'b1;

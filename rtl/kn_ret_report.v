@@ -54,8 +54,9 @@ module kn_ret_report (
   assign m_err_code  = err_code_reg;
 
   // Reads and positions that ended on a DRAM or format error. Both can come
-  // in one cycle, so each ring holds one waiting report. The error unit keeps
-  // only a ring's first error, so a report that finds one waiting is dropped.
+  // in one cycle, so each ring holds one waiting report. A report that finds
+  // one waiting is dropped: the error unit keeps only a ring's first code, and
+  // the waiting report raises the ring's error interrupt after both errors.
   wire read_error = place_valid && place_summary &&
       ((place_status == `KN_ST_MEM_ERROR) || (place_status == `KN_ST_FORMAT_ERROR));
   wire position_error = pos_valid &&
