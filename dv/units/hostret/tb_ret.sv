@@ -1350,6 +1350,8 @@ module tb_ret;
     check("ring 4 CPL_PROD after the failure", cpl_prod[4*16+:16], 16'd1);
     check("ring 4 fault", ring_fault[4], 1'b1);
     check("ring 4 first error", ring_error[4*8+:8], `KN_ST_RING_FAULT);
+    // The failed record is an error and a new fault in one cycle, which make
+    // one pulse. The ABORTED summaries below report nothing.
     check("ring 4 error interrupts", irq_err_count[4], 1);
     check("ring 4 stopped", ring_stop[4], 1'b1);
     check("ring 5 completions", completions[5], 1);
@@ -1416,7 +1418,10 @@ module tb_ret;
     wait_until_quiet();
     bad_beat.delete(bad);
     check("ring 6 completions", completions[6], 1);
-    check("ring 6 error interrupts", irq_err_count[6], 1);
+    // One for the WRITE_ERROR and one for the MEM_ERROR read, which comes
+    // after the code is recorded and does not replace it
+    check("ring 6 error interrupts", irq_err_count[6], 2);
+    check("ring 6 error after the MEM_ERROR read", ring_error[6*8+:8], `KN_ST_WRITE_ERROR);
     for (int k = 0; k < 2; k++)
       check($sformatf("record %0d before the error", k), read_beat(
             batches[batch].res_addr + 64 + 32 * k), placed[batch][k].data);
@@ -1469,8 +1474,10 @@ module tb_ret;
     check("ring 7 completions", completions[7], many ? 5 : 2);
     check("ring 7 abort done", ring_abort_done[7], 1'b1);
     check("ring 7 abort active after", ring_abort_active[7], 1'b0);
-    // A FORMAT_ERROR read is a fault of its own, so it raises a second error
-    // interrupt and becomes the first error
+    // The abort's done raises one error interrupt. With +abort_many the
+    // FORMAT_ERROR read raises another, long before the last epoch closes,
+    // and becomes the ring's code. Only the result writer reports here, and
+    // it passes on no N_IN_PATTERN, HOST_ERROR or ABORTED summary.
     check("ring 7 error interrupts", irq_err_count[7], many ? 2 : 1);
     if (many) check("ring 7 first error", ring_error[7*8+:8], `KN_ST_FORMAT_ERROR);
     pulse_clear(7);
@@ -2831,6 +2838,63 @@ module tb_ret;
     end
   endtask
 
+  // Later errors of a ring that already holds a code: each error pulses the
+  // error interrupt once, an ABORTED summary does not, and the code stays the
+  // first one
+  task automatic check_later_error(input int ring, input int base, input int pulses,
+                                   input string after);
+    wait_until_quiet(20000, 1);
+    check($sformatf("ring %0d error interrupts up to %s", ring, after), irq_err_count[ring] - base,
+          pulses);
+    check($sformatf("ring %0d error after %s", ring, after), ring_error[ring*8+:8],
+          `KN_ST_WRITE_ERROR);
+  endtask
+
+  task automatic phase_later_errors;
+    int first, second;
+    int base, done;
+    $display("phase: error interrupts after the first error");
+    wait_until_quiet();
+    pulse_clear(6);
+    seq_next[6] = 0;
+    base = irq_err_count[6];
+    done = completions[6];
+    allocate(6, first, 6, `KN_JOB_COUNT);
+    setup(first);
+    allocate(6, second, 2, `KN_JOB_COUNT);
+    setup(second);
+    batches[first].status  = `KN_ST_WRITE_ERROR;
+    batches[second].status = `KN_ST_WRITE_ERROR;
+    bad_beat[batches[first].res_addr] = 1;
+    bad_beat[batches[second].res_addr] = 1;
+
+    post_summary(first, 0, `KN_ST_OK);
+    check_later_error(6, base, 1, "the first write error");
+    post_summary(first, 2, `KN_ST_MEM_ERROR);
+    check_later_error(6, base, 2, "a MEM_ERROR read");
+    post_summary(first, 3, `KN_ST_FORMAT_ERROR);
+    check_later_error(6, base, 3, "a FORMAT_ERROR read");
+    post_summary(first, 4, `KN_ST_ABORTED);
+    post_summary(first, 5, `KN_ST_ABORTED);
+    check_later_error(6, base, 3, "two ABORTED reads");
+
+    // Read 1 shares the failed beat. A batch reports WRITE_ERROR once, so
+    // only the next batch's failed write counts.
+    post_summary(first, 1, `KN_ST_OK);
+    check_later_error(6, base, 3, "a second failed write of the batch");
+    post_summary(second, 0, `KN_ST_OK);
+    check_later_error(6, base, 4, "the next batch's write error");
+    post_summary(second, 1, `KN_ST_OK);
+    wait_until_quiet();
+    check("ring 6 completions after the later errors", completions[6] - done, 2);
+    check("ring 6 writes to the failed beat", writes_seen[batches[first].res_addr], 2);
+    bad_beat.delete(batches[first].res_addr);
+    bad_beat.delete(batches[second].res_addr);
+    pulse_clear(6);
+    repeat (2) @(posedge clk);
+    check("ring 6 error after the clear", ring_error[6*8+:8], 8'h00);
+  endtask
+
   initial begin
     for (int q = 0; q < 16; q++) begin
       cfg_cpl_base[q] = 64'h0000_0010_0000_0000 + 64'h1_0000 * q + 64'h20;
@@ -2875,6 +2939,8 @@ module tb_ret;
     phase_every_epoch_open();
     phase_reset_counts();
     phase_completion_queue();
+    // Last, so that the phases above keep their random draws
+    phase_later_errors();
 
     check("settled bits compared with the bench's count", settled_seen > 0, 1'b1);
     $display("count reads beside their own row write: %0d, settles beside another row write: %0d",
