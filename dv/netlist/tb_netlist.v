@@ -476,6 +476,11 @@ module tb_netlist;
   localparam [7:0] FAULT_JOB = 8'h8c;
   localparam [63:0] FAULT_TAG = 64'h6e65746c69737432;
   localparam [31:0] FAULT_RESULT_SIZE = 32'd64;
+
+  // The same descriptor again, with a valid job byte but a nonzero byte 0x3F
+  localparam [7:0] RESERVED_BYTE = 8'h80;
+  localparam [63:0] RESERVED_TAG = 64'h6e65746c69737433;
+
   reg [511:0] fault_descriptor;
   reg [63:0] fault_result;
   reg [255:0] fault_completion;
@@ -592,6 +597,56 @@ module tb_netlist;
     if (value !== 32'h0001_0001) begin
       $display("IRQ_STATUS 0x%08h, expected 0x00010001", value);
       fail("IRQ_STATUS after DESC_FAULT");
+    end
+    axil_write(`KN_REG_IRQ_STATUS, 32'h0001_0001);
+    repeat (4) @(negedge clk);
+    if (irq !== 1'b0) fail("irq still high after IRQ_STATUS was cleared");
+
+    // Second fault on the same ring, in slot 2
+    fault_descriptor[`KN_DESC_TYPE] = {6'd0, `KN_JOB_SMEM};
+    fault_descriptor[`KN_DESC_TAG] = RESERVED_TAG;
+    fault_descriptor[511:504] = RESERVED_BYTE;
+    host_mem[RING_BASE[15:5] + 4] = fault_descriptor[255:0];
+    host_mem[RING_BASE[15:5] + 5] = fault_descriptor[511:256];
+
+    fault_completion = 256'd0;
+    fault_completion[63:0] = RESERVED_TAG;
+    fault_completion[79:64] = 16'd2;
+    fault_completion[87:80] = 8'h07;
+    fault_completion[95:88] = fault_descriptor[`KN_DESC_TYPE];
+
+    // Only the error interrupt is enabled, so that irq can rise only through
+    // bit 16. Unlike the waits above, a missing interrupt does not end the test.
+    axil_write(`KN_REG_IRQ_ENABLE, 32'h0001_0000);
+    axil_write(`KN_REG_RING_BASE + `KN_RREG_CPL_CONS, 32'd2);
+    axil_write(`KN_REG_RING_BASE + `KN_RREG_PROD, 32'd3);
+    while (irq !== 1'b1 && cycle < WATCHDOG) @(sample);
+    if (irq !== 1'b1) fail("no error interrupt for the second DESC_FAULT within the watchdog");
+    else $display("second DESC_FAULT error interrupt at cycle %0d", cycle);
+
+    // The error bit may be set before CPL_PROD moves, so CPL_PROD is polled
+    axil_read(`KN_REG_RING_BASE + `KN_RREG_CPL_PROD, value);
+    while (value[15:0] !== 16'd3 && cycle < WATCHDOG)
+      axil_read(`KN_REG_RING_BASE + `KN_RREG_CPL_PROD, value);
+    if (value[15:0] !== 16'd3) fail("CPL_PROD is not 3 after the second faulty descriptor");
+    completion = host_mem[CPL_BASE[15:5] + 2];
+    if (completion !== fault_completion) begin
+      $display("completion %h, expected %h", completion, fault_completion);
+      fail("second DESC_FAULT completion record");
+    end
+    if (host_mem[fault_result[15:5]] !== 256'd0 || host_mem[fault_result[15:5] + 1] !== 256'd0)
+      fail("result area of the second faulty descriptor written");
+
+    // First error code kept, error interrupt raised again
+    axil_read(`KN_REG_RING_BASE + `KN_RREG_STATUS, value);
+    if (value[15:8] !== 8'h07 || value[1] !== 1'b0) begin
+      $display("ring STATUS 0x%08h", value);
+      fail("ring STATUS after the second DESC_FAULT");
+    end
+    axil_read(`KN_REG_IRQ_STATUS, value);
+    if (value !== 32'h0001_0001) begin
+      $display("IRQ_STATUS 0x%08h, expected 0x00010001", value);
+      fail("IRQ_STATUS after the second DESC_FAULT");
     end
     axil_write(`KN_REG_IRQ_STATUS, 32'h0001_0001);
     repeat (4) @(negedge clk);
