@@ -20,6 +20,11 @@ module tb_dram #(
 );
   import tb_pkg::*;
 
+  // Test hooks, off by default: the response of a failing line, and bits set in the data of
+  // chosen lines (a reserved byte, say)
+  logic [1:0] error_resp = 2'b10;
+  bit [511:0] line_set_bits[longint];
+
   // Reads waiting per ARID, oldest first
   longint due_q[256][$];
   longint addr_q[256][$];
@@ -101,11 +106,12 @@ module tb_dram #(
           longint address;
           address = addr_q[id_pick][0] & ~longint'(63);
           kn_model_dram_line(index, address, line);
+          if (line_set_bits.exists(address)) line |= line_set_bits[address];
           rvalid <= 1;
           rid <= 8'(id_pick);
           rlast <= 1;
           if (dram_error_line.exists(address)) begin
-            rresp <= 2'b10;
+            rresp <= error_resp;
             rdata <= line;
             dram_error_reads++;
           end else begin

@@ -704,23 +704,186 @@
       fail($sformatf("good batch completion %s", hex_bytes(b_completion[id], 32)));
   endtask
 
-  // Two faulty descriptors and a LENGTH_ERROR read on ring 0, the host clearing the error
-  // interrupt after each
-  task automatic test_desc_fault_irq();
-    string steps[3] = '{"first DESC_FAULT (reserved byte)", "second DESC_FAULT (read count 0)",
-                        "LENGTH_ERROR read after two DESC_FAULT batches"};
-    logic [31:0] status;
-    start_engine(1);
-    axil.read(`KN_REG_IRQ_STATUS, status);
-    if (status[16]) fail($sformatf("IRQ_STATUS 0x%08h before any error", status));
-    foreach (steps[step]) begin
-      chandle batch;
-      int id;
-      int hits;
-      int wait_cycles = 0;
+  // Error interrupt helpers
 
-      // Reserved byte, read count 0, then one read of 321 bases in a good batch
-      batch = kn_model_batch_make(index, JOB_COUNT, 8, $urandom, READS_NO_N);
+  // After a completion on ring q: the ring keeps its first error code and shows FAULT only
+  // when told, and bit 16 + q is the only error bit set, with irq high, or no error bit is
+  // set and irq stays low. A raised bit is then cleared and read back.
+  task automatic check_error_irq(int q, string step, int first_code, bit raised,
+                                 bit fault = 0);
+    logic [31:0] status;
+    bit [15:0] expected = raised ? 16'(1) << q : 16'h0;
+    int wait_cycles = 0;
+    axil.read(ring_reg(q, `KN_RREG_STATUS), status);
+    if (status[1] != fault)
+      fail($sformatf("%s: ring %0d STATUS 0x%08h, FAULT expected %0d", step, q, status, fault));
+    if (status[15:8] != first_code)
+      fail($sformatf("%s: ring %0d first error code 0x%02h, expected 0x%02h", step, q,
+                     status[15:8], first_code));
+
+    // A bit that must stay clear gets the same cycles to rise as one that must be set
+    while (irq !== raised && wait_cycles < 16) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (!raised) repeat (16) @(posedge clk);
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    $display("%s: ring %0d IRQ_STATUS 0x%08h, irq %b (cycle %0d)", step, q, status, irq, cycle);
+    if (status[31:16] != expected)
+      fail($sformatf("%s: IRQ_STATUS 0x%08h, expected error bits 0x%04h (ring %0d)", step,
+                     status, expected, q));
+    if (irq !== raised)
+      fail($sformatf("%s: irq %b with IRQ_STATUS 0x%08h and every interrupt enabled", step, irq,
+                     status));
+    if (!raised) return;
+
+    // Host clear
+    axil.write(`KN_REG_IRQ_STATUS, 32'(1) << (16 + q));
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status[31:16] != 0)
+      fail($sformatf("%s: IRQ_STATUS 0x%08h after writing 1 to bit %0d", step, status, 16 + q));
+    if (irq !== 1'b0) fail($sformatf("%s: irq high after the clear", step));
+  endtask
+
+  task automatic expect_read_status(int id, int status, string step);
+    int hits;
+    count_statuses(id, status, hits);
+    $display("%s: %0d of %0d reads ended with status 0x%02h", step, hits, b_count[id], status);
+    if (!b_done[id]) fail($sformatf("%s: no completion record", step));
+    else if (hits == 0) fail($sformatf("%s: no read ended with status 0x%02h", step, status));
+  endtask
+
+  // The same response and line bits on all four DRAM ports
+  function automatic void dram_error_response(logic [1:0] response);
+    g_port[0].dram.error_resp = response;
+    g_port[1].dram.error_resp = response;
+    g_port[2].dram.error_resp = response;
+    g_port[3].dram.error_resp = response;
+  endfunction
+
+  function automatic void dram_line_bits(longint line, bit [511:0] bits);
+    g_port[0].dram.line_set_bits[line] = bits;
+    g_port[1].dram.line_set_bits[line] = bits;
+    g_port[2].dram.line_set_bits[line] = bits;
+    g_port[3].dram.line_set_bits[line] = bits;
+  endfunction
+
+  function automatic void dram_line_bits_clear();
+    g_port[0].dram.line_set_bits.delete();
+    g_port[1].dram.line_set_bits.delete();
+    g_port[2].dram.line_set_bits.delete();
+    g_port[3].dram.line_set_bits.delete();
+  endfunction
+
+  // A model batch with its reads cut to at most 60 bases, which keeps a count batch with a
+  // cold cache under 20,000 cycles
+  function automatic chandle short_batch(int job, int count, int options);
+    chandle batch = kn_model_batch_make(index, job, count, $urandom, options);
+    for (int read = 0; read < count; read++)
+      if (kn_model_batch_length(batch, read) > 60) kn_model_batch_set_length(batch, read, 60);
+    return batch;
+  endfunction
+
+  // Rewrite the index registers while idle, which empties the bucket cache, so that the
+  // next batch reads its lines from DRAM
+  task automatic flush_bucket_cache();
+    wait_idle();
+    program_index(index);
+  endtask
+
+  // 12-mer value of a count read's lookup, or -1 when it makes none
+  function automatic longint count_kmer_value(chandle batch, int read);
+    int length = kn_model_batch_length(batch, read);
+    longint value = 0;
+    if (length < 12 || length > 320) return -1;
+    for (int i = length - 12; i < length; i++) begin
+      int code = base_code(kn_model_batch_byte(batch, read, i));
+      if (code < 0) return -1;
+      value = (value << 2) | code;
+    end
+    return value;
+  endfunction
+
+  // Take the completion of a count batch whose reads marked in touches read an entry or
+  // line with a reserved bit set. The model's results are those of the clean index, so we
+  // judge the batch here: those reads end FORMAT_ERROR with an empty interval, and the
+  // others have the model's summary.
+  task automatic take_format_batch(int id, ref bit touches[$], input string step);
+    bit [255:0] record;
+    bit [255:0] expect_record;
+    int hits = 0;
+    int ok_count = 0;
+    int other_count = 0;
+    take_completion(b_ring[id], id, record);
+    for (int read = 0; read < b_count[id]; read++) begin
+      bit [255:0] beat = host.peek(b_res_addr[id] + 16 * read);
+      bit [31:0] mask = host.peek_written(b_res_addr[id] + 16 * read);
+      bit [127:0] summary = (read % 2 == 0) ? beat[127:0] : beat[255:128];
+      bit [127:0] expect_summary = '0;
+      if (((read % 2 == 0) ? mask[15:0] : mask[31:16]) != 16'hffff)
+        fail($sformatf("%s: summary of read %0d not written", step, read));
+      if (touches[read]) begin
+        expect_summary[127:120] = ST_FORMAT_ERROR;
+        hits++;
+      end else begin
+        kn_model_expect_summary(b_handle[id], read, expect_summary);
+      end
+      if (summary != expect_summary)
+        fail($sformatf("%s: read %0d summary %s, expected %s", step, read,
+                       hex_bytes(256'(summary), 16), hex_bytes(256'(expect_summary), 16)));
+      if (summary[127:120] == ST_OK) ok_count++;
+      else other_count++;
+    end
+    kn_model_expect_completion(b_handle[id], b_tag[id], b_seq[id], ST_OK,
+                               kn_model_expect_total_records(b_handle[id]), expect_record);
+    expect_record[8*'h10+:16] = 16'(ok_count);
+    expect_record[8*'h12+:16] = 16'(other_count);
+    if (record != expect_record)
+      fail($sformatf("%s: completion %s, expected %s", step, hex_bytes(record, 32),
+                     hex_bytes(expect_record, 32)));
+    $display("%s: %0d of %0d reads read the bad bits", step, hits, b_count[id]);
+    if (hits == 0) fail($sformatf("%s: no read reached the bad bits", step));
+  endtask
+
+  // Error interrupt at every error status. Ring 0 takes two faulty descriptors and a
+  // LENGTH_ERROR read, then a ring picked from the seed takes a first error and each later
+  // error status in turn, ending with a RING_FAULT. ABORTED is not tried, because an abort
+  // sets the same bit when it is done.
+  task automatic test_desc_fault_irq();
+    string ring0_steps[3] = '{"first DESC_FAULT (reserved byte)",
+                              "second DESC_FAULT (read count 0)",
+                              "LENGTH_ERROR read after two DESC_FAULT batches"};
+    string steps[17] = '{"first error, a read of 65535 bases (LENGTH_ERROR)",
+                         "an N in a count pattern (N_IN_PATTERN)",
+                         "a read of 0 bases (LENGTH_ERROR)",
+                         "a read of 400 bases (LENGTH_ERROR)",
+                         "SLVERR on a bucket line (MEM_ERROR)",
+                         "DECERR on a bucket line (MEM_ERROR)",
+                         "SLVERR on a 12-mer line (MEM_ERROR)",
+                         "DECERR on a 12-mer line (MEM_ERROR)",
+                         "SLVERR on a sample line of a locate walk (MEM_ERROR)",
+                         "reserved bit in a bucket line (FORMAT_ERROR)",
+                         "reserved bit in a 12-mer entry (FORMAT_ERROR)",
+                         "SLVERR on the length table (HOST_ERROR)",
+                         "SLVERR on read data (HOST_ERROR)",
+                         "job byte above 2 (DESC_FAULT)",
+                         "reserved bit in bytes 0x30 to 0x3F (DESC_FAULT)",
+                         "SLVERR on a summary write (WRITE_ERROR)",
+                         "SLVERR on a descriptor fetch (RING_FAULT)"};
+    logic [31:0] status;
+    int q = $urandom_range(15, 1);
+    int id;
+    void'($value$plusargs("error_ring=%d", q));
+    start_engine(1);
+    ring_setup(q);
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status[31:16] != 0) fail($sformatf("IRQ_STATUS 0x%08h before any error", status));
+
+    // Ring 0: reserved byte, read count 0, then one read of 321 bases in a good batch
+    foreach (ring0_steps[step]) begin
+      chandle batch;
+      int hits;
+      batch = short_batch(JOB_COUNT, 8, READS_NO_N);
       if (step == 2) kn_model_batch_set_length(batch, 3, 321);
       prepare(id, 0, batch);
       if (step < 2) b_status[id] = ST_DESC_FAULT;
@@ -728,40 +891,208 @@
       if (step == 1) b_desc[id][`KN_DESC_COUNT] = 16'd0;
       ring_post(id);
       wait_batches();
-      if (!b_done[id]) begin
-        fail($sformatf("%s: no completion record", steps[step]));
-        continue;
-      end
+      if (!b_done[id]) fail($sformatf("%s: no completion record", ring0_steps[step]));
       if (step == 2) begin
         count_statuses(id, ST_LENGTH_ERROR, hits);
         if (hits != 1) fail($sformatf("%0d reads ended with LENGTH_ERROR, expected 1", hits));
       end
-
-      // First error code and FAULT
-      axil.read(ring_reg(0, `KN_RREG_STATUS), status);
-      if (status[1]) fail($sformatf("%s: ring 0 STATUS 0x%08h shows FAULT", steps[step], status));
-      if (status[15:8] != ST_DESC_FAULT)
-        fail($sformatf("%s: ring 0 first error code 0x%02h, expected 0x%02h (DESC_FAULT)",
-                       steps[step], status[15:8], ST_DESC_FAULT));
-
-      // Error interrupt, then its clear
-      while (irq !== 1'b1 && wait_cycles < 16) begin
-        @(posedge clk);
-        wait_cycles++;
-      end
-      axil.read(`KN_REG_IRQ_STATUS, status);
-      $display("%s: IRQ_STATUS 0x%08h, irq %b", steps[step], status, irq);
-      if (!status[16])
-        fail($sformatf("%s: ring 0 error interrupt not raised, IRQ_STATUS 0x%08h, irq %b",
-                       steps[step], status, irq));
-      else if (irq !== 1'b1)
-        fail($sformatf("%s: irq %b with IRQ_STATUS 0x%08h and every interrupt enabled",
-                       steps[step], irq, status));
-      axil.write(`KN_REG_IRQ_STATUS, 32'(1) << 16);
-      axil.read(`KN_REG_IRQ_STATUS, status);
-      if (status[16])
-        fail($sformatf("%s: IRQ_STATUS 0x%08h after writing 1 to bit 16", steps[step], status));
+      check_error_irq(0, ring0_steps[step], ST_DESC_FAULT, 1);
     end
+
+    // Ring q: a first error, then each later error
+    $display("error ring %0d", q);
+    foreach (steps[step]) begin
+      chandle batch;
+      longint line;
+      longint value;
+      bit touches[$];
+      int old;
+      case (step)
+        // Lengths and an N
+        0, 2, 3: begin
+          batch = short_batch(JOB_COUNT, 8, READS_NO_N);
+          kn_model_batch_set_length(batch, 5, (step == 0) ? 65535 : (step == 2) ? 0 : 400);
+          post(id, q, batch);
+          wait_batches();
+          expect_read_status(id, ST_LENGTH_ERROR, steps[step]);
+        end
+        1: begin
+          batch = short_batch(JOB_COUNT, 8, READS_NO_N);
+          kn_model_batch_set_byte(batch, 2, kn_model_batch_length(batch, 2) / 2, "N");
+          post(id, q, batch);
+          wait_batches();
+          expect_read_status(id, ST_N_IN_PATTERN, steps[step]);
+        end
+
+        // DRAM errors
+        4, 5, 6, 7: begin
+          flush_bucket_cache();
+          batch = short_batch(JOB_COUNT, 16, READS_NO_N | READS_EXACT);
+          line = -1;
+          if (step < 6) begin
+            line = pick_bucket_line(batch);
+          end else begin
+            for (int read = 0; read < 16 && line < 0; read++) begin
+              value = count_kmer_value(batch, read);
+              if (value >= 0) line = (idx_kmer_base + 16 * value) & ~longint'(63);
+            end
+          end
+          if (line < 0) begin
+            fail($sformatf("%s: no read to pick a line from", steps[step]));
+            continue;
+          end
+          dram_error_response((step % 2 == 0) ? 2'b10 : 2'b11);
+          dram_error_line[line] = 1;
+          post(id, q, batch);
+          wait_batches();
+          dram_error_line.delete(line);
+          dram_error_response(2'b10);
+          expect_read_status(id, ST_MEM_ERROR, steps[step]);
+        end
+        8: begin
+          flush_bucket_cache();
+          batch = short_batch(JOB_LOCATE, 16, READS_REPEATS);
+          kn_model_batch_params(batch, 20, 30);
+          line = -1;
+          for (int read = 0; read < 16 && line < 0; read++)
+            if (kn_model_expect_record_count(batch, read) > 1) begin
+              bit [255:0] record;
+              kn_model_expect_record(batch, read, 0, record);
+              line = walk_sample_line(field(record, 0, 5));
+            end
+          if (line < 0) begin
+            fail($sformatf("%s: no walk ends on a sample line", steps[step]));
+            continue;
+          end
+          dram_error_line[line] = 1;
+          post(id, q, batch, 20, 30);
+          wait_batches();
+          dram_error_line.delete(line);
+          $display("%s: %0d positions with MEM_ERROR", steps[step], b_pos_errors[id]);
+          if (b_pos_errors[id] == 0) fail($sformatf("%s: no walk read the line", steps[step]));
+        end
+
+        // Reserved bits, with the model's index kept clean
+        9: begin
+          flush_bucket_cache();
+          batch = short_batch(JOB_COUNT, 16, READS_NO_N | READS_EXACT);
+          line = pick_bucket_line(batch);
+          if (line < 0) begin
+            fail($sformatf("%s: no read to pick a line from", steps[step]));
+            continue;
+          end
+          for (int read = 0; read < 16; read++) begin
+            longint rows[$];
+            int path_steps;
+            bit touched = 0;
+            pattern_rows(batch_read_string(batch, read), rows, path_steps);
+            foreach (rows[j]) if (idx_bucket_base + 64 * (rows[j] >> 7) == line) touched = 1;
+            touches.push_back(touched);
+          end
+          old = kn_model_bucket_poke(index, line + 63, 'h80);
+          prepare(id, q, batch);
+          ring_post(id);
+          take_format_batch(id, touches, steps[step]);
+          void'(kn_model_bucket_poke(index, line + 63, old));
+          flush_bucket_cache();
+        end
+        10: begin
+          bit [511:0] bits = '0;
+          batch = short_batch(JOB_COUNT, 16, READS_NO_N | READS_EXACT);
+          value = -1;
+          line = -1;
+
+          // An entry whose line no other read of the batch looks up
+          for (int read = 0; read < 16 && value < 0; read++) begin
+            longint candidate = count_kmer_value(batch, read);
+            bit shared = 0;
+            if (candidate < 0) continue;
+            for (int other = 0; other < 16; other++) begin
+              longint seen = count_kmer_value(batch, other);
+              if (seen >= 0 && seen != candidate && (seen >> 2) == (candidate >> 2)) shared = 1;
+            end
+            if (!shared) value = candidate;
+          end
+          if (value < 0) begin
+            fail($sformatf("%s: no read to pick an entry from", steps[step]));
+            continue;
+          end
+          line = (idx_kmer_base + 16 * value) & ~longint'(63);
+          for (int read = 0; read < 16; read++)
+            touches.push_back(count_kmer_value(batch, read) == value);
+          bits[128*(value%4)+127] = 1'b1;
+          dram_line_bits(line, bits);
+          prepare(id, q, batch);
+          ring_post(id);
+          take_format_batch(id, touches, steps[step]);
+          dram_line_bits_clear();
+          flush_bucket_cache();
+        end
+
+        // Host read errors
+        11, 12: begin
+          prepare(id, q, short_batch(JOB_COUNT, 8, READS_NO_N));
+          if (step == 11) begin
+            host.read_error_base.push_back(b_len_addr[id] + 4);
+            host.read_error_limit.push_back(b_len_addr[id] + 6);
+          end else begin
+            int length = kn_model_batch_length(b_handle[id], 3);
+            host.read_error_base.push_back(b_read_addr[id] + 320 * 3 + length / 2);
+            host.read_error_limit.push_back(b_read_addr[id] + 320 * 3 + length / 2 + 1);
+          end
+          ring_post(id);
+          wait_batches();
+          host.clear_errors();
+          expect_read_status(id, ST_HOST_ERROR, steps[step]);
+        end
+
+        // Faulty descriptors
+        13, 14: begin
+          prepare(id, q, short_batch(JOB_COUNT, 4, READS_NO_N));
+          b_status[id] = ST_DESC_FAULT;
+          if (step == 13) b_desc[id][`KN_DESC_TYPE] = 8'($urandom_range(255, 3));
+          else b_desc[id][384+$urandom_range(127)] = 1'b1;
+          ring_post(id);
+          wait_batches();
+          if (!b_done[id]) fail($sformatf("%s: no completion record", steps[step]));
+        end
+
+        // Result write error
+        15: begin
+          int failed_before = host.failed_write_addr.size();
+          prepare(id, q, short_batch(JOB_COUNT, 8, READS_NO_N));
+          host.write_error_base.push_back(b_res_addr[id] + 32);
+          host.write_error_limit.push_back(b_res_addr[id] + 64);
+          b_status[id] = ST_WRITE_ERROR;
+          ring_post(id);
+          wait_batches();
+          host.clear_errors();
+          if (!b_done[id]) fail($sformatf("%s: no completion record", steps[step]));
+          if (host.failed_write_addr.size() == failed_before)
+            fail($sformatf("%s: the failing summary write never happened", steps[step]));
+        end
+
+        // Descriptor fetch error, which stops the ring
+        default: begin
+          longint slot = ring_base(q) + 64 * (ring_prod[q] % (1 << ring_size_log2[q]));
+          prepare(id, q, short_batch(JOB_COUNT, 8, READS_NO_N));
+          b_status[id] = ST_RING_FAULT;
+          host.read_error_base.push_back(slot);
+          host.read_error_limit.push_back(slot + 64);
+          ring_post(id);
+          wait_batches();
+          if (!b_done[id]) fail($sformatf("%s: no completion record", steps[step]));
+        end
+      endcase
+      check_error_irq(q, steps[step], ST_LENGTH_ERROR, step != 1, step == 16);
+    end
+
+    // Ring q back in service
+    host.clear_errors();
+    ring_recover(q);
+    post(id, q, short_batch(JOB_COUNT, 8, READS_NO_N));
+    wait_batches();
+    check_error_irq(q, "good batch after CLEAR", ST_OK, 0);
   endtask
 
   // Reset in mid-traffic with the bus models reset too, then a full batch

@@ -17,7 +17,7 @@ TOP_TESTS += test-top-single test-top-single-full test-top-batch-sizes test-top-
 	test-top-bucket-edge test-top-backpressure test-top-err-bucket test-top-err-kmer \
 	test-top-err-length test-top-err-read-data test-top-err-result-write test-top-err-desc \
 	test-top-desc-fault test-top-desc-fault-job test-top-desc-fault-job-full \
-	test-top-desc-fault-irq \
+	test-top-desc-fault-irq test-top-desc-fault-irq-full \
 	test-top-reset test-top-reset-strict test-top-index-regs test-top-cpl-credit \
 	test-top-cpl-write-error test-top-random-s1 test-top-random-s2 test-top-random-full \
 	test-top-smem test-top-smem-r4 test-top-smem-list test-top-smem-full \
@@ -105,6 +105,9 @@ test-top-desc-fault-job-full:
 
 test-top-desc-fault-irq:
 	@$(call TOP_TEST,test-top-desc-fault-irq,35,desc_fault_irq,$(TOP_SMALL))
+
+test-top-desc-fault-irq-full:
+	@$(call TOP_TEST,test-top-desc-fault-irq-full,36,desc_fault_irq)
 
 test-top-reset:
 	@$(call TOP_TEST,test-top-reset,27,reset,$(TOP_SMALL))
