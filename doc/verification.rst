@@ -30,8 +30,10 @@ Part                What it does
 ``tb_dram``         One per DRAM port. Serves the model's index image a 64-byte
                     line per read, with 200 to 400 cycles of random latency, returns
                     reordered across IDs and in order within an ID, and SLVERR on
-                    chosen lines. ``dram_fixed_latency`` gives exactly 300 cycles for
-                    the performance runs. Two options shape the traffic: one
+                    chosen lines (DECERR when a test asks for it). A test can
+                    also set bits in a chosen line, such as a reserved byte.
+                    ``dram_fixed_latency`` gives exactly 300 cycles for the
+                    performance runs. Two options shape the traffic: one
                     port's ARREADY can be held low on a share of cycles, and R
                     can be gated so that every port returns only in the open
                     part of a common period
@@ -230,15 +232,28 @@ test-top-desc-fault-job         SMEM descriptors with job bytes 0x8C, 0xFF, 0x9F
                                 DESC_FAULT record, so the other descriptor-fault
                                 tests check it too
 test-top-desc-fault-job-full    The same at full size
-test-top-desc-fault-irq         Ring 0 gets a descriptor with a nonzero reserved
-                                byte, one with a read count of 0, and a count batch
-                                with one read of 321 bases. After each completes,
-                                the first error code must still be DESC_FAULT and
-                                the error interrupt must be raised with irq high,
-                                and the host then clears it and reads it back as 0.
-                                The engine raises the interrupt at the first error
-                                only, so the second and third checks fail, and the
-                                test is a listed known failure
+test-top-desc-fault-irq         The ring's error interrupt at every error status.
+                                Ring 0 gets a descriptor with a nonzero reserved byte,
+                                one with a read count of 0 and a count batch with one
+                                read of 321 bases. A ring picked from the seed
+                                (1 to 15) then gets a read of 65,535 bases as its first
+                                error and, one small batch each, a read of 0 and one of
+                                400 bases, SLVERR and DECERR on a bucket line and on a
+                                12-mer line, SLVERR on a sample line of a locate walk,
+                                a reserved bit in a bucket line and in one 12-mer
+                                entry, SLVERR on the length table and on read data, a
+                                job byte above 2, a reserved bit in bytes 0x30 to 0x3F,
+                                a failed summary write and a failed descriptor fetch.
+                                After each completion the ring must keep its first
+                                error code, its bit (16 + q) must be the only error bit
+                                of IRQ_STATUS set, with irq high, and the host clears
+                                it and reads 0 with irq low. A read with an N, between
+                                the first error and the later ones, must leave the bit
+                                clear and irq low. The failed fetch must also set
+                                FAULT, and the ring is then cleared and runs a good
+                                batch. ABORTED is not tried, because an abort sets the
+                                same bit when it is done
+test-top-desc-fault-irq-full    The same at full size
 test-top-reset                  Reset in mid-traffic with the bus models reset too
                                 (design review R9), a register read and write in the
                                 first cycle after reset, reset values, a 256-read batch
