@@ -268,6 +268,24 @@ test-top-cpl-credit             Ring 0 with two completion slots whose host read
                                 ring 0's host catches up
 test-top-cpl-write-error        SLVERR on a completion write: CPL_PROD holds, FAULT,
                                 RING_FAULT, error interrupt, no later record
+test-top-ring-fault-irq         RING_FAULT as a later error of a ring, with only the
+                                error interrupts enabled. Ring 9 completes DESC_FAULT
+                                and then a descriptor fetch error. Ring 3 gets three
+                                descriptors with one doorbell and SLVERR on the first
+                                one's fetch. Ring 9, already faulted, gets a doorbell
+                                past its ring size, and ring 12 a completion write
+                                error after a LENGTH_ERROR read. After each error the
+                                ring's error interrupt must be set with irq high, and
+                                the host then clears it. FAULT and the first error
+                                code are checked after each error, and the code must
+                                stay DESC_FAULT on ring 9 and LENGTH_ERROR on ring 12.
+                                On ring 3 the host holds its write channel and lets
+                                one completion record through at a time, so every
+                                RING_FAULT completion is checked after the previous
+                                clear. A later descriptor that was never fetched gets
+                                no record, and the test fails when fewer than two
+                                complete. Ring 9 then runs a good batch after disable,
+                                CLEAR and enable
 test-top-smem                   SMEM batches at minimum lengths 1, 19 and 25, one from
                                 planted repeats
 test-top-smem-r4                Reads built for design review R4

@@ -1237,6 +1237,223 @@
     wait_batches();
   endtask
 
+  // Error interrupt of ring q after an error: bit 16 + q set with irq high, then the host's
+  // clear. Only the error interrupts are enabled, so irq follows them alone. Where another
+  // raise may follow at once, the value after the clear is only shown.
+  task automatic later_error_irq(int q, string step, bit clear_settles = 1,
+                                 int wait_limit = 16);
+    logic [31:0] status;
+    int wait_cycles = 0;
+    while (irq !== 1'b1 && wait_cycles < wait_limit) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    $display("%s: IRQ_STATUS 0x%08h, irq %b", step, status, irq);
+    if (!status[16+q])
+      fail($sformatf("%s: ring %0d error interrupt not raised, IRQ_STATUS 0x%08h, irq %b", step,
+                     q, status, irq));
+    else if (irq !== 1'b1)
+      fail($sformatf("%s: irq %b with IRQ_STATUS 0x%08h", step, irq, status));
+    axil.write(`KN_REG_IRQ_STATUS, 32'(1) << (16 + q));
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (!clear_settles)
+      $display("%s: IRQ_STATUS 0x%08h, irq %b after the clear", step, status, irq);
+    else if (status[31:16] != 0 || irq !== 1'b0)
+      fail($sformatf("%s: IRQ_STATUS 0x%08h, irq %b after writing 1 to bit %0d", step, status,
+                     irq, 16 + q));
+  endtask
+
+  task automatic later_error_status(int q, bit fault, int code, string step);
+    logic [31:0] status;
+    axil.read(ring_reg(q, `KN_RREG_STATUS), status);
+    if (status[1] !== fault || status[15:8] !== 8'(code))
+      fail($sformatf("%s: ring %0d STATUS 0x%08h, expected FAULT %0d and first error code 0x%02h",
+                     step, q, status, fault, code));
+  endtask
+
+  // RING_FAULT as a later error of rings 9, 3 and 12, each error raising the error interrupt
+  // again after the host has cleared it
+  task automatic test_ring_fault_irq();
+    int id;
+    int ids[3];
+    int hits;
+    int completed;
+    longint deadline;
+    string step;
+    chandle batch;
+    logic [31:0] status;
+    logic [31:0] consumer;
+    logic [31:0] completions;
+    start_engine(0);
+    axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_0000);
+    irq_check = 0;
+    ring_setup(3, 3, 3);
+    ring_setup(9, 2, 2);
+    ring_setup(12);
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status != 0 || irq !== 1'b0)
+      fail($sformatf("IRQ_STATUS 0x%08h, irq %b before any error", status, irq));
+
+    // Ring 9: DESC_FAULT first
+    step = "ring 9, DESC_FAULT";
+    prepare(id, 9, kn_model_batch_make(index, JOB_COUNT, 4, $urandom, READS_NO_N));
+    b_status[id] = ST_DESC_FAULT;
+    b_desc[id][`KN_DESC_RSVD0] = 8'h5a;
+    ring_post(id);
+    wait_batches(400000, 1 << 9);
+    later_error_status(9, 0, ST_DESC_FAULT, step);
+    later_error_irq(9, step);
+
+    // Ring 9: SLVERR on the next descriptor
+    step = "ring 9, descriptor fetch error after DESC_FAULT";
+    prepare(id, 9, kn_model_batch_make(index, JOB_COUNT, 4, $urandom, READS_NO_N));
+    b_status[id] = ST_RING_FAULT;
+    host.read_error_base.push_back(ring_base(9) + 64 * (ring_prod[9] % (1 << ring_size_log2[9])));
+    host.read_error_limit.push_back(host.read_error_base[0] + 64);
+    ring_post(id);
+    wait_batches(400000, 1 << 9);
+    if (!host_read_failed(b_desc_addr[id], 64))
+      fail($sformatf("%s: the fetch never failed", step));
+    later_error_status(9, 1, ST_DESC_FAULT, step);
+    later_error_irq(9, step);
+    wait_ring_quiet(9);
+    host.clear_errors();
+
+    // Ring 3: three descriptors behind one doorbell, the first one's fetch failing. The
+    // host holds AW and opens it for one completion record at a time, and lets its
+    // response go once the record is in memory. So the clear after one completion always
+    // comes before the next record is written, and the bit seen at a completion is that
+    // batch's own.
+    //
+    // The bench cannot make the engine fetch the later descriptors before the fault. Those
+    // fetched must complete RING_FAULT and each is checked. Those never fetched get no
+    // record, as the specification allows, and a run in which no later descriptor completes
+    // fails, because its check of a later error did not run.
+    host.awready_pct = 0;
+    host.bvalid_pct = 0;
+    for (int i = 0; i < 3; i++) begin
+      prepare(ids[i], 3, kn_model_batch_make(index, JOB_COUNT, 4, $urandom, READS_NO_N));
+      b_status[ids[i]] = ST_RING_FAULT;
+    end
+    host.read_error_base.push_back(ring_base(3));
+    host.read_error_limit.push_back(ring_base(3) + 64);
+    for (int i = 0; i < 3; i++) ring_post(ids[i], i == 2);
+
+    // BUSY may still be low just after the doorbell, so we wait for the failed fetch first.
+    // From then on the ring stays BUSY until its last record's response.
+    deadline = cycle + 400000;
+    while (!host_read_failed(b_desc_addr[ids[0]], 64) && cycle < deadline) @(posedge clk);
+    if (!host_read_failed(b_desc_addr[ids[0]], 64))
+      fail("ring 3: the first descriptor fetch never failed");
+    completed = 0;
+    forever begin
+      int seen;
+
+      // Next record, or the ring drained
+      host.awready_pct = 100;
+      while (host.b_pending.size() == 0 && cycle < deadline) begin
+        axil.read(ring_reg(3, `KN_RREG_STATUS), status);
+        if (!status[2]) break;
+        repeat (poll_gap) @(posedge clk);
+      end
+      host.awready_pct = 0;
+      if (host.b_pending.size() == 0) break;
+
+      // Its response, then the completion
+      seen = cpl_seen[3];
+      host.bvalid_pct = 100;
+      while (host.b_pending.size() > 0) @(posedge clk);
+      host.bvalid_pct = 0;
+      while (cpl_seen[3] == seen && cycle < deadline) begin
+        service_completions();
+        if (cpl_seen[3] == seen) repeat (poll_gap) @(posedge clk);
+      end
+      if (cpl_seen[3] == seen) break;
+      completed++;
+      step = $sformatf("ring 3, RING_FAULT completion %0d", completed);
+      later_error_status(3, 1, ST_RING_FAULT, step);
+      later_error_irq(3, step, 0);
+    end
+    host.awready_pct = 80;
+    host.bvalid_pct = 85;
+    if (cycle >= deadline) fail("ring 3 still BUSY or a completion missing after the fault");
+    wait_ring_quiet(3);
+    host.clear_errors();
+    for (int i = 0; i < 3; i++)
+      if (!b_done[ids[i]]) begin
+        if (i == 0 || host_read_seen(b_desc_addr[ids[i]], 64))
+          fail($sformatf("ring 3: descriptor %0d was fetched but has no completion record", i));
+        else check_not_dispatched(ids[i], "never fetched");
+      end
+    ring_pending[3].delete();
+    $display("cover: ring 3 completed %0d of 3 batches RING_FAULT", completed);
+    if (completed < 2)
+      fail("ring 3: no later batch completed RING_FAULT, so no later error was checked");
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status[31:16] != 0 || irq !== 1'b0)
+      fail($sformatf("IRQ_STATUS 0x%08h, irq %b after ring 3's last clear", status, irq));
+
+    // Ring 9, faulted: a doorbell past the ring size. No completion marks this fault, so we
+    // give the interrupt 256 cycles after the write.
+    step = "ring 9, doorbell overflow after the fault";
+    axil.read(ring_reg(9, `KN_RREG_CONS), consumer);
+    axil.read(ring_reg(9, `KN_RREG_CPL_PROD), completions);
+    axil.write(ring_reg(9, `KN_RREG_PROD), (consumer + (1 << ring_size_log2[9]) + 1) & 'hffff);
+    later_error_irq(9, step, 1, 256);
+    later_error_status(9, 1, ST_DESC_FAULT, step);
+    repeat (2000) @(posedge clk);
+    axil.read_check(ring_reg(9, `KN_RREG_CONS), consumer, 32'hffff);
+    axil.read_check(ring_reg(9, `KN_RREG_CPL_PROD), completions, 32'hffff);
+
+    // Ring 12: a LENGTH_ERROR read first
+    step = "ring 12, LENGTH_ERROR";
+    batch = kn_model_batch_make(index, JOB_COUNT, 8, $urandom, READS_NO_N);
+    kn_model_batch_set_length(batch, 3, 321);
+    post(id, 12, batch);
+    wait_batches(400000, 1 << 12);
+    count_statuses(id, ST_LENGTH_ERROR, hits);
+    if (hits != 1)
+      fail($sformatf("%s: %0d reads ended with LENGTH_ERROR, expected 1", step, hits));
+    later_error_status(12, 0, ST_LENGTH_ERROR, step);
+    later_error_irq(12, step);
+
+    // Ring 12: SLVERR on the next completion record
+    step = "ring 12, completion write error after LENGTH_ERROR";
+    prepare(id, 12, kn_model_batch_make(index, JOB_COUNT, 8, $urandom, READS_NO_N));
+    host.write_error_base.push_back(cpl_base(12) +
+                                    32 * (cpl_seen[12] % (1 << cpl_size_log2[12])));
+    host.write_error_limit.push_back(host.write_error_base[0] + 32);
+    ring_post(id);
+    deadline = cycle + 400000;
+    waiting = 1;
+    progress_cycle = cycle;
+    do begin
+      repeat (poll_gap) @(posedge clk);
+      axil.read(ring_reg(12, `KN_RREG_STATUS), status);
+    end while ((!status[1] || status[2]) && cycle < deadline);
+    waiting = 0;
+    if (host.failed_write_addr.size() == 0) fail($sformatf("%s: the write never failed", step));
+    axil.read_check(ring_reg(12, `KN_RREG_CPL_PROD), 1, 32'hffff);
+    later_error_irq(12, step);
+    later_error_status(12, 1, ST_LENGTH_ERROR, step);
+    ring_pending[12].delete();
+    host.clear_errors();
+
+    // Ring 9 disabled, cleared and enabled again, then a good batch
+    axil.write(`KN_REG_IRQ_STATUS, 32'h0000_ffff);
+    axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_ffff);
+    irq_check = 1;
+    ring_recover(9);
+    post(id, 9, kn_model_batch_make(index, JOB_COUNT, 16, $urandom, 0));
+    wait_batches(400000, 1 << 9);
+    if (!b_done[id] || b_completion[id][8*'h0A+:8] != ST_OK)
+      fail("ring 9: the good batch after CLEAR did not complete OK");
+    axil.read_check(ring_reg(9, `KN_RREG_STATUS), 0, 32'h0000_ff07);
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    if (status[31:16] != 0) fail($sformatf("IRQ_STATUS 0x%08h after the good batch", status));
+  endtask
+
   // Random count batches on a few rings
   task automatic test_random();
     int id;
@@ -1702,6 +1919,7 @@
       "index_regs": test_index_regs();
       "cpl_credit": test_cpl_credit();
       "cpl_write_error": test_cpl_write_error();
+      "ring_fault_irq": test_ring_fault_irq();
       "random": test_random();
       "smem": test_smem();
       "smem_r4": test_smem_r4();

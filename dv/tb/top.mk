@@ -19,7 +19,8 @@ TOP_TESTS += test-top-single test-top-single-full test-top-batch-sizes test-top-
 	test-top-desc-fault test-top-desc-fault-job test-top-desc-fault-job-full \
 	test-top-desc-fault-irq test-top-desc-fault-irq-full \
 	test-top-reset test-top-reset-strict test-top-index-regs test-top-cpl-credit \
-	test-top-cpl-write-error test-top-random-s1 test-top-random-s2 test-top-random-full \
+	test-top-cpl-write-error test-top-ring-fault-irq test-top-random-s1 test-top-random-s2 \
+	test-top-random-full \
 	test-top-smem test-top-smem-r4 test-top-smem-list test-top-smem-full \
 	test-top-full-batch-full test-top-abort test-top-abort-full test-top-dram-error-load \
 	test-top-dram-error-load-full
@@ -123,6 +124,9 @@ test-top-cpl-credit:
 
 test-top-cpl-write-error:
 	@$(call TOP_TEST,test-top-cpl-write-error,1,cpl_write_error,$(TOP_SMALL))
+
+test-top-ring-fault-irq:
+	@$(call TOP_TEST,test-top-ring-fault-irq,38,ring_fault_irq,$(TOP_SMALL))
 
 test-top-abort:
 	@$(call TOP_TEST,test-top-abort,61,abort,$(TOP_SMALL))
