@@ -151,6 +151,7 @@ module kn_dma #(
   reg [RIDX_W-1:0] fetch_reg[0:RINGS-1];
   reg [RINGS-1:0] fault_reg;
   reg [RINGS-1:0] error_pending_reg;
+  reg [RINGS-1:0] overflow_reg;
   reg [RINGS-1:0] eligible_reg;
 
   // Slot fields
@@ -218,6 +219,7 @@ module kn_dma #(
   reg [RING_W-1:0] err_index;
   reg err_found;
   reg [RINGS-1:0] fetch_error_set;
+  wire [RINGS-1:0] overflow_rise = ring_overflow & ~overflow_reg;
 
   // Writes
   wire aw_in_ready;
@@ -344,6 +346,7 @@ module kn_dma #(
       end
       fault_reg         <= {RINGS{1'b0}};
       error_pending_reg <= {RINGS{1'b0}};
+      overflow_reg      <= {RINGS{1'b0}};
       err_valid_reg     <= 1'b0;
       err_ring_reg      <= {RING_W{1'b0}};
     end else begin
@@ -357,17 +360,22 @@ module kn_dma #(
         end
       end
 
-      // A fault is reported once, when it is first seen
+      // The ring stops at its first fault, but every fetch error and every
+      // new doorbell overflow is reported. An overflow is a level and counts
+      // only where it rises. Reports of one ring that wait together leave as
+      // one event.
       for (i = 0; i < RINGS; i = i + 1) begin
         if (ring_clear[i]) begin
           fault_reg[i]         <= 1'b0;
           error_pending_reg[i] <= 1'b0;
+          overflow_reg[i]      <= 1'b0;
         end else begin
           if ((ring_overflow[i] && !fault_reg[i]) || fetch_error_set[i]) begin
             fault_reg[i] <= 1'b1;
-            if (!fault_reg[i]) error_pending_reg[i] <= 1'b1;
           end
+          if (overflow_rise[i] || fetch_error_set[i]) error_pending_reg[i] <= 1'b1;
           if (err_found && (err_index == i[RING_W-1:0])) error_pending_reg[i] <= 1'b0;
+          overflow_reg[i] <= ring_overflow[i];
         end
       end
 

@@ -95,6 +95,7 @@ module kn_rdec #(
   wire [BATCH_W-1:0] batch_data;
   wire fault_valid;
   wire [RING_W-1:0] fault_ring;
+  wire [STATUS_W-1:0] fault_code;
   wire check_busy;
 
   kn_rdec_check #(
@@ -128,6 +129,7 @@ module kn_rdec #(
       .m_batch_data (batch_data),
       .fault_valid  (fault_valid),
       .fault_ring   (fault_ring),
+      .fault_code   (fault_code),
       .busy         (check_busy)
   );
 
@@ -246,7 +248,7 @@ module kn_rdec #(
   );
 
   // Summaries from the two stages take turns into one queue. A summary waits
-  // while a descriptor fault is reported, so that the two error events never
+  // while a faulty batch is reported, so that the two error events never
   // share a cycle.
   reg prefer_send_reg;
   wire sum_in_ready;
@@ -307,7 +309,7 @@ module kn_rdec #(
       err_valid_reg <= fault_valid || sum_error_event;
       if (fault_valid) begin
         err_ring_reg <= fault_ring;
-        err_code_reg <= `KN_ST_DESC_FAULT;
+        err_code_reg <= fault_code;
       end else if (sum_error_event) begin
         err_ring_reg <= sum_in[READ_W+STATUS_W+:RING_W];
         err_code_reg <= sum_in_status;

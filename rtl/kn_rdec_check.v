@@ -35,9 +35,10 @@ module kn_rdec_check #(
     output wire                                 m_batch_valid,
     input  wire                                 m_batch_ready,
     output wire [                  BATCH_W-1:0] m_batch_data,
-    // a descriptor that failed its checks
+    // a batch set up with DESC_FAULT or RING_FAULT
     output wire                                 fault_valid,
     output wire [               `KN_RING_W-1:0] fault_ring,
+    output wire [             `KN_STATUS_W-1:0] fault_code,
     output wire                                 busy
 );
 
@@ -95,7 +96,7 @@ module kn_rdec_check #(
   wire batch_in_ready;
   wire ep_done = m_ep_valid && m_ep_ready;
   wire ep_fault = desc_fault_reg || desc_error_reg;
-  wire ep_error_event = ep_done && desc_fault_reg && !desc_error_reg;
+  wire ep_error_event = ep_done && ep_fault;
 
   // Take no descriptor in the reset cycle itself
   reg live_reg;
@@ -245,6 +246,7 @@ module kn_rdec_check #(
 
   assign fault_valid = ep_error_event;
   assign fault_ring  = desc_ring_reg;
+  assign fault_code  = m_ep_status;
 
   // Busy, one cycle late
   wire busy_next = (desc_state_reg != DESC_IDLE) || (batch_count != 0);

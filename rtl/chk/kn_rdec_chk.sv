@@ -163,7 +163,8 @@ module kn_rdec_chk #(
   else $error("kn_rdec_chk: summary status %h", sum_status);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid |-> err_code inside {`KN_ST_LENGTH_ERROR, `KN_ST_HOST_ERROR, `KN_ST_DESC_FAULT})
+      err_valid |-> err_code inside {`KN_ST_LENGTH_ERROR, `KN_ST_HOST_ERROR, `KN_ST_DESC_FAULT,
+                                     `KN_ST_RING_FAULT})
   else $error("kn_rdec_chk: error event code %h", err_code);
 
   // A faulty batch has no reads
