@@ -315,6 +315,8 @@ module tb_dmardec;
   int allowed_beats[longint unsigned];
   int optional_beats[longint unsigned];
   int fetched_beats[longint unsigned];
+  // Bursts at these beats are not answered until the entry is deleted
+  bit read_hold[longint unsigned];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -358,7 +360,9 @@ module tb_dmardec;
         ids.delete();
         keep = -1;
         for (int i = 0; i < 256; i++) begin
-          if (read_queue[i].size() != 0 && read_queue[i][0].due <= cycle) begin
+          if (read_queue[i].size() != 0 && read_queue[i][0].due <= cycle && !read_hold.exists(
+                  read_queue[i][0].address >> 5
+              )) begin
             ids.push_back(i);
             // Without interleaving a started burst finishes first
             if (read_queue[i][0].beat != 0) keep = i;
@@ -527,6 +531,12 @@ module tb_dmardec;
   bit ring_fault_expected[RINGS];
   int ring_faults_seen[RINGS];
   bit ring_faulted[RINGS];
+  int ring_fault_batches[RINGS];
+  int ring_fault_batch_events[RINGS];
+  int desc_fetches[RINGS];
+  int fetch_faults[RINGS];
+  int overflows[RINGS];
+  bit dma_event_owed[RINGS];
   int length_errors[RINGS];
   int host_errors[RINGS];
   int length_events[RINGS];
@@ -761,6 +771,7 @@ module tb_dmardec;
         fail($sformatf(
              "ring %0d seq %0d: fetch fault set up as %h/%0d", ring, seq, ep_status, ep_count));
       if (p.fetch_fault) ring_fault_expected[ring] = 1'b1;
+      ring_fault_batches[ring]++;
       epoch_pool.push_back(ep_epoch);
       return;
     end
@@ -992,6 +1003,7 @@ module tb_dmardec;
       if (rdec_err_valid) begin
         case (rdec_err_code)
           `KN_ST_DESC_FAULT: desc_faults_seen[rdec_err_ring]++;
+          `KN_ST_RING_FAULT: ring_fault_batch_events[rdec_err_ring]++;
           `KN_ST_LENGTH_ERROR: length_events[rdec_err_ring]++;
           `KN_ST_HOST_ERROR: host_events[rdec_err_ring]++;
           default: fail($sformatf("read decoder error event %h", rdec_err_code));
@@ -1055,6 +1067,12 @@ module tb_dmardec;
       ring_fault_expected[q] = 0;
       ring_faults_seen[q] = 0;
       ring_faulted[q] = 0;
+      ring_fault_batches[q] = 0;
+      ring_fault_batch_events[q] = 0;
+      desc_fetches[q] = 0;
+      fetch_faults[q] = 0;
+      overflows[q] = 0;
+      dma_event_owed[q] = 0;
       length_errors[q] = 0;
       host_errors[q] = 0;
       length_events[q] = 0;
@@ -1070,6 +1088,7 @@ module tb_dmardec;
     ring_clear  = '0;
     ring_credit = '1;
     ring_drop   = '0;
+    read_hold.delete();
     for (int c = 0; c < CLUSTERS; c++) starts_per_cluster[c] = 0;
     for (int s = 0; s < 16; s++) status_count[s] = 0;
     fixed_cluster = -1;
@@ -1176,12 +1195,30 @@ module tb_dmardec;
              desc_faults_seen[q],
              desc_faults_expected[q]
              ));
-      if (ring_faults_seen[q] != (ring_fault_expected[q] ? 1 : 0))
+      if ((ring_faults_seen[q] != 0) != ring_fault_expected[q])
         fail($sformatf(
-             "ring %0d: %0d RING_FAULT events, expected %0d",
+             "ring %0d: %0d RING_FAULT events, expected %0s",
              q,
              ring_faults_seen[q],
-             ring_fault_expected[q]
+             ring_fault_expected[q] ? "some" : "none"
+             ));
+      if (dma_event_owed[q])
+        fail($sformatf("ring %0d: last fetch error or overflow has no RING_FAULT event after it", q
+             ));
+      if (ring_faults_seen[q] > fetch_faults[q] + overflows[q])
+        fail($sformatf(
+             "ring %0d: %0d RING_FAULT events for %0d fetch errors and %0d overflows",
+             q,
+             ring_faults_seen[q],
+             fetch_faults[q],
+             overflows[q]
+             ));
+      if (ring_fault_batch_events[q] != ring_fault_batches[q])
+        fail($sformatf(
+             "ring %0d: %0d RING_FAULT events from the decoder for %0d RING_FAULT batches",
+             q,
+             ring_fault_batch_events[q],
+             ring_fault_batches[q]
              ));
       if ((length_errors[q] != 0) != (length_events[q] != 0))
         fail(
@@ -1444,8 +1481,8 @@ module tb_dmardec;
     post(8, make_batch(8, 0, lengths, 0, 0), 0);
     doorbell(8);
 
-    // Two fetch errors on ring 14, reported once whether or not the second
-    // was already in flight
+    // Two fetch errors on ring 14. The second is fetched only if it was
+    // already in flight when the first failed.
     lengths = {10};
     post(14, make_batch(14, 0, lengths, 0, 0), 1);
     post(14, make_batch(14, 0, lengths, 0, 0), 1);
@@ -1545,6 +1582,71 @@ module tb_dmardec;
     sum_ready_pct = 80;
     drain(100000);
     if (setup_count[15] != 1) fail($sformatf("ring 15 set up %0d descriptors", setup_count[15]));
+    final_checks();
+  endtask
+
+  // Waits for the next RING_FAULT event of a ring from the DMA
+  task automatic expect_dma_event(input int ring, input string cause);
+    int earlier = ring_faults_seen[ring];
+    int waited = 0;
+    while (ring_faults_seen[ring] == earlier && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ring_faults_seen[ring] == earlier)
+      fail($sformatf("ring %0d: no RING_FAULT event from the DMA for %s", ring, cause));
+  endtask
+
+  // Error events of a ring that has already faulted: a second fetch error,
+  // doorbell overflows, and every batch that completes RING_FAULT
+  task automatic run_fault_events();
+    int lengths[$];
+    longint unsigned second;
+    int events;
+    latency_min = 40;
+    latency_max = 40;
+    lengths = {10};
+
+    // Three descriptors in flight. The first and second fail, and the second
+    // is held back until the first has been reported.
+    post(0, make_batch(0, 0, lengths, 0, 0), 1);
+    post(0, make_batch(0, 0, lengths, 0, 0), 1);
+    post(0, make_batch(0, 0, lengths, 0, 0), 0);
+    second = (ring_address[0] + 64) >> 5;
+    read_hold[second] = 1'b1;
+    doorbell(0);
+    ring_enable[0] = 1'b1;
+    expect_dma_event(0, "the first fetch error");
+    if (desc_fetches[0] != 3)
+      fail($sformatf("ring 0 had %0d descriptor reads issued when it faulted", desc_fetches[0]));
+    repeat (20) @(posedge clk);
+    read_hold.delete(second);
+    expect_dma_event(0, "a second fetch error after the fault");
+    drain(20000);
+    if (setup_count[0] != 3) fail($sformatf("ring 0 set up %0d descriptors", setup_count[0]));
+    if (ring_fault_batch_events[0] != 3)
+      fail($sformatf(
+           "ring 0: %0d RING_FAULT events from the decoder for 3 RING_FAULT batches",
+           ring_fault_batch_events[0]
+           ));
+
+    // An overflow on the faulted ring is reported once while it lasts, and
+    // again when it comes back after the doorbell was in range
+    prod[0] = ring_cons[0+:16] + ring_entries[0] + 1;
+    expect_dma_event(0, "a doorbell overflow after the fault");
+    events = ring_faults_seen[0];
+    repeat (100) @(posedge clk);
+    if (ring_faults_seen[0] != events)
+      fail($sformatf("ring 0: %0d events for one overflow", ring_faults_seen[0] - events + 1));
+    prod[0] = ring_cons[0+:16];
+    repeat (20) @(posedge clk);
+    prod[0] = ring_cons[0+:16] + ring_entries[0] + 3;
+    expect_dma_event(0, "a second doorbell overflow");
+    prod[0] = ring_cons[0+:16];
+    drain(20000);
+    if (ring_faults_seen[0] != 4)
+      fail($sformatf("ring 0: %0d RING_FAULT events from the DMA, expected 4", ring_faults_seen[0]
+           ));
     final_checks();
   endtask
 
@@ -1677,6 +1779,8 @@ module tb_dmardec;
     reseed_draws = $test$plusargs("reseed_cases") || $test$plusargs("bad_reseed");
     if ($test$plusargs("reseed_cases")) begin
       run_reseed();
+    end else if ($test$plusargs("fault_events")) begin
+      run_fault_events();
     end else if ($test$plusargs("random")) begin
       if ($test$plusargs("bad_reseed")) reseed_fault_pct = 30;
       run_random(60, 0);
@@ -1714,6 +1818,56 @@ module tb_dmardec;
     $display("TEST FAILED: watchdog at cycle %0d", cycle);
     $error("watchdog");
     $finish;
+  end
+
+  // Fetch errors and doorbell overflows seen at the ports. Each one is owed
+  // a later RING_FAULT event from the DMA, and one event may answer several.
+  // This block stands after every other process so that their random seeds,
+  // and with them the stimulus of the mutant rows, stay as they were.
+  int burst_ring[256];
+  bit burst_failed[256];
+  bit overflow_level[RINGS];
+
+  function automatic int ring_at(input longint unsigned address);
+    for (int q = 0; q < RINGS; q++)
+    if (address >= ring_address[q] && address < ring_address[q] + 64 * ring_entries[q]) return q;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 256; i++) burst_failed[i] = 1'b0;
+      for (int q = 0; q < RINGS; q++) overflow_level[q] = 1'b0;
+    end else begin
+      if (dma_err_valid) dma_event_owed[dma_err_ring] = 1'b0;
+
+      if (arvalid && arready && arid != 0) begin
+        burst_ring[arid]   = ring_at(araddr);
+        burst_failed[arid] = 1'b0;
+        if (burst_ring[arid] < 0)
+          fail($sformatf("descriptor read at %h outside every ring", araddr));
+        else desc_fetches[burst_ring[arid]]++;
+      end
+      if (rvalid && rready && rid != 0) begin
+        if (rresp[1]) burst_failed[rid] = 1'b1;
+        if (rlast && burst_failed[rid] && burst_ring[rid] >= 0) begin
+          fetch_faults[burst_ring[rid]]++;
+          dma_event_owed[burst_ring[rid]] = 1'b1;
+        end
+      end
+
+      for (int q = 0; q < RINGS; q++) begin
+        logic [15:0] waiting;
+        bit level;
+        waiting = prod[q] - ring_cons[q*16+:16];
+        level   = ring_enable[q] && (waiting > ring_entries[q]);
+        if (level && !overflow_level[q]) begin
+          overflows[q]++;
+          dma_event_owed[q] = 1'b1;
+        end
+        overflow_level[q] = level;
+      end
+    end
   end
 
 endmodule

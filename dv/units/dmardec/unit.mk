@@ -23,3 +23,9 @@ test-dmardec-reseed-directed:
 # Random traffic with a bad re-seed pair in about a third of the batches
 test-dmardec-reseed-random:
 	@$(call SIM_TEST,test-dmardec-reseed-random,dv/units/dmardec/dmardec.f,tb_dmardec,kn_dma,6,+random +bad_reseed)
+
+# Error events of a faulted ring: a second fetch error, overflows, RING_FAULT batches
+UNIT_TESTS += test-dmardec-fault-events
+
+test-dmardec-fault-events:
+	@$(call SIM_TEST,test-dmardec-fault-events,dv/units/dmardec/dmardec.f,tb_dmardec,kn_dma,7,+fault_events)
