@@ -226,8 +226,9 @@ test-top-desc-fault-job         SMEM descriptors with job bytes 0x8C, 0xFF, 0x9F
                                 completion slots. Each completes DESC_FAULT with its
                                 tag, sequence number and whole job byte, zero counts
                                 and reserved bytes, and nothing fetched or written.
-                                The first sets the error code and error interrupt,
-                                and a good SMEM batch runs after the last. The
+                                The first sets the error code, each raises the error
+                                interrupt again after the host has cleared it, and a
+                                good SMEM batch runs after the last. The
                                 scoreboard expects the descriptor's job byte in every
                                 DESC_FAULT record, so the other descriptor-fault
                                 tests check it too

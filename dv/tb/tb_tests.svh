@@ -682,16 +682,10 @@
         fail($sformatf("job byte 0x%02h: counts or reserved bytes not zero in %s", jobs[i],
                        hex_bytes(record, 32)));
 
-      // A faulty descriptor stops only its own batch. We check the error interrupt at the
-      // ring's first error alone, because the engine does not raise it again for a later
-      // error of the ring, although the status rules of the interface specification ask
-      // for it at every error status.
+      // A faulty descriptor stops only its own batch, and each raises the error interrupt
       axil.read(ring_reg(0, `KN_RREG_STATUS), status);
       if (status[1]) fail($sformatf("ring STATUS 0x%08h shows FAULT after DESC_FAULT", status));
-      if (i == 0) check_ring_error(0, ST_DESC_FAULT);
-      else if (status[15:8] != ST_DESC_FAULT)
-        fail($sformatf("ring 0 first error code 0x%02h, expected 0x%02h", status[15:8],
-                       ST_DESC_FAULT));
+      check_ring_error(0, ST_DESC_FAULT);
     end
     $display("cover: %0d job bytes above 2 completed DESC_FAULT, sequence numbers 0 to %0d",
              $size(jobs), $size(jobs) - 1);
