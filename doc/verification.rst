@@ -1438,6 +1438,15 @@ header with the descriptor. ``test-dmardec-reseed-random`` turns re-seeding
 on in about half of its random batches and gives about a third of them a bad
 pair.
 
+Every error of a faulted ring must still reach the error unit.
+``test-dmardec-fault-events`` posts three descriptors on one ring and fails
+the first two fetches, holding the second back until the first is reported,
+then raises two separate doorbell overflows on the faulted ring. It expects
+a DMA error event for each fetch error and each overflow (one only while an
+overflow stays high) and a decoder RING_FAULT event for each of the three
+batches. The directed and random tests hold every DMA and decoder event to
+the same rule.
+
 A containment test that kept the read's last output would drop nearly every
 re-seed match and raise no flag, and a model written from the same words
 would agree with the design. ``test-top-reseed-keep-last`` shows that the
@@ -2117,7 +2126,8 @@ tb_ret                         test-hostret-ret, -ret-abort-many            kn_r
                                                                             status_cg bin,
                                                                             result_area_overflow
 tb_host                        test-hostret-regs-strobes                    kn_host
-tb_dmardec                     test-dmardec-directed, -random-s3            kn_dma, kn_rdec
+tb_dmardec                     test-dmardec-directed, -random-s3,           kn_dma, kn_rdec
+                               -fault-events
 tb_mport                       test-mport-random                            kn_mport
 tb_mport (``TEST_EXHAUST``)    test-mport-exhaust                           all_ids_taken
 tb_contig                      test-contig-random                           kn_loc_contig,

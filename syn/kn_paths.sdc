@@ -64,7 +64,7 @@ switch -- $design {
     through $through_short s_rdata_last s_rdata_ready
   }
   kn_rdec_check {
-    # a descriptor fault is reported once the epoch setup is taken
+    # a faulty batch is reported once the epoch setup is taken
     through $through_short m_ep_ready fault_valid
   }
   kn_rdec_fetch {

@@ -51,7 +51,7 @@ COV_UNIT_TESTS := \
 	test-walk-drop test-walk-limit test-walk-samples test-walk-small \
 	test-ocache-xstart \
 	test-hostret-ret test-hostret-ret-abort-many test-hostret-regs-strobes \
-	test-dmardec-directed test-dmardec-random-s3 \
+	test-dmardec-directed test-dmardec-random-s3 test-dmardec-fault-events \
 	test-mport-random test-mport-exhaust \
 	test-contig-random \
 	test-creq-random \
