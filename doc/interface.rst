@@ -647,6 +647,15 @@ LENGTH_ERROR to RING_FAULT also records the ring's first error code and
 raises its error interrupt. N_IN_PATTERN and ABORTED describe the read, not
 a fault, and do neither.
 
+The error interrupt is raised when the engine finds the error, at every
+error of the ring, whether or not the host has cleared the bit since the
+ring's first error. For a batch this can be before its completion record is
+written: a DESC_FAULT or RING_FAULT batch raises it as its descriptor
+reaches decoding, and a WRITE_ERROR batch at the failed write's response. A
+failed descriptor fetch and a doorbell overflow raise it as they happen, on
+a ring that has already faulted too. Errors found close together can raise
+it once for all of them.
+
 Errors, abort and reset
 -----------------------
 
