@@ -666,8 +666,9 @@ A result write that fails sets the batch status WRITE_ERROR; later records
 of the batch are dropped and its summaries are still counted. The record
 counts and flags of the batch's summaries are then not defined. A completion
 record write that fails is not followed by a CPL_PROD update: the ring
-faults (FAULT set, first error RING_FAULT, error interrupt), stops fetching,
-and its remaining epochs drain and are freed without completion records. The
+faults (FAULT set, error interrupt, and RING_FAULT as first error code if the
+ring had none), stops fetching, and its remaining epochs drain and are freed
+without completion records. The
 host recovers by disabling the ring, clearing it and reprogramming it.
 
 Abort
