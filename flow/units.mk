@@ -93,20 +93,20 @@ PNR_UNITS += kn_cluster
 PNR_PARAMETERS_kn_cluster := CONTEXTS=16 LIST_DEPTH=16 LINES=64 MSHRS=8 WALKS=16
 
 # Routed clock arrival at the port reference register, in ps, WC and BC
-PNR_INSERTION_WC_kn_err := 75
-PNR_INSERTION_BC_kn_err := 42
+PNR_INSERTION_WC_kn_err := 73
+PNR_INSERTION_BC_kn_err := 40
 PNR_INSERTION_WC_kn_count_sum := 68
 PNR_INSERTION_BC_kn_count_sum := 36
 PNR_INSERTION_WC_kn_kmer := 233
 PNR_INSERTION_BC_kn_kmer := 131
-PNR_INSERTION_WC_kn_dma := 320
-PNR_INSERTION_BC_kn_dma := 199
+PNR_INSERTION_WC_kn_dma := 315
+PNR_INSERTION_BC_kn_dma := 185
 PNR_INSERTION_WC_kn_host := 357
 PNR_INSERTION_BC_kn_host := 215
 PNR_INSERTION_WC_kn_ret_place := 400
 PNR_INSERTION_BC_kn_ret_place := 222
-PNR_INSERTION_WC_kn_rdec := 399
-PNR_INSERTION_BC_kn_rdec := 232
+PNR_INSERTION_WC_kn_rdec := 380
+PNR_INSERTION_BC_kn_rdec := 216
 PNR_INSERTION_WC_kn_ret_report := 64
 PNR_INSERTION_BC_kn_ret_report := 34
 PNR_INSERTION_WC_kn_ret_pos := 157
