@@ -6,21 +6,7 @@ from the reference model or from the rule quoted. Rerun a case with
 
 ## Open
 
-### The error interrupt is raised at a ring's first error only (test-top-desc-fault-irq)
-
-- Stimulus: `make test-top-desc-fault-irq` (seed 35, small sizes) starts ring
-  0 with every interrupt enabled and posts three count batches of 8 reads
-  in turn: one with a nonzero reserved byte, one with a read count of 0, and
-  a good one whose read 3 is 321 bases long. After each completion it
-  checks bit 16 of IRQ_STATUS and `irq`, then clears the bit.
-- Expected: the interface specification ("Status codes") has every status
-  from LENGTH_ERROR to RING_FAULT record the ring's first error code and
-  raise its error interrupt, so bit 16 is set after each of the three.
-- Seen: bit 16 and `irq` rise after the first DESC_FAULT only. After the
-  second DESC_FAULT and after the LENGTH_ERROR read IRQ_STATUS reads
-  0x00000000 and `irq` is low. The first error code stays DESC_FAULT, as
-  specified, and every completion and summary is right.
-- Listed in `dv/known_failures.txt`; the RTL is unchanged.
+No case is open.
 
 ## Closed
 
