@@ -25,8 +25,10 @@ Part                What it does
                     completion rings. Random ready and valid timing, responses
                     reordered across IDs and kept in order within one ID, bursts
                     of 1 to 16 beats, SLVERR on chosen byte ranges of reads or
-                    writes. It refuses a write outside every live result area and
-                    completion ring, and a byte written twice
+                    writes. A test can also hold the read data of chosen byte
+                    ranges until it releases them. It refuses a write outside
+                    every live result area and completion ring, and a byte
+                    written twice
 ``tb_dram``         One per DRAM port. Serves the model's index image a 64-byte
                     line per read, with 200 to 400 cycles of random latency, returns
                     reordered across IDs and in order within an ID, and SLVERR on
@@ -280,12 +282,17 @@ test-top-ring-fault-irq         RING_FAULT as a later error of a ring, with only
                                 the host then clears it. FAULT and the first error
                                 code are checked after each error, and the code must
                                 stay DESC_FAULT on ring 9 and LENGTH_ERROR on ring 12.
-                                On ring 3 the host holds its write channel and lets
-                                one completion record through at a time, so every
-                                RING_FAULT completion is checked after the previous
-                                clear. A later descriptor that was never fetched gets
-                                no record, and the test fails when fewer than two
-                                complete. Ring 9 then runs a good batch after disable,
+                                On ring 3 the host memory holds the read data of all
+                                three descriptors until all three fetches have been
+                                issued. It then lets them go one at a time, each
+                                later one after the host has cleared the interrupt
+                                raised by the one before. The first is answered
+                                SLVERR, the second SLVERR on the faulted ring and
+                                the third with good data, and each batch must
+                                complete RING_FAULT with the interrupt raised again.
+                                The test fails when a later fetch is not issued
+                                within 20,000 cycles, because its check then cannot
+                                run. Ring 9 then runs a good batch after disable,
                                 CLEAR and enable
 test-top-smem                   SMEM batches at minimum lengths 1, 19 and 25, one from
                                 planted repeats

@@ -54,6 +54,11 @@ module tb_host_mem (
   longint write_error_base[$];
   longint write_error_limit[$];
 
+  // Read bursts that touch one of these byte ranges wait, with any later burst of their
+  // ID, until the test releases the range. Empty by default.
+  longint read_hold_base[$];
+  longint read_hold_limit[$];
+
   // Bursts that were answered SLVERR, and every read burst seen
   longint failed_read_addr[$];
   int failed_read_beats[$];
@@ -149,6 +154,14 @@ module tb_host_mem (
     return beat[8*(address & 31)+:8];
   endfunction
 
+  function automatic void release_reads(longint base);
+    for (int i = read_hold_base.size() - 1; i >= 0; i--)
+      if (read_hold_base[i] == base) begin
+        read_hold_base.delete(i);
+        read_hold_limit.delete(i);
+      end
+  endfunction
+
   function automatic void clear_errors();
     read_error_base.delete();
     read_error_limit.delete();
@@ -231,7 +244,10 @@ module tb_host_mem (
     foreach (r_pending[i]) begin
       if (!seen.exists(r_pending[i].id)) begin
         seen[r_pending[i].id] = 1;
-        if (r_pending[i].due <= cycle) candidates.push_back(i);
+        if (r_pending[i].due <= cycle &&
+            !in_ranges(r_pending[i].addr, 32 * r_pending[i].beats, read_hold_base,
+                       read_hold_limit))
+          candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;

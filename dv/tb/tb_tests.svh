@@ -1266,13 +1266,35 @@
                      step, q, status, fault, code));
   endtask
 
+  function automatic int fetches_seen(int ids[3]);
+    int seen = 0;
+    foreach (ids[i]) if (host_read_seen(b_desc_addr[ids[i]], 64)) seen++;
+    return seen;
+  endfunction
+
+  // The error interrupt of ring q, then batch id's RING_FAULT completion, each within 20000
+  // cycles; then the interrupt checked and cleared
+  task automatic ring_fault_completion(int q, int id, string step);
+    longint deadline;
+    deadline = cycle + 20000;
+    while (irq !== 1'b1 && cycle < deadline) @(posedge clk);
+    if (irq !== 1'b1) fail($sformatf("%s: irq still low after 20000 cycles", step));
+    deadline = cycle + 20000;
+    while (!b_done[id] && cycle < deadline) begin
+      service_completions();
+      if (!b_done[id]) repeat (poll_gap) @(posedge clk);
+    end
+    if (!b_done[id]) fail($sformatf("%s: no completion record after 20000 cycles", step));
+    later_error_status(q, 1, ST_RING_FAULT, step);
+    later_error_irq(q, step);
+  endtask
+
   // RING_FAULT as a later error of rings 9, 3 and 12, each error raising the error interrupt
   // again after the host has cleared it
   task automatic test_ring_fault_irq();
     int id;
     int ids[3];
     int hits;
-    int completed;
     longint deadline;
     string step;
     chandle batch;
@@ -1314,76 +1336,79 @@
     wait_ring_quiet(9);
     host.clear_errors();
 
-    // Ring 3: three descriptors behind one doorbell, the first one's fetch failing. The
-    // host holds AW and opens it for one completion record at a time, and lets its
-    // response go once the record is in memory. So the clear after one completion always
-    // comes before the next record is written, and the bit seen at a completion is that
-    // batch's own.
+    // Ring 3: three descriptors behind one doorbell, the first one's fetch failing. A later
+    // batch raises the error interrupt as its descriptor reaches decoding, which can be long
+    // before its completion record. So the host memory holds the fetch data of descriptors
+    // 2 and 3 until the host has cleared the bit, and lets them go one at a time. It also
+    // holds the first one's SLVERR until all three fetches are issued.
     //
-    // The bench cannot make the engine fetch the later descriptors before the fault. Those
-    // fetched must complete RING_FAULT and each is checked. Those never fetched get no
-    // record, as the specification allows, and a run in which no later descriptor completes
-    // fails, because its check of a later error did not run.
-    host.awready_pct = 0;
-    host.bvalid_pct = 0;
+    // The engine issues all three fetches before the first one's response, so this step
+    // checks batches whose fetch is in flight at the fault. A descriptor that is never
+    // fetched takes no epoch and gets no record. Should that happen, the step checks only
+    // that, and fails because the later errors went unchecked.
     for (int i = 0; i < 3; i++) begin
       prepare(ids[i], 3, kn_model_batch_make(index, JOB_COUNT, 4, $urandom, READS_NO_N));
       b_status[ids[i]] = ST_RING_FAULT;
+      b_desc_addr[ids[i]] = ring_base(3) + 64 * ((ring_prod[3] + i) % (1 << ring_size_log2[3]));
+      host.read_hold_base.push_back(b_desc_addr[ids[i]]);
+      host.read_hold_limit.push_back(b_desc_addr[ids[i]] + 64);
     end
-    host.read_error_base.push_back(ring_base(3));
-    host.read_error_limit.push_back(ring_base(3) + 64);
+    host.read_error_base.push_back(b_desc_addr[ids[0]]);
+    host.read_error_limit.push_back(b_desc_addr[ids[0]] + 64);
     for (int i = 0; i < 3; i++) ring_post(ids[i], i == 2);
 
-    // BUSY may still be low just after the doorbell, so we wait for the failed fetch first.
-    // From then on the ring stays BUSY until its last record's response.
-    deadline = cycle + 400000;
-    while (!host_read_failed(b_desc_addr[ids[0]], 64) && cycle < deadline) @(posedge clk);
-    if (!host_read_failed(b_desc_addr[ids[0]], 64))
-      fail("ring 3: the first descriptor fetch never failed");
-    completed = 0;
-    forever begin
-      int seen;
+    // All three fetches issued
+    deadline = cycle + 20000;
+    while (fetches_seen(ids) < 3 && cycle < deadline) @(posedge clk);
+    $display("cover: ring 3 descriptor fetches in flight at the fault %0d of 3",
+             fetches_seen(ids));
+    foreach (host.read_log_addr[i])
+      if (host.read_log_addr[i] >= ring_base(3) && host.read_log_addr[i] < ring_base(4) &&
+          (host.read_log_addr[i] >> 6) != ((host.read_log_addr[i] +
+                                            32 * host.read_log_beats[i] - 1) >> 6))
+        fail($sformatf("ring 3: fetch burst at 0x%016h of %0d beats spans several descriptors",
+                       host.read_log_addr[i], host.read_log_beats[i]));
 
-      // Next record, or the ring drained
-      host.awready_pct = 100;
-      while (host.b_pending.size() == 0 && cycle < deadline) begin
-        axil.read(ring_reg(3, `KN_RREG_STATUS), status);
-        if (!status[2]) break;
-        repeat (poll_gap) @(posedge clk);
-      end
-      host.awready_pct = 0;
-      if (host.b_pending.size() == 0) break;
+    if (fetches_seen(ids) < 3) begin
+      fail({"ring 3: a later descriptor was not fetched within 20000 cycles, so no later ",
+            "error was checked"});
+      for (int i = 0; i < 3; i++) host.release_reads(b_desc_addr[ids[i]]);
+      wait_ring_quiet(3);
+      service_completions();
+      later_error_irq(3, "ring 3, RING_FAULT", 0);
+      for (int i = 0; i < 3; i++)
+        if (!b_done[ids[i]]) begin
+          if (host_read_seen(b_desc_addr[ids[i]], 64))
+            fail($sformatf("ring 3: descriptor %0d was fetched but has no completion record",
+                           i + 1));
+          else check_not_dispatched(ids[i], "never fetched");
+        end
+    end else begin
+      // Descriptor 1: SLVERR
+      step = "ring 3, RING_FAULT completion 1";
+      host.release_reads(b_desc_addr[ids[0]]);
+      ring_fault_completion(3, ids[0], step);
 
-      // Its response, then the completion
-      seen = cpl_seen[3];
-      host.bvalid_pct = 100;
-      while (host.b_pending.size() > 0) @(posedge clk);
-      host.bvalid_pct = 0;
-      while (cpl_seen[3] == seen && cycle < deadline) begin
-        service_completions();
-        if (cpl_seen[3] == seen) repeat (poll_gap) @(posedge clk);
-      end
-      if (cpl_seen[3] == seen) break;
-      completed++;
-      step = $sformatf("ring 3, RING_FAULT completion %0d", completed);
-      later_error_status(3, 1, ST_RING_FAULT, step);
-      later_error_irq(3, step, 0);
+      // Descriptor 2: SLVERR on the faulted ring
+      step = "ring 3, RING_FAULT completion 2 after a second failed fetch";
+      host.read_error_base.push_back(b_desc_addr[ids[1]]);
+      host.read_error_limit.push_back(b_desc_addr[ids[1]] + 64);
+      host.release_reads(b_desc_addr[ids[1]]);
+      ring_fault_completion(3, ids[1], step);
+
+      // Descriptor 3: a good fetch on the faulted ring
+      step = "ring 3, RING_FAULT completion 3 after a good fetch";
+      host.release_reads(b_desc_addr[ids[2]]);
+      ring_fault_completion(3, ids[2], step);
+      if (host_read_failed(b_desc_addr[ids[2]], 64))
+        fail($sformatf("%s: the fetch failed", step));
     end
-    host.awready_pct = 80;
-    host.bvalid_pct = 85;
-    if (cycle >= deadline) fail("ring 3 still BUSY or a completion missing after the fault");
+
     wait_ring_quiet(3);
     host.clear_errors();
-    for (int i = 0; i < 3; i++)
-      if (!b_done[ids[i]]) begin
-        if (i == 0 || host_read_seen(b_desc_addr[ids[i]], 64))
-          fail($sformatf("ring 3: descriptor %0d was fetched but has no completion record", i));
-        else check_not_dispatched(ids[i], "never fetched");
-      end
+    host.read_hold_base.delete();
+    host.read_hold_limit.delete();
     ring_pending[3].delete();
-    $display("cover: ring 3 completed %0d of 3 batches RING_FAULT", completed);
-    if (completed < 2)
-      fail("ring 3: no later batch completed RING_FAULT, so no later error was checked");
     axil.read(`KN_REG_IRQ_STATUS, status);
     if (status[31:16] != 0 || irq !== 1'b0)
       fail($sformatf("IRQ_STATUS 0x%08h, irq %b after ring 3's last clear", status, irq));
