@@ -113,7 +113,7 @@ Such a clock carries one early and one late latency for both corners, and
 with the BC tree as early and the WC tree as late value, every input would
 have to be held at WC, and every output at BC, for the whole difference
 between the two trees. In ``make pnr`` that is about 33 ps in kn_err,
-whose latest register gets the clock at 74.6 ps at WC and 42.1 ps at BC, and
+whose latest register gets the clock at 74.1 ps at WC and 41.1 ps at BC, and
 about 159 ps in kn_host, at 390.3 ps and 231.5 ps.
 Before the tree the clock is ideal, and ports and registers both see it at
 zero. Synthesis times the ports from a virtual clock of the same period,
@@ -236,8 +236,8 @@ reads the late arrival of the rising clock edge there from the timer at each
 corner separately (OpenSTA's ``report_arrival -scene``). For kn_err
 (``make pnr UNIT=kn_err``) it reads::
 
-  corner WC reference_arrival 74.63 pin abort_req_reg[0]$_SDFF_PP0_/CLK
-  corner BC reference_arrival 42.06 pin abort_req_reg[0]$_SDFF_PP0_/CLK
+  corner WC reference_arrival 72.57 pin abort_req_reg[0]$_SDFF_PP0_/CLK
+  corner BC reference_arrival 39.68 pin abort_req_reg[0]$_SDFF_PP0_/CLK
 
 The check fails the unit when the reference arrival at either corner is more
 than 25 ps away from the unit's figure in ``flow/units.mk``, when the unit
@@ -539,7 +539,11 @@ After the count job the testbench posts one more descriptor, a valid SMEM
 descriptor except for its job byte of 0x8C. It checks that descriptor's
 completion record (DESC_FAULT, its tag, sequence number 1, job byte 0x8C and
 zero counts), the ring's error code, ``IRQ_STATUS``, and that the
-descriptor's result area is left untouched.
+descriptor's result area is left untouched. The host then clears the error
+bit and posts a third descriptor, a valid SMEM job except for a nonzero
+reserved byte, with only the error interrupt enabled. It must complete
+DESC_FAULT and raise the error interrupt again, while the ring's error code
+stays the first one (0x07).
 
 Both simulators run the netlist without specify paths and timing checks.
 Icarus Verilog needs about 7 GB of memory for the netlist.
