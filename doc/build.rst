@@ -159,7 +159,7 @@ allows. Every test writes its wall and CPU seconds to
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
 The figures below are the step times of the release run, ``.ci/run`` from a
-clean clone of a752b3a with an empty ``HOME`` at its default of eight jobs,
+clean clone of efb6840 with an empty ``HOME`` at its default of eight jobs,
 on the eight-core machine while ``make synth`` and then ``make netlist`` used
 two threads beside it. The CPU time of a step is that of its finished child
 processes. The target runs go beside coverage, which takes six jobs.
@@ -167,20 +167,20 @@ processes. The target runs go beside coverage, which takes six jobs.
 ==========  =========  =========
 Step        Wall       CPU
 ==========  =========  =========
-lint        1:11       1:12
-test        15:09      1:49:04
+lint        1:34       1:35
+test        17:10      2:02:25
 elab        0:01       0:01
-coverage    8:52       41:03
-targets     1:45       4:06
-formal      1:37       11:05
-mutants     0:46       5:27
-total       27:36      2:51:58
+coverage    8:45       41:27
+targets     1:53       4:22
+formal      1:28       10:48
+mutants     0:53       6:16
+total       29:51      3:06:54
 ==========  =========  =========
 
 The run meets both limits. Its load was not recorded step by step, and a
 test's CPU time grows with the load, so the figures of runs on different
 days and loads do not compare closely. On two cores the run is expected to
-take about 86 of CI's 120 minutes; no run was made there.
+take about 94 of CI's 120 minutes; no run was made there.
 For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
 document, "Checker cost"): the ready store's checker works only on the edges
 where its store is not empty and quiet, and the memory port, cache bank and

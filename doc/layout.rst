@@ -168,7 +168,7 @@ kn_occ_step         ``primary``                           ``table_primary0``,   
 kn_occ_pick         List heads, ``port_open``,            ``step_take``, ``step_move``,      35 %   The bank picks take list heads when offered
                     ``m_lk_ready``                        ``step_move_to``, ``lf_take``
 kn_rdec             ``s_rdata_last``                      ``s_rdata_ready``                  20 %   A length beat needs room for its burst too
-kn_rdec_check       ``m_ep_ready``                        ``fault_valid``                    20 %   A fault is reported once the epoch setup is taken
+kn_rdec_check       ``m_ep_ready``                        ``fault_valid``                    20 %   A faulty batch is reported once its epoch setup is taken
 kn_rdec_fetch       ``s_rdata_*``                         ``m_beat_*``                       20 %   Read data beats pass to the sender unregistered
 kn_rdec_fetch       ``m_beat_ready``, ``s_rdata_last``    ``s_rdata_ready``                  20 %   As above, with room for the burst
 kn_rdec_send        ``s_beat_last``                       ``s_beat_ready``                   20 %   A last beat needs room for its metadata too
@@ -255,11 +255,12 @@ Results
 -------
 
 The figures below are from one call of ``make pnr PNR_JOBS=3 NUM_CORES=2``
-over the 27 units of ``flow/units.mk`` on the release commit a752b3a. It
-took 16 min 58 s of wall time and 4,355 CPU-seconds and peaked at 5.9 GB, on
+over the 27 units of ``flow/units.mk`` on the release commit efb6840. It
+took 18 min 2 s of wall time and 5,119 CPU-seconds and peaked at 5.9 GB, on
 the eight-core machine with nothing else running. The stage databases took
-35 GB. A call on the commit before, with the same RTL, constraints and flow,
-gave the same table.
+35 GB. Layouts of kn_err, kn_dma and kn_rdec on an earlier commit with the
+same RTL, constraints and flow gave the same rows, and their clock figures
+were measured from those.
 
 Every unit passed. Slack is the routed worst slack after extraction, in
 picoseconds, and the total negative slack of every unit was zero. The tree
@@ -274,15 +275,15 @@ table from the reports of the run.
 Unit                Size                                                 Cells    Setup  Setup  Hold  Hold  Tree  Tree  Hold
                                                                                   WC     BC     WC    BC    WC    BC    buffers
 ==================  ===================================================  =======  =====  =====  ====  ====  ====  ====  =======
-kn_err              Full                                                   1,258    251    362    41    19    75    42      150
+kn_err              Full                                                   1,200    251    363    41    19    73    40      113
 kn_count_sum        Full                                                     414    621    724    42    20    68    36       44
 kn_kmer             Full                                                  25,141    359    615    37    18   233   131      436
 kn_mport            Full                                                  13,289    176    288    27    17   199   118    1,608
-kn_dma              Full                                                  23,980    158    288    29    14   320   199    2,215
+kn_dma              Full                                                  24,433    146    281    24    14   315   185    1,527
 kn_host             Full                                                  25,177    145    272    31    18   357   215    4,133
 kn_loc_contig       CONTIGS=1024 DEPTH=8                                  36,269    209    298    28    14   197   118    2,098
 kn_ctx              CONTEXTS=128 LIST_DEPTH=16                            43,920    230    537    33    12   477   276    3,833
-kn_rdec             Full                                                  37,068    202    511    36    17   399   232    2,479
+kn_rdec             Full                                                  37,023    190    507    46    20   380   216    2,033
 kn_occ_step         Full                                                  27,639    104    488    46    20   176   106      201
 kn_occ_lf           Full                                                  36,595    199    617    43    20   189   112      787
 kn_occ_pick         Full                                                   3,840     58    464    42    20    91    50      123
@@ -332,7 +333,7 @@ Unit       Estimate  Path                                        Routed
            (ps)                                                  setup WC
                                                                  (ps)
 =========  ========  ==========================================  ========
-kn_dma     -28.1     ``ring_prod`` through an adder to           158
+kn_dma     -0.8      ``ring_prod`` through an adder to           146
                      ``busy_reg``
 kn_mport   -12.3     ``s_req_valid`` to ``s_req_ready``          176
 kn_ret     -3.6      ``cpl_cons`` to a credit register, at the   70
@@ -381,28 +382,28 @@ Synthesis of the whole design
 -----------------------------
 
 ``make synth`` synthesizes and times kn_top at full size. On the release
-commit it took 7 minutes of wall time at two threads beside the CI run and
-peaked at 7.6 GB. The
-netlist has 2,294,069 cells, 545,765 of them registers, in 1,680,808 um2.
-The layout estimate meets the clock with 10.7 ps to spare. The netlist's own
-worst slack, with ideal wires and no buffering, is -1,436.5 ps. The worst
+commit it took 7 min 38 s of wall time at two threads beside the CI run and
+peaked at 7.7 GB. The
+netlist has 2,294,800 cells, 545,783 of them registers, in 1,680,782 um2.
+The layout estimate meets the clock with 2.0 ps to spare. The netlist's own
+worst slack, with ideal wires and no buffering, is -1,478.8 ps. The worst
 estimate paths (``build/synth/kn_top/estimate.txt``) are these:
 
 =======================================================  ==========
 Path                                                     Slack (ps)
 =======================================================  ==========
-Cluster 3, a walk sample reader's ready store, from one  +10.7
-list's ``last_reg[9]`` to its ``last_reg[2]``
-Cluster 1, the 12-mer unit's ``base_reg`` through an     +14.1
-adder to ``b_line_reg``
-Cluster 0, an occurrence unit's ``enable_reg`` to        +46.1
-``s_axil_wready``
-``rst_n`` to ``m_axi_host_wvalid`` and                   +101.8
-``m_axi_host_awvalid``
+Cluster 2, the context unit's state store                +2.0
+(``read_done_reg``) to its read store's
+``s2_even_address_reg[9]``
+Cluster 1, a walk sample reader's ready store, from one  +3.8
+list's ``last_reg[9]`` to its ``last_reg[3]``
+``rst_n`` to ``s_axil_wready``                           +10.5
+``rst_n`` to ``s_axil_arready``                          +14.5
+``m_axi_host_wready`` to the DMA's write skid buffer     +115.4
 =======================================================  ==========
 
-The last row holds two of the reset's paths to the engine's VALID outputs,
-which synthesis of the whole design times, while it leaves ``rst_n`` into
+The third and fourth rows are the reset's paths to the engine's READY
+outputs, which synthesis of the whole design times, while it leaves ``rst_n`` into
 registers to layout (see Constraints). The synthesizer's
 figures move by tens of picoseconds between near-identical netlists, so a
 small change can move the margin by as much.
@@ -477,9 +478,9 @@ Parameter       Full size  Netlist test
 ``CONTIGS``        16,384           256
 ==============  =========  ============
 
-At these sizes the netlist has 530,280 cells, 154,292 of them registers,
+At these sizes the netlist has 530,299 cells, 154,311 of them registers,
 on the release RTL (``make netlist-synth``), and the layout estimate meets
-the clock with 25.7 ps to spare. At the sizes of the small top-level tests,
+the clock with 5.7 ps to spare. At the sizes of the small top-level tests,
 with four clusters and the full cache, list and contig sizes, it had
 1,146,127 cells on an earlier RTL.
 Most of the cut comes from the single cluster. Much of what remains is set
@@ -551,19 +552,20 @@ Icarus Verilog needs about 7 GB of memory for the netlist.
 =============================  ================================================
 Test                           Result
 =============================  ================================================
-``test-netlist-count-rtl``     Passed in 1 s, with the completion interrupt
-                               at cycle 2,325 and the DESC_FAULT completion
-                               interrupt at cycle 2,381.
-``test-netlist-count``         Passed in 14 s (14 CPU-seconds). No control
-                               output was unknown after reset, and both
+``test-netlist-count-rtl``     Passed in 3 s, with the completion interrupt
+                               at cycle 2,325, the DESC_FAULT completion
+                               interrupt at cycle 2,381 and the second
+                               DESC_FAULT's error interrupt at cycle 2,432.
+``test-netlist-count``         Passed in 14 s (16 CPU-seconds). No control
+                               output was unknown after reset, and the three
                                interrupts came at the RTL's cycles.
-``test-netlist-count-icarus``  Passed in 894 s of wall and 702 s of CPU
-                               time, with both interrupts at the RTL's
+``test-netlist-count-icarus``  Passed in 1,042 s of wall and 748 s of CPU
+                               time, with the three interrupts at the RTL's
                                cycles.
 =============================  ================================================
 
 The figures are from one run of ``make netlist`` on the release commit,
-which took 16 min 41 s in all beside the CI run and peaked at 7.4 GB. None
+which took 19 min 18 s in all beside the CI run and peaked at 7.4 GB. None
 of these tests is
 part of ``make test``, because the synthesis of the netlist alone takes over
 two minutes.

@@ -312,7 +312,7 @@ decoder queues moved the line of M030 up by two, to a text that stands
 twice in the file, and the pick's new register moved M047's line down by
 two in the same way, so both rows now name the new line numbers.
 
-In the release run of release 1.1 (``.ci/run`` on a752b3a), ``make
+In the release run of release 1.1 (``.ci/run`` on efb6840), ``make
 mutants-ci`` killed 66 of the 72 rows. The survivors are M003, M005, M018,
 M030 and M047, each settled as equivalent, and M065, which is waived. None
 of their modules changed after the run on 8d8f2d4, for which M018 was proved

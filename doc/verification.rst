@@ -2325,19 +2325,19 @@ Figures
 ~~~~~~~
 
 The figures below are those of ``make coverage`` in the release CI run
-(482 s of wall time and 35 CPU-minutes at four jobs). Lines and branches of
-the shipped RTL, per unit:
+(524 s of wall time and 41 CPU-minutes at six jobs, 36 tests). Lines and
+branches of the shipped RTL, per unit:
 
 ============================  ====================  ====================
 Unit                          Lines                 Branches
 ============================  ====================  ====================
 kn_cluster                    2/2 (100.0%)          4/4 (100.0%)
 kn_cluster_fill               7/7 (100.0%)          18/18 (100.0%)
-kn_cluster_req                31/31 (100.0%)        68/68 (100.0%)
+kn_cluster_req                31/31 (100.0%)        74/74 (100.0%)
 kn_count_sum                  11/11 (100.0%)        12/12 (100.0%)
-kn_ctx                        206/209 (98.6%)       163/164 (99.4%)
-kn_dma                        64/64 (100.0%)        83/84 (98.8%)
-kn_err                        22/22 (100.0%)        16/16 (100.0%)
+kn_ctx                        231/234 (98.7%)       179/180 (99.4%)
+kn_dma                        64/64 (100.0%)        84/84 (100.0%)
+kn_err                        22/22 (100.0%)        18/18 (100.0%)
 kn_fifo (library)             8/8 (100.0%)          32/32 (100.0%)
 kn_host                       181/182 (99.5%)       76/76 (100.0%)
 kn_kmer                       37/37 (100.0%)        14/14 (100.0%)
@@ -2345,7 +2345,7 @@ kn_loc_contig                 84/84 (100.0%)        48/48 (100.0%)
 kn_loc_walk                   145/145 (100.0%)      122/122 (100.0%)
 kn_mport                      31/31 (100.0%)        30/30 (100.0%)
 kn_ocache                     111/111 (100.0%)      106/106 (100.0%)
-kn_occ                        270/270 (100.0%)      157/158 (99.4%)
+kn_occ                        271/271 (100.0%)      159/160 (99.4%)
 kn_ram_1r1w (library)         8/8 (100.0%)          10/10 (100.0%)
 kn_ram_1rw (library)          8/8 (100.0%)          10/10 (100.0%)
 kn_rdec                       109/109 (100.0%)      150/150 (100.0%)
@@ -2353,9 +2353,9 @@ kn_ready_lists (library)      95/95 (100.0%)        58/58 (100.0%)
 kn_ret                        187/187 (100.0%)      304/306 (99.3%)
 kn_rr_arb (library)           6/6 (100.0%)          6/6 (100.0%)
 kn_skid (library)             11/11 (100.0%)        12/12 (100.0%)
-kn_top                        11/11 (100.0%)        6/6 (100.0%)
+kn_top                        13/13 (100.0%)        8/8 (100.0%)
 ----------------------------  --------------------  --------------------
-Total                         1645/1649 (99.8%)     1505/1510 (99.7%)
+Total                         1,673/1,677 (99.8%)   1,534/1,538 (99.7%)
 ============================  ====================  ====================
 
 Verilator counts a line only inside an always or initial block, so
@@ -2368,42 +2368,54 @@ Cover points, with their hits summed over the runs:
 ==============================  ========  ============
 Cover point                     State             Hits
 ==============================  ========  ============
-fifo_full_each                  known        3,554,413
+fifo_full_each                  known        4,266,332
 seed_crosses_contig_start       hit              9,471
 seed_crosses_strand_end         hit              5,764
-walk_two_lf_steps               hit             36,602
+walk_two_lf_steps               hit             36,561
 sample_straddles_line           hit              1,986
 sample_straddles_page           hit                 33
-sample_second_half_first        hit                946
+sample_second_half_first        hit                951
 sample_port_passes_held         hit              2,552
 all_ids_taken                   hit             30,381
-all_mshrs_taken                 hit          5,581,814
-sentinel_row                    hit              4,971
-bucket_offset_0                 hit             15,554
-bucket_offset_127               hit             10,373
+all_mshrs_taken                 hit          7,971,303
+sentinel_row                    hit              5,063
+bucket_offset_0                 hit             16,802
+bucket_offset_127               hit             11,008
 occ_count_carry_32              hit              1,569
-abort_many_epochs               hit                  6
+abort_many_epochs               hit                  7
 dram_error_many_epochs          hit                 45
-status_cg.code.ok               hit             36,637
-status_cg.code.n_in_pattern     hit                 87
+status_cg.code.ok               hit             36,785
+status_cg.code.n_in_pattern     hit                 75
 status_cg.code.length_error     hit                 18
-status_cg.code.mem_error        hit                108
-status_cg.code.format_error     hit                  2
+status_cg.code.mem_error        hit                112
+status_cg.code.format_error     hit                  6
 status_cg.code.host_error       hit                  1
-status_cg.code.aborted          hit                 16
+status_cg.code.aborted          hit                 77
 status_cg.code.desc_fault       hit                  6
-status_cg.code.write_error      hit                  6
+status_cg.code.write_error      hit                 10
 status_cg.code.ring_fault       hit                  6
-result_area_overflow            hit                 16
+result_area_overflow            hit                 17
 reset_traffic_then_access       hit                  1
+reseed_abort_running            hit                  3
+reseed_abort_waiting            hit                  1
+reseed_dram_error_running       hit                 49
+reseed_dram_error_waiting       hit                 15
+reseed_reset_running            hit                  1
+reseed_reset_waiting            hit                  1
+occ_slot_used                   hit                183
+occ_step_moved                  hit                 10
 smem_cg.kind.palindrome         hit                 13
 smem_cg.kind.end_at_n           hit                 40
-smem_cg.kind.end_at_read_end    hit                321
+smem_cg.kind.end_at_read_end    hit                401
 smem_cg.kind.cap_exact          hit                  1
-dram_id_two_reads_open          hit              5,862
+reseed_cg.kind.record           hit                136
+reseed_cg.kind.store_full       hit                 63
+reseed_cg.kind.locate           hit                  1
+reseed_cg.kind.abort            hit                  3
+dram_id_two_reads_open          hit              7,231
 dram_rready_low                 hit                145
-host_rready_or_bready_low       hit            583,615
-host_burst_to_4k                hit                 33
+host_rready_or_bready_low       hit            729,138
+host_burst_to_4k                hit                 43
 ==============================  ========  ============
 
 One cover point is a listed known miss. ``fifo_full_each`` asks that every
@@ -2418,8 +2430,8 @@ RVALID is high) is reached by ``test-top-locate-rready-one``.
 Running time
 ~~~~~~~~~~~~
 
-In the release CI run ``make coverage`` took 482 s of wall time and 35
-CPU-minutes at four jobs, inside the 50 CPU-minutes that CI gives it. Most of
+In the release CI run ``make coverage`` took 524 s of wall time and 41
+CPU-minutes at six jobs, inside the 50 CPU-minutes that CI gives it. Most of
 it is the two top-level builds and the unit bench builds.
 
 The shared runtime library and clang were measured on the present list
