@@ -53,6 +53,7 @@ module kn_dma #(
     input  wire [`KN_RINGS*`KN_HOST_ADDR_W-1:0] ring_base,
     input  wire [`KN_RINGS*`KN_SIZE_LOG2_W-1:0] ring_size_log2,
     input  wire [     `KN_RINGS*`KN_RIDX_W-1:0] ring_prod,
+    input  wire [                `KN_RINGS-1:0] ring_doorbell,
     input  wire [                `KN_RINGS-1:0] ring_stop,
     input  wire [                `KN_RINGS-1:0] ring_clear,
     output wire [     `KN_RINGS*`KN_RIDX_W-1:0] ring_cons,
@@ -219,7 +220,7 @@ module kn_dma #(
   reg [RING_W-1:0] err_index;
   reg err_found;
   reg [RINGS-1:0] fetch_error_set;
-  wire [RINGS-1:0] overflow_rise = ring_overflow & ~overflow_reg;
+  wire [RINGS-1:0] overflow_event = ring_overflow & (~overflow_reg | ring_doorbell);
 
   // Writes
   wire aw_in_ready;
@@ -360,10 +361,11 @@ module kn_dma #(
         end
       end
 
-      // The ring stops at its first fault, but every fetch error and every
-      // new doorbell overflow is reported. An overflow is a level and counts
-      // only where it rises. Reports of one ring that wait together leave as
-      // one event.
+      // The ring stops at its first fault, but every fetch error is
+      // reported, and so is the posted count passing the ring size (by a
+      // doorbell, an enable or a size write) and every later doorbell that
+      // leaves it past. Reports of one ring that wait together leave as one
+      // event.
       for (i = 0; i < RINGS; i = i + 1) begin
         if (ring_clear[i]) begin
           fault_reg[i]         <= 1'b0;
@@ -373,7 +375,7 @@ module kn_dma #(
           if ((ring_overflow[i] && !fault_reg[i]) || fetch_error_set[i]) begin
             fault_reg[i] <= 1'b1;
           end
-          if (overflow_rise[i] || fetch_error_set[i]) error_pending_reg[i] <= 1'b1;
+          if (overflow_event[i] || fetch_error_set[i]) error_pending_reg[i] <= 1'b1;
           if (err_found && (err_index == i[RING_W-1:0])) error_pending_reg[i] <= 1'b0;
           overflow_reg[i] <= ring_overflow[i];
         end

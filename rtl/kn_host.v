@@ -60,6 +60,7 @@ module kn_host #(
     output wire [`KN_RINGS*`KN_HOST_ADDR_W-1:0] ring_base,
     output wire [`KN_RINGS*`KN_SIZE_LOG2_W-1:0] ring_size_log2,
     output wire [     `KN_RINGS*`KN_RIDX_W-1:0] ring_prod,
+    output wire [                `KN_RINGS-1:0] ring_doorbell,
     output wire [`KN_RINGS*`KN_HOST_ADDR_W-1:0] cpl_base,
     output wire [`KN_RINGS*`KN_SIZE_LOG2_W-1:0] cpl_size_log2,
     output wire [     `KN_RINGS*`KN_RIDX_W-1:0] cpl_cons,
@@ -216,6 +217,7 @@ module kn_host #(
   reg [RINGS-1:0] ring_enable_reg;
   reg [RINGS-1:0] ring_abort_req_reg;
   reg [RINGS-1:0] ring_clear_reg;
+  reg [RINGS-1:0] ring_doorbell_reg;
 
   // Write decode
   wire [ADDR_W-1:0] write_addr = {aw_addr_reg[ADDR_W-1:2], 2'b00};
@@ -421,9 +423,11 @@ module kn_host #(
       ring_enable_reg    <= {RINGS{1'b0}};
       ring_abort_req_reg <= {RINGS{1'b0}};
       ring_clear_reg     <= {RINGS{1'b0}};
+      ring_doorbell_reg  <= {RINGS{1'b0}};
     end else begin
       ring_abort_req_reg <= {RINGS{1'b0}};
       ring_clear_reg     <= {RINGS{1'b0}};
+      ring_doorbell_reg  <= {RINGS{1'b0}};
       if (ring_write) begin
         case (write_offset)
           `KN_RREG_BASE_LO, `KN_RREG_BASE_HI:
@@ -433,9 +437,11 @@ module kn_host #(
           `KN_RREG_SIZE: begin
             if (w_strb_reg[0]) ring_size_reg[write_ring] <= w_data_reg[`KN_SIZE_LOG2_W-1:0];
           end
+          // A doorbell is a write that enables a byte of PROD
           `KN_RREG_PROD: begin
             ring_prod_reg[write_ring] <=
                 merge16(ring_prod_reg[write_ring], w_data_reg[15:0], w_strb_reg[1:0]);
+            ring_doorbell_reg[write_ring] <= |w_strb_reg[1:0];
           end
           `KN_RREG_CPL_BASE_LO, `KN_RREG_CPL_BASE_HI:
           cpl_base_reg[write_ring] <= merge64(
@@ -652,6 +658,7 @@ module kn_host #(
   assign ring_enable      = ring_enable_reg;
   assign ring_abort_req   = ring_abort_req_reg;
   assign ring_clear       = ring_clear_reg;
+  assign ring_doorbell    = ring_doorbell_reg;
 
   genvar q;
   generate

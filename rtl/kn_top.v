@@ -161,6 +161,7 @@ module kn_top #(
   wire [`KN_RINGS*`KN_HOST_ADDR_W-1:0] ring_base;
   wire [`KN_RINGS*`KN_SIZE_LOG2_W-1:0] ring_size_log2;
   wire [`KN_RINGS*`KN_RIDX_W-1:0] ring_prod;
+  wire [`KN_RINGS-1:0] ring_doorbell;
   wire [`KN_RINGS*`KN_HOST_ADDR_W-1:0] cpl_base;
   wire [`KN_RINGS*`KN_SIZE_LOG2_W-1:0] cpl_size_log2;
   wire [`KN_RINGS*`KN_RIDX_W-1:0] cpl_cons;
@@ -509,6 +510,7 @@ module kn_top #(
       .ring_base        (ring_base),
       .ring_size_log2   (ring_size_log2),
       .ring_prod        (ring_prod),
+      .ring_doorbell    (ring_doorbell),
       .cpl_base         (cpl_base),
       .cpl_size_log2    (cpl_size_log2),
       .cpl_cons         (cpl_cons),
@@ -573,6 +575,7 @@ module kn_top #(
       .ring_base         (ring_base),
       .ring_size_log2    (ring_size_log2),
       .ring_prod         (ring_prod),
+      .ring_doorbell     (ring_doorbell),
       .ring_stop         (ring_stop),
       .ring_clear        (ring_clear),
       .ring_cons         (ring_cons),

@@ -143,6 +143,7 @@ module tb_dmardec;
       .ring_base         (ring_base),
       .ring_size_log2    (ring_size_log2),
       .ring_prod         (ring_prod),
+      .ring_doorbell     ({RINGS{1'b0}}),
       .ring_stop         (ring_stop),
       .ring_clear        (ring_clear),
       .ring_cons         (ring_cons),

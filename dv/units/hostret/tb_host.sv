@@ -34,7 +34,7 @@ module tb_host;
   wire cfg_invalidate, contig_wr_valid;
   wire [13:0] contig_wr_index;
   wire [39:0] contig_wr_start;
-  wire [15:0] ring_enable, ring_abort_req, ring_clear;
+  wire [15:0] ring_enable, ring_abort_req, ring_clear, ring_doorbell;
   wire [16*64-1:0] ring_base, cpl_base, win_base, win_limit;
   wire [16*4-1:0] ring_size_log2, cpl_size_log2;
   wire [16*16-1:0] ring_prod, cpl_cons;
@@ -79,6 +79,7 @@ module tb_host;
       .ring_base        (ring_base),
       .ring_size_log2   (ring_size_log2),
       .ring_prod        (ring_prod),
+      .ring_doorbell    (ring_doorbell),
       .cpl_base         (cpl_base),
       .cpl_size_log2    (cpl_size_log2),
       .cpl_cons         (cpl_cons),
