@@ -689,7 +689,12 @@ handed on, after its data has been read, so the host never reuses a slot the
 engine has not read. Descriptors of one ring are handed on in ring order; one
 still in flight when its ring faults is passed on as failed, so its epoch
 completes with RING_FAULT and no reads. The doorbell check runs only while
-the ring is enabled. Writes for ``kn_ret`` are
+the ring is enabled. ``kn_host`` gives ``kn_dma`` a one-cycle ``ring_doorbell``
+pulse for every doorbell, in the cycle in which the new producer index shows.
+The DMA reports RING_FAULT to ``kn_err`` when the posted count first passes
+the ring size (by a doorbell, an enable or a size write) and at every later
+doorbell that leaves it past, so each such doorbell raises the error
+interrupt even though the ring faults only once. Writes for ``kn_ret`` are
 single 32-byte beats with a strobe; AWID is the epoch, and each B response
 returns as ``ack`` with its epoch and an error flag (never stalled).
 

@@ -164,8 +164,11 @@ Each ring is an array of 2^RING_SIZE descriptors of 64 bytes at ``RING_BASE``.
 Producer and consumer indices are 16-bit free-running counters; descriptor i
 is at slot ``i mod 2^RING_SIZE``. The host writes descriptors, then the new
 producer index to ``RING_PROD`` (the doorbell). The engine fetches descriptors
-in order and advances ``RING_CONS`` as it fetches each one. A doorbell that
-makes ``PROD - CONS`` (mod 2^16) exceed the ring size is a ring fault.
+in order and advances ``RING_CONS`` as it fetches each one. A write to
+``RING_PROD`` that enables byte 0 or 1 is a doorbell, including one that
+writes the index it already holds. Every doorbell that leaves ``PROD - CONS``
+(mod 2^16) above the ring size is a ring fault, also when the count was
+already above it.
 Clearing ENABLE stops the ring's descriptor fetch, and its open batches
 complete normally.
 
