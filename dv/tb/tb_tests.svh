@@ -1289,6 +1289,35 @@
     later_error_irq(q, step);
   endtask
 
+  // No error bit rises and irq stays low for the given cycles
+  task automatic quiet_error_irq(string step, int cycles);
+    logic [31:0] status;
+    int rise_cycle = -1;
+    for (int i = 0; i < cycles && rise_cycle < 0; i++) begin
+      @(posedge clk);
+      if (irq !== 1'b0) rise_cycle = i + 1;
+    end
+    axil.read(`KN_REG_IRQ_STATUS, status);
+    $display("%s: IRQ_STATUS 0x%08h, irq %b", step, status, irq);
+    if (rise_cycle >= 0)
+      fail($sformatf("%s: irq %b %0d cycles after the write, IRQ_STATUS 0x%08h", step, irq,
+                     rise_cycle, status));
+    else if (status[31:16] != 0 || irq !== 1'b0)
+      fail($sformatf("%s: IRQ_STATUS 0x%08h, irq %b, expected no error bit", step, status,
+                     irq));
+  endtask
+
+  // Ring q after a doorbell on the faulted ring: still faulted with its first code, PROD as
+  // written, and no descriptor fetched or completion written
+  task automatic later_doorbell_checks(int q, int code, string step, logic [31:0] producer,
+                                       logic [31:0] consumer, logic [31:0] completions);
+    later_error_status(q, 1, code, step);
+    repeat (2000) @(posedge clk);
+    axil.read_check(ring_reg(q, `KN_RREG_PROD), producer, 32'hffff);
+    axil.read_check(ring_reg(q, `KN_RREG_CONS), consumer, 32'hffff);
+    axil.read_check(ring_reg(q, `KN_RREG_CPL_PROD), completions, 32'hffff);
+  endtask
+
   // RING_FAULT as a later error of rings 9, 3 and 12, each error raising the error interrupt
   // again after the host has cleared it
   task automatic test_ring_fault_irq();
@@ -1301,6 +1330,8 @@
     logic [31:0] status;
     logic [31:0] consumer;
     logic [31:0] completions;
+    logic [31:0] producer;
+    logic [1:0] response;
     start_engine(0);
     axil.write(`KN_REG_IRQ_ENABLE, 32'hffff_0000);
     irq_check = 0;
@@ -1424,6 +1455,29 @@
     repeat (2000) @(posedge clk);
     axil.read_check(ring_reg(9, `KN_RREG_CONS), consumer, 32'hffff);
     axil.read_check(ring_reg(9, `KN_RREG_CPL_PROD), completions, 32'hffff);
+
+    // Ring 9: PROD already past the size before each of these doorbells
+    step = "ring 9, second doorbell overflow";
+    producer = (consumer + 3 * (1 << ring_size_log2[9]) + 5) & 'hffff;
+    axil.write(ring_reg(9, `KN_RREG_PROD), producer);
+    later_error_irq(9, step, 1, 256);
+    later_doorbell_checks(9, ST_DESC_FAULT, step, producer, consumer, completions);
+
+    step = "ring 9, doorbell overflow with the same PROD";
+    axil.write(ring_reg(9, `KN_RREG_PROD), producer);
+    later_error_irq(9, step, 1, 256);
+    later_doorbell_checks(9, ST_DESC_FAULT, step, producer, consumer, completions);
+
+    // Bytes 2 and 3 only, so no doorbell. The data would overflow the ring if its low
+    // half were taken, to catch a write that ignores the strobe too.
+    step = "ring 9, PROD write without a PROD byte";
+    axil.write_strb(ring_reg(9, `KN_RREG_PROD),
+                    32'hffff_0000 | ((producer + (1 << ring_size_log2[9]) + 3) & 'hffff),
+                    4'b1100, response);
+    if (response !== 2'b00)
+      fail($sformatf("%s: write answered %0d, expected OKAY", step, response));
+    quiet_error_irq(step, 256);
+    later_doorbell_checks(9, ST_DESC_FAULT, step, producer, consumer, completions);
 
     // Ring 12: a LENGTH_ERROR read first
     step = "ring 12, LENGTH_ERROR";
