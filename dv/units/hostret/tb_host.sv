@@ -106,6 +106,10 @@ module tb_host;
   int invalidate_count = 0;
   int clear_count[16];
   int abort_count[16];
+  int doorbell_count[16];
+  logic [15:0] doorbell_prod[16];
+  logic [15:0] last_doorbell = 16'h0;
+  logic [16*16-1:0] last_prod;
   int contig_count = 0;
   logic [13:0] last_contig_index;
   logic [39:0] last_contig_start;
@@ -116,6 +120,23 @@ module tb_host;
       for (int q = 0; q < 16; q++) begin
         if (ring_clear[q]) clear_count[q]++;
         if (ring_abort_req[q]) abort_count[q]++;
+        if (ring_doorbell[q]) begin
+          doorbell_count[q]++;
+          doorbell_prod[q] = ring_prod[q*16+:16];
+        end
+
+        // Only a doorbell, a CLEAR or a reset moves PROD, so a pulse a cycle
+        // late or early shows here
+        if (ring_prod[q*16+:16] !== last_prod[q*16+:16] && !ring_doorbell[q] && !ring_clear[q])
+        begin
+          errors++;
+          $display("ERROR ring %0d: ring_prod moved to %h without a doorbell", q,
+                   ring_prod[q*16+:16]);
+        end
+      end
+      if ((ring_doorbell & last_doorbell) !== 16'h0) begin
+        errors++;
+        $display("ERROR ring_doorbell %h high for two cycles", ring_doorbell & last_doorbell);
       end
       if (contig_wr_valid) begin
         contig_count++;
@@ -123,6 +144,8 @@ module tb_host;
         last_contig_start = contig_wr_start;
       end
     end
+    last_doorbell = rst_n ? ring_doorbell : 16'h0;
+    last_prod = ring_prod;
   end
 
   task automatic check(input string what, input logic [63:0] got, input logic [63:0] expected);
@@ -204,6 +227,30 @@ module tb_host;
   function automatic logic [15:0] ring_reg(input int q, input logic [5:0] offset);
     return 16'h1000 + 16'h40 * q + offset;
   endfunction
+
+  // Doorbells: every PROD write that strobes byte 0 or 1 adds one on its own
+  // ring, and the count is checked on all 16 rings
+  int doorbell_expected[16];
+
+  task automatic check_doorbells(input string what);
+    for (int q = 0; q < 16; q++)
+      check($sformatf("%s, ring %0d doorbells", what, q), doorbell_count[q], doorbell_expected[q]);
+  endtask
+
+  task automatic write_prod(input int q, input logic [15:0] data, input logic [3:0] strb,
+                            input int order = 0);
+    logic [1:0] resp;
+    logic [15:0] prod = ring_prod[q*16+:16];
+    if (strb[0]) prod[7:0] = data[7:0];
+    if (strb[1]) prod[15:8] = data[15:8];
+    if (strb[1:0] != 2'b00) doorbell_expected[q]++;
+    write(ring_reg(q, `KN_RREG_PROD), {~data, data}, strb, resp, order);
+    check($sformatf("ring %0d PROD write response", q), resp, `KN_RESP_OKAY);
+    check_doorbells($sformatf("PROD write %h strobes %b to ring %0d", data, strb, q));
+    check($sformatf("ring %0d ring_prod out", q), ring_prod[q*16+:16], prod);
+    if (strb[1:0] != 2'b00)
+      check($sformatf("ring %0d ring_prod at the doorbell", q), doorbell_prod[q], prod);
+  endtask
 
   task automatic apply_reset(input int cycles);
     rst_n <= 1'b0;
@@ -353,6 +400,8 @@ module tb_host;
     foreach (clear_count[q]) begin
       clear_count[q] = 0;
       abort_count[q] = 0;
+      doorbell_count[q] = 0;
+      doorbell_expected[q] = 0;
     end
     apply_reset(5);
 
@@ -484,7 +533,7 @@ module tb_host;
     expect_read(ring_reg(5, 6'h00), 32'h1000_0045);
 
     // Doorbell and completion consumer stay writable
-    write_ok(ring_reg(5, 6'h0C), 32'h0000_0033);
+    write_prod(5, 16'h0033, 4'hf);
     write_ok(ring_reg(5, 6'h24), 32'h0000_0011);
     check("ring_prod out", ring_prod[5*16+:16], 16'h0033);
     check("cpl_cons out", cpl_cons[5*16+:16], 16'h0011);
@@ -507,6 +556,32 @@ module tb_host;
     expect_read(ring_reg(5, 6'h24), 32'h0);
     write_ok(ring_reg(5, 6'h08), 32'd3);
     expect_read(ring_reg(5, 6'h08), 32'd3);
+    check_doorbells("after setup and CLEAR");
+
+    // Doorbells, a repeated value included, and none without byte 0 or 1
+    write_prod(5, 16'h0040, 4'hf);
+    write_prod(5, 16'h0040, 4'hf);
+    write_prod(5, 16'h1234, 4'b0001);
+    write_prod(5, 16'h5678, 4'b0010);
+    write_prod(5, 16'h9abc, 4'b1100);
+    write_prod(5, 16'h9abc, 4'b0000);
+    write_prod(0, 16'hffff, 4'hf, 1);
+    write_prod(15, 16'h0001, 4'b0011, 2);
+    for (int n = 0; n < 40; n++)
+      write_prod($urandom_range(15), 16'($urandom()), 4'($urandom()), $urandom_range(2));
+
+    // Other ring registers give none, and CLEAR zeroes PROD without one
+    write_prod(5, 16'h0077, 4'hf);
+    write_ok(ring_reg(5, `KN_RREG_BASE_LO), 32'h1000_0045);
+    write_ok(ring_reg(5, `KN_RREG_SIZE), 32'd3);
+    write_ok(ring_reg(5, `KN_RREG_CONS), 32'h0000_0077);
+    write_ok(ring_reg(5, `KN_RREG_CPL_CONS), 32'h0000_0012);
+    write_ok(ring_reg(5, `KN_RREG_CONTROL), 32'h0);
+    write_ok(ring_reg(5, `KN_RREG_STATUS), 32'h8000_0000);
+    check("second clear pulse", clear_count[5], 2);
+    check("ring_prod after CLEAR", ring_prod[5*16+:16], 16'h0);
+    repeat (3) @(posedge clk);
+    check_doorbells("after other ring register writes");
 
     // Interrupt status: set by events, W1C, level output
     write_ok(`KN_REG_IRQ_ENABLE, 32'h0004_0002);
@@ -618,13 +693,14 @@ module tb_host;
     write_ok(ring_reg(1, 6'h08), 32'd9);
     expect_read(ring_reg(1, 6'h08), 32'd9);
     check("enable after reset", ring_enable, 16'h0);
+    check_doorbells("after reset");
 
     // Byte 0 unstrobed: SIZE, CPL_SIZE and CONTROL keep their fields, and a
     // STATUS write without CLEAR changes nothing
     if ($test$plusargs("strobes")) begin
       write_ok(ring_reg(2, 6'h08), 32'd5);
       write_ok(ring_reg(2, 6'h1C), 32'd6);
-      write_ok(ring_reg(2, 6'h0C), 32'h0000_0022);
+      write_prod(2, 16'h0022, 4'hf);
       write(ring_reg(2, 6'h08), 32'h0000_0909, 4'b1110, resp);
       check("size write without byte 0", resp, `KN_RESP_OKAY);
       write(ring_reg(2, 6'h1C), 32'h0000_0909, 4'b1110, resp);
@@ -638,6 +714,7 @@ module tb_host;
       write_ok(ring_reg(2, 6'h3C), 32'h7fff_ffff);
       check("clear pulses after a status write without CLEAR", clear_count[2], 0);
       expect_read(ring_reg(2, 6'h0C), 32'h0000_0022);
+      check_doorbells("after writes without byte 0");
 
       // The contig start registers read back
       write_ok(`KN_REG_CONTIG_START_LO, 32'h1357_9bdf);
