@@ -168,7 +168,9 @@ in order and advances ``RING_CONS`` as it fetches each one. A write to
 ``RING_PROD`` that enables byte 0 or 1 is a doorbell, including one that
 writes the index it already holds. Every doorbell that leaves ``PROD - CONS``
 (mod 2^16) above the ring size is a ring fault, also when the count was
-already above it.
+already above it. The count is checked only while the ring is enabled, so
+doorbells written while it is disabled are checked together when ENABLE is
+set, and a count above the size then is one ring fault.
 Clearing ENABLE stops the ring's descriptor fetch, and its open batches
 complete normally.
 
@@ -654,9 +656,9 @@ The error interrupt is raised when the engine finds the error, at every
 error of the ring, whether or not the host has cleared the bit since the
 ring's first error. For a batch this can be before its completion record is
 written: a DESC_FAULT or RING_FAULT batch raises it as its descriptor
-reaches decoding, and a WRITE_ERROR batch at the failed write's response. A
-failed descriptor fetch and a doorbell overflow raise it as they happen, on
-a ring that has already faulted too. Errors found close together can raise
+reaches decoding, and a WRITE_ERROR batch at the response of its first
+failed write. A failed descriptor fetch and a doorbell overflow raise it as
+they happen, on a ring that has already faulted too. Errors found close together can raise
 it once for all of them.
 
 Errors, abort and reset
