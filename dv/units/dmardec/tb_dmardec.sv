@@ -37,6 +37,7 @@ module tb_dmardec;
   logic [RINGS*64-1:0] ring_base;
   logic [RINGS*4-1:0] ring_size_log2;
   logic [RINGS*16-1:0] ring_prod;
+  logic [RINGS-1:0] ring_doorbell;
   logic [RINGS-1:0] ring_stop;
   logic [RINGS-1:0] ring_clear;
   logic [RINGS*16-1:0] ring_cons;
@@ -143,7 +144,7 @@ module tb_dmardec;
       .ring_base         (ring_base),
       .ring_size_log2    (ring_size_log2),
       .ring_prod         (ring_prod),
-      .ring_doorbell     ({RINGS{1'b0}}),
+      .ring_doorbell     (ring_doorbell),
       .ring_stop         (ring_stop),
       .ring_clear        (ring_clear),
       .ring_cons         (ring_cons),
@@ -537,6 +538,8 @@ module tb_dmardec;
   int desc_fetches[RINGS];
   int fetch_faults[RINGS];
   int overflows[RINGS];
+  int doorbells_made[RINGS];
+  int doorbells_seen[RINGS];
   bit dma_event_owed[RINGS];
   int length_errors[RINGS];
   int host_errors[RINGS];
@@ -679,9 +682,22 @@ module tb_dmardec;
     posted_count[ring]++;
   endtask
 
+  // PROD write and its doorbell pulse
+  // A second write to one ring at the same edge waits for the next edge,
+  // because the register file takes one write a cycle and each write is owed
+  // its own pulse.
+  task automatic write_prod(input int ring, input logic [15:0] value);
+    if (ring_doorbell[ring]) @(posedge clk);
+    prod[ring] = value;
+    if (rst_n) begin
+      ring_doorbell[ring] = 1'b1;
+      doorbells_made[ring]++;
+    end
+  endtask
+
   // Doorbell: the producer index catches up with what was posted
   task automatic doorbell(input int ring);
-    prod[ring] = posted_count[ring];
+    write_prod(ring, posted_count[ring]);
   endtask
 
   // Post once the ring has room, and ring at once
@@ -1073,6 +1089,8 @@ module tb_dmardec;
       desc_fetches[q] = 0;
       fetch_faults[q] = 0;
       overflows[q] = 0;
+      doorbells_made[q] = 0;
+      doorbells_seen[q] = 0;
       dma_event_owed[q] = 0;
       length_errors[q] = 0;
       host_errors[q] = 0;
@@ -1085,10 +1103,11 @@ module tb_dmardec;
       win_base[q*64+:64] = WINDOW_BASE + WINDOW_SPAN * q;
       win_limit[q*64+:64] = WINDOW_BASE + WINDOW_SPAN * q + 64'h10_0000;
     end
-    ring_enable = '0;
-    ring_clear  = '0;
-    ring_credit = '1;
-    ring_drop   = '0;
+    ring_enable   = '0;
+    ring_clear    = '0;
+    ring_doorbell = '0;
+    ring_credit   = '1;
+    ring_drop     = '0;
     read_hold.delete();
     for (int c = 0; c < CLUSTERS; c++) starts_per_cluster[c] = 0;
     for (int s = 0; s < 16; s++) status_count[s] = 0;
@@ -1205,6 +1224,13 @@ module tb_dmardec;
              ));
       if (dma_event_owed[q])
         fail($sformatf("ring %0d: last fetch error or overflow has no RING_FAULT event after it", q
+             ));
+      if (doorbells_seen[q] != doorbells_made[q])
+        fail($sformatf(
+             "ring %0d: %0d doorbell pulses at the clock for %0d PROD writes",
+             q,
+             doorbells_seen[q],
+             doorbells_made[q]
              ));
       if (ring_faults_seen[q] > fetch_faults[q] + overflows[q])
         fail($sformatf(
@@ -1491,7 +1517,7 @@ module tb_dmardec;
     ring_enable[14] = 1'b1;
 
     // Doorbell past the ring size on ring 9
-    prod[9] = ring_entries[9] + 1;
+    write_prod(9, ring_entries[9] + 1);
     ring_fault_expected[9] = 1;
 
     // Abort: ring 10 dropped before its batch arrives
@@ -1598,12 +1624,24 @@ module tb_dmardec;
       fail($sformatf("ring %0d: no RING_FAULT event from the DMA for %s", ring, cause));
   endtask
 
-  // Error events of a ring that has already faulted: a second fetch error,
-  // doorbell overflows, and every batch that completes RING_FAULT
+  task automatic expect_no_dma_event(input int ring, input int cycles, input string cause);
+    int earlier = ring_faults_seen[ring];
+    repeat (cycles) @(posedge clk);
+    if (ring_faults_seen[ring] != earlier)
+      fail($sformatf(
+           "ring %0d: %0d RING_FAULT events from the DMA for %s",
+           ring,
+           ring_faults_seen[ring] - earlier,
+           cause
+           ));
+  endtask
+
+  // Error events of a ring that has already faulted (a second fetch error,
+  // doorbells past the size, batches that complete RING_FAULT), and the fault
+  // of a ring enabled with PROD past its size
   task automatic run_fault_events();
     int lengths[$];
     longint unsigned second;
-    int events;
     latency_min = 40;
     latency_max = 40;
     lengths = {10};
@@ -1631,22 +1669,40 @@ module tb_dmardec;
            ring_fault_batch_events[0]
            ));
 
-    // An overflow on the faulted ring is reported once while it lasts, and
-    // again when it comes back after the doorbell was in range
-    prod[0] = ring_cons[0+:16] + ring_entries[0] + 1;
+    // Doorbell overflow on the faulted ring, which then stays high with no
+    // doorbell for 100 cycles
+    write_prod(0, ring_cons[0+:16] + ring_entries[0] + 1);
     expect_dma_event(0, "a doorbell overflow after the fault");
-    events = ring_faults_seen[0];
-    repeat (100) @(posedge clk);
-    if (ring_faults_seen[0] != events)
-      fail($sformatf("ring 0: %0d events for one overflow", ring_faults_seen[0] - events + 1));
-    prod[0] = ring_cons[0+:16];
-    repeat (20) @(posedge clk);
-    prod[0] = ring_cons[0+:16] + ring_entries[0] + 3;
-    expect_dma_event(0, "a second doorbell overflow");
-    prod[0] = ring_cons[0+:16];
+    expect_no_dma_event(0, 100, "an overflow that stays high");
+
+    // Later doorbells that leave the count past the size
+    write_prod(0, ring_cons[0+:16] + ring_entries[0] + 2);
+    expect_dma_event(0, "a second PROD past the size");
+    write_prod(0, prod[0]);
+    expect_dma_event(0, "the same PROD written again");
+
+    // Back within the size, at exactly the ring size
+    write_prod(0, ring_cons[0+:16] + ring_entries[0]);
+    expect_no_dma_event(0, 100, "a doorbell within the size");
+
+    // The level comes back with a doorbell
+    write_prod(0, ring_cons[0+:16] + ring_entries[0] + 3);
+    expect_dma_event(0, "a doorbell overflow after one within the size");
+    write_prod(0, ring_cons[0+:16]);
+
+    // Ring 1 takes PROD past its size while disabled, and faults when enabled
+    write_prod(1, ring_entries[1] + 1);
+    expect_no_dma_event(1, 100, "a doorbell past the size on a disabled ring");
+    ring_enable[1] = 1'b1;
+    ring_fault_expected[1] = 1'b1;
+    expect_dma_event(1, "the enable of a ring with PROD past its size");
+
     drain(20000);
-    if (ring_faults_seen[0] != 4)
-      fail($sformatf("ring 0: %0d RING_FAULT events from the DMA, expected 4", ring_faults_seen[0]
+    if (ring_faults_seen[0] != 6)
+      fail($sformatf("ring 0: %0d RING_FAULT events from the DMA, expected 6", ring_faults_seen[0]
+           ));
+    if (ring_faults_seen[1] != 1)
+      fail($sformatf("ring 1: %0d RING_FAULT events from the DMA, expected 1", ring_faults_seen[1]
            ));
     final_checks();
   endtask
@@ -1857,18 +1913,25 @@ module tb_dmardec;
         end
       end
 
+      // Overflow owed where the level rises and at every doorbell while it
+      // is high, faulted or not
       for (int q = 0; q < RINGS; q++) begin
         logic [15:0] waiting;
         bit level;
         waiting = prod[q] - ring_cons[q*16+:16];
         level   = ring_enable[q] && (waiting > ring_entries[q]);
-        if (level && !overflow_level[q]) begin
+        if (level && (!overflow_level[q] || ring_doorbell[q])) begin
           overflows[q]++;
           dma_event_owed[q] = 1'b1;
         end
         overflow_level[q] = level;
+        if (ring_doorbell[q]) doorbells_seen[q]++;
       end
     end
   end
+
+  // The design samples a PROD write at the rising edge it is made on, so
+  // the pulse falls at the falling edge after it and is seen exactly once.
+  always @(negedge clk) ring_doorbell <= '0;
 
 endmodule
