@@ -1447,12 +1447,33 @@ pair.
 
 Every error of a faulted ring must still reach the error unit.
 ``test-dmardec-fault-events`` posts three descriptors on one ring and fails
-the first two fetches, holding the second back until the first is reported,
-then raises two separate doorbell overflows on the faulted ring. It expects
-a DMA error event for each fetch error and each overflow (one only while an
-overflow stays high) and a decoder RING_FAULT event for each of the three
-batches. The directed and random tests hold every DMA and decoder event to
-the same rule.
+the first two fetches, holding the second back until the first is reported.
+It then writes PROD on the faulted ring and checks the DMA's RING_FAULT
+events after each write. A doorbell that takes PROD - CONS past the ring
+size gives one event, and none follows for 100 cycles while the count stays
+there with no new doorbell. A second doorbell with another PROD still past
+the size and a write of the same PROD again must each give one more. A
+write back to exactly the ring size gives none, and a later overflowing
+doorbell gives one again. A second ring takes PROD past its size while
+disabled with no event, and faults with one event when it is enabled. Each
+step waits for its event before the next, so at the end the faulted ring
+must have exactly six DMA events and the second ring one, beside a decoder
+RING_FAULT event for each of the three batches. The bench stands in for the
+register file, so every PROD write it makes comes with a one-cycle
+``ring_doorbell`` pulse, and it checks that the DMA sees as many pulses as
+writes. The directed and random tests hold every DMA and decoder event to
+the same rule, with an event owed where the overflow level rises and at
+every doorbell while it is high.
+
+The register file's testbench (``test-hostret-regs``, ``-s2`` and
+``-strobes``) counts the ``ring_doorbell`` pulses of every ring. Each PROD
+write that enables byte 0 or 1 must give exactly one pulse on its ring, in
+the cycle in which ``ring_prod`` first shows the new value, a write of the
+same value included. PROD writes with strobes 1100 or 0000, writes to the
+other ring registers, CLEAR and reset must give none, and a monitor fails
+the test when ``ring_prod`` moves without its ring's pulse or CLEAR, or a
+pulse lasts two cycles. Forty PROD writes with random rings, data, strobes
+and channel order keep their own expected counts.
 
 A containment test that kept the read's last output would drop nearly every
 re-seed match and raise no flag, and a model written from the same words
