@@ -1319,7 +1319,8 @@
   endtask
 
   // RING_FAULT as a later error of rings 9, 3 and 12, each error raising the error interrupt
-  // again after the host has cleared it
+  // again after the host has cleared it. Ring 5 faults once at ENABLE from doorbells written
+  // while it was disabled.
   task automatic test_ring_fault_irq();
     int id;
     int ids[3];
@@ -1512,6 +1513,59 @@
     later_error_status(12, 1, ST_LENGTH_ERROR, step);
     ring_pending[12].delete();
     host.clear_errors();
+
+    // Ring 5: doorbells past the size while disabled
+    step = "ring 5, doorbells while disabled";
+    ring_setup(5, 2, 2);
+    axil.write(ring_reg(5, `KN_RREG_CONTROL), 0);
+    later_error_status(5, 0, 0, step);
+    axil.read_check(ring_reg(5, `KN_RREG_CONS), 0, 32'hffff);
+    axil.write(ring_reg(5, `KN_RREG_PROD), 5);
+    axil.write(ring_reg(5, `KN_RREG_PROD), 9);
+    quiet_error_irq(step, 256);
+    later_error_status(5, 0, 0, step);
+    axil.read_check(ring_reg(5, `KN_RREG_PROD), 9, 32'hffff);
+
+    // Ring 5: one fault at ENABLE
+    step = "ring 5, ENABLE with PROD - CONS past the size";
+    axil.write(ring_reg(5, `KN_RREG_CONTROL), 1);
+    later_error_irq(5, step, 1, 256);
+    quiet_error_irq({step, ", after the clear"}, 256);
+    later_doorbell_checks(5, ST_RING_FAULT, step, 9, 0, 0);
+    if (host_read_seen(ring_base(5), 64 << ring_size_log2[5]))
+      fail($sformatf("%s: a descriptor was fetched", step));
+    for (int slot = 0; slot < (1 << cpl_size_log2[5]); slot++)
+      if (host.peek_written(cpl_base(5) + 32 * slot) != 0)
+        fail($sformatf("%s: completion slot %0d written", step, slot));
+
+    // Ring 5: disable and CLEAR
+    step = "ring 5, CLEAR after the fault";
+    axil.write(ring_reg(5, `KN_RREG_CONTROL), 0);
+    wait_ring_quiet(5);
+    axil.write(ring_reg(5, `KN_RREG_STATUS), 32'h8000_0000);
+    later_error_status(5, 0, 0, step);
+    axil.read_check(ring_reg(5, `KN_RREG_PROD), 0, 32'hffff);
+    axil.read_check(ring_reg(5, `KN_RREG_CONS), 0, 32'hffff);
+
+    // Ring 5: a doorbell between two CLEARs. CLEAR must zero PROD again, or the ENABLE
+    // below faults.
+    step = "ring 5, doorbell on the cleared ring";
+    axil.write(ring_reg(5, `KN_RREG_PROD), 9);
+    quiet_error_irq(step, 256);
+    axil.write(ring_reg(5, `KN_RREG_STATUS), 32'h8000_0000);
+    later_error_status(5, 0, 0, step);
+    axil.read_check(ring_reg(5, `KN_RREG_PROD), 0, 32'hffff);
+
+    step = "ring 5, ENABLE after the second CLEAR";
+    axil.write(ring_reg(5, `KN_RREG_CONTROL), 1);
+    quiet_error_irq(step, 256);
+    later_error_status(5, 0, 0, step);
+    axil.read_check(ring_reg(5, `KN_RREG_CONS), 0, 32'hffff);
+    axil.read_check(ring_reg(5, `KN_RREG_CPL_PROD), 0, 32'hffff);
+    if (host_read_seen(ring_base(5), 64 << ring_size_log2[5]))
+      fail($sformatf("%s: a descriptor was fetched", step));
+    axil.write(ring_reg(5, `KN_RREG_CONTROL), 0);
+    wait_ring_quiet(5);
 
     // Ring 9 disabled, cleared and enabled again, then a good batch
     axil.write(`KN_REG_IRQ_STATUS, 32'h0000_ffff);
