@@ -276,8 +276,10 @@ test-top-ring-fault-irq         RING_FAULT as a later error of a ring, with only
                                 and then a descriptor fetch error. Ring 3 gets three
                                 descriptors with one doorbell and SLVERR on the first
                                 one's fetch. Ring 9, already faulted, gets a doorbell
-                                past its ring size, and ring 12 a completion write
-                                error after a LENGTH_ERROR read. After each error the
+                                past its ring size, then a second one with another
+                                PROD still past it and a write of the same PROD
+                                again, and ring 12 a completion write error after a
+                                LENGTH_ERROR read. After each error the
                                 ring's error interrupt must be set with irq high, and
                                 the host then clears it. FAULT and the first error
                                 code are checked after each error, and the code must
@@ -292,7 +294,19 @@ test-top-ring-fault-irq         RING_FAULT as a later error of a ring, with only
                                 complete RING_FAULT with the interrupt raised again.
                                 The test fails when a later fetch is not issued
                                 within 20,000 cycles, because its check then cannot
-                                run. Ring 9 then runs a good batch after disable,
+                                run. On ring 9 a PROD write that enables only bytes
+                                2 and 3 is no doorbell, so nothing may rise for 256
+                                cycles and PROD must read back unchanged, and after
+                                every doorbell of ring 9 CONS and CPL_PROD must not
+                                move. Ring 5 (four entries) gets doorbells of PROD 5
+                                and 9 while disabled, which must raise nothing.
+                                Enabling it must fault it once, with RING_FAULT as
+                                its first code, the interrupt raised, nothing more
+                                for 256 cycles after the host's clear, no
+                                descriptor fetched and no completion written. After
+                                disable and CLEAR a doorbell of 9 is undone by a
+                                second CLEAR, and the ring then enables with nothing
+                                raised. Ring 9 then runs a good batch after disable,
                                 CLEAR and enable
 test-top-smem                   SMEM batches at minimum lengths 1, 19 and 25, one from
                                 planted repeats
