@@ -692,8 +692,8 @@ completes with RING_FAULT and no reads. The doorbell check runs only while
 the ring is enabled. ``kn_host`` gives ``kn_dma`` a one-cycle ``ring_doorbell``
 pulse for every doorbell, in the cycle in which the new producer index shows.
 The DMA reports RING_FAULT to ``kn_err`` when the posted count first passes
-the ring size (by a doorbell, an enable or a size write) and at every later
-doorbell that leaves it past, so each such doorbell raises the error
+the ring size (at a doorbell or an enable) and at every later doorbell that
+leaves it past, so each such doorbell raises the error
 interrupt even though the ring faults only once. Writes for ``kn_ret`` are
 single 32-byte beats with a strobe; AWID is the epoch, and each B response
 returns as ``ack`` with its epoch and an error flag (never stalled).

@@ -362,10 +362,9 @@ module kn_dma #(
       end
 
       // The ring stops at its first fault, but every fetch error is
-      // reported, and so is the posted count passing the ring size (by a
-      // doorbell, an enable or a size write) and every later doorbell that
-      // leaves it past. Reports of one ring that wait together leave as one
-      // event.
+      // reported, and so is the posted count passing the ring size (at a
+      // doorbell or an enable) and every later doorbell that leaves it past.
+      // Reports of one ring that wait together leave as one event.
       for (i = 0; i < RINGS; i = i + 1) begin
         if (ring_clear[i]) begin
           fault_reg[i]         <= 1'b0;
