@@ -1707,6 +1707,175 @@ module tb_dmardec;
     final_checks();
   endtask
 
+  // RING_FAULT events of one ring from the DMA over the next 60 cycles
+  task automatic count_dma_events(input int ring, input int low, input int high,
+                                  input string cause);
+    int earlier = ring_faults_seen[ring];
+    int seen;
+    repeat (60) @(posedge clk);
+    seen = ring_faults_seen[ring] - earlier;
+    if (seen < low || seen > high)
+      fail($sformatf(
+           "ring %0d: %0d RING_FAULT events from the DMA for %s, expected %0d%s",
+           ring,
+           seen,
+           cause,
+           low,
+           (high > low) ? $sformatf(" to %0d", high) : ""
+           ));
+  endtask
+
+  task automatic doorbell_events(input int ring, input int value, input int events,
+                                 input string cause);
+    write_prod(ring, value);
+    count_dma_events(ring, events, events, cause);
+  endtask
+
+  // The register file takes SIZE only while the ring is disabled
+  task automatic write_size(input int ring, input int size_log2);
+    if (ring_enable[ring]) fail($sformatf("ring %0d: SIZE written while enabled", ring));
+    ring_size_log2[ring*4+:4] = size_log2;
+    ring_entries[ring] = 1 << size_log2;
+  endtask
+
+  // Doorbells that leave PROD - CONS past the ring size, on a ring that has
+  // already faulted too, against doorbells in range, a full ring, a disabled
+  // ring and other rings' doorbells
+  task automatic run_doorbell_events();
+    int lengths[$];
+    int earlier[RINGS];
+    latency_min = 20;
+    latency_max = 40;
+    lengths = {10};
+
+    // Ring 4 (4 entries) with CONS at 2
+    post(4, make_batch(4, 0, lengths, 0, 0), 0);
+    post(4, make_batch(4, 0, lengths, 0, 0), 0);
+    doorbell(4);
+    ring_enable[4] = 1'b1;
+    drain(20000);
+    if (setup_count[4] != 2 || ring_cons[4*16+:16] != 2)
+      fail($sformatf(
+           "ring 4 set up %0d descriptors, CONS %0d", setup_count[4], ring_cons[4*16+:16]));
+
+    // Past the size, then further past while the level is already high
+    ring_fault_expected[4] = 1'b1;
+    doorbell_events(4, 156, 1, "PROD 156, past the size");
+    count_dma_events(4, 0, 0, "no doorbell while past the size");
+    doorbell_events(4, 348, 1, "PROD 348 after PROD 156");
+    doorbell_events(4, 348, 1, "PROD 348 written again");
+
+    // In range, a full ring, one past it, and a wrap below CONS
+    doorbell_events(4, 3, 0, "PROD 3, in range");
+    doorbell_events(4, 6, 0, "PROD 6, a full ring");
+    doorbell_events(4, 7, 1, "PROD 7, one past a full ring");
+    doorbell_events(4, 1, 1, "PROD 1, below CONS");
+
+    // Two doorbells in consecutive cycles may leave as one event
+    write_prod(4, 400);
+    @(posedge clk);
+    write_prod(4, 401);
+    count_dma_events(4, 1, 2, "PROD 400 and 401 in consecutive cycles");
+
+    // Disabled ring, then its enable
+    ring_enable[4] = 1'b0;
+    @(posedge clk);
+    doorbell_events(4, 500, 0, "PROD 500 on the disabled ring");
+    ring_enable[4] = 1'b1;
+    count_dma_events(4, 1, 1, "the enable of a ring past its size");
+    doorbell_events(4, 500, 1, "PROD 500 after the enable");
+
+    // The faulted ring fetched nothing after its first two descriptors
+    if (setup_count[4] != 2 || desc_fetches[4] != 2 || ring_cons[4*16+:16] != 2 ||
+        ring_fetching[4])
+      fail($sformatf(
+           "faulted ring 4: %0d descriptor reads, %0d set up, CONS %0d, fetching %0d",
+           desc_fetches[4],
+           setup_count[4],
+           ring_cons[4*16+:16],
+           ring_fetching[4]
+           ));
+
+    // Size writes on ring 1 (8 entries), which has no credit to fetch. Each
+    // one is made while the ring is disabled and is checked at the enable.
+    ring_credit[1] = 1'b0;
+    ring_enable[1] = 1'b1;
+    doorbell_events(1, 6, 0, "PROD 6 in 8 entries");
+    ring_enable[1] = 1'b0;
+    @(posedge clk);
+    write_size(1, 2);
+    count_dma_events(1, 0, 0, "a size write to 4 entries on the disabled ring");
+    ring_fault_expected[1] = 1'b1;
+    ring_enable[1] = 1'b1;
+    count_dma_events(1, 1, 1, "the enable with PROD 6 in 4 entries");
+    doorbell_events(1, 6, 1, "PROD 6 again in 4 entries");
+    ring_enable[1] = 1'b0;
+    @(posedge clk);
+    write_size(1, 3);
+    @(posedge clk);
+    ring_enable[1] = 1'b1;
+    count_dma_events(1, 0, 0, "the enable with PROD 6 in 8 entries");
+    doorbell_events(1, 6, 0, "PROD 6 again in 8 entries");
+    doorbell_events(1, 9, 1, "PROD 9 in 8 entries");
+
+    // Rings 2, 3 and 5 past their sizes
+    ring_enable[3:2] = '1;
+    ring_enable[5] = 1'b1;
+    ring_fault_expected[2] = 1'b1;
+    ring_fault_expected[3] = 1'b1;
+    ring_fault_expected[5] = 1'b1;
+    doorbell_events(2, 17, 1, "PROD 17 in 16 entries");
+    doorbell_events(3, 40, 1, "PROD 40 in 32 entries");
+    doorbell_events(5, 9, 1, "PROD 9 in 8 entries");
+
+    // Doorbells on all three and on disabled ring 6 in one cycle
+    for (int q = 0; q < RINGS; q++) earlier[q] = ring_faults_seen[q];
+    write_prod(2, 17);
+    write_prod(3, 41);
+    write_prod(5, 16'hffff);
+    write_prod(6, 100);
+    repeat (60) @(posedge clk);
+    for (int q = 0; q < RINGS; q++) begin
+      int wanted = (q == 2 || q == 3 || q == 5) ? 1 : 0;
+      if (ring_faults_seen[q] - earlier[q] != wanted)
+        fail($sformatf(
+             "ring %0d: %0d RING_FAULT events from the DMA for one cycle's doorbells, expected %0d",
+             q,
+             ring_faults_seen[q] - earlier[q],
+             wanted
+             ));
+    end
+
+    // A doorbell of ring 3 alone
+    write_prod(3, 41);
+    count_dma_events(2, 0, 0, "a doorbell of ring 3");
+    drain(20000);
+
+    // Totals, with one or two events for the doorbells in consecutive cycles
+    for (int q = 0; q < RINGS; q++) begin
+      int low;
+      int high;
+      case (q)
+        1: low = 3;
+        2: low = 2;
+        3: low = 3;
+        4: low = 8;
+        5: low = 2;
+        default: low = 0;
+      endcase
+      high = (q == 4) ? low + 1 : low;
+      if (ring_faults_seen[q] < low || ring_faults_seen[q] > high)
+        fail($sformatf(
+             "ring %0d: %0d RING_FAULT events from the DMA, expected %0d%s",
+             q,
+             ring_faults_seen[q],
+             low,
+             (high > low) ? $sformatf(" to %0d", high) : ""
+             ));
+    end
+    final_checks();
+  endtask
+
   // One batch of three reads with the given re-seed fields, posted with the
   // outcome the case was written for
   int reseed_reads_expected[int];
@@ -1838,6 +2007,8 @@ module tb_dmardec;
       run_reseed();
     end else if ($test$plusargs("fault_events")) begin
       run_fault_events();
+    end else if ($test$plusargs("doorbell_events")) begin
+      run_doorbell_events();
     end else if ($test$plusargs("random")) begin
       if ($test$plusargs("bad_reseed")) reseed_fault_pct = 30;
       run_random(60, 0);
@@ -1877,13 +2048,28 @@ module tb_dmardec;
     $finish;
   end
 
-  // Fetch errors and doorbell overflows seen at the ports. Each one is owed
-  // a later RING_FAULT event from the DMA, and one event may answer several.
-  // This block stands after every other process so that their random seeds,
-  // and with them the stimulus of the mutant rows, stay as they were.
+  // Fetch errors and doorbell overflows, and the RING_FAULT events of the DMA
+  // that answer them. This block stands after every other process so that
+  // their random seeds, and with them the stimulus of the mutant rows, stay
+  // as they were.
+  //
+  // We time a cause at the edge where the DMA takes it in. An overflow shows
+  // at the edge of its PROD, CONS, enable or size, and a fetch error where
+  // its last beat leaves the DMA's read-data skid buffer, since a descriptor
+  // beat can wait there behind a read beat that the decoder holds. The DMA
+  // registers the cause and then the event, so an event needs a cause at
+  // least EVENT_DELAY cycles earlier. A report waits one more cycle for each
+  // lower ring that reports first.
+  localparam EVENT_DELAY = 2;
+  localparam OWED_CYCLES = EVENT_DELAY + RINGS - 1;
   int burst_ring[256];
   bit burst_failed[256];
   bit overflow_level[RINGS];
+  longint owed_since[RINGS];
+  longint last_cause[RINGS];
+  longint taken_along[RINGS];
+  longint cleared_at[RINGS];
+  bit owed_at_clear[RINGS];
 
   function automatic int ring_at(input longint unsigned address);
     for (int q = 0; q < RINGS; q++)
@@ -1891,12 +2077,52 @@ module tb_dmardec;
     return -1;
   endfunction
 
+  task automatic owe_event(input int ring);
+    if (!dma_event_owed[ring]) owed_since[ring] = cycle;
+    dma_event_owed[ring] = 1'b1;
+    last_cause[ring] = cycle;
+  endtask
+
+  // An event also takes along a cause of the cycle before it, because the
+  // DMA's clear of the pending report wins over a new one. A second event for
+  // that cause is still accepted.
+  function automatic bit event_has_cause(input int ring);
+    if (dma_event_owed[ring] && owed_since[ring] <= cycle - EVENT_DELAY) return 1;
+    if (cycle - taken_along[ring] <= OWED_CYCLES) return 1;
+    // A report that left at the edge of CLEAR is seen in the next cycle
+    return owed_at_clear[ring] && cycle == cleared_at[ring] + 1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < 256; i++) burst_failed[i] = 1'b0;
-      for (int q = 0; q < RINGS; q++) overflow_level[q] = 1'b0;
+      for (int q = 0; q < RINGS; q++) begin
+        overflow_level[q] = 1'b0;
+        last_cause[q] = -1000;
+        taken_along[q] = -1000;
+        cleared_at[q] = -1000;
+        owed_at_clear[q] = 1'b0;
+      end
     end else begin
-      if (dma_err_valid) dma_event_owed[dma_err_ring] = 1'b0;
+      if (dma_err_valid) begin
+        if (!event_has_cause(dma_err_ring))
+          fail($sformatf(
+               "ring %0d: RING_FAULT event from the DMA with no fetch error or overflow before it",
+               dma_err_ring
+               ));
+        taken_along[dma_err_ring] = (last_cause[dma_err_ring] == cycle - 1) ? cycle - 1 : -1000;
+        dma_event_owed[dma_err_ring] = 1'b0;
+      end
+
+      // CLEAR drops what the DMA has not yet reported
+      for (int q = 0; q < RINGS; q++) begin
+        if (ring_clear[q]) begin
+          owed_at_clear[q] = dma_event_owed[q];
+          dma_event_owed[q] = 1'b0;
+          taken_along[q] = -1000;
+          cleared_at[q] = cycle;
+        end
+      end
 
       if (arvalid && arready && arid != 0) begin
         burst_ring[arid]   = ring_at(araddr);
@@ -1907,25 +2133,41 @@ module tb_dmardec;
       end
       if (rvalid && rready && rid != 0) begin
         if (rresp[1]) burst_failed[rid] = 1'b1;
-        if (rlast && burst_failed[rid] && burst_ring[rid] >= 0) begin
-          fetch_faults[burst_ring[rid]]++;
-          dma_event_owed[burst_ring[rid]] = 1'b1;
-        end
+        if (rlast && burst_failed[rid] && burst_ring[rid] >= 0) fetch_faults[burst_ring[rid]]++;
       end
+      if (dma.r_valid && dma.r_ready && dma.r_last && dma.r_id != 0 && burst_failed[dma.r_id] &&
+          burst_ring[dma.r_id] >= 0 && !ring_clear[burst_ring[dma.r_id]])
+        owe_event(burst_ring[dma.r_id]);
 
       // Overflow owed where the level rises and at every doorbell while it
-      // is high, faulted or not
+      // is high, faulted or not. CLEAR zeroes the DMA's level with CONS.
       for (int q = 0; q < RINGS; q++) begin
         logic [15:0] waiting;
         bit level;
+        if (dma.overflow_reg[q] !== overflow_level[q])
+          fail($sformatf(
+               "ring %0d: the DMA's overflow level is %0d, the bench's %0d",
+               q,
+               dma.overflow_reg[q],
+               overflow_level[q]
+               ));
         waiting = prod[q] - ring_cons[q*16+:16];
-        level   = ring_enable[q] && (waiting > ring_entries[q]);
+        level   = ring_enable[q] && (waiting > ring_entries[q]) && !ring_clear[q];
         if (level && (!overflow_level[q] || ring_doorbell[q])) begin
           overflows[q]++;
-          dma_event_owed[q] = 1'b1;
+          owe_event(q);
         end
         overflow_level[q] = level;
         if (ring_doorbell[q]) doorbells_seen[q]++;
+
+        if (dma_event_owed[q] && cycle - owed_since[q] > OWED_CYCLES) begin
+          fail($sformatf(
+               "ring %0d: no RING_FAULT event from the DMA within %0d cycles of its cause",
+               q,
+               OWED_CYCLES
+               ));
+          dma_event_owed[q] = 1'b0;
+        end
       end
     end
   end

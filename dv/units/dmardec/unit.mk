@@ -29,3 +29,9 @@ UNIT_TESTS += test-dmardec-fault-events
 
 test-dmardec-fault-events:
 	@$(call SIM_TEST,test-dmardec-fault-events,dv/units/dmardec/dmardec.f,tb_dmardec,kn_dma,7,+fault_events)
+
+# Doorbells past the ring size: each one reported, on a faulted ring too
+UNIT_TESTS += test-dmardec-doorbell-events
+
+test-dmardec-doorbell-events:
+	@$(call SIM_TEST,test-dmardec-doorbell-events,dv/units/dmardec/dmardec.f,tb_dmardec,kn_dma,8,+doorbell_events)
