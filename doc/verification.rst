@@ -1479,6 +1479,24 @@ writes. The directed and random tests hold every DMA and decoder event to
 the same rule, with an event owed where the overflow level rises and at
 every doorbell while it is high.
 
+``test-dmardec-doorbell-events`` takes a four-entry ring with CONS at 2 to
+PROD 156 and then 348, and writes 348 again, so each doorbell that finds the
+count already past the size must give its own RING_FAULT event. Doorbells in
+range and at a full ring give none, one past a full ring and a wrap below
+CONS give one each, and two doorbells in consecutive cycles give one or two.
+A doorbell on a disabled ring gives nothing until the ring is enabled. SIZE
+changes only while the ring is disabled, so a smaller size faults the ring
+at its enable and a larger one ends the overflow. Doorbells on three
+overflowing rings and a disabled fourth in one cycle give exactly one event
+on each of the three (the register file takes one write a cycle, so this
+tests the DMA's port rather than a reachable case), and the faulted ring
+fetches no further descriptor and keeps its CONS. In every test of the
+bench the monitor also requires each DMA event to come two or more cycles
+after a fetch error or an overflow and within ``RINGS + 1`` cycles of it,
+and compares the DMA's overflow level with the bench's in every cycle. A
+fetch error is timed where its last beat leaves the DMA's read-data skid
+buffer.
+
 The register file's testbench (``test-hostret-regs``, ``-s2`` and
 ``-strobes``) counts the ``ring_doorbell`` pulses of every ring. Each PROD
 write that enables byte 0 or 1 must give exactly one pulse on its ring, in
