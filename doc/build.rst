@@ -159,7 +159,7 @@ allows. Every test writes its wall and CPU seconds to
 CPU time and their sum, and ``make ci`` prints the times of each step.
 
 The figures below are the step times of the release run, ``.ci/run`` from a
-clean clone of efb6840 with an empty ``HOME`` at its default of eight jobs,
+clean clone of a7f148e with an empty ``HOME`` at its default of eight jobs,
 on the eight-core machine while ``make synth`` and then ``make netlist`` used
 two threads beside it. The CPU time of a step is that of its finished child
 processes. The target runs go beside coverage, which takes six jobs.
@@ -167,20 +167,20 @@ processes. The target runs go beside coverage, which takes six jobs.
 ==========  =========  =========
 Step        Wall       CPU
 ==========  =========  =========
-lint        1:34       1:35
-test        17:10      2:02:25
+lint        0:59       1:00
+test        12:57      1:32:03
 elab        0:01       0:01
-coverage    8:45       41:27
-targets     1:53       4:22
-formal      1:28       10:48
-mutants     0:53       6:16
-total       29:51      3:06:54
+coverage    6:49       31:44
+targets     1:23       3:20
+formal      1:20       9:30
+mutants     0:39       4:26
+total       22:45      2:22:04
 ==========  =========  =========
 
 The run meets both limits. Its load was not recorded step by step, and a
 test's CPU time grows with the load, so the figures of runs on different
 days and loads do not compare closely. On two cores the run is expected to
-take about 94 of CI's 120 minutes; no run was made there.
+take about 71 of CI's 120 minutes; no run was made there.
 For release 1.0, three changes cut the cost of the run. The bound checkers keep incremental models (the verification
 document, "Checker cost"): the ready store's checker works only on the edges
 where its store is not empty and quiet, and the memory port, cache bank and

@@ -114,7 +114,7 @@ with the BC tree as early and the WC tree as late value, every input would
 have to be held at WC, and every output at BC, for the whole difference
 between the two trees. In ``make pnr`` that is about 33 ps in kn_err,
 whose latest register gets the clock at 74.1 ps at WC and 41.1 ps at BC, and
-about 159 ps in kn_host, at 390.3 ps and 231.5 ps.
+about 145 ps in kn_host, at 378.7 ps and 233.7 ps.
 Before the tree the clock is ideal, and ports and registers both see it at
 zero. Synthesis times the ports from a virtual clock of the same period,
 which it counts from the edge at the registers, as the layout does.
@@ -202,7 +202,7 @@ Floorplan
 
 The core is sized from the netlist's area at 45 % utilization. Pins sit on
 M4 and M6 along the left and right edges and on M5 and M7 along the top and
-bottom. Several units have thousands of port bits (kn_host has 6,151), far
+bottom. Several units have thousands of port bits (kn_host has 6,167), far
 more than their logic needs room for, so ``flow/units.mk`` gives them a lower
 utilization that leaves about three pins to a micron of die edge. Their logic
 sits in the middle of a mostly empty die.
@@ -255,12 +255,13 @@ Results
 -------
 
 The figures below are from one call of ``make pnr PNR_JOBS=3 NUM_CORES=2``
-over the 27 units of ``flow/units.mk`` on the release commit efb6840. It
-took 18 min 2 s of wall time and 5,119 CPU-seconds and peaked at 5.9 GB, on
-the eight-core machine with nothing else running. The stage databases took
-35 GB. Layouts of kn_err, kn_dma and kn_rdec on an earlier commit with the
-same RTL, constraints and flow gave the same rows, and their clock figures
-were measured from those.
+over the 27 units of ``flow/units.mk`` on the release commit a7f148e. It
+took 14 min 12 s of wall time and 4,043 CPU-seconds and peaked at 6.0 GB, on
+the eight-core machine with nothing else running but a one-second mutant
+check at its start. The stage databases took 35 GB. Layouts of kn_dma and
+kn_host on an earlier commit whose RTL differs from this one only in a
+comment gave the same rows, and their clock figures were measured from
+those.
 
 Every unit passed. Slack is the routed worst slack after extraction, in
 picoseconds, and the total negative slack of every unit was zero. The tree
@@ -279,8 +280,8 @@ kn_err              Full                                                   1,200
 kn_count_sum        Full                                                     414    621    724    42    20    68    36       44
 kn_kmer             Full                                                  25,141    359    615    37    18   233   131      436
 kn_mport            Full                                                  13,289    176    288    27    17   199   118    1,608
-kn_dma              Full                                                  24,433    146    281    24    14   315   185    1,527
-kn_host             Full                                                  25,177    145    272    31    18   357   215    4,133
+kn_dma              Full                                                  25,334    183    291    40    17   293   175    1,745
+kn_host             Full                                                  25,248    153    277    41    13   371   224      899
 kn_loc_contig       CONTIGS=1024 DEPTH=8                                  36,269    209    298    28    14   197   118    2,098
 kn_ctx              CONTEXTS=128 LIST_DEPTH=16                            43,920    230    537    33    12   477   276    3,833
 kn_rdec             Full                                                  37,023    190    507    46    20   380   216    2,033
@@ -324,25 +325,19 @@ about a tenth of the tree, which the top-level tree would cancel on its
 common part.
 
 Synthesis of each unit in the same run (the ``pnr-synth`` step, with
-``layout_estimate_slack_ps`` in ``build/pnr/<unit>/synth/report.txt``) estimates a negative slack for four
-units. The estimate is not a gate for layout, and the routed layouts of all
-four meet setup:
+``layout_estimate_slack_ps`` in ``build/pnr/<unit>/synth/report.txt``) estimates a negative slack for two
+units. The estimate is not a gate for layout, and the routed layouts of
+both meet setup:
 
 =========  ========  ==========================================  ========
 Unit       Estimate  Path                                        Routed
            (ps)                                                  setup WC
                                                                  (ps)
 =========  ========  ==========================================  ========
-kn_dma     -0.8      ``ring_prod`` through an adder to           146
-                     ``busy_reg``
 kn_mport   -12.3     ``s_req_valid`` to ``s_req_ready``          176
 kn_ret     -3.6      ``cpl_cons`` to a credit register, at the   70
                      netlist test's sizes
-kn_host    -1.2      ``rst_n`` to ``s_axil_wready``              145
 =========  ========  ==========================================  ========
-
-For kn_host the estimate loads the buffer at the ``rst_n`` input with the
-reset's whole net, which the flow spreads over a buffer tree.
 
 kn_occ is laid out as its four sub-units, kn_occ_step, kn_occ_lf,
 kn_occ_pick and kn_occ_lane, each at full size. kn_occ_lane contains
@@ -382,24 +377,22 @@ Synthesis of the whole design
 -----------------------------
 
 ``make synth`` synthesizes and times kn_top at full size. On the release
-commit it took 7 min 38 s of wall time at two threads beside the CI run and
-peaked at 7.7 GB. The
-netlist has 2,294,800 cells, 545,783 of them registers, in 1,680,782 um2.
-The layout estimate meets the clock with 2.0 ps to spare. The netlist's own
-worst slack, with ideal wires and no buffering, is -1,478.8 ps. The worst
+commit it took 6 min 22 s of wall time at two threads beside the CI run and
+peaked at 7.5 GB. The
+netlist has 2,293,482 cells, 545,799 of them registers, in 1,680,561 um2.
+The layout estimate meets the clock with 5.9 ps to spare. The netlist's own
+worst slack, with ideal wires and no buffering, is -1,406.0 ps. The worst
 estimate paths (``build/synth/kn_top/estimate.txt``) are these:
 
 =======================================================  ==========
 Path                                                     Slack (ps)
 =======================================================  ==========
-Cluster 2, the context unit's state store                +2.0
-(``read_done_reg``) to its read store's
-``s2_even_address_reg[9]``
-Cluster 1, a walk sample reader's ready store, from one  +3.8
-list's ``last_reg[9]`` to its ``last_reg[3]``
-``rst_n`` to ``s_axil_wready``                           +10.5
-``rst_n`` to ``s_axil_arready``                          +14.5
-``m_axi_host_wready`` to the DMA's write skid buffer     +115.4
+Cluster 3, the occurrence step unit's ``tick_reg[4]``    +5.9
+to list 3 of its ready store, ``place_data_reg[2][20]``
+The same path to ``place_data_reg[2][41]``               +6.0
+``rst_n`` to ``s_axil_wready``                           +18.9
+``rst_n`` to ``s_axil_arready``                          +22.0
+``irq_status_reg[20]`` to ``irq``                        +161.0
 =======================================================  ==========
 
 The third and fourth rows are the reset's paths to the engine's READY
@@ -478,9 +471,9 @@ Parameter       Full size  Netlist test
 ``CONTIGS``        16,384           256
 ==============  =========  ============
 
-At these sizes the netlist has 530,299 cells, 154,311 of them registers,
+At these sizes the netlist has 529,432 cells, 154,327 of them registers,
 on the release RTL (``make netlist-synth``), and the layout estimate meets
-the clock with 5.7 ps to spare. At the sizes of the small top-level tests,
+the clock with 24.6 ps to spare. At the sizes of the small top-level tests,
 with four clusters and the full cache, list and contig sizes, it had
 1,146,127 cells on an earlier RTL.
 Most of the cut comes from the single cluster. Much of what remains is set
@@ -552,20 +545,21 @@ Icarus Verilog needs about 7 GB of memory for the netlist.
 =============================  ================================================
 Test                           Result
 =============================  ================================================
-``test-netlist-count-rtl``     Passed in 3 s, with the completion interrupt
+``test-netlist-count-rtl``     Passed in 1 s, with the completion interrupt
                                at cycle 2,325, the DESC_FAULT completion
                                interrupt at cycle 2,381 and the second
                                DESC_FAULT's error interrupt at cycle 2,432.
-``test-netlist-count``         Passed in 14 s (16 CPU-seconds). No control
+``test-netlist-count``         Passed in 8 s (10 CPU-seconds). No control
                                output was unknown after reset, and the three
                                interrupts came at the RTL's cycles.
-``test-netlist-count-icarus``  Passed in 1,042 s of wall and 748 s of CPU
+``test-netlist-count-icarus``  Passed in 762 s of wall and 571 s of CPU
                                time, with the three interrupts at the RTL's
                                cycles.
 =============================  ================================================
 
 The figures are from one run of ``make netlist`` on the release commit,
-which took 19 min 18 s in all beside the CI run and peaked at 7.4 GB. None
+which took 14 min 10 s in all beside the CI run (its peak memory was not
+recorded). None
 of these tests is
 part of ``make test``, because the synthesis of the netlist alone takes over
 two minutes.

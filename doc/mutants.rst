@@ -228,7 +228,7 @@ Row    Check                              Wall (s)   CPU (s)
 ====== ================================== ========== ========
 M003   eqy on the lane at 8 contexts,     1,203      555
        3,672 partitions, all proved
-M005   same netlist (964 cells)           44         6
+M005   same netlist (968 cells)           1          1
 M018   same netlist (1,340 cells)         32         10
 M030   eqy on ``kn_rdec_fetch``           842        411
 M047   eqy (PDR) on ``kn_occ_pick``,      662        921
@@ -312,10 +312,13 @@ decoder queues moved the line of M030 up by two, to a text that stands
 twice in the file, and the pick's new register moved M047's line down by
 two in the same way, so both rows now name the new line numbers.
 
-In the release run of release 1.1 (``.ci/run`` on efb6840), ``make
+In the release run of release 1.1 (``.ci/run`` on a7f148e), ``make
 mutants-ci`` killed 66 of the 72 rows. The survivors are M003, M005, M018,
-M030 and M047, each settled as equivalent, and M065, which is waived. None
-of their modules changed after the run on 8d8f2d4, for which M018 was proved
+M030 and M047, each settled as equivalent, and M065, which is waived. The
+register file, M005's unit, gained the doorbell pulse after that run, and
+M005 was settled again on this RTL (``make mutant-proofs PROOF=M005``: the
+same netlist as the design, 968 cells, 1 s). The other survivors' modules
+did not change after the run on 8d8f2d4, for which M018 was proved
 again (``make mutant-proofs PROOF=M018``: the same netlist as the design,
 1,466 cells, 6 s). On the first statement of release 1.1
 (432fe76) the run killed 53 of 59, and eqy proved M030 in 78 s and M047

@@ -2378,7 +2378,7 @@ Figures
 ~~~~~~~
 
 The figures below are those of ``make coverage`` in the release CI run
-(524 s of wall time and 41 CPU-minutes at six jobs, 36 tests). Lines and
+(408 s of wall time and 32 CPU-minutes at six jobs, 36 tests). Lines and
 branches of the shipped RTL, per unit:
 
 ============================  ====================  ====================
@@ -2392,7 +2392,7 @@ kn_ctx                        231/234 (98.7%)       179/180 (99.4%)
 kn_dma                        64/64 (100.0%)        84/84 (100.0%)
 kn_err                        22/22 (100.0%)        18/18 (100.0%)
 kn_fifo (library)             8/8 (100.0%)          32/32 (100.0%)
-kn_host                       181/182 (99.5%)       76/76 (100.0%)
+kn_host                       182/183 (99.5%)       76/76 (100.0%)
 kn_kmer                       37/37 (100.0%)        14/14 (100.0%)
 kn_loc_contig                 84/84 (100.0%)        48/48 (100.0%)
 kn_loc_walk                   145/145 (100.0%)      122/122 (100.0%)
@@ -2408,7 +2408,7 @@ kn_rr_arb (library)           6/6 (100.0%)          6/6 (100.0%)
 kn_skid (library)             11/11 (100.0%)        12/12 (100.0%)
 kn_top                        13/13 (100.0%)        8/8 (100.0%)
 ----------------------------  --------------------  --------------------
-Total                         1,673/1,677 (99.8%)   1,534/1,538 (99.7%)
+Total                         1,674/1,678 (99.8%)   1,534/1,538 (99.7%)
 ============================  ====================  ====================
 
 Verilator counts a line only inside an always or initial block, so
@@ -2421,7 +2421,7 @@ Cover points, with their hits summed over the runs:
 ==============================  ========  ============
 Cover point                     State             Hits
 ==============================  ========  ============
-fifo_full_each                  known        4,266,332
+fifo_full_each                  known        4,266,537
 seed_crosses_contig_start       hit              9,471
 seed_crosses_strand_end         hit              5,764
 walk_two_lf_steps               hit             36,561
@@ -2483,7 +2483,7 @@ RVALID is high) is reached by ``test-top-locate-rready-one``.
 Running time
 ~~~~~~~~~~~~
 
-In the release CI run ``make coverage`` took 524 s of wall time and 41
+In the release CI run ``make coverage`` took 408 s of wall time and 32
 CPU-minutes at six jobs, inside the 50 CPU-minutes that CI gives it. Most of
 it is the two top-level builds and the unit bench builds.
 
